@@ -1,0 +1,1180 @@
+Dalim-LRP interface specification
+=================================
+
+Dalim-LRP is a 64-channel direct time-of-flight histogramming and ranging processor. It takes up
+to four TDC events per cycle, accumulates 1,024 bins of 16 bits per channel in one of two
+histogram buffers, and turns each finished buffer into up to four echoes per channel. Echoes
+leave as 64-bit point records on an AXI4-Stream port, and an AXI4 write master dumps raw
+histograms and point tables to memory. Firmware configures and watches the block through APB4.
+
+This document is what the block does at its ports. It is written so that a reference model and
+tests can be built from it without reading the RTL. The package ``lrp_pkg`` holds the constants
+named here.
+
+Clock and reset
+---------------
+
+One clock, ``clk_i``, runs the whole block at 333.33 MHz (3.0 ns). Every port is synchronous to
+its rising edge. There is one reset domain.
+
+``rst_ni`` is asynchronous and active low. It is synchronized inside with two stages, so the
+internal reset is released on the second rising edge after ``rst_ni`` rises. While the internal
+reset is active:
+
+- ``pready`` is low, so no APB transfer completes;
+- ``laser_trig_o``, ``frame_sync_o``, ``spad_gate_o``, ``irq_o``, ``m_axis_tvalid``,
+  ``m_axi_awvalid`` and ``m_axi_wvalid`` are low, and ``m_axi_bready`` is low;
+- TDC inputs are ignored.
+
+The bus peers (APB master, stream sink, AXI slave) are reset with the block. After release every
+register holds its reset value and no configuration is valid. The histogram init sweep then
+writes zero to both buffers (4,096 cycles), and no frame can start before it ends. The
+eye-safety limiter refuses every trigger for one full window (333,333 cycles) after release, as if
+the cap had just been reached. An APB access in the first cycle after release completes normally.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address, bits 1:0 ignored
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1 each
+     - APB4 response
+   * - ``prdata_o``
+     - out
+     - 32
+     - read data, zero on writes and on errors
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, OR of enabled status bits
+   * - ``laser_trig_o``
+     - out
+     - 1
+     - one-cycle pulse per fired shot
+   * - ``spad_gate_o``
+     - out
+     - 64
+     - per-channel SPAD gate enables
+   * - ``frame_sync_o``
+     - out
+     - 1
+     - one-cycle pulse at each frame boundary
+   * - ``tdc_start_valid_i``
+     - in
+     - 1
+     - a start marker is present
+   * - ``tdc_start_time_i``
+     - in
+     - 14
+     - start marker time in ticks
+   * - ``tdc_ev_valid_i``
+     - in
+     - 4
+     - per lane, an event is present
+   * - ``tdc_ev_channel_i``
+     - in
+     - 4 x 6
+     - per lane, channel
+   * - ``tdc_ev_time_i``
+     - in
+     - 4 x 14
+     - per lane, time in ticks
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - 1 each
+     - point stream handshake
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - point or trailer record
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - set on the trailer record only
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1 each
+     - write address handshake
+   * - ``m_axi_awaddr_o``
+     - out
+     - 32
+     - burst byte address, 16-byte aligned
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - beats minus one, 0 to 15
+   * - ``m_axi_awsize_o``, ``m_axi_awburst_o``
+     - out
+     - 3, 2
+     - constant 4 (16 bytes) and 1 (INCR)
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1 each
+     - write data handshake
+   * - ``m_axi_wdata_o``, ``m_axi_wstrb_o``, ``m_axi_wlast_o``
+     - out
+     - 128, 16, 1
+     - write data, byte strobes, last beat of a burst
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1 each
+     - write response handshake
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - OKAY, EXOKAY, SLVERR or DECERR
+
+The AXI4 master uses one ID (zero, not brought out) and has no read channels. Every stream and
+memory port follows the valid/ready rules of its protocol: a valid, once raised, holds with
+stable payload until accepted.
+
+TDC interface
+-------------
+
+A shot is one firing of the laser, seen as a one-cycle pulse on ``laser_trig_o`` in cycle T.
+The TDC reports, for each fired shot, one start marker and any number of events, four lanes per
+cycle. Every time on these ports counts 125 ps ticks from that shot's trigger edge, so a time
+never wraps inside a shot. The contract is:
+
+- the marker and the events of a shot arrive in cycles T+1 to T + spad_off + tdc_bound,
+  inclusive, where both settings are in cycles and come from the frame's profile;
+- shots are served in order, and a shot's marker arrives no later than its events.
+
+The block cannot stall the TDC and keeps no assumption beyond the contract. Inputs that break it
+are counted, never misattributed.
+
+Attribution
+~~~~~~~~~~~
+
+Each fired shot waits for its marker from cycle T+1. A marker is matched to the oldest fired
+shot that has no marker yet and whose close has not passed. The matched shot is open from the
+marker's cycle up to and including its close cycle, T + spad_off + tdc_bound. At most one shot
+is open at a time, because validation keeps the close before the next slot.
+
+- An event in the marker's own cycle belongs to the shot that the marker opens.
+- A marker with no fired shot waiting is a stray marker. It is counted and ignored.
+- A shot whose close passes without a marker is a missed marker. It is counted in its frame.
+- An event while no shot is open is unattributed. It is counted and dropped.
+
+Gating and binning
+~~~~~~~~~~~~~~~~~~
+
+For an event of the open shot, the delay is ``d = time - start_time`` as a signed 15-bit value.
+The event is gated (counted and dropped) when d is negative, when its channel is disabled in the
+profile's mask, or when d lies outside the half-open event gate ``[gate_start, gate_end)``.
+Otherwise it is accepted and mapped to a bin.
+
+- Coarse binning: ``bin = d >> bin_shift``. Validation ensures the bin is below 1,024.
+- Zoom binning, for a channel that has at least one valid window: window w covers
+  ``[start_w, start_w + (512 << zoom_shift))``. Window 0 is tested first, so it wins where the
+  two overlap. A hit in window w maps to ``bin = 512 * w + ((d - start_w) >> zoom_shift)``. An
+  accepted event that misses both windows is not histogrammed. It increments the channel's
+  out-of-window count for the frame and the frame's out-of-window counter.
+- Zoom binning, for a channel with no valid window: coarse binning as above.
+
+Every accepted event increments the frame's accepted counter and one bin of the frame's buffer,
+unless the histogram drops it (see Histogram). The accepted counter counts events before any
+histogram drop, so accepted equals the sum of the frame's bins plus counted saturation loss plus
+counted drops.
+
+Because a SPAD window closes within 2^14 ticks of the trigger, the last ticks before
+``2^14 - start_time`` of delay cannot be observed at the longest range.
+
+Frames and the sequencer
+------------------------
+
+A frame is ``shots`` shot slots under one configuration, histogrammed into one buffer. Frames use
+buffer 0 and buffer 1 alternately, buffer 0 first after reset.
+
+Boundary
+~~~~~~~~
+
+A frame boundary is a cycle B in which ``frame_sync_o`` pulses. The sequencer starts a frame
+when all of these hold: ``CTRL.ENABLE`` is set, a configuration has been accepted since reset,
+the init sweep is done, and the next buffer is FREE. The first boundary after these hold comes
+within 16 cycles. A later boundary comes at the next frame's first slot time, which is the last
+slot time of the previous frame plus one dithered interval. If the next buffer is not FREE then,
+the sequencer holds with triggers and gates off, counts each held cycle, sets ``STATUS.HELD``
+and raises ``IrqFrameHeld``, and starts the frame in the first cycle the buffer is FREE.
+
+Clearing ``CTRL.ENABLE`` lets the current frame run to its end. No new boundary follows, and the
+started frames are processed completely.
+
+At the boundary the snapshot of the frame's buffer is written from the committed bank as it
+stood at the start of cycle B. A commit that completes in cycle B (its ``pready`` is high in B)
+takes effect at the next boundary. ``ACTIVE_ID`` shows the new frame's ID from cycle B+1.
+
+Slots and dither
+~~~~~~~~~~~~~~~~
+
+Slot 0 of a frame is at cycle B. Slot n+1 is at ``t(n+1) = t(n) + period_cyc + dither(n)``.
+
+The dither comes from a 16-bit Galois LFSR with taps ``0xB400`` (x^16 + x^14 + x^13 + x^11 +
+1), seeded with ``0xACE1`` at reset and never reseeded. It advances exactly once per slot, in
+every frame, whether or not the slot fires and whatever the dither setting. One advance is
+``s = (s >> 1) ^ (s[0] ? 0xB400 : 0)``. dither(n) uses the state after slot n's advance:
+
+``dither(n) = ((s * (2 * amplitude + 1)) >> 16) - amplitude`` when dither is enabled, else 0.
+
+With s uniform over the nonzero states, the dither is uniform within plus or minus the amplitude
+and has zero mean to within one part in 2^16.
+
+In the model, the state before slot 0 of the first frame after reset is the seed, and the first
+slot's advance yields the state used for dither(0).
+
+Triggers and gates
+~~~~~~~~~~~~~~~~~~
+
+At slot time t the sequencer asks the eye-safety limiter for permission. If it is granted,
+``laser_trig_o`` pulses in cycle t and the shot is fired. Otherwise the slot passes without a
+shot and the frame's suppressed counter increments.
+
+For a fired shot at t, ``spad_gate_o[c]`` is high in cycles t + spad_on to t + spad_off - 1 for
+every channel enabled in the mask. The gates stay low for a suppressed slot and while the
+sequencer holds.
+
+The frame closes at ``t(shots - 1) + spad_off + tdc_bound``, whether or not the last slot fired.
+The close carries the number of fired shots, which pile-up correction uses. A frame whose slots
+were all refused still closes, is processed, and sends its trailer.
+
+Eye-safety limiter
+~~~~~~~~~~~~~~~~~~
+
+A trigger at cycle t is permitted only while fewer than ``cap`` shots fired in cycles
+t - 333,332 to t - 1, so no window of 333,333 cycles (1 ms) ever holds more than ``cap`` shots.
+The limiter keeps the last 1,024 fire times in a ring, so the cap is at most 1,024. A cap of 0
+refuses every trigger. After the internal reset is released, every trigger is refused until
+cycle R + 333,333, where R is the first cycle after release. A window that spans a reset therefore
+never holds more than ``cap`` shots, provided the reset lasts at least one cycle.
+
+``SAFETY_CAP`` resets to 1,024 and can be lowered but never raised. Its lock bit freezes it until
+reset.
+
+Configuration
+-------------
+
+Banks
+~~~~~
+
+The block holds four configuration copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - copy
+     - written by
+     - holds
+   * - shadow
+     - APB writes
+     - mode, profile A, profile B, kernel meta and taps, zero offsets, manual windows
+   * - committed
+     - an accepted commit, from the whole shadow
+     - the same, and the configuration ID
+   * - snapshot 0 and 1
+     - a boundary of a frame on that buffer, from the committed bank
+     - the frame's ID, the one profile it runs, its binning, its kernel, the zero offsets, its
+       window table, its frame number and dump flag
+
+Acquisition and processing of a buffer read only that buffer's snapshot. A commit can therefore
+never change a frame that has started. Firmware may edit the shadow at any time, and nothing it
+writes reaches a frame without a commit.
+
+Modes and profiles
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - MODE
+     - profile of each frame
+     - binning
+   * - COARSE (0)
+     - A
+     - coarse
+   * - ZOOM (1)
+     - A
+     - zoom
+   * - INTERLEAVE (2)
+     - A, B, A, B, ... starting with A at the first frame under a new ID
+     - the profile's own ZOOM bit
+
+In a zoom frame, the window table comes from the zoom tracks when the profile's source is AUTO,
+and from the committed manual windows when it is MANUAL. A coarse frame has no valid windows.
+
+A frame is a dump frame when its profile's dump interval N is nonzero and the number of frames
+run with that profile since the last accepted commit is a multiple of N. The first frame of each
+profile after a commit is therefore a dump frame.
+
+Commit
+~~~~~~
+
+A write of 1 to bit 0 of ``COMMIT`` requests a commit. The access phase lasts exactly
+``CommitCycles + 1`` = 9 cycles: ``pready`` is low for 8 cycles and high in the ninth. Validation
+runs during the wait states. When the write completes, ``COMMIT_STATUS`` is final.
+
+- An accepted commit copies the whole shadow into the committed bank with a new ID in the cycle
+  the write completes, sets ``COMMIT_STATUS.REASON`` to 0 and raises ``IrqCommitDone``.
+- A refused commit changes neither the committed bank nor any snapshot. It sets the reason code
+  and the failing profile in ``COMMIT_STATUS`` and raises ``IrqCommitRefused``. The old
+  configuration keeps running.
+
+An accepted commit before the next boundary replaces the committed bank. The replaced ID then
+never becomes active.
+
+Validation checks profile A, and profile B as well in INTERLEAVE. It reports the lowest failing
+code, profile A before profile B. The minimum period is ``period_cyc - dither_amplitude`` with
+dither enabled, else ``period_cyc``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 22 72
+
+   * - code
+     - name
+     - refused when
+   * - 0
+     - NONE
+     - accepted
+   * - 1
+     - GATE_RANGE
+     - ``gate_start >= gate_end`` or ``gate_end > range_end``
+   * - 2
+     - BINS_MEMORY
+     - ``range_end > (1024 << bin_shift)``, compared without truncation
+   * - 3
+     - FRAME_SHORT
+     - shots is nonzero and ``shots * minimum period < 17,000`` cycles
+   * - 4
+     - SPAD_LATE
+     - ``spad_off > 682`` or ``spad_on >= spad_off``
+   * - 5
+     - SLOT_SHORT
+     - ``spad_off + tdc_bound >= minimum period``, or the minimum period is not positive
+   * - 6
+     - DEAD_TIME
+     - pile-up correction enabled and ``dead_time > 127``
+   * - 7
+     - ZERO_SHOTS
+     - ``shots == 0``
+   * - 8
+     - KERNEL
+     - the profile's kernel has length 0 or above 16, or ``centre >= length``
+   * - 9
+     - ZOOM_WINDOW
+     - the profile runs zoom binning with MANUAL windows and a valid manual window has
+       ``start + (512 << zoom_shift) > range_end``
+   * - 10
+     - FIELD_RANGE
+     - MODE is 3, NMS radius outside 1 to 4, ambient length 0, or
+       ``ambient_start + ambient_length > 1024``
+
+Configuration IDs
+~~~~~~~~~~~~~~~~~
+
+Each accepted commit takes a new 8-bit ID. It is the first of ``last + 1``, ``last + 2``, ...
+(modulo 256) that equals neither the committed bank's ID nor the ID of a valid snapshot, where
+``last`` is the previously assigned ID (0 after reset). The first commit after reset gets ID 1.
+An ID is therefore never reissued while a frame that uses it can still emit points.
+
+Calibration tables
+~~~~~~~~~~~~~~~~~~
+
+Three shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. ``CAL_ADDR`` selects the table
+and the index. A write of ``CAL_DATA`` writes the entry and then increments the index, wrapping
+at the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - entries
+     - index
+     - entry format
+   * - OFFSETS (0)
+     - 64
+     - channel
+     - bits 15:0, signed zero offset in 1/64 tick
+   * - KERNELS (1)
+     - 64
+     - kernel * 16 + tap
+     - bits 7:0, signed tap
+   * - WINDOWS (2)
+     - 128
+     - channel * 2 + window
+     - bits 13:0 start in ticks, bit 31 valid
+
+Histogram
+---------
+
+Each buffer holds 64 x 1,024 counts of 16 bits. Four updates per cycle are sustained for any
+pattern of bins, including every event on one bin and one bin in every channel at once, so the
+histogram drops nothing at the rated input.
+
+- Same-cycle events on one buffer, channel and bin are combined into one increment.
+- An update that finds its bank queue full is dropped and counted as dropped for its frame, and
+  ``IrqQueueDrop`` is raised. This cannot happen at the rated load.
+- A count never exceeds 0xFFFF. The amount that did not fit is added to the frame's saturation
+  counter, the channel is flagged saturated for that frame, and ``IrqSaturation`` is raised.
+- Updates for a buffer and its close are handled in order, so the buffer starts processing only
+  after every update of its frame has landed.
+
+A buffer is FREE, ACCUMULATING, DRAINING or PROCESSING. It becomes PROCESSING once its frame has
+closed, every update of the frame has landed, and the other buffer's readout has finished. The
+readout reads the buffer channel by channel, bins ascending, four bins per cycle, and writes
+zero behind it, so a buffer is clear when it becomes FREE again. It becomes FREE when its frame
+is complete (see Frame completion).
+
+Processing
+----------
+
+Processing sees each channel of a buffer as 1,024 bins ``h[i]``. A coarse channel has one
+segment, bins 0 to 1,023. A windowed channel (a zoom frame's channel with at least one valid
+window) has two segments, bins 0 to 511 for window 0 and 512 to 1,023 for window 1. Values
+below carry the stated fraction bits, and every rounding is written out. ``>>`` on a signed
+value is an arithmetic shift. Division ``/`` is exact rational division, and ``floor`` and
+``round`` say how its result is made an integer. ``round`` is half away from zero.
+
+Pile-up correction
+~~~~~~~~~~~~~~~~~~
+
+A value ``c[i]`` is a count with 4 fraction bits (UQ18.4, 22 bits). Without correction, and for
+every windowed channel, ``c[i] = h[i] << 4``.
+
+A coarse channel in a profile with pile-up enabled is corrected with the dead-time form. With S
+fired shots of the frame and a dead time of tau bins:
+
+- ``W[i]`` is the sum of ``h[j]`` for j from max(0, i - tau) to i - 1, or from 0 to i - 1 when tau
+  is 0 (the classic first-photon form);
+- ``D = S - W[i]`` (signed), ``D' = max(D, 1)``, ``E = D' - h[i]``;
+- if ``E < 1`` then ``E = 1`` and the channel is flagged pile-up clamped;
+- ``c[i] = min(2^22 - 1, (S * (L(D') - L(E)) * 45426 + 2^27) >> 28)``.
+
+``L(x)`` is a fixed-point log2 in UQ4.16 for x from 1 to 65,535. With e the index of the
+leading one of x, ``f = (x << (15 - e)) mod 2^15`` (15 fraction bits below the leading one),
+``k = f >> 7`` and ``r = f mod 128``:
+
+``L(x) = e * 2^16 + T[k] + (((T[k+1] - T[k]) * r) >> 7)``, with
+``T[k] = round(2^16 * log2(1 + k/256))`` for k from 0 to 256.
+
+45,426 is ``round(2^16 * ln 2)``.
+
+Ambient
+~~~~~~~
+
+Each channel gets one ambient level ``a`` in counts per bin (UQ18.4), known after the channel's
+last bin.
+
+- Coarse channel: ``a = floor(sum(c[i] for i in the ambient window) / ambient_length)``. The
+  window is bins ``ambient_start`` to ``ambient_start + ambient_length - 1``.
+- Windowed channel: the out-of-window span U is the number of ticks of ``[gate_start,
+  gate_end)`` that lie in no valid window of the channel. When ``U >= 256``,
+  ``a = floor((N << (4 + zoom_shift)) / U)`` with N the channel's out-of-window count, capped at
+  ``2^22 - 1``.
+- Windowed channel with ``U < 256``: the bins of each valid window form eight blocks of 64 bins.
+  ``a = min over those blocks of (sum of c[i] in the block) >> 6``.
+
+Matched filter
+~~~~~~~~~~~~~~
+
+The frame's kernel has taps ``k[0..L-1]`` (signed 8-bit), length L and centre C. Within each
+segment, with zero history at the segment's first bin:
+
+``y[i] = sum(k[j] * c[i - j] for j in 0..L-1 with i - j in the segment)``
+
+y is signed with 4 fraction bits, saturated to 32 bits. This equals ``lfilter(k, 1, c)`` per
+segment.
+
+Threshold
+~~~~~~~~~
+
+Per channel, with ``sum_k`` the sum of taps and ``sum_k2`` the sum of squared taps:
+
+- ``B = a * sum_k`` (signed, 4 fraction bits);
+- ``V = a * sum_k2`` (4 fraction bits);
+- ``sigma = floor(sqrt(V << 4))``, which is sqrt(V) with 4 fraction bits;
+- ``T = B + ((k * sigma) >> 4)``, where k is the profile's threshold factor in UQ4.4.
+
+Peak search
+~~~~~~~~~~~
+
+With the profile's NMS radius r (1 to 4), bin i of a segment is a candidate when it is neither
+the segment's first nor its last bin and, over the bins of the same segment:
+
+- ``y[i] > y[j]`` for every j from i - r to i - 1;
+- ``y[i] >= y[j]`` for every j from i + 1 to i + r.
+
+On a plateau the leftmost bin is the candidate. Two echoes with one bin between them are both
+candidates only with r = 1.
+
+Candidates rank by y descending, and equal y by lower bin first. The channel's echoes are the
+top four ranked candidates with ``y > T``, strongest first. The echo index (0 to 3) is this rank.
+Each echo keeps its neighbourhood ``y[i-2] .. y[i+2]``. A neighbour outside the segment reads as
+``B`` in the neighbourhood.
+
+Interpolation
+~~~~~~~~~~~~~
+
+The sub-bin offset ``delta`` is in 1/64 bin, from -32 to 32.
+
+- Parabolic: ``delta = round(32 * (y[i+1] - y[i-1]) / (2 y[i] - y[i-1] - y[i+1]))``. The
+  divisor is positive at a candidate.
+- Centroid: with ``w[j] = max(y[i+j] - B, 0)`` for j from -2 to 2,
+  ``delta = round(64 * sum(j * w[j]) / sum(w[j]))``. The divisor is positive because ``y[i] >
+  T >= B`` when k and sigma are not negative.
+
+Distance, intensity and confidence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Distance is in 1/64 tick (one fine bin), 20 bits. With p = i - C, the bin index less the
+kernel centre, and the channel's zero offset ``o``:
+
+- coarse: ``distance = (((p * 64) + delta + 32) << bin_shift) + o``;
+- windowed, echo in window w: ``distance = start_w * 64 + (((p - 512 w) * 64 + delta + 32) <<
+  zoom_shift) + o``.
+
+The result is clamped to 0 to 2^20 - 1.
+
+- intensity: ``min(65535, max(0, y[i] - B) >> 4)`` counts.
+- confidence: ``min(255, floor(8 * (y[i] - B) / sigma))`` in 1/8 sigma, 255 when sigma is 0.
+
+Zoom tracks
+-----------
+
+Each channel has two tracks, each with a valid bit, a centre in ticks and a miss count. Tracks
+reset to invalid. A frame's updates are staged and applied when that frame completes, in frame
+order, so frame k's windows reflect exactly the frames up to k - 2.
+
+- A channel processed with coarse binning that has at least one echo replaces its tracks. Track
+  w takes echo w (w = 0, 1) with centre ``distance >> 6`` (clamped to 0 to 16,383) and miss count
+  0. A track with no echo becomes invalid. A channel with no echo keeps its tracks.
+- A windowed channel updates each valid track w alone. If an echo lies in window w, the centre
+  moves to the strongest such echo and the miss count clears. Otherwise the miss count
+  increments, and the track becomes invalid when it exceeds the profile's miss limit.
+
+For an AUTO zoom frame, valid track w gives valid window w with start
+``clamp(centre - (256 << zoom_shift), 0, max(0, range_end - (512 << zoom_shift)))``. A channel
+whose tracks are both invalid has no window and falls back to coarse binning.
+
+Point records
+-------------
+
+Points of a frame leave in channel order, and within a channel in echo order. The trailer
+follows the frame's last point, with ``tlast`` set. Frames leave in the order they started.
+
+.. list-table:: Point record
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 19:0
+     - distance, 1/64 tick
+   * - 35:20
+     - intensity
+   * - 43:36
+     - confidence
+   * - 49:44
+     - channel
+   * - 51:50
+     - echo index
+   * - 59:52
+     - configuration ID of the frame
+   * - 60
+     - channel saturated in this frame
+   * - 61
+     - channel pile-up clamped in this frame
+   * - 62
+     - channel windowed
+   * - 63
+     - 0
+
+.. list-table:: Trailer record
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:0
+     - frame number, counting frames started since reset from 0
+   * - 39:32
+     - configuration ID of the frame
+   * - 48:40
+     - point count, 0 to 256
+   * - 49
+     - histogram drops in the frame
+   * - 50
+     - saturation in the frame
+   * - 51
+     - ingress errors in the frame (missed markers)
+   * - 52
+     - frame ran profile B
+   * - 53
+     - dump frame
+   * - 54
+     - a DMA error hit this frame
+   * - 62:55
+     - 0
+   * - 63
+     - 1
+
+DMA
+---
+
+Two streams share the AXI4 write master. The histogram stream writes the raw bins of each dump
+frame, 65,536 elements of 2 bytes in readout order (channel-major, bins ascending). The point
+stream writes, for every frame, 256 elements of 8 bytes, slot ``channel * 4 + echo``, holding
+the point record, or all ones for an empty slot. A stream is active only while its enable bit in
+``DMA_CTRL`` is set at the frame's boundary.
+
+Stream tables
+~~~~~~~~~~~~~
+
+A stream table has ``NUM_DIMS`` (1 to 4) dimensions, each with offset, stride (signed) and size,
+and ``NUM_MODS`` (0 to 4) static modifiers, each with a target dimension, a parameter (offset,
+stride or size), add or subtract, a displacement and a count. Dimension 0 is innermost. The
+element address of index vector ``(i0, .., i3)`` is
+
+``address = BASE + esize * sum over d of (offset_d + i_d * stride_d)``
+
+with esize 2 for the histogram stream and 8 for the point stream, computed modulo 2^32.
+
+A pass walks the index vector in order, dimension 0 fastest, and each frame of the stream is one
+pass. A modifier is applied each time its target dimension completes a pass of its own: when its
+index wraps to 0, and for the outermost dimension when the stream finishes a frame. After
+``count`` applications the parameter returns to its loaded value and the modifier's count starts
+again. Modifier state is kept across passes. Example: dimension 0 {offset 0, stride 1, size
+1,024}, dimension 1 {offset 0, stride 1,024, size 64} and a modifier {dimension 1, offset, add,
+65,536, count 4} write frames to four slots in rotation.
+
+When a pass's pattern is shorter than its frame, the frame's extra elements are discarded. When
+it is longer, the pass ends with the frame and the remaining addresses are skipped. Either way
+the next frame starts a new pass with the modifiers advanced once.
+
+Beats and bursts
+~~~~~~~~~~~~~~~~
+
+With a unit-stride dimension 0, one beat carries the run of consecutive elements of one row of
+dimension 0 that lie in one 16-byte line, with ``wstrb`` marking their bytes. With any other
+stride, a beat carries one element. Beats to consecutive lines form INCR bursts of up to 16
+beats that never cross a 4 KB boundary. A burst's address is issued only when all of its data is
+buffered, and at most eight bursts are outstanding. The order between the two streams' bursts is
+free, and within a stream bursts are issued in address-generation order.
+
+The histogram stream must keep up with the readout. A histogram load is refused when dimension 0
+does not have stride 1, when its size is below 8, when NUM_DIMS is not 1 to 4, or when a
+modifier targets dimension 0 or a dimension at or above NUM_DIMS. A point-stream load is refused
+only for the dimension and target counts.
+
+Loading
+~~~~~~~
+
+Firmware fills a stream's staging entries through ``DESC_SEL`` and the descriptor registers,
+then writes the stream to ``DMA_LOAD``. The descriptors move into the stream's inactive table,
+one dimension and one modifier per cycle. The inactive table becomes active in one cycle at the
+first pass start after the load was accepted, so a pass never runs on a mix of old and new
+descriptors. A refused load leaves the active table unchanged and sets the reason in
+``DMA_STATUS`` with ``IrqDmaRefused``. A write to ``DMA_LOAD`` while a load is moving gets
+``pslverr``.
+
+Errors
+~~~~~~
+
+A SLVERR or DECERR response aborts the rest of that stream's current pass. Bursts already issued
+complete, the pass's remaining data is consumed and discarded without stalling processing, and
+the address state advances exactly as for a complete pass, so the next pass lands in its slot.
+The first such burst's address is captured in ``DMA_ERR_ADDR`` while ``DMA_STATUS.ERROR`` is
+clear, ``DMA_STATUS.ERROR`` is set, and ``IrqDmaError`` is raised. The frame's trailer carries the
+DMA error flag.
+
+Address generation efficiency
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Following the address generation efficiency metric of the streaming engine thesis (Section
+6.1.1), each stream counts iterations that produce an address (``AGE_LOWER``) and iterations
+spent only on rolling over dimensions or applying modifiers (``AGE_HIGHER``). The block produces
+an address on every iteration, so ``AGE_HIGHER`` stays zero and the efficiency is 1.0.
+
+Frame completion
+----------------
+
+A frame is complete when its trailer has been accepted on the point stream and every DMA
+response of the frame has arrived. Then its buffer becomes FREE, its counters are latched into
+the LAST_FRAME registers, its zoom updates are applied, ``FRAMES_DONE`` increments and
+``IrqFrameDone`` is raised. Frames complete in the order they started.
+
+Point-stream backpressure stalls processing, and processing stalls the readout. A stalled
+readout delays the buffer's return to FREE, which holds the next boundary. Nothing is dropped on
+the way.
+
+APB4 register interface
+-----------------------
+
+Transfers
+~~~~~~~~~
+
+Every transfer completes with no wait state except a COMMIT write (see Commit) and any transfer
+while the internal reset is active. ``pslverr`` is raised, with no side effect, for:
+
+- an address with no register;
+- a write to a read-only register;
+- a write whose ``pstrb`` is not ``4'b1111``;
+- a write to ``SAFETY_CAP`` that raises the cap, or any write to it while locked;
+- a write to ``DMA_LOAD`` while a load is moving.
+
+Reads of write-only registers return zero. Reserved bits read as zero and ignore writes.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 8 12 54
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C52_5001
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - 0 ENABLE
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - 0 CFG_VALID, 1 RUNNING (a frame started and not yet complete), 2 HELD, 3 INIT_DONE,
+       5:4 BUFFER0_STATE, 7:6 BUFFER1_STATE (FREE 0, ACCUMULATING 1, DRAINING 2, PROCESSING 3)
+   * - 0x00C
+     - ACTIVE_ID
+     - RO
+     - 0
+     - 7:0 ID of the most recently started frame, 8 PROFILE_B, 9 BUFFER
+   * - 0x010
+     - COMMIT
+     - WO
+     - 
+     - 0 COMMIT
+   * - 0x014
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - 3:0 REASON, 4 REFUSED, 5 PROFILE (0 A, 1 B), 15:8 COMMITTED_ID, 16 CFG_VALID
+   * - 0x018
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - one bit per interrupt, see below
+   * - 0x01C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same layout
+   * - 0x020
+     - SAFETY_CAP
+     - RW
+     - 0x0000_0400
+     - 10:0 CAP, 31 LOCK
+   * - 0x024
+     - CAL_ADDR
+     - RW
+     - 0
+     - 7:0 INDEX, 9:8 TABLE
+   * - 0x028
+     - CAL_DATA
+     - RW
+     - 
+     - table entry, see Calibration tables
+   * - 0x02C
+     - MODE
+     - RW
+     - 0
+     - 1:0 MODE
+   * - 0x030 + 4 n
+     - KERNEL_META n
+     - RW
+     - 0x0000_0001
+     - 4:0 LENGTH, 11:8 CENTRE, for kernel n from 0 to 3
+   * - 0x040
+     - profile A
+     - RW
+     - 
+     - profile block, see below
+   * - 0x080
+     - profile B
+     - RW
+     - 
+     - profile block
+   * - 0x0C0
+     - RUN_PROFILE
+     - RO
+     - 0
+     - profile block of the most recently started frame, same layout
+   * - 0x100
+     - FRAMES_STARTED
+     - RO
+     - 0
+     - frames started since reset
+   * - 0x104
+     - FRAMES_DONE
+     - RO
+     - 0
+     - frames completed since reset
+   * - 0x108
+     - HELD_CYCLES
+     - RO
+     - 0
+     - cycles held at a boundary, saturating
+   * - 0x10C
+     - UNATTRIBUTED
+     - RO
+     - 0
+     - unattributed events, saturating
+   * - 0x110
+     - STRAY_MARKERS
+     - RO
+     - 0
+     - stray start markers, saturating
+   * - 0x114
+     - COUNTER_CLEAR
+     - WO
+     - 
+     - 0 CLEAR, clears 0x108 to 0x110
+   * - 0x120
+     - LF_NUMBER
+     - RO
+     - 0
+     - frame number of the last completed frame; a read loads the hold set
+   * - 0x124
+     - LF_INFO
+     - RO
+     - 0
+     - 7:0 ID, 8 PROFILE_B, 9 BUFFER, 10 DUMP, 24:16 POINT_COUNT
+   * - 0x128
+     - LF_SHOTS
+     - RO
+     - 0
+     - 15:0 FIRED, 31:16 SUPPRESSED
+   * - 0x12C
+     - LF_ACCEPTED
+     - RO
+     - 0
+     - accepted events
+   * - 0x130
+     - LF_GATED
+     - RO
+     - 0
+     - gated events
+   * - 0x134
+     - LF_OUT_OF_WINDOW
+     - RO
+     - 0
+     - out-of-window events
+   * - 0x138
+     - LF_MISSED
+     - RO
+     - 0
+     - missed start markers
+   * - 0x13C
+     - LF_DROPPED
+     - RO
+     - 0
+     - updates dropped at full bank queues
+   * - 0x140
+     - LF_SAT_LOST
+     - RO
+     - 0
+     - counts lost to saturation
+   * - 0x200
+     - DMA_CTRL
+     - RW
+     - 0
+     - 0 HIST_ENABLE, 1 POINTS_ENABLE
+   * - 0x204
+     - DMA_STATUS
+     - RO, bit 0 W1C
+     - 0
+     - 0 ERROR, 1 ERROR_STREAM, 3:2 ERROR_RESP, 4 HIST_LOADED, 5 POINTS_LOADED, 10:8
+       HIST_LOAD_REASON, 14:12 POINTS_LOAD_REASON, 16 LOAD_BUSY
+   * - 0x208
+     - DMA_ERR_ADDR
+     - RO
+     - 0
+     - address of the first failing burst
+   * - 0x20C
+     - DMA_HIST_BASE
+     - RW
+     - 0
+     - byte address, bits 3:0 read as zero
+   * - 0x210
+     - DMA_POINTS_BASE
+     - RW
+     - 0
+     - byte address, bits 3:0 read as zero
+   * - 0x214
+     - DESC_SEL
+     - RW
+     - 0
+     - 0 STREAM, 2:1 INDEX, selects the staging entry below
+   * - 0x218
+     - DIM_OFFSET
+     - RW
+     - 0
+     - offset of the selected dimension, elements
+   * - 0x21C
+     - DIM_STRIDE
+     - RW
+     - 0
+     - signed stride, elements
+   * - 0x220
+     - DIM_SIZE
+     - RW
+     - 0
+     - 15:0 size
+   * - 0x224
+     - MOD_CTRL
+     - RW
+     - 0
+     - 1:0 TARGET, 5:4 PARAM (offset 0, stride 1, size 2), 8 SUBTRACT, 31:16 COUNT
+   * - 0x228
+     - MOD_DISP
+     - RW
+     - 0
+     - displacement
+   * - 0x22C
+     - DESC_COUNT
+     - RW
+     - 0
+     - 2:0 NUM_DIMS, 6:4 NUM_MODS, of the stream selected by DESC_SEL
+   * - 0x230
+     - DMA_LOAD
+     - WO
+     - 
+     - 0 STREAM, loads that stream's staging entries
+   * - 0x234
+     - AGE_LOWER_HIST
+     - RO
+     - 0
+     - address-producing iterations, histogram stream
+   * - 0x238
+     - AGE_HIGHER_HIST
+     - RO
+     - 0
+     - rollover-only iterations, histogram stream
+   * - 0x23C
+     - AGE_LOWER_POINTS
+     - RO
+     - 0
+     - address-producing iterations, point stream
+   * - 0x240
+     - AGE_HIGHER_POINTS
+     - RO
+     - 0
+     - rollover-only iterations, point stream
+
+Profile block
+~~~~~~~~~~~~~
+
+Offsets are from the block's base. Both profiles reset to zero in every field except those
+named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - offset
+     - name
+     - fields
+   * - 0x00
+     - BINNING
+     - 2:0 BIN_SHIFT, 5:4 ZOOM_SHIFT, 8 ZOOM, 9 MANUAL, 15:12 MISS_LIMIT
+   * - 0x04
+     - SHOTS
+     - 15:0 shots per frame
+   * - 0x08
+     - PERIOD
+     - 15:0 PERIOD_CYC, 23:16 DITHER_AMPLITUDE, 31 DITHER_ENABLE
+   * - 0x0C
+     - CHMASK_LO
+     - channels 31 to 0 enabled
+   * - 0x10
+     - CHMASK_HI
+     - channels 63 to 32 enabled
+   * - 0x14
+     - SPAD
+     - 11:0 SPAD_ON, 27:16 SPAD_OFF, cycles after the trigger
+   * - 0x18
+     - GATE
+     - 13:0 GATE_START, 30:16 GATE_END, ticks
+   * - 0x1C
+     - RANGE
+     - 14:0 RANGE_END ticks, 27:16 TDC_BOUND cycles
+   * - 0x20
+     - AMBIENT
+     - 9:0 AMBIENT_START, 26:16 AMBIENT_LENGTH, bins
+   * - 0x24
+     - PILEUP
+     - 0 ENABLE, 15:8 DEAD_TIME bins
+   * - 0x28
+     - DETECT
+     - 1:0 KERNEL, 15:8 K (UQ4.4), 18:16 NMS_RADIUS, 20 CENTROID
+   * - 0x2C
+     - DUMP
+     - 7:0 DUMP_INTERVAL, frames
+
+Interrupts
+~~~~~~~~~~
+
+A status bit is set by its event and cleared by writing 1 to it. An event in the same cycle as
+the clearing write leaves the bit set. ``irq_o`` is the OR of status bits whose enable is set,
+registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - name
+     - event
+   * - 0
+     - FRAME_DONE
+     - a frame completed
+   * - 1
+     - COMMIT_DONE
+     - a commit was accepted
+   * - 2
+     - COMMIT_REFUSED
+     - a commit was refused
+   * - 3
+     - QUEUE_DROP
+     - a histogram update was dropped
+   * - 4
+     - SATURATION
+     - a bin saturated
+   * - 5
+     - SAFETY_CAP
+     - the limiter suppressed a trigger
+   * - 6
+     - FRAME_HELD
+     - the sequencer held at a boundary
+   * - 7
+     - INGRESS_ERROR
+     - a stray marker, a missed marker or an unattributed event
+   * - 8
+     - DMA_ERROR
+     - a SLVERR or DECERR response
+   * - 9
+     - DMA_REFUSED
+     - a descriptor load was refused
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and saturates at its maximum, except the frame numbers, which wrap.
+Per-frame counters accumulate under the frame's buffer tag, start from zero at the frame's
+boundary, and are latched as one set into the LF registers when the frame completes. A read of
+``LF_NUMBER`` copies the latched set into a hold set, and the other LF registers read the hold
+set, so a read of LF_NUMBER followed by the others never mixes two frames.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - requests
+     - outcome
+   * - commit completes in a boundary cycle
+     - the boundary takes the old committed bank; the commit applies at the next boundary
+   * - two accepted commits before a boundary
+     - the second replaces the first, whose ID never becomes active
+   * - a W1C write and a new event on one status bit in one cycle
+     - the bit stays set
+   * - a counter increment and an LF_NUMBER read in one cycle
+     - the read sees the set latched before that cycle
+   * - a frame completes while firmware reads the LF set
+     - the hold set is unchanged until the next LF_NUMBER read
+   * - marker and events of one shot in one cycle
+     - the events belong to the shot the marker opens
+   * - several same-cycle events on one bin
+     - combined, every one counted
+   * - a descriptor load during a pass
+     - goes into the inactive table, active at the next pass start
+   * - histogram and point bursts ready in one cycle
+     - order free; each stream keeps its own order
+   * - a limiter refusal on a frame's last slot
+     - the frame still closes at its scheduled time with the fired count
+   * - a SAFETY_CAP write that lowers the cap and sets LOCK
+     - both take effect
+   * - CAL_DATA write while a boundary copies the committed bank
+     - no interaction, because boundaries read only the committed bank
+
+Errors and limits
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - case
+     - outcome
+   * - bank queue full
+     - update dropped, LF_DROPPED, trailer flag, IrqQueueDrop
+   * - bin at 0xFFFF
+     - saturates, LF_SAT_LOST, record and trailer flags, IrqSaturation
+   * - unattributed event, stray marker
+     - dropped or ignored, global counter, IrqIngressError
+   * - missed marker
+     - LF_MISSED, trailer flag, IrqIngressError
+   * - commit refused
+     - reason code, old configuration runs, IrqCommitRefused
+   * - next buffer not FREE at a boundary
+     - frame held, no shots or gates, HELD_CYCLES, IrqFrameHeld
+   * - safety cap reached
+     - trigger suppressed, LF_SHOTS.SUPPRESSED, IrqSafetyCap, frame closes on time
+   * - stream or DMA backpressure
+     - processing stalls, frames held if needed, nothing dropped
+   * - SLVERR or DECERR
+     - rest of that pass discarded, address captured, IrqDmaError, next pass in its slot
+   * - histogram descriptors that cannot keep up
+     - load refused with a reason, old descriptors kept, IrqDmaRefused

@@ -1,0 +1,496 @@
+// Shared parameters, types and record formats of the ranging processor.
+package lrp_pkg;
+
+  // GEOMETRY
+  localparam int unsigned NumChannels = 64;
+  localparam int unsigned ChannelWidth = $clog2(NumChannels);
+  localparam int unsigned NumLanes = 4;
+  localparam int unsigned NumBins = 1024;
+  localparam int unsigned BinWidth = $clog2(NumBins);
+  localparam int unsigned BinsPerGroup = 4;
+  localparam int unsigned GroupWidth = BinWidth - 2;
+  localparam int unsigned SegmentBins = 512;
+  localparam int unsigned NumWindows = 2;
+  localparam int unsigned CountWidth = 16;
+  localparam int unsigned CountMax = (1 << CountWidth) - 1;
+  localparam int unsigned NumBuffers = 2;
+  localparam int unsigned NumBanks = 16;
+  localparam int unsigned BankDepth = 4096;
+  localparam int unsigned BankAddrWidth = $clog2(BankDepth);
+  localparam int unsigned NumEchoes = 4;
+
+  // TIME
+  localparam int unsigned TickWidth = 14;  // 125 ps ticks from the shot's trigger
+  localparam int unsigned DelayWidth = TickWidth + 1;  // signed event minus start
+  localparam int unsigned RangeWidth = TickWidth + 1;  // range end up to 2**14
+  localparam int unsigned CycleFieldWidth = 12;  // SPAD and TDC settings in cycles
+  localparam int unsigned SpadWindowMaxCycles = 682;  // 2**14 ticks at 3.0 ns per cycle
+  localparam int unsigned ShotCountWidth = 16;
+  localparam int unsigned PeriodWidth = 16;
+  localparam int unsigned DitherWidth = 8;
+  localparam int unsigned LfsrWidth = 16;
+  localparam logic [LfsrWidth-1:0] LfsrSeed = 16'hACE1;
+  localparam logic [LfsrWidth-1:0] LfsrTaps = 16'hB400;  // x^16 + x^14 + x^13 + x^11 + 1
+  localparam int unsigned ProcessingCycles = 17000;  // readout, drain and tail of one frame
+
+  // EYE SAFETY
+  localparam int unsigned SafetyWindowCycles = 333333;  // 1 ms
+  localparam int unsigned SafetyRingDepth = 1024;
+  localparam int unsigned SafetyCapWidth = 11;  // cap of 0 to 1024 shots
+  localparam int unsigned TimeWidth = 32;  // free-running cycle count
+
+  // CONFIGURATION
+  localparam int unsigned CfgIdWidth = 8;
+  localparam int unsigned FrameNumberWidth = 32;
+  localparam int unsigned NumKernels = 4;
+  localparam int unsigned KernelIndexWidth = $clog2(NumKernels);
+  localparam int unsigned MaxTaps = 16;
+  localparam int unsigned TapIndexWidth = $clog2(MaxTaps);
+  localparam int unsigned TapWidth = 8;  // signed
+  localparam int unsigned OffsetWidth = 16;  // signed, 1/64 tick
+  localparam int unsigned DeadTimeWidth = 8;
+  localparam int unsigned DeadTimeMax = 127;
+  localparam int unsigned ThresholdWidth = 8;  // k in UQ4.4
+  localparam int unsigned MissLimitWidth = 4;
+  localparam int unsigned DumpIntervalWidth = 8;
+  localparam int unsigned ZoomShiftWidth = 2;
+  localparam int unsigned BinShiftWidth = 3;
+
+  // FIXED POINT
+  localparam int unsigned ValueFracBits = 4;  // corrected and filtered values, counts
+  localparam int unsigned ValueWidth = 22;  // UQ18.4 corrected value
+  localparam int unsigned FilteredWidth = 32;  // SQ27.4 filtered value
+  localparam int unsigned LogFracBits = 16;
+  localparam int unsigned LogWidth = 20;  // UQ4.16 log2
+  localparam int unsigned LogTableBits = 8;
+  localparam int unsigned RunningSumWidth = 26;
+  localparam int unsigned SqrtWidth = 32;  // sqrt(V_f) in UQ28.4
+  localparam int unsigned VarianceWidth = 56;  // V_f in UQ52.4
+  localparam int unsigned DistanceWidth = 20;  // 1/64 tick
+  localparam int unsigned SubBinFracBits = 6;
+  localparam int unsigned IntensityWidth = 16;
+  localparam int unsigned ConfidenceWidth = 8;
+  localparam int unsigned MinOutOfWindowSpan = 256;  // ticks
+
+  // APB
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned CommitCycles = 8;  // wait states of a COMMIT write
+
+  // AXI
+  localparam int unsigned StreamDataWidth = 64;
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam int unsigned AxiMaxBurst = 16;
+  localparam int unsigned AxiMaxOutstanding = 8;
+  localparam int unsigned NumDmaDims = 4;
+  localparam int unsigned NumDmaMods = 4;
+  localparam int unsigned DmaSizeWidth = 16;
+  localparam int unsigned DmaCountWidth = 16;
+  localparam int unsigned MinDumpInnerSize = 8;  // elements of the unit-stride inner dimension
+
+  typedef logic [ChannelWidth-1:0] channel_t;
+  typedef logic [BinWidth-1:0] bin_t;
+  typedef logic [GroupWidth-1:0] group_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [TickWidth-1:0] tick_t;
+  typedef logic signed [DelayWidth-1:0] delay_t;
+  typedef logic [RangeWidth-1:0] range_t;
+  typedef logic [CfgIdWidth-1:0] cfg_id_t;
+  typedef logic [NumChannels-1:0] channel_mask_t;
+  typedef logic [ShotCountWidth-1:0] shot_count_t;
+  typedef logic [ValueWidth-1:0] value_t;
+  typedef logic signed [FilteredWidth-1:0] filtered_t;
+  typedef logic signed [TapWidth-1:0] tap_t;
+  typedef logic [DistanceWidth-1:0] distance_t;
+  typedef logic [FrameNumberWidth-1:0] frame_number_t;
+  typedef logic [$clog2(NumBuffers)-1:0] buffer_t;
+  typedef logic [$clog2(NumEchoes)-1:0] echo_t;
+
+  // ENUMERATIONS
+  typedef enum logic [1:0] {
+    ModeCoarse     = 2'd0,
+    ModeZoom       = 2'd1,
+    ModeInterleave = 2'd2
+  } mode_e;
+
+  typedef enum logic {
+    BinningCoarse = 1'b0,
+    BinningZoom   = 1'b1
+  } binning_e;
+
+  typedef enum logic {
+    WindowAuto   = 1'b0,
+    WindowManual = 1'b1
+  } window_source_e;
+
+  typedef enum logic {
+    InterpParabolic = 1'b0,
+    InterpCentroid  = 1'b1
+  } interp_e;
+
+  typedef enum logic [1:0] {
+    BufferFree         = 2'd0,
+    BufferAccumulating = 2'd1,
+    BufferDraining     = 2'd2,
+    BufferProcessing   = 2'd3
+  } buffer_state_e;
+
+  typedef enum logic [3:0] {
+    ReasonNone         = 4'd0,
+    ReasonGateRange    = 4'd1,
+    ReasonBinsMemory   = 4'd2,
+    ReasonFrameShort   = 4'd3,
+    ReasonSpadLate     = 4'd4,
+    ReasonSlotShort    = 4'd5,
+    ReasonDeadTime     = 4'd6,
+    ReasonZeroShots    = 4'd7,
+    ReasonKernel       = 4'd8,
+    ReasonZoomWindow   = 4'd9,
+    ReasonFieldRange   = 4'd10
+  } reason_e;
+
+  typedef enum logic [1:0] {
+    CalOffsets = 2'd0,
+    CalKernels = 2'd1,
+    CalWindows = 2'd2
+  } cal_table_e;
+
+  typedef enum logic [3:0] {
+    IrqFrameDone     = 4'd0,
+    IrqCommitDone    = 4'd1,
+    IrqCommitRefused = 4'd2,
+    IrqQueueDrop     = 4'd3,
+    IrqSaturation    = 4'd4,
+    IrqSafetyCap     = 4'd5,
+    IrqFrameHeld     = 4'd6,
+    IrqIngressError  = 4'd7,
+    IrqDmaError      = 4'd8,
+    IrqDmaRefused    = 4'd9
+  } irq_e;
+  localparam int unsigned NumIrqs = 10;
+
+  typedef enum logic {
+    StreamHist   = 1'b0,
+    StreamPoints = 1'b1
+  } dma_stream_e;
+
+  typedef enum logic [1:0] {
+    ParamOffset = 2'd0,
+    ParamStride = 2'd1,
+    ParamSize   = 2'd2
+  } dma_param_e;
+
+  typedef enum logic [2:0] {
+    DmaReasonNone        = 3'd0,
+    DmaReasonInnerStride = 3'd1,
+    DmaReasonInnerSize   = 3'd2,
+    DmaReasonDims        = 3'd3,
+    DmaReasonModTarget   = 3'd4
+  } dma_reason_e;
+
+  // CONFIGURATION BANKS
+  typedef struct packed {
+    logic [BinShiftWidth-1:0]     bin_shift;
+    logic [ZoomShiftWidth-1:0]    zoom_shift;
+    binning_e                     binning;
+    window_source_e               window_source;
+    logic [MissLimitWidth-1:0]    miss_limit;
+    shot_count_t                  shots;
+    logic [PeriodWidth-1:0]       period_cyc;
+    logic                         dither_enable;
+    logic [DitherWidth-1:0]       dither_amplitude;
+    channel_mask_t                channel_mask;
+    logic [CycleFieldWidth-1:0]   spad_on_cyc;
+    logic [CycleFieldWidth-1:0]   spad_off_cyc;
+    tick_t                        gate_start;
+    range_t                       gate_end;
+    range_t                       range_end;
+    logic [CycleFieldWidth-1:0]   tdc_bound_cyc;
+    bin_t                         ambient_start;
+    logic [BinWidth:0]            ambient_length;
+    logic                         pileup_enable;
+    logic [DeadTimeWidth-1:0]     dead_time;
+    logic [KernelIndexWidth-1:0]  kernel_index;
+    logic [ThresholdWidth-1:0]    threshold_k;
+    logic [2:0]                   nms_radius;
+    interp_e                      interp;
+    logic [DumpIntervalWidth-1:0] dump_interval;
+  } profile_t;
+
+  typedef struct packed {
+    logic [4:0]              length;  // 1 to 16 taps
+    logic [TapIndexWidth-1:0] centre;
+  } kernel_meta_t;
+
+  typedef struct packed {
+    logic  valid;
+    tick_t start;
+  } window_t;
+
+  typedef window_t [NumWindows-1:0] channel_windows_t;
+  typedef channel_windows_t [NumChannels-1:0] window_table_t;
+  typedef tap_t [MaxTaps-1:0] kernel_taps_t;
+  typedef logic signed [OffsetWidth-1:0] offset_t;
+  typedef offset_t [NumChannels-1:0] offset_table_t;
+
+  typedef struct packed {
+    mode_e                         mode;
+    profile_t                      profile_a;
+    profile_t                      profile_b;
+    kernel_meta_t [NumKernels-1:0] kernel_meta;
+    kernel_taps_t [NumKernels-1:0] kernel_taps;
+    offset_table_t                 offsets;
+    window_table_t                 windows;
+  } cfg_bank_t;
+
+  // What one frame runs with; written at its boundary and read by every unit downstream
+  typedef struct packed {
+    logic          valid;
+    cfg_id_t       cfg_id;
+    logic          profile_b;  // frame runs profile B
+    frame_number_t frame_number;
+    logic          dump;  // histogram dump frame
+    logic          dma_hist;  // histogram stream enabled at the boundary
+    logic          dma_points;  // point stream enabled at the boundary
+    profile_t      profile;
+    binning_e      binning;  // effective binning after the mode
+    kernel_meta_t  kernel_meta;
+    kernel_taps_t  kernel_taps;
+    offset_table_t offsets;
+    window_table_t windows;
+  } snapshot_t;
+
+  // SEQUENCER TO INGRESS
+  typedef struct packed {
+    buffer_t     buffer;
+    cfg_id_t     cfg_id;
+    shot_count_t shot_index;
+  } shot_ctx_t;
+
+  typedef struct packed {
+    buffer_t     buffer;
+    shot_count_t shots_fired;
+  } frame_close_t;
+
+  // INGRESS TO HISTOGRAM
+  typedef struct packed {
+    logic     valid;
+    buffer_t  buffer;
+    cfg_id_t  cfg_id;
+    channel_t channel;
+    bin_t     bin;
+  } hist_update_t;
+
+  // HISTOGRAM READOUT
+  typedef struct packed {
+    buffer_t                       buffer;
+    channel_t                      channel;
+    group_t                        group;
+    count_t [BinsPerGroup-1:0]     counts;
+    logic                          saturated;  // channel saw a saturated bin
+    logic                          last_in_channel;
+    logic                          last_in_frame;
+  } readout_beat_t;
+
+  // PROCESSING STREAM
+  typedef struct packed {
+    buffer_t                   buffer;
+    channel_t                  channel;
+    group_t                    group;
+    value_t [BinsPerGroup-1:0] values;
+    logic                      windowed;
+    logic                      last_in_channel;
+    logic                      last_in_frame;
+  } value_beat_t;
+
+  typedef struct packed {
+    buffer_t                      buffer;
+    channel_t                     channel;
+    group_t                       group;
+    filtered_t [BinsPerGroup-1:0] values;
+    logic                         windowed;
+    logic                         last_in_channel;
+    logic                         last_in_frame;
+  } filtered_beat_t;
+
+  // Per-channel sideband, sent once a channel's last beat has passed
+  typedef struct packed {
+    buffer_t  buffer;
+    channel_t channel;
+    value_t   ambient;  // counts per bin, UQ18.4
+    logic     windowed;
+    logic     saturated;
+    logic     pileup_clamped;
+    logic     last_in_frame;
+  } channel_info_t;
+
+  typedef filtered_t [4:0] neighbourhood_t;  // y[i-2] .. y[i+2], index 2 is the peak
+
+  typedef enum logic [1:0] {
+    ItemEcho       = 2'd0,
+    ItemChannelEnd = 2'd1,
+    ItemFrameEnd   = 2'd2
+  } item_e;
+
+  typedef struct packed {
+    item_e          kind;
+    buffer_t        buffer;
+    channel_t       channel;
+    echo_t          echo;
+    bin_t           bin;
+    neighbourhood_t neighbourhood;
+    filtered_t      background;  // B_f, SQ27.4
+    logic [SqrtWidth-1:0] sigma;  // sqrt(V_f), UQ28.4
+    logic           windowed;
+    logic           saturated;
+    logic           pileup_clamped;
+    logic [2:0]     echo_count;
+  } echo_item_t;
+
+  typedef struct packed {
+    item_e            kind;
+    buffer_t          buffer;
+    channel_t         channel;
+    echo_t            echo;
+    distance_t        distance;
+    logic [IntensityWidth-1:0] intensity;
+    logic [ConfidenceWidth-1:0] confidence;
+    logic             windowed;
+    logic             window;  // segment the echo lies in
+    logic             saturated;
+    logic             pileup_clamped;
+    logic [2:0]       echo_count;
+  } point_item_t;
+
+  // OUTPUT RECORDS
+  typedef struct packed {
+    logic                       trailer;  // 0
+    logic                       windowed;
+    logic                       pileup_clamped;
+    logic                       saturated;
+    cfg_id_t                    cfg_id;
+    echo_t                      echo;
+    channel_t                   channel;
+    logic [ConfidenceWidth-1:0] confidence;
+    logic [IntensityWidth-1:0]  intensity;
+    distance_t                  distance;
+  } point_record_t;
+
+  typedef struct packed {
+    logic          trailer;  // 1
+    logic [8:0]    reserved;
+    logic          dma_error;
+    logic          dump;
+    logic          profile_b;
+    logic          ingress_error;
+    logic          saturated;
+    logic          dropped;
+    logic [8:0]    point_count;
+    cfg_id_t       cfg_id;
+    frame_number_t frame_number;
+  } trailer_record_t;
+
+  // COUNTER INCREMENTS, TAGGED WITH THEIR BUFFER
+  typedef struct packed {
+    logic    fired;
+    logic    suppressed;
+    buffer_t buffer;
+  } shot_counts_t;
+
+  typedef struct packed {
+    logic [2:0] accepted;
+    logic [2:0] gated;
+    logic [2:0] out_of_window;
+    logic       missed_marker;
+    buffer_t    buffer;
+  } ingress_counts_t;
+
+  typedef struct packed {
+    logic [2:0] unattributed;
+    logic       stray_marker;
+  } ingress_global_counts_t;
+
+  typedef struct packed {
+    logic [2:0]            dropped;
+    logic [CountWidth+2:0] saturation_lost;
+  } hist_counts_t;
+
+  typedef struct packed {
+    logic    valid;
+    buffer_t buffer;
+    logic [8:0] point_count;
+    logic    dma_error;
+  } frame_done_t;
+
+  typedef struct packed {
+    logic        valid;
+    dma_stream_e stream;
+    logic [1:0]  resp;
+    logic [AxiAddrWidth-1:0] addr;
+  } dma_error_t;
+
+  typedef struct packed {
+    logic                    hist_enable;
+    logic                    points_enable;
+    logic [AxiAddrWidth-1:0] hist_base;
+    logic [AxiAddrWidth-1:0] points_base;
+  } dma_ctrl_t;
+
+  // Per-buffer flags that the trailer reports
+  typedef struct packed {
+    logic dropped;
+    logic saturated;
+    logic ingress_error;
+  } frame_flags_t;
+
+  localparam int unsigned OutOfWindowWidth = 24;
+  localparam int unsigned AgeCounterWidth = 32;
+
+  // DMA DESCRIPTORS
+  typedef struct packed {
+    logic [31:0]             offset;  // elements
+    logic signed [31:0]      stride;  // elements
+    logic [DmaSizeWidth-1:0] size;
+  } dma_dim_t;
+
+  typedef struct packed {
+    logic [1:0]               target;
+    dma_param_e               param;
+    logic                     subtract;
+    logic [31:0]              displacement;
+    logic [DmaCountWidth-1:0] count;
+  } dma_mod_t;
+
+  typedef struct packed {
+    dma_stream_e stream;
+    logic [1:0]  index;
+    logic        dim_valid;
+    dma_dim_t    dim;
+    logic        mod_valid;
+    dma_mod_t    mod;
+    logic        last;
+    logic [2:0]  num_dims;
+    logic [2:0]  num_mods;
+  } dma_desc_t;
+
+  typedef struct packed {
+    dma_stream_e stream;
+    logic        refused;
+    dma_reason_e reason;
+  } dma_load_result_t;
+
+  // BANK HASH
+  // For a fixed bin the 64 channels fall four to a bank, and the four bins of an aligned group
+  // use four banks, so a flat wall across all channels loads every bank equally.
+  function automatic logic [$clog2(NumBanks)-1:0] bank_of(channel_t channel, bin_t bin);
+    return {bin[1:0] ^ channel[1:0], bin[3:2] ^ channel[3:2]};
+  endfunction
+
+  function automatic logic [BankAddrWidth-1:0] addr_of(channel_t channel, bin_t bin);
+    return {channel, bin[BinWidth-1:4]};
+  endfunction
+
+endpackage
