@@ -1,0 +1,49 @@
+# Build, check and test entry points. The README says which of them CI runs.
+
+include tools/tools.mk
+
+BUILD ?= build
+RTL_LIST := rtl/lrp.f
+TOP := lrp_top
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab formal mutants \
+	coverage synth pnr clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -F $(RTL_LIST)
+	verilator --lint-only -Wall --top-module $(TOP) -DLRP_ASAP7_MACROS rtl/lint/waivers.vlt \
+		-F $(RTL_LIST) -F rtl/asap7/asap7.f
+
+lint-slang:
+	slang --top $(TOP) -F $(RTL_LIST)
+	slang --top $(TOP) -DLRP_ASAP7_MACROS -F $(RTL_LIST) -F rtl/asap7/asap7.f
+
+# TESTS
+test:
+	$(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/tests
+
+test-unit:
+	$(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/tests \
+		--only $(TESTS)
+
+# ELABORATION CHECK
+elab:
+	$(ELAB) -F $(RTL_LIST)
+
+# FORMAL
+formal:
+	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal
+
+# MUTANTS
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py dv/mutants/mutants.csv $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,103 @@
+Dalim-LRP microarchitecture
+===========================
+
+This note fixes what passes between the units inside ``lrp_top``. The port behaviour is in the
+interface specification, and the types are in ``lrp_pkg``. Every internal stream is a
+valid/ready handshake in which a raised valid holds its payload until accepted, and no ready
+depends combinationally on its own valid.
+
+Unit map
+--------
+
+.. code-block:: text
+
+          APB ──► lrp_regs ◄── counters, frame done, DMA status ──────────────┐
+                   │ next_snapshot, snapshots[2]                              │
+                   ▼                                                          │
+   laser, gates ◄─ lrp_shot ── shot contexts, closes ──► lrp_ingress ◄── TDC  │
+                   ▲  boundary                              │ 4 updates, close│
+                   └── buffer states ── lrp_hist ◄──────────┘                 │
+                                          │ readout (fork) ──────────┐        │
+                                          ▼                          ▼        │
+               lrp_bgest ─► lrp_mf ─► lrp_peak ─► lrp_range ─► lrp_out ─► AXI-S, AXI4
+                                                      │                │
+                                                      ▼                │ frame done
+                                                  lrp_zoom ◄───────────┘
+
+Boundary
+--------
+
+``lrp_shot`` raises ``boundary_o`` for one cycle (the ``frame_sync_o`` cycle B) with the
+frame's buffer. In that cycle:
+
+- ``lrp_shot`` reads ``next_snapshot_i`` combinationally for slot 0 and registers the profile
+  fields it needs for the rest of the frame;
+- ``lrp_regs`` writes ``snapshots[buffer]`` from ``next_snapshot`` (visible from B+1), advances
+  the frame number, the INTERLEAVE alternation and the dump counters, and clears the buffer's
+  per-frame counters;
+- ``lrp_hist`` moves the buffer from FREE to ACCUMULATING;
+- ``lrp_ingress`` clears the buffer's out-of-window counts.
+
+``next_snapshot`` depends only on registers of ``lrp_regs`` and on ``auto_windows`` from
+``lrp_zoom``. ``next_profile`` and ``next_binning`` depend only on registers of ``lrp_regs``,
+and ``lrp_zoom`` derives ``auto_windows`` combinationally from its applied tracks and
+``next_profile``, so a boundary one cycle after a frame completes already sees the applied
+tracks.
+
+Sequencer to ingress
+--------------------
+
+- ``shot_push`` pulses in the trigger cycle T of every fired shot, with its buffer, ID and
+  index.
+- ``shot_close`` pulses in cycle T + spad_off + tdc_bound of every fired shot. Events that reach
+  the ports in that cycle still belong to the shot.
+- ``frame_close_valid`` pulses in cycle t(shots-1) + spad_off + tdc_bound with the buffer and the
+  fired count, in the same cycle as the last shot's close when that slot fired. The ingress
+  handles the shot close first.
+
+Ingress to histogram
+--------------------
+
+Four lanes of ``hist_update_t`` per cycle, no backpressure. ``close_valid_o`` carries the
+frame's close (buffer and fired count) in a cycle after the frame's last update. The histogram
+keeps the close in order behind the frame's updates. The out-of-window counts are read
+combinationally through ``oow_read_buffer``, ``oow_read_channel`` and ``oow_read_count``.
+
+Histogram to processing
+-----------------------
+
+``buffer_state_o`` and ``shots_fired_o`` are registered. ``frame_done.valid`` frees its buffer
+in the next cycle.
+
+The readout beat goes to two consumers, ``lrp_bgest`` (``readout_valid``/``readout_ready``) and
+the DMA dump in ``lrp_out`` (``dump_valid``/``dump_ready``). Each side sees its own valid until
+it has taken the beat, and the next beat comes only after both sides took the current one. The
+dump side takes every beat, dump frame or not, and discards what it does not write.
+
+Processing stream
+-----------------
+
+- ``lrp_bgest`` turns readout beats into ``value_beat_t`` one to one, and sends one
+  ``channel_info_t`` per channel, in channel order, no earlier than the channel's last value
+  beat.
+- ``lrp_mf`` turns value beats into ``filtered_beat_t`` one to one and forwards the channel
+  infos in order.
+- ``lrp_peak`` sends, per channel in order, the channel's echoes (``ItemEcho``, strongest
+  first), then ``ItemChannelEnd`` with the echo count, and after the frame's last channel
+  ``ItemFrameEnd``.
+- ``lrp_range`` turns each echo into a point item and passes the channel and frame ends through
+  in order.
+- ``lrp_zoom`` sees every point item that ``lrp_out`` accepts and never stalls.
+- ``lrp_out`` sends the records, a trailer per frame end, and reports ``frame_done`` once the
+  trailer is accepted and every DMA response of the frame is back.
+
+The multi-cycle divider ``lrp_divider`` serves ``lrp_bgest`` and ``lrp_range``, one instance
+each.
+
+DMA descriptors
+---------------
+
+A write to ``DMA_LOAD`` makes ``lrp_regs`` send four descriptor beats (index 0 to 3) over
+``desc_valid``/``desc_ready``, each with one dimension and one modifier, ``dim_valid`` and
+``mod_valid`` set below the stream's counts, and ``last`` on index 3 with the counts.
+``lrp_out`` checks the set and answers with one ``load_result_valid`` pulse.

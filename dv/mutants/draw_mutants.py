@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Draw the one-line RTL faults once and append them to the mutant table.
+
+Lines are drawn with shuf from a fixed random source, half from control logic, and each
+line's fault is the first operator of a fixed list that applies to it, taken from a
+position also drawn with shuf. Rows already in the table are kept; a later draw only adds.
+"""
+import csv
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
+PER_UNIT = 3
+
+# Unit, the files its lines come from, and the test that must catch its faults
+UNITS = [
+    ("regs", ["lrp_regs"], "regs"),
+    ("shot", ["lrp_shot", "lrp_safety"], "shot"),
+    ("ingress", ["lrp_ingress"], "ingress"),
+    ("hist", ["lrp_hist"], "hist"),
+    ("bgest", ["lrp_bgest", "lrp_log2", "lrp_divider"], "bgest"),
+    ("mf", ["lrp_mf"], "mf"),
+    ("peak", ["lrp_peak", "lrp_isqrt"], "peak"),
+    ("range", ["lrp_range"], "range"),
+    ("zoom", ["lrp_zoom"], "zoom"),
+    ("out", ["lrp_out"], "out"),
+]
+
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![-+=<>])>(?![>=])", ">="),
+    (r"(?<![+])\+(?![+:])", "-"),
+    (r"(?<![-])-(?![-:>])", "+"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r"\^", "&"),
+]
+
+CONTROL_WORDS = ("if (", "valid", "ready", "state", "enable", "done", "full", "empty",
+                 "last", "start", "busy", "hold", "pending", "grant", "case (")
+
+
+def candidate_lines(path):
+    rows = []
+    in_assertion = False
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            code = text.split("//", 1)[0].rstrip()
+            stripped = code.strip()
+            if not stripped or stripped.startswith(("`", "input", "output", "logic", "localparam",
+                                                    "parameter", "typedef", "import", "module",
+                                                    "end", "for (", "genvar", ".")):
+                continue
+            if "LRP_ASSERT" in stripped or "LRP_COVER" in stripped or "property" in stripped:
+                continue
+            if not ("<=" in stripped or "=" in stripped or stripped.startswith(("if", "else if"))):
+                continue
+            if not any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
+                continue
+            kind = "control" if any(w in stripped for w in CONTROL_WORDS) else "data"
+            rows.append((number, kind, code))
+    return rows
+
+
+def shuf(items, seed_name, count):
+    if not items:
+        return []
+    source = f"/tmp/lrp_shuf_{seed_name}"
+    with open(source, "wb") as handle:
+        handle.write((seed_name * 4096).encode()[:65536])
+    text = "\n".join(str(i) for i in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), "--random-source", source], input=text,
+                         capture_output=True, text=True, check=True).stdout.split()
+    os.remove(source)
+    return [items[int(i)] for i in out]
+
+
+def mutate(code, seed_name):
+    applicable = [(p, r) for p, r in OPERATORS if re.search(p, code.split("<=", 1)[-1])]
+    if not applicable:
+        return None
+    pattern, replacement = shuf(applicable, seed_name, 1)[0]
+    head, sep, tail = code.partition("<=") if "<=" in code and not code.strip().startswith("if") else ("", "", code)
+    new_tail = re.sub(pattern, replacement, tail, count=1)
+    if new_tail == tail:
+        return None
+    return head + sep + new_tail
+
+
+def main():
+    rows = []
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            rows = list(csv.DictReader(handle))
+    drawn_units = {row["unit"] for row in rows}
+    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    control_first = True
+    for unit, prefixes, test in UNITS:
+        if unit in drawn_units:
+            control_first = not control_first
+            continue
+        files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
+                       if f.endswith(".sv") and any(f == p + ".sv" or f.startswith(p + "_")
+                                                    for p in prefixes))
+        if not files:
+            print(f"{unit}: no RTL yet, not drawn")
+            control_first = not control_first
+            continue
+        pool = {"control": [], "data": []}
+        for name in files:
+            for number, kind, code in candidate_lines(os.path.join(ROOT, "rtl", name)):
+                pool[kind].append((name, number, code))
+        wanted = {"control": 2, "data": 1} if control_first else {"control": 1, "data": 2}
+        control_first = not control_first
+        for kind in ("control", "data"):
+            for name, number, code in shuf(pool[kind], f"lrp-{unit}-{kind}", wanted[kind] + 4):
+                if wanted[kind] == 0:
+                    break
+                new = mutate(code, f"lrp-{unit}-{name}-{number}")
+                if new is None:
+                    continue
+                rows.append({"id": next_id, "unit": unit, "file": f"rtl/{name}", "line": number,
+                             "class": kind, "old": code.strip(), "new": new.strip(), "test": test})
+                next_id += 1
+                wanted[kind] -= 1
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS)
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"{len(rows)} rows in the table")
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,113 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run the test that must catch it."""
+import argparse
+import concurrent.futures
+import csv
+import os
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+
+def read_list(path):
+    entries = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, reason = line.partition(" ")
+                    entries[key] = reason.strip()
+    return entries
+
+
+def manifest_tests(unit):
+    names = []
+    with open(os.path.join(ROOT, "dv", "tests.txt")) as handle:
+        for line in handle:
+            line = line.split("#", 1)[0].strip()
+            if line:
+                name = line.split()[0]
+                if name == unit or name.startswith(unit + "_"):
+                    names.append(name)
+    return names
+
+
+def run_mutant(row, work):
+    copy = os.path.join(work, f"m{row['id']}")
+    for part in ("rtl", "dv", "syn", "tools", "Makefile"):
+        source = os.path.join(ROOT, part)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(copy, part), ignore=shutil.ignore_patterns("build"))
+        elif os.path.exists(source):
+            shutil.copy(source, copy)
+    path = os.path.join(copy, row["file"])
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].split("//", 1)[0].strip() != row["old"]:
+        return row, "line gone", ""
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    tests = manifest_tests(row["test"])
+    if not tests:
+        return row, "no test", ""
+    build = subprocess.run(["bash", "-c", f"cd {copy} && $SIM_ELAB_CMD"], capture_output=True, text=True,
+                           env=dict(os.environ, UNIT=row["test"]))
+    if build.returncode != 0:
+        return row, "does not build", build.stdout[-2000:] + build.stderr[-2000:]
+    result = subprocess.run([sys.executable, os.path.join(copy, "dv", "scripts", "run_tests.py"),
+                             os.path.join(copy, "dv", "tests.txt"), "--jobs", "1",
+                             "--build", os.path.join(copy, "build"), "--known", "/dev/null",
+                             "--only", *tests], capture_output=True, text=True)
+    output = result.stdout
+    timed_out = "exit timeout" in output
+    killed = result.returncode != 0 and not timed_out
+    shutil.rmtree(copy, ignore_errors=True)
+    return row, "killed" if killed else ("timed out" if timed_out else "survived"), output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("table")
+    parser.add_argument("build")
+    parser.add_argument("--all", action="store_true", help="every row, not only units in CI")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+
+    with open(args.table) as handle:
+        rows = list(csv.DictReader(handle))
+    in_ci = read_list(os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
+    waived = read_list(os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
+    if not args.all:
+        rows = [r for r in rows if r["unit"] in in_ci]
+    os.makedirs(args.build, exist_ok=True)
+    work = tempfile.mkdtemp(dir=args.build)
+    bad = 0
+    killed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, output in pool.map(lambda r: run_mutant(r, work), rows):
+            label = f"mutant {row['id']:>2} {row['unit']:<8} {row['file']}:{row['line']}"
+            if verdict == "killed":
+                killed += 1
+                print(f"ok      {label} killed")
+            elif verdict == "survived" and row["id"] in waived:
+                print(f"WAIVED  {label} survived: {waived[row['id']]}")
+            else:
+                bad += 1
+                print(f"FAILED  {label} {verdict}")
+                for line in output.splitlines()[-10:]:
+                    print(f"    {line}")
+    shutil.rmtree(work, ignore_errors=True)
+    print(f"mutants: {killed} killed of {len(rows)}")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad or not rows else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,2 @@
+lrp_ram_1r1w_asap7.sv
+../../syn/models/fakeregfile_128x64.sv
