@@ -1,0 +1,28 @@
+lrp_divider
+===========
+
+``lrp_divider`` is an unsigned restoring divider that retires one quotient bit per cycle.
+``lrp_bgest`` and ``lrp_range`` each have one instance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port or parameter
+     - meaning
+   * - ``DividendWidth``, ``DivisorWidth``
+     - operand widths, also the widths of ``quotient_o`` and ``remainder_o``
+   * - ``start_i``
+     - takes ``dividend_i`` and ``divisor_i``, only while ``busy_o`` is low
+   * - ``busy_o``
+     - high for ``DividendWidth`` cycles after the start cycle
+   * - ``done_o``
+     - one-cycle pulse, ``DividendWidth + 1`` cycles after the start cycle
+   * - ``quotient_o``, ``remainder_o``
+     - valid from ``done_o`` until the cycle after the next start
+
+A new start may come in the cycle of ``done_o``. A start while busy is ignored, and an
+assertion flags it. Each step compares the partial remainder with the divisor in one
+``DivisorWidth + 2``-bit subtraction.
+
+A zero divisor gives a quotient of all ones and a remainder equal to the dividend modulo
+``2^DivisorWidth``. Callers that can see a zero divisor handle it themselves.

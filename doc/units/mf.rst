@@ -1,0 +1,44 @@
+lrp_mf
+======
+
+``lrp_mf`` filters each value beat into one filtered beat of four outputs and forwards the
+channel infos in order. It takes one beat per cycle. A beat is valid at the output 8 cycles
+after the cycle in which it was accepted when nothing stalls.
+
+Datapath
+--------
+
+The kernel comes from ``snapshots_i[buffer]`` of each beat. Taps at or above
+``kernel_meta.length`` are forced to zero, so stale calibration entries never leak into a short
+kernel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - window of the group and the 15 bins before it, masked taps
+   * - 2
+     - 64 products of a signed 8-bit tap and a 22-bit value
+   * - 3 to 6
+     - four adder trees of 16 products, one level per stage
+   * - 7
+     - saturation to 32 bits
+
+A segment starts at group 0, and at group 128 when the beat's ``windowed`` flag is set. The
+window then holds zeros before the group, which gives the zero history of ``lfilter``.
+
+Flow control
+------------
+
+Every stage advances together while the two-entry output FIFO is not full. The infos pass
+through a two-entry FIFO of their own. An info leaves only after the last filtered beat of its
+channel has been accepted at ``out_o``, which keeps the order that ``lrp_peak`` expects.
+
+Assertions
+----------
+
+The unit asserts that its outputs hold while stalled, that neither FIFO overflows, that an info
+never leaves ahead of its channel, that the kernel length is 1 to 16 and that the groups of a
+channel arrive in order.

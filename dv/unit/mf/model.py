@@ -1,0 +1,133 @@
+#!/usr/bin/env python3
+import argparse
+import os
+
+import numpy as np
+from scipy.signal import lfilter
+
+NUM_BINS = 1024
+BINS_PER_GROUP = 4
+SEGMENT_BINS = 512
+MAX_TAPS = 16
+VALUE_MAX = (1 << 22) - 1
+FILTERED_MAX = (1 << 31) - 1
+FILTERED_MIN = -(1 << 31)
+
+
+def filter_segment(taps, values):
+    """y[i] = sum of k[j] * c[i - j] over the segment, with zero history."""
+    out = np.zeros(len(values), dtype=np.int64)
+    for j, tap in enumerate(taps):
+        out[j:] += int(tap) * values[:len(values) - j]
+    reference = lfilter(np.asarray(taps, dtype=np.float64), [1.0],
+                        values.astype(np.float64))
+    # Sums stay below 2^53, so float64 is exact here.
+    assert np.array_equal(out, reference.astype(np.int64)), "lfilter disagrees"
+    return out
+
+
+def filter_channel(taps, values, windowed):
+    if windowed:
+        return np.concatenate((filter_segment(taps, values[:SEGMENT_BINS]),
+                               filter_segment(taps, values[SEGMENT_BINS:])))
+    return filter_segment(taps, values)
+
+
+def random_values(rng, kind):
+    if kind == "max":
+        return np.full(NUM_BINS, VALUE_MAX, dtype=np.int64)
+    if kind == "large":
+        values = rng.integers(VALUE_MAX // 2, VALUE_MAX + 1, NUM_BINS)
+        values[rng.integers(0, NUM_BINS, 40)] = 0
+        return values
+    if kind == "edges":
+        # Steps at the segment edge and the channel's ends show any leaked history.
+        values = rng.integers(0, 200, NUM_BINS) << 4
+        values[SEGMENT_BINS - 16:SEGMENT_BINS] = VALUE_MAX
+        values[NUM_BINS - 16:] = VALUE_MAX
+        return values
+    values = rng.poisson(30, NUM_BINS) << 4
+    for _ in range(rng.integers(1, 4)):
+        centre = rng.integers(0, NUM_BINS)
+        values[max(0, centre - 3):centre + 3] += rng.integers(0, 1 << 20)
+    return np.minimum(values, VALUE_MAX)
+
+
+def build_frames(rng):
+    frames = []
+
+    def frame(buffer, length, taps, channels):
+        full = list(taps) + [int(t) for t in rng.integers(-128, 128, MAX_TAPS - len(taps))]
+        frames.append({"buffer": buffer, "length": length, "centre": int(rng.integers(0, length)),
+                       "taps": full, "channels": channels})
+
+    def channels(count, kinds, windowed_share):
+        out = []
+        for index in range(count):
+            channel = int(rng.integers(0, 64))
+            windowed = bool(rng.random() < windowed_share)
+            out.append((channel, windowed, random_values(rng, kinds[index % len(kinds)])))
+        return out
+
+    frame(0, 1, [5], channels(3, ["normal", "edges"], 0.5))
+    frame(1, 3, [-3, 7, -2], channels(4, ["normal", "edges", "large"], 0.5))
+    frame(0, 16, [int(t) for t in rng.integers(-128, 128, 16)],
+          channels(5, ["large", "normal", "edges"], 0.4))
+    frame(1, 16, [127] * 16, channels(2, ["max", "large"], 0.5))
+    frame(0, 16, [-128] * 16, channels(2, ["max", "edges"], 0.5))
+    frame(1, 5, [int(t) for t in rng.integers(-128, 128, 5)], channels(4, ["normal", "edges"], 1.0))
+    frame(0, 2, [-128, 127], channels(3, ["large", "edges"], 0.0))
+    frame(1, 15, [int(t) for t in rng.integers(-128, 128, 15)], channels(3, ["normal", "large"], 0.5))
+    frame(0, 16, [int(t) for t in rng.integers(-20, 40, 16)], channels(64, ["normal"], 0.3))
+    return frames
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("outdir")
+    parser.add_argument("--seed", type=int, default=20261221)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    frames = build_frames(rng)
+    os.makedirs(args.outdir, exist_ok=True)
+
+    config_lines = [f"{len(frames)}"]
+    value_lines = []
+    filtered_lines = []
+    info_lines = []
+    saturated = [0, 0]
+    for frame in frames:
+        buffer = frame["buffer"]
+        taps = frame["taps"][:frame["length"]]
+        config_lines.append(" ".join(str(v) for v in (
+            buffer, frame["length"], frame["centre"], len(frame["channels"]), *frame["taps"])))
+        for position, (channel, windowed, values) in enumerate(frame["channels"]):
+            assert values.min() >= 0 and values.max() <= VALUE_MAX
+            raw = filter_channel(taps, values, windowed)
+            saturated[0] += int(np.count_nonzero(raw > FILTERED_MAX))
+            saturated[1] += int(np.count_nonzero(raw < FILTERED_MIN))
+            filtered = np.clip(raw, FILTERED_MIN, FILTERED_MAX)
+            last_frame = position == len(frame["channels"]) - 1
+            for group in range(NUM_BINS // BINS_PER_GROUP):
+                last_channel = group == NUM_BINS // BINS_PER_GROUP - 1
+                bins = slice(group * 4, group * 4 + 4)
+                tail = (int(windowed), int(last_channel), int(last_channel and last_frame))
+                value_lines.append(" ".join(str(int(v)) for v in (
+                    buffer, channel, group, *values[bins], *tail)))
+                filtered_lines.append(" ".join(str(int(v)) for v in (
+                    buffer, channel, group, *filtered[bins], *tail)))
+            info_lines.append(" ".join(str(int(v)) for v in (
+                buffer, channel, rng.integers(0, VALUE_MAX + 1), int(windowed),
+                rng.integers(0, 2), rng.integers(0, 2), int(last_frame))))
+
+    for name, lines in (("config.txt", config_lines), ("values.txt", value_lines),
+                        ("filtered.txt", filtered_lines), ("infos.txt", info_lines)):
+        with open(os.path.join(args.outdir, name), "w", encoding="ascii") as handle:
+            handle.write("\n".join(lines) + "\n")
+    assert saturated[0] > 0 and saturated[1] > 0
+    print(f"model: {len(frames)} frames, {len(value_lines)} beats, {len(info_lines)} channels, "
+          f"{saturated[0]} bins saturated high and {saturated[1]} low, lfilter agrees")
+
+
+if __name__ == "__main__":
+    main()

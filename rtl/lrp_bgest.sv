@@ -1,0 +1,423 @@
+// Pile-up correction and per-channel ambient level of the readout stream.
+// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
+// synchronous use of that net.
+// verilator lint_off SYNCASYNCNET
+module lrp_bgest
+  import lrp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input snapshot_t   [NumBuffers-1:0] snapshots_i,
+    input shot_count_t [NumBuffers-1:0] shots_fired_i,
+
+    // OUT-OF-WINDOW COUNTS
+    output buffer_t                         oow_read_buffer_o,
+    output channel_t                        oow_read_channel_o,
+    input  logic     [OutOfWindowWidth-1:0] oow_read_count_i,
+
+    // READOUT
+    input  logic          in_valid_i,
+    output logic          in_ready_o,
+    input  readout_beat_t in_i,
+
+    // VALUES
+    output logic        out_valid_o,
+    input  logic        out_ready_i,
+    output value_beat_t out_o,
+
+    // CHANNEL INFOS
+    output logic          info_valid_o,
+    input  logic          info_ready_i,
+    output channel_info_t info_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
+  localparam int unsigned LaneWidth = $clog2(BinsPerGroup);
+  localparam int unsigned AmbientSumWidth = 32;
+  localparam int unsigned BlockWidth = ValueWidth + 6;
+  localparam int unsigned BlockGroups = 16;  // 64 bins
+  localparam int unsigned BlockGroupWidth = $clog2(BlockGroups);
+  localparam int unsigned PendingWidth = 3;
+  localparam logic [BlockWidth-1:0] BlockMax = '1;
+
+  // What travels beside the correction pipeline
+  typedef struct packed {
+    buffer_t                   buffer;
+    channel_t                  channel;
+    group_t                    group;
+    count_t [BinsPerGroup-1:0] counts;
+    logic                      windowed;
+    logic                      corrected;
+    logic [BinsPerGroup-1:0]   in_ambient;
+    logic                      block_valid;
+    logic                      saturated;
+    logic                      last_in_channel;
+    logic                      last_in_frame;
+  } tag_t;
+
+  // What travels beside the values after correction
+  typedef struct packed {
+    buffer_t  buffer;
+    channel_t channel;
+    group_t   group;
+    logic     windowed;
+    logic     block_valid;
+    logic     saturated;
+    logic     clamped;
+    logic     last_in_channel;
+    logic     last_in_frame;
+  } meta_t;
+
+  logic advance;
+
+  // PER-BUFFER AMBIENT WINDOW END
+  // The end is registered from the snapshot, which is written at the boundary and read only
+  // after the frame has closed.
+  logic [BinWidth:0] ambient_end_q[NumBuffers];
+
+  always_ff @(posedge clk_i) begin
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      ambient_end_q[buffer] <= (BinWidth + 1)'(snapshots_i[buffer].profile.ambient_start) +
+          snapshots_i[buffer].profile.ambient_length;
+    end
+  end
+
+  // INPUT STAGE
+  logic          in_valid_q;
+  readout_beat_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (advance) begin
+      in_valid_q <= in_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      in_q <= in_i;
+    end
+  end
+
+  assign in_ready_o = advance;
+
+  // CHANNEL SETTINGS
+  // Only the binning, pile-up, ambient and window fields of the snapshot are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  snapshot_t        snapshot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  channel_windows_t windows;
+  tag_t             tag_in;
+
+  assign snapshot = snapshots_i[in_q.buffer];
+  assign windows  = snapshot.windows[in_q.channel];
+
+  always_comb begin
+    tag_in = '0;
+    tag_in.buffer = in_q.buffer;
+    tag_in.channel = in_q.channel;
+    tag_in.group = in_q.group;
+    tag_in.counts = in_q.counts;
+    tag_in.windowed = snapshot.binning == BinningZoom && (windows[0].valid || windows[1].valid);
+    tag_in.corrected = !tag_in.windowed && snapshot.profile.pileup_enable;
+    tag_in.block_valid = windows[in_q.group[GroupWidth-1]].valid;
+    tag_in.saturated = in_q.saturated;
+    tag_in.last_in_channel = in_q.last_in_channel;
+    tag_in.last_in_frame = in_q.last_in_frame;
+    for (int lane = 0; lane < BinsPerGroup; lane++) begin
+      logic [BinWidth:0] bin;
+      bin = {1'b0, in_q.group, LaneWidth'(lane)};
+      tag_in.in_ambient[lane] = bin >= (BinWidth + 1)'(snapshot.profile.ambient_start) &&
+          bin < ambient_end_q[in_q.buffer];
+    end
+  end
+
+  // CORRECTION
+  logic                      corrected_valid;
+  value_t [BinsPerGroup-1:0] corrected_values;
+  logic                      corrected_clamped;
+  tag_t                      tag_out;
+
+  lrp_bgest_coates #(
+      .TagWidth($bits(tag_t))
+  ) u_coates (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .advance_i  (advance),
+      .valid_i    (in_valid_q),
+      .group_i    (in_q.group),
+      .counts_i   (in_q.counts),
+      .shots_i    (shots_fired_i[in_q.buffer]),
+      .dead_time_i(TauWidth'(snapshot.profile.dead_time)),
+      .tag_i      (tag_in),
+      .valid_o    (corrected_valid),
+      .values_o   (corrected_values),
+      .clamped_o  (corrected_clamped),
+      .tag_o      (tag_out)
+  );
+
+  // STAGE 1: VALUE SELECT
+  logic                      valid_1_q;
+  value_t [BinsPerGroup-1:0] values_1_q;
+  value_t [BinsPerGroup-1:0] ambient_1_q;
+  meta_t                     meta_1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      meta_1_q.buffer <= tag_out.buffer;
+      meta_1_q.channel <= tag_out.channel;
+      meta_1_q.group <= tag_out.group;
+      meta_1_q.windowed <= tag_out.windowed;
+      meta_1_q.block_valid <= tag_out.block_valid;
+      meta_1_q.saturated <= tag_out.saturated;
+      meta_1_q.clamped <= tag_out.corrected && corrected_clamped;
+      meta_1_q.last_in_channel <= tag_out.last_in_channel;
+      meta_1_q.last_in_frame <= tag_out.last_in_frame;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        value_t value;
+        value = tag_out.corrected ? corrected_values[lane] :
+            ValueWidth'(tag_out.counts[lane]) << ValueFracBits;
+        values_1_q[lane]  <= value;
+        ambient_1_q[lane] <= (tag_out.windowed || tag_out.in_ambient[lane]) ? value : '0;
+      end
+    end
+  end
+
+  // STAGE 2: PAIR SUMS
+  logic                      valid_2_q;
+  value_t [BinsPerGroup-1:0] values_2_q;
+  logic   [    ValueWidth:0] pair_low_2_q;
+  logic   [    ValueWidth:0] pair_high_2_q;
+  meta_t                     meta_2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      values_2_q    <= values_1_q;
+      meta_2_q      <= meta_1_q;
+      pair_low_2_q  <= (ValueWidth + 1)'(ambient_1_q[0]) + ambient_1_q[1];
+      pair_high_2_q <= (ValueWidth + 1)'(ambient_1_q[2]) + ambient_1_q[3];
+    end
+  end
+
+  // STAGE 3: GROUP SUM
+  logic                      valid_3_q;
+  value_t [BinsPerGroup-1:0] values_3_q;
+  logic   [  ValueWidth+1:0] group_sum_3_q;
+  meta_t                     meta_3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      values_3_q    <= values_2_q;
+      meta_3_q      <= meta_2_q;
+      group_sum_3_q <= (ValueWidth + 2)'(pair_low_2_q) + pair_high_2_q;
+    end
+  end
+
+  // STAGE 4: CHANNEL ACCUMULATORS
+  // Each accumulator holds the channel's total up to and including the beat in stage 4.
+  // Stage 4 keeps the whole record, though its flags are already in the accumulators.
+  logic                         valid_4_q;
+  value_t [   BinsPerGroup-1:0] values_4_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  meta_t                        meta_4_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [AmbientSumWidth-1:0] ambient_sum_q;
+  logic   [     BlockWidth-1:0] block_sum_q;
+  logic   [     BlockWidth-1:0] block_min_q;
+  logic                         saturated_q;
+  logic                         clamped_q;
+  logic                         first_3;
+  logic                         block_first_3;
+
+  assign first_3       = meta_3_q.group == '0;
+  assign block_first_3 = meta_3_q.group[BlockGroupWidth-1:0] == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      values_4_q <= values_3_q;
+      meta_4_q   <= meta_3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ambient_sum_q <= '0;
+      block_sum_q   <= '0;
+      saturated_q   <= 1'b0;
+      clamped_q     <= 1'b0;
+    end else if (advance && valid_3_q) begin
+      ambient_sum_q <= (first_3 ? '0 : ambient_sum_q) + AmbientSumWidth'(group_sum_3_q);
+      block_sum_q   <= (block_first_3 ? '0 : block_sum_q) + BlockWidth'(group_sum_3_q);
+      saturated_q   <= (first_3 ? 1'b0 : saturated_q) || meta_3_q.saturated;
+      clamped_q     <= (first_3 ? 1'b0 : clamped_q) || meta_3_q.clamped;
+    end
+  end
+
+  // LEAST BLOCK OF THE VALID WINDOWS
+  logic                  block_end_4;
+  logic [BlockWidth-1:0] block_candidate;
+  logic [BlockWidth-1:0] block_min_next;
+
+  assign block_end_4 = meta_4_q.group[BlockGroupWidth-1:0] == BlockGroupWidth'(BlockGroups - 1);
+  assign block_candidate = meta_4_q.block_valid ? block_sum_q : BlockMax;
+
+  always_comb begin
+    if (meta_4_q.group == group_t'(BlockGroups - 1)) begin
+      block_min_next = block_candidate;
+    end else if (block_candidate < block_min_q) begin
+      block_min_next = block_candidate;
+    end else begin
+      block_min_next = block_min_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_min_q <= BlockMax;
+    end else if (advance && valid_4_q && block_end_4) begin
+      block_min_q <= block_min_next;
+    end
+  end
+
+  // STAGE VALIDS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_1_q <= 1'b0;
+      valid_2_q <= 1'b0;
+      valid_3_q <= 1'b0;
+      valid_4_q <= 1'b0;
+    end else if (advance) begin
+      valid_1_q <= corrected_valid;
+      valid_2_q <= valid_1_q;
+      valid_3_q <= valid_2_q;
+      valid_4_q <= valid_3_q;
+    end
+  end
+
+  // AMBIENT JOB
+  logic job_valid;
+  logic job_ready;
+  logic ambient_valid;
+  logic ambient_ready;
+  channel_info_t ambient_info;
+
+  assign job_valid = advance && valid_4_q && meta_4_q.last_in_channel;
+
+  lrp_bgest_ambient u_ambient (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .snapshots_i        (snapshots_i),
+      .job_valid_i        (job_valid),
+      .job_ready_o        (job_ready),
+      .job_buffer_i       (meta_4_q.buffer),
+      .job_channel_i      (meta_4_q.channel),
+      .job_windowed_i     (meta_4_q.windowed),
+      .job_sum_i          (ambient_sum_q),
+      .job_block_min_i    (block_min_next),
+      .job_saturated_i    (saturated_q),
+      .job_clamped_i      (clamped_q),
+      .job_last_in_frame_i(meta_4_q.last_in_frame),
+      .oow_read_buffer_o  (oow_read_buffer_o),
+      .oow_read_channel_o (oow_read_channel_o),
+      .oow_read_count_i   (oow_read_count_i),
+      .info_valid_o       (ambient_valid),
+      .info_ready_i       (ambient_ready),
+      .info_o             (ambient_info)
+  );
+
+  // OUTPUT FIFO
+  // Two entries with a registered full flag, so the pipeline's advance never depends on
+  // out_ready_i in the same cycle.
+  localparam int unsigned OutDepth = 2;
+
+  value_beat_t out_entry_q[OutDepth];
+  logic out_head_q;
+  logic out_tail_q;
+  logic [1:0] out_count_q;
+  logic out_push;
+  logic out_pop;
+  value_beat_t out_beat;
+
+  always_comb begin
+    out_beat                 = '0;
+    out_beat.buffer          = meta_4_q.buffer;
+    out_beat.channel         = meta_4_q.channel;
+    out_beat.group           = meta_4_q.group;
+    out_beat.values          = values_4_q;
+    out_beat.windowed        = meta_4_q.windowed;
+    out_beat.last_in_channel = meta_4_q.last_in_channel;
+    out_beat.last_in_frame   = meta_4_q.last_in_frame;
+  end
+
+  assign advance  = out_count_q != 2'(OutDepth) && !(valid_4_q && meta_4_q.last_in_channel &&
+      !job_ready);
+  assign out_push = advance && valid_4_q;
+  assign out_pop = out_valid_o && out_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_q  <= 1'b0;
+      out_tail_q  <= 1'b0;
+      out_count_q <= '0;
+    end else begin
+      if (out_push) begin
+        out_tail_q <= !out_tail_q;
+      end
+      if (out_pop) begin
+        out_head_q <= !out_head_q;
+      end
+      out_count_q <= out_count_q + 2'(out_push) - 2'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_push) begin
+      out_entry_q[out_tail_q] <= out_beat;
+    end
+  end
+
+  assign out_valid_o = out_count_q != '0;
+  assign out_o       = out_entry_q[out_head_q];
+
+  // INFO ORDER
+  // A channel's info leaves only after the channel's last value beat has been accepted.
+  logic [PendingWidth-1:0] pending_q;
+  logic last_accepted;
+  logic info_accepted;
+
+  assign last_accepted = out_pop && out_o.last_in_channel;
+  assign info_accepted = info_valid_o && info_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PendingWidth'(last_accepted) - PendingWidth'(info_accepted);
+    end
+  end
+
+  assign info_valid_o  = ambient_valid && pending_q != '0;
+  assign ambient_ready = info_ready_i && pending_q != '0;
+  assign info_o        = ambient_info;
+
+  // ASSERTIONS
+  `LRP_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i, rst_ni)
+  `LRP_ASSERT(InfoHeld, info_valid_o && !info_ready_i |=> info_valid_o && $stable(info_o), clk_i,
+              rst_ni)
+  `LRP_ASSERT(OutFifoBounded, out_count_q <= 2'(OutDepth), clk_i, rst_ni)
+  `LRP_ASSERT(NoPushWhenFull, out_push |-> out_count_q != 2'(OutDepth) || out_pop, clk_i, rst_ni)
+  `LRP_ASSERT(PendingBounded, pending_q < PendingWidth'(OutDepth + 2), clk_i, rst_ni)
+  `LRP_ASSERT(InfoMatchesChannel, info_accepted |-> pending_q != '0, clk_i, rst_ni)
+  `LRP_ASSERT(JobTaken, job_valid |-> job_ready, clk_i, rst_ni)
+  `LRP_ASSERT(WindowedNotClamped, valid_3_q && meta_3_q.windowed |-> !meta_3_q.clamped, clk_i,
+              rst_ni)
+  `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(OutKnown, out_valid_o ? out_o : '0, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(InfoValidKnown, info_valid_o, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(InfoKnown, info_valid_o ? info_o : '0, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(InReadyKnown, in_ready_o, clk_i, rst_ni)
+
+endmodule

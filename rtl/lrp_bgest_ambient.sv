@@ -1,0 +1,284 @@
+// Per-channel ambient level, computed once the channel's last bin has passed.
+// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
+// synchronous use of that net.
+// verilator lint_off SYNCASYNCNET
+module lrp_bgest_ambient
+  import lrp_pkg::*;
+#(
+    localparam int unsigned SumWidth = 32,  // sum of up to 1,024 values of UQ18.4
+    localparam int unsigned BlockWidth = ValueWidth + 6  // sum of 64 values
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input snapshot_t [NumBuffers-1:0] snapshots_i,
+
+    // JOB FROM THE LAST BIN OF A CHANNEL
+    input  logic                      job_valid_i,
+    output logic                      job_ready_o,
+    input  buffer_t                   job_buffer_i,
+    input  channel_t                  job_channel_i,
+    input  logic                      job_windowed_i,
+    input  logic     [  SumWidth-1:0] job_sum_i,           // ambient window of a coarse channel
+    input  logic     [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
+    input  logic                      job_saturated_i,
+    input  logic                      job_clamped_i,
+    input  logic                      job_last_in_frame_i,
+
+    // OUT-OF-WINDOW COUNTS
+    output buffer_t                         oow_read_buffer_o,
+    output channel_t                        oow_read_channel_o,
+    input  logic     [OutOfWindowWidth-1:0] oow_read_count_i,
+
+    // RESULT
+    output logic          info_valid_o,
+    input  logic          info_ready_i,
+    output channel_info_t info_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned SpanWidth = TickWidth + 2;
+  localparam int unsigned DividendWidth = 32;
+  localparam int unsigned DivisorWidth = SpanWidth;
+  localparam int unsigned BlockShift = 6;
+  localparam logic [ValueWidth-1:0] ValueMax = '1;
+
+  typedef enum logic [3:0] {
+    StateIdle,
+    StateEnds,
+    StateClip,
+    StateOverlap,
+    StateCover,
+    StateCovered,
+    StateSpan,
+    StateStart,
+    StateDivide,
+    StateHold
+  } state_e;
+
+  typedef logic [SpanWidth-1:0] span_t;
+
+  state_e state_q;
+
+  // JOB AND CONFIGURATION
+  buffer_t buffer_q;
+  channel_t channel_q;
+  logic windowed_q;
+  logic [SumWidth-1:0] sum_q;
+  logic [BlockWidth-1:0] block_min_q;
+  logic saturated_q;
+  logic clamped_q;
+  logic last_in_frame_q;
+  logic [OutOfWindowWidth-1:0] count_q;
+  logic [BinWidth:0] length_q;
+  logic [ZoomShiftWidth-1:0] zoom_shift_q;
+  span_t gate_start_q;
+  span_t gate_end_q;
+  logic [NumWindows-1:0] window_valid_q;
+  span_t window_start_q[NumWindows];
+
+  // SPAN ARITHMETIC
+  span_t window_end_q[NumWindows];
+  span_t gate_length_q;
+  span_t clip_low_q[NumWindows];
+  span_t clip_high_q[NumWindows];
+  span_t both_low_q;
+  span_t both_high_q;
+  span_t overlap_q[NumWindows];
+  span_t both_clip_low_q;
+  span_t both_clip_high_q;
+  span_t single_q;
+  span_t both_q;
+  span_t covered_q;
+  span_t span_q;
+
+  // Only the gate, ambient and window fields of the snapshot are used.
+  logic job_accept;
+  /* verilator lint_off UNUSEDSIGNAL */
+  snapshot_t job_snapshot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  channel_windows_t job_windows;
+
+  assign job_accept   = job_valid_i && state_q == StateIdle;
+  assign job_snapshot = snapshots_i[job_buffer_i];
+  assign job_windows  = job_snapshot.windows[job_channel_i];
+
+  // DIVIDER
+  logic divide_start;
+  logic [DividendWidth-1:0] dividend;
+  logic [DivisorWidth-1:0] divisor;
+  logic divider_busy;
+  logic divider_done;
+  logic [DividendWidth-1:0] quotient;
+  // The ambient level is floored, so the remainder is not needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DivisorWidth-1:0] remainder;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic span_wide;
+
+  assign span_wide    = span_q >= SpanWidth'(MinOutOfWindowSpan);
+  assign divide_start = state_q == StateStart && (!windowed_q || span_wide);
+
+  always_comb begin
+    if (windowed_q) begin
+      dividend = DividendWidth'(count_q) << (ValueFracBits + 32'(zoom_shift_q));
+      divisor  = span_q;
+    end else begin
+      dividend = sum_q;
+      divisor  = DivisorWidth'(length_q);
+    end
+  end
+
+  lrp_divider #(
+      .DividendWidth(DividendWidth),
+      .DivisorWidth (DivisorWidth)
+  ) u_divider (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (divide_start),
+      .dividend_i (dividend),
+      .divisor_i  (divisor),
+      .busy_o     (divider_busy),
+      .done_o     (divider_done),
+      .quotient_o (quotient),
+      .remainder_o(remainder)
+  );
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateIdle;
+    end else begin
+      unique case (state_q)
+        StateIdle: begin
+          if (job_valid_i) begin
+            state_q <= StateEnds;
+          end
+        end
+        StateEnds: state_q <= StateClip;
+        StateClip: state_q <= StateOverlap;
+        StateOverlap: state_q <= StateCover;
+        StateCover: state_q <= StateCovered;
+        StateCovered: state_q <= StateSpan;
+        StateSpan: state_q <= StateStart;
+        StateStart: state_q <= divide_start ? StateDivide : StateHold;
+        StateDivide: begin
+          if (divider_done) begin
+            state_q <= StateHold;
+          end
+        end
+        StateHold: begin
+          if (info_ready_i) begin
+            state_q <= StateIdle;
+          end
+        end
+        default: state_q <= StateIdle;
+      endcase
+    end
+  end
+
+  // JOB CAPTURE
+  always_ff @(posedge clk_i) begin
+    if (job_accept) begin
+      buffer_q        <= job_buffer_i;
+      channel_q       <= job_channel_i;
+      windowed_q      <= job_windowed_i;
+      sum_q           <= job_sum_i;
+      block_min_q     <= job_block_min_i;
+      saturated_q     <= job_saturated_i;
+      clamped_q       <= job_clamped_i;
+      last_in_frame_q <= job_last_in_frame_i;
+      length_q        <= job_snapshot.profile.ambient_length;
+      zoom_shift_q    <= job_snapshot.profile.zoom_shift;
+      gate_start_q    <= SpanWidth'(job_snapshot.profile.gate_start);
+      gate_end_q      <= SpanWidth'(job_snapshot.profile.gate_end);
+      for (int window = 0; window < NumWindows; window++) begin
+        window_valid_q[window] <= job_windows[window].valid;
+        window_start_q[window] <= SpanWidth'(job_windows[window].start);
+      end
+    end
+  end
+
+  // OUT-OF-WINDOW SPAN
+  // U is the gate length less the gate's overlap with each valid window, plus the part that
+  // both windows cover, which was taken twice.
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      StateEnds: begin
+        count_q       <= oow_read_count_i;
+        gate_length_q <= gate_end_q - gate_start_q;
+        for (int window = 0; window < NumWindows; window++) begin
+          window_end_q[window] <= window_start_q[window] +
+              (SpanWidth'(SegmentBins) << zoom_shift_q);
+        end
+      end
+      StateClip: begin
+        for (int window = 0; window < NumWindows; window++) begin
+          clip_low_q[window] <= (window_start_q[window] > gate_start_q) ? window_start_q[window] :
+              gate_start_q;
+          clip_high_q[window] <= (window_end_q[window] < gate_end_q) ? window_end_q[window] :
+              gate_end_q;
+        end
+        both_low_q <= (window_start_q[1] > window_start_q[0]) ? window_start_q[1] :
+            window_start_q[0];
+        both_high_q <= (window_end_q[1] < window_end_q[0]) ? window_end_q[1] : window_end_q[0];
+      end
+      StateOverlap: begin
+        for (int window = 0; window < NumWindows; window++) begin
+          if (window_valid_q[window] && clip_high_q[window] > clip_low_q[window]) begin
+            overlap_q[window] <= clip_high_q[window] - clip_low_q[window];
+          end else begin
+            overlap_q[window] <= '0;
+          end
+        end
+        both_clip_low_q  <= (both_low_q > gate_start_q) ? both_low_q : gate_start_q;
+        both_clip_high_q <= (both_high_q < gate_end_q) ? both_high_q : gate_end_q;
+      end
+      StateCover: begin
+        single_q <= overlap_q[0] + overlap_q[1];
+        both_q <= (&window_valid_q && both_clip_high_q > both_clip_low_q) ?
+            both_clip_high_q - both_clip_low_q : '0;
+      end
+      StateCovered: covered_q <= single_q - both_q;
+      StateSpan: span_q <= gate_length_q - covered_q;
+      default: ;
+    endcase
+  end
+
+  // RESULT
+  logic [ValueWidth-1:0] ambient_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == StateStart && !divide_start) begin
+      ambient_q <= ValueWidth'(block_min_q >> BlockShift);
+    end else if (state_q == StateDivide && divider_done) begin
+      ambient_q <= (quotient > DividendWidth'(ValueMax)) ? ValueMax : ValueWidth'(quotient);
+    end
+  end
+
+  assign job_ready_o        = state_q == StateIdle;
+  assign oow_read_buffer_o  = buffer_q;
+  assign oow_read_channel_o = channel_q;
+
+  assign info_valid_o       = state_q == StateHold;
+  always_comb begin
+    info_o                = '0;
+    info_o.buffer         = buffer_q;
+    info_o.channel        = channel_q;
+    info_o.ambient        = ambient_q;
+    info_o.windowed       = windowed_q;
+    info_o.saturated      = saturated_q;
+    info_o.pileup_clamped = clamped_q;
+    info_o.last_in_frame  = last_in_frame_q;
+  end
+
+  // ASSERTIONS
+  `LRP_ASSERT(DividerIdleOnStart, divide_start |-> !divider_busy, clk_i, rst_ni)
+  `LRP_ASSERT(DoneOnlyWhileDividing, divider_done |-> state_q == StateDivide, clk_i, rst_ni)
+  `LRP_ASSERT(GateOrdered, state_q == StateSpan |-> gate_length_q >= covered_q, clk_i, rst_ni)
+  `LRP_ASSERT(InfoHeldUntilTaken,
+              info_valid_o && !info_ready_i |=> info_valid_o && $stable(info_o), clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
+
+endmodule

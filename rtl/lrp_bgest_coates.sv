@@ -1,0 +1,415 @@
+// Dead-time pile-up correction of four bins per cycle.
+// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
+// synchronous use of that net.
+// verilator lint_off SYNCASYNCNET
+module lrp_bgest_coates
+  import lrp_pkg::*;
+#(
+    parameter  int unsigned TagWidth = 1,
+    localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1),
+    localparam int unsigned Latency  = 15
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           advance_i,
+    input  logic                           valid_i,
+    input  group_t                         group_i,
+    input  count_t      [BinsPerGroup-1:0] counts_i,
+    input  shot_count_t                    shots_i,
+    input  logic        [    TauWidth-1:0] dead_time_i,
+    input  logic        [    TagWidth-1:0] tag_i,
+    output logic                           valid_o,
+    output value_t      [BinsPerGroup-1:0] values_o,
+    output logic                           clamped_o,
+    output logic        [    TagWidth-1:0] tag_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned LaneWidth = $clog2(BinsPerGroup);
+  localparam int unsigned PairWidth = CountWidth + 1;
+  localparam int unsigned LaneSumWidth = CountWidth + 2;
+  localparam int unsigned DelayDepth = 1 << $clog2((DeadTimeMax >> LaneWidth) + 1);
+  localparam int unsigned DelayAddrWidth = $clog2(DelayDepth);
+  localparam int unsigned LiveWidth = RunningSumWidth + 1;  // signed S - W
+  localparam int unsigned EscapeWidth = CountWidth + 1;  // signed D' - h
+  localparam int unsigned LnTwoQ16 = 45426;  // round(2^16 * ln 2)
+  localparam int unsigned ScaleWidth = 32;  // S * 45426
+  localparam int unsigned HalfWidth = 16;
+  localparam int unsigned LogHighWidth = LogWidth - HalfWidth;
+  localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
+  localparam int unsigned SumWidth = ScaleWidth + LogWidth - HalfWidth + 1;
+  localparam int unsigned RoundShift = 12;  // 28 minus the 16 bits dropped below the sum
+  localparam logic [HalfWidth-1:0] RoundBit = HalfWidth'(1 << (RoundShift - 1));
+  localparam logic [ValueWidth-1:0] ValueMax = '1;
+
+  typedef logic [RunningSumWidth-1:0] running_t;
+  typedef running_t [BinsPerGroup-1:0] prefixes_t;
+
+  // STAGE VALIDS AND TAGS
+  logic [Latency:1] valid_q;
+  logic [TagWidth-1:0] tag_q[Latency];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (advance_i) begin
+      valid_q <= {valid_q[Latency-1:1], valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      tag_q[0] <= tag_i;
+      for (int stage = 1; stage < Latency; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // STAGE 1: INPUT
+  group_t                         group_1_q;
+  count_t      [BinsPerGroup-1:0] counts_1_q;
+  shot_count_t                    shots_1_q;
+  logic        [    TauWidth-1:0] tau_1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      group_1_q  <= group_i;
+      counts_1_q <= counts_i;
+      shots_1_q  <= shots_i;
+      tau_1_q    <= dead_time_i;
+    end
+  end
+
+  // STAGE 2: PAIR SUMS AND SHOT SCALE
+  group_t                         group_2_q;
+  count_t      [BinsPerGroup-1:0] counts_2_q;
+  shot_count_t                    shots_2_q;
+  logic        [    TauWidth-1:0] tau_2_q;
+  logic        [   PairWidth-1:0] pair_low_2_q;
+  logic        [   PairWidth-1:0] pair_high_2_q;
+  logic        [  ScaleWidth-1:0] scale_2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      group_2_q     <= group_1_q;
+      counts_2_q    <= counts_1_q;
+      shots_2_q     <= shots_1_q;
+      tau_2_q       <= tau_1_q;
+      pair_low_2_q  <= counts_1_q[0] + counts_1_q[1];
+      pair_high_2_q <= counts_1_q[2] + counts_1_q[3];
+      scale_2_q     <= shots_1_q * ScaleWidth'(LnTwoQ16);
+    end
+  end
+
+  // STAGE 3: OFFSETS WITHIN THE GROUP
+  group_t                         group_3_q;
+  count_t      [BinsPerGroup-1:0] counts_3_q;
+  shot_count_t                    shots_3_q;
+  logic        [    TauWidth-1:0] tau_3_q;
+  logic        [LaneSumWidth-1:0] offset_3_q [BinsPerGroup];
+  logic        [LaneSumWidth-1:0] total_3_q;
+  logic        [  ScaleWidth-1:0] scale_3_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      group_3_q     <= group_2_q;
+      counts_3_q    <= counts_2_q;
+      shots_3_q     <= shots_2_q;
+      tau_3_q       <= tau_2_q;
+      scale_3_q     <= scale_2_q;
+      offset_3_q[0] <= '0;
+      offset_3_q[1] <= LaneSumWidth'(counts_2_q[0]);
+      offset_3_q[2] <= LaneSumWidth'(pair_low_2_q);
+      offset_3_q[3] <= LaneSumWidth'(pair_low_2_q) + LaneSumWidth'(counts_2_q[2]);
+      total_3_q     <= LaneSumWidth'(pair_low_2_q) + LaneSumWidth'(pair_high_2_q);
+    end
+  end
+
+  // STAGE 4: RUNNING SUM
+  // The running sum is the only add in the loop. It holds the sum of every bin before the group
+  // in stage 3 and restarts at group 0.
+  running_t  running_q;
+  running_t  running_base;
+  prefixes_t prefixes;
+  logic      advance_3;
+
+  assign advance_3    = advance_i && valid_q[3];
+  assign running_base = (group_3_q == '0) ? '0 : running_q;
+
+  always_comb begin
+    for (int lane = 0; lane < BinsPerGroup; lane++) begin
+      prefixes[lane] = running_base + RunningSumWidth'(offset_3_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= '0;
+    end else if (advance_3) begin
+      running_q <= running_base + RunningSumWidth'(total_3_q);
+    end
+  end
+
+  group_t                         group_4_q;
+  count_t      [BinsPerGroup-1:0] counts_4_q;
+  shot_count_t                    shots_4_q;
+  logic        [    TauWidth-1:0] tau_4_q;
+  prefixes_t                      prefixes_4_q;
+  logic        [  ScaleWidth-1:0] scale_4_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      group_4_q    <= group_3_q;
+      counts_4_q   <= counts_3_q;
+      shots_4_q    <= shots_3_q;
+      tau_4_q      <= tau_3_q;
+      prefixes_4_q <= prefixes;
+      scale_4_q    <= scale_3_q;
+    end
+  end
+
+  // DEAD-TIME DELAY LINE
+  // Group g stores its four prefixes at address g. Group g reads group g - tau/4 and takes
+  // group g - tau/4 - 1 from the previous read, so one read per cycle covers every shift.
+  prefixes_t                      delayed;
+  logic      [DelayAddrWidth-1:0] read_addr;
+
+  assign read_addr = DelayAddrWidth'(group_3_q) - DelayAddrWidth'(tau_3_q >> LaneWidth);
+
+  lrp_ram_1r1w #(
+      .Depth(DelayDepth),
+      .Width(BinsPerGroup * RunningSumWidth)
+  ) u_delay (
+      .clk_i         (clk_i),
+      .read_enable_i (advance_3),
+      .read_addr_i   (read_addr),
+      .read_data_o   (delayed),
+      .write_enable_i(advance_3),
+      .write_addr_i  (DelayAddrWidth'(group_3_q)),
+      .write_data_i  (prefixes)
+  );
+
+  // STAGE 5: WINDOW SUM
+  // A group less than four bins behind reads its own prefixes, which the RAM does not hold yet.
+  prefixes_t                    upper;
+  prefixes_t                    lower_q;
+  running_t  [BinsPerGroup-1:0] subtrahend;
+  logic      [   LaneWidth-1:0] tau_shift;
+
+  assign upper     = ((tau_4_q >> LaneWidth) == '0) ? prefixes_4_q : delayed;
+  assign tau_shift = tau_4_q[LaneWidth-1:0];
+
+  always_comb begin
+    for (int lane = 0; lane < BinsPerGroup; lane++) begin
+      logic [BinWidth-1:0] bin;
+      bin = {group_4_q, LaneWidth'(lane)};
+      if (tau_4_q == '0 || bin <= BinWidth'(tau_4_q)) begin
+        subtrahend[lane] = '0;
+      end else if (LaneWidth'(lane) >= tau_shift) begin
+        subtrahend[lane] = upper[LaneWidth'(lane)-tau_shift];
+      end else begin
+        subtrahend[lane] = lower_q[LaneWidth'(lane)-tau_shift];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i && valid_q[4]) begin
+      lower_q <= upper;
+    end
+  end
+
+  count_t      [BinsPerGroup-1:0] counts_5_q;
+  shot_count_t                    shots_5_q;
+  running_t    [BinsPerGroup-1:0] window_5_q;
+  logic        [  ScaleWidth-1:0] scale_5_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      counts_5_q <= counts_4_q;
+      shots_5_q  <= shots_4_q;
+      scale_5_q  <= scale_4_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        window_5_q[lane] <= prefixes_4_q[lane] - subtrahend[lane];
+      end
+    end
+  end
+
+  // STAGE 6: LIVE SHOTS D'
+  count_t [BinsPerGroup-1:0] counts_6_q;
+  count_t [BinsPerGroup-1:0] live_6_q;
+  logic   [  ScaleWidth-1:0] scale_6_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      counts_6_q <= counts_5_q;
+      scale_6_q  <= scale_5_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        logic signed [LiveWidth-1:0] live;
+        live = signed'(LiveWidth'(shots_5_q)) - signed'(LiveWidth'(window_5_q[lane]));
+        live_6_q[lane] <= (live < LiveWidth'(1)) ? CountWidth'(1) : CountWidth'(live);
+      end
+    end
+  end
+
+  // STAGE 7: ESCAPES E AND CLAMP
+  count_t [BinsPerGroup-1:0] live_7_q;
+  count_t [BinsPerGroup-1:0] escape_7_q;
+  logic   [BinsPerGroup-1:0] clamped_7_q;
+  logic   [  ScaleWidth-1:0] scale_7_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      live_7_q  <= live_6_q;
+      scale_7_q <= scale_6_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        logic signed [EscapeWidth-1:0] escape;
+        escape = signed'(EscapeWidth'(live_6_q[lane])) - signed'(EscapeWidth'(counts_6_q[lane]));
+        clamped_7_q[lane] <= escape < EscapeWidth'(1);
+        escape_7_q[lane]  <= (escape < EscapeWidth'(1)) ? CountWidth'(1) : CountWidth'(escape);
+      end
+    end
+  end
+
+  // STAGES 8 TO 10: LOGARITHMS
+  localparam int unsigned LogLatency = 3;
+
+  logic [LogWidth-1:0] log_live  [BinsPerGroup];
+  logic [LogWidth-1:0] log_escape[BinsPerGroup];
+
+  for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : g_log
+    lrp_log2 u_log_live (
+        .clk_i   (clk_i),
+        .enable_i(advance_i),
+        .value_i (live_7_q[lane]),
+        .log_o   (log_live[lane])
+    );
+
+    lrp_log2 u_log_escape (
+        .clk_i   (clk_i),
+        .enable_i(advance_i),
+        .value_i (escape_7_q[lane]),
+        .log_o   (log_escape[lane])
+    );
+  end
+
+  logic [  ScaleWidth-1:0] scale_log_q  [LogLatency];
+  logic [BinsPerGroup-1:0] clamped_log_q[LogLatency];
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      scale_log_q[0]   <= scale_7_q;
+      clamped_log_q[0] <= clamped_7_q;
+      for (int stage = 1; stage < LogLatency; stage++) begin
+        scale_log_q[stage]   <= scale_log_q[stage-1];
+        clamped_log_q[stage] <= clamped_log_q[stage-1];
+      end
+    end
+  end
+
+  // STAGE 11: LOG DIFFERENCE
+  // E never exceeds D', so the difference is not negative.
+  logic [LogWidth-1:0] difference_11_q[BinsPerGroup];
+  logic [ScaleWidth-1:0] scale_11_q;
+  logic [BinsPerGroup-1:0] clamped_11_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      scale_11_q   <= scale_log_q[LogLatency-1];
+      clamped_11_q <= clamped_log_q[LogLatency-1];
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        difference_11_q[lane] <= log_live[lane] - log_escape[lane];
+      end
+    end
+  end
+
+  // STAGE 12: PARTIAL PRODUCTS
+  logic [2*HalfWidth-1:0] product_low_12_q[BinsPerGroup];  // scale low x log low
+  logic [2*HalfWidth-1:0] product_mid_12_q[BinsPerGroup];  // scale high x log low
+  logic [HalfWidth+LogHighWidth-1:0] product_side_12_q[BinsPerGroup];  // scale low x log high
+  logic [HalfWidth+LogHighWidth-1:0] product_high_12_q[BinsPerGroup];  // scale high x log high
+  logic [BinsPerGroup-1:0] clamped_12_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      clamped_12_q <= clamped_11_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        product_low_12_q[lane] <= scale_11_q[HalfWidth-1:0] * difference_11_q[lane][HalfWidth-1:0];
+        product_mid_12_q[lane] <= scale_11_q[ScaleWidth-1:HalfWidth] *
+            difference_11_q[lane][HalfWidth-1:0];
+        product_side_12_q[lane] <= scale_11_q[HalfWidth-1:0] *
+            difference_11_q[lane][LogWidth-1:HalfWidth];
+        product_high_12_q[lane] <= scale_11_q[ScaleWidth-1:HalfWidth] *
+            difference_11_q[lane][LogWidth-1:HalfWidth];
+      end
+    end
+  end
+
+  // STAGE 13: CROSS AND HIGH SUMS
+  // The low 16 bits of the low product cannot carry past bit 28, so they are dropped. The
+  // rounding constant 2^27 enters as bit 11 of the high term.
+  logic [CrossWidth-1:0] cross_13_q[BinsPerGroup];
+  logic [SumWidth-1:0] high_13_q[BinsPerGroup];
+  logic [BinsPerGroup-1:0] clamped_13_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      clamped_13_q <= clamped_12_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        cross_13_q[lane] <= CrossWidth'(product_mid_12_q[lane]) +
+            CrossWidth'(product_side_12_q[lane]);
+        high_13_q[lane] <= SumWidth'({
+          product_high_12_q[lane], product_low_12_q[lane][2*HalfWidth-1:HalfWidth]
+        }) + SumWidth'(RoundBit);
+      end
+    end
+  end
+
+  // STAGE 14: PRODUCT
+  logic [SumWidth-1:0] sum_14_q[BinsPerGroup];
+  logic [BinsPerGroup-1:0] clamped_14_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      clamped_14_q <= clamped_13_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        sum_14_q[lane] <= high_13_q[lane] + SumWidth'(cross_13_q[lane]);
+      end
+    end
+  end
+
+  // STAGE 15: SATURATION
+  value_t [BinsPerGroup-1:0] values_15_q;
+  logic clamped_15_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      clamped_15_q <= |clamped_14_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        if (sum_14_q[lane][SumWidth-1:RoundShift+ValueWidth] != '0) begin
+          values_15_q[lane] <= ValueMax;
+        end else begin
+          values_15_q[lane] <= sum_14_q[lane][RoundShift+:ValueWidth];
+        end
+      end
+    end
+  end
+
+  assign valid_o   = valid_q[Latency];
+  assign values_o  = values_15_q;
+  assign clamped_o = clamped_15_q;
+  assign tag_o     = tag_q[Latency-1];
+
+  // ASSERTIONS
+  `LRP_ASSERT_INIT(DelayCoversDeadTime, DelayDepth * BinsPerGroup > DeadTimeMax)
+  `LRP_ASSERT_INIT(SumHoldsProduct, SumWidth >= ScaleWidth + LogWidth - HalfWidth + 1)
+  `LRP_ASSERT(
+      GroupsAscend,
+      advance_i && valid_q[3] && valid_q[4] |-> group_3_q == '0 || group_3_q == group_4_q + 1'b1,
+      clk_i, rst_ni)
+  `LRP_ASSERT(LiveAtLeastEscape,
+              valid_q[7] |-> live_7_q[0] >= escape_7_q[0] && escape_7_q[0] != '0, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
+
+endmodule
