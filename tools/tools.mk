@@ -13,3 +13,8 @@ PNR_EXE ?= /usr/local/bin/laypnr
 EQUIV ?= eqcheck
 
 export SIM
+
+# Top-level case runner; {seed} is replaced per run
+SIM_CMD = $(SIM) -F dv/top/files.f --top tb_lrp_top --timescale 1ns/1ps --seed {seed}
+SIM_XINIT_ARGS = $(call SIM_RANDOM_INIT,{seed},lrp_top)
+export SIM_CMD SIM_XINIT_ARGS
