@@ -1,0 +1,297 @@
+module tb_lrp_tdc_model
+  import lrp_pkg::*;
+  import tb_lrp_top_pkg::*;
+(
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  longint                                   cycle_i,
+    input  logic                                     active_i,
+    input  int                                       epoch_i,
+    input  logic                                     laser_trig_i,
+    input  logic                                     frame_sync_i,
+    output logic                                     tdc_start_valid_o,
+    output logic   [TickWidth-1:0]                   tdc_start_time_o,
+    output logic   [ NumLanes-1:0]                   tdc_ev_valid_o,
+    output logic   [ NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel_o,
+    output logic   [ NumLanes-1:0][   TickWidth-1:0] tdc_ev_time_o
+);
+
+  typedef struct packed {
+    logic                                  marker_valid;
+    logic [TickWidth-1:0]                  marker_time;
+    logic [NumLanes-1:0]                   valid;
+    logic [NumLanes-1:0][ChannelWidth-1:0] channel;
+    logic [NumLanes-1:0][TickWidth-1:0]    time_tick;
+  } beat_t;
+
+  typedef struct packed {
+    logic                    marker;     // M line, else X line
+    int                      offset;
+    logic [ChannelWidth-1:0] channel;
+    logic [TickWidth-1:0]    time_tick;
+  } injection_t;
+
+  typedef struct packed {
+    int                      epoch;
+    longint                  offset;
+    logic [ChannelWidth-1:0] channel;
+    logic [TickWidth-1:0]    time_tick;
+  } global_event_t;
+
+  // SHOT TABLE
+  int                               shot_first       [longint];
+  int                               shot_events      [longint];
+  int                               shot_start       [longint];
+  int                               shot_close       [longint];
+  int                               shot_inject_first[longint];
+  int                               shot_inject_count[longint];
+  bit                               shot_played      [longint];
+  logic          [ChannelWidth-1:0] event_channel    [$];
+  logic          [   TickWidth-1:0] event_time       [$];
+  injection_t                       injections       [$];
+  global_event_t                    global_events    [$];
+
+  beat_t                            schedule         [longint];
+  int                               marker_delay;
+  int                               frame;
+  int                               ordinal;
+  longint                           last_event_cycle;
+  bit                               rst_seen_low;
+
+  function automatic longint shot_key(int epoch, int frame_number, int shot);
+    return (longint'(epoch) << 48) | (longint'(frame_number) << 24) | longint'(shot);
+  endfunction
+
+  // SHOTS.TXT
+  task automatic load_shots();
+    int     fd;
+    string  line;
+    string  where;
+    words_t words;
+    int     value       [6];
+    int     epoch;
+    int     line_number;
+    int     events;
+    longint key;
+    bit     have_shot;
+
+    epoch = 0;
+    line_number = 0;
+    have_shot = 1'b0;
+    fd = $fopen({case_dir(), "/shots.txt"}, "r");
+    if (fd == 0) begin
+      score::fail("cannot open shots.txt");
+      return;
+    end
+    while (!$feof(
+        fd
+    )) begin
+      line = "";
+      if ($fgets(line, fd) == 0) break;
+      line_number++;
+      where = $sformatf("shots.txt:%0d", line_number);
+      words = split(line);
+      if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
+      foreach (value[i])
+      value[i] = (i + 1 < words.size()) ? int'(number(words[i+1], 1'b0, where)) : -1;
+      case (words[0])
+        "E":     epoch = value[0];
+        "S": begin
+          if (words.size() < 5) score::fail({where, ": S needs frame, ordinal, start and count"});
+          key = shot_key(epoch, value[0], value[1]);
+          if (shot_first.exists(key)) score::fail({where, ": shot repeated"});
+          events                 = (value[3] > 0) ? value[3] : 0;
+          shot_first[key]        = event_channel.size();
+          shot_events[key]       = events;
+          shot_start[key]        = value[2];
+          shot_close[key]        = value[4];
+          shot_inject_first[key] = injections.size();
+          shot_inject_count[key] = 0;
+          have_shot              = 1'b1;
+          for (int i = 0; i < events; i++) begin
+            line = "";
+            void'($fgets(line, fd));
+            line_number++;
+            where = $sformatf("shots.txt:%0d", line_number);
+            words = split(line);
+            if (words.size() != 2) begin
+              score::fail({where, ": event line needs channel and time"});
+              break;
+            end
+            event_channel.push_back(ChannelWidth'(number(words[0], 1'b0, where)));
+            event_time.push_back(TickWidth'(number(words[1], 1'b0, where)));
+          end
+        end
+        "X", "M": begin
+          if (!have_shot || words.size() < ((words[0] == "X") ? 4 : 3)) begin
+            score::fail({where, ": bad ", words[0], " line"});
+          end else begin
+            injections.push_back(
+                '{marker: words[0] == "M", offset: value[0],
+                channel: (words[0] == "X") ? value[1][ChannelWidth-1:0] : '0,
+                time_tick: (words[0] == "X") ? value[2][TickWidth-1:0] : value[1][TickWidth-1:0]});
+            shot_inject_count[key]++;
+          end
+        end
+        "G": begin
+          if (words.size() < 4) score::fail({where, ": G needs cycle, channel and time"});
+          global_events.push_back('{epoch: epoch, offset: longint'(value[0]),
+                                  channel: value[1][ChannelWidth-1:0],
+                                  time_tick: value[2][TickWidth-1:0]});
+        end
+        default: score::fail({where, ": unknown line ", words[0]});
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // SCHEDULE
+  function automatic void add_event(longint cycle, logic [ChannelWidth-1:0] channel,
+                                    logic [TickWidth-1:0] time_tick);
+    beat_t beat;
+    int    lane;
+    if (cycle <= cycle_i) begin
+      score::fail($sformatf("TDC event for cycle %0d scheduled too late", cycle));
+      return;
+    end
+    beat = schedule.exists(cycle) ? schedule[cycle] : '0;
+    lane = 0;
+    while (lane < NumLanes && beat.valid[lane]) lane++;
+    if (lane == NumLanes) begin
+      score::fail($sformatf("more than %0d TDC events in cycle %0d", NumLanes, cycle));
+      return;
+    end
+    beat.valid[lane]     = 1'b1;
+    beat.channel[lane]   = channel;
+    beat.time_tick[lane] = time_tick;
+    schedule[cycle]      = beat;
+  endfunction
+
+  function automatic void add_marker(longint cycle, logic [TickWidth-1:0] time_tick);
+    beat_t beat;
+    if (cycle <= cycle_i) begin
+      score::fail($sformatf("TDC marker for cycle %0d scheduled too late", cycle));
+      return;
+    end
+    beat = schedule.exists(cycle) ? schedule[cycle] : '0;
+    if (beat.marker_valid) begin
+      score::fail($sformatf("two TDC markers in cycle %0d", cycle));
+      return;
+    end
+    beat.marker_valid = 1'b1;
+    beat.marker_time  = time_tick;
+    schedule[cycle]   = beat;
+  endfunction
+
+  // One fired shot, trigger in cycle T: marker and events from T + 1 + marker_delay
+  function automatic void play_shot(longint trigger);
+    longint     key;
+    longint     first_cycle;
+    longint     last_cycle;
+    int         count;
+    injection_t injection;
+
+    key = shot_key(epoch_i, frame, ordinal);
+    first_cycle = trigger + 1 + longint'(marker_delay);
+    score::check(last_event_cycle < trigger, $sformatf(
+                 "events of the previous shot run into the trigger at cycle %0d", trigger));
+    if (!shot_first.exists(key)) begin
+      add_marker(first_cycle, '0);
+      last_event_cycle = first_cycle;
+      return;
+    end
+
+    shot_played[key] = 1'b1;
+    count = shot_events[key];
+    add_marker(first_cycle, shot_start[key][TickWidth-1:0]);
+    for (int i = 0; i < count; i++) begin
+      add_event(first_cycle + longint'(i / NumLanes), event_channel[shot_first[key]+i],
+                event_time[shot_first[key]+i]);
+    end
+    last_cycle = first_cycle + longint'((count > 0) ? (count - 1) / NumLanes : 0);
+    last_event_cycle = last_cycle;
+    if (shot_close[key] >= 0) begin
+      score::check(last_cycle <= trigger + longint'(shot_close[key]), $sformatf(
+                   "shot %0d/%0d ends in cycle %0d, after its close at %0d",
+                   frame,
+                   ordinal,
+                   last_cycle,
+                   trigger + longint'(shot_close[key])
+                   ));
+    end
+
+    for (int i = 0; i < shot_inject_count[key]; i++) begin
+      injection = injections[shot_inject_first[key]+i];
+      if (injection.marker) add_marker(trigger + longint'(injection.offset), injection.time_tick);
+      else add_event(trigger + longint'(injection.offset), injection.channel, injection.time_tick);
+    end
+  endfunction
+
+  // Global events count from cycle_high, the first edge that samples rst_ni high
+  function automatic void schedule_global_events();
+    foreach (global_events[i]) begin
+      if (global_events[i].epoch == epoch_i) begin
+        add_event(cycle_i + global_events[i].offset, global_events[i].channel,
+                  global_events[i].time_tick);
+      end
+    end
+  endfunction
+
+  // PLAYBACK
+  always @(posedge clk_i or negedge rst_ni) begin
+    beat_t beat;
+    if (!rst_ni) begin
+      schedule.delete();
+      frame            = -1;
+      ordinal          = 0;
+      last_event_cycle = -1;
+      rst_seen_low     = 1'b1;
+      tdc_start_valid_o <= 1'b0;
+      tdc_start_time_o  <= '0;
+      tdc_ev_valid_o    <= '0;
+      tdc_ev_channel_o  <= '0;
+      tdc_ev_time_o     <= '0;
+    end else begin
+      if (rst_seen_low) begin
+        rst_seen_low = 1'b0;
+        schedule_global_events();
+      end
+      if (active_i && frame_sync_i) begin
+        frame++;
+        ordinal = 0;
+      end
+      if (active_i && laser_trig_i) begin
+        if (frame < 0)
+          score::fail($sformatf("trigger in cycle %0d before any frame_sync", cycle_i));
+        else play_shot(cycle_i);
+        ordinal++;
+      end
+
+      beat = schedule.exists(cycle_i + 1) ? schedule[cycle_i+1] : '0;
+      schedule.delete(cycle_i + 1);
+      tdc_start_valid_o <= beat.marker_valid;
+      tdc_start_time_o  <= beat.marker_time;
+      tdc_ev_valid_o    <= beat.valid;
+      tdc_ev_channel_o  <= beat.channel;
+      tdc_ev_time_o     <= beat.time_tick;
+    end
+  end
+
+  initial begin
+    marker_delay = plusarg_int("marker_delay", 2);
+    frame = -1;
+    ordinal = 0;
+    last_event_cycle = -1;
+    rst_seen_low = 1'b0;
+    load_shots();
+  end
+
+  final begin
+    int unplayed;
+    unplayed = 0;
+    foreach (shot_first[key]) if (!shot_played.exists(key)) unplayed++;
+    $display("tb_lrp_top: %0d of %0d shots in shots.txt were not fired", unplayed,
+             shot_first.num());
+  end
+
+endmodule
