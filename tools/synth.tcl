@@ -30,11 +30,10 @@ close $handle
 
 set define_args {}
 foreach define $defines { lappend define_args -define $define }
+set_design_rules -same_polarity
 read_rtl -top $top {*}$includes {*}$define_args -blackbox fakeregfile_128x64 {*}$sources
 link_design $top
 read_sdc $sdc
-set_thread_count [exec nproc]
-set_design_rules -same_polarity
 synthesize -effort medium -goal speed
 report_checks -path_count 5 -format full > $out_dir/timing.rpt
 report_wns > $out_dir/wns.rpt
