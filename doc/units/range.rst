@@ -1,0 +1,107 @@
+lrp_range
+=========
+
+``lrp_range`` turns each echo item into a point item with distance, intensity and confidence,
+and passes channel and frame ends through in order. It is one in-order pipeline of twelve
+stages. Every item takes every stage, and only the divide stage holds an echo for more than one
+cycle.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - accept
+     - input register
+   * - difference
+     - ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]``, the weights
+       ``w[j] = max(y[i+j] - B, 0)``, ``p = i - C - 512 w``
+   * - partial
+     - parabolic numerator and divisor, centroid partial sums, intensity
+   * - centroid
+     - centroid moment ``sum(j * w[j])`` and four of the five weights
+   * - select
+     - centroid scale by 64 and the fifth weight, choice by the profile's method
+   * - magnitude
+     - sign and magnitude of the numerator
+   * - divide
+     - both divisions, about 43 cycles
+   * - round
+     - quotients captured, confidence saturated
+   * - delta
+     - round half away from zero on the magnitude, up when twice the remainder reaches the
+       divisor
+   * - signed delta
+     - ``delta + 32`` with its sign
+   * - base and scale
+     - ``(p * 64 + delta + 32) << shift``, window origin ``start_w * 64``, zero offset
+   * - distance
+     - sum and clamp to 0 to ``2^20 - 1``, output register
+
+A stage loads when it is empty or its item moves on. The ready chain runs back from
+``out_ready_i`` through every stage to ``in_ready_o`` as plain gates, with no valid in it.
+
+Dividers
+--------
+
+Two ``lrp_divider`` instances run side by side on each echo.
+
+.. list-table::
+   :header-rows: 1
+
+   * - division
+     - dividend
+     - divisor
+     - bits
+   * - delta
+     - ``|32 (y[i+1] - y[i-1])|`` or ``|64 sum(j w[j])|``
+     - ``2 y[i] - y[i-1] - y[i+1]`` or ``sum(w[j])``
+     - 40 / 35
+   * - confidence
+     - ``8 max(y[i] - B, 0)``
+     - sigma
+     - 35 / 32
+
+Each start comes one cycle after the echo enters the divide stage, so the stage behind has
+already captured the previous echo's results. When sigma is 0 the confidence divider is not
+started and the confidence is 255. An echo takes 43 cycles in the divide stage. With the input
+and output always ready, 128 channels of four echoes took 22,158 cycles in the testbench, which
+is 173 cycles per channel against the 256 cycles of a channel's readout. One pair of dividers is
+therefore enough.
+
+Rules we fixed
+--------------
+
+- The centroid delta is not clamped. With a radius of 1 the outer neighbours can exceed the
+  peak, and the formula then gives up to 128 in magnitude (the testbench saw 64). The parabolic
+  delta stays within 32, because the divisor bounds the numerator at a candidate.
+- The window of an echo is bit 9 of its bin on a windowed channel and 0 on a coarse one.
+- ``ItemChannelEnd`` and ``ItemFrameEnd`` keep the kind, buffer, channel, echo count and channel
+  flags. Their distance, intensity and confidence are 0.
+- Intensity and confidence use ``max(y[i] - B, 0)``, so a B above the peak (possible only when
+  B is saturated) gives 0 and not a negative value.
+
+Assertions
+----------
+
+The unit checks both handshakes, a nonzero delta divisor at each start, a delta quotient of at
+most 128, idle dividers at each start and no divider result without an echo waiting for it.
+
+Tests
+-----
+
+``dv/unit/range/model.py`` writes echo items and the expected point items from the exact
+rational formulas (``fractions.Fraction``, round half away from zero). The cases are parabolas
+with their vertex at random sub-bin positions, Gaussian returns for the centroid, neighbourhoods
+at the 32-bit limits, echoes beside a segment end with neighbours at B, parabolic deltas that fall
+exactly on a half, confidences next to 255, and zero offsets chosen so that distances land on
+-1, 0, 1 and on both sides of ``2^20 - 1``. The model also checks that the parabolic delta of a
+sampled parabola is within 1.5/64 bin of its true vertex.
+
+The testbench drives items and the output ready at random rates, changes each buffer's
+snapshot between frames, and resets the unit in traffic with ``+reset_cycle``. With
+``+rate_check`` and full rates it measures the cycles per channel of four echoes and fails above
+256.

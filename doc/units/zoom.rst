@@ -1,0 +1,93 @@
+lrp_zoom
+========
+
+``lrp_zoom`` keeps two tracks per channel and derives the AUTO window table from them. It
+watches every point item that ``lrp_out`` accepts and never stalls it. Updates are staged per
+buffer while a frame's items pass, and applied in the cycle its ``frame_done_i`` arrives.
+
+State
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - per channel and track
+     - reset
+   * - applied track
+     - valid, centre in ticks (14 bits), miss count (4 bits)
+     - invalid, 0, 0
+   * - staged update, per buffer
+     - operation (none, set, miss), valid for a set, centre
+     - none
+
+Everything is in flops, about 6,800 bits. Only one channel of one buffer is written per item.
+
+Staging
+-------
+
+Items of one channel arrive together, so the unit keeps one hit flag per window for the
+current channel and clears it at the channel end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - coarse channel
+     - windowed channel
+   * - ``ItemEcho``
+     - echo 0 or 1 stages a set of that track with ``distance >> 6``
+     - the first echo in a window that is valid in the frame stages a set of that track
+   * - ``ItemChannelEnd``
+     - with at least one echo, each track without an echo stages a set to invalid
+     - each window valid in the frame without a hit stages a miss
+
+A channel is windowed when its items say so (``point_item_t.windowed``), and a window is valid
+in the frame when ``snapshots_i[buffer].windows[channel][w].valid`` is set. Every channel gets a
+channel end, so a windowed channel without echoes still ages its tracks.
+
+Apply
+-----
+
+``frame_done_i`` applies the staged updates of its buffer to all tracks in one cycle and clears
+them. A set replaces the track, valid or not, with miss count 0. A miss advances the count of a
+track that is valid at that moment and invalidates the track when the count would exceed the
+miss limit of the completing frame's snapshot.
+
+Auto windows
+------------
+
+``auto_windows_o`` is combinational from the applied tracks and ``next_profile_i``. Valid track w
+gives valid window w with start ``clamp(centre - (256 << zoom_shift), 0, max(0, range_end -
+(512 << zoom_shift)))``. An invalid track gives an invalid window, whose start carries no
+meaning.
+
+Rules we fixed
+--------------
+
+- The update of a frame is applied to the tracks as they stand when that frame completes. A
+  track that the previous frame invalidated is revived by a hit, and a miss does not touch it.
+- The staged updates do not depend on the window source. A MANUAL zoom frame updates the tracks
+  like an AUTO one, with its own windows as the windows of the frame.
+- A zoom frame's channel without a valid window is a coarse channel and acquires tracks.
+- Only the first two echoes of a coarse channel are used, so a coarse channel with one echo
+  invalidates its track 1.
+
+Assertions
+----------
+
+The unit checks that no item of a buffer arrives in the cycle that buffer completes, that the
+staged updates of a buffer are clear after its apply, that a windowed echo lies in a window
+valid in its frame, and that a coarse echo carries window 0.
+
+Tests
+-----
+
+``dv/unit/zoom/model.py`` writes a step script (boundaries with the frame's window validity and
+miss limit, point items, frame completions, profile changes and one reset) and the expected
+window table after each step of interest. The frames start coarse to acquire, then run AUTO frames
+whose windows come from the model's own tracks at their boundary, a coarse frame that acquires
+again, and random MANUAL frames. Each frame completes in the middle of the next frame's items,
+so the testbench checks that staged updates reach the windows only at completion. Centres and
+range ends are placed on both sides of both clamps. The testbench idles at random and puts a
+completion and an item of the other buffer into one cycle.

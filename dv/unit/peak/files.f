@@ -1,0 +1,8 @@
++incdir+../../../rtl
+../../../rtl/lrp_pkg.sv
+../../../rtl/lrp_isqrt.sv
+../../../rtl/lrp_peak_detect.sv
+../../../rtl/lrp_peak_list.sv
+../../../rtl/lrp_peak_threshold.sv
+../../../rtl/lrp_peak.sv
+tb_lrp_peak.sv

@@ -1,0 +1,279 @@
+#!/usr/bin/env python3
+"""Stimulus and expected point items for the range unit, from the exact rational formulas."""
+import argparse
+import os
+from fractions import Fraction
+
+import numpy as np
+
+NUM_CHANNELS = 64
+SEGMENT_BINS = 512
+FILTERED_MIN = -(1 << 31)
+FILTERED_MAX = (1 << 31) - 1
+DISTANCE_MAX = (1 << 20) - 1
+ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
+
+
+def hex32(value):
+    return f"{value & 0xFFFFFFFF:08x}"
+
+
+def round_half_away(value):
+    magnitude = (abs(value.numerator) * 2 + value.denominator) // (2 * value.denominator)
+    return -magnitude if value < 0 else magnitude
+
+
+# EXPECTED VALUES
+def point(frame, item):
+    hood, background, sigma = item["hood"], item["background"], item["sigma"]
+    peak = hood[2]
+    if frame["interp"] == 0:
+        delta = round_half_away(Fraction(32 * (hood[3] - hood[1]),
+                                         2 * peak - hood[1] - hood[3]))
+    else:
+        weights = [max(v - background, 0) for v in hood]
+        delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)),
+                                         sum(weights)))
+    p = item["bin"] - frame["centre"]
+    offset = frame["offsets"][item["channel"]]
+    if item["windowed"]:
+        window = item["bin"] // SEGMENT_BINS
+        start = frame["starts"][item["channel"]][window]
+        distance = start * 64 + ((((p - SEGMENT_BINS * window) * 64) + delta + 32)
+                                 << frame["zoom_shift"]) + offset
+    else:
+        window = 0
+        distance = (((p * 64) + delta + 32) << frame["bin_shift"]) + offset
+    clamped = max(0, min(DISTANCE_MAX, distance))
+    above = peak - background
+    intensity = min(65535, max(0, above) >> 4)
+    confidence = 255 if sigma == 0 else min(255, (8 * max(0, above)) // sigma)
+    return delta, distance, clamped, intensity, confidence, window
+
+
+# ECHO SHAPES
+def valid_echo(hood, background):
+    return hood[2] > hood[1] and hood[2] >= hood[3] and hood[2] > background
+
+
+def echo_parabola(rng, stats):
+    """Samples of a parabola with its vertex at a known sub-bin position."""
+    while True:
+        offset = rng.uniform(-0.5, 0.5)
+        height = rng.uniform(2e3, 1e9)
+        curvature = height * rng.uniform(0.01, 0.3)
+        floor = int(rng.integers(-1000, 1000))
+        hood = [int(round(height - curvature * (j - offset) ** 2)) + floor for j in range(-2, 3)]
+        background = floor - int(rng.integers(0, 1000))
+        if valid_echo(hood, background):
+            return hood, background, ("parabola", offset)
+
+
+def echo_gaussian(rng, stats):
+    """Samples of a Gaussian pulse, the usual centroid case."""
+    while True:
+        offset = rng.uniform(-0.5, 0.5)
+        height = rng.uniform(500, 1e8)
+        width = rng.uniform(0.5, 2.5)
+        background = int(rng.integers(-5000, 50000))
+        hood = [int(round(height * np.exp(-0.5 * ((j - offset) / width) ** 2))) + background
+                for j in range(-2, 3)]
+        if valid_echo(hood, background):
+            return hood, background, ("gaussian", offset)
+
+
+def echo_extreme(rng, stats):
+    """Full-range values, including the widest differences the formats allow."""
+    while True:
+        choice = int(rng.integers(0, 4))
+        if choice == 0:
+            hood = [FILTERED_MIN, FILTERED_MIN, FILTERED_MAX, FILTERED_MIN, FILTERED_MIN]
+            background = FILTERED_MIN
+        elif choice == 1:
+            hood = [FILTERED_MAX, FILTERED_MIN, FILTERED_MAX, FILTERED_MAX, FILTERED_MAX]
+            background = FILTERED_MIN
+        elif choice == 2:
+            hood = [FILTERED_MIN, FILTERED_MAX - 1, FILTERED_MAX, FILTERED_MIN, FILTERED_MAX]
+            background = int(rng.integers(FILTERED_MIN, 0))
+        else:
+            hood = [int(v) for v in rng.integers(FILTERED_MIN, FILTERED_MAX, 5, dtype=np.int64)]
+            background = int(rng.integers(FILTERED_MIN, FILTERED_MAX, dtype=np.int64))
+        if valid_echo(hood, background):
+            return hood, background, ("extreme", None)
+
+
+def echo_outside(rng, stats):
+    """An echo beside a segment end, whose outside neighbours read as B."""
+    hood, background, _ = echo_gaussian(rng, stats)
+    if rng.random() < 0.5:
+        hood[0] = background
+    else:
+        hood[4] = background
+    return hood, background, ("outside", None)
+
+
+def echo_halfway(rng, stats):
+    """A parabolic delta that lands exactly on k + 1/2, to check the rounding direction."""
+    # With rise = n (65 + 2k) and fall = n (63 - 2k), 32 (rise - fall) / (rise + fall) is k + 1/2.
+    k = int(rng.integers(-32, 32))
+    n = int(rng.integers(1, 1 << 20))
+    peak = int(rng.integers(1 << 27, 1 << 30))
+    left = peak - n * (65 + 2 * k)
+    right = peak - n * (63 - 2 * k)
+    hood = [left - 5, left, peak, right, right - 5]
+    return hood, left - 100, ("halfway", None)
+
+
+SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway]
+
+
+def make_frame(rng, index, plan):
+    windowed_channels = set(int(c) for c in rng.choice(NUM_CHANNELS, 24, replace=False))
+    frame = {
+        "index": index,
+        "buffer": index % 2,
+        "centre": plan.get("centre", int(rng.integers(0, 16))),
+        "bin_shift": plan.get("bin_shift", int(rng.choice([0, 1, 2, 3, 4, 7]))),
+        "zoom_shift": plan.get("zoom_shift", int(rng.integers(0, 4))),
+        "interp": plan.get("interp", int(rng.integers(0, 2))),
+        "offsets": [int(v) for v in rng.integers(-(1 << 15), 1 << 15, NUM_CHANNELS)],
+        "starts": [[int(v) for v in rng.integers(0, 1 << 14, 2)] for _ in range(NUM_CHANNELS)],
+        "channels": [],
+    }
+    if "offset" in plan:
+        frame["offsets"] = [plan["offset"]] * NUM_CHANNELS
+    channels = sorted(int(c) for c in rng.choice(NUM_CHANNELS, plan.get("channels", 10),
+                                                 replace=False))
+    for channel in channels:
+        windowed = channel in windowed_channels and plan.get("windowed", True)
+        count = plan.get("echoes", int(rng.integers(0, 5)))
+        echoes = []
+        for echo in range(count):
+            shape = SHAPES[plan["shapes"][int(rng.integers(0, len(plan["shapes"])))]]
+            hood, background, truth = shape(rng, None)
+            if "bin" in plan:
+                bin_index = plan["bin"]
+            elif windowed:
+                bin_index = int(rng.integers(1, 511)) + SEGMENT_BINS * int(rng.integers(0, 2))
+            else:
+                bin_index = int(rng.integers(1, 1023))
+            sigma = int(rng.choice([0, int(rng.integers(1, 1 << 22)), int(rng.integers(1, 64)),
+                                    int(rng.integers(0, 1 << 32, dtype=np.int64))]))
+            if rng.random() < 0.25:
+                # Land the confidence on or next to its saturation point.
+                scale = int(rng.choice([255, 256, 257]))
+                sigma = max(1, 8 * (hood[2] - background) // scale)
+            echoes.append({"channel": channel, "echo": echo, "bin": bin_index, "hood": hood,
+                           "background": background, "sigma": sigma, "windowed": windowed,
+                           "truth": truth})
+        frame["channels"].append({"channel": channel, "windowed": windowed, "echoes": echoes,
+                                  "saturated": bool(rng.random() < 0.3),
+                                  "pileup": bool(rng.random() < 0.3)})
+    if "targets" in plan:
+        # Pick each channel's zero offset so its first echo lands exactly on a clamp edge.
+        for number, channel in enumerate(frame["channels"]):
+            if channel["echoes"]:
+                first = channel["echoes"][0]
+                frame["offsets"][channel["channel"]] = 0
+                base = point(frame, first)[1]
+                target = plan["targets"][number % len(plan["targets"])]
+                frame["offsets"][channel["channel"]] = target - base
+                if not -(1 << 15) <= target - base < (1 << 15):
+                    raise SystemExit("model: clamp-edge offset out of range")
+    return frame
+
+
+PLANS = [
+    {"shapes": [0], "interp": 0, "echoes": 4},
+    {"shapes": [1], "interp": 1, "echoes": 4},
+    {"shapes": [4], "interp": 0},
+    {"shapes": [2, 3], "interp": 1},
+    {"shapes": [2, 3], "interp": 0},
+    {"shapes": [0, 1], "bin": 1, "centre": 15, "offset": -(1 << 15), "windowed": False},
+    {"shapes": [0, 1], "bin": 1022, "bin_shift": 7, "offset": (1 << 15) - 1, "windowed": False},
+    {"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4},
+    {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 0,
+     "bin": 300, "centre": 0, "targets": [-1, 0, 1]},
+    {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 4,
+     "bin": 1022, "centre": 0, "targets": [DISTANCE_MAX - 1, DISTANCE_MAX, DISTANCE_MAX + 1]},
+]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frames", type=int, default=16)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--full", action="store_true", help="four echoes in every channel")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4]}] * max(0, args.frames - len(PLANS))
+    if args.full:
+        plans = [{"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4}] * args.frames
+    frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
+    configs, channel_lines, items, expected = [], [], [], []
+    stats = {"echoes": 0, "negative": 0, "saturated": 0, "worst_parabola": 0.0,
+             "worst_gaussian": 0.0, "deltas": set()}
+    for frame in frames:
+        configs.append(" ".join(str(frame[key]) for key in ("index", "buffer", "centre",
+                                                              "bin_shift", "zoom_shift",
+                                                              "interp")))
+        for channel in range(NUM_CHANNELS):
+            starts = frame["starts"][channel]
+            channel_lines.append(f"{frame['index']} {channel:x} {starts[0]:x} {starts[1]:x} "
+                                 f"{frame['offsets'][channel] & 0xFFFF:04x}")
+        for channel in frame["channels"]:
+            flags = [int(channel["windowed"]), int(channel["saturated"]), int(channel["pileup"])]
+            count = len(channel["echoes"])
+            for echo in channel["echoes"]:
+                delta, raw, distance, intensity, confidence, window = point(frame, echo)
+                stats["echoes"] += 1
+                stats["negative"] += raw < 0
+                stats["saturated"] += raw > DISTANCE_MAX
+                stats["deltas"].add(delta)
+                kind, truth = echo["truth"]
+                if kind == "parabola" and frame["interp"] == 0:
+                    stats["worst_parabola"] = max(stats["worst_parabola"],
+                                                  abs(delta / 64 - truth))
+                items.append(" ".join([str(frame["index"]), str(ITEM_ECHO), str(frame["buffer"]),
+                                       f"{channel['channel']:x}", str(echo["echo"]),
+                                       f"{echo['bin']:x}"]
+                                      + [hex32(v) for v in echo["hood"]]
+                                      + [hex32(echo["background"]), f"{echo['sigma']:x}"]
+                                      + [str(f) for f in flags] + [str(count)]))
+                expected.append(" ".join(str(v) for v in [
+                    ITEM_ECHO, frame["buffer"], f"{channel['channel']:x}", echo["echo"],
+                    f"{distance:x}", f"{intensity:x}", f"{confidence:x}"] + flags[:1]
+                    + [window] + flags[1:] + [count]))
+            items.append(" ".join([str(frame["index"]), str(ITEM_CHANNEL_END),
+                                   str(frame["buffer"]), f"{channel['channel']:x}", "0", "0"]
+                                  + ["0"] * 7 + [str(f) for f in flags] + [str(count)]))
+            expected.append(" ".join(str(v) for v in [
+                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0]
+                + flags[:1] + [0] + flags[1:] + [count]))
+        last = frame["channels"][-1]["channel"]
+        items.append(" ".join([str(frame["index"]), str(ITEM_FRAME_END), str(frame["buffer"]),
+                               f"{last:x}", "0", "0"] + ["0"] * 7 + ["0", "0", "0", "0"]))
+        expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"], f"{last:x}",
+                                                  0, 0, 0, 0, 0, 0, 0, 0, 0]))
+
+    # A parabola sampled on integer bins gives its vertex back to within the rounding of the
+    # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
+    if stats["worst_parabola"] > 1.5 / 64:
+        raise SystemExit(f"model: parabolic delta off by {stats['worst_parabola'] * 64:.2f}/64")
+    for name, lines in (("config.txt", configs), ("channels.txt", channel_lines),
+                        ("items.txt", items), ("expected.txt", expected)):
+        with open(os.path.join(args.out, name), "w") as handle:
+            handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(args.out, "counts.txt"), "w") as handle:
+        handle.write(f"{len(configs)} {len(items)} {len(expected)}\n")
+    print(f"model: {len(frames)} frames, {stats['echoes']} echoes, {stats['negative']} negative "
+          f"and {stats['saturated']} saturating distances, delta from {min(stats['deltas'])} to "
+          f"{max(stats['deltas'])}, parabolic vertex error at most "
+          f"{stats['worst_parabola'] * 64:.3f}/64 bin")
+
+
+if __name__ == "__main__":
+    main()

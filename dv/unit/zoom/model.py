@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Step script and expected auto windows for the zoom tracks, from the Zoom tracks section."""
+import argparse
+import os
+
+import numpy as np
+
+NUM_CHANNELS = 64
+NUM_WINDOWS = 2
+SEGMENT_BINS = 512
+TICK_MAX = (1 << 14) - 1
+ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
+
+
+class Tracks:
+    """Applied tracks and the staged updates of each buffer."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.valid = [[False] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
+        self.centre = [[0] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
+        self.miss = [[0] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
+        self.staged = [dict() for _ in range(2)]
+
+    def stage_frame(self, buffer, frame_windows, channels):
+        """channels: per channel (windowed, echoes as (window, distance)), strongest first."""
+        staged = {}
+        for channel, (windowed, echoes) in enumerate(channels):
+            if not windowed:
+                if echoes:
+                    for w in range(NUM_WINDOWS):
+                        if w < len(echoes):
+                            staged[(channel, w)] = ("set", True, echoes[w][1] >> 6)
+                        else:
+                            staged[(channel, w)] = ("set", False, 0)
+                continue
+            for w in range(NUM_WINDOWS):
+                if not frame_windows[channel][w]:
+                    continue
+                hits = [distance for window, distance in echoes if window == w]
+                if hits:
+                    staged[(channel, w)] = ("set", True, hits[0] >> 6)
+                else:
+                    staged[(channel, w)] = ("miss",)
+        self.staged[buffer] = staged
+
+    def apply(self, buffer, miss_limit):
+        for (channel, w), op in self.staged[buffer].items():
+            if op[0] == "set":
+                self.valid[channel][w] = op[1]
+                if op[1]:
+                    self.centre[channel][w] = op[2]
+                self.miss[channel][w] = 0
+            elif self.valid[channel][w]:
+                if self.miss[channel][w] + 1 > miss_limit:
+                    self.valid[channel][w] = False
+                else:
+                    self.miss[channel][w] += 1
+        self.staged[buffer] = {}
+
+    def windows(self, zoom_shift, range_end):
+        half = 256 << zoom_shift
+        last = max(0, range_end - (512 << zoom_shift))
+        values = []
+        for channel in range(NUM_CHANNELS):
+            for w in range(NUM_WINDOWS):
+                start = min(max(self.centre[channel][w] - half, 0), last)
+                values.append((int(self.valid[channel][w]) << 14) | start)
+        return values
+
+
+def window_bits(frame_windows):
+    bits = 0
+    for channel in range(NUM_CHANNELS):
+        for w in range(NUM_WINDOWS):
+            if frame_windows[channel][w]:
+                bits |= 1 << (channel * NUM_WINDOWS + w)
+    return f"{bits:032x}"
+
+
+def make_frame(rng, tracks, kind):
+    """Window validity at the boundary and the channels' echoes."""
+    if kind == "coarse":
+        frame_windows = [[False] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
+    elif kind == "auto":
+        frame_windows = [list(row) for row in tracks.valid]
+    else:
+        frame_windows = [[bool(rng.random() < 0.5) for _ in range(NUM_WINDOWS)]
+                         for _ in range(NUM_CHANNELS)]
+    channels = []
+    for channel in range(NUM_CHANNELS):
+        windowed = any(frame_windows[channel])
+        count = int(rng.choice([0, 0, 1, 2, 3, 4]))
+        echoes = []
+        for _ in range(count):
+            if windowed:
+                valid = [w for w in range(NUM_WINDOWS) if frame_windows[channel][w]]
+                window = int(rng.choice(valid))
+            else:
+                window = 0
+            # Centres next to the lower clamp of every zoom shift are included.
+            edge = ((256 << int(rng.integers(0, 4))) + int(rng.integers(-1, 2))) * 64
+            distance = int(rng.choice([int(rng.integers(0, 1 << 20)), 0, (1 << 20) - 1,
+                                       int(rng.integers(0, 4096)), edge]))
+            echoes.append((window, distance))
+        channels.append((windowed, echoes))
+    return frame_windows, channels
+
+
+def frame_items(buffer, channels):
+    items = []
+    for channel, (windowed, echoes) in enumerate(channels):
+        for echo, (window, distance) in enumerate(echoes):
+            items.append(f"P {ITEM_ECHO} {buffer} {channel:x} {echo} {distance:x} {int(windowed)} "
+                         f"{window} {len(echoes)}")
+        items.append(f"P {ITEM_CHANNEL_END} {buffer} {channel:x} 0 0 {int(windowed)} 0 "
+                     f"{len(echoes)}")
+    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0")
+    return items
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--frames", type=int, default=40)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    tracks = Tracks()
+    steps = []
+    profile = {"zoom_shift": 0, "range_end": 1 << 14}
+
+    def check():
+        values = tracks.windows(profile["zoom_shift"], profile["range_end"])
+        steps.append("C " + " ".join(f"{v:x}" for v in values))
+
+    def set_profile():
+        profile["zoom_shift"] = int(rng.integers(0, 4))
+        profile["range_end"] = int(rng.choice([1 << 14, int(rng.integers(0, 1 << 14)),
+                                               int(rng.integers(0, 3000))]))
+        valid = [(c, w) for c in range(NUM_CHANNELS) for w in range(NUM_WINDOWS)
+                 if tracks.valid[c][w]]
+        if valid and rng.random() < 0.6:
+            # Put the upper clamp one tick either side of a valid track's start.
+            channel, w = valid[int(rng.integers(0, len(valid)))]
+            shift = profile["zoom_shift"]
+            start = tracks.centre[channel][w] - (256 << shift)
+            end = start + (512 << shift) + int(rng.integers(-1, 2))
+            if 0 <= end < (1 << 15):
+                profile["range_end"] = end
+        steps.append(f"N {profile['zoom_shift']} {profile['range_end']:x}")
+        check()
+
+    # The first frames acquire, later ones re-centre and miss, and a coarse frame in between
+    # re-acquires. A reset lands in the middle of one frame's items.
+    kinds = ["coarse", "coarse"] + ["auto"] * 6 + ["coarse"] + ["auto"] * 4 + ["manual"]
+    kinds += [str(rng.choice(["coarse", "auto", "auto", "manual"]))
+              for _ in range(max(0, args.frames - len(kinds)))]
+    reset_frame = len(kinds) // 2
+    limits = {}
+    pending = []  # frames whose items have all been sent but which have not completed
+    check()
+    number = 0
+    for kind in kinds:
+        if len(pending) == 2:
+            done_buffer = pending.pop(0)
+            steps.append(f"D {done_buffer}")
+            tracks.apply(done_buffer, limits[done_buffer])
+            check()
+        buffer = number % 2
+        limit = int(rng.choice([0, 1, 2, 15, int(rng.integers(0, 16))]))
+        limits[buffer] = limit
+        frame_windows, channels = make_frame(rng, tracks, kind)
+        steps.append(f"B {buffer} {limit:x} {window_bits(frame_windows)}")
+        tracks.stage_frame(buffer, frame_windows, channels)
+        items = frame_items(buffer, channels)
+        # The previous frame completes somewhere inside this frame's items.
+        done_at = int(rng.integers(0, len(items))) if pending else -1
+        for position, item in enumerate(items):
+            if position == done_at:
+                done_buffer = pending.pop(0)
+                steps.append(f"D {done_buffer}")
+                tracks.apply(done_buffer, limits[done_buffer])
+                check()
+            steps.append(item)
+            if rng.random() < 0.05:
+                check()
+            if rng.random() < 0.01:
+                set_profile()
+            if number == reset_frame and position == len(items) // 2:
+                steps.append("R")
+                tracks.reset()
+                pending = []
+                check()
+                break
+        else:
+            pending.append(buffer)
+            check()
+            number += 1
+            continue
+        number = 0
+    while pending:
+        done_buffer = pending.pop(0)
+        steps.append(f"D {done_buffer}")
+        tracks.apply(done_buffer, limits[done_buffer])
+        check()
+    for _ in range(6):
+        set_profile()
+
+    with open(os.path.join(args.out, "steps.txt"), "w") as handle:
+        handle.write("\n".join(steps) + "\n")
+    checks = sum(1 for s in steps if s.startswith("C "))
+    print(f"model: {len(kinds)} frames, {len(steps)} steps, {checks} window checks")
+
+
+if __name__ == "__main__":
+    main()

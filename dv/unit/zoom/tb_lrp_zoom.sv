@@ -1,0 +1,231 @@
+// Testbench of the zoom tracks against a step script from the Python model.
+module tb_lrp_zoom;
+  import lrp_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // DUT
+  snapshot_t     [NumBuffers-1:0] snapshots;
+  logic                           point_valid;
+  point_item_t                    point;
+  frame_done_t                    frame_done;
+  profile_t                       next_profile;
+  window_table_t                  auto_windows;
+
+  lrp_zoom u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .snapshots_i   (snapshots),
+      .point_valid_i (point_valid),
+      .point_i       (point),
+      .frame_done_i  (frame_done),
+      .next_profile_i(next_profile),
+      .auto_windows_o(auto_windows)
+  );
+
+  // KNOBS AND STATE
+  string directory;
+  string steps[$];
+  int idle_pct = 30;
+  int pair_pct = 50;
+  int max_cycles = 2_000_000;
+  int cycle = 0;
+  int checks = 0;
+  int errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $display("FAIL tb_lrp_zoom watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic read_steps();
+    int fd;
+    string line;
+    fd = $fopen({directory, "/steps.txt"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/steps.txt", directory);
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() > 1) begin
+        steps.push_back(line);
+      end
+    end
+    $fclose(fd);
+    if (steps.size() == 0) $fatal(1, "no steps");
+  endtask
+
+  // Compares every window's valid bit, and its start where valid.
+  task automatic check_windows(string line, int index);
+    string rest;
+    int position;
+    int value;
+    rest = line.substr(2, line.len() - 1);
+    position = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int w = 0; w < NumWindows; w++) begin
+        int count;
+        string token;
+        // Tokens are hex numbers separated by single spaces.
+        token = "";
+        while (position < rest.len() && rest[position] == " ") position++;
+        while (position < rest.len() && rest[position] != " " && rest[position] != "\n") begin
+          token = {token, rest.substr(position, position)};
+          position++;
+        end
+        count = $sscanf(token, "%h", value);
+        if (count != 1) $fatal(1, "bad check line at step %0d", index);
+        if (auto_windows[c][w].valid != value[14]
+            || (value[14] && auto_windows[c][w].start != value[13:0])) begin
+          errors++;
+          $error("step %0d: channel %0d window %0d is %b %0d, expected %b %0d", index, c, w,
+                 auto_windows[c][w].valid, auto_windows[c][w].start, value[14], value[13:0]);
+        end
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic drive_point(string line);
+    int kind, buffer, channel, echo, distance, windowed, window, count, n;
+    n = $sscanf(
+        line,
+        "P %d %d %h %d %h %d %d %d",
+        kind,
+        buffer,
+        channel,
+        echo,
+        distance,
+        windowed,
+        window,
+        count
+    );
+    if (n != 8) $fatal(1, "bad point step: %s", line);
+    point            = '0;
+    point.kind       = item_e'(kind);
+    point.buffer     = buffer_t'(buffer);
+    point.channel    = channel_t'(channel);
+    point.echo       = echo_t'(echo);
+    point.distance   = distance_t'(distance);
+    point.windowed   = windowed[0];
+    point.window     = window[0];
+    point.echo_count = 3'(count);
+    point.intensity  = 16'($urandom);
+    point.confidence = 8'($urandom);
+    point_valid      = 1'b1;
+  endtask
+
+  task automatic drive_done(string line);
+    int buffer, n;
+    n = $sscanf(line, "D %d", buffer);
+    if (n != 1) $fatal(1, "bad done step: %s", line);
+    frame_done             = '0;
+    frame_done.valid       = 1'b1;
+    frame_done.buffer      = buffer_t'(buffer);
+    frame_done.point_count = 9'($urandom);
+  endtask
+
+  // STEPS
+  initial begin
+    int index;
+    if (!$value$plusargs("vectors=%s", directory)) $fatal(1, "+vectors=DIR is required");
+    void'($value$plusargs("idle_pct=%d", idle_pct));
+    void'($value$plusargs("pair_pct=%d", pair_pct));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    read_steps();
+    snapshots              = '0;
+    point_valid            = 1'b0;
+    point                  = '0;
+    frame_done             = '0;
+    next_profile           = '0;
+    next_profile.range_end = range_t'(1 << 14);
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    index = 0;
+    while (index < steps.size()) begin
+      string line;
+      @(negedge clk);
+      point_valid = 1'b0;
+      point       = 'x;
+      frame_done  = '0;
+      while (index < steps.size() && steps[index][0] == "C") begin
+        check_windows(steps[index], index);
+        index++;
+      end
+      if (index >= steps.size()) break;
+      if ($urandom_range(99) < idle_pct) continue;
+      line = steps[index];
+      index++;
+      unique case (line[0])
+        "P": begin
+          drive_point(line);
+          // A frame completion may meet an item of the other buffer in one cycle.
+          if (index < steps.size() && steps[index][0] == "D" && $urandom_range(99) < pair_pct) begin
+            drive_done(steps[index]);
+            if (frame_done.buffer == point.buffer) begin
+              frame_done = '0;
+            end else begin
+              index++;
+            end
+          end
+        end
+        "D": begin
+          drive_done(line);
+          if (index < steps.size() && steps[index][0] == "P" && $urandom_range(99) < pair_pct) begin
+            drive_point(steps[index]);
+            if (frame_done.buffer == point.buffer) begin
+              point_valid = 1'b0;
+            end else begin
+              index++;
+            end
+          end
+        end
+        "B": begin
+          int buffer, limit, n;
+          logic [2*NumChannels-1:0] valid_bits;
+          n = $sscanf(line, "B %d %h %h", buffer, limit, valid_bits);
+          if (n != 3) $fatal(1, "bad boundary step: %s", line);
+          snapshots[buffer].valid = 1'b1;
+          snapshots[buffer].profile.miss_limit = MissLimitWidth'(limit);
+          for (int c = 0; c < NumChannels; c++) begin
+            for (int w = 0; w < NumWindows; w++) begin
+              snapshots[buffer].windows[c][w].valid = valid_bits[c*NumWindows+w];
+              snapshots[buffer].windows[c][w].start = tick_t'($urandom);
+            end
+          end
+        end
+        "N": begin
+          int shift, range_end, n;
+          n = $sscanf(line, "N %d %h", shift, range_end);
+          if (n != 2) $fatal(1, "bad profile step: %s", line);
+          next_profile.zoom_shift = ZoomShiftWidth'(shift);
+          next_profile.range_end  = range_t'(range_end);
+        end
+        "R": begin
+          rst_n = 1'b0;
+          repeat (2) @(negedge clk);
+          rst_n = 1'b1;
+        end
+        default: $fatal(1, "unknown step: %s", line);
+      endcase
+    end
+
+    @(negedge clk);
+    point_valid = 1'b0;
+    frame_done  = '0;
+    repeat (4) @(negedge clk);
+    if (errors == 0 && checks > 0) begin
+      $display("PASS tb_lrp_zoom %0d checks", checks);
+    end else begin
+      $display("FAIL tb_lrp_zoom %0d errors in %0d checks", errors, checks);
+      $error("test failed");
+    end
+    $finish;
+  end
+
+endmodule

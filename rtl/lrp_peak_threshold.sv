@@ -1,0 +1,356 @@
+// Channel threshold from the ambient level, and emission of the echoes that pass it.
+// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
+// synchronous use of that net.
+// verilator lint_off SYNCASYNCNET
+module lrp_peak_threshold
+  import lrp_pkg::*;
+#(
+    localparam int unsigned NeighbourCount = $size(neighbourhood_t)
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input snapshot_t [NumBuffers-1:0] snapshots_i,
+
+    // HELD LIST
+    input  logic                                               held_valid_i,
+    input  buffer_t                                            held_buffer_i,
+    input  channel_t                                           held_channel_i,
+    input  logic           [NumEchoes-1:0]                     held_entry_valid_i,
+    input  bin_t           [NumEchoes-1:0]                     held_bin_i,
+    input  neighbourhood_t [NumEchoes-1:0]                     held_values_i,
+    input  logic           [NumEchoes-1:0][NeighbourCount-1:0] held_outside_i,
+    output logic                                               release_o,
+
+    // CHANNEL INFO
+    input  logic          info_valid_i,
+    output logic          info_ready_o,
+    input  channel_info_t info_i,
+
+    // ECHO ITEMS
+    output logic       out_valid_o,
+    input  logic       out_ready_i,
+    output echo_item_t out_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned PeakIndex = NeighbourCount / 2;
+  localparam int unsigned TapSumWidth = TapWidth + TapIndexWidth + 1;  // signed sum of taps
+  localparam int unsigned SquareWidth = 2 * TapWidth;
+  localparam int unsigned SquareSumWidth = SquareWidth + TapIndexWidth - 1;  // at most 2**18
+  localparam int unsigned MultiplierWidth = SquareSumWidth;
+  localparam int unsigned ProductWidth = ValueWidth + MultiplierWidth;
+  localparam int unsigned BackgroundWidth = ValueWidth + TapSumWidth;  // signed, exact B
+  localparam int unsigned VarianceBits = ValueWidth + SquareSumWidth - 1;  // V below 2**40
+  localparam int unsigned RadicandWidth = VarianceBits + ValueFracBits;
+  localparam int unsigned RootWidth = RadicandWidth / 2;
+  localparam int unsigned ScaledWidth = ThresholdWidth + RootWidth - ValueFracBits;
+  localparam int unsigned LimitWidth = BackgroundWidth + 2;  // signed, exact T
+  localparam int unsigned StepWidth = $clog2(MultiplierWidth + 1);
+
+  typedef enum logic [3:0] {
+    StateIdle,
+    StateSums,
+    StateWaitInfo,
+    StateMultiply,
+    StateSign,
+    StateRoot,
+    StateScale,
+    StateLimit,
+    StateCompare,
+    StateEmit,
+    StateChannelEnd,
+    StateFrameEnd
+  } state_e;
+
+  state_e                              state_q;
+  logic          [  TapIndexWidth-1:0] tap_index_q;
+  logic          [      StepWidth-1:0] step_q;
+  logic signed   [    TapSumWidth-1:0] tap_sum_q;
+  logic          [ SquareSumWidth-1:0] square_sum_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  channel_info_t                       info_q;  // buffer and channel are checked on arrival only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [   ProductWidth-1:0] background_product_q;
+  logic          [   ProductWidth-1:0] variance_product_q;
+  logic signed   [BackgroundWidth-1:0] background_q;
+  logic                                root_started_q;
+  logic          [      RootWidth-1:0] sigma_q;
+  logic          [    ScaledWidth-1:0] scaled_q;
+  logic signed   [     LimitWidth-1:0] limit_q;
+  logic          [                2:0] echo_count_q;
+  echo_t                               echo_index_q;
+  logic                                out_valid_q;
+  echo_item_t                          out_q;
+
+  // KERNEL SUMS
+  // Only the kernel and the threshold factor are read from the snapshot.
+  /* verilator lint_off UNUSEDSIGNAL */
+  snapshot_t                           snapshot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tap_t                                tap;
+  logic signed   [    SquareWidth-1:0] square;
+  logic                                tap_used;
+
+  assign snapshot = snapshots_i[held_buffer_i];
+  assign tap      = snapshot.kernel_taps[tap_index_q];
+  assign square   = tap * tap;
+  assign tap_used = {1'b0, tap_index_q} < snapshot.kernel_meta.length;
+
+  // SERIAL MULTIPLY
+  // a * sum_k and a * sum_k2 retire one multiplier bit per cycle, so each step adds only the
+  // 22-bit ambient level into the top of a right-shifting product.
+  // Padded to every value of the step count, so no read passes the end.
+  logic [(1 << StepWidth)-1:0] background_multiplier;
+  logic [(1 << StepWidth)-1:0] variance_multiplier;
+  logic [        ValueWidth:0] background_partial;
+  logic [        ValueWidth:0] variance_partial;
+
+  always_comb begin
+    background_multiplier = (1 << StepWidth)'(tap_sum_q < 0 ? TapSumWidth'(-tap_sum_q) : tap_sum_q);
+    variance_multiplier = (1 << StepWidth)'(square_sum_q);
+    background_partial = {1'b0, background_product_q[ProductWidth-1-:ValueWidth]}
+        + (background_multiplier[step_q] ? {1'b0, info_q.ambient} : '0);
+    variance_partial = {1'b0, variance_product_q[ProductWidth-1-:ValueWidth]}
+        + (variance_multiplier[step_q] ? {1'b0, info_q.ambient} : '0);
+  end
+
+  // SQUARE ROOT
+  logic                     root_start;
+  logic                     root_busy;
+  logic                     root_done;
+  logic [    RootWidth-1:0] root;
+  logic [RadicandWidth-1:0] radicand;
+
+  assign root_start = state_q == StateRoot && !root_started_q;
+  assign radicand   = {variance_product_q[VarianceBits-1:0], ValueFracBits'(0)};
+
+  lrp_isqrt #(
+      .RadicandWidth(RadicandWidth)
+  ) u_isqrt (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .start_i   (root_start),
+      .radicand_i(radicand),
+      .busy_o    (root_busy),
+      .done_o    (root_done),
+      .root_o    (root)
+  );
+
+  // THRESHOLD COMPARE
+  // The 32-bit filtered value passes when T is below its range and never when T is above it.
+  localparam logic signed [LimitWidth-1:0] FilteredMax = LimitWidth'((64'sd1 <<< 31) - 1);
+  localparam logic signed [LimitWidth-1:0] FilteredMin = -LimitWidth'(64'sd1 <<< 31);
+
+  logic [NumEchoes-1:0] passes;
+  logic [          2:0] pass_count;
+
+  always_comb begin
+    for (int e = 0; e < NumEchoes; e++) begin
+      passes[e] = held_entry_valid_i[e] &&
+          LimitWidth'($signed(held_values_i[e][PeakIndex])) > limit_q;
+    end
+    // Entries are sorted, so the passing ones form a prefix.
+    pass_count = '0;
+    for (int e = NumEchoes - 1; e >= 0; e--) begin
+      pass_count = passes[e] ? 3'(pass_count + 1'b1) : '0;
+    end
+  end
+
+  // SATURATED BACKGROUND
+  filtered_t background_out;
+  always_comb begin
+    if (LimitWidth'(background_q) > FilteredMax) begin
+      background_out = filtered_t'(FilteredMax);
+    end else if (LimitWidth'(background_q) < FilteredMin) begin
+      background_out = filtered_t'(FilteredMin);
+    end else begin
+      background_out = filtered_t'(background_q);
+    end
+  end
+
+  // ITEM FORMING
+  logic       out_free;
+  echo_item_t echo_item;
+  echo_item_t end_item;
+  echo_item_t frame_item;
+
+  assign out_free = !out_valid_q || out_ready_i;
+
+  always_comb begin
+    end_item                = '0;
+    end_item.kind           = ItemChannelEnd;
+    end_item.buffer         = held_buffer_i;
+    end_item.channel        = held_channel_i;
+    end_item.background     = background_out;
+    end_item.sigma          = SqrtWidth'(sigma_q);
+    end_item.windowed       = info_q.windowed;
+    end_item.saturated      = info_q.saturated;
+    end_item.pileup_clamped = info_q.pileup_clamped;
+    end_item.echo_count     = echo_count_q;
+
+    frame_item              = end_item;
+    frame_item.kind         = ItemFrameEnd;
+    frame_item.echo_count   = '0;
+
+    echo_item               = end_item;
+    echo_item.kind          = ItemEcho;
+    echo_item.echo          = echo_index_q;
+    echo_item.bin           = held_bin_i[echo_index_q];
+    for (int n = 0; n < NeighbourCount; n++) begin
+      echo_item.neighbourhood[n] = held_outside_i[echo_index_q][n] ? background_out
+          : held_values_i[echo_index_q][n];
+    end
+  end
+
+  // SEQUENCE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q              <= StateIdle;
+      tap_index_q          <= '0;
+      step_q               <= '0;
+      tap_sum_q            <= '0;
+      square_sum_q         <= '0;
+      info_q               <= '0;
+      background_product_q <= '0;
+      variance_product_q   <= '0;
+      background_q         <= '0;
+      root_started_q       <= 1'b0;
+      sigma_q              <= '0;
+      scaled_q             <= '0;
+      limit_q              <= '0;
+      echo_count_q         <= '0;
+      echo_index_q         <= '0;
+      out_valid_q          <= 1'b0;
+      out_q                <= '0;
+    end else begin
+      if (out_valid_q && out_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        StateIdle: begin
+          if (held_valid_i) begin
+            state_q      <= StateSums;
+            tap_index_q  <= '0;
+            tap_sum_q    <= '0;
+            square_sum_q <= '0;
+          end
+        end
+
+        StateSums: begin
+          if (tap_used) begin
+            tap_sum_q    <= tap_sum_q + TapSumWidth'(tap);
+            square_sum_q <= square_sum_q + SquareSumWidth'($unsigned(square));
+          end
+          tap_index_q <= tap_index_q + 1'b1;
+          if (tap_index_q == '1) begin
+            state_q <= StateWaitInfo;
+          end
+        end
+
+        StateWaitInfo: begin
+          if (info_valid_i) begin
+            state_q              <= StateMultiply;
+            info_q               <= info_i;
+            step_q               <= '0;
+            background_product_q <= '0;
+            variance_product_q   <= '0;
+          end
+        end
+
+        StateMultiply: begin
+          background_product_q <= {background_partial, background_product_q[MultiplierWidth-1:1]};
+          variance_product_q   <= {variance_partial, variance_product_q[MultiplierWidth-1:1]};
+          step_q               <= step_q + 1'b1;
+          if (step_q == StepWidth'(MultiplierWidth - 1)) begin
+            state_q <= StateSign;
+          end
+        end
+
+        StateSign: begin
+          background_q <= tap_sum_q < 0 ? -BackgroundWidth'(background_product_q)
+              : BackgroundWidth'(background_product_q);
+          state_q <= StateRoot;
+          root_started_q <= 1'b0;
+        end
+
+        StateRoot: begin
+          root_started_q <= 1'b1;
+          if (root_done) begin
+            sigma_q <= root;
+            state_q <= StateScale;
+          end
+        end
+
+        StateScale: begin
+          scaled_q <= ScaledWidth'((snapshot.profile.threshold_k * sigma_q) >> ValueFracBits);
+          state_q  <= StateLimit;
+        end
+
+        StateLimit: begin
+          limit_q <= LimitWidth'(background_q) + LimitWidth'(scaled_q);
+          state_q <= StateCompare;
+        end
+
+        StateCompare: begin
+          echo_count_q <= pass_count;
+          echo_index_q <= '0;
+          state_q      <= pass_count == '0 ? StateChannelEnd : StateEmit;
+        end
+
+        StateEmit: begin
+          if (out_free) begin
+            out_valid_q  <= 1'b1;
+            out_q        <= echo_item;
+            echo_index_q <= echo_index_q + 1'b1;
+            if (3'(echo_index_q) + 3'd1 == echo_count_q) begin
+              state_q <= StateChannelEnd;
+            end
+          end
+        end
+
+        StateChannelEnd: begin
+          if (out_free) begin
+            out_valid_q <= 1'b1;
+            out_q       <= end_item;
+            state_q     <= info_q.last_in_frame ? StateFrameEnd : StateIdle;
+          end
+        end
+
+        StateFrameEnd: begin
+          if (out_free) begin
+            out_valid_q <= 1'b1;
+            out_q       <= frame_item;
+            state_q     <= StateIdle;
+          end
+        end
+
+        default: state_q <= StateIdle;
+      endcase
+    end
+  end
+
+  assign release_o = out_free && ((state_q == StateChannelEnd && !info_q.last_in_frame)
+      || state_q == StateFrameEnd);
+  assign info_ready_o = state_q == StateWaitInfo;
+  assign out_valid_o = out_valid_q;
+  assign out_o = out_q;
+
+  // ASSERTIONS
+  `LRP_ASSERT(OutStableUntilAccepted,
+              out_valid_q && !out_ready_i |=> out_valid_q && $stable(out_q), clk_i, rst_ni)
+  `LRP_ASSERT(
+      InfoMatchesList,
+      info_valid_i && info_ready_o |-> info_i.channel == held_channel_i && info_i.buffer == held_buffer_i,
+      clk_i, rst_ni)
+  `LRP_ASSERT(ListHeldWhileBusy, state_q != StateIdle |-> held_valid_i, clk_i, rst_ni)
+  `LRP_ASSERT(PassesFormPrefix,
+              state_q == StateCompare |-> (passes & (passes + 1'b1)) == '0 || passes == '1, clk_i,
+              rst_ni)
+  `LRP_ASSERT(RootStartsIdle, root_start |-> !root_busy, clk_i, rst_ni)
+  `LRP_ASSERT(ProductFits,
+              state_q == StateSign |-> variance_product_q < (ProductWidth'(1) << VarianceBits),
+              clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_q, clk_i, rst_ni)
+
+endmodule
