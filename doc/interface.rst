@@ -227,8 +227,8 @@ Boundary
 
 A frame boundary is a cycle B in which ``frame_sync_o`` pulses. The sequencer starts a frame
 when all of these hold: ``CTRL.ENABLE`` is set, a configuration has been accepted since reset,
-the init sweep is done, and the next buffer is FREE. The first boundary after these hold comes
-within 16 cycles. A later boundary comes at the next frame's first slot time, which is the last
+the init sweep is done, and the next buffer is FREE, all in the boundary cycle itself. The first
+boundary after these hold comes within 16 cycles, and none comes if ENABLE is cleared before it. A later boundary comes at the next frame's first slot time, which is the last
 slot time of the previous frame plus one dithered interval. If the next buffer is not FREE then,
 the sequencer holds with triggers and gates off, counts each held cycle, sets ``STATUS.HELD``
 and raises ``IrqFrameHeld``, and starts the frame in the first cycle the buffer is FREE.
@@ -284,7 +284,7 @@ cycle R + 333,333, where R is the first cycle after release. A window that spans
 never holds more than ``cap`` shots, provided the reset lasts at least one cycle.
 
 ``SAFETY_CAP`` resets to 1,024 and can be lowered but never raised. Its lock bit freezes it until
-reset.
+reset. A new cap applies to triggers from the cycle after the write completes.
 
 Configuration
 -------------
@@ -344,7 +344,9 @@ profile after a commit is therefore a dump frame.
 Commit
 ~~~~~~
 
-A write of 1 to bit 0 of ``COMMIT`` requests a commit. The access phase lasts exactly
+A write of 1 to bit 0 of ``COMMIT`` with all four strobes requests a commit. Any other write to
+``COMMIT`` completes in one cycle with no effect (with ``pslverr`` when the strobes are not all
+set). The access phase of a commit lasts exactly
 ``CommitCycles + 1`` = 9 cycles: ``pready`` is low for 8 cycles and high in the ninth. Validation
 runs during the wait states. When the write completes, ``COMMIT_STATUS`` is final.
 
@@ -530,6 +532,10 @@ Per channel, with ``sum_k`` the sum of taps and ``sum_k2`` the sum of squared ta
 - ``sigma = floor(sqrt(V << 4))``, which is sqrt(V) with 4 fraction bits;
 - ``T = B + ((k * sigma) >> 4)``, where k is the profile's threshold factor in UQ4.4.
 
+T is compared at full width. The B that an echo carries onward (for outside neighbours,
+centroid weights and intensity) saturates to a signed 32-bit value, which only matters for
+ambient levels far above any count a bin can hold.
+
 Peak search
 ~~~~~~~~~~~
 
@@ -550,7 +556,9 @@ Each echo keeps its neighbourhood ``y[i-2] .. y[i+2]``. A neighbour outside the 
 Interpolation
 ~~~~~~~~~~~~~
 
-The sub-bin offset ``delta`` is in 1/64 bin, from -32 to 32.
+The sub-bin offset ``delta`` is in 1/64 bin. It lies within -32 to 32 for the parabolic method
+and within -128 to 128 for the centroid method, whose outer weights can exceed the peak's with
+a radius of 1.
 
 - Parabolic: ``delta = round(32 * (y[i+1] - y[i-1]) / (2 y[i] - y[i-1] - y[i+1]))``. The
   divisor is positive at a candidate.
@@ -583,9 +591,12 @@ order, so frame k's windows reflect exactly the frames up to k - 2.
 - A channel processed with coarse binning that has at least one echo replaces its tracks. Track
   w takes echo w (w = 0, 1) with centre ``distance >> 6`` (clamped to 0 to 16,383) and miss count
   0. A track with no echo becomes invalid. A channel with no echo keeps its tracks.
-- A windowed channel updates each valid track w alone. If an echo lies in window w, the centre
-  moves to the strongest such echo and the miss count clears. Otherwise the miss count
-  increments, and the track becomes invalid when it exceeds the profile's miss limit.
+- A windowed channel updates each track w whose window was valid in the frame, AUTO or MANUAL
+  alike. If an echo lies in window w, track w becomes valid with its centre on the strongest
+  such echo and a miss count of 0. Otherwise, if track w is valid, its miss count increments,
+  and the track becomes invalid when the count exceeds the profile's miss limit.
+- Only echoes 0 and 1 of a coarse channel are used. A frame's staged results are applied to the
+  tracks as they stand when the frame completes.
 
 For an AUTO zoom frame, valid track w gives valid window w with start
 ``clamp(centre - (256 << zoom_shift), 0, max(0, range_end - (512 << zoom_shift)))``. A channel
