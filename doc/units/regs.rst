@@ -1,0 +1,174 @@
+lrp_regs
+========
+
+``lrp_regs`` is the APB4 slave of the block. It holds the four configuration copies, validates
+and commits the shadow bank, writes a frame's snapshot at its boundary, keeps the interrupt,
+counter and last-frame registers, and stages DMA descriptors for ``lrp_out``. Every register is
+a flop, so no RAM wrapper is used.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``lrp_regs``
+     - APB decode, PSLVERR and PREADY, COMMIT wait states, CTRL, SAFETY_CAP, interrupts
+   * - ``lrp_regs_bank``
+     - shadow and committed banks, calibration access, ID allocation, snapshots, next snapshot
+   * - ``lrp_regs_validate``
+     - the commit checks of both profiles, four stages
+   * - ``lrp_regs_counters``
+     - per-buffer frame counters and flags, last-frame latch and hold set, global counters
+   * - ``lrp_regs_dma``
+     - DMA_CTRL, bases, descriptor staging, the descriptor beats, DMA_STATUS
+   * - ``lrp_regs_pkg``
+     - word addresses, access kinds, profile word packing, saturating adds
+
+Each unit decodes its own words from the word address and returns zero for words it does not
+own, so PRDATA is the OR of four small multiplexers.
+
+APB transfers
+-------------
+
+Reads and writes complete in their first access cycle. PREADY is ``rst_ni`` combined with the
+COMMIT wait, with no register in between. An access whose setup fell into reset therefore
+completes in the first cycle after release with correct data.
+
+Zero wait states leave no cycle in which a registered read could be taken, because the setup
+phase of a transfer can lie inside reset. The read path is therefore combinational from
+``paddr_i``. It is one decode of the word address and one multiplexer per unit over flop
+outputs. The calibration entry is the one wide read (256 entries), and it is registered from
+``CAL_ADDR`` every cycle. An APB read starts at least one cycle after the write that moved the
+index, so the registered word is always current.
+
+A COMMIT write with bit 0 set and a full strobe holds PREADY low for ``CommitCycles`` (8)
+access cycles and completes in the ninth. The shadow bank cannot change during the wait,
+because the bus is held.
+
+Commit
+------
+
+``lrp_regs_validate`` runs freely on the shadow bank and has its result four cycles after the
+shadow last changed, well inside the wait. The stages are:
+
+1. single compares per profile, the minimum period and the window limit
+   ``range_end - (512 << zoom_shift)``;
+2. the 16 x 16 product ``shots * minimum period``, the slot check and 128 window compares per
+   profile;
+3. the failing-code vector per profile;
+4. the lowest code of profile A, else of profile B, registered.
+
+The new ID is taken in the completion cycle from four candidates, ``last + 1`` to ``last + 4``.
+At most three IDs are excluded (the committed bank and two snapshots), so one of the four is
+always free. The exclusion uses the snapshots as they stand in that cycle.
+
+Snapshots
+---------
+
+``next_snapshot_o`` is formed from registers and from ``auto_windows_i`` only. The profile
+select comes from the INTERLEAVE phase, and the kernel meta and taps are indexed by the selected
+profile's kernel. ``next_profile_o`` and ``next_binning_o`` do not depend on ``auto_windows_i``.
+
+At a boundary the snapshot of ``boundary_buffer_i`` is written, the frame number advances, the
+INTERLEAVE phase toggles and the selected profile's dump count advances. Each profile has a
+down counter that is zero on a dump frame and reloads with ``dump_interval - 1``. An accepted
+commit clears both counters and the phase.
+
+Counters
+--------
+
+Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
+to keep the boundary off the carry chains. At ``frame_done_i`` the registered counts of that
+buffer and the frame's ID, profile, dump flag and number from its snapshot are latched. A read
+of LF_NUMBER copies the latched set into the hold set in the cycle it completes.
+``frame_flags_o`` are sticky per-buffer flags that a boundary clears.
+
+Decisions
+---------
+
+The interface specification leaves these cases open. We chose the following rules.
+
+- A COMMIT write of 0 completes without wait states and has no effect. A COMMIT write with a
+  partial strobe gets PSLVERR without wait states.
+- When profile A fails, its lowest code is reported with PROFILE 0, even if profile B has a
+  lower code. Profile B is reported only when profile A passes.
+- MODE 3 is stored and read back. A commit with it is refused with FIELD_RANGE.
+- A CAL_ADDR index past the table size addresses the entry modulo the size, and the increment
+  wraps inside the table. TABLE 3 reads zero, ignores CAL_DATA writes and keeps the index.
+- CAL_DATA returns a zero offset in bits 15:0 without sign extension.
+- ``irq_o`` is registered from IRQ_STATUS and IRQ_ENABLE, so it follows them one cycle later.
+- An increment in the cycle of COUNTER_CLEAR is kept, so the counter restarts at that increment.
+- A per-frame increment in its buffer's boundary cycle counts for the new frame.
+- RUNNING is set from the cycle after a boundary until the cycle after the last started frame
+  completes.
+- Snapshots reset to zero with their valid bit clear, so ACTIVE_ID and RUN_PROFILE read zero
+  until the first boundary. A snapshot stays valid until reset, so its ID stays excluded after
+  its frame has completed.
+- RUN_PROFILE shows the committed profile words. Its ZOOM bit is the profile's own bit, not the
+  binning that the mode gave the frame.
+- The committed bank resets to the shadow reset values. ``next_snapshot_o.valid`` is CFG_VALID.
+- A FRAME_HELD event is a rising edge of ``held_i``, which includes the first cycle after reset
+  when ``held_i`` is already high.
+- A SAFETY_CAP write of the current cap is accepted. LOCK cannot be cleared, and every write
+  while locked gets PSLVERR.
+- DMA_LOAD copies the stream's staging entries, counts included, so firmware may edit them while
+  the beats move. The beats start in the cycle after the write, and every beat carries the
+  counts. LOAD_BUSY is set from the write until the load result arrives.
+- A DMA_LOAD write clears the stream's LOADED bit and load reason. The result sets LOADED when
+  accepted, or the reason when refused.
+- Only bit 0 of a DMA_STATUS write has an effect. MOD_CTRL PARAM 3 is stored and forwarded.
+
+Timing
+------
+
+Synthesis of ``lrp_regs`` alone at the slow ASAP7 corner (RVT cells, 3.0 ns clock, 0.6 ns input
+and output delays) met the clock by the synthesis estimate of the layout. It gave about 66,000
+cells, 18,200 of them flops. The latest path runs from ``paddr_i`` to ``prdata_o``. The tool
+reported about 1.2 ns to spare for a build tuned for speed. This was not placed or routed.
+
+Verification
+------------
+
+``dv/unit/regs/tb_lrp_regs.sv`` drives the unit through APB and drives every other input. A
+behavioural model of the register file in the testbench, written from the interface
+specification, checks every output on every falling edge, and PRDATA and PSLVERR on every
+completed transfer. The random streams come from per-process generators seeded by ``+seed=N``.
+The directed cases are selected with ``+test=NAME`` and run in this order by default:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - covers
+   * - ``reset_values``
+     - reset value of every named register, and PSLVERR over the whole map
+   * - ``pslverr``
+     - holes, read-only writes, strobes, SAFETY_CAP raise and lock
+   * - ``commit_wait``
+     - eight wait states, a COMMIT write of 0
+   * - ``validation``
+     - every reason code in both profiles, boundary values, ordering of codes and profiles,
+       committed bank and snapshots unchanged after a refusal
+   * - ``irq``
+     - W1C, an event in the cycle of the clearing write, ``irq_o``
+   * - ``reset_access``
+     - reset under traffic, PREADY low in reset, a read and a write pending at release
+   * - ``calibration``
+     - auto-increment, wrap, reads that keep the index, TABLE 3
+   * - ``dma``
+     - descriptor beats under random ``desc_ready``, DMA_LOAD while busy, staging edits
+   * - ``id_skip``
+     - 300 commits without a frame, then 600 with snapshots holding IDs
+   * - ``commit_at_boundary``
+     - commits completing in a boundary cycle
+   * - ``interleave``
+     - alternation and dump flags over many frames, restart at a commit
+   * - ``lf_tear``
+     - completions during the LF read, and in the LF_NUMBER access cycle, saturation
+   * - ``saturation``
+     - saturation of the global counters (preloaded near their limit) and of the shot counts
+   * - ``random``
+     - random transfers, commits, frames, counter traffic and resets

@@ -1,0 +1,1982 @@
+// Unit testbench of the register file against a behavioural register model.
+module tb_lrp_regs;
+  timeunit 1ns; timeprecision 100ps;
+
+  import lrp_pkg::*;
+
+  // ADDRESSES
+  localparam int AId = 'h000;
+  localparam int ACtrl = 'h004;
+  localparam int AStatus = 'h008;
+  localparam int AActiveId = 'h00C;
+  localparam int ACommit = 'h010;
+  localparam int ACommitStatus = 'h014;
+  localparam int AIrqStatus = 'h018;
+  localparam int AIrqEnable = 'h01C;
+  localparam int ASafetyCap = 'h020;
+  localparam int ACalAddr = 'h024;
+  localparam int ACalData = 'h028;
+  localparam int AMode = 'h02C;
+  localparam int AKernelMeta = 'h030;
+  localparam int AProfileA = 'h040;
+  localparam int AProfileB = 'h080;
+  localparam int ARunProfile = 'h0C0;
+  localparam int AFramesStarted = 'h100;
+  localparam int AFramesDone = 'h104;
+  localparam int AHeldCycles = 'h108;
+  localparam int AUnattributed = 'h10C;
+  localparam int AStrayMarkers = 'h110;
+  localparam int ACounterClear = 'h114;
+  localparam int ALfNumber = 'h120;
+  localparam int ALfInfo = 'h124;
+  localparam int ALfShots = 'h128;
+  localparam int ALfAccepted = 'h12C;
+  localparam int ALfSatLost = 'h140;
+  localparam int ADmaCtrl = 'h200;
+  localparam int ADmaStatus = 'h204;
+  localparam int ADmaErrAddr = 'h208;
+  localparam int ADmaHistBase = 'h20C;
+  localparam int ADmaPointsBase = 'h210;
+  localparam int ADescSel = 'h214;
+  localparam int ADimOffset = 'h218;
+  localparam int ADimStride = 'h21C;
+  localparam int ADimSize = 'h220;
+  localparam int AModCtrl = 'h224;
+  localparam int AModDisp = 'h228;
+  localparam int ADescCount = 'h22C;
+  localparam int ADmaLoad = 'h230;
+  localparam int AAgeLowerHist = 'h234;
+  localparam int AAgeHigherPoints = 'h240;
+
+  // Profile word masks, in block order
+  localparam int unsigned ProfileMask[12] = '{
+      'h0000_F337,
+      'h0000_FFFF,
+      'h80FF_FFFF,
+      'hFFFF_FFFF,
+      'hFFFF_FFFF,
+      'h0FFF_0FFF,
+      'h7FFF_3FFF,
+      'h0FFF_7FFF,
+      'h07FF_03FF,
+      'h0000_FF01,
+      'h0017_FF03,
+      'h0000_00FF
+  };
+
+  localparam int KindNone = 0;
+  localparam int KindRw = 1;
+  localparam int KindRo = 2;
+  localparam int KindWo = 3;
+
+  localparam longint Max32 = 64'hFFFF_FFFF;
+  localparam int WatchdogCycles = 2_000_000;
+
+  // DUT PORTS
+  logic                                         clk_i = 1'b0;
+  logic                                         rst_ni = 1'b0;
+  logic                   [   ApbAddrWidth-1:0] paddr_i = '0;
+  logic                                         psel_i = 1'b0;
+  logic                                         penable_i = 1'b0;
+  logic                                         pwrite_i = 1'b0;
+  logic                   [   ApbDataWidth-1:0] pwdata_i = '0;
+  logic                   [                3:0] pstrb_i = '0;
+  logic                   [                2:0] pprot_i = '0;
+  logic                                         pready_o;
+  logic                   [   ApbDataWidth-1:0] prdata_o;
+  logic                                         pslverr_o;
+  logic                                         irq_o;
+  logic                                         enable_o;
+  logic                                         cfg_valid_o;
+  logic                   [ SafetyCapWidth-1:0] safety_cap_o;
+  profile_t                                     next_profile_o;
+  binning_e                                     next_binning_o;
+  window_table_t                                auto_windows_i = '0;
+  snapshot_t                                    next_snapshot_o;
+  snapshot_t              [     NumBuffers-1:0] snapshots_o;
+  logic                                         boundary_i = 1'b0;
+  buffer_t                                      boundary_buffer_i = '0;
+  logic                                         held_i = 1'b0;
+  buffer_state_e          [     NumBuffers-1:0] buffer_state_i = '0;
+  logic                                         init_done_i = 1'b0;
+  frame_done_t                                  frame_done_i = '0;
+  shot_counts_t                                 shot_counts_i = '0;
+  ingress_counts_t                              ingress_counts_i = '0;
+  ingress_global_counts_t                       ingress_global_counts_i = '0;
+  hist_counts_t           [     NumBuffers-1:0] hist_counts_i = '0;
+  frame_flags_t           [     NumBuffers-1:0] frame_flags_o;
+  dma_ctrl_t                                    dma_ctrl_o;
+  logic                                         desc_valid_o;
+  logic                                         desc_ready_i = 1'b0;
+  dma_desc_t                                    desc_o;
+  logic                                         load_result_valid_i = 1'b0;
+  dma_load_result_t                             load_result_i = '0;
+  dma_error_t                                   dma_error_i = '0;
+  logic                   [AgeCounterWidth-1:0] age_lower_hist_i = '0;
+  logic                   [AgeCounterWidth-1:0] age_higher_hist_i = '0;
+  logic                   [AgeCounterWidth-1:0] age_lower_points_i = '0;
+  logic                   [AgeCounterWidth-1:0] age_higher_points_i = '0;
+
+  lrp_regs dut (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .paddr_i                (paddr_i),
+      .psel_i                 (psel_i),
+      .penable_i              (penable_i),
+      .pwrite_i               (pwrite_i),
+      .pwdata_i               (pwdata_i),
+      .pstrb_i                (pstrb_i),
+      .pprot_i                (pprot_i),
+      .pready_o               (pready_o),
+      .prdata_o               (prdata_o),
+      .pslverr_o              (pslverr_o),
+      .irq_o                  (irq_o),
+      .enable_o               (enable_o),
+      .cfg_valid_o            (cfg_valid_o),
+      .safety_cap_o           (safety_cap_o),
+      .next_profile_o         (next_profile_o),
+      .next_binning_o         (next_binning_o),
+      .auto_windows_i         (auto_windows_i),
+      .next_snapshot_o        (next_snapshot_o),
+      .snapshots_o            (snapshots_o),
+      .boundary_i             (boundary_i),
+      .boundary_buffer_i      (boundary_buffer_i),
+      .held_i                 (held_i),
+      .buffer_state_i         (buffer_state_i),
+      .init_done_i            (init_done_i),
+      .frame_done_i           (frame_done_i),
+      .shot_counts_i          (shot_counts_i),
+      .ingress_counts_i       (ingress_counts_i),
+      .ingress_global_counts_i(ingress_global_counts_i),
+      .hist_counts_i          (hist_counts_i),
+      .frame_flags_o          (frame_flags_o),
+      .dma_ctrl_o             (dma_ctrl_o),
+      .desc_valid_o           (desc_valid_o),
+      .desc_ready_i           (desc_ready_i),
+      .desc_o                 (desc_o),
+      .load_result_valid_i    (load_result_valid_i),
+      .load_result_i          (load_result_i),
+      .dma_error_i            (dma_error_i),
+      .age_lower_hist_i       (age_lower_hist_i),
+      .age_higher_hist_i      (age_higher_hist_i),
+      .age_lower_points_i     (age_lower_points_i),
+      .age_higher_points_i    (age_higher_points_i)
+  );
+
+  always #5 clk_i = ~clk_i;
+
+  // BOOKKEEPING
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 30) $display("MISMATCH at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // RANDOM SOURCES
+  // Each process draws from its own xorshift state, so the streams do not depend on the order
+  // in which the simulator wakes processes.
+  int unsigned seed = 1;
+  int unsigned rng_main;
+  int unsigned rng_drive;
+  int unsigned rng_dma;
+
+  function automatic int unsigned next_random(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function automatic int unsigned rnd(int unsigned range);
+    return next_random(rng_main) % range;
+  endfunction
+
+  // MODEL STATE
+  int unsigned m_prof                      [  2] [12];
+  int unsigned m_mode;
+  int unsigned m_kmeta                     [  4];
+  int unsigned m_offsets                   [ 64];
+  int unsigned m_taps                      [ 64];
+  int unsigned m_windows                   [128];
+  int unsigned m_cal_table;
+  int unsigned m_cal_index;
+  int unsigned c_prof                      [  2] [12];
+  int unsigned c_mode;
+  int unsigned c_kmeta                     [  4];
+  int unsigned c_offsets                   [ 64];
+  int unsigned c_taps                      [ 64];
+  int unsigned c_windows                   [128];
+  int unsigned c_id;
+  int unsigned m_last_id;
+  bit          m_cfg_valid;
+  int unsigned m_status_reason;
+  int unsigned m_status_refused;
+  int unsigned m_status_profile;
+  snapshot_t   m_snap                      [  2];
+  int unsigned m_snap_words                [  2] [12];
+  int unsigned m_active;
+  int unsigned m_frame_number;
+  bit          m_phase_b;
+  int unsigned m_since_commit              [  2];
+  bit          m_enable;
+  int unsigned m_irq_status;
+  int unsigned m_irq_enable;
+  bit          m_irq;
+  bit          m_held_prev;
+  int unsigned m_cap;
+  bit          m_lock;
+  int unsigned m_commit_count;
+
+  // Counter order: fired, suppressed, accepted, gated, out of window, missed, dropped, lost
+  longint      m_count                     [  2] [ 8];
+  bit          m_flag_dropped              [  2];
+  bit          m_flag_saturated            [  2];
+  bit          m_flag_ingress              [  2];
+  longint      m_lf_count                  [  8];
+  longint      m_hold_count                [  8];
+  int unsigned m_lf_number;
+  int unsigned m_lf_info;
+  int unsigned m_hold_info;
+  longint      m_frames_started;
+  longint      m_frames_done;
+  longint      m_held_cycles;
+  longint      m_unattributed;
+  longint      m_stray;
+  int          m_in_flight;
+
+  int unsigned m_dma_ctrl;
+  int unsigned m_hist_base;
+  int unsigned m_points_base;
+  int unsigned m_desc_sel;
+  int unsigned m_dim_offset                [  2] [ 4];
+  int unsigned m_dim_stride                [  2] [ 4];
+  int unsigned m_dim_size                  [  2] [ 4];
+  int unsigned m_mod_ctrl                  [  2] [ 4];
+  int unsigned m_mod_disp                  [  2] [ 4];
+  int unsigned m_desc_count                [  2];
+  dma_desc_t   m_beats                     [  $];
+  bit          m_sending;
+  bit          m_waiting;
+  int unsigned m_load_stream;
+  bit          m_dma_error;
+  int unsigned m_dma_error_stream;
+  int unsigned m_dma_error_resp;
+  int unsigned m_dma_error_addr;
+  bit          m_loaded                    [  2];
+  int unsigned m_load_reason               [  2];
+
+  // Statistics that show the directed cases really happened
+  int unsigned seen_commit_accepted = 0;
+  int unsigned seen_commit_refused = 0;
+  int unsigned seen_reason                 [ 11];
+  int unsigned seen_boundary = 0;
+  int unsigned seen_frame_done = 0;
+  int unsigned seen_beats = 0;
+  int unsigned seen_beat_stalls = 0;
+  int unsigned seen_errors_apb = 0;
+  int unsigned seen_id_skips = 0;
+  int unsigned seen_commit_at_boundary = 0;
+
+  // MODEL FUNCTIONS
+  function automatic int kind_of(int address);
+    int a;
+    a = address & 'hFFC;
+    if ((a >= AProfileA && a < AProfileA + 48) || (a >= AProfileB && a < AProfileB + 48))
+      return KindRw;
+    if (a >= ARunProfile && a < ARunProfile + 48) return KindRo;
+    case (a)
+      ACtrl, AIrqStatus, AIrqEnable, ASafetyCap, ACalAddr, ACalData, AMode, 'h030, 'h034, 'h038,
+      'h03C, ADmaCtrl, ADmaStatus, ADmaHistBase, ADmaPointsBase, ADescSel, ADimOffset,
+      ADimStride, ADimSize, AModCtrl, AModDisp, ADescCount:
+      return KindRw;
+      AId, AStatus, AActiveId, ACommitStatus, AFramesStarted, AFramesDone, AHeldCycles,
+      AUnattributed, AStrayMarkers, 'h120, 'h124, 'h128, 'h12C, 'h130, 'h134, 'h138, 'h13C,
+      'h140, ADmaErrAddr, 'h234, 'h238, 'h23C, 'h240:
+      return KindRo;
+      ACommit, ACounterClear, ADmaLoad: return KindWo;
+      default: return KindNone;
+    endcase
+  endfunction
+
+  function automatic profile_t profile_of(int unsigned w[12]);
+    profile_t p;
+    p.bin_shift = w[0][2:0];
+    p.zoom_shift = w[0][5:4];
+    p.binning = binning_e'(w[0][8]);
+    p.window_source = window_source_e'(w[0][9]);
+    p.miss_limit = w[0][15:12];
+    p.shots = w[1][15:0];
+    p.period_cyc = w[2][15:0];
+    p.dither_amplitude = w[2][23:16];
+    p.dither_enable = w[2][31];
+    p.channel_mask = {w[4], w[3]};
+    p.spad_on_cyc = w[5][11:0];
+    p.spad_off_cyc = w[5][27:16];
+    p.gate_start = w[6][13:0];
+    p.gate_end = w[6][30:16];
+    p.range_end = w[7][14:0];
+    p.tdc_bound_cyc = w[7][27:16];
+    p.ambient_start = w[8][9:0];
+    p.ambient_length = w[8][26:16];
+    p.pileup_enable = w[9][0];
+    p.dead_time = w[9][15:8];
+    p.kernel_index = w[10][1:0];
+    p.threshold_k = w[10][15:8];
+    p.nms_radius = w[10][18:16];
+    p.interp = interp_e'(w[10][20]);
+    p.dump_interval = w[11][7:0];
+    return p;
+  endfunction
+
+  // Lowest failing reason of one profile, with integer arithmetic
+  function automatic int profile_reason(int unsigned w[12], int profile, int unsigned mode,
+                                        int unsigned kmeta[4], int unsigned windows[128]);
+    int bin_shift, zoom_shift, zoom, manual, shots, period, amplitude, dither, spad_on, spad_off;
+    int gate_start, gate_end, range_end, tdc_bound, ambient_start, ambient_length, pileup;
+    int dead_time, kernel, nms, min_period, length, centre;
+    bit runs_zoom, late;
+    bin_shift = w[0] & 7;
+    zoom_shift = (w[0] >> 4) & 3;
+    zoom = (w[0] >> 8) & 1;
+    manual = (w[0] >> 9) & 1;
+    shots = w[1] & 'hFFFF;
+    period = w[2] & 'hFFFF;
+    amplitude = (w[2] >> 16) & 'hFF;
+    dither = (w[2] >> 31) & 1;
+    spad_on = w[5] & 'hFFF;
+    spad_off = (w[5] >> 16) & 'hFFF;
+    gate_start = w[6] & 'h3FFF;
+    gate_end = (w[6] >> 16) & 'h7FFF;
+    range_end = w[7] & 'h7FFF;
+    tdc_bound = (w[7] >> 16) & 'hFFF;
+    ambient_start = w[8] & 'h3FF;
+    ambient_length = (w[8] >> 16) & 'h7FF;
+    pileup = w[9] & 1;
+    dead_time = (w[9] >> 8) & 'hFF;
+    kernel = w[10] & 3;
+    nms = (w[10] >> 16) & 7;
+    min_period = dither ? period - amplitude : period;
+    runs_zoom = (profile == 0 && mode == 1) || (mode == 2 && zoom == 1);
+    length = kmeta[kernel] & 'h1F;
+    centre = (kmeta[kernel] >> 8) & 'hF;
+    late = 0;
+    if (runs_zoom && manual == 1) begin
+      for (int i = 0; i < 128; i++) begin
+        if (windows[i][31] && int'(windows[i] & 'h3FFF) + (512 << zoom_shift) > range_end) late = 1;
+      end
+    end
+    if (gate_start >= gate_end || gate_end > range_end) return 1;
+    if (longint'(range_end) > (longint'(1024) << bin_shift)) return 2;
+    if (shots != 0 && longint'(shots) * longint'(min_period) < 17000) return 3;
+    if (spad_off > 682 || spad_on >= spad_off) return 4;
+    if (spad_off + tdc_bound >= min_period || min_period <= 0) return 5;
+    if (pileup == 1 && dead_time > 127) return 6;
+    if (shots == 0) return 7;
+    if (length == 0 || length > 16 || centre >= length) return 8;
+    if (late) return 9;
+    if (mode == 3 || nms < 1 || nms > 4 || ambient_length == 0
+        || ambient_start + ambient_length > 1024)
+      return 10;
+    return 0;
+  endfunction
+
+  function automatic void model_validate(output int unsigned reason, output int unsigned profile);
+    int a, b;
+    a = profile_reason(m_prof[0], 0, m_mode, m_kmeta, m_windows);
+    b = (m_mode == 2) ? profile_reason(m_prof[1], 1, m_mode, m_kmeta, m_windows) : 0;
+    if (a != 0) begin
+      reason  = a;
+      profile = 0;
+    end else begin
+      reason  = b;
+      profile = (b != 0);
+    end
+  endfunction
+
+  function automatic bit next_is_b();
+    return c_mode == 2 && m_phase_b;
+  endfunction
+
+  function automatic snapshot_t model_next_snapshot();
+    snapshot_t s;
+    int unsigned p, n, k;
+    binning_e binning;
+    p = next_is_b();
+    s = '0;
+    s.valid = m_cfg_valid;
+    s.cfg_id = c_id[7:0];
+    s.profile_b = p[0];
+    s.frame_number = m_frame_number;
+    n = c_prof[p][11] & 'hFF;
+    s.dump = n != 0 && (m_since_commit[p] % n) == 0;
+    s.dma_hist = m_dma_ctrl[0];
+    s.dma_points = m_dma_ctrl[1];
+    s.profile = profile_of(c_prof[p]);
+    if (c_mode == 1) binning = BinningZoom;
+    else if (c_mode == 2) binning = binning_e'(c_prof[p][0][8]);
+    else binning = BinningCoarse;
+    s.binning = binning;
+    k = c_prof[p][10] & 3;
+    s.kernel_meta.length = c_kmeta[k][4:0];
+    s.kernel_meta.centre = c_kmeta[k][11:8];
+    for (int t = 0; t < 16; t++) s.kernel_taps[t] = c_taps[k*16+t][7:0];
+    for (int c = 0; c < 64; c++) s.offsets[c] = c_offsets[c][15:0];
+    for (int c = 0; c < 64; c++) begin
+      for (int w = 0; w < 2; w++) begin
+        if (binning == BinningCoarse) begin
+          s.windows[c][w] = '0;
+        end else if (c_prof[p][0][9]) begin
+          s.windows[c][w].valid = c_windows[c*2+w][31];
+          s.windows[c][w].start = c_windows[c*2+w][13:0];
+        end else begin
+          s.windows[c][w] = auto_windows_i[c][w];
+        end
+      end
+    end
+    return s;
+  endfunction
+
+  function automatic int unsigned cal_entry();
+    case (m_cal_table)
+      0: return m_offsets[m_cal_index%64];
+      1: return m_taps[m_cal_index%64];
+      2: return m_windows[m_cal_index%128];
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned model_read(int address);
+    int a;
+    a = address & 'hFFC;
+    if (a >= AProfileA && a < AProfileA + 48) return m_prof[0][(a-AProfileA)/4];
+    if (a >= AProfileB && a < AProfileB + 48) return m_prof[1][(a-AProfileB)/4];
+    if (a >= ARunProfile && a < ARunProfile + 48) return m_snap_words[m_active][(a-ARunProfile)/4];
+    case (a)
+      AId: return 'h4C52_5001;
+      ACtrl: return m_enable;
+      AStatus:
+      return m_cfg_valid | ((m_in_flight != 0) << 1) | (held_i << 2) | (init_done_i << 3)
+          | (buffer_state_i[0] << 4) | (buffer_state_i[1] << 6);
+      AActiveId:
+      return m_snap[m_active].cfg_id | (m_snap[m_active].profile_b << 8) | (m_active << 9);
+      ACommitStatus:
+      return m_status_reason | (m_status_refused << 4) | (m_status_profile << 5) | (c_id << 8)
+          | (m_cfg_valid << 16);
+      AIrqStatus: return m_irq_status;
+      AIrqEnable: return m_irq_enable;
+      ASafetyCap: return m_cap | (m_lock << 31);
+      ACalAddr: return m_cal_index | (m_cal_table << 8);
+      ACalData: return cal_entry();
+      AMode: return m_mode;
+      'h030, 'h034, 'h038, 'h03C: return m_kmeta[(a-'h030)/4];
+      AFramesStarted: return m_frames_started;
+      AFramesDone: return m_frames_done;
+      AHeldCycles: return m_held_cycles;
+      AUnattributed: return m_unattributed;
+      AStrayMarkers: return m_stray;
+      ALfNumber: return m_lf_number;
+      ALfInfo: return m_hold_info;
+      ALfShots: return m_hold_count[0] | (m_hold_count[1] << 16);
+      'h12C, 'h130, 'h134, 'h138, 'h13C, 'h140: return m_hold_count[2+(a-'h12C)/4];
+      ADmaCtrl: return m_dma_ctrl;
+      ADmaStatus:
+      return m_dma_error | (m_dma_error_stream << 1) | (m_dma_error_resp << 2) | (m_loaded[0] << 4)
+          | (m_loaded[1] << 5) | (m_load_reason[0] << 8) | (m_load_reason[1] << 12)
+          | ((m_sending || m_waiting) << 16);
+      ADmaErrAddr: return m_dma_error_addr;
+      ADmaHistBase: return m_hist_base;
+      ADmaPointsBase: return m_points_base;
+      ADescSel: return m_desc_sel;
+      ADimOffset: return m_dim_offset[m_desc_sel&1][m_desc_sel>>1];
+      ADimStride: return m_dim_stride[m_desc_sel&1][m_desc_sel>>1];
+      ADimSize: return m_dim_size[m_desc_sel&1][m_desc_sel>>1];
+      AModCtrl: return m_mod_ctrl[m_desc_sel&1][m_desc_sel>>1];
+      AModDisp: return m_mod_disp[m_desc_sel&1][m_desc_sel>>1];
+      ADescCount: return m_desc_count[m_desc_sel&1];
+      'h234: return age_lower_hist_i;
+      'h238: return age_higher_hist_i;
+      'h23C: return age_lower_points_i;
+      'h240: return age_higher_points_i;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit model_error(int address, bit write, int unsigned data, int unsigned strb);
+    int k;
+    k = kind_of(address);
+    if (k == KindNone) return 1;
+    if (!write) return 0;
+    if (k == KindRo || strb != 'hF) return 1;
+    if ((address & 'hFFC) == ASafetyCap && (m_lock || (data & 'h7FF) > m_cap)) return 1;
+    if ((address & 'hFFC) == ADmaLoad && (m_sending || m_waiting)) return 1;
+    return 0;
+  endfunction
+
+  function automatic void model_reset();
+    for (int p = 0; p < 2; p++) begin
+      for (int i = 0; i < 12; i++) begin
+        m_prof[p][i] = 0;
+        c_prof[p][i] = 0;
+      end
+    end
+    m_mode = 0;
+    c_mode = 0;
+    for (int k = 0; k < 4; k++) begin
+      m_kmeta[k] = 1;
+      c_kmeta[k] = 1;
+    end
+    for (int i = 0; i < 64; i++) begin
+      m_offsets[i] = 0;
+      m_taps[i] = 0;
+      c_offsets[i] = 0;
+      c_taps[i] = 0;
+    end
+    for (int i = 0; i < 128; i++) begin
+      m_windows[i] = 0;
+      c_windows[i] = 0;
+    end
+    m_cal_table = 0;
+    m_cal_index = 0;
+    c_id = 0;
+    m_last_id = 0;
+    m_cfg_valid = 0;
+    m_status_reason = 0;
+    m_status_refused = 0;
+    m_status_profile = 0;
+    for (int b = 0; b < 2; b++) begin
+      m_snap[b] = '0;
+      for (int i = 0; i < 12; i++) m_snap_words[b][i] = 0;
+      for (int i = 0; i < 8; i++) m_count[b][i] = 0;
+      m_flag_dropped[b] = 0;
+      m_flag_saturated[b] = 0;
+      m_flag_ingress[b] = 0;
+      m_since_commit[b] = 0;
+      m_loaded[b] = 0;
+      m_load_reason[b] = 0;
+    end
+    m_active = 0;
+    m_frame_number = 0;
+    m_phase_b = 0;
+    m_enable = 0;
+    m_irq_status = 0;
+    m_irq_enable = 0;
+    m_irq = 0;
+    m_held_prev = 0;
+    m_cap = 1024;
+    m_lock = 0;
+    m_commit_count = 0;
+    for (int i = 0; i < 8; i++) begin
+      m_lf_count[i]   = 0;
+      m_hold_count[i] = 0;
+    end
+    m_lf_number = 0;
+    m_lf_info = 0;
+    m_hold_info = 0;
+    m_frames_started = 0;
+    m_frames_done = 0;
+    m_held_cycles = 0;
+    m_unattributed = 0;
+    m_stray = 0;
+    m_in_flight = 0;
+    m_dma_ctrl = 0;
+    m_hist_base = 0;
+    m_points_base = 0;
+    m_desc_sel = 0;
+    for (int s = 0; s < 2; s++) begin
+      m_desc_count[s] = 0;
+      for (int i = 0; i < 4; i++) begin
+        m_dim_offset[s][i] = 0;
+        m_dim_stride[s][i] = 0;
+        m_dim_size[s][i]   = 0;
+        m_mod_ctrl[s][i]   = 0;
+        m_mod_disp[s][i]   = 0;
+      end
+    end
+    m_beats.delete();
+    m_sending = 0;
+    m_waiting = 0;
+    m_load_stream = 0;
+    m_dma_error = 0;
+    m_dma_error_stream = 0;
+    m_dma_error_resp = 0;
+    m_dma_error_addr = 0;
+  endfunction
+
+  function automatic longint add_sat(longint value, longint increment, longint limit);
+    return (value + increment > limit) ? limit : value + increment;
+  endfunction
+
+  // Writes of one completed, error-free APB transfer
+  function automatic void model_write(int address, int unsigned data, int unsigned events);
+    int a;
+    a = address & 'hFFC;
+    if (a >= AProfileA && a < AProfileA + 48)
+      m_prof[0][(a-AProfileA)/4] = data & ProfileMask[(a-AProfileA)/4];
+    if (a >= AProfileB && a < AProfileB + 48)
+      m_prof[1][(a-AProfileB)/4] = data & ProfileMask[(a-AProfileB)/4];
+    case (a)
+      ACtrl: m_enable = data[0];
+      AIrqEnable: m_irq_enable = data & 'h3FF;
+      ASafetyCap: begin
+        m_cap  = data & 'h7FF;
+        m_lock = data[31];
+      end
+      ACalAddr: begin
+        m_cal_index = data & 'hFF;
+        m_cal_table = (data >> 8) & 3;
+      end
+      ACalData: begin
+        case (m_cal_table)
+          0: begin
+            m_offsets[m_cal_index%64] = data & 'hFFFF;
+            m_cal_index = (m_cal_index % 64 + 1) % 64;
+          end
+          1: begin
+            m_taps[m_cal_index%64] = data & 'hFF;
+            m_cal_index = (m_cal_index % 64 + 1) % 64;
+          end
+          2: begin
+            m_windows[m_cal_index%128] = data & 'h8000_3FFF;
+            m_cal_index = (m_cal_index % 128 + 1) % 128;
+          end
+          default: ;
+        endcase
+      end
+      AMode: m_mode = data & 3;
+      'h030, 'h034, 'h038, 'h03C: m_kmeta[(a-'h030)/4] = data & 'h0F1F;
+      ADmaCtrl: m_dma_ctrl = data & 3;
+      ADmaHistBase: m_hist_base = data & 'hFFFF_FFF0;
+      ADmaPointsBase: m_points_base = data & 'hFFFF_FFF0;
+      ADescSel: m_desc_sel = data & 7;
+      ADimOffset: m_dim_offset[m_desc_sel&1][m_desc_sel>>1] = data;
+      ADimStride: m_dim_stride[m_desc_sel&1][m_desc_sel>>1] = data;
+      ADimSize: m_dim_size[m_desc_sel&1][m_desc_sel>>1] = data & 'hFFFF;
+      AModCtrl: m_mod_ctrl[m_desc_sel&1][m_desc_sel>>1] = data & 'hFFFF_0133;
+      AModDisp: m_mod_disp[m_desc_sel&1][m_desc_sel>>1] = data;
+      ADescCount: m_desc_count[m_desc_sel&1] = data & 'h77;
+      ADmaLoad: begin
+        int unsigned s;
+        s = data & 1;
+        m_load_stream = s;
+        for (int k = 0; k < 4; k++) begin
+          dma_desc_t beat;
+          beat.stream = dma_stream_e'(s[0]);
+          beat.index = k[1:0];
+          beat.dim_valid = k < (m_desc_count[s] & 7);
+          beat.dim.offset = m_dim_offset[s][k];
+          beat.dim.stride = m_dim_stride[s][k];
+          beat.dim.size = m_dim_size[s][k][15:0];
+          beat.mod_valid = k < ((m_desc_count[s] >> 4) & 7);
+          beat.mod.target = m_mod_ctrl[s][k][1:0];
+          beat.mod.param = dma_param_e'(m_mod_ctrl[s][k][5:4]);
+          beat.mod.subtract = m_mod_ctrl[s][k][8];
+          beat.mod.displacement = m_mod_disp[s][k];
+          beat.mod.count = m_mod_ctrl[s][k][31:16];
+          beat.last = k == 3;
+          beat.num_dims = m_desc_count[s][2:0];
+          beat.num_mods = m_desc_count[s][6:4];
+          m_beats.push_back(beat);
+        end
+        m_sending = 1;
+        m_loaded[s] = 0;
+        m_load_reason[s] = 0;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // MODEL STEP
+  // Runs at the falling edge. It checks every output against the state after the last rising
+  // edge, then advances the model to the state after the next one.
+  function automatic void model_step();
+    bit access, complete, commit_access, commit_done, err, accepted, lf_read, counter_clear;
+    bit dma_clear, w1c;
+    int address;
+    int unsigned expected_data, events, reason, profile, new_id, b;
+    snapshot_t next_snapshot, old_snap[2];
+    longint old_count[2][8];
+    int unsigned old_lf_number, old_lf_info;
+    longint old_lf_count[8];
+    longint increment;
+
+    if (!rst_ni) begin
+      check(pready_o === 1'b0, "pready low in reset");
+      model_reset();
+      return;
+    end
+
+    // OUTPUT CHECKS
+    next_snapshot = model_next_snapshot();
+    check(irq_o === m_irq, $sformatf("irq_o %0b expected %0b", irq_o, m_irq));
+    check(enable_o === m_enable, "enable_o");
+    check(cfg_valid_o === m_cfg_valid, "cfg_valid_o");
+    check(safety_cap_o === m_cap[10:0], "safety_cap_o");
+    check(snapshots_o[0] === m_snap[0], "snapshot 0");
+    check(snapshots_o[1] === m_snap[1], "snapshot 1");
+    check(next_snapshot_o === next_snapshot, $sformatf(
+          "next snapshot id %0d/%0d b %0b/%0b dump %0b/%0b frame %0d/%0d",
+          next_snapshot_o.cfg_id,
+          next_snapshot.cfg_id,
+          next_snapshot_o.profile_b,
+          next_snapshot.profile_b,
+          next_snapshot_o.dump,
+          next_snapshot.dump,
+          next_snapshot_o.frame_number,
+          next_snapshot.frame_number
+          ));
+    check(next_profile_o === next_snapshot.profile, "next_profile_o");
+    check(next_binning_o === next_snapshot.binning, $sformatf(
+          "next_binning_o %0d expected %0d mode %0d phase %0b words %h %h",
+          next_binning_o,
+          next_snapshot.binning,
+          c_mode,
+          m_phase_b,
+          c_prof[0][0],
+          c_prof[1][0]
+          ));
+    for (int i = 0; i < 2; i++) begin
+      check(
+          frame_flags_o[i].dropped === m_flag_dropped[i]
+            && frame_flags_o[i].saturated === m_flag_saturated[i]
+            && frame_flags_o[i].ingress_error === m_flag_ingress[i],
+          $sformatf("frame flags %0d", i));
+    end
+    check(
+        dma_ctrl_o.hist_enable === m_dma_ctrl[0] && dma_ctrl_o.points_enable === m_dma_ctrl[1]
+          && dma_ctrl_o.hist_base === m_hist_base && dma_ctrl_o.points_base === m_points_base,
+        "dma_ctrl_o");
+    check(desc_valid_o === m_sending, "desc_valid_o");
+    if (m_sending) begin
+      check(desc_o === m_beats[0], $sformatf("descriptor beat %0d", m_beats[0].index));
+    end
+
+    // APB
+    access = psel_i && penable_i;
+    address = int'(paddr_i);
+    commit_access = access && pwrite_i && (address & 'hFFC) == ACommit && pstrb_i == 4'hF
+        && pwdata_i[0];
+    if (access) begin
+      check(pready_o === !(commit_access && m_commit_count != 8), $sformatf(
+            "pready %0b at commit count %0d", pready_o, m_commit_count));
+    end
+    complete = access && pready_o;
+    commit_done = complete && commit_access;
+    err = 0;
+    w1c = 0;
+    dma_clear = 0;
+    lf_read = 0;
+    counter_clear = 0;
+    if (complete) begin
+      err = model_error(address, pwrite_i, pwdata_i, pstrb_i);
+      if (err) seen_errors_apb++;
+      check(pslverr_o === err, $sformatf(
+            "pslverr %0b at 0x%03h write %0b", pslverr_o, address, pwrite_i));
+      expected_data = (pwrite_i || err || kind_of(address) == KindWo) ? 0 : model_read(address);
+      check(prdata_o === expected_data, $sformatf(
+            "prdata 0x%08h expected 0x%08h at 0x%03h", prdata_o, expected_data, address));
+      if (!err && !pwrite_i && (address & 'hFFC) == ALfNumber) lf_read = 1;
+      if (!err && pwrite_i && (address & 'hFFC) == AIrqStatus) w1c = 1;
+      if (!err && pwrite_i && (address & 'hFFC) == ADmaStatus) dma_clear = pwdata_i[0];
+      if (!err && pwrite_i && (address & 'hFFC) == ACounterClear) counter_clear = pwdata_i[0];
+    end
+    m_commit_count = (commit_access && !commit_done) ? m_commit_count + 1 : 0;
+
+    // PRE-STATE COPIES
+    old_snap = m_snap;
+    old_count = m_count;
+    old_lf_number = m_lf_number;
+    old_lf_info = m_lf_info;
+    old_lf_count = m_lf_count;
+
+    // COMMIT
+    accepted = 0;
+    if (commit_done) begin
+      if (boundary_i) seen_commit_at_boundary++;
+      model_validate(reason, profile);
+      seen_reason[reason]++;
+      m_status_reason  = reason;
+      m_status_refused = reason != 0;
+      m_status_profile = profile;
+      if (reason == 0) begin
+        accepted = 1;
+        seen_commit_accepted++;
+        new_id = 0;
+        for (int k = 1; k <= 256; k++) begin
+          int unsigned candidate;
+          candidate = (m_last_id + k) % 256;
+          if (candidate != c_id && !(old_snap[0].valid && candidate == old_snap[0].cfg_id)
+              && !(old_snap[1].valid && candidate == old_snap[1].cfg_id)) begin
+            new_id = candidate;
+            if (k > 1) seen_id_skips++;
+            break;
+          end
+        end
+      end else begin
+        seen_commit_refused++;
+      end
+    end
+
+    // EVENTS
+    events = 0;
+    events[0] = frame_done_i.valid;
+    events[1] = accepted;
+    events[2] = commit_done && !accepted;
+    events[3] = hist_counts_i[0].dropped != 0 || hist_counts_i[1].dropped != 0;
+    events[4] = hist_counts_i[0].saturation_lost != 0 || hist_counts_i[1].saturation_lost != 0;
+    events[5] = shot_counts_i.suppressed;
+    events[6] = held_i && !m_held_prev;
+    events[7] = ingress_global_counts_i.stray_marker || ingress_global_counts_i.unattributed != 0
+        || ingress_counts_i.missed_marker;
+    events[8] = dma_error_i.valid;
+    events[9] = load_result_valid_i && load_result_i.refused;
+    m_irq = (m_irq_status & m_irq_enable) != 0;
+    m_held_prev = held_i;
+    if (w1c) m_irq_status = (m_irq_status & ~pwdata_i) | events;
+    else m_irq_status = m_irq_status | events;
+
+    // DESCRIPTOR HANDSHAKE
+    if (m_sending && desc_ready_i) begin
+      seen_beats++;
+      if (m_beats[0].last) begin
+        m_sending = 0;
+        m_waiting = 1;
+      end
+      void'(m_beats.pop_front());
+    end else if (m_sending) begin
+      seen_beat_stalls++;
+    end
+
+    // REGISTER WRITES
+    if (complete && !err && pwrite_i && (address & 'hFFC) != AIrqStatus) begin
+      model_write(address, pwdata_i, events);
+    end
+
+    // BOUNDARY
+    if (boundary_i) begin
+      b = boundary_buffer_i;
+      seen_boundary++;
+      m_snap[b] = next_snapshot;
+      m_snap_words[b] = c_prof[next_is_b()];
+      m_active = b;
+      m_frame_number++;
+      m_since_commit[next_is_b()]++;
+      m_phase_b = (c_mode == 2) ? !m_phase_b : 0;
+      m_frames_started = add_sat(m_frames_started, 1, Max32);
+      m_in_flight++;
+      for (int i = 0; i < 8; i++) m_count[b][i] = 0;
+      m_flag_dropped[b]   = 0;
+      m_flag_saturated[b] = 0;
+      m_flag_ingress[b]   = 0;
+    end
+
+    if (accepted) begin
+      c_prof = m_prof;
+      c_mode = m_mode;
+      c_kmeta = m_kmeta;
+      c_offsets = m_offsets;
+      c_taps = m_taps;
+      c_windows = m_windows;
+      c_id = new_id;
+      m_last_id = new_id;
+      m_cfg_valid = 1;
+      m_phase_b = 0;
+      m_since_commit[0] = 0;
+      m_since_commit[1] = 0;
+    end
+
+    // PER-BUFFER COUNTERS
+    for (int i = 0; i < 2; i++) begin
+      if (shot_counts_i.buffer == i[0]) begin
+        m_count[i][0] = add_sat(m_count[i][0], shot_counts_i.fired, 'hFFFF);
+        m_count[i][1] = add_sat(m_count[i][1], shot_counts_i.suppressed, 'hFFFF);
+      end
+      if (ingress_counts_i.buffer == i[0]) begin
+        m_count[i][2] = add_sat(m_count[i][2], ingress_counts_i.accepted, Max32);
+        m_count[i][3] = add_sat(m_count[i][3], ingress_counts_i.gated, Max32);
+        m_count[i][4] = add_sat(m_count[i][4], ingress_counts_i.out_of_window, Max32);
+        m_count[i][5] = add_sat(m_count[i][5], ingress_counts_i.missed_marker, Max32);
+        if (ingress_counts_i.missed_marker) m_flag_ingress[i] = 1;
+      end
+      m_count[i][6] = add_sat(m_count[i][6], hist_counts_i[i].dropped, Max32);
+      m_count[i][7] = add_sat(m_count[i][7], hist_counts_i[i].saturation_lost, Max32);
+      if (hist_counts_i[i].dropped != 0) m_flag_dropped[i] = 1;
+      if (hist_counts_i[i].saturation_lost != 0) m_flag_saturated[i] = 1;
+    end
+
+    // LAST FRAME
+    if (frame_done_i.valid) begin
+      b = frame_done_i.buffer;
+      seen_frame_done++;
+      m_lf_number = old_snap[b].frame_number;
+      m_lf_info = old_snap[b].cfg_id | (old_snap[b].profile_b << 8) | (b << 9)
+          | (old_snap[b].dump << 10) | (frame_done_i.point_count << 16);
+      m_lf_count = old_count[b];
+      m_frames_done = add_sat(m_frames_done, 1, Max32);
+      m_in_flight--;
+    end
+    if (lf_read) begin
+      m_hold_info  = old_lf_info;
+      m_hold_count = old_lf_count;
+    end
+
+    // GLOBAL COUNTERS
+    if (counter_clear) begin
+      m_held_cycles = 0;
+      m_unattributed = 0;
+      m_stray = 0;
+    end
+    m_held_cycles = add_sat(m_held_cycles, held_i, Max32);
+    m_unattributed = add_sat(m_unattributed, ingress_global_counts_i.unattributed, Max32);
+    m_stray = add_sat(m_stray, ingress_global_counts_i.stray_marker, Max32);
+
+    // DMA STATUS
+    if (load_result_valid_i) begin
+      m_waiting = 0;
+      m_loaded[load_result_i.stream] = !load_result_i.refused;
+      m_load_reason[load_result_i.stream] = load_result_i.refused ? load_result_i.reason : 0;
+    end
+    if (dma_error_i.valid && !m_dma_error) begin
+      m_dma_error_stream = dma_error_i.stream;
+      m_dma_error_resp   = dma_error_i.resp;
+      m_dma_error_addr   = dma_error_i.addr;
+    end
+    m_dma_error = (m_dma_error && !dma_clear) || dma_error_i.valid;
+  endfunction
+
+  always @(negedge clk_i) begin
+    model_step();
+  end
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL tb_lrp_regs watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // INPUT DRIVER
+  // Everything but APB is driven here at the rising edge. Tests either let it run frames and
+  // counter traffic at random or post one-cycle requests from any thread.
+  bit          auto_frames = 0;
+  bit          auto_counts = 0;
+  bit          auto_dma = 1;
+  int unsigned boundary_odds = 200;
+  int unsigned done_odds = 150;
+  bit          req_boundary = 0;
+  int unsigned req_boundary_buffer = 0;
+  bit          req_done = 0;
+  int unsigned req_done_buffer = 0;
+  int unsigned req_point_count = 0;
+  bit          req_events = 0;
+  bit          req_suppress = 0;
+  int unsigned ready_odds = 2;
+  bit          big_saturation = 0;
+  bit          big_shots = 0;
+  int unsigned tb_next_buffer = 0;
+  int unsigned tb_in_flight            [$];
+  int          result_delay = -1;
+
+  function automatic void driver_reset();
+    tb_next_buffer = 0;
+    tb_in_flight.delete();
+    result_delay = -1;
+  endfunction
+
+  always @(posedge clk_i) begin
+    boundary_i <= 1'b0;
+    frame_done_i <= '0;
+    shot_counts_i <= '0;
+    ingress_counts_i <= '0;
+    ingress_global_counts_i <= '0;
+    hist_counts_i <= '0;
+    dma_error_i <= '0;
+    load_result_valid_i <= 1'b0;
+
+    if (!rst_ni) begin
+      driver_reset();
+    end else begin
+      // Frames, both decisions on the buffers in flight before this edge
+      int unsigned flight_before;
+      flight_before = tb_in_flight.size();
+      if (req_boundary) begin
+        boundary_i <= 1'b1;
+        boundary_buffer_i <= buffer_t'(req_boundary_buffer);
+        tb_in_flight.push_back(req_boundary_buffer);
+        tb_next_buffer = req_boundary_buffer ^ 1;
+        req_boundary   = 0;
+      end else if (auto_frames && m_cfg_valid && flight_before < 2 && next_random(
+              rng_drive
+          ) % boundary_odds == 0) begin
+        boundary_i <= 1'b1;
+        boundary_buffer_i <= buffer_t'(tb_next_buffer);
+        tb_in_flight.push_back(tb_next_buffer);
+        tb_next_buffer ^= 1;
+      end
+      if (req_done) begin
+        frame_done_i.valid <= 1'b1;
+        frame_done_i.buffer <= buffer_t'(req_done_buffer);
+        frame_done_i.point_count <= 9'(req_point_count);
+        frame_done_i.dma_error <= 1'b0;
+        if (tb_in_flight.size() > 0) void'(tb_in_flight.pop_front());
+        req_done = 0;
+      end else if (auto_frames && flight_before > 0 && next_random(
+              rng_drive
+          ) % done_odds == 0) begin
+        frame_done_i.valid <= 1'b1;
+        frame_done_i.buffer <= buffer_t'(tb_in_flight[0]);
+        frame_done_i.point_count <= 9'(next_random(rng_drive) % 257);
+        frame_done_i.dma_error <= 1'(next_random(rng_drive));
+        void'(tb_in_flight.pop_front());
+      end
+
+      // Counter increments
+      if (auto_counts || req_events) begin
+        int unsigned r;
+        r = next_random(rng_drive);
+        shot_counts_i.fired <= r[0] && r[1];
+        shot_counts_i.suppressed <= r[2] && r[3] && r[4];
+        shot_counts_i.buffer <= buffer_t'(r[5]);
+        r = next_random(rng_drive);
+        ingress_counts_i.accepted <= 3'(r % 5);
+        ingress_counts_i.gated <= 3'((r >> 4) % 5);
+        ingress_counts_i.out_of_window <= 3'((r >> 8) % 5);
+        ingress_counts_i.missed_marker <= (r >> 12) % 29 == 0;
+        ingress_counts_i.buffer <= buffer_t'(r[20]);
+        r = next_random(rng_drive);
+        ingress_global_counts_i.unattributed <= (r % 13 == 0) ? 3'((r >> 4) % 5) : 3'd0;
+        ingress_global_counts_i.stray_marker <= (r >> 8) % 37 == 0;
+        r = next_random(rng_drive);
+        for (int i = 0; i < 2; i++) begin
+          hist_counts_i[i].dropped <= (r[i*8+:4] == 0) ? 3'(r[i*8+4+:3] % 5) : 3'd0;
+          hist_counts_i[i].saturation_lost <= (r[16+i*4+:4] == 0) ? 19'(next_random(
+              rng_drive
+          )) : 19'd0;
+        end
+        r = next_random(rng_drive);
+        if (r % 97 == 0) held_i <= !held_i;
+        if ((r >> 8) % 211 == 0) begin
+          dma_error_i.valid  <= 1'b1;
+          dma_error_i.stream <= dma_stream_e'(r[16]);
+          dma_error_i.resp   <= 2'(2 + r[17]);
+          dma_error_i.addr   <= next_random(rng_drive) & 32'hFFFF_FFF0;
+        end
+        if ((r >> 20) % 53 == 0) begin
+          age_lower_hist_i <= next_random(rng_drive);
+          age_higher_points_i <= next_random(rng_drive);
+          buffer_state_i[0] <= buffer_state_e'(r[28+:2]);
+          buffer_state_i[1] <= buffer_state_e'(r[30+:2]);
+          init_done_i <= r[27];
+        end
+        if ((r >> 12) % 301 == 0) begin
+          for (int c = 0; c < 64; c++) begin
+            auto_windows_i[c][0] <= window_t'(next_random(rng_drive));
+            auto_windows_i[c][1] <= window_t'(next_random(rng_drive));
+          end
+        end
+        req_events = 0;
+      end
+      if (req_suppress) begin
+        shot_counts_i.suppressed <= 1'b1;
+        req_suppress = 0;
+      end
+      if (big_shots) begin
+        shot_counts_i.fired <= 1'b1;
+        shot_counts_i.suppressed <= 1'b1;
+        shot_counts_i.buffer <= '0;
+      end
+      if (big_saturation) begin
+        hist_counts_i[1].saturation_lost <= '1;
+      end
+
+      // Descriptor sink: random ready, and a result some cycles after the last beat
+      if (auto_dma) begin
+        desc_ready_i <= next_random(rng_dma) % ready_odds == 0;
+        if (desc_valid_o && desc_ready_i && desc_o.last) begin
+          result_delay = int'(next_random(rng_dma) % 6);
+        end else if (result_delay == 0) begin
+          int unsigned r;
+          r = next_random(rng_dma);
+          load_result_valid_i   <= 1'b1;
+          load_result_i.stream  <= m_load_stream[0] ? StreamPoints : StreamHist;
+          load_result_i.refused <= r[0];
+          load_result_i.reason  <= r[0] ? dma_reason_e'(1 + (r >> 1) % 4) : DmaReasonNone;
+          result_delay = -1;
+        end else if (result_delay > 0) begin
+          result_delay--;
+        end
+      end
+    end
+  end
+
+  // APB MASTER
+  // Each task starts just after a rising edge and returns just after the rising edge that ends
+  // its transfer. Signals change one time unit after the edge, with blocking assignments, so the
+  // end of one transfer and the setup of the next never race.
+  int unsigned last_wait_states;
+
+  task automatic apb(input int address, input bit write, input int unsigned data,
+                     input int unsigned strb, output int unsigned rdata, output bit err);
+    #1;
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = write;
+    paddr_i = ApbAddrWidth'(address);
+    pwdata_i = write ? data : next_random(rng_main);
+    pstrb_i = write ? 4'(strb) : 4'h0;
+    @(posedge clk_i);
+    #1;
+    penable_i = 1'b1;
+    last_wait_states = 0;
+    forever begin
+      @(negedge clk_i);
+      if (pready_o) break;
+      last_wait_states++;
+      @(posedge clk_i);
+    end
+    rdata = prdata_o;
+    err   = pslverr_o;
+    @(posedge clk_i);
+    #1;
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+  endtask
+
+  task automatic write_reg(input int address, input int unsigned data);
+    int unsigned rdata;
+    bit err;
+    apb(address, 1, data, 'hF, rdata, err);
+  endtask
+
+  task automatic read_reg(input int address, output int unsigned data);
+    bit err;
+    apb(address, 0, 0, 0, data, err);
+  endtask
+
+  task automatic expect_read(input int address, input int unsigned expected, input string what);
+    int unsigned data;
+    read_reg(address, data);
+    check(data === expected, $sformatf("%s: read 0x%08h expected 0x%08h", what, data, expected));
+  endtask
+
+  task automatic expect_error(input int address, input bit write, input int unsigned data,
+                              input int unsigned strb, input bit expected, input string what);
+    int unsigned rdata;
+    bit err;
+    apb(address, write, data, strb, rdata, err);
+    check(err === expected, $sformatf("%s: pslverr %0b expected %0b", what, err, expected));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  task automatic commit(output int unsigned status);
+    write_reg(ACommit, 1);
+    check(last_wait_states == CommitCycles, $sformatf("commit wait states %0d", last_wait_states));
+    read_reg(ACommitStatus, status);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    #2;
+    rst_ni = 1'b0;
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    repeat (cycles) @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+    @(posedge clk_i);
+  endtask
+
+  task automatic request_boundary(input int unsigned buffer);
+    @(negedge clk_i);
+    req_boundary = 1;
+    req_boundary_buffer = buffer;
+    @(posedge clk_i);
+  endtask
+
+  task automatic request_done(input int unsigned buffer, input int unsigned points);
+    @(negedge clk_i);
+    req_done = 1;
+    req_done_buffer = buffer;
+    req_point_count = points;
+    @(posedge clk_i);
+  endtask
+
+  // CONFIGURATIONS
+  // A profile that passes every check, varied by the draw
+  task automatic write_valid_profile(input int profile, input bit vary);
+    int unsigned base, bin_shift, range_end, gate_start, gate_end, spad_on, spad_off, tdc;
+    int unsigned period, amplitude, shots, ambient_start, ambient_length;
+    base = profile ? AProfileB : AProfileA;
+    bin_shift = vary ? 2 + rnd(6) : 4;
+    range_end = vary ? 2000 + rnd(14000) : 10000;
+    if (range_end > (1024 << bin_shift)) range_end = 1024 << bin_shift;
+    gate_start = vary ? rnd(1000) : 100;
+    gate_end = vary ? gate_start + 1 + rnd(range_end - gate_start) : 9000;
+    spad_on = vary ? rnd(20) : 2;
+    spad_off = vary ? spad_on + 1 + rnd(600) : 500;
+    tdc = vary ? rnd(80) : 50;
+    amplitude = vary ? rnd(64) : 20;
+    period = spad_off + tdc + amplitude + 1 + (vary ? rnd(400) : 263);
+    shots = 17000 / (period - amplitude) + 1 + (vary ? rnd(300) : 0);
+    ambient_start = vary ? rnd(900) : 0;
+    ambient_length = vary ? 1 + rnd(1024 - ambient_start) : 64;
+    write_reg(base + 'h00, bin_shift | ((vary ? rnd(4) : 1) << 4) | ((vary ? rnd(2
+              ) : 0) << 8) | (3 << 12));
+    write_reg(base + 'h04, shots);
+    write_reg(base + 'h08, period | (amplitude << 16) | (1 << 31));
+    write_reg(base + 'h0C, vary ? next_random(rng_main) : 'hFFFF_FFFF);
+    write_reg(base + 'h10, vary ? next_random(rng_main) : 'hFFFF_FFFF);
+    write_reg(base + 'h14, spad_on | (spad_off << 16));
+    write_reg(base + 'h18, gate_start | (gate_end << 16));
+    write_reg(base + 'h1C, range_end | (tdc << 16));
+    write_reg(base + 'h20, ambient_start | (ambient_length << 16));
+    write_reg(base + 'h24, (vary ? rnd(2) : 1) | ((vary ? rnd(128) : 40) << 8));
+    write_reg(base + 'h28, (vary ? rnd(4) : 0) | ((vary ? rnd(256
+              ) : 'h30) << 8) | ((1 + (vary ? rnd(4) : 1)) << 16) | ((vary ? rnd(2) : 0) << 20));
+    write_reg(base + 'h2C, vary ? rnd(5) : 0);
+  endtask
+
+  task automatic write_valid_kernels();
+    for (int k = 0; k < 4; k++) begin
+      int unsigned length;
+      length = 1 + rnd(16);
+      write_reg(AKernelMeta + 4 * k, length | (rnd(length) << 8));
+    end
+  endtask
+
+  task automatic write_valid_config(input int unsigned mode, input bit vary);
+    write_reg(AMode, mode);
+    write_valid_kernels();
+    write_valid_profile(0, vary);
+    write_valid_profile(1, vary);
+  endtask
+
+  task automatic commit_expect(input int unsigned reason, input int unsigned profile,
+                               input string what);
+    int unsigned status;
+    commit(status);
+    check(
+        (status & 'hF) == reason && ((status >> 4) & 1) == (reason != 0)
+          && (reason == 0 || ((status >> 5) & 1) == profile),
+        $sformatf(
+        "%s: COMMIT_STATUS 0x%08h expected reason %0d profile %0d", what, status, reason, profile));
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    int unsigned data;
+    bit err;
+    $display("test reset_values");
+    expect_read(AId, 'h4C52_5001, "ID");
+    expect_read(ACtrl, 0, "CTRL");
+    expect_read(AStatus, 0, "STATUS");
+    expect_read(ACalData, 0, "CAL_DATA");
+    expect_read(AActiveId, 0, "ACTIVE_ID");
+    expect_read(ACommitStatus, 0, "COMMIT_STATUS");
+    expect_read(AIrqStatus, 0, "IRQ_STATUS");
+    expect_read(AIrqEnable, 0, "IRQ_ENABLE");
+    expect_read(ASafetyCap, 'h400, "SAFETY_CAP");
+    expect_read(ACalAddr, 0, "CAL_ADDR");
+    expect_read(AMode, 0, "MODE");
+    for (int k = 0; k < 4; k++) expect_read(AKernelMeta + 4 * k, 1, "KERNEL_META");
+    for (int i = 0; i < 12; i++) begin
+      expect_read(AProfileA + 4 * i, 0, "profile A");
+      expect_read(AProfileB + 4 * i, 0, "profile B");
+      expect_read(ARunProfile + 4 * i, 0, "RUN_PROFILE");
+    end
+    for (int a = AFramesStarted; a <= AStrayMarkers; a += 4) expect_read(a, 0, "counter");
+    for (int a = ALfNumber; a <= ALfSatLost; a += 4) expect_read(a, 0, "LF");
+    for (int a = ADmaCtrl; a <= AAgeHigherPoints; a += 4) begin
+      if (a != ADmaLoad) expect_read(a, 0, "DMA");
+    end
+    // Every word of the map, against the model, errors included
+    for (int a = 0; a < 4096; a += 4) begin
+      apb(a, 0, 0, 0, data, err);
+      check(err == (kind_of(a) == KindNone), $sformatf("map error at 0x%03h", a));
+    end
+  endtask
+
+  task automatic test_pslverr();
+    $display("test pslverr");
+    expect_error('h3F0, 0, 0, 0, 1, "read of a hole");
+    expect_error('h070, 1, 0, 'hF, 1, "write in profile A gap");
+    expect_error('h118, 0, 0, 0, 1, "read of a hole after COUNTER_CLEAR");
+    expect_error(AId, 1, 0, 'hF, 1, "write to ID");
+    expect_error(AStatus, 1, 0, 'hF, 1, "write to STATUS");
+    expect_error(ARunProfile + 4, 1, 0, 'hF, 1, "write to RUN_PROFILE");
+    expect_error(ALfInfo, 1, 0, 'hF, 1, "write to LF_INFO");
+    expect_error(AAgeLowerHist, 1, 0, 'hF, 1, "write to AGE");
+    expect_error(ACtrl, 1, 1, 'h7, 1, "partial strobe");
+    expect_error(ACtrl, 1, 1, 'h0, 1, "empty strobe");
+    expect_read(ACtrl, 0, "CTRL unchanged after refused writes");
+    expect_error(ACommit, 0, 0, 0, 0, "read of write-only COMMIT");
+    expect_error(ACommit, 1, 1, 'h3, 1, "COMMIT with partial strobe");
+    expect_error(ASafetyCap, 1, 'h401, 'hF, 1, "raise SAFETY_CAP");
+    expect_error(ASafetyCap, 1, 'h7FF, 'hF, 1, "raise SAFETY_CAP to max");
+    expect_error(ASafetyCap, 1, 'h400, 'hF, 0, "rewrite SAFETY_CAP");
+    expect_error(ASafetyCap, 1, 'h300, 'hF, 0, "lower SAFETY_CAP");
+    expect_error(ASafetyCap, 1, 'h301, 'hF, 1, "raise SAFETY_CAP after lowering");
+    expect_error(ASafetyCap, 1, 'h8000_0200, 'hF, 0, "lower and lock SAFETY_CAP");
+    expect_read(ASafetyCap, 'h8000_0200, "SAFETY_CAP locked");
+    expect_error(ASafetyCap, 1, 'h8000_0100, 'hF, 1, "lower while locked");
+    expect_error(ASafetyCap, 1, 'h200, 'hF, 1, "unlock while locked");
+    expect_read(ASafetyCap, 'h8000_0200, "SAFETY_CAP still locked");
+    expect_error('h003, 0, 0, 0, 0, "ID with low address bits");
+    expect_error(ADmaStatus, 1, 0, 'hF, 0, "DMA_STATUS write");
+  endtask
+
+  task automatic test_commit_wait();
+    int unsigned status;
+    $display("test commit_wait");
+    write_valid_config(0, 0);
+    write_reg(ACommit, 0);
+    check(last_wait_states == 0, "COMMIT write of zero has no wait state");
+    write_reg(ACommit, 1);
+    check(last_wait_states == CommitCycles, $sformatf("wait states %0d", last_wait_states));
+    read_reg(ACommitStatus, status);
+    check(status == ('h1_0000 | (1 << 8)), $sformatf("first commit status 0x%08h", status));
+    expect_read(AStatus, 1, "STATUS.CFG_VALID");
+  endtask
+
+  // Each case breaks one field of a valid configuration
+  task automatic test_validation();
+    int unsigned status_before, status;
+    snapshot_t kept_next;
+    snapshot_t [NumBuffers-1:0] kept_snapshots;
+    $display("test validation");
+    write_valid_config(0, 0);
+    commit_expect(0, 0, "baseline");
+    request_boundary(0);
+    request_boundary(1);
+    request_done(0, 3);
+    request_done(1, 4);
+    read_reg(ACommitStatus, status_before);
+    kept_next = next_snapshot_o;
+    kept_snapshots = snapshots_o;
+    for (int code = 1; code <= 10; code++) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        int unsigned profile, base, mode;
+        profile = (variant == 2) ? 1 : 0;
+        mode = (variant == 2 || code == 9) ? 2 : 0;
+        base = profile ? AProfileB : AProfileA;
+        write_valid_config(mode, 0);
+        if (code == 9) begin
+          write_reg(base + 'h00, 4 | (2 << 4) | (1 << 8) | (1 << 9));
+          write_reg(ACalAddr, (2 << 8) | 17);
+          write_reg(ACalData, (1 << 31) | (variant == 1 ? 10000 - 2048 + 1 : 9999));
+        end
+        case (code)
+          1: write_reg(base + 'h18, variant == 1 ? (100 | (10001 << 16)) : (9000 | (9000 << 16)));
+          2: write_reg(base + 'h1C, (variant == 1 ? 16385 : 20000) | (50 << 16));
+          3: begin
+            write_reg(base + 'h04, variant == 1 ? 20 : 1);
+            write_reg(base + 'h08, 833 | (20 << 16) | (1 << 31));
+          end
+          4: write_reg(base + 'h14, variant == 1 ? (600 | (600 << 16)) : (2 | (683 << 16)));
+          5: write_reg(base + 'h1C, 10000 | ((variant == 1 ? 314 : 900) << 16));
+          6: write_reg(base + 'h24, 1 | (128 << 8));
+          7: write_reg(base + 'h04, 0);
+          8: begin
+            write_reg(base + 'h28, 2 | ('h30 << 8) | (2 << 16));
+            write_reg(AKernelMeta + 8, variant == 1 ? (17 | (0 << 8)) : (4 | (4 << 8)));
+          end
+          9: ;
+          10: begin
+            if (variant == 1) write_reg(base + 'h20, 1000 | (25 << 16));
+            else write_reg(base + 'h28, 0 | (5 << 16));
+          end
+          default: ;
+        endcase
+        commit_expect(code, profile, $sformatf("reason %0d variant %0d", code, variant));
+        read_reg(ACommitStatus, status);
+        check(((status >> 8) & 'h1FF) == ((status_before >> 8) & 'h1FF),
+              "refused commit keeps the committed ID");
+        check(next_snapshot_o === kept_next && snapshots_o === kept_snapshots,
+              "refused commit leaves the committed bank and snapshots");
+        idle(2);
+      end
+    end
+    // MODE 3 is refused as a field range
+    write_valid_config(0, 0);
+    write_reg(AMode, 3);
+    commit_expect(10, 0, "MODE 3");
+    // Lowest code wins within a profile, and profile A before profile B
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h04, 0);
+    write_reg(AProfileA + 'h24, 1 | (200 << 8));
+    commit_expect(6, 0, "dead time below zero shots");
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h28, 0 | (7 << 16));
+    write_reg(AProfileB + 'h18, 9000 | (9000 << 16));
+    commit_expect(10, 0, "profile A before a lower code in profile B");
+    write_valid_config(0, 0);
+    write_reg(AProfileB + 'h18, 9000 | (9000 << 16));
+    commit_expect(0, 0, "profile B ignored outside INTERLEAVE");
+    // Zero or negative minimum period
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h08, 20 | (30 << 16) | (1 << 31));
+    commit_expect(3, 0, "negative minimum period");
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h04, 0);
+    write_reg(AProfileA + 'h08, 20 | (20 << 16) | (1 << 31));
+    commit_expect(5, 0, "zero minimum period with zero shots");
+    // Boundary values that pass
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h1C, 16384 | (50 << 16));
+    write_reg(AProfileA + 'h00, 4);
+    write_reg(AProfileA + 'h04, 17000 / 100);
+    write_reg(AProfileA + 'h08, 120 | (20 << 16) | (1 << 31));
+    write_reg(AProfileA + 'h14, 0 | (49 << 16));
+    write_reg(AProfileA + 'h18, 16383 | (16384 << 16));
+    write_reg(AProfileA + 'h20, 1000 | (24 << 16));
+    write_reg(AProfileA + 'h24, 1 | (127 << 8));
+    write_reg(AProfileA + 'h28, 3 | (4 << 16));
+    write_reg(AKernelMeta + 12, 16 | (15 << 8));
+    commit_expect(0, 0, "limits exactly met");
+    write_reg(AProfileA + 'h08, 800);
+    write_reg(AProfileA + 'h04, 22);
+    write_reg(AProfileA + 'h14, 681 | (682 << 16));
+    write_reg(AProfileA + 'h1C, 16384 | (117 << 16));
+    write_reg(AProfileA + 'h28, 3 | (1 << 16));
+    commit_expect(0, 0, "latest SPAD close and longest TDC bound");
+    write_reg(AProfileA + 'h1C, 16384 | (118 << 16));
+    commit_expect(5, 0, "slot exactly full");
+    write_reg(AProfileA + 'h18, 16383 | (16383 << 16));
+    commit_expect(1, 0, "empty gate");
+  endtask
+
+  task automatic test_irq();
+    int unsigned status;
+    $display("test irq");
+    write_reg(AIrqEnable, 'h3FF);
+    for (int trial = 0; trial < 8; trial++) begin
+      write_reg(AIrqStatus, 'h3FF);
+      idle(2);
+      // The write's setup is in the cycle after the call and its access in the next one
+      fork
+        write_reg(AIrqStatus, 'h3FF);
+        begin
+          @(negedge clk_i);
+          req_suppress = 1;
+        end
+      join
+      read_reg(AIrqStatus, status);
+      check(status[IrqSafetyCap], "event in the clearing cycle keeps its bit set");
+      idle(3);
+      @(negedge clk_i);
+      check(irq_o == 1'b1, "irq raised by an enabled status bit");
+      @(posedge clk_i);
+      write_reg(AIrqStatus, 1 << IrqSafetyCap);
+      read_reg(AIrqStatus, status);
+      check(!status[IrqSafetyCap], "W1C clears the bit");
+    end
+    write_reg(AIrqEnable, 0);
+    idle(3);
+    @(negedge clk_i);
+    check(irq_o == 0, "irq low with every source disabled");
+    @(posedge clk_i);
+  endtask
+
+  task automatic test_reset_access();
+    int unsigned data;
+    $display("test reset_access");
+    auto_counts = 1;
+    idle(20);
+    // Reset in mid-traffic with an access pending across the release
+    #2;
+    rst_ni = 1'b0;
+    @(posedge clk_i);
+    #1;
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    paddr_i = ApbAddrWidth'(AId);
+    @(posedge clk_i);
+    #1;
+    penable_i = 1'b1;
+    repeat (3) begin
+      @(negedge clk_i);
+      check(pready_o == 1'b0, "pready low during reset");
+      @(posedge clk_i);
+    end
+    #1;
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+    check(pready_o == 1'b1, "access completes in the first cycle after release");
+    check(prdata_o == 'h4C52_5001, "read in the first cycle after release");
+    @(posedge clk_i);
+    #1;
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    idle(2);
+    // A write in the first cycle after release
+    #2;
+    rst_ni = 1'b0;
+    @(posedge clk_i);
+    #1;
+    psel_i   = 1'b1;
+    pwrite_i = 1'b1;
+    paddr_i  = ApbAddrWidth'(AIrqEnable);
+    pwdata_i = 'h155;
+    pstrb_i  = 4'hF;
+    @(posedge clk_i);
+    #1;
+    penable_i = 1'b1;
+    @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+    check(pready_o == 1'b1 && pslverr_o == 1'b0, "write completes after release");
+    @(posedge clk_i);
+    #1;
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    auto_counts = 0;
+    expect_read(AIrqEnable, 'h155, "write in the first cycle after release");
+  endtask
+
+  task automatic test_id_skip();
+    int unsigned status, expected, held[2];
+    bit valid[2];
+    $display("test id_skip");
+    do_reset(3);
+    write_valid_config(0, 0);
+    // Without frames every ID is free again, so the IDs run modulo 256
+    for (int n = 1; n <= 300; n++) begin
+      write_reg(ACommit, 1);
+      if (n % 25 == 0 || (n >= 254 && n <= 258)) begin
+        read_reg(ACommitStatus, status);
+        check(((status >> 8) & 'hFF) == n % 256, $sformatf(
+              "ID after %0d commits is %0d", n, (status >> 8) & 'hFF));
+      end
+    end
+    // Snapshots hold IDs, then a wrap must step over them
+    expected = 300 % 256;
+    valid[0] = 0;
+    valid[1] = 0;
+    request_boundary(0);
+    valid[0] = 1;
+    held[0]  = expected;
+    idle(2);
+    write_reg(ACommit, 1);
+    expected = (expected + 1) % 256;
+    request_boundary(1);
+    valid[1] = 1;
+    held[1]  = expected;
+    idle(2);
+    for (int n = 0; n < 600; n++) begin
+      write_reg(ACommit, 1);
+      expected = (expected + 1) % 256;
+      while ((valid[0] && expected == held[0]) || (valid[1] && expected == held[1])) begin
+        expected = (expected + 1) % 256;
+      end
+      read_reg(ACommitStatus, status);
+      check(((status >> 8) & 'hFF) == expected, $sformatf(
+            "ID %0d expected %0d with snapshots %0d and %0d",
+            (status >> 8) & 'hFF,
+            expected,
+            held[0],
+            held[1]
+            ));
+      if (n == 200) begin
+        request_done(0, 10);
+        request_boundary(0);
+        held[0] = expected;
+      end
+      if (n == 400) begin
+        request_done(1, 10);
+      end
+    end
+    request_done(0, 10);
+    check(seen_id_skips >= 3, $sformatf("ID skips seen %0d", seen_id_skips));
+  endtask
+
+  task automatic test_commit_at_boundary();
+    int unsigned status, old_id;
+    $display("test commit_at_boundary");
+    do_reset(3);
+    write_valid_config(0, 0);
+    commit_expect(0, 0, "first");
+    read_reg(ACommitStatus, status);
+    old_id = (status >> 8) & 'hFF;
+    seen_commit_at_boundary = 0;
+    for (int trial = 0; trial < 4; trial++) begin
+      write_valid_config(trial % 3, 1);
+      write_reg(AProfileA + 'h2C, 1);
+      fork
+        write_reg(ACommit, 1);
+        begin
+          repeat (CommitCycles) @(posedge clk_i);
+          @(negedge clk_i);
+          req_boundary = 1;
+          req_boundary_buffer = trial % 2;
+        end
+      join
+      @(negedge clk_i);
+      check(
+          snapshots_o[trial%2].cfg_id == old_id[7:0], $sformatf(
+          "boundary with commit takes the old ID %0d, got %0d", old_id, snapshots_o[trial%2].cfg_id
+          ));
+      @(posedge clk_i);
+      read_reg(ACommitStatus, status);
+      if ((status & 'h10) == 0) old_id = (status >> 8) & 'hFF;
+      request_boundary((trial + 1) % 2);
+      @(posedge clk_i);
+      @(negedge clk_i);
+      check(snapshots_o[(trial+1)%2].cfg_id == old_id[7:0], "next boundary takes the new ID");
+      @(posedge clk_i);
+      request_done(trial % 2, 1);
+      request_done((trial + 1) % 2, 1);
+    end
+    check(seen_commit_at_boundary == 4, $sformatf(
+          "commits completing in a boundary cycle %0d", seen_commit_at_boundary));
+  endtask
+
+  task automatic test_interleave();
+    int unsigned status, expect_b, frames[2], interval[2];
+    $display("test interleave");
+    do_reset(3);
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h2C, 3);
+    write_reg(AProfileB + 'h2C, 2);
+    write_reg(AProfileB + 'h00, 4 | (1 << 8));
+    write_reg(ADmaCtrl, 2);
+    commit_expect(0, 0, "interleave");
+    interval[0] = 3;
+    interval[1] = 2;
+    for (int round = 0; round < 3; round++) begin
+      frames[0] = 0;
+      frames[1] = 0;
+      expect_b  = 0;
+      for (int f = 0; f < 24; f++) begin
+        int unsigned buffer;
+        buffer = f % 2;
+        @(negedge clk_i);
+        check(next_snapshot_o.profile_b == expect_b, $sformatf("frame %0d profile", f));
+        check(next_snapshot_o.dump == (frames[expect_b] % interval[expect_b] == 0), $sformatf(
+              "frame %0d dump", f));
+        check(next_snapshot_o.binning == (expect_b ? BinningZoom : BinningCoarse),
+              "interleave binning from the ZOOM bit");
+        @(posedge clk_i);
+        request_boundary(buffer);
+        frames[expect_b]++;
+        expect_b ^= 1;
+        idle(rnd(3));
+        request_done(buffer, rnd(257));
+        if (f == 10 && round == 1) begin
+          write_reg(AProfileA + 'h24, 0);
+          commit_expect(0, 0, "recommit restarts alternation");
+          frames[0] = 0;
+          frames[1] = 0;
+          expect_b  = 0;
+        end
+      end
+      write_reg(AProfileA + 'h2C, 1 + round);
+      interval[0] = 1 + round;
+      commit_expect(0, 0, "next round");
+    end
+    // Other modes run profile A only
+    write_reg(AMode, 1);
+    write_reg(AProfileA + 'h00, 4 | (1 << 9));
+    commit_expect(0, 0, "zoom manual");
+    for (int f = 0; f < 4; f++) begin
+      @(negedge clk_i);
+      check(next_snapshot_o.profile_b == 0 && next_snapshot_o.binning == BinningZoom,
+            "zoom mode runs A");
+      @(posedge clk_i);
+      request_boundary(f % 2);
+      request_done(f % 2, 0);
+    end
+  endtask
+
+  task automatic test_lf_tear();
+    int unsigned number, info, data, frame_number, buffer, points, mine;
+    $display("test lf_tear");
+    do_reset(3);
+    write_valid_config(0, 0);
+    commit_expect(0, 0, "counters");
+    auto_counts  = 1;
+    frame_number = 0;
+    for (int f = 0; f < 40; f++) begin
+      buffer = frame_number % 2;
+      mine   = frame_number;
+      request_boundary(buffer);
+      frame_number++;
+      idle(5 + rnd(30));
+      points = rnd(257);
+      if (f % 4 == 1) begin
+        // The completion lands in the access cycle of the LF_NUMBER read
+        fork
+          read_reg(ALfNumber, number);
+          begin
+            @(negedge clk_i);
+            req_done = 1;
+            req_done_buffer = buffer;
+            req_point_count = points;
+          end
+        join
+        check(number == mine - 1, $sformatf("LF_NUMBER %0d read with a completion", number));
+        read_reg(ALfInfo, info);
+        read_reg(ALfNumber, number);
+      end else begin
+        request_done(buffer, points);
+        idle(rnd(4));
+        read_reg(ALfNumber, number);
+      end
+      check(number == mine, $sformatf("LF_NUMBER %0d after frame %0d", number, mine));
+      if (f % 2 == 0) begin
+        // Another frame completes between the LF_NUMBER read and the rest of the set
+        request_boundary(buffer ^ 1);
+        frame_number++;
+        idle(3);
+        request_done(buffer ^ 1, (points + 1) % 257);
+      end
+      read_reg(ALfInfo, info);
+      check(((info >> 16) & 'h1FF) == points && ((info >> 9) & 1) == buffer, $sformatf(
+            "LF_INFO 0x%08h held for frame %0d", info, mine));
+      for (int a = ALfShots; a <= ALfSatLost; a += 4) read_reg(a, data);
+      if (f % 2 == 0) begin
+        read_reg(ALfNumber, number);
+        check(number == frame_number - 1, "LF_NUMBER moves to the newer frame");
+        read_reg(ALfInfo, info);
+        check(((info >> 16) & 'h1FF) == (points + 1) % 257, "LF_INFO of the newer frame");
+      end
+      write_reg(ACounterClear, f % 2);
+      for (int a = AFramesStarted; a <= AStrayMarkers; a += 4) read_reg(a, data);
+    end
+    auto_counts = 0;
+    // The 32-bit saturation of the lost-count counter
+    request_boundary(frame_number % 2);
+    request_boundary((frame_number + 1) % 2);
+    big_saturation = 1;
+    idle(8200);
+    big_saturation = 0;
+    request_done(frame_number % 2, 0);
+    request_done((frame_number + 1) % 2, 0);
+    read_reg(ALfNumber, number);
+    expect_read(ALfSatLost, 'hFFFF_FFFF, "LF_SAT_LOST saturates");
+  endtask
+
+  // Counters that cannot reach their limit by traffic are preloaded through a force of the
+  // counter flops, mirrored in the model, and then saturate by real increments.
+  task automatic test_saturation();
+    int unsigned number;
+    $display("test saturation");
+    do_reset(3);
+    write_valid_config(0, 0);
+    commit_expect(0, 0, "saturation");
+    #1;
+    held_i = 1'b0;
+    force dut.u_counters.frames_started_q = 32'hFFFF_FFFE;
+    force dut.u_counters.frames_done_q = 32'hFFFF_FFFE;
+    force dut.u_counters.held_cycles_q = 32'hFFFF_FFF0;
+    force dut.u_counters.unattributed_q = 32'hFFFF_FFF0;
+    force dut.u_counters.stray_markers_q = 32'hFFFF_FFFE;
+    m_frames_started = 'hFFFF_FFFE;
+    m_frames_done = 'hFFFF_FFFE;
+    m_held_cycles = 'hFFFF_FFF0;
+    m_unattributed = 'hFFFF_FFF0;
+    m_stray = 'hFFFF_FFFE;
+    @(posedge clk_i);
+    #1;
+    release dut.u_counters.frames_started_q;
+    release dut.u_counters.frames_done_q;
+    release dut.u_counters.held_cycles_q;
+    release dut.u_counters.unattributed_q;
+    release dut.u_counters.stray_markers_q;
+    @(posedge clk_i);
+    auto_counts = 1;
+    for (int f = 0; f < 4; f++) begin
+      request_boundary(f % 2);
+      idle(100);
+      request_done(f % 2, f);
+    end
+    auto_counts = 0;
+    #1;
+    held_i = 1'b1;
+    idle(20);
+    #1;
+    held_i = 1'b0;
+    idle(2);
+    expect_read(AHeldCycles, 'hFFFF_FFFF, "HELD_CYCLES saturates");
+    expect_read(AFramesStarted, 'hFFFF_FFFF, "FRAMES_STARTED saturates");
+    expect_read(AFramesDone, 'hFFFF_FFFF, "FRAMES_DONE saturates");
+    expect_read(AUnattributed, 'hFFFF_FFFF, "UNATTRIBUTED saturates");
+    expect_read(AStrayMarkers, 'hFFFF_FFFF, "STRAY_MARKERS saturates");
+    write_reg(ACounterClear, 1);
+    expect_read(AStrayMarkers, 0, "COUNTER_CLEAR");
+    // 16-bit shot counts
+    request_boundary(0);
+    big_shots = 1;
+    idle(65600);
+    big_shots = 0;
+    request_done(0, 0);
+    read_reg(ALfNumber, number);
+    expect_read(ALfShots, 'hFFFF_FFFF, "LF_SHOTS saturates");
+  endtask
+
+  task automatic test_calibration();
+    int unsigned data;
+    $display("test calibration");
+    for (int t = 0; t < 4; t++) begin
+      int size;
+      size = (t == 2) ? 128 : 64;
+      write_reg(ACalAddr, (t << 8) | (size - 3));
+      for (int i = 0; i < 5; i++) write_reg(ACalData, next_random(rng_main));
+      expect_read(ACalAddr, (t << 8) | ((t == 3) ? size - 3 : 2), "index wraps");
+      write_reg(ACalAddr, (t << 8) | (size - 3));
+      for (int i = 0; i < 5; i++) read_reg(ACalData, data);
+      expect_read(ACalAddr, (t << 8) | (size - 3), "reads leave the index");
+    end
+    // Fill every table and read it back
+    for (int t = 0; t < 3; t++) begin
+      write_reg(ACalAddr, t << 8);
+      for (int i = 0; i < ((t == 2) ? 128 : 64); i++) write_reg(ACalData, next_random(rng_main));
+      write_reg(ACalAddr, (t << 8) | 200);
+      for (int i = 0; i < 8; i++) begin
+        read_reg(ACalData, data);
+        write_reg(ACalData, data ^ 1);
+      end
+    end
+    write_valid_config(1, 0);
+    write_reg(AProfileA + 'h00, 4 | (1 << 9));
+    write_reg(ACalAddr, 2 << 8);
+    for (int i = 0; i < 128; i++) write_reg(ACalData, (i % 3 == 0) ? (1 << 31) | (i * 50) : i);
+    commit_expect(0, 0, "manual windows");
+  endtask
+
+  task automatic test_dma();
+    int unsigned data;
+    $display("test dma");
+    for (int s = 0; s < 2; s++) begin
+      for (int i = 0; i < 4; i++) begin
+        write_reg(ADescSel, s | (i << 1));
+        write_reg(ADimOffset, next_random(rng_main));
+        write_reg(ADimStride, next_random(rng_main));
+        write_reg(ADimSize, next_random(rng_main));
+        write_reg(AModCtrl, next_random(rng_main));
+        write_reg(AModDisp, next_random(rng_main));
+      end
+      write_reg(ADescCount, next_random(rng_main));
+    end
+    write_reg(ADmaHistBase, 'h1234_5678);
+    write_reg(ADmaPointsBase, 'h8765_4321);
+    write_reg(ADmaCtrl, 3);
+    for (int n = 0; n < 40; n++) begin
+      ready_odds = 1 + n % 4;
+      write_reg(ADmaLoad, n);
+      // Four beats and the result take longer than one transfer
+      expect_error(ADmaLoad, 1, n, 'hF, 1, "DMA_LOAD while moving");
+      // Edit the staging while the beats move
+      write_reg(ADescSel, n & 7);
+      write_reg(ADimOffset, next_random(rng_main));
+      for (int k = 0; k < 30 && (m_sending || m_waiting); k++) read_reg(ADmaStatus, data);
+      read_reg(ADmaStatus, data);
+    end
+    ready_odds = 2;
+  endtask
+
+  task automatic test_random(input int transfers);
+    int unsigned data;
+    bit err;
+    $display("test random");
+    auto_frames = 1;
+    auto_counts = 1;
+    for (int n = 0; n < transfers; n++) begin
+      int unsigned r, address;
+      r = rnd(100);
+      if (r < 4) begin
+        write_valid_config(rnd(3), 1);
+        write_reg(ACommit, 1);
+      end else if (r < 8) begin
+        write_reg(ACommit, 1);
+      end else if (r < 10) begin
+        write_reg(ADmaLoad, rnd(2));
+      end else if (r < 12) begin
+        write_reg(AIrqStatus, next_random(rng_main));
+      end else if (r < 13 && n > transfers / 2) begin
+        do_reset(1 + rnd(3));
+      end else begin
+        if (rnd(10) == 0) address = rnd(4096);
+        else if (rnd(2) == 0) address = AProfileA + 4 * rnd(64) + rnd(4);
+        else address = 4 * rnd('h92);
+        if (address == ACommit || address == ASafetyCap || address == ADmaLoad) address = ACtrl;
+        apb(address, rnd(2), next_random(rng_main), (rnd(8) == 0) ? rnd(16) : 'hF, data, err);
+      end
+      if (rnd(4) == 0) idle(rnd(5));
+    end
+    auto_frames = 0;
+    auto_counts = 0;
+  endtask
+
+  // MAIN
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    rng_main  = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
+    rng_drive = 32'hC2B2_AE35 ^ (seed * 32'h27D4_EB2F);
+    rng_dma   = 32'h1656_67B1 ^ (seed * 32'h1B87_3593);
+    if (rng_main == 0) rng_main = 1;
+    if (rng_drive == 0) rng_drive = 1;
+    if (rng_dma == 0) rng_dma = 1;
+    for (int i = 0; i < 11; i++) seen_reason[i] = 0;
+    model_reset();
+    if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
+                            "reset_access", "calibration", "dma", "id_skip",
+                            "commit_at_boundary", "interleave", "lf_tear", "saturation", "random"})) begin
+      $display("FAIL tb_lrp_regs unknown test %s", test_name);
+      $fatal(1, "unknown test");
+    end
+
+    repeat (4) @(posedge clk_i);
+    #1;
+    rst_ni = 1'b1;
+    @(posedge clk_i);
+
+    if (test_name == "all" || test_name == "reset_values") test_reset_values();
+    if (test_name == "all" || test_name == "pslverr") test_pslverr();
+    if (test_name == "all" || test_name == "commit_wait") test_commit_wait();
+    if (test_name == "all" || test_name == "validation") test_validation();
+    if (test_name == "all" || test_name == "irq") test_irq();
+    if (test_name == "all" || test_name == "reset_access") test_reset_access();
+    if (test_name == "all" || test_name == "calibration") test_calibration();
+    if (test_name == "all" || test_name == "dma") test_dma();
+    if (test_name == "all" || test_name == "id_skip") test_id_skip();
+    if (test_name == "all" || test_name == "commit_at_boundary") test_commit_at_boundary();
+    if (test_name == "all" || test_name == "interleave") test_interleave();
+    if (test_name == "all" || test_name == "lf_tear") test_lf_tear();
+    if (test_name == "all" || test_name == "saturation") test_saturation();
+    if (test_name == "all" || test_name == "random") test_random(4000);
+    idle(20);
+
+    $display(
+        "coverage: accepted %0d refused %0d boundaries %0d done %0d beats %0d stalls %0d apb errors %0d id skips %0d",
+        seen_commit_accepted, seen_commit_refused, seen_boundary, seen_frame_done, seen_beats,
+        seen_beat_stalls, seen_errors_apb, seen_id_skips);
+    for (int i = 1; i <= 10; i++)
+    $display("coverage: reason %0d refused %0d times", i, seen_reason[i]);
+    if (test_name == "all") begin
+      for (int i = 1; i <= 10; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
+      check(seen_boundary > 50 && seen_frame_done > 50 && seen_beats > 100 && seen_beat_stalls > 10,
+            "traffic exercised");
+    end
+    if (errors == 0) begin
+      $display("PASS tb_lrp_regs %0d checks", checks);
+    end else begin
+      $display("FAIL tb_lrp_regs %0d of %0d checks failed", errors, checks);
+      $fatal(1, "tb_lrp_regs failed");
+    end
+    $finish;
+  end
+
+endmodule

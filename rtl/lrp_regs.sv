@@ -1,0 +1,313 @@
+// APB4 register file of the ranging processor.
+module lrp_regs
+  import lrp_pkg::*;
+  import lrp_regs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 SLAVE
+    input  logic [ApbAddrWidth-1:0] paddr_i,
+    input  logic                    psel_i,
+    input  logic                    penable_i,
+    input  logic                    pwrite_i,
+    input  logic [ApbDataWidth-1:0] pwdata_i,
+    input  logic [             3:0] pstrb_i,
+    input  logic [             2:0] pprot_i,
+    output logic                    pready_o,
+    output logic [ApbDataWidth-1:0] prdata_o,
+    output logic                    pslverr_o,
+    output logic                    irq_o,
+
+    // CONFIGURATION
+    output logic                               enable_o,
+    output logic                               cfg_valid_o,
+    output logic          [SafetyCapWidth-1:0] safety_cap_o,
+    output profile_t                           next_profile_o,
+    output binning_e                           next_binning_o,
+    input  window_table_t                      auto_windows_i,
+    output snapshot_t                          next_snapshot_o,
+    output snapshot_t     [    NumBuffers-1:0] snapshots_o,
+
+    // FRAME CONTROL
+    input logic                           boundary_i,
+    input buffer_t                        boundary_buffer_i,
+    input logic                           held_i,
+    input buffer_state_e [NumBuffers-1:0] buffer_state_i,
+    input logic                           init_done_i,
+    input frame_done_t                    frame_done_i,
+
+    // COUNTERS
+    input  shot_counts_t                            shot_counts_i,
+    input  ingress_counts_t                         ingress_counts_i,
+    input  ingress_global_counts_t                  ingress_global_counts_i,
+    input  hist_counts_t           [NumBuffers-1:0] hist_counts_i,
+    output frame_flags_t           [NumBuffers-1:0] frame_flags_o,
+
+    // DMA CONTROL
+    output dma_ctrl_t                              dma_ctrl_o,
+    output logic                                   desc_valid_o,
+    input  logic                                   desc_ready_i,
+    output dma_desc_t                              desc_o,
+    input  logic                                   load_result_valid_i,
+    input  dma_load_result_t                       load_result_i,
+    input  dma_error_t                             dma_error_i,
+    input  logic             [AgeCounterWidth-1:0] age_lower_hist_i,
+    input  logic             [AgeCounterWidth-1:0] age_higher_hist_i,
+    input  logic             [AgeCounterWidth-1:0] age_lower_points_i,
+    input  logic             [AgeCounterWidth-1:0] age_higher_points_i
+);
+  `include "lrp_assert.svh"
+
+  localparam logic [3:0] FullStrobe = 4'hF;
+  localparam logic [SafetyCapWidth-1:0] SafetyCapReset = SafetyCapWidth'(SafetyRingDepth);
+  localparam int unsigned CapLockBit = 31;
+
+  typedef logic [CommitCountWidth-1:0] commit_count_t;
+
+  // ACCESS DECODE
+  word_addr_t                         word;
+  reg_access_t                        access_info;
+  logic                               access;
+  logic                               commit_access;
+  logic                               error;
+  logic                               complete;
+  logic                               write_ok;
+  logic                               read_ok;
+  logic                               commit_done;
+  commit_count_t                      commit_count_q;
+
+  // LOCAL REGISTERS
+  logic                               enable_q;
+  logic          [       NumIrqs-1:0] irq_status_q;
+  logic          [       NumIrqs-1:0] irq_enable_q;
+  logic          [       NumIrqs-1:0] irq_events;
+  logic                               irq_q;
+  logic                               held_q;
+  logic          [SafetyCapWidth-1:0] cap_q;
+  logic                               cap_lock_q;
+
+  // UNIT READ DATA
+  word_t                              local_read_data;
+  word_t                              bank_read_data;
+  word_t                              counters_read_data;
+  word_t                              dma_read_data;
+  logic                               load_busy;
+  logic                               commit_accepted;
+  logic                               commit_refused;
+  logic                               running;
+
+  // APB4 TRANSFERS
+  // Zero wait states leave no cycle to register the read, so PRDATA is an OR of shallow per-unit
+  // multiplexers over flop outputs. The calibration entry is the one wide read and is
+  // registered inside the bank.
+  assign word = paddr_i[ApbAddrWidth-1:2];
+  assign access_info = access_of(word);
+  assign access = psel_i && penable_i;
+  assign commit_access = access && pwrite_i && word == RegCommit && pstrb_i == FullStrobe
+      && pwdata_i[0];
+
+  always_comb begin
+    error = !access_info.exists;
+    if (pwrite_i) begin
+      if (!access_info.writable || pstrb_i != FullStrobe) begin
+        error = 1'b1;
+      end
+      if (word == RegSafetyCap && (cap_lock_q || pwdata_i[SafetyCapWidth-1:0] > cap_q)) begin
+        error = 1'b1;
+      end
+      if (word == RegDmaLoad && load_busy) begin
+        error = 1'b1;
+      end
+    end
+  end
+
+  // PREADY is low while the synchronized reset is active, with no register in between, so an
+  // access pending at release completes in the first cycle after it.
+  assign pready_o = rst_ni && !(commit_access && commit_count_q != commit_count_t'(CommitCycles));
+  assign complete = access && pready_o;
+  assign commit_done = complete && commit_access;
+  assign write_ok = complete && pwrite_i && !error;
+  assign read_ok = complete && !pwrite_i && !error;
+  assign pslverr_o = complete && error;
+  assign prdata_o = read_ok && access_info.readable
+      ? (local_read_data | bank_read_data | counters_read_data | dma_read_data) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_count_q <= '0;
+    end else if (commit_access && !commit_done) begin
+      commit_count_q <= commit_count_q + 1'b1;
+    end else begin
+      commit_count_q <= '0;
+    end
+  end
+
+  // INTERRUPTS
+  always_comb begin
+    irq_events = '0;
+    irq_events[IrqFrameDone] = frame_done_i.valid;
+    irq_events[IrqCommitDone] = commit_accepted;
+    irq_events[IrqCommitRefused] = commit_refused;
+    irq_events[IrqQueueDrop] = hist_counts_i[0].dropped != '0 || hist_counts_i[1].dropped != '0;
+    irq_events[IrqSaturation] = hist_counts_i[0].saturation_lost != '0
+        || hist_counts_i[1].saturation_lost != '0;
+    irq_events[IrqSafetyCap] = shot_counts_i.suppressed;
+    irq_events[IrqFrameHeld] = held_i && !held_q;
+    irq_events[IrqIngressError] = ingress_global_counts_i.stray_marker
+        || ingress_global_counts_i.unattributed != '0 || ingress_counts_i.missed_marker;
+    irq_events[IrqDmaError] = dma_error_i.valid;
+    irq_events[IrqDmaRefused] = load_result_valid_i && load_result_i.refused;
+  end
+
+  // LOCAL REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q <= 1'b0;
+      held_q <= 1'b0;
+      cap_q <= SafetyCapReset;
+      cap_lock_q <= 1'b0;
+    end else begin
+      held_q <= held_i;
+      irq_q  <= |(irq_status_q & irq_enable_q);
+      if (write_ok && word == RegIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~pwdata_i[NumIrqs-1:0]) | irq_events;
+      end else begin
+        irq_status_q <= irq_status_q | irq_events;
+      end
+      if (write_ok && word == RegIrqEnable) begin
+        irq_enable_q <= pwdata_i[NumIrqs-1:0];
+      end
+      if (write_ok && word == RegCtrl) begin
+        enable_q <= pwdata_i[0];
+      end
+      if (write_ok && word == RegSafetyCap) begin
+        cap_q <= pwdata_i[SafetyCapWidth-1:0];
+        cap_lock_q <= pwdata_i[CapLockBit];
+      end
+    end
+  end
+
+  always_comb begin
+    local_read_data = '0;
+    unique case (word)
+      RegId: local_read_data = BlockId;
+      RegCtrl: local_read_data[0] = enable_q;
+      RegStatus: begin
+        local_read_data[0]   = cfg_valid_o;
+        local_read_data[1]   = running;
+        local_read_data[2]   = held_i;
+        local_read_data[3]   = init_done_i;
+        local_read_data[5:4] = buffer_state_i[0];
+        local_read_data[7:6] = buffer_state_i[1];
+      end
+      RegIrqStatus: local_read_data[NumIrqs-1:0] = irq_status_q;
+      RegIrqEnable: local_read_data[NumIrqs-1:0] = irq_enable_q;
+      RegSafetyCap: begin
+        local_read_data[SafetyCapWidth-1:0] = cap_q;
+        local_read_data[CapLockBit] = cap_lock_q;
+      end
+      default: local_read_data = '0;
+    endcase
+  end
+
+  // UNITS
+  lrp_regs_bank u_bank (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .word_i           (word),
+      .write_i          (write_ok),
+      .wdata_i          (pwdata_i),
+      .read_data_o      (bank_read_data),
+      .commit_i         (commit_done),
+      .commit_accepted_o(commit_accepted),
+      .commit_refused_o (commit_refused),
+      .dma_hist_i       (dma_ctrl_o.hist_enable),
+      .dma_points_i     (dma_ctrl_o.points_enable),
+      .boundary_i       (boundary_i),
+      .boundary_buffer_i(boundary_buffer_i),
+      .auto_windows_i   (auto_windows_i),
+      .cfg_valid_o      (cfg_valid_o),
+      .next_profile_o   (next_profile_o),
+      .next_binning_o   (next_binning_o),
+      .next_snapshot_o  (next_snapshot_o),
+      .snapshots_o      (snapshots_o)
+  );
+
+  lrp_regs_counters u_counters (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .word_i                 (word),
+      .write_i                (write_ok),
+      .read_i                 (read_ok),
+      .clear_bit_i            (pwdata_i[0]),
+      .read_data_o            (counters_read_data),
+      .boundary_i             (boundary_i),
+      .boundary_buffer_i      (boundary_buffer_i),
+      .snapshots_i            (snapshots_o),
+      .held_i                 (held_i),
+      .frame_done_i           (frame_done_i),
+      .shot_counts_i          (shot_counts_i),
+      .ingress_counts_i       (ingress_counts_i),
+      .ingress_global_counts_i(ingress_global_counts_i),
+      .hist_counts_i          (hist_counts_i),
+      .frame_flags_o          (frame_flags_o),
+      .running_o              (running)
+  );
+
+  lrp_regs_dma u_dma (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .word_i             (word),
+      .write_i            (write_ok),
+      .wdata_i            (pwdata_i),
+      .read_data_o        (dma_read_data),
+      .load_busy_o        (load_busy),
+      .dma_ctrl_o         (dma_ctrl_o),
+      .desc_valid_o       (desc_valid_o),
+      .desc_ready_i       (desc_ready_i),
+      .desc_o             (desc_o),
+      .load_result_valid_i(load_result_valid_i),
+      .load_result_i      (load_result_i),
+      .dma_error_i        (dma_error_i),
+      .age_lower_hist_i   (age_lower_hist_i),
+      .age_higher_hist_i  (age_higher_hist_i),
+      .age_lower_points_i (age_lower_points_i),
+      .age_higher_points_i(age_higher_points_i)
+  );
+
+  // OUTPUTS
+  assign irq_o = irq_q;
+  assign enable_o = enable_q;
+  assign safety_cap_o = cap_q;
+
+  // The protection type carries no meaning for this slave.
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+  // ASSERTIONS
+  // The reset check samples rst_ni as data, which the linter reports as a mixed reset use.
+  /* verilator lint_off SYNCASYNCNET */
+  `LRP_ASSERT(NotReadyInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
+  /* verilator lint_on SYNCASYNCNET */
+  `LRP_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
+  `LRP_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
+  // The sampled reset is part of the antecedents below, because the release makes PREADY rise
+  // while the sampled access still shows the wait of the reset.
+  `LRP_ASSERT(AccessHeldWhileWaiting,
+              rst_ni && access && !pready_o |=> access && $stable(paddr_i) && $stable(pwrite_i)
+              && $stable(pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
+  `LRP_ASSERT(CommitWaitBounded, commit_count_q <= commit_count_t'(CommitCycles), clk_i, rst_ni)
+  `LRP_ASSERT(CommitWaitExact, commit_done |-> commit_count_q == commit_count_t'(CommitCycles),
+              clk_i, rst_ni)
+  `LRP_ASSERT(OnlyCommitWaits, rst_ni && access && !pready_o |-> commit_access, clk_i, rst_ni)
+  `LRP_ASSERT(NoDataOnError, pslverr_o |-> prdata_o == '0, clk_i, rst_ni)
+  `LRP_ASSERT(CapNeverRises, cap_q <= $past(cap_q), clk_i, rst_ni)
+  `LRP_ASSERT(LockHolds, $past(cap_lock_q) |-> cap_lock_q && $stable(cap_q), clk_i, rst_ni)
+  `LRP_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(PreadyKnown, pready_o, clk_i, rst_ni)
+
+endmodule

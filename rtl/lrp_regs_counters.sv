@@ -1,0 +1,204 @@
+// Per-frame and global event counters with the last-frame latch.
+module lrp_regs_counters
+  import lrp_pkg::*;
+  import lrp_regs_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // REGISTER ACCESS
+    input  word_addr_t word_i,
+    input  logic       write_i,
+    input  logic       read_i,
+    input  logic       clear_bit_i,
+    output word_t      read_data_o,
+
+    // FRAME EVENTS
+    input logic                         boundary_i,
+    input buffer_t                      boundary_buffer_i,
+    input snapshot_t   [NumBuffers-1:0] snapshots_i,
+    input logic                         held_i,
+    input frame_done_t                  frame_done_i,
+
+    // INCREMENTS
+    input shot_counts_t                            shot_counts_i,
+    input ingress_counts_t                         ingress_counts_i,
+    input ingress_global_counts_t                  ingress_global_counts_i,
+    input hist_counts_t           [NumBuffers-1:0] hist_counts_i,
+
+    output frame_flags_t [NumBuffers-1:0] frame_flags_o,
+    output logic                          running_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned InFlightWidth = $clog2(NumBuffers + 1);
+
+  // PER-BUFFER STATE
+  frame_counters_t [   NumBuffers-1:0] frame_d;
+  frame_counters_t [   NumBuffers-1:0] frame_q;
+  frame_flags_t    [   NumBuffers-1:0] flags_d;
+  frame_flags_t    [   NumBuffers-1:0] flags_q;
+
+  // LAST FRAME
+  last_frame_t                         latched_d;
+  last_frame_t                         latched_q;
+  last_frame_t                         hold_d;
+  last_frame_t                         hold_q;
+
+  // GLOBAL COUNTERS
+  counter_t                            frames_started_q;
+  counter_t                            frames_done_q;
+  counter_t                            held_cycles_q;
+  counter_t                            unattributed_q;
+  counter_t                            stray_markers_q;
+  logic            [InFlightWidth-1:0] in_flight_d;
+  logic            [InFlightWidth-1:0] in_flight_q;
+  logic                                clear;
+  logic                                hold_load;
+
+  assign clear = write_i && word_i == RegCounterClear && clear_bit_i;
+  assign hold_load = read_i && word_i == RegLfNumber;
+
+  // PER-BUFFER COUNTERS
+  // A boundary restarts the buffer's counts, and an increment in that cycle already belongs to
+  // the new frame (slot 0 fires in the boundary cycle). The restart selects after the adders to
+  // keep the boundary off the carry chains.
+  always_comb begin
+    for (int b = 0; b < NumBuffers; b++) begin
+      frame_counters_t increment;
+      frame_counters_t sum;
+      logic start;
+      logic shot_here;
+      logic ingress_here;
+      start = boundary_i && boundary_buffer_i == buffer_t'(b);
+      shot_here = shot_counts_i.buffer == buffer_t'(b);
+      ingress_here = ingress_counts_i.buffer == buffer_t'(b);
+
+      increment.fired = shot_count_t'(shot_here && shot_counts_i.fired);
+      increment.suppressed = shot_count_t'(shot_here && shot_counts_i.suppressed);
+      increment.accepted = ingress_here ? counter_t'(ingress_counts_i.accepted) : '0;
+      increment.gated = ingress_here ? counter_t'(ingress_counts_i.gated) : '0;
+      increment.out_of_window = ingress_here ? counter_t'(ingress_counts_i.out_of_window) : '0;
+      increment.missed = counter_t'(ingress_here && ingress_counts_i.missed_marker);
+      increment.dropped = counter_t'(hist_counts_i[b].dropped);
+      increment.saturation_lost = counter_t'(hist_counts_i[b].saturation_lost);
+
+      sum.fired = add_saturating_shots(frame_q[b].fired, increment.fired[0]);
+      sum.suppressed = add_saturating_shots(frame_q[b].suppressed, increment.suppressed[0]);
+      sum.accepted = add_saturating(frame_q[b].accepted, increment.accepted);
+      sum.gated = add_saturating(frame_q[b].gated, increment.gated);
+      sum.out_of_window = add_saturating(frame_q[b].out_of_window, increment.out_of_window);
+      sum.missed = add_saturating(frame_q[b].missed, increment.missed);
+      sum.dropped = add_saturating(frame_q[b].dropped, increment.dropped);
+      sum.saturation_lost = add_saturating(frame_q[b].saturation_lost, increment.saturation_lost);
+      frame_d[b] = start ? increment : sum;
+
+      flags_d[b].dropped = (flags_q[b].dropped && !start) || hist_counts_i[b].dropped != '0;
+      flags_d[b].saturated = (flags_q[b].saturated && !start)
+          || hist_counts_i[b].saturation_lost != '0;
+      flags_d[b].ingress_error = (flags_q[b].ingress_error && !start)
+          || (ingress_here && ingress_counts_i.missed_marker);
+    end
+  end
+
+  // LAST FRAME LATCH AND HOLD
+  // The latch takes the registered counts. Every increment of a frame lands before its
+  // completion, and the next boundary on that buffer comes a cycle after it at the earliest.
+  always_comb begin
+    latched_d = latched_q;
+    if (frame_done_i.valid) begin
+      latched_d.number = snapshots_i[frame_done_i.buffer].frame_number;
+      latched_d.cfg_id = snapshots_i[frame_done_i.buffer].cfg_id;
+      latched_d.profile_b = snapshots_i[frame_done_i.buffer].profile_b;
+      latched_d.buffer = frame_done_i.buffer;
+      latched_d.dump = snapshots_i[frame_done_i.buffer].dump;
+      latched_d.point_count = frame_done_i.point_count;
+      latched_d.counters = frame_q[frame_done_i.buffer];
+    end
+    hold_d = hold_load ? latched_q : hold_q;
+  end
+
+  assign in_flight_d = in_flight_q + InFlightWidth'(boundary_i)
+      - InFlightWidth'(frame_done_i.valid);
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_q <= '0;
+      flags_q <= '0;
+      latched_q <= '0;
+      hold_q <= '0;
+      frames_started_q <= '0;
+      frames_done_q <= '0;
+      held_cycles_q <= '0;
+      unattributed_q <= '0;
+      stray_markers_q <= '0;
+      in_flight_q <= '0;
+    end else begin
+      frame_q <= frame_d;
+      flags_q <= flags_d;
+      latched_q <= latched_d;
+      hold_q <= hold_d;
+      frames_started_q <= add_saturating(frames_started_q, counter_t'(boundary_i));
+      frames_done_q <= add_saturating(frames_done_q, counter_t'(frame_done_i.valid));
+      held_cycles_q <= clear ? counter_t'(held_i) : add_saturating(
+          held_cycles_q, counter_t'(held_i)
+      );
+      unattributed_q <= clear ? counter_t'(ingress_global_counts_i.unattributed) : add_saturating(
+          unattributed_q, counter_t'(ingress_global_counts_i.unattributed)
+      );
+      stray_markers_q <= clear ? counter_t'(ingress_global_counts_i.stray_marker) : add_saturating(
+          stray_markers_q, counter_t'(ingress_global_counts_i.stray_marker)
+      );
+      in_flight_q <= in_flight_d;
+    end
+  end
+
+  // READ DATA
+  always_comb begin
+    read_data_o = '0;
+    unique case (word_i)
+      RegFramesStarted: read_data_o = frames_started_q;
+      RegFramesDone: read_data_o = frames_done_q;
+      RegHeldCycles: read_data_o = held_cycles_q;
+      RegUnattributed: read_data_o = unattributed_q;
+      RegStrayMarkers: read_data_o = stray_markers_q;
+      RegLfNumber: read_data_o = latched_q.number;
+      RegLfInfo: begin
+        read_data_o[CfgIdWidth-1:0] = hold_q.cfg_id;
+        read_data_o[8] = hold_q.profile_b;
+        read_data_o[9] = hold_q.buffer;
+        read_data_o[10] = hold_q.dump;
+        read_data_o[16+:PointCountWidth] = hold_q.point_count;
+      end
+      RegLfShots: read_data_o = {hold_q.counters.suppressed, hold_q.counters.fired};
+      RegLfAccepted: read_data_o = hold_q.counters.accepted;
+      RegLfGated: read_data_o = hold_q.counters.gated;
+      RegLfOutOfWindow: read_data_o = hold_q.counters.out_of_window;
+      RegLfMissed: read_data_o = hold_q.counters.missed;
+      RegLfDropped: read_data_o = hold_q.counters.dropped;
+      RegLfSatLost: read_data_o = hold_q.counters.saturation_lost;
+      default: read_data_o = '0;
+    endcase
+  end
+
+  // LF_NUMBER reads the latched number itself, so the held copy of it has no reader. The DMA
+  // error of a completed frame goes to its trailer only.
+  logic unused_hold_number;
+  logic unused_done_error;
+  assign unused_hold_number = ^hold_q.number;
+  assign unused_done_error = frame_done_i.dma_error;
+
+  assign frame_flags_o = flags_q;
+  assign running_o = in_flight_q != '0;
+
+  // ASSERTIONS
+  `LRP_ASSERT(BoundaryNeedsFreeSlot, boundary_i |-> in_flight_q < InFlightWidth'(NumBuffers),
+              clk_i, rst_ni)
+  `LRP_ASSERT(DoneNeedsFrame, frame_done_i.valid |-> in_flight_q != '0, clk_i, rst_ni)
+  `LRP_ASSERT(InFlightBounded, in_flight_q <= InFlightWidth'(NumBuffers), clk_i, rst_ni)
+  `LRP_ASSERT(DoneNotAtBoundaryOfBuffer,
+              frame_done_i.valid && boundary_i |-> frame_done_i.buffer != boundary_buffer_i, clk_i,
+              rst_ni)
+
+endmodule

@@ -1,0 +1,269 @@
+// Register map and field packing of the APB register file.
+package lrp_regs_pkg;
+  import lrp_pkg::*;
+
+  // WORDS
+  localparam int unsigned WordAddrWidth = ApbAddrWidth - 2;
+  localparam int unsigned CounterWidth = 32;
+  localparam int unsigned PointCountWidth = 9;
+  localparam int unsigned CommitCountWidth = $clog2(CommitCycles + 1);
+  localparam int unsigned ProfileIndexWidth = 4;
+  localparam int unsigned ProfileWords = 12;
+
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [ApbDataWidth-1:0] word_t;
+  typedef logic [CounterWidth-1:0] counter_t;
+  typedef logic [ProfileIndexWidth-1:0] profile_index_t;
+  typedef logic [WordAddrWidth-ProfileIndexWidth-1:0] block_t;
+
+  localparam word_t BlockId = 32'h4C52_5001;
+
+  // ADDRESS MAP
+  localparam word_addr_t RegId = 10'h000;
+  localparam word_addr_t RegCtrl = 10'h001;
+  localparam word_addr_t RegStatus = 10'h002;
+  localparam word_addr_t RegActiveId = 10'h003;
+  localparam word_addr_t RegCommit = 10'h004;
+  localparam word_addr_t RegCommitStatus = 10'h005;
+  localparam word_addr_t RegIrqStatus = 10'h006;
+  localparam word_addr_t RegIrqEnable = 10'h007;
+  localparam word_addr_t RegSafetyCap = 10'h008;
+  localparam word_addr_t RegCalAddr = 10'h009;
+  localparam word_addr_t RegCalData = 10'h00A;
+  localparam word_addr_t RegMode = 10'h00B;
+  localparam word_addr_t RegKernelMeta = 10'h00C;  // four words
+  localparam word_addr_t RegProfileA = 10'h010;  // sixteen-word blocks
+  localparam word_addr_t RegProfileB = 10'h020;
+  localparam word_addr_t RegRunProfile = 10'h030;
+  localparam word_addr_t RegFramesStarted = 10'h040;
+  localparam word_addr_t RegFramesDone = 10'h041;
+  localparam word_addr_t RegHeldCycles = 10'h042;
+  localparam word_addr_t RegUnattributed = 10'h043;
+  localparam word_addr_t RegStrayMarkers = 10'h044;
+  localparam word_addr_t RegCounterClear = 10'h045;
+  localparam word_addr_t RegLfNumber = 10'h048;
+  localparam word_addr_t RegLfInfo = 10'h049;
+  localparam word_addr_t RegLfShots = 10'h04A;
+  localparam word_addr_t RegLfAccepted = 10'h04B;
+  localparam word_addr_t RegLfGated = 10'h04C;
+  localparam word_addr_t RegLfOutOfWindow = 10'h04D;
+  localparam word_addr_t RegLfMissed = 10'h04E;
+  localparam word_addr_t RegLfDropped = 10'h04F;
+  localparam word_addr_t RegLfSatLost = 10'h050;
+  localparam word_addr_t RegDmaCtrl = 10'h080;
+  localparam word_addr_t RegDmaStatus = 10'h081;
+  localparam word_addr_t RegDmaErrAddr = 10'h082;
+  localparam word_addr_t RegDmaHistBase = 10'h083;
+  localparam word_addr_t RegDmaPointsBase = 10'h084;
+  localparam word_addr_t RegDescSel = 10'h085;
+  localparam word_addr_t RegDimOffset = 10'h086;
+  localparam word_addr_t RegDimStride = 10'h087;
+  localparam word_addr_t RegDimSize = 10'h088;
+  localparam word_addr_t RegModCtrl = 10'h089;
+  localparam word_addr_t RegModDisp = 10'h08A;
+  localparam word_addr_t RegDescCount = 10'h08B;
+  localparam word_addr_t RegDmaLoad = 10'h08C;
+  localparam word_addr_t RegAgeLowerHist = 10'h08D;
+  localparam word_addr_t RegAgeHigherHist = 10'h08E;
+  localparam word_addr_t RegAgeLowerPoints = 10'h08F;
+  localparam word_addr_t RegAgeHigherPoints = 10'h090;
+
+  // PROFILE BLOCK WORDS
+  localparam profile_index_t ProfileBinning = 4'd0;
+  localparam profile_index_t ProfileShots = 4'd1;
+  localparam profile_index_t ProfilePeriod = 4'd2;
+  localparam profile_index_t ProfileChmaskLo = 4'd3;
+  localparam profile_index_t ProfileChmaskHi = 4'd4;
+  localparam profile_index_t ProfileSpad = 4'd5;
+  localparam profile_index_t ProfileGate = 4'd6;
+  localparam profile_index_t ProfileRange = 4'd7;
+  localparam profile_index_t ProfileAmbient = 4'd8;
+  localparam profile_index_t ProfilePileup = 4'd9;
+  localparam profile_index_t ProfileDetect = 4'd10;
+  localparam profile_index_t ProfileDump = 4'd11;
+
+  typedef struct packed {
+    logic exists;
+    logic readable;
+    logic writable;
+  } reg_access_t;
+
+  // Per-buffer counters of the frame in flight
+  typedef struct packed {
+    shot_count_t fired;
+    shot_count_t suppressed;
+    counter_t    accepted;
+    counter_t    gated;
+    counter_t    out_of_window;
+    counter_t    missed;
+    counter_t    dropped;
+    counter_t    saturation_lost;
+  } frame_counters_t;
+
+  // Latched set of the last completed frame
+  typedef struct packed {
+    frame_number_t              number;
+    cfg_id_t                    cfg_id;
+    logic                       profile_b;
+    buffer_t                    buffer;
+    logic                       dump;
+    logic [PointCountWidth-1:0] point_count;
+    frame_counters_t            counters;
+  } last_frame_t;
+
+  localparam block_t BlockProfileA = block_t'(RegProfileA >> ProfileIndexWidth);
+  localparam block_t BlockProfileB = block_t'(RegProfileB >> ProfileIndexWidth);
+  localparam block_t BlockRunProfile = block_t'(RegRunProfile >> ProfileIndexWidth);
+
+  function automatic logic in_block(word_addr_t word, block_t block);
+    return word[WordAddrWidth-1:ProfileIndexWidth] == block
+        && word[ProfileIndexWidth-1:0] < ProfileIndexWidth'(ProfileWords);
+  endfunction
+
+  function automatic reg_access_t access_of(word_addr_t word);
+    reg_access_t access;
+    if (in_block(word, BlockProfileA) || in_block(word, BlockProfileB)) begin
+      access = '{exists: 1'b1, readable: 1'b1, writable: 1'b1};
+    end else if (in_block(word, BlockRunProfile)) begin
+      access = '{exists: 1'b1, readable: 1'b1, writable: 1'b0};
+    end else begin
+      unique case (word)
+        RegCtrl, RegIrqStatus, RegIrqEnable, RegSafetyCap, RegCalAddr, RegCalData, RegMode,
+        RegKernelMeta, RegKernelMeta + 10'd1, RegKernelMeta + 10'd2, RegKernelMeta + 10'd3,
+        RegDmaCtrl, RegDmaStatus, RegDmaHistBase, RegDmaPointsBase, RegDescSel, RegDimOffset,
+        RegDimStride, RegDimSize, RegModCtrl, RegModDisp, RegDescCount: begin
+          access = '{exists: 1'b1, readable: 1'b1, writable: 1'b1};
+        end
+        RegId, RegStatus, RegActiveId, RegCommitStatus, RegFramesStarted, RegFramesDone,
+        RegHeldCycles, RegUnattributed, RegStrayMarkers, RegLfNumber, RegLfInfo, RegLfShots,
+        RegLfAccepted, RegLfGated, RegLfOutOfWindow, RegLfMissed, RegLfDropped, RegLfSatLost,
+        RegDmaErrAddr, RegAgeLowerHist, RegAgeHigherHist, RegAgeLowerPoints,
+        RegAgeHigherPoints: begin
+          access = '{exists: 1'b1, readable: 1'b1, writable: 1'b0};
+        end
+        RegCommit, RegCounterClear, RegDmaLoad: begin
+          access = '{exists: 1'b1, readable: 1'b0, writable: 1'b1};
+        end
+        default: begin
+          access = '{exists: 1'b0, readable: 1'b0, writable: 1'b0};
+        end
+      endcase
+    end
+    return access;
+  endfunction
+
+  // PROFILE PACKING
+  function automatic word_t profile_word(profile_t profile, profile_index_t index);
+    word_t word;
+    word = '0;
+    unique case (index)
+      ProfileBinning: begin
+        word[2:0]   = profile.bin_shift;
+        word[5:4]   = profile.zoom_shift;
+        word[8]     = profile.binning;
+        word[9]     = profile.window_source;
+        word[15:12] = profile.miss_limit;
+      end
+      ProfileShots: word[15:0] = profile.shots;
+      ProfilePeriod: begin
+        word[15:0]  = profile.period_cyc;
+        word[23:16] = profile.dither_amplitude;
+        word[31]    = profile.dither_enable;
+      end
+      ProfileChmaskLo: word = profile.channel_mask[31:0];
+      ProfileChmaskHi: word = profile.channel_mask[63:32];
+      ProfileSpad: begin
+        word[11:0]  = profile.spad_on_cyc;
+        word[27:16] = profile.spad_off_cyc;
+      end
+      ProfileGate: begin
+        word[13:0]  = profile.gate_start;
+        word[30:16] = profile.gate_end;
+      end
+      ProfileRange: begin
+        word[14:0]  = profile.range_end;
+        word[27:16] = profile.tdc_bound_cyc;
+      end
+      ProfileAmbient: begin
+        word[9:0]   = profile.ambient_start;
+        word[26:16] = profile.ambient_length;
+      end
+      ProfilePileup: begin
+        word[0]    = profile.pileup_enable;
+        word[15:8] = profile.dead_time;
+      end
+      ProfileDetect: begin
+        word[1:0]   = profile.kernel_index;
+        word[15:8]  = profile.threshold_k;
+        word[18:16] = profile.nms_radius;
+        word[20]    = profile.interp;
+      end
+      ProfileDump: word[7:0] = profile.dump_interval;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic profile_t profile_write(profile_t profile, profile_index_t index, word_t data);
+    profile_t result;
+    result = profile;
+    unique case (index)
+      ProfileBinning: begin
+        result.bin_shift     = data[2:0];
+        result.zoom_shift    = data[5:4];
+        result.binning       = binning_e'(data[8]);
+        result.window_source = window_source_e'(data[9]);
+        result.miss_limit    = data[15:12];
+      end
+      ProfileShots:    result.shots = data[15:0];
+      ProfilePeriod: begin
+        result.period_cyc       = data[15:0];
+        result.dither_amplitude = data[23:16];
+        result.dither_enable    = data[31];
+      end
+      ProfileChmaskLo: result.channel_mask[31:0] = data;
+      ProfileChmaskHi: result.channel_mask[63:32] = data;
+      ProfileSpad: begin
+        result.spad_on_cyc  = data[11:0];
+        result.spad_off_cyc = data[27:16];
+      end
+      ProfileGate: begin
+        result.gate_start = data[13:0];
+        result.gate_end   = data[30:16];
+      end
+      ProfileRange: begin
+        result.range_end     = data[14:0];
+        result.tdc_bound_cyc = data[27:16];
+      end
+      ProfileAmbient: begin
+        result.ambient_start  = data[9:0];
+        result.ambient_length = data[26:16];
+      end
+      ProfilePileup: begin
+        result.pileup_enable = data[0];
+        result.dead_time     = data[15:8];
+      end
+      ProfileDetect: begin
+        result.kernel_index = data[1:0];
+        result.threshold_k  = data[15:8];
+        result.nms_radius   = data[18:16];
+        result.interp       = interp_e'(data[20]);
+      end
+      ProfileDump:     result.dump_interval = data[7:0];
+      default:         result = profile;
+    endcase
+    return result;
+  endfunction
+
+  // SATURATING ADDS
+  function automatic counter_t add_saturating(counter_t value, counter_t increment);
+    logic [CounterWidth:0] sum;
+    sum = {1'b0, value} + {1'b0, increment};
+    return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  function automatic shot_count_t add_saturating_shots(shot_count_t value, logic increment);
+    return (value == '1) ? value : value + ShotCountWidth'(increment);
+  endfunction
+
+endpackage
