@@ -359,8 +359,8 @@ runs during the wait states. When the write completes, ``COMMIT_STATUS`` is fina
 An accepted commit before the next boundary replaces the committed bank. The replaced ID then
 never becomes active.
 
-Validation checks profile A, and profile B as well in INTERLEAVE. It reports the lowest failing
-code, profile A before profile B. The minimum period is ``period_cyc - dither_amplitude`` with
+Validation checks profile A, and profile B as well in INTERLEAVE. When profile A fails, it
+reports profile A's lowest failing code. Otherwise it reports profile B's lowest failing code. The minimum period is ``period_cyc - dither_amplitude`` with
 dither enabled, else ``period_cyc``.
 
 .. list-table::
@@ -412,6 +412,8 @@ Configuration IDs
 Each accepted commit takes a new 8-bit ID. It is the first of ``last + 1``, ``last + 2``, ...
 (modulo 256) that equals neither the committed bank's ID nor the ID of a valid snapshot, where
 ``last`` is the previously assigned ID (0 after reset). The first commit after reset gets ID 1.
+A snapshot stays valid from its first boundary until reset, so its ID stays excluded after its
+frame completes.
 An ID is therefore never reissued while a frame that uses it can still emit points.
 
 Calibration tables
@@ -419,7 +421,9 @@ Calibration tables
 
 Three shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. ``CAL_ADDR`` selects the table
 and the index. A write of ``CAL_DATA`` writes the entry and then increments the index, wrapping
-at the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged.
+at the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged. An index at or past the
+table's size addresses the entry at the index modulo the size. Table 3 does not exist. It reads
+as zero and ignores writes.
 
 .. list-table::
    :header-rows: 1
@@ -719,7 +723,8 @@ one dimension and one modifier per cycle. The inactive table becomes active in o
 first pass start after the load was accepted, so a pass never runs on a mix of old and new
 descriptors. A refused load leaves the active table unchanged and sets the reason in
 ``DMA_STATUS`` with ``IrqDmaRefused``. A write to ``DMA_LOAD`` while a load is moving gets
-``pslverr``.
+``pslverr``. An accepted write clears that stream's LOADED bit and reason, and sets LOAD_BUSY
+until the result arrives, which sets them again.
 
 Errors
 ~~~~~~
@@ -860,7 +865,8 @@ Register map
      - RUN_PROFILE
      - RO
      - 0
-     - profile block of the most recently started frame, same layout
+     - profile block of the most recently started frame, same layout, with the profile's own
+       ZOOM bit
    * - 0x100
      - FRAMES_STARTED
      - RO
@@ -1141,6 +1147,8 @@ Where requests meet
      - the second replaces the first, whose ID never becomes active
    * - a W1C write and a new event on one status bit in one cycle
      - the bit stays set
+   * - a counter increment in the cycle of COUNTER_CLEAR or of its buffer's boundary
+     - the increment is kept
    * - a counter increment and an LF_NUMBER read in one cycle
      - the read sees the set latched before that cycle
    * - a frame completes while firmware reads the LF set
