@@ -381,7 +381,7 @@ package lrp_pkg;
 
   typedef struct packed {
     logic          trailer;  // 1
-    logic [8:0]    reserved;
+    logic [7:0]    reserved;
     logic          dma_error;
     logic          dump;
     logic          profile_b;
