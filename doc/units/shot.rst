@@ -1,0 +1,129 @@
+Shot sequencer
+==============
+
+``lrp_shot`` starts frames, places the dithered slots of each frame, fires the laser trigger,
+drives the SPAD gates and tells the ingress about every fired shot and every close. The
+eye-safety limiter ``lrp_safety`` sits in front of the trigger.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``lrp_shot``
+     - boundary, slot schedule, dither, gates, closes and shot counts
+   * - ``lrp_safety``
+     - sliding-window limiter over a ring of the last 1,024 fire times in one
+       ``lrp_ram_1r1w``
+
+Boundary and slots
+------------------
+
+The sequencer is either running a frame or waiting for a boundary. While it waits, a boundary
+starts in the first cycle in which ``enable_i``, ``cfg_valid_i`` and ``init_done_i`` are set and
+the next buffer in turn is FREE. Every one of these terms is a register output of another unit,
+and the FREE state is used in the cycle it appears, so a held frame starts in the first FREE
+cycle. The sequencer waits from the second cycle after reset and from the scheduled start of
+the next frame, which is the last slot time plus one dithered interval.
+
+At a slot the sequencer advances the LFSR and multiplies the new state by ``2A + 1`` (one 16 x 9
+multiply, registered). In the next cycle a two-cycle interval is recognised directly from the
+two registered terms, and a longer one loads a down counter. No adder feeds a compare in any
+stage. Slot 0 reads its settings from ``next_snapshot_i`` in the boundary cycle, and later slots
+read the copy registered there.
+
+Every slot counts towards the frame, fired or not. A close counter runs from each slot to
+``spad_off + tdc_bound``, which validation keeps below the next slot. The frame close leaves in
+the close cycle of the last slot, with the fired count of the frame.
+
+Port timing
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - cycle
+     - source
+   * - ``frame_sync_o``, ``boundary_o``, ``boundary_buffer_o``
+     - B
+     - AND of registers (here and in other units)
+   * - ``laser_trig_o``, ``shot_push_o``, ``shot_ctx_o``
+     - slot t, fired
+     - slot or boundary, AND the registered permit
+   * - ``spad_gate_o``
+     - t + spad_on to t + spad_off - 1
+     - register, except the trigger cycle itself when spad_on is 0
+   * - ``held_o``
+     - every held cycle
+     - AND of registers
+   * - ``shot_close_o``
+     - t + spad_off + tdc_bound, fired slots
+     - register
+   * - ``frame_close_valid_o``, ``frame_close_o``
+     - t(shots - 1) + spad_off + tdc_bound
+     - register
+   * - ``shot_counts_o``
+     - t + 1
+     - register, one slot outcome tagged with the frame's buffer
+
+The trigger, frame sync and gate outputs are not flops. A flop would have to know one cycle
+ahead that the next buffer becomes FREE, and ``lrp_shot`` does not see ``frame_done``. With
+``frame_done`` as an input, FREE in cycle B would be known in B - 1 and all three outputs could
+come straight from flops.
+
+Decisions
+---------
+
+These rules fill gaps in the interface specification.
+
+- ``held_o`` is high in every cycle in which the sequencer waits with ENABLE, CFG_VALID and
+  INIT_DONE set and the next buffer not FREE. This includes the first frame after ENABLE is set.
+- ENABLE set again before the scheduled start of the next frame keeps that start. Set later, it
+  starts a frame in the first cycle the other conditions hold.
+- The LFSR advances only at slots. Held cycles and waiting cycles do not advance it.
+- ``shot_ctx_o.shot_index`` is the slot index within the frame, counting refused slots.
+- ``shot_counts_o`` reports a slot one cycle after the slot, so it never meets the clearing of
+  the per-frame counters at the boundary.
+
+Eye-safety limiter
+------------------
+
+A trigger at cycle t is permitted when the cap-th most recent fire lies at or before t - 333,333,
+or when fewer than cap fires are on record. The ring holds the fire time stamps (32-bit cycle
+count since the reset release), and the permit test reads one entry, at ``write_pointer - cap``.
+The read is issued two cycles ahead and the permit is registered, so the test for cycle t uses
+the fires up to t - 2. A fire in t - 1 refuses the trigger in t. Validation keeps slots at least
+two cycles apart, so this never refuses a slot.
+
+- After the reset release every trigger is refused until cycle R + 333,333, where R is the first
+  cycle after release.
+- A cap of 0 refuses every trigger. A cap above 1,024 is taken as 1,024.
+- A change of ``safety_cap_i`` applies to triggers from the third cycle after it.
+- The limiter counts the fires since the last quiet window (no fire for 333,333 cycles). Older
+  fires are out of every later window, and dropping them keeps every compared time stamp younger
+  than 2^31 cycles, so the wrapping time stamps never alias.
+- With a cap of 1, the fire written in one cycle is the entry read in the same cycle. Its time
+  stamp is forwarded, because the RAM returns the old word.
+
+``WindowCycles``, ``RingDepth``, ``TimeBits`` and ``CapBits`` are parameters. The instance must
+satisfy ``(RingDepth + 2) * WindowCycles < 2^(TimeBits - 1)``.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/shot``) runs the full-size limiter against a cycle model written
+from the specification. It checks every output in every cycle, and it counts the fires on
+``laser_trig_o`` in every sliding window of 333,333 cycles, across resets. Its phases cover
+dithered frames with holds and ENABLE toggled, dither that pushes a shot into a cap of 100, a
+reset in a burst at the cap, a cap of 0, refused last slots, a close one cycle after a fired last
+slot and slots two cycles apart. Each directed case has a counter that must be nonzero.
+
+The formal job (``formal/safety``) proves with abc pdr, unbounded, that no window of 6 cycles
+holds more than ``min(cap, 4)`` fires with a ring of 4, free requests, free caps and free resets
+after an initial one. A bounded run (smtbmc, 48 steps) checks a window of 8 cycles. The same
+check is a concurrent assertion in ``lrp_safety_check``, bound into ``lrp_safety`` by
+``lrp_safety_bind.sv`` for the small-instance simulation ``tb_lrp_safety``.

@@ -1,0 +1,741 @@
+// Unit testbench of the ingress against a cycle model of attribution, gating and binning.
+module tb_lrp_ingress;
+  import lrp_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 64'd3_000_000;
+  localparam int unsigned MaxUpdateLatency = 8;
+  localparam int unsigned TickMax = (1 << TickWidth) - 1;
+
+  // DUT PORTS
+  logic                                                            clk;
+  logic                                                            rst_n;
+  logic                                                            start_valid;
+  tick_t                                                           start_time;
+  logic                   [        NumLanes-1:0]                   ev_valid;
+  logic                   [        NumLanes-1:0][ChannelWidth-1:0] ev_channel;
+  logic                   [        NumLanes-1:0][   TickWidth-1:0] ev_time;
+  snapshot_t              [      NumBuffers-1:0]                   snapshots;
+  logic                                                            boundary;
+  buffer_t                                                         boundary_buffer;
+  logic                                                            shot_push;
+  shot_ctx_t                                                       shot_ctx;
+  logic                                                            shot_close;
+  logic                                                            frame_close_valid;
+  frame_close_t                                                    frame_close;
+  hist_update_t           [        NumLanes-1:0]                   updates;
+  logic                                                            close_valid;
+  frame_close_t                                                    close;
+  buffer_t                                                         oow_read_buffer;
+  channel_t                                                        oow_read_channel;
+  logic                   [OutOfWindowWidth-1:0]                   oow_read_count;
+  ingress_counts_t                                                 counts;
+  ingress_global_counts_t                                          global_counts;
+
+  lrp_ingress u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tdc_start_valid_i  (start_valid),
+      .tdc_start_time_i   (start_time),
+      .tdc_ev_valid_i     (ev_valid),
+      .tdc_ev_channel_i   (ev_channel),
+      .tdc_ev_time_i      (ev_time),
+      .snapshots_i        (snapshots),
+      .boundary_i         (boundary),
+      .boundary_buffer_i  (boundary_buffer),
+      .shot_push_i        (shot_push),
+      .shot_ctx_i         (shot_ctx),
+      .shot_close_i       (shot_close),
+      .frame_close_valid_i(frame_close_valid),
+      .frame_close_i      (frame_close),
+      .updates_o          (updates),
+      .close_valid_o      (close_valid),
+      .close_o            (close),
+      .oow_read_buffer_i  (oow_read_buffer),
+      .oow_read_channel_i (oow_read_channel),
+      .oow_read_count_o   (oow_read_count),
+      .counts_o           (counts),
+      .global_counts_o    (global_counts)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // CHECK BOOKKEEPING
+  longint unsigned cycle;
+  int unsigned     checks;
+  int unsigned     errors;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $error("cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // MODEL STATE
+  typedef struct {
+    int unsigned buffer;
+    int unsigned cfg_id;
+  } model_tag_t;
+
+  model_tag_t m_waiting[$];
+  bit m_open;
+  model_tag_t m_open_tag;
+  int m_open_start;
+
+  // per buffer, the frame being accumulated
+  int unsigned exp_hist[NumBuffers][int unsigned];
+  int unsigned dut_hist[NumBuffers][int unsigned];
+  int unsigned exp_accepted[NumBuffers];
+  int unsigned exp_gated[NumBuffers];
+  int unsigned exp_oow[NumBuffers];
+  int unsigned exp_missed[NumBuffers];
+  int unsigned exp_oow_channel[NumBuffers][NumChannels];
+  int unsigned exp_cfg_id[NumBuffers];
+  int unsigned dut_accepted[NumBuffers];
+  int unsigned dut_gated[NumBuffers];
+  int unsigned dut_oow[NumBuffers];
+  int unsigned dut_missed[NumBuffers];
+  bit frame_closed[NumBuffers];  // DUT close seen, no update may follow
+  int unsigned exp_close_fired[NumBuffers][$];
+  int unsigned final_oow[NumBuffers][NumChannels];
+
+  bit sweep_pending[NumBuffers];
+  bit sweep_done[NumBuffers];
+  bit sweep_active;
+  int unsigned sweep_buffer;
+  int unsigned sweep_channel;
+
+  // global counters
+  longint unsigned exp_unattributed;
+  longint unsigned exp_stray;
+  longint unsigned dut_unattributed;
+  longint unsigned dut_stray;
+  longint unsigned exp_unattributed_at[$];  // running total per cycle, for the reset bound
+  longint unsigned exp_stray_at[$];
+
+  // latency of updates
+  longint unsigned last_event_cycle;
+  longint unsigned last_update_cycle;
+
+  // COVERAGE OF THE DIRECTED CASES
+  int unsigned cov_gate_start_edge;
+  int unsigned cov_gate_end_edge;
+  int unsigned cov_negative;
+  int unsigned cov_last_bin;
+  int unsigned cov_stray;
+  int unsigned cov_missed;
+  int unsigned cov_unattributed;
+  int unsigned cov_overlap;
+  int unsigned cov_fallback;
+  int unsigned cov_window1;
+  int unsigned cov_oow;
+  int unsigned cov_four_same;
+  int unsigned cov_marker_cycle_events;
+  int unsigned cov_close_cycle_events;
+  int unsigned cov_masked;
+  int unsigned cov_frames;
+  int unsigned cov_updates;
+  int unsigned cov_resets;
+
+  function automatic int unsigned key_of(int unsigned channel, int unsigned bin);
+    return channel * NumBins + bin;
+  endfunction
+
+  task automatic clear_frame(int unsigned b);
+    exp_hist[b].delete();
+    dut_hist[b].delete();
+    exp_accepted[b] = 0;
+    exp_gated[b] = 0;
+    exp_oow[b] = 0;
+    exp_missed[b] = 0;
+    dut_accepted[b] = 0;
+    dut_gated[b] = 0;
+    dut_oow[b] = 0;
+    dut_missed[b] = 0;
+    for (int c = 0; c < NumChannels; c++) exp_oow_channel[b][c] = 0;
+  endtask
+
+  // Gating and binning of one attributed event, from the specification
+  task automatic model_event(int unsigned b, int unsigned channel, int time_value, int start);
+    snapshot_t s;
+    int d;
+    int span;
+    int unsigned bin;
+    bit windowed;
+    bit hit[NumWindows];
+    s = snapshots[b];
+    d = time_value - start;
+    if (d < 0 || !s.profile.channel_mask[channel] || d < int'(s.profile.gate_start) ||
+        d >= int'(s.profile.gate_end)) begin
+      exp_gated[b]++;
+      if (d < 0) cov_negative++;
+      if (d >= 0 && !s.profile.channel_mask[channel]) cov_masked++;
+      if (d == int'(s.profile.gate_end)) cov_gate_end_edge++;
+      return;
+    end
+    if (d == int'(s.profile.gate_start)) cov_gate_start_edge++;
+    if (d == int'(s.profile.gate_end) - 1) cov_gate_end_edge++;
+    windowed = s.binning == BinningZoom &&
+        (s.windows[channel][0].valid || s.windows[channel][1].valid);
+    if (!windowed) begin
+      bin = d >> s.profile.bin_shift;
+      check(bin < NumBins, "stimulus: coarse bin beyond memory");
+      if (s.binning == BinningZoom) cov_fallback++;
+      if (bin == (int'(s.profile.range_end) - 1) >> s.profile.bin_shift) cov_last_bin++;
+    end else begin
+      span = SegmentBins << s.profile.zoom_shift;
+      for (int w = 0; w < NumWindows; w++) begin
+        hit[w] = s.windows[channel][w].valid && d >= int'(s.windows[channel][w].start) &&
+            d < int'(s.windows[channel][w].start) + span;
+      end
+      if (hit[0] && hit[1]) cov_overlap++;
+      if (hit[0]) begin
+        bin = (d - int'(s.windows[channel][0].start)) >> s.profile.zoom_shift;
+      end else if (hit[1]) begin
+        bin = SegmentBins + ((d - int'(s.windows[channel][1].start)) >> s.profile.zoom_shift);
+        cov_window1++;
+      end else begin
+        exp_oow[b]++;
+        exp_oow_channel[b][channel]++;
+        cov_oow++;
+        return;
+      end
+    end
+    exp_accepted[b]++;
+    exp_hist[b][key_of(channel, bin)]++;
+    last_event_cycle = cycle;
+  endtask
+
+  // One cycle of attribution at the ports
+  task automatic model_step();
+    model_tag_t popped;
+    int unsigned attributed_lanes;
+    bit all_same;
+    if (start_valid) begin
+      if (m_waiting.size() > 0) begin
+        m_open_tag = m_waiting.pop_front();
+        m_open = 1'b1;
+        m_open_start = start_time;
+      end else begin
+        exp_stray++;
+        cov_stray++;
+      end
+    end
+    attributed_lanes = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (ev_valid[l]) begin
+        if (m_open) begin
+          model_event(m_open_tag.buffer, ev_channel[l], ev_time[l], m_open_start);
+          attributed_lanes++;
+          if (start_valid) cov_marker_cycle_events++;
+          if (shot_close) cov_close_cycle_events++;
+        end else begin
+          exp_unattributed++;
+          cov_unattributed++;
+        end
+      end
+    end
+    all_same = ev_valid == '1;
+    for (int l = 1; l < NumLanes; l++) begin
+      if (ev_channel[l] != ev_channel[0] || ev_time[l] != ev_time[0]) all_same = 1'b0;
+    end
+    if (all_same && m_open) cov_four_same++;
+    if (shot_close) begin
+      if (m_open) begin
+        m_open = 1'b0;
+      end else if (m_waiting.size() > 0) begin
+        popped = m_waiting.pop_front();
+        exp_missed[popped.buffer]++;
+        cov_missed++;
+      end else begin
+        check(1'b0, "stimulus: close with no shot");
+      end
+    end
+    if (shot_push) m_waiting.push_back('{buffer: shot_ctx.buffer, cfg_id: shot_ctx.cfg_id});
+    if (frame_close_valid) exp_close_fired[frame_close.buffer].push_back(frame_close.shots_fired);
+    if (boundary) begin
+      clear_frame(boundary_buffer);
+      frame_closed[boundary_buffer] = 1'b0;
+    end
+    exp_unattributed_at.push_back(exp_unattributed);
+    exp_stray_at.push_back(exp_stray);
+    if (exp_unattributed_at.size() > 8) begin
+      void'(exp_unattributed_at.pop_front());
+      void'(exp_stray_at.pop_front());
+    end
+  endtask
+
+  // DUT outputs of this cycle
+  task automatic observe_step();
+    int unsigned b;
+    // a close is compared before the updates of its cycle, so an update beside it fails
+    if (close_valid) compare_frame(close.buffer, close.shots_fired);
+    for (int l = 0; l < NumLanes; l++) begin
+      if (updates[l].valid) begin
+        b = updates[l].buffer;
+        check(!frame_closed[b], "update after its frame close");
+        check(updates[l].cfg_id == exp_cfg_id[b], $sformatf(
+              "update ID %0d, expected %0d", updates[l].cfg_id, exp_cfg_id[b]));
+        dut_hist[b][key_of(updates[l].channel, updates[l].bin)]++;
+        last_update_cycle = cycle;
+        cov_updates++;
+      end
+    end
+    b = counts.buffer;
+    dut_accepted[b] += counts.accepted;
+    dut_gated[b] += counts.gated;
+    dut_oow[b] += counts.out_of_window;
+    dut_missed[b] += counts.missed_marker;
+    dut_unattributed += global_counts.unattributed;
+    dut_stray += global_counts.stray_marker;
+    check(
+        counts.accepted <= NumLanes && counts.gated <= NumLanes && counts.out_of_window <= NumLanes,
+        "per-cycle count above the lane count");
+    if (last_event_cycle != 0) begin
+      check(cycle - last_event_cycle <= MaxUpdateLatency || last_update_cycle >= last_event_cycle,
+            "update later than the latency bound");
+    end
+  endtask
+
+  task automatic compare_frame(int unsigned b, int unsigned fired);
+    int unsigned mismatches;
+    int unsigned expected[int unsigned];
+    int unsigned observed[int unsigned];
+    check(!frame_closed[b], "second close for one frame");
+    frame_closed[b] = 1'b1;
+    check(exp_close_fired[b].size() > 0, "close with no frame close at the input");
+    if (exp_close_fired[b].size() > 0) begin
+      check(fired == exp_close_fired[b].pop_front(), "close fired count");
+    end
+    mismatches = 0;
+    expected   = exp_hist[b];
+    observed   = dut_hist[b];
+    foreach (expected[k]) begin
+      if (!observed.exists(k) || observed[k] != expected[k]) mismatches++;
+    end
+    foreach (observed[k]) begin
+      if (!expected.exists(k)) mismatches++;
+    end
+    check(mismatches == 0, $sformatf("buffer %0d: %0d bins differ", b, mismatches));
+    check(dut_accepted[b] == exp_accepted[b], $sformatf(
+          "accepted %0d, expected %0d", dut_accepted[b], exp_accepted[b]));
+    check(dut_gated[b] == exp_gated[b], $sformatf(
+          "gated %0d, expected %0d", dut_gated[b], exp_gated[b]));
+    check(dut_oow[b] == exp_oow[b], $sformatf(
+          "out of window %0d, expected %0d", dut_oow[b], exp_oow[b]));
+    check(dut_missed[b] == exp_missed[b], $sformatf(
+          "missed %0d, expected %0d", dut_missed[b], exp_missed[b]));
+    for (int c = 0; c < NumChannels; c++) final_oow[b][c] = exp_oow_channel[b][c];
+    sweep_pending[b] = 1'b1;
+    cov_frames++;
+  endtask
+
+  // OUT-OF-WINDOW READ SWEEP, one channel a cycle after each close
+  task automatic sweep_sample();
+    if (sweep_active) begin
+      check(oow_read_count == final_oow[sweep_buffer][sweep_channel], $sformatf(
+            "out-of-window count of buffer %0d channel %0d is %0d, expected %0d",
+            sweep_buffer,
+            sweep_channel,
+            oow_read_count,
+            final_oow[sweep_buffer][sweep_channel]
+            ));
+    end
+  endtask
+
+  task automatic sweep_drive();
+    if (sweep_active) begin
+      if (sweep_channel == NumChannels - 1) begin
+        sweep_active = 1'b0;
+        sweep_done[sweep_buffer] = 1'b1;
+      end else begin
+        sweep_channel++;
+      end
+    end
+    if (!sweep_active) begin
+      for (int b = 0; b < NumBuffers; b++) begin
+        if (sweep_pending[b] && !sweep_active) begin
+          sweep_pending[b] = 1'b0;
+          sweep_active = 1'b1;
+          sweep_buffer = b;
+          sweep_channel = 0;
+        end
+      end
+    end
+    oow_read_buffer  = buffer_t'(sweep_buffer);
+    oow_read_channel = channel_t'(sweep_channel);
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n === 1'b1) begin
+      model_step();
+      observe_step();
+      sweep_sample();
+    end else if (rst_n === 1'b0) begin
+      check(
+          updates[0].valid == 1'b0 && updates[1].valid == 1'b0 && updates[2].valid == 1'b0 &&
+            updates[3].valid == 1'b0 && !close_valid,
+          "output valid in reset");
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: %0d cycles", cycle);
+      $display("FAIL tb_lrp_ingress watchdog");
+      $finish;
+    end
+  end
+
+  // STIMULUS
+  int unsigned seed;
+  string       test_name;
+  int unsigned next_buffer;
+  int unsigned cfg_id_next;
+  int unsigned p_stray;  // per mille
+  int unsigned p_missing;
+  int unsigned p_events;
+  int unsigned p_four_same;
+  bit          zoom_heavy;
+
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return (high <= low) ? low : low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned per_mille);
+    return ($urandom % 1000) < per_mille;
+  endfunction
+
+  // A snapshot that passes commit validation
+  function automatic snapshot_t random_snapshot();
+    snapshot_t   s;
+    int unsigned range_limit;
+    int unsigned span;
+    s = '0;
+    s.valid = 1'b1;
+    s.cfg_id = cfg_id_t'(cfg_id_next);
+    cfg_id_next = (cfg_id_next % 255) + 1;
+    s.binning = (zoom_heavy ? urange(0, 3) != 0 : urange(0, 1) != 0) ? BinningZoom : BinningCoarse;
+    s.profile.binning = s.binning;
+    s.profile.bin_shift = BinShiftWidth'(urange(0, 4));
+    s.profile.zoom_shift = ZoomShiftWidth'(urange(0, 3));
+    range_limit = NumBins << s.profile.bin_shift;
+    if (range_limit > (1 << TickWidth)) range_limit = 1 << TickWidth;
+    s.profile.range_end = range_t'(urange(range_limit / 2, range_limit));
+    s.profile.gate_start = tick_t'(chance(300) ? 0 : urange(0, s.profile.range_end / 4));
+    s.profile.gate_end = chance(300) ? s.profile.range_end :
+        range_t'(urange(s.profile.gate_start + 1, s.profile.range_end));
+    s.profile.channel_mask = chance(300) ? '1 : {$urandom, $urandom};
+    span = SegmentBins << s.profile.zoom_shift;
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int w = 0; w < NumWindows; w++) begin
+        s.windows[c][w].valid = s.binning == BinningZoom && chance(650);
+        s.windows[c][w].start =
+            tick_t'(urange(0, (s.profile.range_end > span) ? s.profile.range_end - span : 0));
+      end
+      // overlapping windows on some channels
+      if (chance(150)) s.windows[c][1].start = s.windows[c][0].start + tick_t'(urange(0, span));
+    end
+    return s;
+  endfunction
+
+  // An event time relative to the start, biased to edges
+  function automatic int event_delay(snapshot_t s, int unsigned channel);
+    int unsigned pick;
+    int w;
+    pick = urange(0, 15);
+    w = urange(0, 1);
+    case (pick)
+      0: return int'(s.profile.gate_start);
+      1: return int'(s.profile.gate_start) - 1;
+      2: return int'(s.profile.gate_end) - 1;
+      3: return int'(s.profile.gate_end);
+      4: return -int'(urange(1, 200));
+      5, 10: return int'(s.profile.gate_end) - 1 - int'(urange(0, (1 << s.profile.bin_shift) - 1));
+      6: return ((int'(s.profile.range_end) - 1) >> s.profile.bin_shift) << s.profile.bin_shift;
+      7: return int'(s.windows[channel][w].start);
+      8: return int'(s.windows[channel][w].start) + (SegmentBins << s.profile.zoom_shift) - 1;
+      9: return int'(s.windows[channel][w].start) + (SegmentBins << s.profile.zoom_shift);
+      default: return int'(urange(0, s.profile.range_end + 100));
+    endcase
+  endfunction
+
+  function automatic tick_t clamp_tick(int value);
+    if (value < 0) return '0;
+    if (value > TickMax) return tick_t'(TickMax);
+    return tick_t'(value);
+  endfunction
+
+  // Inputs of one cycle, set just after the rising edge
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+    start_valid = 1'b0;
+    ev_valid = '0;
+    boundary = 1'b0;
+    shot_push = 1'b0;
+    shot_close = 1'b0;
+    frame_close_valid = 1'b0;
+    sweep_drive();
+  endtask
+
+  task automatic random_events(snapshot_t s, int start, bit allow_burst);
+    int unsigned channel;
+    int delay;
+    if (allow_burst && chance(p_four_same)) begin
+      channel = urange(0, NumChannels - 1);
+      delay   = event_delay(s, channel);
+      for (int l = 0; l < NumLanes; l++) begin
+        ev_valid[l] = 1'b1;
+        ev_channel[l] = channel_t'(channel);
+        ev_time[l] = clamp_tick(start + delay);
+      end
+      return;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      if (chance(p_events)) begin
+        channel = urange(0, NumChannels - 1);
+        ev_valid[l] = 1'b1;
+        ev_channel[l] = channel_t'(channel);
+        ev_time[l] = clamp_tick(start + event_delay(s, channel));
+      end
+    end
+  endtask
+
+  // One frame of slots, with markers and events per the TDC contract and some breaches of it
+  task automatic run_frame(input int unsigned reset_after, output bit aborted);
+    snapshot_t   s;
+    int unsigned b;
+    int unsigned slots;
+    int unsigned close_delay;
+    int unsigned period;
+    int unsigned fired;
+    int unsigned marker_offset;
+    bit          fire;
+    bit          has_marker;
+    int          start;
+    int unsigned frame_cycles;
+    b = next_buffer;
+    frame_cycles = 0;
+    aborted = 1'b0;
+    while (!sweep_done[b]) begin
+      next_cycle();
+      if (chance(20)) random_events(snapshots[b], urange(0, 4000), 1'b0);
+    end
+    s = random_snapshot();
+    slots = urange(2, 12);
+    close_delay = urange(3, 40);
+    period = close_delay + 1 + urange(0, 12);
+    fired = 0;
+    for (int slot = 0; slot < slots; slot++) begin
+      fire = chance(900);
+      has_marker = !chance(p_missing);
+      marker_offset = urange(1, close_delay);
+      start = urange(0, 3000);
+      for (int k = 0; k < period; k++) begin
+        if (frame_cycles == reset_after) begin
+          apply_reset(urange(1, 3));
+          aborted = 1'b1;
+          return;
+        end
+        next_cycle();
+        frame_cycles++;
+        if (slot == 0 && k == 0) begin
+          boundary = 1'b1;
+          boundary_buffer = buffer_t'(b);
+          sweep_done[b] = 1'b0;
+          exp_cfg_id[b] = s.cfg_id;
+          next_buffer = 1 - b;
+        end
+        if (slot == 0 && k == 1) snapshots[b] = s;
+        if (k == 0 && fire) begin
+          shot_push = 1'b1;
+          shot_ctx  = '{buffer: buffer_t'(b), cfg_id: s.cfg_id, shot_index: shot_count_t'(slot)};
+          fired++;
+        end
+        if (fire && has_marker && k == marker_offset) begin
+          start_valid = 1'b1;
+          start_time  = tick_t'(start);
+        end else if (chance(p_stray)) begin
+          start_valid = 1'b1;
+          start_time  = tick_t'(urange(0, 3000));
+        end
+        // events mostly while the shot is open, a few outside it
+        if (fire && k >= marker_offset && k <= close_delay) begin
+          random_events(s, start, 1'b1);
+        end else if (k > 0 && chance(80)) begin
+          random_events(s, start, 1'b0);
+        end
+        if (k == close_delay) begin
+          shot_close = fire;
+          if (slot == slots - 1) begin
+            frame_close_valid = 1'b1;
+            frame_close = '{buffer: buffer_t'(b), shots_fired: shot_count_t'(fired)};
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned length);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b0;
+    start_valid = 1'b0;
+    ev_valid = '0;
+    boundary = 1'b0;
+    shot_push = 1'b0;
+    shot_close = 1'b0;
+    frame_close_valid = 1'b0;
+    repeat (length) @(posedge clk);
+    #1;
+    start_valid = 1'b0;
+    ev_valid = '0;
+    boundary = 1'b0;
+    shot_push = 1'b0;
+    shot_close = 1'b0;
+    frame_close_valid = 1'b0;
+    rst_n = 1'b1;
+  endtask
+
+  // The block resets with the ingress, so every frame in flight is dropped on both sides
+  task automatic reset_model(longint unsigned reset_cycle);
+    longint unsigned low;
+    // the counters of the last cycles before the reset may still have been in the pipeline
+    low = exp_unattributed_at.size() > 4 ? exp_unattributed_at[exp_unattributed_at.size()-5] : 0;
+    check(dut_unattributed <= exp_unattributed && dut_unattributed >= low, $sformatf(
+          "unattributed %0d before reset, expected %0d to %0d",
+          dut_unattributed,
+          low,
+          exp_unattributed
+          ));
+    low = exp_stray_at.size() > 4 ? exp_stray_at[exp_stray_at.size()-5] : 0;
+    check(dut_stray <= exp_stray && dut_stray >= low, "stray markers before reset");
+    exp_unattributed = 0;
+    exp_stray = 0;
+    dut_unattributed = 0;
+    dut_stray = 0;
+    exp_unattributed_at.delete();
+    exp_stray_at.delete();
+    m_waiting.delete();
+    m_open = 1'b0;
+    for (int b = 0; b < NumBuffers; b++) begin
+      clear_frame(b);
+      exp_close_fired[b].delete();
+      frame_closed[b] = 1'b0;
+      sweep_pending[b] = 1'b0;
+      sweep_done[b] = 1'b1;
+    end
+    sweep_active = 1'b0;
+    next_buffer = 0;
+    last_event_cycle = 0;
+    cov_resets++;
+  endtask
+
+  task automatic run_frames(int unsigned count, bit with_reset);
+    bit aborted;
+    int unsigned reset_at;
+    reset_at = with_reset ? urange(1, count - 1) : count;
+    for (int f = 0; f < count; f++) begin
+      run_frame((f == reset_at) ? urange(5, 60) : 32'hFFFF_FFFF, aborted);
+      if (aborted) reset_model(cycle);
+    end
+  endtask
+
+  task automatic drain();
+    repeat (200) next_cycle();
+  endtask
+
+  initial begin
+    // the simulator's seed drives the stimulus unless +seed gives one
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    cfg_id_next = 1;
+    rst_n = 1'bx;
+    start_valid = 1'b0;
+    start_time = '0;
+    ev_valid = '0;
+    ev_channel = '0;
+    ev_time = '0;
+    snapshots = '0;
+    boundary = 1'b0;
+    boundary_buffer = '0;
+    shot_push = 1'b0;
+    shot_ctx = '0;
+    shot_close = 1'b0;
+    frame_close_valid = 1'b0;
+    frame_close = '0;
+    oow_read_buffer = '0;
+    oow_read_channel = '0;
+    zoom_heavy = 1'b0;
+    exp_cfg_id = '{default: 0};
+    #2;
+    rst_n = 1'b0;
+    apply_reset(3);
+    reset_model(cycle);
+    cov_resets = 0;
+
+    if (test_name == "all" || test_name == "directed") begin
+      // breaches of the contract and edges, densely
+      p_stray = 60;
+      p_missing = 200;
+      p_events = 500;
+      p_four_same = 150;
+      zoom_heavy = 1'b1;
+      run_frames(300, 1'b0);
+    end
+    if (test_name == "all" || test_name == "random") begin
+      // random traffic with random snapshots and resets in the middle of frames
+      p_stray = 10;
+      p_missing = 50;
+      p_events = 700;
+      p_four_same = 30;
+      zoom_heavy = 1'b0;
+      for (int round = 0; round < 6; round++) run_frames(150, 1'b1);
+    end
+    drain();
+    check(dut_unattributed == exp_unattributed, $sformatf(
+          "unattributed %0d, expected %0d", dut_unattributed, exp_unattributed));
+    check(dut_stray == exp_stray, $sformatf("stray markers %0d, expected %0d", dut_stray, exp_stray
+          ));
+
+    // every directed case must have happened
+    check(cov_gate_start_edge > 0, "no event on the gate start");
+    check(cov_gate_end_edge > 0, "no event on the gate end");
+    check(cov_negative > 0, "no event before the start");
+    check(cov_last_bin > 0, "no event in the last bin of the range");
+    check(cov_stray > 0, "no stray marker");
+    check(cov_missed > 0, "no missed marker");
+    check(cov_unattributed > 0, "no unattributed event");
+    check(cov_overlap > 0, "no event in overlapping windows");
+    check(cov_fallback > 0, "no coarse fallback in a zoom frame");
+    check(cov_window1 > 0, "no event in window 1");
+    check(cov_oow > 0, "no out-of-window event");
+    check(cov_four_same > 0, "no four events on one channel and bin");
+    check(cov_marker_cycle_events > 0, "no event in a marker cycle");
+    check(cov_close_cycle_events > 0, "no event in a close cycle");
+    check(cov_masked > 0, "no event on a disabled channel");
+    check(test_name == "directed" || cov_resets > 0, "no reset in traffic");
+
+    $display("tb_lrp_ingress: %0d frames, %0d updates, %0d resets", cov_frames, cov_updates,
+             cov_resets);
+    $display("tb_lrp_ingress: %0d stray, %0d missed, %0d unattributed, %0d out of window",
+             cov_stray, cov_missed, cov_unattributed, cov_oow);
+    $display("tb_lrp_ingress: %0d overlap, %0d fallback, %0d four on one bin, %0d last bin",
+             cov_overlap, cov_fallback, cov_four_same, cov_last_bin);
+    if (errors == 0) begin
+      $display("PASS tb_lrp_ingress %0d checks", checks);
+    end else begin
+      $error("%0d of %0d checks failed", errors, checks);
+      $display("FAIL tb_lrp_ingress %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 48
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+prove: read_slang -DSYNTHESIS -DFORMAL -G WindowCycles=6 -G RingDepth=4 -G TimeBits=7 -G CapBits=3 lrp_pkg.sv lrp_ram_1r1w.sv lrp_safety.sv lrp_safety_check.sv lrp_safety_formal.sv --top lrp_safety_formal
+bmc: read_slang -DSYNTHESIS -DFORMAL lrp_pkg.sv lrp_ram_1r1w.sv lrp_safety.sv lrp_safety_check.sv lrp_safety_formal.sv --top lrp_safety_formal
+prep -top lrp_safety_formal
+async2sync
+memory_map
+opt -fast
+
+[files]
+../../rtl/lrp_pkg.sv
+../../rtl/lrp_ram_1r1w.sv
+../../rtl/lrp_safety.sv
+../../rtl/lrp_assert.svh
+lrp_safety_check.sv
+lrp_safety_formal.sv

@@ -1,0 +1,203 @@
+// One event lane of the ingress: delay, gate and bin mapping in three stages.
+// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
+// synchronous use of that net.
+// verilator lint_off SYNCASYNCNET
+module lrp_ingress_lane
+  import lrp_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  logic         in_valid_i,
+    input  channel_t     in_channel_i,
+    input  tick_t        in_time_i,
+    input  tick_t        in_start_i,
+    input  buffer_t      in_buffer_i,
+    input  cfg_id_t      in_cfg_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the lane reads its gate, binning and windows
+    input  snapshot_t    snapshot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output hist_update_t update_o,
+    output logic         accepted_o,
+    output logic         gated_o,
+    output logic         out_of_window_o,
+    output channel_t     channel_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned WindowBinWidth = $clog2(SegmentBins);
+  localparam int unsigned ZoomShiftMax = (1 << ZoomShiftWidth) - 1;
+
+  typedef logic [WindowBinWidth-1:0] window_bin_t;
+
+  // Settings of the event's frame, taken with the event in the first stage
+  typedef struct packed {
+    logic                      enabled;
+    tick_t                     gate_start;
+    range_t                    gate_end;
+    logic [BinShiftWidth-1:0]  bin_shift;
+    logic [ZoomShiftWidth-1:0] zoom_shift;
+    logic                      windowed;
+    channel_windows_t          windows;
+  } lane_cfg_t;
+
+  // DELAY STAGE
+  logic                              delay_valid_q;
+  channel_t                          delay_channel_q;
+  buffer_t                           delay_buffer_q;
+  cfg_id_t                           delay_cfg_id_q;
+  delay_t                            delay_q;
+  lane_cfg_t                         delay_cfg_q;
+  lane_cfg_t                         in_cfg;
+
+  // COMPARE STAGE
+  logic                              compare_valid_q;
+  channel_t                          compare_channel_q;
+  buffer_t                           compare_buffer_q;
+  cfg_id_t                           compare_cfg_id_q;
+  logic                              compare_gated_q;
+  bin_t                              compare_coarse_q;
+  delay_t                            compare_offset_q      [NumWindows];
+  logic                              compare_valid_window_q[NumWindows];
+  logic                              compare_windowed_q;
+  logic         [ZoomShiftWidth-1:0] compare_zoom_shift_q;
+  logic                              below_start;
+  logic                              past_end;
+  logic                              delay_gated;
+  delay_t                            window_offset         [NumWindows];
+  logic         [    DelayWidth-1:0] coarse_full;
+
+  // BIN STAGE
+  logic                              hit                   [NumWindows];
+  window_bin_t                       window_bin            [NumWindows];
+  logic                              window_select;
+  bin_t                              bin;
+  logic                              accepted;
+  logic                              mapped;
+  hist_update_t                      update_q;
+  logic                              accepted_q;
+  logic                              gated_q;
+  logic                              out_of_window_q;
+
+  // DELAY STAGE
+  always_comb begin
+    in_cfg.enabled = snapshot_i.profile.channel_mask[in_channel_i];
+    in_cfg.gate_start = snapshot_i.profile.gate_start;
+    in_cfg.gate_end = snapshot_i.profile.gate_end;
+    in_cfg.bin_shift = snapshot_i.profile.bin_shift;
+    in_cfg.zoom_shift = snapshot_i.profile.zoom_shift;
+    in_cfg.windows = snapshot_i.windows[in_channel_i];
+    in_cfg.windowed   = (snapshot_i.binning == BinningZoom) &&
+        (in_cfg.windows[0].valid || in_cfg.windows[1].valid);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delay_valid_q   <= 1'b0;
+      delay_channel_q <= '0;
+      delay_buffer_q  <= '0;
+      delay_cfg_id_q  <= '0;
+      delay_q         <= '0;
+      delay_cfg_q     <= '0;
+    end else begin
+      delay_valid_q   <= in_valid_i;
+      delay_channel_q <= in_channel_i;
+      delay_buffer_q  <= in_buffer_i;
+      delay_cfg_id_q  <= in_cfg_id_i;
+      delay_q         <= delay_t'({1'b0, in_time_i}) - delay_t'({1'b0, in_start_i});
+      delay_cfg_q     <= in_cfg;
+    end
+  end
+
+  // COMPARE STAGE
+  // A negative delay is gated, so the gate compares may treat the delay as unsigned.
+  assign below_start = delay_q[DelayWidth-2:0] < delay_cfg_q.gate_start;
+  assign past_end = $unsigned(delay_q) >= delay_cfg_q.gate_end;
+  assign coarse_full = $unsigned(delay_q) >> delay_cfg_q.bin_shift;
+  assign delay_gated = delay_q[DelayWidth-1] || !delay_cfg_q.enabled || below_start || past_end;
+
+  for (genvar w = 0; w < NumWindows; w++) begin : gen_offset
+    assign window_offset[w] = delay_q - delay_t'({1'b0, delay_cfg_q.windows[w].start});
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      compare_valid_q      <= 1'b0;
+      compare_channel_q    <= '0;
+      compare_buffer_q     <= '0;
+      compare_cfg_id_q     <= '0;
+      compare_gated_q      <= 1'b0;
+      compare_coarse_q     <= '0;
+      compare_windowed_q   <= 1'b0;
+      compare_zoom_shift_q <= '0;
+      for (int w = 0; w < NumWindows; w++) begin
+        compare_offset_q[w]       <= '0;
+        compare_valid_window_q[w] <= 1'b0;
+      end
+    end else begin
+      compare_valid_q      <= delay_valid_q;
+      compare_channel_q    <= delay_channel_q;
+      compare_buffer_q     <= delay_buffer_q;
+      compare_cfg_id_q     <= delay_cfg_id_q;
+      compare_gated_q      <= delay_gated;
+      compare_coarse_q     <= bin_t'(coarse_full);
+      compare_windowed_q   <= delay_cfg_q.windowed;
+      compare_zoom_shift_q <= delay_cfg_q.zoom_shift;
+      for (int w = 0; w < NumWindows; w++) begin
+        compare_offset_q[w]       <= window_offset[w];
+        compare_valid_window_q[w] <= delay_cfg_q.windows[w].valid;
+      end
+    end
+  end
+
+  // BIN STAGE
+  // A window spans 512 << zoom_shift ticks, so a hit is an offset whose bits above that span
+  // are all zero.
+  always_comb begin
+    for (int w = 0; w < NumWindows; w++) begin
+      hit[w] = compare_valid_window_q[w] &&
+          ((compare_offset_q[w] >> (WindowBinWidth + 32'(compare_zoom_shift_q))) == '0);
+      window_bin[w] = window_bin_t'($unsigned(compare_offset_q[w]) >> compare_zoom_shift_q);
+    end
+  end
+
+  assign window_select = !hit[0];
+  assign bin = compare_windowed_q ? {window_select, window_bin[window_select]} : compare_coarse_q;
+  assign accepted = compare_valid_q && !compare_gated_q;
+  assign mapped = !compare_windowed_q || hit[0] || hit[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q        <= '0;
+      accepted_q      <= 1'b0;
+      gated_q         <= 1'b0;
+      out_of_window_q <= 1'b0;
+    end else begin
+      update_q <= '{
+          valid: accepted && mapped,
+          buffer: compare_buffer_q,
+          cfg_id: compare_cfg_id_q,
+          channel: compare_channel_q,
+          bin: bin
+      };
+      accepted_q <= accepted && mapped;
+      gated_q <= compare_valid_q && compare_gated_q;
+      out_of_window_q <= accepted && !mapped;
+    end
+  end
+
+  assign update_o        = update_q;
+  assign accepted_o      = accepted_q;
+  assign gated_o         = gated_q;
+  assign out_of_window_o = out_of_window_q;
+  assign channel_o       = update_q.channel;
+
+  // ASSERTIONS
+  `LRP_ASSERT(
+      CoarseBinInRange,
+      delay_valid_q && !delay_gated && !delay_cfg_q.windowed |-> (coarse_full >> BinWidth) == '0,
+      clk_i, rst_ni)
+  `LRP_ASSERT(OneOutcome, $onehot0({accepted_o, gated_o, out_of_window_o}), clk_i, rst_ni)
+  `LRP_ASSERT(UpdateIsAccepted, update_o.valid == accepted_o, clk_i, rst_ni)
+  `LRP_ASSERT_INIT(ZoomFitsDelay, WindowBinWidth + ZoomShiftMax < DelayWidth)
+
+endmodule

@@ -1,0 +1,312 @@
+// Shot sequencer with frame boundaries, dithered slots, laser trigger and SPAD gates.
+// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
+// synchronous use of that net.
+// verilator lint_off SYNCASYNCNET
+module lrp_shot
+  import lrp_pkg::*;
+#(
+    parameter int unsigned WindowCycles = SafetyWindowCycles,
+    parameter int unsigned RingDepth = SafetyRingDepth
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               enable_i,
+    input  logic                               cfg_valid_i,
+    input  logic                               init_done_i,
+    input  buffer_state_e [    NumBuffers-1:0] buffer_state_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the sequencing fields are read
+    input  snapshot_t                          next_snapshot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [SafetyCapWidth-1:0] safety_cap_i,
+    output logic                               laser_trig_o,
+    output logic          [   NumChannels-1:0] spad_gate_o,
+    output logic                               frame_sync_o,
+    output logic                               boundary_o,
+    output buffer_t                            boundary_buffer_o,
+    output logic                               held_o,
+    output logic                               shot_push_o,
+    output shot_ctx_t                          shot_ctx_o,
+    output logic                               shot_close_o,
+    output logic                               frame_close_valid_o,
+    output frame_close_t                       frame_close_o,
+    output shot_counts_t                       shot_counts_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned IntervalWidth = PeriodWidth + 1;
+  localparam int unsigned SpanWidth = DitherWidth + 1;  // 2 * amplitude + 1
+  localparam int unsigned ProductWidth = LfsrWidth + SpanWidth;
+  localparam int unsigned CloseWidth = CycleFieldWidth + 1;
+
+  typedef logic [IntervalWidth-1:0] interval_t;
+  typedef logic [SpanWidth-1:0] span_t;
+  typedef logic [LfsrWidth-1:0] lfsr_t;
+  typedef logic [CycleFieldWidth-1:0] cycles_t;
+  typedef logic [CloseWidth-1:0] close_t;
+
+  // What the sequencer keeps of the frame's snapshot
+  typedef struct packed {
+    shot_count_t            shots;
+    logic [PeriodWidth-1:0] period_cyc;
+    logic                   dither_enable;
+    logic [DitherWidth-1:0] dither_amplitude;
+    channel_mask_t          channel_mask;
+    cycles_t                spad_on_cyc;
+    cycles_t                spad_off_cyc;
+    cycles_t                tdc_bound_cyc;
+    close_t                 close_cyc;         // spad_off + tdc_bound
+    shot_count_t            last_index;        // shots - 1
+    cfg_id_t                cfg_id;
+  } frame_cfg_t;
+
+  // BOUNDARY
+  // No frame is scheduled and a boundary may start in this cycle. It is clear in the first
+  // cycle after reset, so no boundary can leave while the rest of the block is in reset.
+  logic candidate_q;
+  logic start_ok;
+  logic next_free;
+  logic boundary;
+  logic held;
+  buffer_t next_buffer_q;
+  buffer_t frame_buffer_q;
+  buffer_t slot_buffer;
+  frame_cfg_t snapshot_cfg;
+  close_t snapshot_close;
+  frame_cfg_t frame_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the frame counters read the registered copy
+  frame_cfg_t frame_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SLOTS
+  logic slot_q;  // a later slot of the running frame falls in this cycle
+  logic slot;
+  logic permit;
+  logic trigger;
+  logic running_q;
+  shot_count_t slot_index_q;
+  shot_count_t slot_index_now;
+  logic last_now;
+  logic last_q;
+  logic fired_q;
+  logic fired_now;
+  logic last_flag_now;
+  shot_count_t fired_count_q;
+  shot_count_t fired_count_now;
+
+  // DITHER AND SCHEDULE
+  lfsr_t lfsr_q;
+  lfsr_t lfsr_step;
+  span_t span;
+  logic [ProductWidth-1:0] product;
+  span_t dither_q;  // (s * (2A + 1)) >> 16, from 0 to 2A
+  interval_t base_q;  // period less the amplitude
+  logic pending_q;  // first cycle after a slot
+  interval_t remaining_q;  // cycles from the next one to the cycle before the next slot
+  interval_t ahead_q;  // age of the next cycle, counted from the latest slot
+  interval_t ahead_now;
+  logic due;
+
+  // GATES AND CLOSES
+  logic closing_q;
+  logic closing_now;
+  logic close_due;
+  logic gate_q;
+  logic gate_d;
+  logic shot_close_q;
+  logic frame_close_q;
+  frame_close_t frame_close_data_q;
+  shot_counts_t shot_counts_q;
+
+  // BOUNDARY
+  assign snapshot_close = close_t'(next_snapshot_i.profile.spad_off_cyc) +
+      close_t'(next_snapshot_i.profile.tdc_bound_cyc);
+  assign snapshot_cfg = '{
+          shots: next_snapshot_i.profile.shots,
+          period_cyc: next_snapshot_i.profile.period_cyc,
+          dither_enable: next_snapshot_i.profile.dither_enable,
+          dither_amplitude: next_snapshot_i.profile.dither_amplitude,
+          channel_mask: next_snapshot_i.profile.channel_mask,
+          spad_on_cyc: next_snapshot_i.profile.spad_on_cyc,
+          spad_off_cyc: next_snapshot_i.profile.spad_off_cyc,
+          tdc_bound_cyc: next_snapshot_i.profile.tdc_bound_cyc,
+          close_cyc: snapshot_close,
+          last_index: next_snapshot_i.profile.shots - 1'b1,
+          cfg_id: next_snapshot_i.cfg_id
+      };
+
+  // The FREE state is taken in the cycle it appears, so a held frame starts in the first FREE
+  // cycle. Every term is a register output of another unit.
+  assign start_ok = enable_i && cfg_valid_i && init_done_i;
+  assign next_free = buffer_state_i[next_buffer_q] == BufferFree;
+  assign boundary = candidate_q && start_ok && next_free;
+  assign held = candidate_q && start_ok && !next_free;
+
+  // Slot 0 reads the snapshot, later slots the frame copy
+  assign frame_now = candidate_q ? snapshot_cfg : frame_q;
+  assign slot_buffer = candidate_q ? next_buffer_q : frame_buffer_q;
+  assign slot_index_now = candidate_q ? '0 : slot_index_q;
+  assign last_now = candidate_q ? (snapshot_cfg.shots == shot_count_t'(1)) :
+      (slot_index_q == frame_q.last_index);
+
+  // SLOTS
+  assign slot = boundary || slot_q;
+  assign trigger = slot && permit;
+  assign fired_now = slot ? trigger : fired_q;
+  assign last_flag_now = slot ? last_now : last_q;
+  assign fired_count_now = boundary ? shot_count_t'(trigger) : fired_count_q +
+      shot_count_t'(trigger);
+
+  lrp_safety #(
+      .WindowCycles(WindowCycles),
+      .RingDepth   (RingDepth)
+  ) u_safety (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cap_i   (safety_cap_i),
+      .fire_i  (trigger),
+      .permit_o(permit)
+  );
+
+  // DITHER
+  // One multiply per slot, registered. The cycle after the slot decides a two-cycle interval from
+  // its two terms and loads the down counter for longer ones, so no add feeds a compare.
+  assign lfsr_step = (lfsr_q >> 1) ^ (lfsr_q[0] ? LfsrTaps : '0);
+  assign span = {frame_now.dither_amplitude, 1'b1};
+  assign product = lfsr_step * span;
+
+  // SCHEDULE
+  assign ahead_now = slot ? interval_t'(1) : ahead_q;
+  assign due = running_q && !slot && (pending_q ?
+      (base_q == interval_t'(2)) && (dither_q == '0) : (remaining_q == '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_q    <= 1'b0;
+      slot_q         <= 1'b0;
+      running_q      <= 1'b0;
+      next_buffer_q  <= '0;
+      frame_buffer_q <= '0;
+      frame_q        <= '0;
+      slot_index_q   <= '0;
+      last_q         <= 1'b0;
+      fired_q        <= 1'b0;
+      fired_count_q  <= '0;
+      lfsr_q         <= LfsrSeed;
+      dither_q       <= '0;
+      base_q         <= '0;
+      pending_q      <= 1'b0;
+      remaining_q    <= '0;
+      ahead_q        <= '0;
+    end else begin
+      pending_q <= slot;
+      slot_q    <= due && !last_flag_now;
+      if (boundary) begin
+        candidate_q    <= 1'b0;
+        running_q      <= 1'b1;
+        next_buffer_q  <= ~next_buffer_q;
+        frame_buffer_q <= next_buffer_q;
+        frame_q        <= snapshot_cfg;
+      end else if (due && last_flag_now) begin
+        candidate_q <= 1'b1;
+        running_q   <= 1'b0;
+      end else if (!running_q) begin
+        candidate_q <= 1'b1;
+      end
+      // The waiting sequencer reads the next snapshot, so no gate may follow from the old slot
+      if (due && last_flag_now) begin
+        fired_q <= 1'b0;
+      end
+      if (slot) begin
+        slot_index_q <= slot_index_now + 1'b1;
+        last_q <= last_now;
+        fired_q <= trigger;
+        fired_count_q <= fired_count_now;
+        lfsr_q <= lfsr_step;
+        dither_q <= frame_now.dither_enable ? span_t'(product >> LfsrWidth) : '0;
+        base_q        <= frame_now.dither_enable ?
+            interval_t'(frame_now.period_cyc) - interval_t'(frame_now.dither_amplitude) :
+            interval_t'(frame_now.period_cyc);
+      end
+      if (pending_q) begin
+        remaining_q <= base_q + interval_t'(dither_q) - interval_t'(3);
+      end else if (running_q) begin
+        remaining_q <= remaining_q - 1'b1;
+      end
+      if (slot || running_q) begin
+        ahead_q <= ahead_now + 1'b1;
+      end
+    end
+  end
+
+  // GATES AND CLOSES
+  // The close of a slot comes before the next slot, so one counter serves both.
+  assign closing_now = slot || closing_q;
+  assign close_due = slot ?
+      (frame_now.spad_off_cyc == cycles_t'(1)) && (frame_now.tdc_bound_cyc == '0) :
+      closing_q && (ahead_q == interval_t'(frame_q.close_cyc));
+  assign gate_d = fired_now && (ahead_now >= interval_t'(frame_now.spad_on_cyc)) &&
+      (ahead_now < interval_t'(frame_now.spad_off_cyc));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closing_q          <= 1'b0;
+      gate_q             <= 1'b0;
+      shot_close_q       <= 1'b0;
+      frame_close_q      <= 1'b0;
+      frame_close_data_q <= '0;
+      shot_counts_q      <= '0;
+    end else begin
+      closing_q     <= closing_now && !close_due;
+      gate_q        <= gate_d;
+      shot_close_q  <= close_due && fired_now;
+      frame_close_q <= close_due && last_flag_now;
+      if (close_due && last_flag_now) begin
+        frame_close_data_q <= '{buffer: slot_buffer, shots_fired: fired_count_now};
+      end
+      shot_counts_q <= '{fired: trigger, suppressed: slot && !permit, buffer: slot_buffer};
+    end
+  end
+
+  // OUTPUTS
+  assign laser_trig_o = trigger;
+  assign spad_gate_o = (gate_q ? frame_q.channel_mask : '0) |
+      ((trigger && (frame_now.spad_on_cyc == '0)) ? frame_now.channel_mask : '0);
+  assign frame_sync_o = boundary;
+  assign boundary_o = boundary;
+  assign boundary_buffer_o = next_buffer_q;
+  assign held_o = held;
+  assign shot_push_o = trigger;
+  assign shot_ctx_o = '{
+          buffer: slot_buffer,
+          cfg_id: frame_now.cfg_id,
+          shot_index: slot_index_now
+      };
+  assign shot_close_o = shot_close_q;
+  assign frame_close_valid_o = frame_close_q;
+  assign frame_close_o = frame_close_data_q;
+  assign shot_counts_o = shot_counts_q;
+
+  // ASSERTIONS
+  `LRP_ASSERT(SlotOnlyWhenRunning, slot_q |-> running_q && !candidate_q, clk_i, rst_ni)
+  `LRP_ASSERT(CandidateNotRunning, candidate_q |-> !running_q, clk_i, rst_ni)
+  `LRP_ASSERT(ShotsNonZero, boundary |-> next_snapshot_i.profile.shots != '0, clk_i, rst_ni)
+  `LRP_ASSERT(IntervalAtLeastTwo, pending_q |-> base_q >= interval_t'(2), clk_i, rst_ni)
+  `LRP_ASSERT(CloseBeforeNextSlot,
+              pending_q |-> base_q + interval_t'(dither_q) > interval_t'(frame_q.close_cyc), clk_i,
+              rst_ni)
+  `LRP_ASSERT(SlotAfterClose, slot |-> !closing_q, clk_i, rst_ni)
+  `LRP_ASSERT(
+      GateOrderValid,
+      boundary |-> next_snapshot_i.profile.spad_on_cyc < next_snapshot_i.profile.spad_off_cyc,
+      clk_i, rst_ni)
+  `LRP_ASSERT(QuietWhileHeld, held_o |-> !laser_trig_o && (spad_gate_o == '0), clk_i, rst_ni)
+  `LRP_ASSERT(BoundaryNotHeld, !(boundary_o && held_o), clk_i, rst_ni)
+  `LRP_ASSERT(LfsrNonZero, lfsr_q != '0, clk_i, rst_ni)
+  `LRP_ASSERT(PushIsTrigger, shot_push_o == laser_trig_o, clk_i, rst_ni)
+  `LRP_ASSERT(FrameCloseCountsFired,
+              frame_close_valid_o |-> frame_close_o.shots_fired <= slot_index_q, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(TriggerKnown, laser_trig_o, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(FrameSyncKnown, frame_sync_o, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(GatesKnown, spad_gate_o, clk_i, rst_ni)
+
+endmodule
