@@ -208,10 +208,10 @@ Otherwise it is accepted and mapped to a bin.
   out-of-window count for the frame and the frame's out-of-window counter.
 - Zoom binning, for a channel with no valid window: coarse binning as above.
 
-Every accepted event increments the frame's accepted counter and one bin of the frame's buffer,
-unless the histogram drops it (see Histogram). The accepted counter counts events before any
-histogram drop, so accepted equals the sum of the frame's bins plus counted saturation loss plus
-counted drops.
+Every accepted event that is mapped to a bin increments the frame's accepted counter and one bin
+of the frame's buffer, unless the histogram drops it (see Histogram). Out-of-window events are
+counted only as out of window. The accepted counter counts events before any histogram drop, so
+accepted equals the sum of the frame's bins plus counted saturation loss plus counted drops.
 
 Because a SPAD window closes within 2^14 ticks of the trigger, the last ticks before
 ``2^14 - start_time`` of delay cannot be observed at the longest range.
@@ -284,7 +284,9 @@ cycle R + 333,333, where R is the first cycle after release. A window that spans
 never holds more than ``cap`` shots, provided the reset lasts at least one cycle.
 
 ``SAFETY_CAP`` resets to 1,024 and can be lowered but never raised. Its lock bit freezes it until
-reset. A new cap applies to triggers from the cycle after the write completes.
+reset. A new cap applies to triggers from the third cycle after the write completes. A cap
+above 1,024 acts as 1,024. A slot in the cycle right after a fired shot is refused, which
+validation makes impossible for real slots.
 
 Configuration
 -------------
