@@ -39,7 +39,7 @@ frame's buffer. In that cycle:
 - ``lrp_ingress`` clears the buffer's out-of-window counts.
 
 ``next_snapshot`` depends only on registers of ``lrp_regs`` and on ``auto_windows`` from
-``lrp_zoom``. ``next_profile`` and ``next_binning`` depend only on registers of ``lrp_regs``,
+``lrp_zoom``. ``next_profile`` depends only on registers of ``lrp_regs``,
 and ``lrp_zoom`` derives ``auto_windows`` combinationally from its applied tracks and
 ``next_profile``, so a boundary one cycle after a frame completes already sees the applied
 tracks.

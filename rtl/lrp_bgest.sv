@@ -1,7 +1,4 @@
 // Pile-up correction and per-channel ambient level of the readout stream.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_bgest
   import lrp_pkg::*;
 (

@@ -1,7 +1,4 @@
 // Per-channel ambient level, computed once the channel's last bin has passed.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_bgest_ambient
   import lrp_pkg::*;
 #(

@@ -1,7 +1,4 @@
 // Dead-time pile-up correction of four bins per cycle.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_bgest_coates
   import lrp_pkg::*;
 #(

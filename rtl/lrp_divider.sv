@@ -1,7 +1,4 @@
 // Unsigned restoring divider that retires one quotient bit per cycle.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_divider #(
     parameter int unsigned DividendWidth = 32,
     parameter int unsigned DivisorWidth = 16,

@@ -1,7 +1,4 @@
 // TDC ingress: shot attribution, four binning lanes and out-of-window counts.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_ingress
   import lrp_pkg::*;
 #(

@@ -1,7 +1,4 @@
 // One event lane of the ingress: delay, gate and bin mapping in three stages.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_ingress_lane
   import lrp_pkg::*;
 (

@@ -1,7 +1,4 @@
 // Iterative integer square root that retires one root bit per cycle.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_isqrt #(
     parameter int unsigned RadicandWidth = 44,
     localparam int unsigned RootWidth = RadicandWidth / 2,

@@ -1,7 +1,4 @@
 // Matched filter of up to sixteen taps over four bins per cycle.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_mf
   import lrp_pkg::*;
 (

@@ -1,7 +1,4 @@
 // Peak search: local maxima, top-four list, channel threshold and echo items.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_peak
   import lrp_pkg::*;
 (

@@ -1,7 +1,4 @@
 // Local-maximum search over one group of four filtered bins per cycle.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_peak_detect
   import lrp_pkg::*;
 #(

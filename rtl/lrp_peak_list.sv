@@ -1,7 +1,4 @@
 // Sorted list of a channel's four strongest candidates, with a held copy for the threshold.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_peak_list
   import lrp_pkg::*;
 #(

@@ -1,7 +1,4 @@
 // Channel threshold from the ambient level, and emission of the echoes that pass it.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_peak_threshold
   import lrp_pkg::*;
 #(

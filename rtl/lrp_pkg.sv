@@ -65,7 +65,6 @@ package lrp_pkg;
   localparam int unsigned LogTableBits = 8;
   localparam int unsigned RunningSumWidth = 26;
   localparam int unsigned SqrtWidth = 32;  // sqrt(V_f) in UQ28.4
-  localparam int unsigned VarianceWidth = 56;  // V_f in UQ52.4
   localparam int unsigned DistanceWidth = 20;  // 1/64 tick
   localparam int unsigned SubBinFracBits = 6;
   localparam int unsigned IntensityWidth = 16;

@@ -1,7 +1,4 @@
 // Sub-bin interpolation, distance, intensity and confidence of each echo.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_range
   import lrp_pkg::*;
 (

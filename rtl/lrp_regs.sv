@@ -24,7 +24,6 @@ module lrp_regs
     output logic                               cfg_valid_o,
     output logic          [SafetyCapWidth-1:0] safety_cap_o,
     output profile_t                           next_profile_o,
-    output binning_e                           next_binning_o,
     input  window_table_t                      auto_windows_i,
     output snapshot_t                          next_snapshot_o,
     output snapshot_t     [    NumBuffers-1:0] snapshots_o,
@@ -232,7 +231,6 @@ module lrp_regs
       .auto_windows_i   (auto_windows_i),
       .cfg_valid_o      (cfg_valid_o),
       .next_profile_o   (next_profile_o),
-      .next_binning_o   (next_binning_o),
       .next_snapshot_o  (next_snapshot_o),
       .snapshots_o      (snapshots_o)
   );
@@ -289,10 +287,7 @@ module lrp_regs
   assign unused_pprot = ^pprot_i;
 
   // ASSERTIONS
-  // The reset check samples rst_ni as data, which the linter reports as a mixed reset use.
-  /* verilator lint_off SYNCASYNCNET */
   `LRP_ASSERT(NotReadyInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
-  /* verilator lint_on SYNCASYNCNET */
   `LRP_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
   `LRP_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
   // The sampled reset is part of the antecedents below, because the release makes PREADY rise

@@ -25,7 +25,6 @@ module lrp_regs_bank
     input  window_table_t                  auto_windows_i,
     output logic                           cfg_valid_o,
     output profile_t                       next_profile_o,
-    output binning_e                       next_binning_o,
     output snapshot_t                      next_snapshot_o,
     output snapshot_t     [NumBuffers-1:0] snapshots_o
 );
@@ -378,7 +377,6 @@ module lrp_regs_bank
   assign commit_refused_o = commit_i && !commit_accepted;
   assign cfg_valid_o = cfg_valid_q;
   assign next_profile_o = next_profile;
-  assign next_binning_o = next_binning;
   assign next_snapshot_o = next_snapshot;
   assign snapshots_o = snapshots_q;
 

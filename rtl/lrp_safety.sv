@@ -1,7 +1,4 @@
 // Eye-safety limiter over a sliding window of recent fire times.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_safety
   import lrp_pkg::*;
 #(

@@ -1,7 +1,4 @@
 // Shot sequencer with frame boundaries, dithered slots, laser trigger and SPAD gates.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_shot
   import lrp_pkg::*;
 #(

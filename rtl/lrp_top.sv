@@ -60,7 +60,6 @@ module lrp_top
   snapshot_t                       next_snapshot;
   snapshot_t [NumBuffers-1:0]      snapshots;
   profile_t                        next_profile;
-  binning_e                        next_binning;
   window_table_t                   auto_windows;
   logic                            enable;
   logic                            cfg_valid;
@@ -159,7 +158,6 @@ module lrp_top
       .cfg_valid_o            (cfg_valid),
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
-      .next_binning_o         (next_binning),
       .auto_windows_i         (auto_windows),
       .next_snapshot_o        (next_snapshot),
       .snapshots_o            (snapshots),

@@ -1,7 +1,4 @@
 // Zoom tracks: staged per buffer from the accepted points and applied at frame completion.
-// The assertions' disable clause samples the asynchronous reset, which Verilator reports as a
-// synchronous use of that net.
-// verilator lint_off SYNCASYNCNET
 module lrp_zoom
   import lrp_pkg::*;
 (

@@ -100,15 +100,25 @@ module lrp_ram_1r1w_asap7 #(
     localparam int unsigned NumMacros = (Depth + MacroRows - 1) / MacroRows;
     localparam int unsigned MacroSelWidth = (NumMacros > 1) ? $clog2(NumMacros) : 1;
 
+    logic [MacroSelWidth-1:0] read_macro;
+    logic [MacroSelWidth-1:0] write_macro;
     logic [MacroSelWidth-1:0] read_macro_q;
     logic [Columns*MacroBits-1:0] write_word;
     logic [NumMacros-1:0][Columns*MacroBits-1:0] macro_data;
+
+    if (NumMacros > 1) begin : g_select
+      assign read_macro  = MacroSelWidth'(read_addr_i >> MacroRowWidth);
+      assign write_macro = MacroSelWidth'(write_addr_i >> MacroRowWidth);
+    end else begin : g_single
+      assign read_macro  = '0;
+      assign write_macro = '0;
+    end
 
     assign write_word = (Columns * MacroBits)'(write_data_i);
 
     always_ff @(posedge clk_i) begin
       if (read_enable_i) begin
-        read_macro_q <= MacroSelWidth'(read_addr_i >> MacroRowWidth);
+        read_macro_q <= read_macro;
       end
     end
 
@@ -116,12 +126,12 @@ module lrp_ram_1r1w_asap7 #(
       for (genvar c = 0; c < Columns; c++) begin : g_column
         fakeregfile_128x64 u_macro (
             .rclk     (clk_i),
-            .ren_in   (read_enable_i && (MacroSelWidth'(read_addr_i >> MacroRowWidth) == m)),
-            .raddr_in (read_addr_i[MacroRowWidth-1:0]),
+            .ren_in   (read_enable_i && (read_macro == MacroSelWidth'(m))),
+            .raddr_in (MacroRowWidth'(read_addr_i)),
             .rdata_out(macro_data[m][c*MacroBits+:MacroBits]),
             .wclk     (clk_i),
-            .wen_in   (write_enable_i && (MacroSelWidth'(write_addr_i >> MacroRowWidth) == m)),
-            .waddr_in (write_addr_i[MacroRowWidth-1:0]),
+            .wen_in   (write_enable_i && (write_macro == MacroSelWidth'(m))),
+            .waddr_in (MacroRowWidth'(write_addr_i)),
             .wdata_in (write_word[c*MacroBits+:MacroBits]),
             .wmask_in ({MacroBits{1'b1}})
         );

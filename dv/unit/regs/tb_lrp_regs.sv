@@ -90,7 +90,6 @@ module tb_lrp_regs;
   logic                                         cfg_valid_o;
   logic                   [ SafetyCapWidth-1:0] safety_cap_o;
   profile_t                                     next_profile_o;
-  binning_e                                     next_binning_o;
   window_table_t                                auto_windows_i = '0;
   snapshot_t                                    next_snapshot_o;
   snapshot_t              [     NumBuffers-1:0] snapshots_o;
@@ -135,7 +134,6 @@ module tb_lrp_regs;
       .cfg_valid_o            (cfg_valid_o),
       .safety_cap_o           (safety_cap_o),
       .next_profile_o         (next_profile_o),
-      .next_binning_o         (next_binning_o),
       .auto_windows_i         (auto_windows_i),
       .next_snapshot_o        (next_snapshot_o),
       .snapshots_o            (snapshots_o),
@@ -731,9 +729,9 @@ module tb_lrp_regs;
           next_snapshot.frame_number
           ));
     check(next_profile_o === next_snapshot.profile, "next_profile_o");
-    check(next_binning_o === next_snapshot.binning, $sformatf(
-          "next_binning_o %0d expected %0d mode %0d phase %0b words %h %h",
-          next_binning_o,
+    check(next_snapshot_o.binning === next_snapshot.binning, $sformatf(
+          "next binning %0d expected %0d mode %0d phase %0b words %h %h",
+          next_snapshot_o.binning,
           next_snapshot.binning,
           c_mode,
           m_phase_b,
