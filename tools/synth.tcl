@@ -1,43 +1,92 @@
-# Synthesis of one top for the ASAP7 slow corner: gatesyn synth.tcl TOP LIST SDC OUT_DIR [DEFINES..]
-lassign $argv top list sdc out_dir
+# Synthesis of one top for the ASAP7 slow corner: gatesyn synth.tcl TOP LISTS SDC OUT_DIR [DEFINES..]
+# LISTS is one word with the file lists, each naming its files relative to itself.
+lassign $argv top lists sdc out_dir
 set defines [lrange $argv 4 end]
-set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set platform_dir $::env(FLOW_HOME)/platforms/asap7
+set lib_dir $platform_dir/lib/NLDM
+set macros {fakeregfile_128x64}
 file mkdir $out_dir
 
-set libs {}
-foreach group {AO INVBUF OA SIMPLE} {
-  lappend libs {*}[glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib.gz]
+if {[info exists ::env(SYNTH_THREADS)]} {
+  set_thread_count $::env(SYNTH_THREADS)
 }
-lappend libs $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-lappend libs $lib_dir/fakeregfile_128x64.lib
-read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFH* DFFL*} $libs
 
-# File lists name their files relative to the list.
-set list_dir [file dirname $list]
+# LIBRARIES
+# The first library sets the time unit (ps), so the macros, in ns, come last.
+set libs {}
+foreach group {AO INVBUF OA SIMPLE SEQ} {
+  lappend libs {*}[lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]]
+}
+foreach macro $macros {
+  lappend libs $lib_dir/$macro.lib
+}
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+
+set lefs [list $platform_dir/lef/asap7_tech_1x_201209.lef \
+  $platform_dir/lef/asap7sc7p5t_28_R_1x_220121a.lef]
+foreach macro $macros {
+  lappend lefs $platform_dir/lef/$macro.lef
+}
+read_lef $lefs
+
+# FILE LISTS
+# A macro's simulation model is left out, so that its Liberty cell stands for it.
 set sources {}
 set includes {}
-set handle [open $list]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "//*" $line]} { continue }
-  if {[string match "+incdir+*" $line]} {
-    lappend includes -include [file join $list_dir [string range $line 8 end]]
-  } else {
-    lappend sources [file join $list_dir $line]
+proc read_list {list} {
+  global sources includes macros
+  set list_dir [file dirname $list]
+  set handle [open $list]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[string match "+incdir+*" $line]} {
+      set folder [file normalize [file join $list_dir [string range $line 8 end]]]
+      if {$folder ni $includes} {
+        lappend includes $folder
+      }
+    } elseif {[regexp {^-F\s+(\S+)$} $line -> nested]} {
+      read_list [file join $list_dir $nested]
+    } elseif {[file rootname [file tail $line]] in $macros} {
+      continue
+    } else {
+      lappend sources [file normalize [file join $list_dir $line]]
+    }
   }
 }
-close $handle
+foreach list $lists {
+  read_list $list
+}
 
-set define_args {}
-foreach define $defines { lappend define_args -define $define }
+# DESIGN
+set rtl_args {}
+foreach folder $includes {
+  lappend rtl_args -include $folder
+}
+foreach define $defines {
+  lappend rtl_args -define $define
+}
 set_design_rules -same_polarity
-read_rtl -top $top {*}$includes {*}$define_args -blackbox fakeregfile_128x64 {*}$sources
+read_rtl -top $top {*}$rtl_args $sources
 link_design $top
 read_sdc $sdc
-synthesize -effort medium -goal speed
-report_checks -path_count 5 -format full > $out_dir/timing.rpt
-report_wns > $out_dir/wns.rpt
-report_tns > $out_dir/tns.rpt
-report_design_area > $out_dir/area.rpt
-report_cell_usage > $out_dir/cells.rpt
-write_verilog $out_dir/$top.v
+
+# The goal stays balanced: the speed goal frees the period, and the build then aims past the clock.
+synthesize -effort medium -removed $out_dir/$top.removed.tsv
+
+# REPORTS
+report_results > $out_dir/$top.results.rpt
+report_worst_slack -as_given > $out_dir/$top.wns.rpt
+report_tns -as_given > $out_dir/$top.tns.rpt
+report_checks -path_count 20 -format full -as_given > $out_dir/$top.timing.rpt
+report_checks -path_count 1000000 -slack_max 0 -format end -as_given > $out_dir/$top.endpoints.rpt
+report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
+report_design_area > $out_dir/$top.area.rpt
+report_cell_usage -flat > $out_dir/$top.cells.rpt
+report_memories > $out_dir/$top.memories.rpt
+report_check_types > $out_dir/$top.drv.rpt
+write_netlist $out_dir/$top.v

@@ -8,6 +8,8 @@ ELAB ?= gatesyn lint --top lrp_top --rules chip --no-latches
 
 SYNTH ?= gatesyn
 SYNTH_SCRIPT = tools/synth.tcl
+SYNTH_THREADS ?= $(shell nproc)
+export SYNTH_THREADS
 
 PNR_EXE ?= /usr/local/bin/laypnr
 EQUIV ?= eqcheck
