@@ -37,6 +37,15 @@ test-unit:
 elab:
 	$(ELAB) -F $(RTL_LIST)
 
+# SYNTHESIS
+# SYNTH_TOP picks a unit; each top writes its reports and netlist under its own name.
+SYNTH_TOP ?= $(TOP)
+SYNTH_LISTS := $(RTL_LIST) rtl/asap7/asap7.f
+
+synth:
+	$(SYNTH) $(SYNTH_SCRIPT) $(SYNTH_TOP) "$(SYNTH_LISTS)" syn/lrp_top.sdc $(BUILD)/synth \
+		LRP_ASAP7_MACROS
+
 # FORMAL
 formal:
 	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal
