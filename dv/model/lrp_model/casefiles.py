@@ -1,0 +1,131 @@
+import json
+import os
+
+
+class CaseError(Exception):
+    pass
+
+
+def read_lines(path, required=True):
+    if not os.path.exists(path):
+        if required:
+            raise CaseError(f"missing file {os.path.basename(path)}")
+        return []
+    with open(path) as handle:
+        return [line.split() for line in handle if line.strip() and not line.startswith("#")]
+
+
+def parse_shots(path):
+    """Returns {epoch: {"shots": {(frame, ordinal): entry}, "global": [(cycle, channel, time)]}}."""
+    epochs = {}
+    epoch = 0
+    current = None
+    pending = 0
+    for number, fields in enumerate(read_lines(path), 1):
+        book = epochs.setdefault(epoch, {"shots": {}, "global": []})
+        tag = fields[0]
+        if pending:
+            if len(fields) != 2:
+                raise CaseError(f"shots.txt line {number}: expected '<channel> <time>'")
+            current["events"].append((int(fields[0]), int(fields[1])))
+            pending -= 1
+            continue
+        if tag == "E":
+            epoch = int(fields[1])
+            current = None
+        elif tag == "S":
+            frame, ordinal, start, count = (int(v) for v in fields[1:5])
+            close = int(fields[5]) if len(fields) > 5 else None
+            current = {"start_time": start, "events": [], "close": close, "raw": []}
+            book["shots"][(frame, ordinal)] = current
+            pending = count
+        elif tag == "X":
+            if current is None:
+                raise CaseError(f"shots.txt line {number}: X outside an S block")
+            current["raw"].append(("E", int(fields[1]), int(fields[2]), int(fields[3])))
+        elif tag == "M":
+            if current is None:
+                raise CaseError(f"shots.txt line {number}: M outside an S block")
+            current["raw"].append(("M", int(fields[1]), int(fields[2]), 0))
+        elif tag == "G":
+            book["global"].append((int(fields[1]), int(fields[2]), int(fields[3])))
+        else:
+            raise CaseError(f"shots.txt line {number}: unknown tag {tag}")
+    if pending:
+        raise CaseError("shots.txt ends inside an S block")
+    return epochs
+
+
+def write_shots(path, epochs):
+    with open(path, "w") as handle:
+        for epoch in sorted(epochs):
+            if epoch:
+                handle.write(f"E {epoch}\n")
+            book = epochs[epoch]
+            for (frame, ordinal), entry in sorted(book["shots"].items()):
+                close = entry.get("close")
+                tail = f" {close}" if close is not None else ""
+                handle.write(f"S {frame} {ordinal} {entry['start_time']} {len(entry['events'])}{tail}\n")
+                for channel, time in entry["events"]:
+                    handle.write(f"{channel} {time}\n")
+                for kind, offset, a, b in entry.get("raw", []):
+                    if kind == "E":
+                        handle.write(f"X {offset} {a} {b}\n")
+                    else:
+                        handle.write(f"M {offset} {a}\n")
+            for cycle, channel, time in book.get("global", []):
+                handle.write(f"G {cycle} {channel} {time}\n")
+
+
+def parse_apb_writes(path):
+    """W and WE ops of apb.txt per reset epoch, as (addr, data, strobe)."""
+    epochs = [[]]
+    for fields in read_lines(path):
+        if fields[0] in ("W", "WE"):
+            strobe = int(fields[3], 16) if len(fields) > 3 else 0xF
+            epochs[-1].append((int(fields[1], 16), int(fields[2], 16), strobe))
+        elif fields[0] == "RESET":
+            epochs.append([])
+    return epochs
+
+
+def parse_plusargs(path):
+    args = {}
+    for fields in read_lines(path, required=False):
+        for item in fields:
+            if item.startswith("+") and "=" in item:
+                name, value = item[1:].split("=", 1)
+                args[name] = value
+    return args
+
+
+class Observations:
+    def __init__(self, case_dir):
+        obs = os.path.join(case_dir, "obs")
+        if not os.path.isdir(obs):
+            raise CaseError("no obs folder: the testbench did not run")
+        self.records = []
+        for fields in read_lines(os.path.join(obs, "records.txt")):
+            self.records.append((int(fields[0]), int(fields[1], 16), len(fields) > 2 and fields[2] == "L"))
+        self.syncs = [int(f[0]) for f in read_lines(os.path.join(obs, "sync.txt"))]
+        self.triggers = [int(f[0]) for f in read_lines(os.path.join(obs, "trig.txt"))]
+        self.gates = [(int(f[0]), int(f[1], 16)) for f in read_lines(os.path.join(obs, "gate.txt"))]
+        self.reads = [(int(f[0]), int(f[1], 16), int(f[2], 16), int(f[3]))
+                      for f in read_lines(os.path.join(obs, "reads.txt"))]
+        self.writes = [(int(f[0]), int(f[1], 16), int(f[2], 16), int(f[3]))
+                       for f in read_lines(os.path.join(obs, "writes.txt"))]
+        self.irqs = [(int(f[0]), int(f[1])) for f in read_lines(os.path.join(obs, "irq.txt"), required=False)]
+        self.resets = [(int(f[0]), int(f[1])) for f in read_lines(os.path.join(obs, "resets.txt"))]
+        self.axi = read_lines(os.path.join(obs, "axi.txt"), required=False)
+        self.memory = {int(f[0], 16): int(f[1], 16) for f in read_lines(os.path.join(obs, "mem.txt"),
+                                                                             required=False)}
+        if not self.resets:
+            raise CaseError("resets.txt has no power-on reset line")
+
+
+def load_case_json(case_dir):
+    path = os.path.join(case_dir, "case.json")
+    if not os.path.exists(path):
+        raise CaseError("missing case.json")
+    with open(path) as handle:
+        return json.load(handle)

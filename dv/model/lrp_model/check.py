@@ -1,0 +1,625 @@
+import os
+import sys
+
+import numpy as np
+
+from . import regmap as rm
+from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
+from .estimator import compare_frame, crosscheck_frame
+from .records import decode_point, decode_trailer, describe
+from .replay import Replay
+from .sequencer import SAFETY_WINDOW
+
+READ_TOLERANCE = 8  # cycles a status or counter read may lag its event
+DMA_COMPLETION_SLACK = 4096  # a frame with DMA completes only when its write responses are back
+LATENCY_LIMIT = 20000
+RANGE_LIMIT = 1 / 64
+AGREEMENT_LIMIT = 0.99
+RANGE_PEAKS_MIN = 2000
+
+
+class Log:
+    def __init__(self, name):
+        self.name = name
+        self.checks = 0
+        self.failures = []
+        self.notes = []
+
+    def expect(self, condition, message):
+        self.checks += 1
+        if not condition:
+            self.failures.append(message)
+        return condition
+
+    def fail(self, message):
+        self.expect(False, message)
+
+    def note(self, message):
+        self.notes.append(message)
+
+
+# RECORDS
+def check_records(replay, log, case):
+    dma_errors_expected = "bresp_err_beat" in case.get("plusargs", {})
+    last = len(replay.epochs) - 1
+    for epoch in replay.epochs:
+        observed = epoch.observed_frames
+        if epoch.index == last:
+            log.expect(len(observed) == len(epoch.frames),
+                       f"epoch {epoch.index}: {len(epoch.frames)} frames started, {len(observed)} trailers")
+        else:
+            log.expect(len(observed) <= len(epoch.frames),
+                       f"epoch {epoch.index}: more trailers ({len(observed)}) than frames ({len(epoch.frames)})")
+        if epoch.tail_records and epoch.index != last:
+            log.note(f"epoch {epoch.index}: {len(epoch.tail_records)} beats of a frame cut by reset")
+        for frame, beats in zip(epoch.frames, observed):
+            words = [word for _, word in beats]
+            frame.observed = beats
+            trailer = decode_trailer(words[-1])
+            expected_trailer = frame.trailer
+            if dma_errors_expected:
+                frame.dma_error = bool(trailer["dma_error"])
+                expected_trailer |= trailer["dma_error"] << 54
+            expected = frame.records + [expected_trailer]
+            where = f"epoch {epoch.index} frame {frame.number}"
+            for position, (seen, want) in enumerate(zip(words, expected)):
+                if seen != want:
+                    log.fail(f"{where} beat {position}: seen {seen:016x} ({describe(seen)}), "
+                             f"expected {want:016x} ({describe(want)})")
+                    break
+            else:
+                log.expect(len(words) == len(expected),
+                           f"{where}: {len(words) - 1} points, expected {len(expected) - 1}")
+            log.checks += max(0, min(len(words), len(expected)) - 1)
+            wrong = [w for w in words[:-1] if decode_point(w)["cfg_id"] != frame.cfg_id or w >> 63]
+            log.expect(not wrong and trailer["cfg_id"] == frame.cfg_id,
+                       f"{where}: configuration ID of a point or trailer differs from the frame's "
+                       f"{frame.cfg_id:02x}")
+
+
+# GATES AND SAFETY
+def check_gates(replay, log):
+    for epoch in replay.epochs:
+        changes = []
+        for frame in epoch.frames:
+            mask = frame.profile.channel_mask
+            for trigger in frame.fired:
+                changes.append((trigger + frame.profile.spad_on, mask))
+                changes.append((trigger + frame.profile.spad_off, 0))
+        changes.sort()
+        expected = []
+        value = 0
+        for cycle, new in changes:
+            if cycle >= epoch.end:
+                break
+            if new != value:
+                expected.append((cycle, new))
+                value = new
+        seen = []
+        value = 0
+        for cycle, new in epoch.gates:
+            if cycle < epoch.release:
+                continue
+            if new != value:
+                seen.append((cycle, new))
+                value = new
+        if seen != expected:
+            index = next((i for i, (a, b) in enumerate(zip(seen, expected)) if a != b), min(len(seen), len(expected)))
+            log.fail(f"epoch {epoch.index}: spad_gate change {index}: seen "
+                     f"{seen[index] if index < len(seen) else 'none'}, expected "
+                     f"{expected[index] if index < len(expected) else 'none'}")
+        else:
+            log.expect(True, "")
+            log.checks += len(expected)
+
+
+def check_safety(replay, log):
+    for epoch in replay.epochs:
+        early = [t for t in epoch.triggers if t < epoch.release + SAFETY_WINDOW]
+        log.expect(not early, f"epoch {epoch.index}: triggers within one window of reset release: {early[:3]}")
+        start = 0
+        worst = 0
+        for end, cycle in enumerate(epoch.triggers):
+            while cycle - epoch.triggers[start] >= SAFETY_WINDOW:
+                start += 1
+            count = end - start + 1
+            cap = replay.cap_at(epoch, cycle)
+            if count > cap:
+                log.fail(f"epoch {epoch.index}: {count} triggers in the window ending {cycle}, cap {cap}")
+                break
+            worst = max(worst, count)
+        log.expect(True, "")
+        log.note(f"epoch {epoch.index}: at most {worst} triggers in any 1 ms window")
+
+
+# REGISTER READ-BACK
+def last_before(items, cycle):
+    result = None
+    for item in items:
+        if item[0] < cycle:
+            result = item
+    return result
+
+
+class ReadModel:
+    def __init__(self, replay, epoch):
+        self.replay = replay
+        self.epoch = epoch
+        self.hold_options = [None]
+        self.hold_loaded = False
+        uses_dma = any(f.dma_hist or f.dma_points for f in epoch.frames)
+        self.done_lag = READ_TOLERANCE + (DMA_COMPLETION_SLACK if uses_dma else 0)
+
+    def done_candidates(self, cycle):
+        """Frames that may be the last completed one at `cycle`, given trailer cycles."""
+        done = self.done_frames(cycle)
+        options = [done[-1] if done else None]
+        for frame in reversed(done):
+            if frame.done < cycle - self.done_lag:
+                break
+            options.append(epoch_previous(self.epoch, frame))
+        return options
+
+    def done_frames(self, cycle):
+        return [f for f in self.epoch.frames if f.done is not None and f.done < cycle]
+
+    def started(self, cycle):
+        return [f for f in self.epoch.frames if f.boundary < cycle]
+
+    def lf_set(self, frame):
+        if frame is None:
+            return {a: 0 for a in range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)}
+        counts = frame.counts
+        return {
+            rm.LF_NUMBER: frame.number & 0xFFFFFFFF,
+            rm.LF_INFO: frame.cfg_id | frame.profile_b << 8 | frame.buffer << 9 | frame.dump << 10
+            | len(frame.records) << 16,
+            rm.LF_SHOTS: min(len(frame.fired), 0xFFFF) | min(frame.suppressed, 0xFFFF) << 16,
+            rm.LF_ACCEPTED: counts.accepted,
+            rm.LF_GATED: counts.gated,
+            rm.LF_OUT_OF_WINDOW: counts.out_of_window,
+            rm.LF_MISSED: counts.missed,
+            rm.LF_DROPPED: 0,
+            rm.LF_SAT_LOST: frame.sat_lost,
+        }
+
+    def global_count(self, cycles, cycle):
+        clears = [c for c in self.epoch.counter_clears if c < cycle]
+        since = clears[-1] if clears else -1
+        return min(0xFFFFFFFF, sum(1 for c in cycles if since <= c < cycle))
+
+    def value_at(self, addr, cycle):
+        epoch = self.epoch
+        if addr == rm.FRAMES_STARTED:
+            return len(self.started(cycle))
+        if addr == rm.FRAMES_DONE:
+            return len(self.done_frames(cycle))
+        if addr == rm.ACTIVE_ID:
+            started = self.started(cycle)
+            if not started:
+                return 0
+            frame = started[-1]
+            return frame.cfg_id | frame.profile_b << 8 | frame.buffer << 9
+        if addr == rm.COMMIT_STATUS:
+            accepted = [c for c in epoch.commits if c[1] and c[0] < cycle]
+            last = last_before(epoch.commits, cycle)
+            if last is None:
+                return 0
+            committed_id = accepted[-1][4] if accepted else 0
+            return (last[2] | (not last[1]) << 4 | last[3] << 5 | committed_id << 8 | bool(accepted) << 16)
+        if addr == rm.UNATTRIBUTED:
+            return self.global_count(epoch.ingress.unattributed, cycle)
+        if addr == rm.STRAY_MARKERS:
+            return self.global_count(epoch.ingress.stray, cycle)
+        if rm.RUN_PROFILE <= addr < rm.RUN_PROFILE + 0x30:
+            started = self.started(cycle)
+            if not started:
+                return 0
+            return started[-1].profile.words()[addr - rm.RUN_PROFILE]
+        if addr == rm.LF_NUMBER:
+            done = self.done_frames(cycle)
+            return self.lf_set(done[-1] if done else None)[rm.LF_NUMBER]
+        return None
+
+    def check(self, log, cycle, addr, data, err):
+        where = f"read {addr:03x} at {cycle}"
+        if addr not in rm.ALL_REGS:
+            log.expect(err == 1 and data == 0, f"{where}: no register there, expected pslverr and zero data")
+            return
+        if not log.expect(err == 0, f"{where}: unexpected pslverr"):
+            return
+        if addr == rm.ID:
+            log.expect(data == rm.ID_VALUE, f"{where}: {data:08x}, expected {rm.ID_VALUE:08x}")
+            return
+        if rm.LF_INFO <= addr <= rm.LF_SAT_LOST:
+            options = self.hold_options if self.hold_loaded else [None]
+            values = {self.lf_set(frame)[addr]: frame for frame in options}
+            names = ", ".join("none" if f is None else str(f.number) for f in options)
+            if log.expect(data in values, f"{where}: {data:08x}, expected one of "
+                                          f"{', '.join(f'{v:08x}' for v in sorted(values))} from the hold set "
+                                          f"of frame {names}"):
+                self.hold_options = [f for f in options if self.lf_set(f)[addr] == data]
+            return
+        if addr == rm.LF_NUMBER:
+            options = self.done_candidates(cycle)
+            matching = [f for f in options if self.lf_set(f)[rm.LF_NUMBER] == data]
+            numbers = sorted({self.lf_set(f)[rm.LF_NUMBER] for f in options})
+            if log.expect(bool(matching), f"{where}: LF_NUMBER {data}, expected one of {numbers}"):
+                self.hold_options = matching
+            else:
+                self.hold_options = options[:1]
+            self.hold_loaded = True
+            return
+        if addr == rm.STATUS:
+            accepted = any(c[1] and c[0] < cycle for c in self.epoch.commits)
+            init_edge = self.epoch.release + rm.INIT_SWEEP_CYCLES
+            mask = 0x1 | (0x8 if abs(cycle - init_edge) > READ_TOLERANCE else 0)
+            expected = int(accepted) | (0x8 if cycle > init_edge else 0)
+            log.expect(data & mask == expected & mask, f"{where}: STATUS {data:08x}, expected {expected:08x} "
+                                                       f"under mask {mask:x}")
+            return
+        if addr in (rm.AGE_HIGHER_HIST, rm.AGE_HIGHER_POINTS):
+            log.expect(data == 0, f"{where}: AGE_HIGHER {data}, expected 0")
+            return
+        if addr == rm.HELD_CYCLES:
+            clears = [c for c in self.epoch.counter_clears if c < cycle]
+            since = clears[-1] if clears else -1
+            holds = []
+            for frame in self.epoch.frames[1:]:
+                previous = self.epoch.frames[frame.number - 1]
+                if since < frame.boundary < cycle - READ_TOLERANCE and frame.boundary > previous.next_boundary:
+                    holds.append(frame.boundary - max(previous.next_boundary, since + 1))
+            pending = [f for f in self.epoch.frames if cycle - READ_TOLERANCE <= f.boundary]
+            if pending and any(f.number > 0 and f.boundary > self.epoch.frames[f.number - 1].next_boundary
+                               for f in pending):
+                log.note(f"{where}: HELD_CYCLES not judged while a hold ends")
+                return
+            enable_gaps = any(when > 0 for when, value in self.epoch.enable_changes if not value and when < cycle)
+            if enable_gaps and holds:
+                log.note(f"{where}: HELD_CYCLES not judged after ENABLE was cleared")
+                return
+            total = sum(holds)
+            log.expect(total - 2 * len(holds) <= data <= total + 2 * len(holds),
+                       f"{where}: HELD_CYCLES {data}, expected {total} from {len(holds)} held boundaries")
+            return
+        if addr == rm.DMA_STATUS:
+            loads = [entry for entry in self.epoch.dma_loads if entry[0] < cycle]
+            if loads and cycle - loads[-1][0] <= READ_TOLERANCE:
+                log.note(f"{where}: DMA_STATUS not judged while a load moves")
+                return
+            expected = 0
+            for stream, shift in ((0, 8), (1, 12)):
+                mine = [entry for entry in loads if entry[1] == stream]
+                if mine:
+                    expected |= mine[-1][3] << shift
+            log.expect(data & 0x7700 == expected, f"{where}: DMA_STATUS load reasons {data & 0x7700:04x}, "
+                                                  f"expected {expected:04x}")
+            return
+        if addr == rm.DMA_ERR_ADDR:
+            return  # judged against the write responses in check_dma_errors
+        if addr == rm.FRAMES_DONE:
+            options = self.done_candidates(cycle)
+            counts = {0 if f is None else f.number + 1 for f in options}
+            log.expect(data in counts, f"{where}: FRAMES_DONE {data}, expected one of {sorted(counts)}")
+            return
+        timed = {self.value_at(addr, cycle - lag) for lag in range(READ_TOLERANCE + 1)}
+        if timed != {None}:
+            log.expect(data in timed, f"{where}: {data:08x}, expected one of "
+                                      f"{', '.join(f'{v:08x}' for v in sorted(timed))}")
+            return
+        static = self.replay.shadow_at(self.epoch, cycle).read_static(addr)
+        if static is not None:
+            log.expect(data == static, f"{where}: {data:08x}, expected {static:08x}")
+            return
+        log.note(f"read {addr:03x} not judged (interrupt or DMA status timing)")
+
+
+def epoch_previous(epoch, frame):
+    return epoch.frames[frame.number - 1] if frame.number > 0 else None
+
+
+def irq_events(replay, obs, epoch):
+    """Intervals in which each interrupt event happened, per status bit."""
+    lag = READ_TOLERANCE + (DMA_COMPLETION_SLACK if any(f.dma_hist or f.dma_points for f in epoch.frames) else 0)
+    events = {bit: [] for bit in range(rm.IRQ_DMA_REFUSED + 1)}
+    for frame in epoch.frames:
+        if frame.done is not None:
+            events[rm.IRQ_FRAME_DONE].append((frame.done, frame.done + lag))
+        if frame.sat_lost:
+            events[rm.IRQ_SATURATION].append((frame.boundary, frame.close + 64))
+        for slot in frame.slots:
+            if slot not in frame.fired and slot < epoch.end:
+                events[rm.IRQ_SAFETY_CAP].append((slot, slot + 2))
+        if frame.number > 0:
+            scheduled = epoch.frames[frame.number - 1].next_boundary
+            if frame.boundary > scheduled:
+                events[rm.IRQ_FRAME_HELD].append((scheduled, frame.boundary))
+        for shot in frame.shots:
+            if shot["missed"]:
+                events[rm.IRQ_INGRESS_ERROR].append((shot["close"], shot["close"] + READ_TOLERANCE))
+    for cycle, accepted, *_ in epoch.commits:
+        events[rm.IRQ_COMMIT_DONE if accepted else rm.IRQ_COMMIT_REFUSED].append((cycle, cycle + 1))
+    for cycle in epoch.ingress.stray + epoch.ingress.unattributed:
+        events[rm.IRQ_INGRESS_ERROR].append((cycle, cycle + READ_TOLERANCE))
+    for cycle, _, _, reason in epoch.dma_loads:
+        if reason:
+            events[rm.IRQ_DMA_REFUSED].append((cycle, cycle + READ_TOLERANCE))
+    for fields in obs.axi:
+        if fields and fields[0] == "B" and int(fields[2]) >= 2 and epoch.high <= int(fields[1]) < epoch.end:
+            events[rm.IRQ_DMA_ERROR].append((int(fields[1]), int(fields[1]) + 4))
+    return events
+
+
+def check_irq_status(log, epoch, events, cycle, data):
+    for bit, intervals in events.items():
+        clears = [c for c, a, d, err in epoch.writes if a == rm.IRQ_STATUS and d >> bit & 1 and not err and c < cycle]
+        since = clears[-1] if clears else epoch.high
+        surely = any(lo >= since and hi <= cycle - READ_TOLERANCE for lo, hi in intervals)
+        maybe = any(hi >= since - READ_TOLERANCE and lo < cycle for lo, hi in intervals)
+        seen = data >> bit & 1
+        if surely:
+            log.expect(seen == 1, f"IRQ_STATUS bit {bit} clear at {cycle} after its event")
+        elif not maybe:
+            log.expect(seen == 0, f"IRQ_STATUS bit {bit} set at {cycle} with no event since {since}")
+    log.expect(data >> 10 == 0, f"IRQ_STATUS reserved bits set at {cycle}: {data:08x}")
+
+
+def check_reads(replay, log):
+    for epoch in replay.epochs:
+        model = ReadModel(replay, epoch)
+        events = irq_events(replay, replay.obs, epoch)
+        for cycle, addr, data, err in epoch.reads:
+            if addr == rm.IRQ_STATUS and not err:
+                check_irq_status(log, epoch, events, cycle, data)
+                continue
+            model.check(log, cycle, addr, data, err)
+
+
+# DMA MEMORY IMAGE
+def check_memory(replay, obs, log, case):
+    if not replay.dma_passes:
+        log.expect(not obs.memory, f"memory written ({len(obs.memory)} bytes) with no DMA pass in the model")
+        return
+    expected = {}
+    loose = {}
+    frames = {(f.epoch, f.number): f for e in replay.epochs for f in e.frames}
+    for dma_pass in replay.dma_passes:
+        frame = frames[(dma_pass["epoch"], dma_pass["frame"])]
+        aborted = frame.dma_error and dma_pass["stream"] == 0
+        esize = dma_pass["esize"]
+        for address, value in zip(dma_pass["addresses"], dma_pass["values"]):
+            if address is None:
+                continue
+            for byte in range(esize):
+                target = (address + byte) & 0xFFFFFFFF
+                new = (value >> (8 * byte)) & 0xFF
+                if aborted:
+                    options = loose.setdefault(target, {expected.get(target)})
+                    options.add(new)
+                else:
+                    loose.pop(target, None)
+                expected[target] = new
+    bad = 0
+    for address, value in expected.items():
+        seen = obs.memory.get(address)
+        if address in loose:
+            ok = seen in loose[address]
+        else:
+            ok = seen == value
+        if not ok:
+            if bad < 5:
+                log.fail(f"memory {address:08x}: seen {seen if seen is None else f'{seen:02x}'}, "
+                         f"expected {value:02x}")
+            bad += 1
+    extra = [a for a in obs.memory if a not in expected]
+    log.expect(not extra, f"memory written outside every DMA pattern, first at {extra[:1]}")
+    log.checks += len(expected)
+    if bad:
+        log.fail(f"{bad} memory bytes differ in all")
+
+
+def check_dma_errors(replay, obs, log, case):
+    injected = "bresp_err_beat" in case.get("plusargs", {})
+    writes = [f for f in obs.axi if f and f[0] == "AW"]
+    responses = [f for f in obs.axi if f and f[0] == "B"]
+    failing = [(int(aw[1]), int(aw[2], 16), int(b[1]), int(b[2])) for aw, b in zip(writes, responses)
+               if int(b[2]) >= 2]
+    flagged = [f for e in replay.epochs for f in e.frames if f.observed and decode_trailer(f.observed[-1][1])["dma_error"]]
+    if not injected:
+        log.expect(not failing and not flagged, "DMA error response or trailer flag in a case without injection")
+        for epoch in replay.epochs:
+            for cycle, addr, data, err in epoch.reads:
+                if addr == rm.DMA_ERR_ADDR:
+                    log.expect(data == 0, f"DMA_ERR_ADDR {data:08x} at {cycle} with no error response")
+        return
+    if not log.expect(bool(failing), "no SLVERR or DECERR response seen although the case injects one"):
+        return
+    log.expect(bool(flagged), "no trailer carries the DMA error flag")
+    first_address = failing[0][1]
+    first_cycle = failing[0][2]
+    for epoch in replay.epochs:
+        for cycle, addr, data, err in epoch.reads:
+            if addr == rm.DMA_ERR_ADDR and cycle > first_cycle + READ_TOLERANCE:
+                log.expect(data == first_address, f"DMA_ERR_ADDR {data:08x}, first failing burst {first_address:08x}")
+            if addr == rm.DMA_STATUS and cycle > first_cycle + READ_TOLERANCE:
+                clears = [c for c, a, d, _ in epoch.writes if a == rm.DMA_STATUS and d & 1 and c < cycle]
+                if not clears:
+                    log.expect(data & 1 == 1, f"DMA_STATUS.ERROR clear at {cycle} after the error response")
+
+
+def check_irq(replay, obs, log):
+    """With no interrupt ever enabled, irq_o must stay low."""
+    for epoch in replay.epochs:
+        enabled = [c for c, a, d, err in epoch.writes if a == rm.IRQ_ENABLE and d & 0x3FF and not err]
+        if enabled:
+            log.note(f"epoch {epoch.index}: irq_o timing not judged once IRQ_ENABLE is set")
+            continue
+        high = [c for c, level in obs.irqs if level and epoch.release <= c < epoch.end]
+        log.expect(not high, f"epoch {epoch.index}: irq_o high at {high[:3]} with every interrupt disabled")
+
+
+# TARGETS
+def measure_targets(replay, obs, log, case):
+    lines = []
+    frames = [f for e in replay.epochs for f in e.frames if f.observed]
+    wanted = case.get("targets", [])
+
+    def target(name, value, limit, ok):
+        lines.append(f"TARGET {name} {value} {limit} {'ok' if ok else 'MISS'}")
+        log.expect(ok, f"target {name} missed: {value} against {limit}")
+
+    if "drops" in wanted:
+        flagged = sum(decode_trailer(f.observed[-1][1])["dropped"] for f in frames)
+        counted = sum(data for e in replay.epochs for c, a, data, err in e.reads if a == rm.LF_DROPPED)
+        target("dropped_events", counted + flagged, 0, counted + flagged == 0)
+        accepted = sum(f.counts.accepted for f in frames)
+        lines.append(f"INFO accepted_events {accepted}")
+    if "range" in wanted:
+        errors = []
+        by_mode = {}
+        matched = fixed_only = float_only = 0
+        xfilter = xagree = 0
+        rules = {"plateau": 0, "edge": 0, "unexplained": 0}
+        for frame in frames:
+            fixed = []
+            for _, word in frame.observed[:-1]:
+                point = decode_point(word)
+                echo = next((e for e in frame.echoes if e.channel == point["channel"] and e.rank == point["echo"]),
+                            None)
+                if echo is not None:
+                    fixed.append((point["channel"], echo.bin, point["distance"]))
+            e, m, fo, flo = compare_frame(frame.hist, frame.snapshot, len(frame.fired),
+                                          frame.counts.oow_channel, fixed)
+            errors += e
+            mode = ("pileup" if frame.profile.pileup_enable else "plain") + \
+                ("_centroid" if frame.profile.centroid else "_parabolic")
+            by_mode.setdefault(mode, []).extend(e)
+            matched += m
+            fixed_only += fo
+            float_only += flo
+            fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired))
+            xfilter += fd
+            xagree += agree
+            for key in rules:
+                rules[key] += frame_rules[key]
+        union = matched + fixed_only + float_only
+        p999 = float(np.percentile(errors, 99.9)) if errors else float("nan")
+        target("peaks_measured", matched, RANGE_PEAKS_MIN, matched >= RANGE_PEAKS_MIN)
+        target("range_error_p99.9_bins", f"{p999:.6f}", f"{RANGE_LIMIT:.6f}", bool(errors) and p999 <= RANGE_LIMIT)
+        agreement = matched / union if union else 0.0
+        target("detection_agreement", f"{agreement:.5f}", AGREEMENT_LIMIT, union > 0 and agreement >= AGREEMENT_LIMIT)
+        for mode, values in sorted(by_mode.items()):
+            if values:
+                within = sum(1 for v in values if v <= RANGE_LIMIT)
+                lines.append(f"INFO range {mode} peaks {len(values)} within_limit {within} "
+                             f"p99.9 {np.percentile(values, 99.9):.6f} max {max(values):.6f}")
+        lines.append(f"INFO detections matched {matched} fixed_only {fixed_only} float_only {float_only}")
+        lines.append(f"XCHECK lfilter differing_bins {xfilter}")
+        lines.append(f"XCHECK find_peaks agree {xagree} plateau {rules['plateau']} edge {rules['edge']} "
+                     f"unexplained {rules['unexplained']}")
+        log.expect(xfilter == 0, f"matched filter differs from lfilter in {xfilter} bins")
+        log.expect(rules["unexplained"] == 0, f"{rules['unexplained']} peak differences against find_peaks "
+                                              f"not explained by the plateau or edge rules")
+    if "latency" in wanted:
+        worst = 0
+        for frame in frames:
+            if frame.fired:
+                worst = max(worst, frame.observed[-1][0] - frame.fired[-1])
+        target("last_shot_to_last_point_cycles", worst, LATENCY_LIMIT, bool(frames) and worst <= LATENCY_LIMIT)
+    if "ids" in wanted:
+        wrong = 0
+        for frame in frames:
+            wrong += sum(1 for _, w in frame.observed if (w >> 52 & 0xFF if not w >> 63 else w >> 32 & 0xFF)
+                         != frame.cfg_id)
+        started = sum(len(e.frames) for e in replay.epochs)
+        target("wrong_configuration_ids", wrong, 0, wrong == 0)
+        target("frames_lost", started - len(frames), 0, started == len(frames))
+        commits = sum(1 for e in replay.epochs for c in e.commits)
+        lines.append(f"INFO commits {commits} accepted "
+                     f"{sum(1 for e in replay.epochs for c in e.commits if c[1])} frames {started}")
+    return lines
+
+
+def check_coverage(replay, log, case):
+    """Corners a case promises to reach, confirmed from the observations."""
+    needs = case.get("cover", [])
+    epochs = replay.epochs
+    if "commit_at_boundary" in needs:
+        offsets = set()
+        syncs = [f.boundary for e in epochs for f in e.frames]
+        for e in epochs:
+            for cycle, *_ in e.commits:
+                for b in syncs:
+                    if abs(cycle - b) <= 1:
+                        offsets.add(cycle - b)
+        log.expect(offsets >= {-1, 0, 1}, f"commit completion offsets around a boundary reached {sorted(offsets)}, "
+                                          f"need -1, 0 and +1")
+    if "suppressed" in needs:
+        log.expect(any(f.suppressed for e in epochs for f in e.frames), "no slot was suppressed")
+    if "last_slot_refused" in needs:
+        log.expect(any(f.slots and f.slots[-1] not in f.fired for e in epochs for f in e.frames),
+                   "no frame had its last slot refused")
+    if "zero_shot_frame" in needs:
+        log.expect(any(f.slots and not f.fired for e in epochs for f in e.frames), "no frame with every slot refused")
+    if "zoom_windows" in needs:
+        log.expect(any(f.zoom and any(v for row in f.snapshot.windows for v, _ in row) for e in epochs for f in e.frames),
+                   "no zoom frame had a valid window")
+    if "zoom_fallback" in needs:
+        fell_back = set()
+        for e in epochs:
+            windowed_before = set()
+            for f in e.frames:
+                if not f.zoom:
+                    continue
+                now = {c for c in range(64) if any(v for v, _ in f.snapshot.windows[c])}
+                fell_back |= windowed_before - now
+                windowed_before |= now
+        log.expect(bool(fell_back), "no channel lost its windows and fell back to coarse binning")
+    if "saturation" in needs:
+        log.expect(any(f.sat_lost for e in epochs for f in e.frames), "no bin saturated")
+    if "reset" in needs:
+        log.expect(len(epochs) >= 2, "no reset seen")
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: python3 -m lrp_model.check <case_dir>")
+        return 2
+    case_dir = argv[1].rstrip("/")
+    name = os.path.basename(case_dir)
+    log = Log(name)
+    try:
+        case = load_case_json(case_dir)
+        name = case.get("name", name)
+        shots = parse_shots(os.path.join(case_dir, "shots.txt"))
+        obs = Observations(case_dir)
+        apb_writes = parse_apb_writes(os.path.join(case_dir, "apb.txt"))
+        replay = Replay(obs, shots, case, log, apb_writes).run()
+        check_records(replay, log, case)
+        check_gates(replay, log)
+        check_safety(replay, log)
+        check_reads(replay, log)
+        check_memory(replay, obs, log, case)
+        check_dma_errors(replay, obs, log, case)
+        check_irq(replay, obs, log)
+        check_coverage(replay, log, case)
+        lines = measure_targets(replay, obs, log, case)
+    except (CaseError, ValueError, KeyError, IndexError) as error:
+        print(f"FAIL {name}: cannot check: {type(error).__name__}: {error}")
+        return 1
+    for line in lines:
+        print(line)
+    for note in sorted(set(log.notes)):
+        print(f"NOTE {note}")
+    if log.failures:
+        for failure in log.failures[:40]:
+            print(f"FAIL {name}: {failure}")
+        if len(log.failures) > 40:
+            print(f"FAIL {name}: {len(log.failures) - 40} more failures")
+        return 1
+    print(f"PASS {name} {log.checks} checks")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -1,0 +1,160 @@
+import numpy as np
+from scipy.signal import find_peaks, lfilter
+
+from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, candidates, channel_windows, is_windowed,
+                      matched_filter, out_of_window_span, pileup_correct, segments)
+
+
+def pileup_float(h, shots, dead_time):
+    h = h.astype(np.float64)
+    prefix = np.concatenate(([0.0], np.cumsum(h)))[:-1]
+    index = np.arange(NUM_BINS)
+    window = prefix if dead_time == 0 else prefix - prefix[np.maximum(0, index - dead_time)]
+    d_prime = np.maximum(shots - window, 1.0)
+    e = np.maximum(d_prime - h, 1.0)
+    return shots * np.log(d_prime / e)
+
+
+def ambient_float(c, profile, windowed, windows, out_of_window):
+    if not windowed:
+        start = profile.ambient_start
+        return float(np.mean(c[start:start + profile.ambient_length]))
+    span = out_of_window_span(profile, windows)
+    if span >= 256:
+        return out_of_window * (1 << profile.zoom_shift) / span
+    means = []
+    for w, (valid, _) in enumerate(windows):
+        if valid:
+            means.extend(c[SEGMENT_BINS * w:SEGMENT_BINS * (w + 1)].reshape(8, 64).mean(axis=1))
+    return float(min(means))
+
+
+def estimate_channel(channel, h, snapshot, shots, out_of_window):
+    """Float64 echoes of one channel: list of (bin, distance in 1/64 tick)."""
+    profile = snapshot.profile
+    windows = channel_windows(snapshot, channel)
+    windowed = is_windowed(snapshot, channel)
+    if profile.pileup_enable and not windowed:
+        c = pileup_float(h, shots, profile.dead_time)
+    else:
+        c = h.astype(np.float64)
+    ambient = ambient_float(c, profile, windowed, windows, out_of_window)
+    taps = np.array(snapshot.taps, dtype=np.float64)
+    y = np.zeros(NUM_BINS)
+    for low, high in segments(windowed):
+        y[low:high] = lfilter(taps, [1.0], c[low:high])
+    background = ambient * taps.sum()
+    sigma = np.sqrt(ambient * np.sum(taps * taps))
+    limit = background + profile.threshold_k / 16.0 * sigma
+    ranked = sorted(candidates(y, profile.nms_radius, windowed), key=lambda i: (-y[i], i))
+    echoes = []
+    for i in ranked:
+        if len(echoes) == 4 or y[i] <= limit:
+            break
+        low, high = (0, NUM_BINS)
+        if windowed:
+            low, high = (0, SEGMENT_BINS) if i < SEGMENT_BINS else (SEGMENT_BINS, NUM_BINS)
+        values = [y[j] if low <= j < high else background for j in range(i - 2, i + 3)]
+        if profile.centroid:
+            weights = np.maximum(np.array(values) - background, 0.0)
+            delta = float(np.dot(np.arange(-2, 3), weights) / weights.sum())
+        else:
+            delta = 0.5 * (values[3] - values[1]) / (2 * values[2] - values[1] - values[3])
+        p = i - snapshot.centre
+        offset = snapshot.offsets[channel]
+        if windowed:
+            w = 1 if i >= SEGMENT_BINS else 0
+            distance = windows[w][1] * 64 + ((p - SEGMENT_BINS * w + delta) * 64 + 32) * (1 << profile.zoom_shift)
+            scale = 64 << profile.zoom_shift
+        else:
+            distance = ((p + delta) * 64 + 32) * (1 << profile.bin_shift)
+            scale = 64 << profile.bin_shift
+        echoes.append((i, distance + offset, scale))
+    return echoes
+
+
+def compare_frame(hist, snapshot, shots, out_of_window, fixed_echoes):
+    """Matches fixed-point echoes (bin, distance) per channel against float64 ones.
+    Returns (errors in bins of matched peaks, matched, fixed only, float only)."""
+    errors = []
+    matched = fixed_only = float_only = 0
+    by_channel = [[] for _ in range(NUM_CHANNELS)]
+    for channel, bin_index, distance in fixed_echoes:
+        by_channel[channel].append((bin_index, distance))
+    for channel in range(NUM_CHANNELS):
+        reference = estimate_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]))
+        unused = list(reference)
+        for bin_index, distance in by_channel[channel]:
+            best = None
+            for item in unused:
+                if abs(item[0] - bin_index) <= 1 and (best is None or abs(item[0] - bin_index) < abs(best[0] - bin_index)):
+                    best = item
+            if best is None:
+                fixed_only += 1
+                continue
+            unused.remove(best)
+            matched += 1
+            errors.append(abs(distance - best[1]) / best[2])
+        float_only += len(unused)
+    return errors, matched, fixed_only, float_only
+
+
+# SCIPY CROSS-CHECKS
+def check_filter(c, taps, windowed):
+    """Integer filter against lfilter per segment; returns the number of differing bins."""
+    fixed = matched_filter(c, taps, windowed)
+    reference = np.zeros(NUM_BINS)
+    for low, high in segments(windowed):
+        reference[low:high] = lfilter(np.array(taps, dtype=np.float64), [1.0], c[low:high].astype(np.float64))
+    reference = np.clip(np.round(reference), -(1 << 31), (1 << 31) - 1)
+    return int(np.count_nonzero(fixed != reference))
+
+
+def check_peaks(y, windowed):
+    """NMS candidates at radius 1 against find_peaks; differences sorted by rule."""
+    ours = set(candidates(y, 1, windowed))
+    theirs = set()
+    for low, high in segments(windowed):
+        peaks, _ = find_peaks(y[low:high].astype(np.float64))
+        theirs.update(int(p) + low for p in peaks)
+    rules = {"plateau": 0, "edge": 0, "unexplained": 0}
+    for index in ours ^ theirs:
+        bounds = segments(windowed)
+        low, high = next((lo, hi) for lo, hi in bounds if lo <= index < hi)
+        if index in (low, high - 1):
+            rules["edge"] += 1
+        elif y[index] == y[index - 1] or y[index] == y[index + 1] or plateau_member(y, index, low, high):
+            rules["plateau"] += 1
+        else:
+            rules["unexplained"] += 1
+    return len(ours & theirs), rules
+
+
+def plateau_member(y, index, low, high):
+    left = index
+    while left > low and y[left - 1] == y[index]:
+        left -= 1
+    right = index
+    while right < high - 1 and y[right + 1] == y[index]:
+        right += 1
+    return right > left
+
+
+def crosscheck_frame(hist, snapshot, shots):
+    filter_diffs = 0
+    agree = 0
+    rules = {"plateau": 0, "edge": 0, "unexplained": 0}
+    profile = snapshot.profile
+    for channel in range(NUM_CHANNELS):
+        windowed = is_windowed(snapshot, channel)
+        if profile.pileup_enable and not windowed:
+            c, _ = pileup_correct(hist[channel], shots, profile.dead_time)
+        else:
+            c = hist[channel].astype(np.int64) << 4
+        filter_diffs += check_filter(c, snapshot.taps, windowed)
+        y = matched_filter(c, snapshot.taps, windowed)
+        same, channel_rules = check_peaks(y, windowed)
+        agree += same
+        for key, value in channel_rules.items():
+            rules[key] += value
+    return filter_diffs, agree, rules

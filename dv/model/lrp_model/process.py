@@ -1,0 +1,203 @@
+from dataclasses import dataclass
+from fractions import Fraction
+
+import numpy as np
+
+from .fixed import LN2_Q16, VALUE_MAX, isqrt, log2_fixed, round_half_away, saturate_filtered
+
+NUM_CHANNELS = 64
+NUM_BINS = 1024
+SEGMENT_BINS = 512
+DISTANCE_MAX = (1 << 20) - 1
+
+
+@dataclass
+class Snapshot:
+    cfg_id: int
+    profile: object
+    zoom: bool
+    profile_b: bool
+    frame_number: int
+    dump: bool
+    taps: list
+    centre: int
+    offsets: tuple
+    windows: tuple  # per channel, ((valid, start), (valid, start))
+    dma_hist: bool = False
+    dma_points: bool = False
+
+
+@dataclass
+class Echo:
+    channel: int
+    rank: int
+    bin: int
+    delta: int
+    distance: int
+    intensity: int
+    confidence: int
+    windowed: bool
+    window: int
+    saturated: bool
+    clamped: bool
+
+
+def channel_windows(snapshot, channel):
+    if not snapshot.zoom:
+        return ((0, 0), (0, 0))
+    return snapshot.windows[channel]
+
+
+def is_windowed(snapshot, channel):
+    return any(valid for valid, _ in channel_windows(snapshot, channel))
+
+
+def segments(windowed):
+    if windowed:
+        return [(0, SEGMENT_BINS), (SEGMENT_BINS, NUM_BINS)]
+    return [(0, NUM_BINS)]
+
+
+def pileup_correct(h, shots, dead_time):
+    """Dead-time pile-up correction of one channel; returns (c, clamped)."""
+    h = h.astype(np.int64)
+    prefix = np.concatenate(([0], np.cumsum(h)))[:-1]
+    index = np.arange(NUM_BINS)
+    if dead_time == 0:
+        window = prefix
+    else:
+        window = prefix - prefix[np.maximum(0, index - dead_time)]
+    d_prime = np.maximum(shots - window, 1)
+    e = d_prime - h
+    clamped = bool(np.any(e < 1))
+    e = np.maximum(e, 1)
+    logs = log2_fixed(d_prime) - log2_fixed(e)
+    c = (shots * logs * LN2_Q16 + (1 << 27)) >> 28
+    return np.minimum(c, VALUE_MAX), clamped
+
+
+def out_of_window_span(profile, windows):
+    span = 512 << profile.zoom_shift
+    covered = np.zeros(1 << 15, dtype=bool)
+    for valid, start in windows:
+        if valid:
+            covered[start:start + span] = True
+    gate = covered[profile.gate_start:profile.gate_end]
+    return int(np.count_nonzero(~gate))
+
+
+def ambient_level(c, profile, windowed, windows, out_of_window):
+    if not windowed:
+        start = profile.ambient_start
+        total = int(np.sum(c[start:start + profile.ambient_length]))
+        return total // profile.ambient_length
+    span = out_of_window_span(profile, windows)
+    if span >= 256:
+        return min(VALUE_MAX, (out_of_window << (4 + profile.zoom_shift)) // span)
+    sums = []
+    for w, (valid, _) in enumerate(windows):
+        if valid:
+            blocks = c[SEGMENT_BINS * w:SEGMENT_BINS * (w + 1)].reshape(8, 64).sum(axis=1)
+            sums.extend(int(value) >> 6 for value in blocks)
+    return min(sums)
+
+
+def matched_filter(c, taps, windowed):
+    y = np.zeros(NUM_BINS, dtype=np.int64)
+    kernel = np.array(taps, dtype=np.int64)
+    for low, high in segments(windowed):
+        y[low:high] = np.convolve(c[low:high], kernel)[:high - low]
+    return saturate_filtered(y)
+
+
+def threshold(ambient, taps, k):
+    sum_k = sum(taps)
+    sum_k2 = sum(t * t for t in taps)
+    background = ambient * sum_k
+    variance = ambient * sum_k2
+    sigma = isqrt(variance << 4)
+    return background, sigma, background + ((k * sigma) >> 4)
+
+
+def candidates(y, radius, windowed):
+    """Candidate bins in segment order by the NMS rule."""
+    found = []
+    for low, high in segments(windowed):
+        seg = y[low:high]
+        n = high - low
+        ok = np.zeros(n, dtype=bool)
+        ok[1:n - 1] = True
+        for j in range(1, radius + 1):
+            left = np.ones(n, dtype=bool)
+            left[j:] = seg[j:] > seg[:-j]
+            right = np.ones(n, dtype=bool)
+            right[:-j] = seg[:-j] >= seg[j:]
+            ok &= left & right
+        found.extend(int(i) + low for i in np.nonzero(ok)[0])
+    return found
+
+
+def neighbourhood(y, i, windowed, background):
+    low, high = (0, NUM_BINS)
+    if windowed:
+        low, high = (0, SEGMENT_BINS) if i < SEGMENT_BINS else (SEGMENT_BINS, NUM_BINS)
+    return [int(y[j]) if low <= j < high else background for j in range(i - 2, i + 3)]
+
+
+def interpolate(values, background, centroid):
+    ym2, ym1, y0, yp1, yp2 = values
+    if not centroid:
+        return round_half_away(Fraction(32 * (yp1 - ym1), 2 * y0 - ym1 - yp1))
+    weights = [max(v - background, 0) for v in values]
+    return round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)), sum(weights)))
+
+
+def distance_of(i, delta, centre, profile, windowed, windows, offset):
+    p = i - centre
+    if not windowed:
+        value = (((p * 64) + delta + 32) << profile.bin_shift) + offset
+    else:
+        w = 1 if i >= SEGMENT_BINS else 0
+        value = windows[w][1] * 64 + (((p - SEGMENT_BINS * w) * 64 + delta + 32) << profile.zoom_shift) + offset
+    return min(max(value, 0), DISTANCE_MAX)
+
+
+def process_channel(channel, h, snapshot, shots, out_of_window, saturated):
+    profile = snapshot.profile
+    windows = channel_windows(snapshot, channel)
+    windowed = is_windowed(snapshot, channel)
+    clamped = False
+    if profile.pileup_enable and not windowed:
+        c, clamped = pileup_correct(h, shots, profile.dead_time)
+    else:
+        c = h.astype(np.int64) << 4
+    ambient = ambient_level(c, profile, windowed, windows, out_of_window)
+    y = matched_filter(c, snapshot.taps, windowed)
+    background, sigma, limit = threshold(ambient, snapshot.taps, profile.threshold_k)
+    # the compare uses the full-width B, everything after it the saturated one
+    background = max(min(background, (1 << 31) - 1), -(1 << 31))
+    ranked = sorted(candidates(y, profile.nms_radius, windowed), key=lambda i: (-int(y[i]), i))
+    echoes = []
+    for i in ranked:
+        if len(echoes) == 4 or int(y[i]) <= limit:
+            break
+        values = neighbourhood(y, i, windowed, background)
+        delta = interpolate(values, background, profile.centroid)
+        height = int(y[i]) - background
+        intensity = min(65535, max(0, height) >> 4)
+        confidence = 255 if sigma == 0 else min(255, (8 * height) // sigma)
+        echoes.append(Echo(channel=channel, rank=len(echoes), bin=i, delta=delta,
+                           distance=distance_of(i, delta, snapshot.centre, profile, windowed, windows,
+                                                snapshot.offsets[channel]),
+                           intensity=intensity, confidence=confidence, windowed=windowed,
+                           window=1 if windowed and i >= SEGMENT_BINS else 0,
+                           saturated=bool(saturated), clamped=clamped))
+    return echoes
+
+
+def process_frame(hist, snapshot, shots, out_of_window, saturated):
+    echoes = []
+    for channel in range(NUM_CHANNELS):
+        echoes.extend(process_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]),
+                                      saturated[channel]))
+    return echoes

@@ -1,0 +1,386 @@
+from dataclasses import dataclass, field
+
+# REGISTER OFFSETS
+ID = 0x000
+CTRL = 0x004
+STATUS = 0x008
+ACTIVE_ID = 0x00C
+COMMIT = 0x010
+COMMIT_STATUS = 0x014
+IRQ_STATUS = 0x018
+IRQ_ENABLE = 0x01C
+SAFETY_CAP = 0x020
+CAL_ADDR = 0x024
+CAL_DATA = 0x028
+MODE = 0x02C
+KERNEL_META = 0x030
+PROFILE_A = 0x040
+PROFILE_B = 0x080
+RUN_PROFILE = 0x0C0
+FRAMES_STARTED = 0x100
+FRAMES_DONE = 0x104
+HELD_CYCLES = 0x108
+UNATTRIBUTED = 0x10C
+STRAY_MARKERS = 0x110
+COUNTER_CLEAR = 0x114
+LF_NUMBER = 0x120
+LF_INFO = 0x124
+LF_SHOTS = 0x128
+LF_ACCEPTED = 0x12C
+LF_GATED = 0x130
+LF_OUT_OF_WINDOW = 0x134
+LF_MISSED = 0x138
+LF_DROPPED = 0x13C
+LF_SAT_LOST = 0x140
+DMA_CTRL = 0x200
+DMA_STATUS = 0x204
+DMA_ERR_ADDR = 0x208
+DMA_HIST_BASE = 0x20C
+DMA_POINTS_BASE = 0x210
+DESC_SEL = 0x214
+DIM_OFFSET = 0x218
+DIM_STRIDE = 0x21C
+DIM_SIZE = 0x220
+MOD_CTRL = 0x224
+MOD_DISP = 0x228
+DESC_COUNT = 0x22C
+DMA_LOAD = 0x230
+AGE_LOWER_HIST = 0x234
+AGE_HIGHER_HIST = 0x238
+AGE_LOWER_POINTS = 0x23C
+AGE_HIGHER_POINTS = 0x240
+
+ID_VALUE = 0x4C525001
+COMMIT_CYCLES = 9
+SAFETY_WINDOW = 333333
+INIT_SWEEP_CYCLES = 4096
+PROCESSING_CYCLES = 17000
+SPAD_WINDOW_MAX = 682
+
+# PROFILE BLOCK
+BINNING, SHOTS, PERIOD, CHMASK_LO, CHMASK_HI, SPAD, GATE, RANGE, AMBIENT, PILEUP, DETECT, DUMP = range(0, 0x30, 4)
+PROFILE_MASKS = {
+    BINNING: 0x0000F33F,
+    SHOTS: 0x0000FFFF,
+    PERIOD: 0x80FFFFFF,
+    CHMASK_LO: 0xFFFFFFFF,
+    CHMASK_HI: 0xFFFFFFFF,
+    SPAD: 0x0FFF0FFF,
+    GATE: 0x7FFF3FFF,
+    RANGE: 0x0FFF7FFF,
+    AMBIENT: 0x07FF03FF,
+    PILEUP: 0x0000FF01,
+    DETECT: 0x0017FF03,
+    DUMP: 0x000000FF,
+}
+
+RW_MASKS = {
+    CTRL: 0x1,
+    IRQ_ENABLE: 0x3FF,
+    CAL_ADDR: 0x3FF,
+    MODE: 0x3,
+    DMA_CTRL: 0x3,
+    DMA_HIST_BASE: 0xFFFFFFF0,
+    DMA_POINTS_BASE: 0xFFFFFFF0,
+    DESC_SEL: 0x7,
+    DIM_OFFSET: 0xFFFFFFFF,
+    DIM_STRIDE: 0xFFFFFFFF,
+    DIM_SIZE: 0xFFFF,
+    MOD_CTRL: 0xFFFF0133,
+    MOD_DISP: 0xFFFFFFFF,
+    DESC_COUNT: 0x77,
+}
+for _n in range(4):
+    RW_MASKS[KERNEL_META + 4 * _n] = 0x00000F1F
+for _base in (PROFILE_A, PROFILE_B):
+    for _offset, _mask in PROFILE_MASKS.items():
+        RW_MASKS[_base + _offset] = _mask
+
+RO_REGS = {ID, STATUS, ACTIVE_ID, COMMIT_STATUS, FRAMES_STARTED, FRAMES_DONE, HELD_CYCLES,
+           UNATTRIBUTED, STRAY_MARKERS, LF_NUMBER, LF_INFO, LF_SHOTS, LF_ACCEPTED, LF_GATED,
+           LF_OUT_OF_WINDOW, LF_MISSED, LF_DROPPED, LF_SAT_LOST, DMA_ERR_ADDR, AGE_LOWER_HIST,
+           AGE_HIGHER_HIST, AGE_LOWER_POINTS, AGE_HIGHER_POINTS}
+RO_REGS |= {RUN_PROFILE + offset for offset in PROFILE_MASKS}
+WO_REGS = {COMMIT, COUNTER_CLEAR, DMA_LOAD}
+SPECIAL_REGS = {IRQ_STATUS, SAFETY_CAP, CAL_DATA, DMA_STATUS}
+ALL_REGS = set(RW_MASKS) | RO_REGS | WO_REGS | SPECIAL_REGS
+
+CAL_SIZES = {0: 64, 1: 64, 2: 128}
+CAL_MASKS = {0: 0xFFFF, 1: 0xFF, 2: 0x80003FFF}
+
+# REASON CODES
+REASON_NONE = 0
+GATE_RANGE = 1
+BINS_MEMORY = 2
+FRAME_SHORT = 3
+SPAD_LATE = 4
+SLOT_SHORT = 5
+DEAD_TIME = 6
+ZERO_SHOTS = 7
+KERNEL = 8
+ZOOM_WINDOW = 9
+FIELD_RANGE = 10
+
+# INTERRUPTS
+IRQ_FRAME_DONE = 0
+IRQ_COMMIT_DONE = 1
+IRQ_COMMIT_REFUSED = 2
+IRQ_QUEUE_DROP = 3
+IRQ_SATURATION = 4
+IRQ_SAFETY_CAP = 5
+IRQ_FRAME_HELD = 6
+IRQ_INGRESS_ERROR = 7
+IRQ_DMA_ERROR = 8
+IRQ_DMA_REFUSED = 9
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+@dataclass(frozen=True)
+class Profile:
+    bin_shift: int = 0
+    zoom_shift: int = 0
+    zoom: int = 0
+    manual: int = 0
+    miss_limit: int = 0
+    shots: int = 0
+    period_cyc: int = 0
+    dither_amplitude: int = 0
+    dither_enable: int = 0
+    channel_mask: int = 0
+    spad_on: int = 0
+    spad_off: int = 0
+    gate_start: int = 0
+    gate_end: int = 0
+    range_end: int = 0
+    tdc_bound: int = 0
+    ambient_start: int = 0
+    ambient_length: int = 0
+    pileup_enable: int = 0
+    dead_time: int = 0
+    kernel: int = 0
+    threshold_k: int = 0
+    nms_radius: int = 0
+    centroid: int = 0
+    dump_interval: int = 0
+
+    @property
+    def min_period(self):
+        return self.period_cyc - self.dither_amplitude if self.dither_enable else self.period_cyc
+
+    def words(self):
+        return {
+            BINNING: self.bin_shift | self.zoom_shift << 4 | self.zoom << 8 | self.manual << 9
+            | self.miss_limit << 12,
+            SHOTS: self.shots,
+            PERIOD: self.period_cyc | self.dither_amplitude << 16 | self.dither_enable << 31,
+            CHMASK_LO: self.channel_mask & 0xFFFFFFFF,
+            CHMASK_HI: self.channel_mask >> 32,
+            SPAD: self.spad_on | self.spad_off << 16,
+            GATE: self.gate_start | self.gate_end << 16,
+            RANGE: self.range_end | self.tdc_bound << 16,
+            AMBIENT: self.ambient_start | self.ambient_length << 16,
+            PILEUP: self.pileup_enable | self.dead_time << 8,
+            DETECT: self.kernel | self.threshold_k << 8 | self.nms_radius << 16 | self.centroid << 20,
+            DUMP: self.dump_interval,
+        }
+
+    @staticmethod
+    def from_words(words):
+        w = words
+        return Profile(
+            bin_shift=w[BINNING] & 7, zoom_shift=w[BINNING] >> 4 & 3, zoom=w[BINNING] >> 8 & 1,
+            manual=w[BINNING] >> 9 & 1, miss_limit=w[BINNING] >> 12 & 15,
+            shots=w[SHOTS] & 0xFFFF,
+            period_cyc=w[PERIOD] & 0xFFFF, dither_amplitude=w[PERIOD] >> 16 & 0xFF,
+            dither_enable=w[PERIOD] >> 31 & 1,
+            channel_mask=w[CHMASK_LO] | w[CHMASK_HI] << 32,
+            spad_on=w[SPAD] & 0xFFF, spad_off=w[SPAD] >> 16 & 0xFFF,
+            gate_start=w[GATE] & 0x3FFF, gate_end=w[GATE] >> 16 & 0x7FFF,
+            range_end=w[RANGE] & 0x7FFF, tdc_bound=w[RANGE] >> 16 & 0xFFF,
+            ambient_start=w[AMBIENT] & 0x3FF, ambient_length=w[AMBIENT] >> 16 & 0x7FF,
+            pileup_enable=w[PILEUP] & 1, dead_time=w[PILEUP] >> 8 & 0xFF,
+            kernel=w[DETECT] & 3, threshold_k=w[DETECT] >> 8 & 0xFF, nms_radius=w[DETECT] >> 16 & 7,
+            centroid=w[DETECT] >> 20 & 1,
+            dump_interval=w[DUMP] & 0xFF,
+        )
+
+
+@dataclass
+class Bank:
+    mode: int = 0
+    profile_a: Profile = field(default_factory=Profile)
+    profile_b: Profile = field(default_factory=Profile)
+    kernel_meta: tuple = ((1, 0),) * 4  # (length, centre)
+    kernel_taps: tuple = ((0,) * 16,) * 4
+    offsets: tuple = (0,) * 64
+    windows: tuple = (((0, 0), (0, 0)),) * 64  # (valid, start) per window
+    cfg_id: int = 0
+
+    def kernel(self, index):
+        length, centre = self.kernel_meta[index]
+        return list(self.kernel_taps[index][:length]), length, centre
+
+
+def profile_runs_zoom(bank, profile, is_b):
+    if bank.mode == 1:
+        return not is_b
+    if bank.mode == 2:
+        return bool(profile.zoom)
+    return False
+
+
+def validate_profile(bank, profile, is_b):
+    """Lowest failing reason code of one profile, 0 when it passes."""
+    p = profile
+    min_period = p.min_period
+    codes = []
+    if p.gate_start >= p.gate_end or p.gate_end > p.range_end:
+        codes.append(GATE_RANGE)
+    if p.range_end > (1024 << p.bin_shift):
+        codes.append(BINS_MEMORY)
+    if p.shots != 0 and p.shots * min_period < PROCESSING_CYCLES:
+        codes.append(FRAME_SHORT)
+    if p.spad_off > SPAD_WINDOW_MAX or p.spad_on >= p.spad_off:
+        codes.append(SPAD_LATE)
+    if p.spad_off + p.tdc_bound >= min_period or min_period <= 0:
+        codes.append(SLOT_SHORT)
+    if p.pileup_enable and p.dead_time > 127:
+        codes.append(DEAD_TIME)
+    if p.shots == 0:
+        codes.append(ZERO_SHOTS)
+    length, centre = bank.kernel_meta[p.kernel]
+    if length == 0 or length > 16 or centre >= length:
+        codes.append(KERNEL)
+    if profile_runs_zoom(bank, p, is_b) and p.manual:
+        span = 512 << p.zoom_shift
+        for channel in range(64):
+            for valid, start in bank.windows[channel]:
+                if valid and start + span > p.range_end:
+                    codes.append(ZOOM_WINDOW)
+                    break
+            if codes and codes[-1] == ZOOM_WINDOW:
+                break
+    if (bank.mode == 3 or not 1 <= p.nms_radius <= 4 or p.ambient_length == 0
+            or p.ambient_start + p.ambient_length > 1024):
+        codes.append(FIELD_RANGE)
+    return min(codes) if codes else REASON_NONE
+
+
+def validate(bank):
+    """(reason, failing profile) with profile A reported before profile B."""
+    reason = validate_profile(bank, bank.profile_a, False)
+    if reason:
+        return reason, 0
+    if bank.mode == 2:
+        reason = validate_profile(bank, bank.profile_b, True)
+        if reason:
+            return reason, 1
+    return REASON_NONE, 0
+
+
+class Shadow:
+    """Firmware-visible register file without timing: shadow bank, tables and plain registers."""
+
+    def __init__(self):
+        self.regs = {addr: 0 for addr in RW_MASKS}
+        for n in range(4):
+            self.regs[KERNEL_META + 4 * n] = 1
+        self.cal = {0: [0] * 64, 1: [0] * 64, 2: [0] * 128}
+        self.safety_cap = 1024
+        self.safety_lock = 0
+        self.staging = {stream: {"dims": [[0, 0, 0] for _ in range(4)],
+                                 "mods": [[0, 0] for _ in range(4)], "count": 0}
+                        for stream in (0, 1)}
+
+    def access_error(self, addr, data, strobe=0xF):
+        if addr not in ALL_REGS or addr in RO_REGS or strobe != 0xF:
+            return True
+        if addr == SAFETY_CAP:
+            cap = data & 0x7FF
+            return bool(self.safety_lock) or cap > self.safety_cap
+        return False
+
+    def write(self, addr, data):
+        """Applies a write with no side effect outside the shadow; returns True on pslverr."""
+        if self.access_error(addr, data):
+            return True
+        if addr in RW_MASKS:
+            self.regs[addr] = data & RW_MASKS[addr]
+            stream = self.regs[DESC_SEL] & 1
+            index = self.regs[DESC_SEL] >> 1 & 3
+            stage = self.staging[stream]
+            if addr == DIM_OFFSET:
+                stage["dims"][index][0] = data
+            elif addr == DIM_STRIDE:
+                stage["dims"][index][1] = data
+            elif addr == DIM_SIZE:
+                stage["dims"][index][2] = data & 0xFFFF
+            elif addr == MOD_CTRL:
+                stage["mods"][index][0] = data & RW_MASKS[MOD_CTRL]
+            elif addr == MOD_DISP:
+                stage["mods"][index][1] = data
+            elif addr == DESC_COUNT:
+                stage["count"] = data & 0x77
+        elif addr == SAFETY_CAP:
+            self.safety_cap = data & 0x7FF
+            self.safety_lock = data >> 31 & 1
+        elif addr == CAL_DATA:
+            table = self.regs[CAL_ADDR] >> 8 & 3
+            index = self.regs[CAL_ADDR] & 0xFF
+            if table in self.cal:
+                size = CAL_SIZES[table]
+                self.cal[table][index % size] = data & CAL_MASKS[table]
+                self.regs[CAL_ADDR] = table << 8 | (index + 1) % size
+        return False
+
+    def read_static(self, addr):
+        """Value of a register that only firmware writes change, or None."""
+        if addr == ID:
+            return ID_VALUE
+        if addr in WO_REGS:
+            return 0
+        if addr == SAFETY_CAP:
+            return self.safety_cap | self.safety_lock << 31
+        if addr == CAL_DATA:
+            table = self.regs[CAL_ADDR] >> 8 & 3
+            index = self.regs[CAL_ADDR] & 0xFF
+            if table in self.cal:
+                return self.cal[table][index % CAL_SIZES[table]]
+            return 0
+        if addr in (DIM_OFFSET, DIM_STRIDE, DIM_SIZE, MOD_CTRL, MOD_DISP, DESC_COUNT):
+            stream = self.regs[DESC_SEL] & 1
+            index = self.regs[DESC_SEL] >> 1 & 3
+            stage = self.staging[stream]
+            return {DIM_OFFSET: stage["dims"][index][0], DIM_STRIDE: stage["dims"][index][1],
+                    DIM_SIZE: stage["dims"][index][2], MOD_CTRL: stage["mods"][index][0],
+                    MOD_DISP: stage["mods"][index][1], DESC_COUNT: stage["count"]}[addr]
+        if addr in RW_MASKS:
+            return self.regs[addr]
+        return None
+
+    def profile(self, base):
+        return Profile.from_words({offset: self.regs[base + offset] for offset in PROFILE_MASKS})
+
+    def bank(self):
+        meta = tuple((self.regs[KERNEL_META + 4 * n] & 0x1F, self.regs[KERNEL_META + 4 * n] >> 8 & 0xF)
+                     for n in range(4))
+        taps = tuple(tuple(signed(self.cal[1][16 * n + t], 8) for t in range(16)) for n in range(4))
+        offsets = tuple(signed(value, 16) for value in self.cal[0])
+        windows = tuple(tuple((self.cal[2][2 * c + w] >> 31 & 1, self.cal[2][2 * c + w] & 0x3FFF)
+                              for w in range(2)) for c in range(64))
+        return Bank(mode=self.regs[MODE], profile_a=self.profile(PROFILE_A),
+                    profile_b=self.profile(PROFILE_B), kernel_meta=meta, kernel_taps=taps,
+                    offsets=offsets, windows=windows)
+
+
+def next_config_id(last, committed_id, snapshot_ids):
+    candidate = last
+    for _ in range(256):
+        candidate = (candidate + 1) & 0xFF
+        if candidate != committed_id and candidate not in snapshot_ids:
+            return candidate
+    raise RuntimeError("no free configuration ID")

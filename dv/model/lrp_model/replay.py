@@ -1,0 +1,408 @@
+import bisect
+import copy
+from dataclasses import dataclass, field
+
+from . import regmap as rm
+from .dma import ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, hist_elements, point_elements
+from .ingress import FrameCounts, Ingress, accumulate
+from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
+from .records import point_record, trailer_record
+from .sequencer import LFSR_SEED, Limiter, frame_slots
+from .zoom import Tracks
+
+RELEASE_DELAY = 2  # first cycle after release is cycle_high + 2
+INIT_SWEEP = 4096
+CAP_TOLERANCE = 2  # slots this close to a SAFETY_CAP write or to the release window are not judged
+FIRST_BOUNDARY_LIMIT = 16
+HOLD_SLACK = 20  # trailer to buffer free to boundary
+DMA_HOLD_SLACK = 4096  # write responses still outstanding after the trailer
+
+
+@dataclass
+class Frame:
+    epoch: int
+    number: int
+    boundary: int
+    bank: object
+    cfg_id: int
+    profile: object
+    profile_b: bool
+    zoom: bool
+    dump: bool
+    dma_hist: bool
+    dma_points: bool
+    buffer: int
+    slots: list = field(default_factory=list)
+    fired: list = field(default_factory=list)
+    next_boundary: int = 0
+    close: int = 0
+    shots: list = field(default_factory=list)
+    done: object = None
+    snapshot: object = None
+    counts: object = None
+    hist: object = None
+    sat_lost: int = 0
+    echoes: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    trailer: int = 0
+    observed: list = None
+    dma_error: bool = False
+
+    @property
+    def suppressed(self):
+        return len(self.slots) - len(self.fired)
+
+
+@dataclass
+class Epoch:
+    index: int
+    low: int
+    high: int
+    end: float
+    release: int = 0
+    writes: list = field(default_factory=list)
+    syncs: list = field(default_factory=list)
+    triggers: list = field(default_factory=list)
+    records: list = field(default_factory=list)
+    reads: list = field(default_factory=list)
+    gates: list = field(default_factory=list)
+    frames: list = field(default_factory=list)
+    commits: list = field(default_factory=list)  # (cycle, accepted, reason, profile, id)
+    cap_changes: list = field(default_factory=list)  # (cycle, cap)
+    enable_changes: list = field(default_factory=list)  # (cycle, enable)
+    write_log: list = field(default_factory=list)  # (cycle, addr, data, shadow copy) for reads
+    counter_clears: list = field(default_factory=list)
+    dma_loads: list = field(default_factory=list)  # (cycle, stream, staging, reason)
+    ingress: object = None
+    observed_frames: list = field(default_factory=list)
+    tail_records: list = field(default_factory=list)
+
+
+def split_epochs(obs):
+    epochs = []
+    resets = obs.resets
+    for index, (low, high) in enumerate(resets):
+        end = resets[index + 1][0] if index + 1 < len(resets) else float("inf")
+        epoch = Epoch(index=index, low=low, high=high, end=end, release=high + RELEASE_DELAY)
+
+        def inside(cycle, epoch=epoch):
+            return epoch.high <= cycle < epoch.end
+
+        epoch.writes = [w for w in obs.writes if inside(w[0])]
+        epoch.syncs = [c for c in obs.syncs if inside(c)]
+        epoch.triggers = [c for c in obs.triggers if inside(c)]
+        epoch.records = [r for r in obs.records if inside(r[0])]
+        epoch.reads = [r for r in obs.reads if inside(r[0])]
+        epoch.gates = [g for g in obs.gates if inside(g[0])]
+        epochs.append(epoch)
+    return epochs
+
+
+def group_records(records):
+    frames = []
+    current = []
+    for cycle, word, last in records:
+        current.append((cycle, word))
+        if last:
+            frames.append(current)
+            current = []
+    return frames, current
+
+
+class Replay:
+    """Rebuilds what the block must have done from the firmware writes and the observed boundaries,
+    triggers and inputs."""
+
+    def __init__(self, obs, shots_book, case, log, apb_writes=None):
+        self.obs = obs
+        self.apb_writes = apb_writes
+        self.shots_book = shots_book
+        self.case = case
+        self.log = log
+        self.marker_delay = case.get("marker_delay", 2)
+        self.epochs = split_epochs(obs)
+        self.memory = {}
+        self.memory_loose = {}
+        self.dma_passes = []
+
+    def run(self):
+        for epoch in self.epochs:
+            epoch.observed_frames, epoch.tail_records = group_records(epoch.records)
+            self.configure(epoch)
+            self.sequence(epoch)
+            self.attribute(epoch)
+            self.process(epoch)
+        return self
+
+    # CONFIGURATION TIMELINE
+    def configure(self, epoch):
+        shadow = rm.Shadow()
+        committed = None
+        last_id = 0
+        interleave_b = False
+        dump_counts = [0, 0]
+        trailer_cycles = [frame[-1][0] for frame in epoch.observed_frames]
+        events = [(c, 0, "sync", i) for i, c in enumerate(epoch.syncs)]
+        strobes = [0xF] * len(epoch.writes)
+        if self.apb_writes is not None:
+            script = self.apb_writes[epoch.index] if epoch.index < len(self.apb_writes) else []
+            script = script[:len(epoch.writes)]
+            self.log.expect([(a, d) for a, d, _ in script] == [(w[1], w[2]) for w in epoch.writes[:len(script)]],
+                            f"epoch {epoch.index}: writes.txt does not follow the W and WE ops of apb.txt")
+            strobes[:len(script)] = [strobe for _, _, strobe in script]
+        events += [(w[0], 1, "write", w + (strobe,)) for w, strobe in zip(epoch.writes, strobes)]
+        events.sort(key=lambda e: (e[0], e[1]))
+        epoch.write_log.append((epoch.high, None, None, copy.deepcopy(shadow)))
+        dma_ctrl = 0
+        for cycle, _, kind, item in events:
+            if kind == "sync":
+                number = item
+                if committed is None:
+                    self.log.fail(f"epoch {epoch.index}: frame_sync at {cycle} with no accepted commit")
+                    bank = rm.Bank()
+                else:
+                    bank = committed
+                if bank.mode == 2:
+                    use_b = interleave_b
+                    interleave_b = not interleave_b
+                else:
+                    use_b = False
+                profile = bank.profile_b if use_b else bank.profile_a
+                zoom = rm.profile_runs_zoom(bank, profile, use_b)
+                interval = profile.dump_interval
+                dump = interval != 0 and dump_counts[use_b] % interval == 0
+                dump_counts[use_b] += 1
+                done = trailer_cycles[number] if number < len(trailer_cycles) else None
+                frame = Frame(epoch=epoch.index, number=number, boundary=cycle, bank=bank, cfg_id=bank.cfg_id,
+                              profile=profile, profile_b=use_b, zoom=zoom, dump=dump,
+                              dma_hist=bool(dma_ctrl & 1), dma_points=bool(dma_ctrl & 2), buffer=number % 2,
+                              done=done)
+                epoch.frames.append(frame)
+                continue
+            _, addr, data, err, strobe = item
+            expected_err = shadow.access_error(addr, data, strobe)
+            if addr == rm.DMA_LOAD and epoch.dma_loads and cycle - epoch.dma_loads[-1][0] < 5:
+                expected_err = None  # load still moving: both outcomes are plausible
+            if expected_err is not None:
+                self.log.expect(bool(err) == expected_err,
+                                f"write {addr:03x}={data:08x} at {cycle}: pslverr {err}, expected {int(expected_err)}")
+            if err:
+                epoch.write_log.append((cycle, addr, data, copy.deepcopy(shadow)))
+                continue
+            shadow.write(addr, data)
+            if addr == rm.COMMIT and data & 1:
+                bank = shadow.bank()
+                reason, failing = rm.validate(bank)
+                if reason == rm.REASON_NONE:
+                    # a snapshot keeps its ID until reset, so the latest frame of each buffer counts
+                    live = set()
+                    for buffer in (0, 1):
+                        started = [f for f in epoch.frames if f.buffer == buffer and f.boundary < cycle]
+                        if started:
+                            live.add(started[-1].cfg_id)
+                    new_id = rm.next_config_id(last_id, committed.cfg_id if committed else 0, live)
+                    last_id = new_id
+                    bank.cfg_id = new_id
+                    committed = bank
+                    interleave_b = False
+                    dump_counts = [0, 0]
+                    epoch.commits.append((cycle, True, 0, 0, new_id))
+                else:
+                    epoch.commits.append((cycle, False, reason, failing, committed.cfg_id if committed else 0))
+            elif addr == rm.SAFETY_CAP:
+                epoch.cap_changes.append((cycle, shadow.safety_cap))
+            elif addr == rm.CTRL:
+                epoch.enable_changes.append((cycle, data & 1))
+            elif addr == rm.DMA_CTRL:
+                dma_ctrl = data & 3
+            elif addr == rm.COUNTER_CLEAR and data & 1:
+                epoch.counter_clears.append(cycle)
+            elif addr == rm.DMA_LOAD:
+                stream = data & 1
+                staging = copy.deepcopy(shadow.staging[stream])
+                epoch.dma_loads.append((cycle, stream, staging, check_load(stream, staging)))
+            epoch.write_log.append((cycle, addr, data, copy.deepcopy(shadow)))
+
+    def cap_at(self, epoch, cycle):
+        cap = 1024
+        for when, value in epoch.cap_changes:
+            if when < cycle:
+                cap = value
+        return cap
+
+    def enable_at(self, epoch, cycle):
+        enable = 0
+        for when, value in epoch.enable_changes:
+            if when < cycle:
+                enable = value
+        return enable
+
+    # SEQUENCER
+    def sequence(self, epoch):
+        state = LFSR_SEED
+        limiter = Limiter(epoch.release)
+        trigger_set = set(epoch.triggers)
+        on_slot = set()
+        for index, frame in enumerate(epoch.frames):
+            frame.slots, frame.next_boundary, state = frame_slots(frame.boundary, frame.profile, state)
+            if frame.slots:
+                frame.close = frame.slots[-1] + frame.profile.spad_off + frame.profile.tdc_bound
+            for slot in frame.slots:
+                if slot >= epoch.end:
+                    break
+                limiter.cap = self.cap_at(epoch, slot)
+                permitted = limiter.permits(slot)
+                fired = slot in trigger_set
+                near_cap_write = any(abs(slot - when) <= CAP_TOLERANCE for when, _ in epoch.cap_changes)
+                near_release = abs(slot - limiter.blocked_until) <= CAP_TOLERANCE
+                if not (near_cap_write or near_release):
+                    self.log.expect(fired == permitted,
+                                    f"epoch {epoch.index} frame {frame.number} slot {slot}: "
+                                    f"{'fired' if fired else 'suppressed'}, limiter model "
+                                    f"{'permits' if permitted else 'refuses'} (cap {limiter.cap}, "
+                                    f"{len(limiter.fired)} in window)")
+                if fired:
+                    limiter.fire(slot)
+                    frame.fired.append(slot)
+                    on_slot.add(slot)
+            # next boundary
+            if index + 1 < len(epoch.frames):
+                following = epoch.frames[index + 1].boundary
+                self.check_boundary(epoch, index, frame, following)
+        stray = [t for t in epoch.triggers if t not in on_slot]
+        self.log.expect(not stray, f"epoch {epoch.index}: triggers off any slot at {stray[:5]}")
+        if epoch.frames:
+            self.check_first_boundary(epoch)
+
+    def check_boundary(self, epoch, index, frame, following):
+        predicted = frame.next_boundary
+        toggled = any(predicted - 20 <= when <= following for when, _ in epoch.enable_changes)
+        if toggled or not self.enable_at(epoch, predicted):
+            return
+        previous = epoch.frames[index - 1] if index > 0 else None
+        freed = previous.done if previous is not None else None
+        if previous is None or (freed is not None and freed < predicted - 4):
+            self.log.expect(following == predicted,
+                            f"epoch {epoch.index} frame {frame.number + 1}: boundary at {following}, "
+                            f"sequencer model {predicted}")
+        elif freed is not None:
+            slack = HOLD_SLACK + (DMA_HOLD_SLACK if previous.dma_hist or previous.dma_points else 0)
+            self.log.expect(predicted <= following <= max(predicted, freed) + slack,
+                            f"epoch {epoch.index} frame {frame.number + 1}: held boundary at {following}, "
+                            f"expected within {slack} cycles of the trailer at {freed} (scheduled {predicted})")
+
+    def check_first_boundary(self, epoch):
+        first = epoch.frames[0].boundary
+        accepted = [c for c, ok, *_ in epoch.commits if ok]
+        enables = [c for c, value in epoch.enable_changes if value]
+        if not accepted or not enables:
+            return
+        ready = max(min(accepted), epoch.release + INIT_SWEEP)
+        enable_before = [c for c in enables if c < first]
+        if enable_before:
+            ready = max(ready, enable_before[-1])
+        self.log.expect(ready < first <= ready + FIRST_BOUNDARY_LIMIT + 2,
+                        f"epoch {epoch.index}: first boundary at {first}, conditions held from {ready}")
+
+    # ATTRIBUTION
+    def attribute(self, epoch):
+        book = self.shots_book.get(epoch.index, {"shots": {}, "global": []})
+        shots = []
+        inputs = []
+        order = 0
+        for frame in epoch.frames:
+            frame.shots = []
+            close_offset = frame.profile.spad_off + frame.profile.tdc_bound
+            for ordinal, trigger in enumerate(frame.fired):
+                shot = {"trigger": trigger, "close": trigger + close_offset, "frame": frame.number,
+                        "ordinal": ordinal}
+                frame.shots.append(shot)
+                shots.append(shot)
+                entry = book["shots"].get((frame.number, ordinal))
+                marker_cycle = trigger + 1 + self.marker_delay
+                start = entry["start_time"] if entry else 0
+                inputs.append((marker_cycle, order, "M", start, 0))
+                order += 1
+                if entry:
+                    for j, (channel, time) in enumerate(entry["events"]):
+                        inputs.append((marker_cycle + j // 4, order, "E", channel, time))
+                        order += 1
+                    for kind, offset, a, b in entry["raw"]:
+                        inputs.append((trigger + offset, order if kind == "E" else -1, kind, a, b))
+                        order += 1
+        for cycle, channel, time in book["global"]:
+            inputs.append((epoch.high + cycle, order, "E", channel, time))
+            order += 1
+        inputs = [item for item in inputs if item[0] < epoch.end]
+        epoch.ingress = Ingress()
+        epoch.ingress.run(shots, inputs)
+
+    # PROCESSING
+    def process(self, epoch):
+        tracks = Tracks()
+        applied = 0
+        tables = {0: None, 1: None}
+        pending_loads = list(epoch.dma_loads)
+        for frame in epoch.frames:
+            while applied < len(epoch.frames) and epoch.frames[applied].done is not None \
+                    and epoch.frames[applied].done < frame.boundary and applied < frame.number:
+                done_frame = epoch.frames[applied]
+                tracks.apply(done_frame.snapshot, done_frame.echoes,
+                             [is_windowed(done_frame.snapshot, c) for c in range(NUM_CHANNELS)])
+                applied += 1
+            bank = frame.bank
+            if frame.zoom:
+                windows = bank.windows if frame.profile.manual else tracks.auto_windows(frame.profile)
+            else:
+                windows = tuple(((0, 0), (0, 0)) for _ in range(NUM_CHANNELS))
+            taps, _, centre = bank.kernel(frame.profile.kernel)
+            frame.snapshot = Snapshot(cfg_id=frame.cfg_id, profile=frame.profile, zoom=frame.zoom,
+                                      profile_b=frame.profile_b, frame_number=frame.number, dump=frame.dump,
+                                      taps=taps, centre=centre, offsets=bank.offsets, windows=windows,
+                                      dma_hist=frame.dma_hist, dma_points=frame.dma_points)
+            frame.counts = accumulate(frame.shots, frame.snapshot, FrameCounts())
+            frame.hist, frame.sat_lost, saturated = frame.counts.histogram()
+            frame.echoes = process_frame(frame.hist, frame.snapshot, len(frame.fired),
+                                         frame.counts.oow_channel, saturated)
+            frame.records = [point_record(echo, frame.cfg_id) for echo in frame.echoes]
+            frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
+                                           saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,
+                                           profile_b=frame.profile_b, dump=frame.dump, dma_error=False)
+            # DMA tables become active at the first pass start after the load
+            while pending_loads and pending_loads[0][0] < frame.boundary:
+                _, stream, staging, reason = pending_loads.pop(0)
+                if reason == 0:
+                    tables[stream] = StreamTable(staging)
+            self.dma_frame(epoch, frame, tables)
+
+    def dma_frame(self, epoch, frame, tables):
+        streams = []
+        if frame.dma_points:
+            slots = {echo.channel * 4 + echo.rank: word for echo, word in zip(frame.echoes, frame.records)}
+            streams.append((1, point_elements(slots)))
+        if frame.dma_hist and frame.dump:
+            streams.append((0, hist_elements(frame.hist)))
+        for stream, values in streams:
+            table = tables[stream]
+            if table is None:
+                self.log.fail(f"frame {frame.number}: DMA stream {stream} enabled with no accepted table")
+                continue
+            base = self.bank_base(epoch, frame, stream)
+            esize = ELEMENT_SIZE[stream]
+            addresses = table.run_pass(base, esize, FRAME_ELEMENTS[stream])
+            self.dma_passes.append({"epoch": epoch.index, "frame": frame.number, "stream": stream,
+                                    "addresses": addresses, "values": values, "esize": esize})
+
+    def bank_base(self, epoch, frame, stream):
+        register = rm.DMA_HIST_BASE if stream == 0 else rm.DMA_POINTS_BASE
+        value = 0
+        for cycle, addr, data, _ in epoch.write_log:
+            if addr == register and cycle < frame.boundary:
+                value = data & 0xFFFFFFF0
+        return value
+
+    # READ-BACK HELPERS
+    def shadow_at(self, epoch, cycle):
+        keys = [entry[0] for entry in epoch.write_log]
+        position = bisect.bisect_left(keys, cycle) - 1
+        return epoch.write_log[max(position, 0)][3]

@@ -1,0 +1,272 @@
+import os
+
+from lrp_model import regmap as rm
+from lrp_model.casefiles import Observations, load_case_json, parse_shots, read_lines
+from lrp_model.check import Log, ReadModel, irq_events
+from lrp_model.replay import Replay
+from lrp_model.sequencer import LFSR_SEED, Limiter, frame_slots
+
+PROCESSING = 16600
+RESET_HIGH = 5
+
+
+class Bench:
+    def __init__(self, case_dir):
+        self.case_dir = case_dir
+        self.case = load_case_json(case_dir)
+        self.ops = read_lines(os.path.join(case_dir, "apb.txt"))
+        self.writes = []
+        self.reads = []  # (cycle, addr)
+        self.syncs = []
+        self.triggers = []
+        self.resets = [(0, RESET_HIGH)]
+        self.frames = []  # per epoch list of dicts
+
+    def start_epoch(self, release):
+        self.release = release
+        self.shadow = rm.Shadow()
+        self.committed = None
+        self.enable_at = None
+        self.commit_at = None
+        self.interleave_b = False
+        self.state = LFSR_SEED
+        self.limiter = Limiter(release)
+        self.epoch_frames = []
+        self.scheduled = None
+        self.cap = 1024
+
+    def next_boundary(self):
+        if self.committed is None or self.enable_at is None:
+            return None
+        if not self.epoch_frames:
+            return max(self.enable_at, self.commit_at, self.release + rm.INIT_SWEEP_CYCLES) + 4
+        if len(self.epoch_frames) >= 2:
+            previous = self.epoch_frames[-2]
+            return max(self.scheduled, previous["done"] + 2)
+        return self.scheduled
+
+    def start_frame(self, cycle):
+        bank = self.committed
+        use_b = False
+        if bank.mode == 2:
+            use_b = self.interleave_b
+            self.interleave_b = not self.interleave_b
+        profile = bank.profile_b if use_b else bank.profile_a
+        slots, self.scheduled, self.state = frame_slots(cycle, profile, self.state)
+        fired = []
+        for slot in slots:
+            self.limiter.cap = self.cap
+            if self.limiter.permits(slot):
+                self.limiter.fire(slot)
+                fired.append(slot)
+        close = slots[-1] + profile.spad_off + profile.tdc_bound
+        self.syncs.append(cycle)
+        self.triggers.extend(fired)
+        frame = {"boundary": cycle, "done": close + PROCESSING, "number": len(self.epoch_frames)}
+        self.epoch_frames.append(frame)
+
+    def advance(self, until):
+        """Runs the block's own events up to (not including) cycle `until`."""
+        while True:
+            boundary = self.next_boundary()
+            if boundary is None or boundary >= until or boundary >= self.stop_at:
+                return
+            self.start_frame(boundary)
+
+    def trailers_by(self, cycle):
+        return sum(1 for f in self.epoch_frames if f["done"] < cycle)
+
+    def run(self):
+        cycle = RESET_HIGH + 1
+        self.stop_at = float("inf")
+        self.start_epoch(RESET_HIGH + 2)
+        all_frames = [self.epoch_frames]
+        pending_sync_delta = None
+        for fields in self.ops:
+            op = fields[0]
+            if op in ("W", "WE", "R", "RE"):
+                addr = int(fields[1], 16)
+                data = int(fields[2], 16) if len(fields) > 2 else 0
+                length = 9 if op == "W" and addr == rm.COMMIT and data & 1 else 1
+                if pending_sync_delta is not None:
+                    horizon = cycle
+                    while not [s for s in self.syncs if s > cycle]:
+                        horizon += 1000
+                        self.advance(horizon)
+                        if horizon > cycle + 10 ** 7:
+                            raise RuntimeError("WAITSYNC never satisfied")
+                    later = [s for s in self.syncs if s > cycle]
+                    done = later[0] + pending_sync_delta
+                    pending_sync_delta = None
+                else:
+                    done = cycle + length
+                self.advance(done)
+                if op in ("W", "WE"):
+                    strobe = int(fields[3], 16) if len(fields) > 3 else 0xF
+                    err = self.shadow.access_error(addr, data, strobe) or self.shadow.write(addr, data)
+                    self.writes.append((done, addr, data, int(err)))
+                    if not err:
+                        self.apply_write(done, addr, data)
+                else:
+                    self.reads.append((done, addr))
+                cycle = done + 1
+            elif op == "I":
+                cycle += int(fields[1])
+            elif op == "WAITF":
+                need = int(fields[1])
+                while self.trailers_by(cycle) < need:
+                    self.advance(cycle + 1000)
+                    cycle += 1000
+                    if cycle > 10 ** 8:
+                        raise RuntimeError("WAITF never satisfied")
+            elif op == "WAITSYNC":
+                pending_sync_delta = int(fields[1])
+            elif op == "WAITID":
+                target = int(fields[1], 16)
+                while not self.epoch_frames or self.epoch_frames[-1].get("id_ready", 0) and False:
+                    break
+                cycle = self.wait_id(cycle, target)
+            elif op == "RESET":
+                self.stop_at = cycle
+                self.advance(cycle)
+                self.epoch_frames[:] = [f for f in self.epoch_frames if f["boundary"] < cycle]
+                self.syncs = [c for c in self.syncs if c < cycle]
+                self.triggers = [c for c in self.triggers if c < cycle]
+                high = cycle + int(fields[1])
+                self.resets.append((cycle, high))
+                self.start_epoch(high + 2)
+                self.stop_at = float("inf")
+                all_frames.append(self.epoch_frames)
+                cycle = high + 1
+            elif op == "END":
+                self.advance(cycle + 1)
+                break
+        self.frames = all_frames
+        return self
+
+    def wait_id(self, cycle, target):
+        for _ in range(100000):
+            self.advance(cycle + 64)
+            cycle += 64
+            if self.syncs and self.committed is not None and self.committed.cfg_id == target and \
+                    any(s < cycle for s in self.syncs if s > self.committed_at):
+                return cycle
+        raise RuntimeError("WAITID never satisfied")
+
+    def apply_write(self, cycle, addr, data):
+        if addr == rm.COMMIT and data & 1:
+            bank = self.shadow.bank()
+            reason, _ = rm.validate(bank)
+            if reason == 0:
+                last = self.committed.cfg_id if self.committed else 0
+                bank.cfg_id = rm.next_config_id(getattr(self, "last_id", 0), last, set())
+                self.last_id = bank.cfg_id
+                self.committed = bank
+                self.committed_at = cycle
+                self.commit_at = self.commit_at or cycle
+                self.interleave_b = False
+        elif addr == rm.CTRL:
+            if data & 1:
+                self.enable_at = cycle
+            else:
+                self.advance(cycle + 1)
+                self.enable_at = None
+        elif addr == rm.SAFETY_CAP:
+            self.cap = data & 0x7FF
+
+    def write_obs(self):
+        obs = os.path.join(self.case_dir, "obs")
+        os.makedirs(obs, exist_ok=True)
+        with open(os.path.join(obs, "writes.txt"), "w") as handle:
+            for cycle, addr, data, err in self.writes:
+                handle.write(f"{cycle} {addr:03x} {data:08x} {err}\n")
+        with open(os.path.join(obs, "sync.txt"), "w") as handle:
+            handle.writelines(f"{c}\n" for c in self.syncs)
+        with open(os.path.join(obs, "trig.txt"), "w") as handle:
+            handle.writelines(f"{c}\n" for c in self.triggers)
+        with open(os.path.join(obs, "resets.txt"), "w") as handle:
+            handle.writelines(f"{low} {high}\n" for low, high in self.resets)
+        for name in ("gate.txt", "reads.txt", "records.txt", "irq.txt", "axi.txt", "mem.txt"):
+            open(os.path.join(obs, name), "w").close()
+        # expected content from the model on these boundaries and triggers
+        replay = Replay(Observations(self.case_dir), parse_shots(os.path.join(self.case_dir, "shots.txt")),
+                        self.case, Log("bench"))
+        for epoch, frames in zip(replay.epochs, self.frames):
+            epoch.observed_frames = [[(f["done"], 0)] for f in frames if f["done"] < epoch.end]
+            replay.configure(epoch)
+            replay.sequence(epoch)
+            replay.attribute(epoch)
+            replay.process(epoch)
+        records = []
+        gates = []
+        for epoch in replay.epochs:
+            for frame in epoch.frames:
+                words = frame.records + [frame.trailer]
+                for index, word in enumerate(words if frame.done is not None else []):
+                    records.append((frame.done - len(words) + 1 + index, word, index == len(words) - 1))
+                for trigger in frame.fired:
+                    if trigger >= epoch.end:
+                        continue
+                    gates.append((trigger + frame.profile.spad_on, frame.profile.channel_mask))
+                    gates.append((trigger + frame.profile.spad_off, 0))
+        memory = {}
+        for dma_pass in replay.dma_passes:
+            for address, value in zip(dma_pass["addresses"], dma_pass["values"]):
+                if address is not None:
+                    for byte in range(dma_pass["esize"]):
+                        memory[address + byte] = value >> (8 * byte) & 0xFF
+        with open(os.path.join(obs, "mem.txt"), "w") as handle:
+            for address in sorted(memory):
+                handle.write(f"{address:08x} {memory[address]:02x}\n")
+        with open(os.path.join(obs, "records.txt"), "w") as handle:
+            for cycle, word, last in sorted(records):
+                handle.write(f"{cycle} {word:016x}{' L' if last else ''}\n")
+        with open(os.path.join(obs, "gate.txt"), "w") as handle:
+            for cycle, value in sorted(gates):
+                handle.write(f"{cycle} {value:016x}\n")
+        reads = []
+        for epoch in replay.epochs:
+            model = ReadModel(replay, epoch)
+            hold = None
+            for cycle, addr in self.reads:
+                if not epoch.high <= cycle < epoch.end:
+                    continue
+                if addr not in rm.ALL_REGS:
+                    reads.append((cycle, addr, 0, 1))
+                    continue
+                value = model.value_at(addr, cycle)
+                if addr == rm.LF_NUMBER:
+                    done = model.done_frames(cycle)
+                    hold = done[-1] if done else None
+                    value = model.lf_set(hold)[addr]
+                if rm.LF_INFO <= addr <= rm.LF_SAT_LOST:
+                    value = model.lf_set(hold)[addr]
+                if value is None:
+                    value = replay.shadow_at(epoch, cycle).read_static(addr)
+                if addr == rm.STATUS:
+                    value = int(any(c[1] and c[0] < cycle for c in epoch.commits)) | \
+                        (8 if cycle > epoch.release + rm.INIT_SWEEP_CYCLES else 0)
+                if addr == rm.IRQ_STATUS:
+                    value = 0
+                    for bit, intervals in irq_events(replay, replay.obs, epoch).items():
+                        clears = [c for c, a, d, _ in epoch.writes if a == rm.IRQ_STATUS and d >> bit & 1 and c < cycle]
+                        since = clears[-1] if clears else epoch.high
+                        if any(since <= lo < cycle - 2 for lo, _ in intervals):
+                            value |= 1 << bit
+                if addr == rm.DMA_STATUS:
+                    value = 0
+                    for load_cycle, stream, _, reason in epoch.dma_loads:
+                        if load_cycle < cycle:
+                            value = value & ~(0x7 << (8 + 4 * stream)) | reason << (8 + 4 * stream)
+                if value is None:
+                    value = 0
+                reads.append((cycle, addr, value, 0))
+        with open(os.path.join(obs, "reads.txt"), "w") as handle:
+            for cycle, addr, value, err in reads:
+                handle.write(f"{cycle} {addr:03x} {value:08x} {err}\n")
+
+
+def run(case_dir):
+    bench = Bench(case_dir).run()
+    bench.write_obs()
+    return bench

@@ -1,0 +1,58 @@
+import os
+import shutil
+
+import pytest
+
+import fake_bench
+from lrp_model import check, gen
+
+
+@pytest.fixture(scope="module")
+def ideal_case(tmp_path_factory):
+    folder = str(tmp_path_factory.mktemp("cases") / "coarse_basic")
+    gen.generate("coarse_basic", folder)
+    fake_bench.run(folder)
+    return folder
+
+
+def run_check(folder):
+    return check.main(["check", folder])
+
+
+def mutate(source, target, name, edit):
+    shutil.copytree(source, target)
+    path = os.path.join(target, "obs", name)
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    edit(lines)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return target
+
+
+def test_ideal_observations_pass(ideal_case):
+    assert run_check(ideal_case) == 0
+
+
+def test_flipped_record_bit_fails(ideal_case, tmp_path):
+    def edit(lines):
+        cycle, word = lines[3].split()[:2]
+        lines[3] = f"{cycle} {int(word, 16) ^ (1 << 20):016x}"
+    assert run_check(mutate(ideal_case, str(tmp_path / "c"), "records.txt", edit)) == 1
+
+
+def test_missing_trigger_fails(ideal_case, tmp_path):
+    assert run_check(mutate(ideal_case, str(tmp_path / "c"), "trig.txt", lambda lines: lines.pop(40))) == 1
+
+
+def test_late_boundary_fails(ideal_case, tmp_path):
+    def edit(lines):
+        lines[2] = str(int(lines[2]) + 1)
+    assert run_check(mutate(ideal_case, str(tmp_path / "c"), "sync.txt", edit)) == 1
+
+
+def test_missing_writes_log_fails(ideal_case, tmp_path):
+    target = str(tmp_path / "c")
+    shutil.copytree(ideal_case, target)
+    os.remove(os.path.join(target, "obs", "writes.txt"))
+    assert run_check(target) == 1

@@ -1,0 +1,288 @@
+import math
+from dataclasses import replace
+
+import numpy as np
+import pytest
+
+from lrp_model import regmap as rm
+from lrp_model.dma import StreamTable, check_load
+from lrp_model.fixed import log2_fixed, round_half_away
+from lrp_model.gen import base_profile, seed_of
+from lrp_model.ingress import Ingress, classify
+from lrp_model.process import (Snapshot, candidates, distance_of, interpolate, pileup_correct, threshold,
+                               process_channel)
+from lrp_model.records import decode_trailer, point_record, trailer_record
+from lrp_model.sequencer import Limiter, dither, frame_slots, lfsr_advance
+
+
+# SEQUENCER
+def test_lfsr_first_states():
+    # 0xACE1 is odd: shift right and fold in the taps
+    assert lfsr_advance(0xACE1) == (0xACE1 >> 1) ^ 0xB400 == 0xE270
+    # 0xE270 is even: shift only
+    assert lfsr_advance(0xE270) == 0x7138
+
+
+def test_dither_formula():
+    # (0xE270 * 33) >> 16 = 1914000 >> 16 = 29, minus 16
+    assert dither(0xE270, 16, 1) == 13
+    assert dither(0xE270, 16, 0) == 0
+    assert dither(0xFFFF, 16, 1) == 16
+    assert dither(0x0001, 16, 1) == -16
+
+
+def test_slots_use_state_after_each_advance():
+    profile = base_profile(shots=3, period_cyc=1000, dither_amplitude=16)
+    slots, following, state = frame_slots(100, profile, 0xACE1)
+    first = lfsr_advance(0xACE1)
+    second = lfsr_advance(first)
+    third = lfsr_advance(second)
+    assert slots == [100, 1100 + dither(first, 16, 1), 2100 + dither(first, 16, 1) + dither(second, 16, 1)]
+    assert following == slots[-1] + 1000 + dither(third, 16, 1)
+    assert state == third
+
+
+def test_limiter_window_and_release():
+    limiter = Limiter(release_cycle=0, cap=2)
+    assert not limiter.permits(333332)
+    assert limiter.permits(333333)
+    limiter.fire(333333)
+    limiter.fire(333400)
+    assert not limiter.permits(333500)
+    # the first shot leaves the window 333,333 cycles after it fired
+    assert not limiter.permits(333333 + 333332)
+    assert limiter.permits(333333 + 333333)
+    assert not Limiter(0, cap=0).permits(10 ** 7)
+
+
+# FIXED POINT
+def test_log2_fixed_exact_points():
+    assert list(log2_fixed([1, 2, 4, 32768])) == [0, 65536, 131072, 15 * 65536]
+    # x = 3: e = 1, f = 0x4000, k = 128, r = 0, so L = 65536 + T[128]
+    assert log2_fixed(3) == 65536 + round(65536 * math.log2(1.5))
+    # x = 65535: e = 15, f = 0x7FFF, k = 255, r = 127
+    t255 = round(65536 * math.log2(1 + 255 / 256))
+    t256 = 65536
+    assert log2_fixed(65535) == 15 * 65536 + t255 + (((t256 - t255) * 127) >> 7)
+
+
+def test_round_half_away_from_zero():
+    assert round_half_away(2.5) == 3
+    assert round_half_away(-2.5) == -3
+    assert round_half_away(-2.4) == -2
+
+
+def test_pileup_single_bin():
+    # S = 10, h[5] = 5, tau = 0: D' = 10, E = 5, c = (10 * (L(10) - L(5)) * 45426 + 2^27) >> 28
+    h = np.zeros(1024, dtype=np.int64)
+    h[5] = 5
+    c, clamped = pileup_correct(h, 10, 0)
+    expected = (10 * (int(log2_fixed(10)) - int(log2_fixed(5))) * 45426 + (1 << 27)) >> 28
+    assert c[5] == expected == 111  # 10 ln 2 = 6.93 counts, 4 fraction bits
+    assert not clamped
+    # after the bin, W = 5 and no count: c = 0
+    assert c[6] == 0
+
+
+def test_pileup_clamp():
+    h = np.zeros(1024, dtype=np.int64)
+    h[0] = 12
+    _, clamped = pileup_correct(h, 10, 0)
+    assert clamped
+
+
+def test_threshold_example():
+    # a = 1 count, taps 1 2 1: B = 64, V = 96, sigma = isqrt(1536) = 39, k = 2.0
+    assert threshold(16, [1, 2, 1], 32) == (64, 39, 64 + ((32 * 39) >> 4))
+
+
+def test_peak_rules():
+    y = np.zeros(1024, dtype=np.int64)
+    y[10] = 5
+    y[12] = 5  # one bin between
+    y[20] = 7
+    y[21] = 7  # plateau: the leftmost bin only
+    y[0] = 9  # first bin never
+    y[1023] = 9  # last bin never
+    assert candidates(y, 1, False) == [10, 12, 20]
+    assert candidates(y, 2, False) == [10, 20]
+
+
+def test_interpolation():
+    assert interpolate([0, 10, 20, 15, 0], 0, False) == 11  # round(160 / 15)
+    assert interpolate([0, 5, 10, 5, 0], 0, True) == 0
+    assert interpolate([0, 0, 10, 10, 10], 0, True) == 64  # centroid is not limited to half a bin
+
+
+def test_distance_coarse_and_windowed():
+    profile = base_profile(bin_shift=3)
+    assert distance_of(100, 11, 2, profile, False, None, -5) == ((98 * 64 + 11 + 32) << 3) - 5
+    zoom = replace(profile, zoom_shift=1)
+    windows = ((1, 1000), (1, 3000))
+    assert distance_of(600, -4, 0, zoom, True, windows, 0) == 3000 * 64 + (((600 - 512) * 64 - 4 + 32) << 1)
+    assert distance_of(0, -32, 5, profile, False, None, 0) == 0
+
+
+# CONFIGURATION
+def valid_bank(**profile_fields):
+    return rm.Bank(profile_a=base_profile(**profile_fields))
+
+
+@pytest.mark.parametrize("fields,reason", [
+    ({}, rm.REASON_NONE),
+    ({"gate_start": 8192}, rm.GATE_RANGE),
+    ({"range_end": 8193, "gate_end": 8192}, rm.BINS_MEMORY),
+    ({"shots": 20, "dither_enable": 0}, rm.FRAME_SHORT),
+    ({"spad_off": 683}, rm.SPAD_LATE),
+    ({"tdc_bound": 500}, rm.SLOT_SHORT),
+    ({"pileup_enable": 1, "dead_time": 128}, rm.DEAD_TIME),
+    ({"shots": 0}, rm.ZERO_SHOTS),
+    ({"nms_radius": 5}, rm.FIELD_RANGE),
+    ({"ambient_start": 1000, "ambient_length": 25}, rm.FIELD_RANGE),
+])
+def test_validation_codes(fields, reason):
+    bank = valid_bank(**fields)
+    bank.kernel_meta = ((3, 1),) * 4
+    assert rm.validate(bank) == (reason, 0)
+
+
+def test_validation_range_end_at_every_shift():
+    for shift in range(5):
+        bank = valid_bank(bin_shift=shift, range_end=1024 << shift, gate_end=min(8192, 1024 << shift))
+        assert rm.validate(bank)[0] == rm.REASON_NONE
+        bank = valid_bank(bin_shift=shift, range_end=(1024 << shift) + 1, gate_end=min(8192, 1024 << shift))
+        assert rm.validate(bank)[0] == rm.BINS_MEMORY
+
+
+def test_validation_kernel_and_profile_b():
+    bank = valid_bank()
+    bank.kernel_meta = ((3, 3),) + ((1, 0),) * 3
+    assert rm.validate(bank) == (rm.KERNEL, 0)
+    bank = rm.Bank(mode=2, profile_a=base_profile(), profile_b=base_profile(shots=0))
+    assert rm.validate(bank) == (rm.ZERO_SHOTS, 1)
+
+
+def test_config_id_skips_live_ids():
+    assert rm.next_config_id(0, 0, set()) == 1
+    assert rm.next_config_id(5, 6, {7}) == 8
+    assert rm.next_config_id(255, 255, {0}) == 1
+
+
+def test_shadow_errors_and_cal_increment():
+    shadow = rm.Shadow()
+    assert shadow.write(rm.ID, 0)
+    assert shadow.access_error(rm.CTRL, 1, 0x3)
+    assert shadow.write(rm.SAFETY_CAP, 0x401)
+    assert not shadow.write(rm.SAFETY_CAP, 0x80000010)
+    assert shadow.write(rm.SAFETY_CAP, 0x8)
+    shadow.write(rm.CAL_ADDR, 1 << 8 | 63)
+    shadow.write(rm.CAL_DATA, 0x1FF)
+    assert shadow.regs[rm.CAL_ADDR] == 1 << 8 | 0
+    assert shadow.cal[1][63] == 0xFF
+
+
+# INGRESS
+def test_attribution_rules():
+    shots = [{"trigger": 100, "close": 200}, {"trigger": 300, "close": 400}]
+    inputs = [
+        (103, 0, "M", 10, 0), (103, 1, "E", 1, 50),  # event in the marker's cycle
+        (201, 2, "E", 2, 60),  # after the close: unattributed
+        (250, 3, "M", 5, 0),  # no shot waiting: stray
+    ]
+    ingress = Ingress()
+    ingress.run(shots, inputs)
+    assert shots[0]["events"] == [(103, 1, 50)]
+    assert ingress.unattributed == [201]
+    assert ingress.stray == [250]
+    assert shots[1]["missed"]
+
+
+def test_gating_edges():
+    profile = base_profile(gate_start=100, gate_end=8192, range_end=8192)
+    snapshot = Snapshot(cfg_id=1, profile=profile, zoom=False, profile_b=False, frame_number=0, dump=False,
+                        taps=[1], centre=0, offsets=(0,) * 64, windows=None)
+    assert classify(109, 10, 0, snapshot) == "gated"
+    assert classify(110, 10, 0, snapshot) == 100 >> 3
+    assert classify(8201, 10, 0, snapshot) == 1023
+    assert classify(8202, 10, 0, snapshot) == "gated"
+    assert classify(9, 10, 0, snapshot) == "gated"
+
+
+# RECORDS
+def test_trailer_fields():
+    word = trailer_record(0x12345678, 0xAB, 256, saturated=True, profile_b=True)
+    fields = decode_trailer(word)
+    assert word >> 63 == 1
+    assert (fields["frame_number"], fields["cfg_id"], fields["point_count"]) == (0x12345678, 0xAB, 256)
+    assert fields["saturated"] and fields["profile_b"] and not fields["dump"]
+
+
+def test_point_record_layout():
+    profile = base_profile(threshold_k=0)
+    snapshot = Snapshot(cfg_id=0x5A, profile=profile, zoom=False, profile_b=False, frame_number=0, dump=False,
+                        taps=[1], centre=0, offsets=(0,) * 64, windows=None)
+    h = np.zeros(1024, dtype=np.int64)
+    h[100] = 8
+    echo = process_channel(3, h, snapshot, 21, 0, False)[0]
+    word = point_record(echo, 0x5A)
+    assert word & 0xFFFFF == ((100 * 64 + 32) << 3)
+    assert word >> 20 & 0xFFFF == 8
+    assert word >> 44 & 0x3F == 3
+    assert word >> 52 & 0xFF == 0x5A
+
+
+# DMA
+def test_rotation_example():
+    staging = {"dims": [[0, 1, 1024], [0, 1024, 64], [0, 0, 0], [0, 0, 0]],
+               "mods": [[1 | 4 << 16, 65536], [0, 0], [0, 0], [0, 0]], "count": 2 | 1 << 4}
+    assert check_load(0, staging) == 0
+    table = StreamTable(staging)
+    firsts = [table.run_pass(0x1000, 2, 65536)[0] for _ in range(5)]
+    assert firsts == [0x1000, 0x1000 + 2 * 65536, 0x1000 + 4 * 65536, 0x1000 + 6 * 65536, 0x1000]
+
+
+def test_hist_load_refusals():
+    staging = {"dims": [[0, 2, 1024], [0, 0, 0], [0, 0, 0], [0, 0, 0]], "mods": [[0, 0]] * 4, "count": 1}
+    assert check_load(0, staging) == 1
+    staging["dims"][0] = [0, 1, 4]
+    assert check_load(0, staging) == 2
+    staging["count"] = 5
+    assert check_load(0, staging) == 3
+    staging["dims"][0] = [0, 1, 8]
+    staging["count"] = 1 | 1 << 4
+    assert check_load(0, staging) == 4
+
+
+def test_seed_names_are_stable():
+    assert seed_of("coarse_basic_two_targets") == 12797368445986819302
+
+
+# ZOOM TRACKS
+def test_windowed_hit_validates_track_and_misses_expire():
+    from lrp_model.process import Echo
+    from lrp_model.zoom import Tracks
+    profile = base_profile(zoom=1, manual=1, miss_limit=1)
+    windows = ((((1, 1000), (0, 0)),) * 64)
+    snapshot = Snapshot(cfg_id=1, profile=profile, zoom=True, profile_b=False, frame_number=0, dump=False,
+                        taps=[1], centre=0, offsets=(0,) * 64, windows=windows)
+    tracks = Tracks()
+    hit = Echo(channel=4, rank=0, bin=10, delta=0, distance=(1010 * 64), intensity=1, confidence=1, windowed=True,
+               window=0, saturated=False, clamped=False)
+    tracks.apply(snapshot, [hit], [True] * 64)
+    assert tracks.tracks[4][0] == {"valid": 1, "centre": 1010, "miss": 0}
+    assert not tracks.tracks[4][1]["valid"]
+    tracks.apply(snapshot, [], [True] * 64)
+    assert tracks.tracks[4][0]["valid"] and tracks.tracks[4][0]["miss"] == 1
+    tracks.apply(snapshot, [], [True] * 64)
+    assert not tracks.tracks[4][0]["valid"]
+    auto = tracks.auto_windows(replace(profile, zoom_shift=1, range_end=2000))
+    assert auto[4] == ((0, 0), (0, 0))
+
+
+def test_auto_window_clamp():
+    from lrp_model.zoom import Tracks
+    tracks = Tracks()
+    tracks.tracks[0][0] = {"valid": 1, "centre": 100, "miss": 0}
+    tracks.tracks[0][1] = {"valid": 1, "centre": 8000, "miss": 0}
+    profile = base_profile(zoom_shift=2, range_end=8192)
+    assert tracks.auto_windows(profile)[0] == ((1, 0), (1, 8192 - 2048))

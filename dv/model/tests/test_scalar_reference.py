@@ -1,0 +1,121 @@
+import math
+from dataclasses import replace
+from fractions import Fraction
+
+import numpy as np
+import pytest
+
+from lrp_model.fixed import LOG_TABLE, round_half_away
+from lrp_model.gen import base_profile
+from lrp_model.process import Snapshot, process_channel
+
+
+# SPEC FORMULAS ONE BIN AT A TIME
+def log2_scalar(x):
+    e = x.bit_length() - 1
+    f = (x << (15 - e)) % (1 << 15)
+    k, r = f >> 7, f % 128
+    t = [int(v) for v in LOG_TABLE]
+    return e * 65536 + t[k] + (((t[k + 1] - t[k]) * r) >> 7)
+
+
+def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_window):
+    h = [int(v) for v in h]
+    windowed = any(valid for valid, _ in windows)
+    segments = [(0, 512), (512, 1024)] if windowed else [(0, 1024)]
+    clamped = False
+    if profile.pileup_enable and not windowed:
+        c = []
+        for i in range(1024):
+            low = 0 if profile.dead_time == 0 else max(0, i - profile.dead_time)
+            w = sum(h[low:i])
+            d = max(shots - w, 1)
+            e = d - h[i]
+            if e < 1:
+                e = 1
+                clamped = True
+            c.append(min((1 << 22) - 1, (shots * (log2_scalar(d) - log2_scalar(e)) * 45426 + (1 << 27)) >> 28))
+    else:
+        c = [v << 4 for v in h]
+    if not windowed:
+        a = sum(c[profile.ambient_start:profile.ambient_start + profile.ambient_length]) // profile.ambient_length
+    else:
+        span = 512 << profile.zoom_shift
+        u = sum(1 for t in range(profile.gate_start, profile.gate_end)
+                if not any(valid and start <= t < start + span for valid, start in windows))
+        if u >= 256:
+            a = min((1 << 22) - 1, (out_of_window << (4 + profile.zoom_shift)) // u)
+        else:
+            a = min(sum(c[low:low + 64]) >> 6 for w, (valid, _) in enumerate(windows) if valid
+                    for low in range(512 * w, 512 * w + 512, 64))
+    y = [0] * 1024
+    for low, high in segments:
+        for i in range(low, high):
+            total = sum(taps[j] * c[i - j] for j in range(len(taps)) if i - j >= low)
+            y[i] = max(-(1 << 31), min((1 << 31) - 1, total))
+    b = a * sum(taps)
+    sigma = math.isqrt((a * sum(t * t for t in taps)) << 4)
+    limit = b + ((profile.threshold_k * sigma) >> 4)
+    found = []
+    r = profile.nms_radius
+    for low, high in segments:
+        for i in range(low + 1, high - 1):
+            left = all(y[i] > y[j] for j in range(max(low, i - r), i))
+            right = all(y[i] >= y[j] for j in range(i + 1, min(high, i + r + 1)))
+            if left and right:
+                found.append(i)
+    found.sort(key=lambda i: (-y[i], i))
+    echoes = []
+    for i in found:
+        if len(echoes) == 4 or y[i] <= limit:
+            break
+        low, high = next(s for s in segments if s[0] <= i < s[1])
+        n = [y[j] if low <= j < high else b for j in range(i - 2, i + 3)]
+        if profile.centroid:
+            wts = [max(v - b, 0) for v in n]
+            delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), wts)), sum(wts)))
+        else:
+            delta = round_half_away(Fraction(32 * (n[3] - n[1]), 2 * n[2] - n[1] - n[3]))
+        p = i - centre
+        if windowed:
+            w = 1 if i >= 512 else 0
+            distance = windows[w][1] * 64 + (((p - 512 * w) * 64 + delta + 32) << profile.zoom_shift) + offset
+        else:
+            distance = (((p * 64) + delta + 32) << profile.bin_shift) + offset
+        distance = min(max(distance, 0), (1 << 20) - 1)
+        height = y[i] - b
+        confidence = 255 if sigma == 0 else min(255, (8 * height) // sigma)
+        echoes.append((i, delta, distance, min(65535, max(0, height) >> 4), confidence, clamped))
+    return echoes
+
+
+@pytest.mark.parametrize("seed", range(12))
+def test_vectorized_chain_matches_scalar_formulas(seed):
+    rng = np.random.default_rng(seed)
+    profile = base_profile(threshold_k=int(rng.integers(0, 120)), nms_radius=int(rng.integers(1, 5)),
+                           centroid=int(rng.integers(0, 2)), pileup_enable=int(rng.integers(0, 2)),
+                           dead_time=int(rng.integers(0, 40)), ambient_start=int(rng.integers(0, 900)),
+                           ambient_length=int(rng.integers(1, 124)))
+    taps = [int(t) for t in rng.integers(-20, 40, size=int(rng.integers(1, 17)))]
+    taps[len(taps) // 2] = 60  # one dominant positive tap, so peaks stay peaks
+    centre = int(rng.integers(0, len(taps)))
+    shots = int(rng.integers(40, 3000))
+    h = rng.poisson(rng.uniform(0.1, 4), size=1024)
+    for _ in range(3):
+        spot = int(rng.integers(2, 1020))
+        h[spot - 1:spot + 2] += rng.integers(20, 400, size=3)
+    windows = ((0, 0), (0, 0))
+    if seed % 3 == 2:
+        profile = replace(profile, zoom_shift=1)
+        windows = ((1, 100), (int(rng.integers(0, 2)), 3000))
+    if seed % 6 == 5:
+        # windows covering almost the whole gate use the block minimum instead
+        profile = replace(profile, gate_start=100, gate_end=2200)
+    snapshot = Snapshot(cfg_id=1, profile=profile, zoom=seed % 3 == 2, profile_b=False, frame_number=0,
+                        dump=False, taps=taps, centre=centre, offsets=(-7,) * 64, windows=(windows,) * 64)
+    out_of_window = int(rng.integers(0, 3000))
+    echoes = process_channel(0, h, snapshot, shots, out_of_window, False)
+    expected = reference_channel(h, snapshot.profile, taps, centre, shots, -7, windows, out_of_window)
+    assert expected, "the random histogram gave no echo, so the comparison would be empty"
+    seen = [(e.bin, e.delta, e.distance, e.intensity, e.confidence, e.clamped) for e in echoes]
+    assert seen == expected
