@@ -353,7 +353,8 @@ set). The access phase of a commit lasts exactly
 runs during the wait states. When the write completes, ``COMMIT_STATUS`` is final.
 
 - An accepted commit copies the whole shadow into the committed bank with a new ID in the cycle
-  the write completes, sets ``COMMIT_STATUS.REASON`` to 0 and raises ``IrqCommitDone``.
+  the write completes, sets ``COMMIT_STATUS.REASON``, REFUSED and PROFILE to 0 and raises
+  ``IrqCommitDone``.
 - A refused commit changes neither the committed bank nor any snapshot. It sets the reason code
   and the failing profile in ``COMMIT_STATUS`` and raises ``IrqCommitRefused``. The old
   configuration keeps running.
@@ -415,13 +416,13 @@ Each accepted commit takes a new 8-bit ID. It is the first of ``last + 1``, ``la
 (modulo 256) that equals neither the committed bank's ID nor the ID of a valid snapshot, where
 ``last`` is the previously assigned ID (0 after reset). The first commit after reset gets ID 1.
 A snapshot stays valid from its first boundary until reset, so its ID stays excluded after its
-frame completes.
+frame completes. ID 0 is issued like any other once the IDs wrap.
 An ID is therefore never reissued while a frame that uses it can still emit points.
 
 Calibration tables
 ~~~~~~~~~~~~~~~~~~
 
-Three shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. ``CAL_ADDR`` selects the table
+Three shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. Every entry resets to zero. ``CAL_ADDR`` selects the table
 and the index. A write of ``CAL_DATA`` writes the entry and then increments the index, wrapping
 at the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged. An index at or past the
 table's size addresses the entry at the index modulo the size. Table 3 does not exist. It reads
@@ -586,6 +587,8 @@ The result is clamped to 0 to 2^20 - 1.
 
 - intensity: ``min(65535, max(0, y[i] - B) >> 4)`` counts.
 - confidence: ``min(255, floor(8 * (y[i] - B) / sigma))`` in 1/8 sigma, 255 when sigma is 0.
+
+Intensity and confidence use the carried B, saturated as stated under Threshold.
 
 Zoom tracks
 -----------
