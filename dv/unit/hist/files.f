@@ -1,0 +1,11 @@
++incdir+../../../rtl
+../../../rtl/lrp_pkg.sv
+../../../rtl/lrp_ram_1r1w.sv
+../../../rtl/lrp_hist_combine.sv
+../../../rtl/lrp_hist_queue.sv
+../../../rtl/lrp_hist_xbar.sv
+../../../rtl/lrp_hist_bank.sv
+../../../rtl/lrp_hist_readout.sv
+../../../rtl/lrp_hist_ctrl.sv
+../../../rtl/lrp_hist.sv
+tb_lrp_hist.sv

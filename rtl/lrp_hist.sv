@@ -1,0 +1,352 @@
+// Histogram unit: two buffers of banked counts, updated four lanes a cycle and read out in order.
+module lrp_hist
+  import lrp_pkg::*;
+#(
+    parameter int unsigned ChannelCount = lrp_pkg::NumChannels,
+    parameter int unsigned BinCount = lrp_pkg::NumBins,
+    parameter int unsigned BankCount = lrp_pkg::NumBanks,
+    parameter int unsigned QueueDepth = 16,
+    parameter int unsigned SkidDepth = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // FRAMES
+    input logic                        boundary_i,
+    input buffer_t                     boundary_buffer_i,
+    input hist_update_t [NumLanes-1:0] updates_i,
+    input logic                        close_valid_i,
+    input frame_close_t                close_i,
+    input frame_done_t                 frame_done_i,
+
+    // STATUS AND COUNTS
+    output buffer_state_e [NumBuffers-1:0] buffer_state_o,
+    output logic                           init_done_o,
+    output shot_count_t   [NumBuffers-1:0] shots_fired_o,
+    output hist_counts_t  [NumBuffers-1:0] counts_o,
+
+    // READOUT
+    output logic          readout_valid_o,
+    input  logic          readout_ready_i,
+    output logic          dump_valid_o,
+    input  logic          dump_ready_i,
+    output readout_beat_t readout_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned ChannelBits = $clog2(ChannelCount);
+  localparam int unsigned BinBits = $clog2(BinCount);
+  localparam int unsigned BankBits = $clog2(BankCount);
+  localparam int unsigned AddrBits = ChannelBits + BinBits - BankBits;
+  localparam int unsigned Depth = 1 << AddrBits;
+  localparam int unsigned LaneIncrementBits = $clog2(NumLanes + 1);
+  localparam int unsigned IncrementBits = $clog2(2 * NumLanes + 1);
+  localparam int unsigned PushCountBits = $clog2(NumLanes + 1);
+  localparam int unsigned LostBits = $bits(counts_o[0].saturation_lost);
+  localparam int unsigned DropBits = $bits(counts_o[0].dropped);
+
+  // CONTROL
+  logic [NumBuffers-1:0] accepting;
+  logic [NumBuffers-1:0] drained_q;
+  logic readout_active;
+  logic readout_start;
+  buffer_t readout_start_buffer;
+  logic init_active;
+  logic [AddrBits-1:0] init_addr;
+
+  lrp_hist_ctrl #(
+      .Depth(Depth)
+  ) u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .boundary_i       (boundary_i),
+      .boundary_buffer_i(boundary_buffer_i),
+      .close_valid_i    (close_valid_i),
+      .close_i          (close_i),
+      .frame_done_i     (frame_done_i),
+      .drained_i        (drained_q),
+      .readout_active_i (readout_active),
+      .readout_start_o  (readout_start),
+      .readout_buffer_o (readout_start_buffer),
+      .init_active_o    (init_active),
+      .init_addr_o      (init_addr),
+      .buffer_state_o   (buffer_state_o),
+      .accepting_o      (accepting),
+      .init_done_o      (init_done_o),
+      .shots_fired_o    (shots_fired_o)
+  );
+
+  // LANE COMBINER
+  logic [NumLanes-1:0] lane_valid;
+  buffer_t [NumLanes-1:0] lane_buffer;
+  logic [NumLanes-1:0][BankBits-1:0] lane_bank;
+  logic [NumLanes-1:0][AddrBits-1:0] lane_addr;
+  logic [NumLanes-1:0][LaneIncrementBits-1:0] lane_increment;
+
+  lrp_hist_combine #(
+      .ChannelCount(ChannelCount),
+      .BinCount    (BinCount),
+      .BankCount   (BankCount)
+  ) u_combine (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .updates_i  (updates_i),
+      .accepting_i(accepting),
+      .valid_o    (lane_valid),
+      .buffer_o   (lane_buffer),
+      .bank_o     (lane_bank),
+      .addr_o     (lane_addr),
+      .increment_o(lane_increment)
+  );
+
+  // CROSSBAR AND QUEUES
+  logic [BankCount-1:0] head_valid;
+  buffer_t [BankCount-1:0] head_buffer;
+  logic [BankCount-1:0][AddrBits-1:0] head_addr;
+  logic [BankCount-1:0][LaneIncrementBits-1:0] head_increment;
+  logic [BankCount-1:0][NumBuffers-1:0][PushCountBits-1:0] push_count;
+  logic [NumBuffers-1:0][DropBits-1:0] dropped;
+
+  lrp_hist_xbar #(
+      .BankCount (BankCount),
+      .AddrBits  (AddrBits),
+      .QueueDepth(QueueDepth)
+  ) u_xbar (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .lane_valid_i    (lane_valid),
+      .lane_buffer_i   (lane_buffer),
+      .lane_bank_i     (lane_bank),
+      .lane_addr_i     (lane_addr),
+      .lane_increment_i(lane_increment),
+      .head_valid_o    (head_valid),
+      .head_buffer_o   (head_buffer),
+      .head_addr_o     (head_addr),
+      .head_increment_o(head_increment),
+      .head_ready_i    ({BankCount{1'b1}}),
+      .push_count_o    (push_count),
+      .dropped_o       (dropped)
+  );
+
+  // BANK PIPELINES AND RAMS
+  // Each buffer has its own RAMs, so the readout of a PROCESSING buffer never competes with the
+  // updates of the other buffer for a port.
+  logic [BankCount-1:0] bank_read_valid;
+  buffer_t [BankCount-1:0] bank_read_buffer;
+  logic [BankCount-1:0][AddrBits-1:0] bank_read_addr;
+  logic [BankCount-1:0] bank_write_valid;
+  buffer_t [BankCount-1:0] bank_write_buffer;
+  logic [BankCount-1:0][AddrBits-1:0] bank_write_addr;
+  logic [BankCount-1:0][CountWidth-1:0] bank_write_data;
+  logic [BankCount-1:0][NumBuffers-1:0] bank_idle;
+  logic [BankCount-1:0] bank_saturated;
+  buffer_t [BankCount-1:0] bank_saturated_buffer;
+  logic [BankCount-1:0][ChannelBits-1:0] bank_saturated_channel;
+  logic [BankCount-1:0][IncrementBits-1:0] bank_saturated_lost;
+
+  logic [NumBuffers-1:0][BankCount-1:0][CountWidth-1:0] ram_read_data;
+  logic [NumBuffers-1:0][BankCount-1:0] ram_read_enable;
+  logic [NumBuffers-1:0][BankCount-1:0][AddrBits-1:0] ram_read_addr;
+  logic [NumBuffers-1:0][BankCount-1:0] ram_write_enable;
+  logic [NumBuffers-1:0][BankCount-1:0][AddrBits-1:0] ram_write_addr;
+  logic [NumBuffers-1:0][BankCount-1:0][CountWidth-1:0] ram_write_data;
+
+  buffer_t readout_buffer;
+  logic [BankCount-1:0] readout_bank_enable;
+  logic [AddrBits-1:0] readout_addr;
+
+  for (genvar bank = 0; bank < BankCount; bank++) begin : gen_bank
+    logic [NumBuffers-1:0][CountWidth-1:0] bank_read_data;
+
+    for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : gen_read_data
+      assign bank_read_data[buffer] = ram_read_data[buffer][bank];
+    end
+
+    lrp_hist_bank #(
+        .AddrBits   (AddrBits),
+        .ChannelBits(ChannelBits),
+        .CountBits  (CountWidth),
+        .QueueDepth (QueueDepth)
+    ) u_bank (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .head_valid_i       (head_valid[bank]),
+        .head_buffer_i      (head_buffer[bank]),
+        .head_addr_i        (head_addr[bank]),
+        .head_increment_i   (head_increment[bank]),
+        .push_count_i       (push_count[bank]),
+        .idle_o             (bank_idle[bank]),
+        .read_valid_o       (bank_read_valid[bank]),
+        .read_buffer_o      (bank_read_buffer[bank]),
+        .read_addr_o        (bank_read_addr[bank]),
+        .read_data_i        (bank_read_data),
+        .write_valid_o      (bank_write_valid[bank]),
+        .write_buffer_o     (bank_write_buffer[bank]),
+        .write_addr_o       (bank_write_addr[bank]),
+        .write_data_o       (bank_write_data[bank]),
+        .saturated_o        (bank_saturated[bank]),
+        .saturated_buffer_o (bank_saturated_buffer[bank]),
+        .saturated_channel_o(bank_saturated_channel[bank]),
+        .saturated_lost_o   (bank_saturated_lost[bank])
+    );
+
+    for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : gen_ram
+      logic readout_owns;
+      assign readout_owns = readout_active && (readout_buffer == buffer_t'(buffer));
+
+      // PORT SELECTION
+      always_comb begin
+        if (init_active) begin
+          ram_read_enable[buffer][bank]  = 1'b0;
+          ram_read_addr[buffer][bank]    = init_addr;
+          ram_write_enable[buffer][bank] = 1'b1;
+          ram_write_addr[buffer][bank]   = init_addr;
+          ram_write_data[buffer][bank]   = '0;
+        end else if (readout_owns) begin
+          ram_read_enable[buffer][bank]  = readout_bank_enable[bank];
+          ram_read_addr[buffer][bank]    = readout_addr;
+          ram_write_enable[buffer][bank] = readout_bank_enable[bank];
+          ram_write_addr[buffer][bank]   = readout_addr;
+          ram_write_data[buffer][bank]   = '0;
+        end else begin
+          ram_read_enable[buffer][bank] = bank_read_valid[bank]
+              && (bank_read_buffer[bank] == buffer_t'(buffer));
+          ram_read_addr[buffer][bank] = bank_read_addr[bank];
+          ram_write_enable[buffer][bank] = bank_write_valid[bank]
+              && (bank_write_buffer[bank] == buffer_t'(buffer));
+          ram_write_addr[buffer][bank] = bank_write_addr[bank];
+          ram_write_data[buffer][bank] = bank_write_data[bank];
+        end
+      end
+
+      lrp_ram_1r1w #(
+          .Depth(Depth),
+          .Width(CountWidth)
+      ) u_ram (
+          .clk_i         (clk_i),
+          .read_enable_i (ram_read_enable[buffer][bank]),
+          .read_addr_i   (ram_read_addr[buffer][bank]),
+          .read_data_o   (ram_read_data[buffer][bank]),
+          .write_enable_i(ram_write_enable[buffer][bank]),
+          .write_addr_i  (ram_write_addr[buffer][bank]),
+          .write_data_i  (ram_write_data[buffer][bank])
+      );
+
+      `LRP_ASSERT(NoUpdateDuringReadout,
+                  readout_owns |-> !(bank_read_valid[bank] && bank_read_buffer[bank] == buffer)
+                  && !(bank_write_valid[bank] && bank_write_buffer[bank] == buffer),
+                  clk_i, rst_ni)
+      `LRP_ASSERT(NoUpdateDuringInit,
+                  init_active |-> !bank_read_valid[bank] && !bank_write_valid[bank], clk_i, rst_ni)
+    end
+  end
+
+  // DRAIN
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drained_q <= '1;
+    end else begin
+      for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+        drained_q[buffer] <= 1'b1;
+        for (int unsigned bank = 0; bank < BankCount; bank++) begin
+          if (!bank_idle[bank][buffer]) begin
+            drained_q[buffer] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // SATURATION FLAGS
+  // A channel is flagged when one of its bins lost counts, and the flag clears at the buffer's
+  // next boundary.
+  logic [NumBuffers-1:0][ChannelCount-1:0] saturated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturated_q <= '0;
+    end else begin
+      for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+        if (boundary_i && (boundary_buffer_i == buffer_t'(buffer))) begin
+          saturated_q[buffer] <= '0;
+        end
+      end
+      for (int unsigned bank = 0; bank < BankCount; bank++) begin
+        if (bank_saturated[bank]) begin
+          saturated_q[bank_saturated_buffer[bank]][bank_saturated_channel[bank]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // COUNTS
+  logic [NumBuffers-1:0][LostBits-1:0] lost_d;
+  logic [NumBuffers-1:0][LostBits-1:0] lost_q;
+
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+      lost_d[buffer] = '0;
+      for (int unsigned bank = 0; bank < BankCount; bank++) begin
+        if (bank_saturated[bank] && (bank_saturated_buffer[bank] == buffer_t'(buffer))) begin
+          lost_d[buffer] = lost_d[buffer] + LostBits'(bank_saturated_lost[bank]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= lost_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+      counts_o[buffer].dropped = dropped[buffer];
+      counts_o[buffer].saturation_lost = lost_q[buffer];
+    end
+  end
+
+  // READOUT
+  lrp_hist_readout #(
+      .ChannelCount(ChannelCount),
+      .BinCount    (BinCount),
+      .BankCount   (BankCount),
+      .SkidDepth   (SkidDepth)
+  ) u_readout (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (readout_start),
+      .start_buffer_i (readout_start_buffer),
+      .active_o       (readout_active),
+      .buffer_o       (readout_buffer),
+      .bank_enable_o  (readout_bank_enable),
+      .addr_o         (readout_addr),
+      .read_data_i    (ram_read_data),
+      .saturated_i    (saturated_q),
+      .readout_valid_o(readout_valid_o),
+      .readout_ready_i(readout_ready_i),
+      .dump_valid_o   (dump_valid_o),
+      .dump_ready_i   (dump_ready_i),
+      .readout_o      (readout_o)
+  );
+
+  // ASSERTIONS
+  for (genvar bank = 0; bank < BankCount; bank++) begin : gen_saturation_checks
+    `LRP_ASSERT(SaturationBeforeProcessing,
+                bank_saturated[bank] |-> buffer_state_o[bank_saturated_buffer[bank]]
+                inside {BufferAccumulating, BufferDraining},
+                clk_i, rst_ni)
+  end
+  `LRP_ASSERT(InitDoneHolds, init_done_o |=> init_done_o, clk_i, rst_ni)
+  `LRP_ASSERT(NoReadoutDuringInit, init_active |-> !readout_active, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(StateKnown, buffer_state_o, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(CountsKnown, counts_o, clk_i, rst_ni)
+
+  `LRP_ASSERT_INIT(GroupFitsBanks, BankCount >= BinsPerGroup)
+  `LRP_ASSERT_INIT(GeometryFitsPackage,
+                   ChannelCount <= lrp_pkg::NumChannels && BinCount <= lrp_pkg::NumBins)
+
+endmodule
