@@ -451,9 +451,11 @@ as zero and ignores writes.
 Histogram
 ---------
 
-Each buffer holds 64 x 1,024 counts of 16 bits. Four updates per cycle are sustained for any
-pattern of bins, including every event on one bin and one bin in every channel at once, so the
-histogram drops nothing at the rated input.
+Each buffer holds 64 x 1,024 counts of 16 bits. Four updates per cycle are sustained for
+uniformly random bins, for every event on one bin, and for one bin in every channel when the
+lanes carry the channels in any order that does not put four different addresses of one bank in
+every cycle. A bank serves one address per cycle, so a pattern that feeds one bank four new
+addresses in every cycle fills its queue and drops.
 
 - Same-cycle events on one buffer, channel and bin are combined into one increment.
 - An update that finds its bank queue full is dropped and counted as dropped for its frame, and
@@ -803,9 +805,10 @@ Register map
    * - 0x008
      - STATUS
      - RO
-     - 0
+     - 0x0000_00F0
      - 0 CFG_VALID, 1 RUNNING (a frame started and not yet complete), 2 HELD, 3 INIT_DONE,
-       5:4 BUFFER0_STATE, 7:6 BUFFER1_STATE (FREE 0, ACCUMULATING 1, DRAINING 2, PROCESSING 3)
+       5:4 BUFFER0_STATE, 7:6 BUFFER1_STATE (FREE 0, ACCUMULATING 1, DRAINING 2, PROCESSING 3).
+       Both buffers read PROCESSING during the init sweep.
    * - 0x00C
      - ACTIVE_ID
      - RO
