@@ -1,0 +1,232 @@
+lrp_out
+=======
+
+``lrp_out`` turns point items into records on the AXI4-Stream port, ends each frame with its
+trailer, and writes the histogram dump and the point table through the AXI4 write master. It
+reports a frame complete once the trailer has left and every write of the frame is answered.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``lrp_out_stream``
+     - point records, trailer, frame completion, two-entry output queue
+   * - ``lrp_out_slots``
+     - the 256 point slots of a frame, all ones where no echo arrived
+   * - ``lrp_out_dma``
+     - two stream paths, the shared AXI master and per-frame write accounting
+   * - ``lrp_out_path``
+     - one stream: table, modifier sequencer, address generator, packer, burst former
+   * - ``lrp_out_table``
+     - inactive and active stream table, descriptor receive and load check
+   * - ``lrp_out_modseq``
+     - each dimension's parameters after its next modifier applications, prepared ahead
+   * - ``lrp_out_agu``
+     - the address loop, one beat address per iteration, and a three-stage address adder
+   * - ``lrp_out_pack``
+     - element store and beat assembly with byte strobes
+   * - ``lrp_out_burst``
+     - burst forming, beat buffer (``lrp_ram_1r1w``, 32 x 144 bits) and burst queue
+   * - ``lrp_out_axi``
+     - address issue, write data, responses, error capture and pass abort
+
+Point stream
+------------
+
+Echo items become records in arrival order. A channel end produces no record. A frame end
+moves the frame into a waiting trailer, and the trailer is sent once every burst of the frame
+on both streams has its response. This keeps the trailer's DMA error flag final. While a
+trailer waits, the unit takes no further point items, so the next frame's records never pass
+it. ``frame_done_o`` pulses in the cycle after the trailer is accepted.
+
+When the frame's point stream is enabled, every item also drives the slot generator. Slots up
+to an echo's own slot (``channel * 4 + echo``) are filled with all ones first, a channel end
+fills its channel, and a frame end fills the rest of the 256 slots. The generator emits one
+slot per cycle and takes the next item in the cycle it finishes.
+
+DMA streams
+-----------
+
+The histogram stream takes the dump beats of frames whose snapshot has both ``dump`` and
+``dma_hist`` set. Beats of any other frame are taken at once and dropped. The point stream
+takes the slots of frames whose snapshot has ``dma_points`` set.
+
+A pass starts in the cycle the frame's first input is accepted at the unit: the first dump
+beat for the histogram stream, the first point item for the point stream. The base address is
+sampled in that cycle.
+
+Stream tables
+~~~~~~~~~~~~~
+
+Descriptor beats are written straight into the stream's inactive table. The check runs in the
+cycle after the last beat, and ``load_result_valid_o`` follows one cycle later. We decided:
+
+- An accepted load is used by the first pass that starts in the cycle of its
+  ``load_result_valid_o`` or later.
+- The first beat of a new load cancels an accepted load that has not become active, because it
+  overwrites that table. A beat in the same cycle as a pass start cancels first. A refused load
+  therefore leaves only the active table.
+- Once a pass start has claimed the waiting table, ``desc_ready_o`` stays low until the table
+  is copied, which is at most a few cycles.
+- The reasons are checked in the order NUM_DIMS, inner stride, inner size, modifier targets,
+  and the first failing one is reported. NUM_MODS above 4 is reported as a modifier target
+  fault. The inner checks look at dimension 0 only when NUM_DIMS is valid.
+- Dimensions at or above NUM_DIMS hold offset 0, stride 0 and size 1.
+- A size of 0 and a modifier count of 0 both act as 65,536.
+- Until the first accepted load, a stream runs one dimension of stride 1 and size 65,536, so it
+  writes its frame contiguously from its base.
+
+Activation resets every modifier to its loaded value and count.
+
+Address generation
+~~~~~~~~~~~~~~~~~~
+
+The loop keeps, per dimension, the term ``offset + index * stride`` and the remaining count of
+the current run, and adds one stride or reloads one prepared offset per cycle. The address
+``base + esize * sum of terms`` is formed by a three-stage adder behind the loop. With stride 1
+in dimension 0, an iteration covers the elements of the row that share one 16-byte line. The
+lane is the low bits of the term sum, so the loop never waits for the full address. The run
+length settles late in the cycle, so it is added to the low bits of the dimension 0 term only,
+and the upper bits are picked from values prepared from the registers.
+
+Modifiers are applied by ``lrp_out_modseq``. Per dimension it keeps a five-entry queue of
+the offset, stride and size that follow the next applications. Each entry comes from the
+modifiers' running displacements through a three-stage adder tree. A rollover takes the head
+of its dimension's queue in the same cycle, so back-to-back rollovers of one dimension run at
+one iteration per cycle. ``AGE_HIGHER`` counts cycles in which the loop had room but an
+empty queue held it. The tests read it back as zero, including a pattern whose two inner
+dimensions wrap on every iteration.
+
+We apply a modifier each time its dimension wraps. The outermost dimension's modifiers are
+applied exactly once per pass: when the pattern ends, or at the frame's end if the pattern is
+longer. A pattern shorter than the frame ends its pass, and the packer drops the rest of the
+frame's elements.
+
+Bursts and responses
+~~~~~~~~~~~~~~~~~~~~
+
+A burst is closed when the next beat does not continue it, when it reaches 16 beats or a 4 KB
+boundary, or when its pass ends. A closed burst goes to the stream's burst queue. Bursts are
+issued in queue order with round-robin between the streams, and the write data for a burst may
+start before its address is accepted. The response tracker allows eight bursts outstanding.
+
+On SLVERR or DECERR the unit:
+
+- pulses ``dma_error_o`` for every such response, and ``lrp_regs`` keeps the first;
+- marks the stream's pass on that buffer aborted, until the frame completes;
+- retires queued bursts of the aborted pass without issuing them, and drops later beats of the
+  pass as they arrive, without waiting for buffer space;
+- keeps the address generator and packer running, so the modifier state ends as after a
+  complete pass;
+- sets the frame's DMA error flag for its trailer and ``frame_done_o``.
+
+Throughput
+----------
+
+With rows aligned to 16-byte lines, a dump frame of 16,384 beats offered every cycle took
+16,388 to 16,394 cycles with the AXI slave always ready and responses up to 60 cycles late.
+The test allows 64 cycles above 16,384 for pipeline fill.
+
+Rows of eight elements that start in the middle of a line need two beats and usually two
+bursts each. One beat per cycle is then needed on W, and eight outstanding bursts sustain that
+only when responses return within about 16 cycles. With responses up to 60 cycles late, such a
+dump took about 53,000 cycles. The load check of the interface specification accepts this
+pattern, so the ``throughput_short_rows`` test fails.
+
+Synthesis
+---------
+
+The unit alone was synthesized for the ASAP7 slow corner at 333.33 MHz with the block's
+constraints, before placement and with ideal clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cells
+     - registers
+     - beat buffer macros
+     - worst slack
+   * - 48,198
+     - 12,584
+     - six 128 x 64 register files
+     - +175 ps
+
+Verification
+------------
+
+``dv/unit/out/tb_lrp_out.sv`` holds a model of the stream tables written from the interface
+specification. It walks each pass index by index, computes every effective parameter as the
+loaded value plus the application count times the displacement, and forms beats and greedy
+bursts from the element sequence. The AXI memory model checks held payloads, AWSIZE, AWBURST,
+AWLEN, WLAST position, 4 KB boundaries, at most eight outstanding bursts, and every beat's data
+and strobes against the model. It answers after random delays and injects one SLVERR or DECERR
+where a test asks. Records, trailers and ``frame_done_o`` are compared field by field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``rotation``
+     - four-slot rotation over six dump frames, slot contents checked
+   * - ``short_long``
+     - histogram pattern shorter than the frame with rows off the line grid, point pattern
+       longer than the frame with a modifier on its outer dimension
+   * - ``load_race``
+     - loads whose result lands around a pass start, one or two loads back to back; both
+       outcomes and a cancel in the start cycle must occur
+   * - ``refused``
+     - histogram loads refused for stride 2, size 4, target 0 and five dimensions, old
+       rotation kept
+   * - ``slverr``
+     - SLVERR in the middle of a dump, later frames checked in their slots
+   * - ``decerr_points``
+     - DECERR on the point stream
+   * - ``empty``
+     - frames without points, streams disabled
+   * - ``age``
+     - point pattern whose two inner dimensions wrap on every iteration, AGE counters
+   * - ``random``
+     - random tables, loads, enables and backpressure, one random failing line
+   * - ``reset``
+     - reset in the middle of a dump, then three frames from the default tables
+   * - ``throughput``
+     - dump rate with aligned rows
+   * - ``throughput_short_rows``
+     - dump rate with eight-element rows off the line grid (fails, see Throughput)
+
+Every test ends by checking that each expected burst was written or belonged to an aborted
+pass, that the memory is idle, that ``AGE_LOWER`` equals the model's beat count and that
+``AGE_HIGHER`` is zero.
+
+``formal/dma`` checks the burst formers and the AXI master together in a small instance:
+bursts of up to four beats, an eight-beat buffer, two queued bursts per stream, two bursts
+outstanding and 16-bit data. Every response is OKAY, and input lines stay within eight lines
+either side of a 4 KB boundary. Each beat carries its stream and sequence number, and the
+harness asserts that write data leaves in sequence per stream, that each burst's beat count
+equals AWLEN + 1, that no burst is longer than four beats or crosses 4 KB, and that no stream
+sends more beats than it wrote.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - engine
+     - depth
+     - result
+   * - ``bmc``
+     - ``abc bmc3``
+     - 16 cycles from reset, bounded
+     - PASS in about 5 minutes
+   * - ``cover``
+     - ``smtbmc yices``
+     - 14
+     - every cover point reached by step 12
+
+An unbounded ``abc pdr`` run did not decide within 25 minutes, so the proof stays bounded.
+``tb_lrp_out_dma_formal.sv`` runs the same properties as concurrent assertions under random
+traffic for 40,000 cycles with a reset in the middle.

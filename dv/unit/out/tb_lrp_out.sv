@@ -1,0 +1,1430 @@
+// Unit testbench of lrp_out with a stream-table model and an AXI4 write memory.
+`timescale 1ns / 1ps
+
+module tb_lrp_out;
+  import lrp_pkg::*;
+
+  localparam int unsigned HistElems = NumChannels * NumBins;
+  localparam int unsigned PointElems = NumChannels * NumEchoes;
+  localparam int unsigned GroupsPerChannel = NumBins / BinsPerGroup;
+  localparam int unsigned MaxFrames = 16;
+  localparam int unsigned WatchdogCycles = 4_000_000;
+  localparam logic [31:0] HistBase = 32'h1000_0000;
+  localparam logic [31:0] PointsBase = 32'h4000_0000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1.5 clk = ~clk;
+
+  // DUT PORTS
+  snapshot_t [NumBuffers-1:0] snapshots;
+  frame_flags_t [NumBuffers-1:0] frame_flags;
+  logic point_valid;
+  logic point_ready;
+  point_item_t point;
+  logic dump_valid;
+  logic dump_ready;
+  readout_beat_t dump;
+  frame_done_t frame_done;
+  dma_ctrl_t dma_ctrl;
+  logic desc_valid;
+  logic desc_ready;
+  dma_desc_t desc;
+  logic load_result_valid;
+  dma_load_result_t load_result;
+  dma_error_t dma_error;
+  logic [AgeCounterWidth-1:0] age_lower_hist;
+  logic [AgeCounterWidth-1:0] age_higher_hist;
+  logic [AgeCounterWidth-1:0] age_lower_points;
+  logic [AgeCounterWidth-1:0] age_higher_points;
+  logic tvalid;
+  logic tready;
+  logic [StreamDataWidth-1:0] tdata;
+  logic tlast;
+  logic awvalid;
+  logic awready;
+  logic [AxiAddrWidth-1:0] awaddr;
+  logic [AxiLenWidth-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic wvalid;
+  logic wready;
+  logic [AxiDataWidth-1:0] wdata;
+  logic [AxiStrbWidth-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [1:0] bresp;
+
+  lrp_out dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .snapshots_i        (snapshots),
+      .frame_flags_i      (frame_flags),
+      .point_valid_i      (point_valid),
+      .point_ready_o      (point_ready),
+      .point_i            (point),
+      .dump_valid_i       (dump_valid),
+      .dump_ready_o       (dump_ready),
+      .dump_i             (dump),
+      .frame_done_o       (frame_done),
+      .dma_ctrl_i         (dma_ctrl),
+      .desc_valid_i       (desc_valid),
+      .desc_ready_o       (desc_ready),
+      .desc_i             (desc),
+      .load_result_valid_o(load_result_valid),
+      .load_result_o      (load_result),
+      .dma_error_o        (dma_error),
+      .age_lower_hist_o   (age_lower_hist),
+      .age_higher_hist_o  (age_higher_hist),
+      .age_lower_points_o (age_lower_points),
+      .age_higher_points_o(age_higher_points),
+      .m_axis_tvalid_o    (tvalid),
+      .m_axis_tready_i    (tready),
+      .m_axis_tdata_o     (tdata),
+      .m_axis_tlast_o     (tlast),
+      .m_axi_awvalid_o    (awvalid),
+      .m_axi_awready_i    (awready),
+      .m_axi_awaddr_o     (awaddr),
+      .m_axi_awlen_o      (awlen),
+      .m_axi_awsize_o     (awsize),
+      .m_axi_awburst_o    (awburst),
+      .m_axi_wvalid_o     (wvalid),
+      .m_axi_wready_i     (wready),
+      .m_axi_wdata_o      (wdata),
+      .m_axi_wstrb_o      (wstrb),
+      .m_axi_wlast_o      (wlast),
+      .m_axi_bvalid_i     (bvalid),
+      .m_axi_bready_o     (bready),
+      .m_axi_bresp_i      (bresp)
+  );
+
+  // BOOKKEEPING
+  string test_name;
+  int unsigned seed;
+  int checks = 0;
+  int failures = 0;
+  longint unsigned cycle = 0;
+  bit kill = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      // Reported here and raised as an error at the end, so that every run prints its summary
+      $display("ERROR: check failed at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // BACKPRESSURE SETTINGS, percent ready
+  int tready_pct = 70;
+  int awready_pct = 60;
+  int wready_pct = 70;
+  int b_latency_max = 40;
+  int dump_gap_pct = 10;
+  int point_gap_pct = 30;
+
+  function automatic bit chance(int pct);
+    return ($urandom_range(99) < pct);
+  endfunction
+
+  // STREAM TABLE MODEL
+  typedef struct {
+    logic [31:0] offset;
+    logic [31:0] stride;
+    logic [15:0] size;
+  } mdim_t;
+
+  typedef struct {
+    bit          valid;
+    int          target;
+    int          param;
+    bit          subtract;
+    logic [31:0] displacement;
+    logic [15:0] count;
+  } mmod_t;
+
+  typedef struct {
+    mdim_t dims[4];
+    mmod_t mods[4];
+    int    num_dims;
+    int    num_mods;
+  } mtable_t;
+
+  mtable_t active_table[2];
+  mtable_t pending_table[2];
+  bit pending_valid[2];
+  mtable_t receive_table[2];
+  int unsigned applied[2][4];
+  longint unsigned model_iterations[2];
+  int activations_new = 0;
+  int activations_old_race = 0;
+  int race_cancel_seen = 0;
+
+  function automatic mtable_t default_table();
+    mtable_t t;
+    for (int d = 0; d < 4; d++) begin
+      t.dims[d].offset = 0;
+      t.dims[d].stride = 0;
+      t.dims[d].size = 1;
+      t.mods[d].valid = 0;
+      t.mods[d].target = 0;
+      t.mods[d].param = 0;
+      t.mods[d].subtract = 0;
+      t.mods[d].displacement = 0;
+      t.mods[d].count = 1;
+    end
+    t.dims[0].stride = 1;
+    t.dims[0].size = 0;
+    t.num_dims = 1;
+    t.num_mods = 0;
+    return t;
+  endfunction
+
+  function automatic void model_reset();
+    for (int s = 0; s < 2; s++) begin
+      active_table[s] = default_table();
+      pending_valid[s] = 0;
+      model_iterations[s] = 0;
+      for (int m = 0; m < 4; m++) applied[s][m] = 0;
+    end
+  endfunction
+
+  function automatic longint unsigned count_of(logic [15:0] count);
+    return (count == 0) ? 65536 : count;
+  endfunction
+
+  // Parameter of one dimension after the applications recorded so far
+  function automatic logic [31:0] effective(int s, int d, int p);
+    logic [63:0] value;
+    value = (p == 0) ? active_table[s].dims[d].offset :
+        (p == 1) ? active_table[s].dims[d].stride : {16'h0, active_table[s].dims[d].size};
+    for (int m = 0; m < 4; m++) begin
+      mmod_t md = active_table[s].mods[m];
+      if (md.valid && m < active_table[s].num_mods && md.target == d && md.param == p) begin
+        logic [63:0] delta;
+        delta = 64'(applied[s][m]) * 64'(md.displacement);
+        value = md.subtract ? value - delta : value + delta;
+      end
+    end
+    return value[31:0];
+  endfunction
+
+  function automatic longint unsigned effective_size(int s, int d);
+    logic [15:0] size16;
+    size16 = effective(s, d, 2) & 32'hFFFF;
+    return (size16 == 0) ? 65536 : size16;
+  endfunction
+
+  function automatic void apply_mods(int s, int d);
+    for (int m = 0; m < 4; m++) begin
+      mmod_t md = active_table[s].mods[m];
+      if (md.valid && m < active_table[s].num_mods && md.target == d) begin
+        applied[s][m] = (longint'(applied[s][m]) + 1 == count_of(md.count)) ? 0 : applied[s][m] + 1;
+      end
+    end
+  endfunction
+
+  // EXPECTED BURSTS
+  class exp_burst;
+    int stream;
+    int frame;
+    int pass_id;
+    logic [31:0] addr;
+    int len;
+    logic [AxiDataWidth-1:0] data[16];
+    logic [AxiStrbWidth-1:0] strb[16];
+  endclass
+
+  exp_burst exp_q[2][$];
+  bit pass_aborted[2][int];
+  int pass_count[2];
+  bit frame_dma_error[MaxFrames];
+
+  typedef struct {
+    logic [27:0] line;
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+  } mbeat_t;
+
+  // Frame contents
+  logic [15:0] hist_values[MaxFrames][];
+  logic [63:0] slot_values[MaxFrames][];
+
+  // One pass of stream s over frame k, walked index by index as the stream table describes it
+  function automatic void model_pass(int s, int k, logic [31:0] base);
+    automatic int esize = (s == 0) ? 2 : 8;
+    automatic int lanes = 16 / esize;
+    automatic int elements = (s == 0) ? HistElems : PointElems;
+    automatic int outer = active_table[s].num_dims - 1;
+    longint unsigned index[4];
+    mbeat_t beats[$];
+    mbeat_t beat;
+    automatic bit beat_open = 0;
+    automatic int row = 0;
+    automatic int beat_row = -1;
+    automatic bit beat_unit = 0;
+    automatic int pass_id = pass_count[s]++;
+    exp_burst burst;
+
+    pass_aborted[s][pass_id] = 0;
+    for (int d = 0; d < 4; d++) index[d] = 0;
+
+    for (int e = 0; e < elements; e++) begin
+      logic [63:0] sum = 0;
+      logic [31:0] address;
+      logic [63:0] value;
+      bit unit;
+      bit carry;
+      int lane;
+      for (int d = 0; d <= outer; d++) begin
+        sum = sum + 64'(effective(s, d, 0)) + 64'(index[d]) * 64'(effective(s, d, 1));
+      end
+      address = base + 32'(sum) * esize;
+      value = (s == 0) ? 64'(hist_values[k][e]) : slot_values[k][e];
+      unit = (effective(s, 0, 1) == 32'd1);
+      lane = (address[3:0]) / esize;
+
+      if (!(beat_open && unit && beat_unit && beat_row == row && beat.line == address[31:4])) begin
+        if (beat_open) beats.push_back(beat);
+        beat_open = 1;
+        beat.line = address[31:4];
+        beat.data = '0;
+        beat.strb = '0;
+        beat_row  = row;
+        beat_unit = unit;
+      end
+      for (int b = 0; b < esize; b++) begin
+        beat.data[(lane*esize+b)*8+:8] = value[b*8+:8];
+        beat.strb[lane*esize+b] = 1'b1;
+      end
+
+      // Advance the index vector, applying modifiers on each dimension that wraps
+      carry = 1;
+      for (int d = 0; d <= outer && carry; d++) begin
+        index[d]++;
+        if (index[d] == effective_size(s, d)) begin
+          index[d] = 0;
+          apply_mods(s, d);
+          if (d == 0) row++;
+        end else begin
+          carry = 0;
+        end
+      end
+      if (carry) begin
+        break;
+      end
+      if (e == elements - 1) begin
+        apply_mods(s, outer);
+      end
+    end
+    if (beat_open) beats.push_back(beat);
+    model_iterations[s] += beats.size();
+
+    // Greedy bursts of consecutive lines within one 4 KB page
+    burst = null;
+    foreach (beats[i]) begin
+      if (burst != null && beats[i].line == 28'(burst.addr[31:4] + burst.len + 1) &&
+          burst.len < 15 && beats[i].line[7:0] != 0) begin
+        burst.len++;
+      end else begin
+        if (burst != null) exp_q[s].push_back(burst);
+        burst = new();
+        burst.stream = s;
+        burst.frame = k;
+        burst.pass_id = pass_id;
+        burst.addr = {beats[i].line, 4'h0};
+        burst.len = 0;
+      end
+      burst.data[burst.len] = beats[i].data;
+      burst.strb[burst.len] = beats[i].strb;
+    end
+    if (burst != null) exp_q[s].push_back(burst);
+  endfunction
+
+  // LOAD CHECK MODEL
+  function automatic dma_reason_e expected_reason(int s, mtable_t t);
+    automatic bit target_bad = (t.num_mods > 4);
+    for (int m = 0; m < 4; m++) begin
+      if (t.mods[m].valid) begin
+        if (t.mods[m].target >= t.num_dims) target_bad = 1;
+        if (s == 0 && t.mods[m].target == 0) target_bad = 1;
+      end
+    end
+    if (t.num_dims < 1 || t.num_dims > 4) return DmaReasonDims;
+    if (s == 0 && t.dims[0].stride != 32'd1) return DmaReasonInnerStride;
+    if (s == 0 && t.dims[0].size < 8) return DmaReasonInnerSize;
+    if (target_bad) return DmaReasonModTarget;
+    return DmaReasonNone;
+  endfunction
+
+  // FRAMES
+  typedef struct {
+    cfg_id_t cfg_id;
+    logic profile_b;
+    logic dump;
+    logic dma_hist;
+    logic dma_points;
+    frame_flags_t flags;
+    int echo_count[NumChannels];
+  } frame_cfg_t;
+
+  frame_cfg_t frames[MaxFrames];
+  point_item_t echoes[MaxFrames][NumChannels][NumEchoes];
+  int num_frames;
+  bit started[MaxFrames];
+  bit dump_released[MaxFrames];
+  int dump_beats_sent[MaxFrames];
+  longint unsigned dump_first_cycle[MaxFrames];
+  int dump_cycles[MaxFrames];
+  localparam int unsigned DumpSlackCycles = 64;
+  bit dump_finished[MaxFrames];
+  bit done_seen[MaxFrames];
+  bit trailer_seen[MaxFrames];
+  int next_trailer_frame;
+  int next_done_frame;
+  int release_delay[MaxFrames];
+  bit race_load[MaxFrames];
+  bit race_twice[MaxFrames];
+  logic [63:0] expected_stream[$];
+  int expected_stream_frame[$];
+
+  function automatic point_record_t make_record(int k, point_item_t it);
+    point_record_t r;
+    r = '0;
+    r.windowed = it.windowed;
+    r.pileup_clamped = it.pileup_clamped;
+    r.saturated = it.saturated;
+    r.cfg_id = frames[k].cfg_id;
+    r.echo = it.echo;
+    r.channel = it.channel;
+    r.confidence = it.confidence;
+    r.intensity = it.intensity;
+    r.distance = it.distance;
+    return r;
+  endfunction
+
+  function automatic void prepare_frame(int k, int max_echoes, int echo_pct);
+    hist_values[k] = new[HistElems];
+    slot_values[k] = new[PointElems];
+    for (int i = 0; i < HistElems; i++) hist_values[k][i] = 16'($urandom);
+    for (int i = 0; i < PointElems; i++) slot_values[k][i] = '1;
+    frames[k].cfg_id = 8'(k * 7 + 3);
+    frames[k].profile_b = k[0];
+    frames[k].flags = frame_flags_t'($urandom_range(7));
+    for (int c = 0; c < NumChannels; c++) begin
+      automatic int n = 0;
+      if (max_echoes > 0 && chance(echo_pct)) n = $urandom_range(max_echoes, 1);
+      frames[k].echo_count[c] = n;
+      for (int e = 0; e < n; e++) begin
+        point_item_t it;
+        it = '0;
+        it.kind = ItemEcho;
+        it.buffer = buffer_t'(k % 2);
+        it.channel = channel_t'(c);
+        it.echo = echo_t'(e);
+        it.distance = distance_t'($urandom);
+        it.intensity = 16'($urandom);
+        it.confidence = 8'($urandom);
+        it.windowed = 1'($urandom);
+        it.window = 1'($urandom);
+        it.saturated = 1'($urandom);
+        it.pileup_clamped = 1'($urandom);
+        it.echo_count = 3'(n);
+        echoes[k][c][e] = it;
+        slot_values[k][c*4+e] = make_record(k, it);
+      end
+    end
+  endfunction
+
+  // DESCRIPTOR DRIVER
+  task automatic load(int s, mtable_t t, int gap_pct);
+    for (int i = 0; i < 4; i++) begin
+      dma_desc_t d;
+      while (gap_pct > 0 && chance(gap_pct)) @(negedge clk);
+      d = '0;
+      d.stream = dma_stream_e'(s);
+      d.index = 2'(i);
+      d.dim_valid = (i < t.num_dims);
+      d.dim.offset = t.dims[i].offset;
+      d.dim.stride = t.dims[i].stride;
+      d.dim.size = t.dims[i].size;
+      d.mod_valid = (i < t.num_mods);
+      d.mod.target = 2'(t.mods[i].target);
+      d.mod.param = dma_param_e'(t.mods[i].param);
+      d.mod.subtract = t.mods[i].subtract;
+      d.mod.displacement = t.mods[i].displacement;
+      d.mod.count = t.mods[i].count;
+      d.last = (i == 3);
+      d.num_dims = 3'(t.num_dims);
+      d.num_mods = 3'(t.num_mods);
+      desc_valid = 1'b1;
+      desc = d;
+      #0.1;
+      while (!desc_ready && !kill) begin
+        @(negedge clk);
+        #0.1;
+      end
+      @(negedge clk);
+      desc_valid = 1'b0;
+      if (kill) return;
+    end
+    while (!load_result_valid && !kill) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // DESCRIPTOR AND PASS MONITOR
+  int load_results_seen = 0;
+  int load_refusals_seen = 0;
+  bit hist_frame_open;
+  bit points_frame_open;
+
+  always @(posedge clk) begin
+    if (rst_n && !kill) begin
+      // Load results come first, then cancelling beats, then pass starts, as in one cycle
+      if (load_result_valid) begin
+        automatic int s = int'(load_result.stream);
+        automatic dma_reason_e reason = expected_reason(s, receive_table[s]);
+        load_results_seen++;
+        check(load_result.refused == (reason != DmaReasonNone) && load_result.reason == reason,
+              $sformatf(
+              "load result stream %0d refused %0d reason %0d, expected reason %0d",
+              s,
+              load_result.refused,
+              load_result.reason,
+              reason
+              ));
+        if (reason == DmaReasonNone) begin
+          pending_table[s] = receive_table[s];
+          pending_valid[s] = 1;
+        end else begin
+          load_refusals_seen++;
+        end
+      end
+      if (desc_valid && desc_ready) begin
+        automatic int s = int'(desc.stream);
+        automatic int i = int'(desc.index);
+        if (pending_valid[s] && s == 0 && dump_valid && dump_ready && !hist_frame_open &&
+            frames[buffer_frame[dump.buffer]].dump && frames[buffer_frame[dump.buffer]].dma_hist) begin
+          race_cancel_seen++;
+        end
+        pending_valid[s] = 0;
+        receive_table[s].dims[i].offset = desc.dim.offset;
+        receive_table[s].dims[i].stride = desc.dim.stride;
+        receive_table[s].dims[i].size = desc.dim.size;
+        if (!desc.dim_valid) begin
+          receive_table[s].dims[i].offset = 0;
+          receive_table[s].dims[i].stride = 0;
+          receive_table[s].dims[i].size   = 1;
+        end
+        receive_table[s].mods[i].valid = desc.mod_valid;
+        receive_table[s].mods[i].target = int'(desc.mod.target);
+        receive_table[s].mods[i].param = int'(desc.mod.param);
+        receive_table[s].mods[i].subtract = desc.mod.subtract;
+        receive_table[s].mods[i].displacement = desc.mod.displacement;
+        receive_table[s].mods[i].count = desc.mod.count;
+        if (desc.last) begin
+          receive_table[s].num_dims = int'(desc.num_dims);
+          receive_table[s].num_mods = int'(desc.num_mods);
+        end
+      end
+      if (dump_valid && dump_ready) begin
+        automatic int k = buffer_frame[dump.buffer];
+        if (frames[k].dump && frames[k].dma_hist && !hist_frame_open) begin
+          start_pass(0, k, dma_ctrl.hist_base);
+        end
+        if (frames[k].dump && frames[k].dma_hist) hist_frame_open = !dump.last_in_frame;
+      end
+      if (point_valid && point_ready) begin
+        automatic int k = buffer_frame[point.buffer];
+        if (frames[k].dma_points && !points_frame_open) begin
+          start_pass(1, k, dma_ctrl.points_base);
+        end
+        if (frames[k].dma_points) points_frame_open = (point.kind != ItemFrameEnd);
+      end
+    end
+  end
+
+  int buffer_frame[NumBuffers];
+
+  function automatic void start_pass(int s, int k, logic [31:0] base);
+    if (pending_valid[s]) begin
+      active_table[s]  = pending_table[s];
+      pending_valid[s] = 0;
+      for (int m = 0; m < 4; m++) applied[s][m] = 0;
+      if (race_load[k] && s == 0) activations_new++;
+    end else if (race_load[k] && s == 0) begin
+      activations_old_race++;
+    end
+    model_pass(s, k, {base[31:4], 4'h0});
+  endfunction
+
+  // FRAME STARTER
+  task automatic frame_starter();
+    for (int k = 0; k < num_frames && !kill; k++) begin
+      int b = k % 2;
+      while (!kill && k >= 2 && !done_seen[k-2]) @(negedge clk);
+      if (kill) return;
+      snapshots[b].valid = 1'b1;
+      snapshots[b].cfg_id = frames[k].cfg_id;
+      snapshots[b].profile_b = frames[k].profile_b;
+      snapshots[b].frame_number = 32'(k + 100);
+      snapshots[b].dump = frames[k].dump;
+      snapshots[b].dma_hist = frames[k].dma_hist;
+      snapshots[b].dma_points = frames[k].dma_points;
+      frame_flags[b] = frames[k].flags;
+      buffer_frame[b] = k;
+      @(negedge clk);
+      started[k] = 1;
+      frame_hook(k);
+      if (!race_load[k]) dump_released[k] = 1;
+    end
+  endtask
+
+  // Per-test actions at a frame start, such as loads
+  mtable_t hook_table[MaxFrames][2];
+  bit hook_load[MaxFrames][2];
+
+  task automatic frame_hook(int k);
+    for (int s = 0; s < 2; s++) begin
+      if (hook_load[k][s]) begin
+        if (race_load[k] && s == 0) begin
+          while (!kill && k > 0 && !dump_finished[k-1]) @(negedge clk);
+          fork
+            begin
+              load(s, hook_table[k][s], 0);
+              // A second load right behind the first cancels it with its first beat
+              if (race_twice[k]) begin
+                mtable_t t = hook_table[k][s];
+                t.mods[0].displacement = t.mods[0].displacement + 32'h100;
+                t.dims[0].offset = t.dims[0].offset + 16;
+                load(s, t, 0);
+              end
+            end
+            begin
+              repeat (release_delay[k]) @(negedge clk);
+              dump_released[k] = 1;
+            end
+          join
+        end else begin
+          load(s, hook_table[k][s], 30);
+        end
+      end
+    end
+  endtask
+
+  // DUMP DRIVER
+  task automatic dump_driver();
+    for (int k = 0; k < num_frames && !kill; k++) begin
+      while (!kill && !(dump_released[k] && (k == 0 || dump_finished[k-1]))) @(negedge clk);
+      for (int c = 0; c < NumChannels && !kill; c++) begin
+        for (int g = 0; g < GroupsPerChannel && !kill; g++) begin
+          readout_beat_t beat;
+          while (chance(dump_gap_pct)) @(negedge clk);
+          beat = '0;
+          beat.buffer = buffer_t'(k % 2);
+          beat.channel = channel_t'(c);
+          beat.group = group_t'(g);
+          for (int i = 0; i < BinsPerGroup; i++) begin
+            beat.counts[i] = hist_values[k][c*NumBins+g*BinsPerGroup+i];
+          end
+          beat.last_in_channel = (g == GroupsPerChannel - 1);
+          beat.last_in_frame = beat.last_in_channel && (c == NumChannels - 1);
+          dump_valid = 1'b1;
+          dump = beat;
+          if (c == 0 && g == 0) dump_first_cycle[k] = cycle;
+          #0.1;
+          while (!dump_ready && !kill) begin
+            @(negedge clk);
+            #0.1;
+          end
+          @(negedge clk);
+          dump_valid = 1'b0;
+          dump_beats_sent[k]++;
+        end
+      end
+      dump_finished[k] = 1;
+      dump_cycles[k]   = int'(cycle - dump_first_cycle[k]);
+    end
+  endtask
+
+  // POINT DRIVER
+  task automatic send_item(point_item_t it);
+    while (chance(point_gap_pct)) @(negedge clk);
+    point_valid = 1'b1;
+    point = it;
+    #0.1;
+    while (!point_ready && !kill) begin
+      @(negedge clk);
+      #0.1;
+    end
+    @(negedge clk);
+    point_valid = 1'b0;
+  endtask
+
+  task automatic point_driver();
+    for (int k = 0; k < num_frames && !kill; k++) begin
+      point_item_t it;
+      while (!kill && !(dump_beats_sent[k] > 0 && (k == 0 || trailer_queued(
+          k - 1
+      )))) begin
+        @(negedge clk);
+      end
+      for (int c = 0; c < NumChannels && !kill; c++) begin
+        while (!kill && dump_beats_sent[k] < (c + 1) * GroupsPerChannel) @(negedge clk);
+        for (int e = 0; e < frames[k].echo_count[c] && !kill; e++) begin
+          send_item(echoes[k][c][e]);
+        end
+        it = '0;
+        it.kind = ItemChannelEnd;
+        it.buffer = buffer_t'(k % 2);
+        it.channel = channel_t'(c);
+        it.echo_count = 3'(frames[k].echo_count[c]);
+        if (!kill) send_item(it);
+      end
+      it = '0;
+      it.kind = ItemFrameEnd;
+      it.buffer = buffer_t'(k % 2);
+      if (!kill) send_item(it);
+      points_sent_frames++;
+    end
+  endtask
+
+  int points_sent_frames = 0;
+
+  function automatic bit trailer_queued(int k);
+    return points_sent_frames > k;
+  endfunction
+
+  // POINT STREAM CHECK
+  int expected_points[MaxFrames];
+  int frame_records_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && !kill) begin
+      tready <= chance(tready_pct);
+      if (tvalid && tready) begin
+        automatic int k = next_trailer_frame;
+        if (k >= num_frames) begin
+          check(0, "stream record after the last frame");
+        end else if (!tlast) begin
+          int c;
+          int e;
+          automatic point_record_t r = point_record_t'(tdata);
+          c = int'(r.channel);
+          e = int'(r.echo);
+          check(tdata == 64'(make_record(k, echoes[k][c][e])) && e < frames[k].echo_count[c],
+                $sformatf("frame %0d record %h unexpected", k, tdata));
+          check(frame_records_seen == record_index(k, c, e), $sformatf(
+                "frame %0d record for channel %0d echo %0d out of order", k, c, e));
+          frame_records_seen++;
+        end else begin
+          logic [63:0] t;
+          t = '0;
+          t[63] = 1'b1;
+          t[31:0] = 32'(k + 100);
+          t[39:32] = frames[k].cfg_id;
+          t[48:40] = 9'(total_points(k));
+          t[49] = frames[k].flags.dropped;
+          t[50] = frames[k].flags.saturated;
+          t[51] = frames[k].flags.ingress_error;
+          t[52] = frames[k].profile_b;
+          t[53] = frames[k].dump;
+          t[54] = frame_dma_error[k];
+          check(tdata == 64'(t), $sformatf("frame %0d trailer %h, expected %h", k, tdata, t));
+          check(frame_records_seen == total_points(k), $sformatf(
+                "frame %0d trailer after %0d of %0d records", k, frame_records_seen, total_points(k)
+                ));
+          check(frame_bursts_left(k) == 0, $sformatf(
+                "frame %0d trailer with %0d bursts unanswered", k, frame_bursts_left(k)));
+          trailer_seen[k] = 1;
+          frame_records_seen = 0;
+          next_trailer_frame++;
+        end
+      end
+      if (frame_done.valid) begin
+        automatic int k = next_done_frame;
+        check(
+            k < num_frames && trailer_seen[k] && frame_done.buffer == buffer_t'(k % 2) &&
+                  frame_done.point_count == 9'(total_points(
+            k)) && frame_done.dma_error == frame_dma_error[k], $sformatf(
+            "frame done %0d buffer %0d count %0d error %0d",
+            k,
+            frame_done.buffer,
+            frame_done.point_count,
+            frame_done.dma_error
+            ));
+        done_seen[k] = 1;
+        next_done_frame++;
+      end
+    end else begin
+      tready <= 1'b0;
+    end
+  end
+
+  function automatic int total_points(int k);
+    int n = 0;
+    for (int c = 0; c < NumChannels; c++) n += frames[k].echo_count[c];
+    return n;
+  endfunction
+
+  function automatic int record_index(int k, int c, int e);
+    int n = 0;
+    for (int i = 0; i < c; i++) n += frames[k].echo_count[i];
+    return n + e;
+  endfunction
+
+  // AXI4 WRITE MEMORY
+  typedef struct {
+    logic [31:0] addr;
+    int          len;
+  } aw_t;
+
+  typedef struct {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic                    last;
+  } w_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [1:0]      resp;
+    int              stream;
+    int              frame;
+    logic [31:0]     addr;
+  } b_t;
+
+  aw_t aw_q[$];
+  w_t w_q[$];
+  b_t b_q[$];
+  int outstanding = 0;
+  int w_beats_in_burst = 0;
+  logic [31:0] bad_lo = '1;
+  logic [31:0] bad_hi = '1;
+  logic [1:0] bad_resp = 2'b10;
+  int errors_returned = 0;
+  int bursts_checked = 0;
+  dma_error_t expected_errors[$];
+  logic [7:0] memory[logic [31:0]];
+
+  function automatic int frame_bursts_left(int k);
+    int n = 0;
+    for (int s = 0; s < 2; s++) begin
+      foreach (exp_q[s][i]) begin
+        if (exp_q[s][i].frame == k && !pass_aborted[s][exp_q[s][i].pass_id]) n++;
+      end
+    end
+    foreach (b_q[i]) if (b_q[i].frame == k) n++;
+    return n;
+  endfunction
+
+  // Protocol: payload held while waiting
+  logic aw_wait_q;
+  logic w_wait_q;
+  logic t_wait_q;
+  logic [AxiAddrWidth-1:0] awaddr_q;
+  logic [AxiLenWidth-1:0] awlen_q;
+  logic [AxiDataWidth-1:0] wdata_q;
+  logic wlast_q;
+  logic [63:0] tdata_q;
+  logic tlast_q;
+
+  always @(posedge clk) begin
+    if (rst_n && !kill) begin
+      if (aw_wait_q) check(awvalid && awaddr == awaddr_q && awlen == awlen_q, "AW changed");
+      if (w_wait_q) check(wvalid && wdata == wdata_q && wlast == wlast_q, "W changed");
+      if (t_wait_q) check(tvalid && tdata == tdata_q && tlast == tlast_q, "stream changed");
+    end
+    aw_wait_q <= rst_n && awvalid && !awready;
+    w_wait_q  <= rst_n && wvalid && !wready;
+    t_wait_q  <= rst_n && tvalid && !tready;
+    awaddr_q  <= awaddr;
+    awlen_q   <= awlen;
+    wdata_q   <= wdata;
+    wlast_q   <= wlast;
+    tdata_q   <= tdata;
+    tlast_q   <= tlast;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || kill) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        aw_t a;
+        a.addr = awaddr;
+        a.len  = int'(awlen);
+        check(awsize == 3'd4 && awburst == 2'd1 && awaddr[3:0] == 0 && awlen < 16, $sformatf(
+              "AW size %0d burst %0d addr %h len %0d", awsize, awburst, awaddr, awlen));
+        check((awaddr[11:4] + awlen) < 256, $sformatf("burst at %h crosses 4 KB", awaddr));
+        aw_q.push_back(a);
+        outstanding++;
+        check(outstanding <= AxiMaxOutstanding, $sformatf("%0d outstanding", outstanding));
+      end
+      if (wvalid && wready) begin
+        w_t w;
+        w.data = wdata;
+        w.strb = wstrb;
+        w.last = wlast;
+        w_q.push_back(w);
+      end
+      if (bvalid && bready) begin
+        automatic b_t b = b_q.pop_front();
+        outstanding--;
+        if (b.resp[1]) begin
+          dma_error_t x;
+          x.valid  = 1'b1;
+          x.stream = dma_stream_e'(b.stream);
+          x.resp   = b.resp;
+          x.addr   = b.addr;
+          expected_errors.push_back(x);
+        end
+      end
+      complete_bursts();
+      awready <= chance(awready_pct);
+      wready  <= chance(wready_pct);
+      if (b_q.size() > 0 && b_q[0].due <= cycle) begin
+        bvalid <= 1'b1;
+        bresp  <= b_q[0].resp;
+      end else begin
+        bvalid <= 1'b0;
+      end
+    end
+    if (dma_error.valid && rst_n && !kill) begin
+      dma_error_t x;
+      if (expected_errors.size() == 0) begin
+        check(0, "DMA error report without an error response");
+      end else begin
+        x = expected_errors.pop_front();
+        check(dma_error.stream == x.stream && dma_error.resp == x.resp && dma_error.addr == x.addr,
+              $sformatf(
+              "DMA error report stream %0d resp %0d addr %h",
+              dma_error.stream,
+              dma_error.resp,
+              dma_error.addr
+              ));
+      end
+    end
+  end
+
+  // A burst is checked once its address and all its beats have arrived
+  function automatic void complete_bursts();
+    while (aw_q.size() > 0) begin
+      int  n = -1;
+      aw_t a = aw_q[0];
+      foreach (w_q[i]) begin
+        if (w_q[i].last) begin
+          n = i + 1;
+          break;
+        end
+      end
+      if (n < 0 && w_q.size() <= a.len + 1) return;
+      check(n == a.len + 1, $sformatf("burst at %h has %0d beats for AWLEN %0d", a.addr, n, a.len));
+      if (n < 0) n = a.len + 1;
+      check_burst(a, n);
+      aw_q.pop_front();
+      for (int i = 0; i < n; i++) void'(w_q.pop_front());
+    end
+  endfunction
+
+  function automatic void check_burst(aw_t a, int n);
+    int s = (a.addr >= PointsBase) ? 1 : 0;
+    exp_burst x;
+    b_t b;
+    bit bad = 0;
+    while (exp_q[s].size() > 0 && exp_q[s][0].addr != a.addr &&
+           pass_aborted[s][exp_q[s][0].pass_id]) begin
+      void'(exp_q[s].pop_front());
+    end
+    if (exp_q[s].size() == 0) begin
+      check(0, $sformatf("unexpected burst at %h", a.addr));
+      return;
+    end
+    x = exp_q[s].pop_front();
+    bursts_checked++;
+    check(x.addr == a.addr && x.len == a.len, $sformatf(
+          "stream %0d burst %h len %0d, expected %h len %0d", s, a.addr, a.len, x.addr, x.len));
+    for (int i = 0; i < n && i <= x.len; i++) begin
+      bit ok = (w_q[i].strb == x.strb[i]);
+      for (int j = 0; j < AxiStrbWidth; j++) begin
+        if (x.strb[i][j] && w_q[i].data[j*8+:8] != x.data[i][j*8+:8]) ok = 0;
+      end
+      check(ok, $sformatf("stream %0d burst %h beat %0d data", s, a.addr, i));
+    end
+    for (int i = 0; i <= a.len; i++) begin
+      if ({a.addr[31:4] + 28'(i), 4'h0} >= bad_lo && {a.addr[31:4] + 28'(i), 4'h0} < bad_hi) begin
+        bad = 1;
+      end
+    end
+    b.due = cycle + $urandom_range(b_latency_max);
+    b.resp = bad ? bad_resp : 2'b00;
+    b.stream = s;
+    b.frame = x.frame;
+    b.addr = a.addr;
+    if (b_q.size() > 0 && b.due < b_q[b_q.size()-1].due) b.due = b_q[b_q.size()-1].due;
+    b_q.push_back(b);
+    if (bad) begin
+      // One failing burst per test, so later passes over the same slot write normally
+      bad_lo = '1;
+      bad_hi = '1;
+      pass_aborted[s][x.pass_id] = 1;
+      frame_dma_error[x.frame] = 1;
+      errors_returned++;
+    end else begin
+      for (int i = 0; i <= a.len; i++) begin
+        for (int j = 0; j < AxiStrbWidth; j++) begin
+          if (w_q[i].strb[j]) memory[{a.addr[31:4]+28'(i), 4'h0}+j] = w_q[i].data[j*8+:8];
+        end
+      end
+    end
+  endfunction
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL tb_lrp_out %s: watchdog after %0d cycles", test_name, WatchdogCycles);
+    $error("watchdog expired");
+    $fatal(1);
+  end
+
+  // TABLE HELPERS
+  function automatic mtable_t table_1d(logic [31:0] offset, logic [31:0] stride, logic [15:0] size);
+    mtable_t t = default_table();
+    t.dims[0].offset = offset;
+    t.dims[0].stride = stride;
+    t.dims[0].size = size;
+    t.num_dims = 1;
+    return t;
+  endfunction
+
+  function automatic mtable_t rotation_table();
+    mtable_t t = default_table();
+    t.dims[0].offset = 0;
+    t.dims[0].stride = 1;
+    t.dims[0].size = 1024;
+    t.dims[1].offset = 0;
+    t.dims[1].stride = 1024;
+    t.dims[1].size = 64;
+    t.mods[0].valid = 1;
+    t.mods[0].target = 1;
+    t.mods[0].param = 0;
+    t.mods[0].subtract = 0;
+    t.mods[0].displacement = 65536;
+    t.mods[0].count = 4;
+    t.num_dims = 2;
+    t.num_mods = 1;
+    return t;
+  endfunction
+
+  function automatic mtable_t random_table(int s);
+    mtable_t t = default_table();
+    t.num_dims = $urandom_range(4, 1);
+    t.num_mods = $urandom_range(4, 0);
+    for (int d = 0; d < 4; d++) begin
+      t.dims[d].offset = $urandom_range(64);
+      t.dims[d].stride = chance(50) ? 1 : $urandom_range(31);
+      t.dims[d].size   = $urandom_range(d == 0 ? 40 : 6, 1);
+      if (d >= t.num_dims) begin
+        t.dims[d].offset = 0;
+        t.dims[d].stride = 0;
+        t.dims[d].size   = 1;
+      end
+    end
+    if (s == 0) begin
+      t.dims[0].stride = 1;
+      t.dims[0].size   = $urandom_range(1024, 8);
+      t.dims[0].offset = $urandom_range(1000);
+      for (int d = 1; d < 4; d++) t.dims[d].stride = $urandom_range(4096);
+    end
+    for (int m = 0; m < 4; m++) begin
+      t.mods[m].valid = (m < t.num_mods);
+      t.mods[m].target = (s == 0 && t.num_dims > 1) ? $urandom_range(t.num_dims - 1, 1) :
+          $urandom_range(t.num_dims - 1);
+      t.mods[m].param = $urandom_range(2);
+      if (s == 0 && t.mods[m].param == 1 && chance(50)) t.mods[m].param = 0;
+      t.mods[m].subtract = chance(30) && t.mods[m].param == 2;
+      t.mods[m].displacement = $urandom_range(64);
+      t.mods[m].count = $urandom_range(5);
+    end
+    if (s == 0 && t.num_dims == 1) t.num_mods = 0;
+    for (int m = t.num_mods; m < 4; m++) t.mods[m].valid = 0;
+    return t;
+  endfunction
+
+  // RUN
+  task automatic reset_dut(int cycles);
+    rst_n = 1'b0;
+    point_valid = 1'b0;
+    dump_valid = 1'b0;
+    desc_valid = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  task automatic clear_run_state();
+    for (int k = 0; k < MaxFrames; k++) begin
+      started[k] = 0;
+      dump_released[k] = 0;
+      dump_beats_sent[k] = 0;
+      dump_finished[k] = 0;
+      done_seen[k] = 0;
+      trailer_seen[k] = 0;
+      frame_dma_error[k] = 0;
+      race_load[k] = 0;
+      race_twice[k] = 0;
+      hook_load[k][0] = 0;
+      hook_load[k][1] = 0;
+    end
+    next_trailer_frame = 0;
+    next_done_frame = 0;
+    frame_records_seen = 0;
+    points_sent_frames = 0;
+    buffer_frame[0] = 0;
+    buffer_frame[1] = 0;
+    hist_frame_open = 0;
+    points_frame_open = 0;
+    exp_q[0].delete();
+    exp_q[1].delete();
+    aw_q.delete();
+    w_q.delete();
+    b_q.delete();
+    expected_errors.delete();
+    outstanding = 0;
+  endtask
+
+  task automatic run_frames();
+    fork
+      frame_starter();
+      dump_driver();
+      point_driver();
+    join
+    while (!kill && next_done_frame < num_frames) @(negedge clk);
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic final_checks();
+    for (int s = 0; s < 2; s++) begin
+      int left = 0;
+      foreach (exp_q[s][i]) if (!pass_aborted[s][exp_q[s][i].pass_id]) left++;
+      check(left == 0, $sformatf("stream %0d has %0d expected bursts never written", s, left));
+    end
+    check(aw_q.size() == 0 && w_q.size() == 0 && b_q.size() == 0 && outstanding == 0,
+          "memory model not idle at the end");
+    check(expected_errors.size() == 0, "error responses without a DMA error report");
+    check(64'(age_lower_hist) == model_iterations[0], $sformatf(
+          "AGE_LOWER_HIST %0d, model %0d", age_lower_hist, model_iterations[0]));
+    check(64'(age_lower_points) == model_iterations[1], $sformatf(
+          "AGE_LOWER_POINTS %0d, model %0d", age_lower_points, model_iterations[1]));
+    check(age_higher_hist == 0 && age_higher_points == 0, $sformatf(
+          "AGE_HIGHER %0d %0d", age_higher_hist, age_higher_points));
+  endtask
+
+  function automatic void set_frames(int n, bit dump_all, bit hist, bit points, int max_echoes,
+                                     int echo_pct);
+    num_frames = n;
+    for (int k = 0; k < n; k++) begin
+      frames[k].dump = dump_all;
+      frames[k].dma_hist = hist;
+      frames[k].dma_points = points;
+      prepare_frame(k, max_echoes, echo_pct);
+    end
+  endfunction
+
+  // Bytes of the memory image, little endian
+  function automatic logic [15:0] memory_half(logic [31:0] addr);
+    logic [15:0] v;
+    v[7:0]  = memory.exists(addr) ? memory[addr] : 8'hxx;
+    v[15:8] = memory.exists(addr + 1) ? memory[addr+1] : 8'hxx;
+    return v;
+  endfunction
+
+  // TESTS
+  task automatic test_rotation();
+    load(0, rotation_table(), 20);
+    load(1, table_1d(0, 1, 256), 20);
+    set_frames(6, 1, 1, 1, 4, 40);
+    run_frames();
+    // Frames 2 to 5 are the last writers of the four slots
+    for (int k = 2; k < 6; k++) begin
+      int slot = k % 4;
+      bit ok = 1;
+      for (int i = 0; i < HistElems; i += 997) begin
+        if (memory_half(HistBase + 32'(slot * 131072 + i * 2)) !== hist_values[k][i]) ok = 0;
+      end
+      check(ok, $sformatf("slot %0d does not hold frame %0d", slot, k));
+    end
+  endtask
+
+  task automatic test_short_long();
+    mtable_t hist_short = rotation_table();
+    mtable_t points_long = default_table();
+    hist_short.dims[1].size = 16;
+    // A row start off the line grid makes bursts meet 4 KB boundaries and shared lines
+    hist_short.dims[0].offset = 43;
+    points_long.dims[0].stride = 1;
+    points_long.dims[0].size = 96;
+    points_long.dims[1].stride = 128;
+    points_long.dims[1].size = 5;
+    points_long.mods[0].valid = 1;
+    points_long.mods[0].target = 1;
+    points_long.mods[0].param = 0;
+    points_long.mods[0].displacement = 1024;
+    points_long.mods[0].count = 3;
+    points_long.num_dims = 2;
+    points_long.num_mods = 1;
+    load(0, hist_short, 0);
+    load(1, points_long, 0);
+    set_frames(5, 1, 1, 1, 3, 50);
+    run_frames();
+  endtask
+
+  task automatic test_load_race();
+    set_frames(14, 1, 1, 1, 2, 20);
+    for (int k = 0; k < 14; k++) begin
+      mtable_t t = rotation_table();
+      t.mods[0].displacement = 32'(65536 + 4096 * k);
+      t.dims[0].offset = 32'(8 * k);
+      hook_table[k][0] = t;
+      hook_load[k][0] = 1;
+      race_load[k] = 1;
+      race_twice[k] = (k >= 6);
+      release_delay[k] = (k < 6) ? 2 + k : k - 1;
+    end
+    run_frames();
+    check(activations_new > 0 && activations_old_race > 0 && race_cancel_seen > 0, $sformatf(
+          "race outcomes: %0d new, %0d old, %0d cancelled in the start cycle",
+          activations_new,
+          activations_old_race,
+          race_cancel_seen
+          ));
+  endtask
+
+  task automatic test_refused();
+    mtable_t bad_stride = rotation_table();
+    mtable_t bad_size = rotation_table();
+    mtable_t bad_target = rotation_table();
+    mtable_t bad_dims = rotation_table();
+    bad_stride.dims[0].stride = 2;
+    bad_size.dims[0].size = 4;
+    bad_target.mods[0].target = 0;
+    bad_dims.num_dims = 5;
+    load(0, rotation_table(), 10);
+    set_frames(6, 1, 1, 0, 2, 30);
+    hook_table[1][0] = bad_stride;
+    hook_load[1][0]  = 1;
+    hook_table[2][0] = bad_size;
+    hook_load[2][0]  = 1;
+    hook_table[3][0] = bad_target;
+    hook_load[3][0]  = 1;
+    hook_table[4][0] = bad_dims;
+    hook_load[4][0]  = 1;
+    run_frames();
+    check(load_refusals_seen == 4, $sformatf("%0d refusals", load_refusals_seen));
+  endtask
+
+  task automatic test_slverr();
+    load(0, rotation_table(), 0);
+    load(1, table_1d(0, 1, 256), 0);
+    set_frames(6, 1, 1, 1, 3, 40);
+    // Frame 1 lands in slot 1; fail a line in the middle of its dump
+    bad_lo   = HistBase + 32'h0002_0000 + 32'h0000_8000;
+    bad_hi   = bad_lo + 32'h10;
+    bad_resp = 2'b10;
+    run_frames();
+    check(errors_returned >= 1 && frame_dma_error[1] && !frame_dma_error[2], $sformatf(
+          "errors %0d", errors_returned));
+    for (int k = 2; k < 6; k++) begin
+      int slot = k % 4;
+      bit ok = 1;
+      for (int i = 0; i < HistElems; i += 1009) begin
+        if (memory_half(HistBase + 32'(slot * 131072 + i * 2)) !== hist_values[k][i]) ok = 0;
+      end
+      check(ok, $sformatf("slot %0d does not hold frame %0d after the error", slot, k));
+    end
+  endtask
+
+  task automatic test_decerr_points();
+    load(1, table_1d(0, 1, 256), 0);
+    set_frames(4, 0, 1, 1, 4, 60);
+    bad_lo   = PointsBase + 32'h200;
+    bad_hi   = bad_lo + 32'h10;
+    bad_resp = 2'b11;
+    run_frames();
+    check(errors_returned >= 1, "no error returned");
+  endtask
+
+  task automatic test_empty();
+    set_frames(4, 0, 1, 1, 0, 0);
+    frames[1].dma_points = 0;
+    frames[2].dump = 1;
+    run_frames();
+  endtask
+
+  task automatic test_age();
+    mtable_t t = default_table();
+    // Single-element rows with a modifier on every rollover stress the prepared parameters
+    t.dims[0].offset = 3;
+    t.dims[0].stride = 5;
+    t.dims[0].size = 1;
+    t.dims[1].stride = 2;
+    t.dims[1].size = 1;
+    t.dims[2].stride = 17;
+    t.dims[2].size = 3;
+    t.dims[3].stride = 64;
+    t.dims[3].size = 200;
+    t.mods[0].valid = 1;
+    t.mods[0].target = 1;
+    t.mods[0].param = 0;
+    t.mods[0].displacement = 1;
+    t.mods[0].count = 3;
+    t.mods[1].valid = 1;
+    t.mods[1].target = 0;
+    t.mods[1].param = 1;
+    t.mods[1].displacement = 2;
+    t.mods[1].count = 2;
+    t.mods[2].valid = 1;
+    t.mods[2].target = 1;
+    t.mods[2].param = 2;
+    t.mods[2].subtract = 0;
+    t.mods[2].displacement = 0;
+    t.mods[2].count = 0;
+    t.num_dims = 4;
+    t.num_mods = 3;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 4;
+    load(1, t, 0);
+    set_frames(3, 0, 1, 1, 4, 80);
+    run_frames();
+  endtask
+
+  task automatic test_random();
+    set_frames(12, 0, 1, 1, 4, 30);
+    // One failing line near the start of either stream's region, hit when a pattern reaches it
+    bad_lo   = (chance(50) ? HistBase : PointsBase) + 32'($urandom_range(16'h3FF)) * 16;
+    bad_hi   = bad_lo + 16;
+    bad_resp = chance(50) ? 2'b10 : 2'b11;
+    for (int k = 0; k < 12; k++) begin
+      frames[k].dump = chance(75);
+      frames[k].dma_hist = chance(90);
+      frames[k].dma_points = chance(80);
+      for (int s = 0; s < 2; s++) begin
+        hook_load[k][s]  = chance(60);
+        hook_table[k][s] = random_table(s);
+      end
+    end
+    run_frames();
+  endtask
+
+  // Dump beats offered every cycle with the AXI slave always ready
+  task automatic throughput_frames(bit short_rows);
+    mtable_t rows = rotation_table();
+    dump_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 60;
+    if (short_rows) begin
+      // Rows of 8 elements that start mid-line need two beats and a burst each
+      rows.dims[0].size = 8;
+      rows.dims[0].offset = 4;
+      rows.dims[1].stride = 8;
+      rows.dims[1].size = 8192;
+      rows.num_mods = 0;
+    end
+    load(0, rows, 0);
+    set_frames(4, 1, 1, 1, 4, 30);
+    run_frames();
+    for (int k = 0; k < 4; k++) begin
+      $display("tb_lrp_out %s: frame %0d dump of %0d beats took %0d cycles", test_name, k,
+               HistElems / BinsPerGroup, dump_cycles[k]);
+      check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
+            "frame %0d dump took %0d cycles for %0d beats",
+            k,
+            dump_cycles[k],
+            HistElems / BinsPerGroup
+            ));
+    end
+  endtask
+
+  task automatic test_reset();
+    load(0, rotation_table(), 0);
+    set_frames(3, 1, 1, 1, 3, 40);
+    fork
+      run_frames();
+      begin
+        while (dump_beats_sent[1] < 5000) @(negedge clk);
+        kill = 1;
+      end
+    join
+    reset_dut(3);
+    model_reset();
+    clear_run_state();
+    kill = 0;
+    // After the reset, the default tables run again and nothing of the old traffic appears
+    set_frames(3, 1, 1, 1, 3, 40);
+    run_frames();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "rotation";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    snapshots = '0;
+    frame_flags = '0;
+    point_valid = 1'b0;
+    point = '0;
+    dump_valid = 1'b0;
+    dump = '0;
+    desc_valid = 1'b0;
+    desc = '0;
+    dma_ctrl = '0;
+    dma_ctrl.hist_base = HistBase;
+    dma_ctrl.points_base = PointsBase;
+    dma_ctrl.hist_enable = 1'b1;
+    dma_ctrl.points_enable = 1'b1;
+    model_reset();
+    clear_run_state();
+    #1 rst_n = 1'b0;
+    reset_dut(4);
+
+    case (test_name)
+      "rotation": test_rotation();
+      "short_long": test_short_long();
+      "load_race": test_load_race();
+      "refused": test_refused();
+      "slverr": test_slverr();
+      "decerr_points": test_decerr_points();
+      "empty": test_empty();
+      "age": test_age();
+      "random": test_random();
+      "reset": test_reset();
+      "throughput": throughput_frames(0);
+      "throughput_short_rows": throughput_frames(1);
+      default: check(0, {"unknown test ", test_name});
+    endcase
+    final_checks();
+    check(bursts_checked > 0 || test_name == "empty", "no burst was checked");
+
+    $display(
+        "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old",
+        test_name, bursts_checked, pass_count[0], pass_count[1], errors_returned,
+        load_refusals_seen, activations_new, activations_old_race);
+    if (failures == 0) begin
+      $display("PASS tb_lrp_out %0d checks", checks);
+    end else begin
+      $display("FAIL tb_lrp_out %s: %0d of %0d checks failed", test_name, failures, checks);
+      $error("%0d checks failed", failures);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,98 @@
+// Random run of the DMA beat conservation harness, so its properties also run as concurrent SVA.
+`timescale 1ns / 1ps
+
+module tb_lrp_out_dma_formal;
+  import lrp_pkg::*;
+
+  localparam int unsigned RunCycles = 40_000;
+  localparam int unsigned ResetCycle = 17_000;
+  localparam int unsigned LineWidth = AxiAddrWidth - 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [1:0] in_valid;
+  logic [1:0][LineWidth-1:0] in_line;
+  buffer_t [1:0] in_buffer;
+  logic [1:0] in_pass_end;
+  logic awready;
+  logic wready;
+  logic bvalid;
+  logic [1:0] taken = '0;
+  int unsigned seed;
+  int unsigned beats_sent = 0;
+  int unsigned bursts = 0;
+
+  always #1.5 clk = ~clk;
+
+  lrp_out_dma_formal u_harness (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .in_valid_i   (in_valid),
+      .in_line_i    (in_line),
+      .in_buffer_i  (in_buffer),
+      .in_pass_end_i(in_pass_end),
+      .awready_i    (awready),
+      .wready_i     (wready),
+      .bvalid_i     (bvalid)
+  );
+
+  // Beats run along consecutive lines, with jumps and page ends mixed in
+  task automatic next_beat(int s);
+    in_valid[s] = ($urandom_range(99) < 60);
+    if ($urandom_range(99) < 75) begin
+      in_line[s] = in_line[s] + 1'b1;
+    end else begin
+      in_line[s] = LineWidth'({$urandom_range(15), 8'hF0}) + LineWidth'($urandom_range(15));
+    end
+    in_buffer[s]   = ($urandom_range(99) < 5) ? ~in_buffer[s] : in_buffer[s];
+    in_pass_end[s] = ($urandom_range(99) < 4);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    in_valid = '0;
+    in_line = '0;
+    in_buffer = '0;
+    in_pass_end = '0;
+    awready = 1'b0;
+    wready = 1'b0;
+    bvalid = 1'b0;
+    #1 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    for (int cycle = 0; cycle < RunCycles; cycle++) begin
+      @(negedge clk);
+      if (cycle == ResetCycle) begin
+        rst_n = 1'b0;
+        in_valid = '0;
+        taken = '0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+      for (int s = 0; s < 2; s++) begin
+        if (taken[s] || !in_valid[s]) next_beat(s);
+      end
+      awready = ($urandom_range(99) < 50);
+      wready  = ($urandom_range(99) < 70);
+      bvalid  = ($urandom_range(99) < 40);
+      #0.1;
+      taken = in_valid & u_harness.in_ready;
+    end
+    $display("tb_lrp_out_dma_formal: %0d beats in %0d bursts", beats_sent, bursts);
+    if (beats_sent > 1000 && bursts > 300) begin
+      $display("PASS tb_lrp_out_dma_formal %0d checks", beats_sent + bursts);
+    end else begin
+      $display("FAIL tb_lrp_out_dma_formal: too little traffic");
+      $error("too little traffic");
+      $fatal(1);
+    end
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_harness.wvalid && wready) beats_sent++;
+    if (rst_n && u_harness.awvalid && awready) bursts++;
+  end
+
+endmodule

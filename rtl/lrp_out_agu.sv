@@ -1,0 +1,393 @@
+// Address generator of one DMA stream.
+module lrp_out_agu
+  import lrp_pkg::*;
+#(
+    parameter int unsigned LaneBits = 3,
+    parameter int unsigned ElemShift = 1,
+    parameter int unsigned FrameElements = 65536,
+    parameter int unsigned IterDepth = 6,
+    localparam int unsigned Lanes = 1 << LaneBits,
+    localparam int unsigned ElemCountWidth = $clog2(FrameElements + 1),
+    localparam int unsigned LineWidth = AxiAddrWidth - 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // PASS START
+    input  logic                    start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [AxiAddrWidth-1:0] base_i,           // bits 3:0 are zero
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    table_pending_i,
+    output logic                    activate_o,
+    output logic                    block_o,
+
+    // ACTIVE TABLE
+    input logic [NumDmaDims-1:0][AxiAddrWidth-1:0] offset_i,
+    input logic [NumDmaDims-1:0][AxiAddrWidth-1:0] stride_i,
+    input logic [NumDmaDims-1:0][DmaSizeWidth-1:0] size_m1_i,
+    input logic                                    unit_i,
+    input logic [           1:0]                   outer_i,
+
+    // MODIFIER SEQUENCER
+    input  logic                                    seq_ready_i,
+    input  logic [NumDmaDims-1:0][AxiAddrWidth-1:0] head_offset_i,
+    input  logic [NumDmaDims-1:0][AxiAddrWidth-1:0] head_stride_i,
+    input  logic [NumDmaDims-1:0][DmaSizeWidth-1:0] head_size_m1_i,
+    input  logic                                    head_unit_i,
+    output logic [NumDmaDims-1:0]                   seq_pop_o,
+
+    // ITERATIONS
+    output logic                 iter_valid_o,
+    input  logic                 iter_ready_i,
+    output logic [LineWidth-1:0] iter_line_o,
+    output logic [ LaneBits-1:0] iter_lane_o,
+    output logic [   LaneBits:0] iter_count_o,
+    output logic                 iter_pass_end_o,
+    output logic                 iter_short_o,
+
+    // EFFICIENCY COUNTERS
+    output logic [AgeCounterWidth-1:0] age_lower_o,
+    output logic [AgeCounterWidth-1:0] age_higher_o
+);
+  `include "lrp_assert.svh"
+
+  localparam int unsigned EntryWidth = LineWidth + LaneBits + LaneBits + 1 + 2;
+  localparam int unsigned IterCountWidth = $clog2(IterDepth + 1);
+  localparam int unsigned SplitBits = LaneBits + 1;  // low part that takes the count
+
+  typedef logic [AxiAddrWidth-1:0] word_t;
+
+  typedef enum logic [2:0] {
+    StateInit,
+    StateIdle,
+    StateSwap,
+    StateFill,
+    StateLoad,
+    StateRun
+  } state_e;
+
+  state_e state_q;
+
+  // PASS START
+  logic start_pending_q;
+  logic start_swap_q;
+  logic [AxiAddrWidth-1:4] start_base_q;  // bases are 16-byte aligned
+  word_t pass_base_q;
+
+  // LOOP STATE
+  word_t [NumDmaDims-1:0] term_q;
+  logic [NumDmaDims-1:0][DmaSizeWidth-1:0] remaining_q;
+  word_t [NumDmaDims-1:0] cur_offset_q;
+  word_t [NumDmaDims-1:0] cur_stride_q;
+  logic [NumDmaDims-1:0][DmaSizeWidth-1:0] cur_size_m1_q;
+  logic cur_unit_q;  // dimension 0 runs with stride 1
+  logic [ElemCountWidth-1:0] elements_left_q;
+
+  // LOOP
+  logic credit;
+  logic fire;
+  logic stall_for_params;
+  logic [LaneBits-1:0] lane;
+  logic [LaneBits:0] room;
+  logic [DmaSizeWidth:0] row_left;
+  logic [LaneBits:0] count_geometric;
+  logic [LaneBits:0] count;
+  logic last_inner;
+  logic frame_end;
+  logic natural_end;
+  logic pass_end;
+  logic [NumDmaDims-1:0] wrap;
+  logic chain;
+  logic [NumDmaDims-1:0] pop;
+
+  // DIMENSION 0 ADVANCE
+  logic [SplitBits:0] term_low_sum;
+  logic [AxiAddrWidth-1:SplitBits] term_high;
+  logic [AxiAddrWidth-1:SplitBits] term_high_plus;
+  logic [SplitBits:0] remaining_low_diff;
+  logic [DmaSizeWidth-1:SplitBits] remaining_high;
+  logic [DmaSizeWidth-1:SplitBits] remaining_high_minus;
+  word_t term_run_next;
+  logic [DmaSizeWidth-1:0] remaining_run_next;
+  word_t term_stride_next;
+
+  // ADDRESS PIPELINE
+  logic valid_1_q;
+  logic valid_2_q;
+  logic valid_3_q;
+  word_t sum_low_q;
+  word_t sum_high_q;
+  word_t sum_q;
+  word_t base_1_q;
+  word_t base_2_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  word_t address_q;  // bits below one element are always zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LaneBits-1:0] lane_1_q;
+  logic [LaneBits-1:0] lane_2_q;
+  logic [LaneBits-1:0] lane_3_q;
+  logic [LaneBits:0] count_1_q;
+  logic [LaneBits:0] count_2_q;
+  logic [LaneBits:0] count_3_q;
+  logic [1:0] flags_1_q;
+  logic [1:0] flags_2_q;
+  logic [1:0] flags_3_q;
+  logic [IterCountWidth-1:0] iter_count;
+  logic iter_empty;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic iter_full;  // credits keep the queue from filling
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [EntryWidth-1:0] iter_data;
+
+  logic [AgeCounterWidth-1:0] age_lower_q;
+  logic [AgeCounterWidth-1:0] age_higher_q;
+
+  // CONTROL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= StateInit;
+      start_pending_q <= 1'b0;
+      start_swap_q    <= 1'b0;
+      start_base_q    <= '0;
+      pass_base_q     <= '0;
+    end else begin
+      if (start_i) begin
+        start_pending_q <= 1'b1;
+        start_swap_q    <= table_pending_i;
+        start_base_q    <= base_i[AxiAddrWidth-1:4];
+      end
+      unique case (state_q)
+        StateInit: state_q <= StateIdle;
+        StateIdle: begin
+          if (start_pending_q) begin
+            start_pending_q <= 1'b0;
+            pass_base_q     <= {start_base_q, 4'h0};
+            state_q         <= start_swap_q ? StateSwap : StateLoad;
+          end
+        end
+        StateSwap: begin
+          start_swap_q <= 1'b0;
+          state_q      <= StateFill;
+        end
+        StateFill: begin
+          if (seq_ready_i) begin
+            state_q <= StateLoad;
+          end
+        end
+        StateLoad: state_q <= StateRun;
+        StateRun: begin
+          if (fire && pass_end) begin
+            state_q <= StateIdle;
+          end
+        end
+        default:   state_q <= StateIdle;
+      endcase
+    end
+  end
+
+  assign activate_o = (state_q == StateSwap);
+  assign block_o = (start_pending_q && start_swap_q) || (state_q == StateSwap);
+
+  // ITERATION
+  assign credit = (32'(iter_count) + 32'(valid_1_q) + 32'(valid_2_q) + 32'(valid_3_q)) < IterDepth;
+  assign fire = (state_q == StateRun) && credit && seq_ready_i;
+  assign stall_for_params = (state_q == StateRun) && credit && !seq_ready_i;
+
+  always_comb begin
+    lane = '0;
+    for (int d = 0; d < NumDmaDims; d++) begin
+      lane = lane + term_q[d][LaneBits-1:0];
+    end
+    room = (LaneBits + 1)'(Lanes) - {1'b0, lane};
+    row_left = {1'b0, remaining_q[0]} + 1'b1;
+
+    if (cur_unit_q) begin
+      if (row_left < (DmaSizeWidth + 1)'(room)) begin
+        count_geometric = row_left[LaneBits:0];
+        last_inner = 1'b1;
+      end else begin
+        count_geometric = room;
+        last_inner = (row_left == (DmaSizeWidth + 1)'(room));
+      end
+    end else begin
+      count_geometric = (LaneBits + 1)'(1);
+      last_inner = (remaining_q[0] == '0);
+    end
+
+    frame_end = (elements_left_q <= ElemCountWidth'(count_geometric));
+    count = frame_end ? (LaneBits + 1)'(elements_left_q) : count_geometric;
+
+    chain = last_inner;
+    for (int d = 0; d < NumDmaDims; d++) begin
+      if (d > 0) begin
+        chain = chain && (remaining_q[d] == '0);
+      end
+      wrap[d] = chain;
+    end
+    natural_end = wrap[outer_i];
+    pass_end = natural_end || frame_end;
+
+    for (int d = 0; d < NumDmaDims; d++) begin
+      pop[d] = fire && (2'(d) <= outer_i) && (wrap[d] || (pass_end && 2'(d) == outer_i));
+    end
+  end
+
+  assign seq_pop_o = pop;
+
+  // The count settles late in the cycle, so only the low bits wait for it. The upper bits are
+  // prepared both ways from the registers and picked by the low part's carry or borrow.
+  always_comb begin
+    term_low_sum = {1'b0, term_q[0][SplitBits-1:0]} + {1'b0, count};
+    term_high = term_q[0][AxiAddrWidth-1:SplitBits];
+    term_high_plus = term_high + 1'b1;
+    term_run_next = {
+      term_low_sum[SplitBits] ? term_high_plus : term_high, term_low_sum[SplitBits-1:0]
+    };
+
+    remaining_low_diff = {1'b0, remaining_q[0][SplitBits-1:0]} - {1'b0, count};
+    remaining_high = remaining_q[0][DmaSizeWidth-1:SplitBits];
+    remaining_high_minus = remaining_high - 1'b1;
+    remaining_run_next = {
+      remaining_low_diff[SplitBits] ? remaining_high_minus : remaining_high,
+      remaining_low_diff[SplitBits-1:0]
+    };
+
+    term_stride_next = term_q[0] + cur_stride_q[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      term_q          <= '0;
+      remaining_q     <= '0;
+      cur_offset_q    <= '0;
+      cur_stride_q    <= '0;
+      cur_size_m1_q   <= '0;
+      cur_unit_q      <= '0;
+      elements_left_q <= '0;
+    end else begin
+      unique case (state_q)
+        StateInit, StateFill: begin
+          cur_offset_q  <= offset_i;
+          cur_stride_q  <= stride_i;
+          cur_size_m1_q <= size_m1_i;
+          cur_unit_q    <= unit_i;
+        end
+        StateLoad: begin
+          term_q          <= cur_offset_q;
+          remaining_q     <= cur_size_m1_q;
+          elements_left_q <= ElemCountWidth'(FrameElements);
+        end
+        StateRun: begin
+          if (fire) begin
+            elements_left_q <= elements_left_q - ElemCountWidth'(count);
+            for (int d = 0; d < NumDmaDims; d++) begin
+              if (pop[d]) begin
+                term_q[d]        <= head_offset_i[d];
+                remaining_q[d]   <= head_size_m1_i[d];
+                cur_offset_q[d]  <= head_offset_i[d];
+                cur_stride_q[d]  <= head_stride_i[d];
+                cur_size_m1_q[d] <= head_size_m1_i[d];
+                if (d == 0) begin
+                  cur_unit_q <= head_unit_i;
+                end
+              end else if (d == 0) begin
+                if (cur_unit_q) begin
+                  term_q[0]      <= term_run_next;
+                  remaining_q[0] <= remaining_run_next;
+                end else begin
+                  term_q[0]      <= term_stride_next;
+                  remaining_q[0] <= remaining_q[0] - 1'b1;
+                end
+              end else if (wrap[d-1]) begin
+                term_q[d]      <= term_q[d] + cur_stride_q[d];
+                remaining_q[d] <= remaining_q[d] - 1'b1;
+              end
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ADDRESS PIPELINE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_1_q <= 1'b0;
+      valid_2_q <= 1'b0;
+      valid_3_q <= 1'b0;
+    end else begin
+      valid_1_q <= fire;
+      valid_2_q <= valid_1_q;
+      valid_3_q <= valid_2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_low_q  <= term_q[0] + term_q[1];
+    sum_high_q <= term_q[2] + term_q[3];
+    base_1_q   <= pass_base_q;
+    lane_1_q   <= lane;
+    count_1_q  <= count;
+    flags_1_q  <= {pass_end, natural_end && !frame_end};
+
+    sum_q      <= sum_low_q + sum_high_q;
+    base_2_q   <= base_1_q;
+    lane_2_q   <= lane_1_q;
+    count_2_q  <= count_1_q;
+    flags_2_q  <= flags_1_q;
+
+    address_q  <= base_2_q + (sum_q << ElemShift);
+    lane_3_q   <= lane_2_q;
+    count_3_q  <= count_2_q;
+    flags_3_q  <= flags_2_q;
+  end
+
+  lrp_out_fifo #(
+      .Width(EntryWidth),
+      .Depth(IterDepth)
+  ) u_iterations (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .push_i (valid_3_q),
+      .data_i ({address_q[AxiAddrWidth-1:4], lane_3_q, count_3_q, flags_3_q}),
+      .pop_i  (iter_valid_o && iter_ready_i),
+      .data_o (iter_data),
+      .empty_o(iter_empty),
+      .full_o (iter_full),
+      .count_o(iter_count)
+  );
+
+  assign iter_valid_o = !iter_empty;
+  assign {iter_line_o, iter_lane_o, iter_count_o, iter_pass_end_o, iter_short_o} = iter_data;
+
+  // EFFICIENCY COUNTERS
+  // A cycle in which the loop had room but waited for rolled-over parameters is an iteration
+  // spent only on rollover preparation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_lower_q  <= '0;
+      age_higher_q <= '0;
+    end else begin
+      if (fire && age_lower_q != '1) begin
+        age_lower_q <= age_lower_q + 1'b1;
+      end
+      if (stall_for_params && age_higher_q != '1) begin
+        age_higher_q <= age_higher_q + 1'b1;
+      end
+    end
+  end
+
+  assign age_lower_o  = age_lower_q;
+  assign age_higher_o = age_higher_q;
+
+  // ASSERTIONS
+  `LRP_ASSERT(NoStartWhilePending, start_i |-> !start_pending_q, clk_i, rst_ni)
+  `LRP_ASSERT(LaneMatchesAddress, valid_3_q |-> address_q[3:ElemShift] == lane_3_q, clk_i, rst_ni)
+  `LRP_ASSERT(CountInLine, fire |-> count != '0 && (32'(lane) + 32'(count)) <= Lanes, clk_i, rst_ni)
+  `LRP_ASSERT(NoPushWhenFull, valid_3_q |-> iter_count < IterCountWidth'(IterDepth), clk_i, rst_ni)
+  `LRP_ASSERT_INIT(LineHoldsLanes, (Lanes << ElemShift) == 16)
+
+endmodule
