@@ -695,8 +695,11 @@ element address of index vector ``(i0, .., i3)`` is
 with esize 2 for the histogram stream and 8 for the point stream, computed modulo 2^32.
 
 A pass walks the index vector in order, dimension 0 fastest, and each frame of the stream is one
-pass. A modifier is applied each time its target dimension completes a pass of its own: when its
-index wraps to 0, and for the outermost dimension when the stream finishes a frame. After
+pass. A pass starts when the frame's first element reaches the DMA, and the base address is
+sampled then. A size of 0 and a modifier count of 0 both mean 65,536. Unused dimensions act as
+offset 0, stride 0 and size 1. Before any load a stream writes each frame contiguously from its
+base, as one dimension of stride 1. A modifier is applied each time its target dimension completes a pass of its own: when its
+index wraps to 0, and for the outermost dimension exactly once when the stream finishes a frame. After
 ``count`` applications the parameter returns to its loaded value and the modifier's count starts
 again. Modifier state is kept across passes. Example: dimension 0 {offset 0, stride 1, size
 1,024}, dimension 1 {offset 0, stride 1,024, size 64} and a modifier {dimension 1, offset, add,
@@ -716,10 +719,11 @@ beats that never cross a 4 KB boundary. A burst's address is issued only when al
 buffered, and at most eight bursts are outstanding. The order between the two streams' bursts is
 free, and within a stream bursts are issued in address-generation order.
 
-The histogram stream must keep up with the readout. A histogram load is refused when dimension 0
-does not have stride 1, when its size is below 8, when NUM_DIMS is not 1 to 4, or when a
-modifier targets dimension 0 or a dimension at or above NUM_DIMS. A point-stream load is refused
-only for the dimension and target counts.
+The histogram stream must keep up with the readout. A histogram load is refused when NUM_DIMS is
+not 1 to 4 (reason 3), when dimension 0 does not have stride 1 (reason 1), when its size is below
+8 (reason 2), or when a modifier targets dimension 0 or a dimension at or above NUM_DIMS, or
+NUM_MODS is above 4 (reason 4). The first failing check in that order gives the reason. A
+point-stream load is refused only for the dimension and modifier counts.
 
 Loading
 ~~~~~~~
@@ -728,7 +732,8 @@ Firmware fills a stream's staging entries through ``DESC_SEL`` and the descripto
 then writes the stream to ``DMA_LOAD``. The descriptors move into the stream's inactive table,
 one dimension and one modifier per cycle. The inactive table becomes active in one cycle at the
 first pass start after the load was accepted, so a pass never runs on a mix of old and new
-descriptors. A refused load leaves the active table unchanged and sets the reason in
+descriptors. A load whose result arrives in the cycle of a pass start is used by that pass. A
+new load cancels an accepted load that has not yet become active. A refused load leaves the active table unchanged and sets the reason in
 ``DMA_STATUS`` with ``IrqDmaRefused``. A write to ``DMA_LOAD`` while a load is moving gets
 ``pslverr``. An accepted write clears that stream's LOADED bit and reason, and sets LOAD_BUSY
 until the result arrives, which sets them again.
@@ -755,7 +760,8 @@ Frame completion
 ----------------
 
 A frame is complete when its trailer has been accepted on the point stream and every DMA
-response of the frame has arrived. Then its buffer becomes FREE, its counters are latched into
+response of the frame has arrived. The trailer itself waits for the frame's last DMA response,
+so its error flag is final. Then its buffer becomes FREE, its counters are latched into
 the LAST_FRAME registers, its zoom updates are applied, ``FRAMES_DONE`` increments and
 ``IrqFrameDone`` is raised. Frames complete in the order they started.
 
