@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Draw the one-line RTL faults once and append them to the mutant table.
 
+Usage: draw_mutants.py [UNIT ..]; with units named, only those units are drawn.
+
 Lines are drawn with shuf from a fixed random source, half from control logic, and each
 line's fault is the first operator of a fixed list that applies to it, taken from a
 position also drawn with shuf. Rows already in the table are kept; a later draw only adds.
@@ -99,6 +101,7 @@ def mutate(code, seed_name):
 
 
 def main():
+    only = set(sys.argv[1:])
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
@@ -107,7 +110,7 @@ def main():
     next_id = max([int(r["id"]) for r in rows], default=0) + 1
     control_first = True
     for unit, prefixes, test in UNITS:
-        if unit in drawn_units:
+        if unit in drawn_units or (only and unit not in only):
             control_first = not control_first
             continue
         files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
