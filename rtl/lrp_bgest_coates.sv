@@ -32,6 +32,9 @@ module lrp_bgest_coates
   localparam int unsigned LnTwoQ16 = 45426;  // round(2^16 * ln 2)
   localparam int unsigned ScaleWidth = 32;  // S * 45426
   localparam int unsigned HalfWidth = 16;
+  localparam int unsigned NumHalves = 2;
+  localparam int unsigned LowHalf = 0;
+  localparam int unsigned HighHalf = 1;
   localparam int unsigned LogHighWidth = LogWidth - HalfWidth;
   localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
   localparam int unsigned SumWidth = ScaleWidth + LogWidth - HalfWidth + 1;
@@ -307,16 +310,31 @@ module lrp_bgest_coates
 
   // STAGE 11: LOG DIFFERENCE
   // E never exceeds D', so the difference is not negative.
-  logic [LogWidth-1:0] difference_11_q[BinsPerGroup];
-  logic [ScaleWidth-1:0] scale_11_q;
   logic [BinsPerGroup-1:0] clamped_11_q;
+  logic [LogWidth-1:0] difference[BinsPerGroup];
+
+  // Every lane loads two copies of each operand, one for each half of the other operand, so
+  // every operand bit drives exactly one of the four products. The keep attribute stops
+  // synthesis from joining the equal copies again.
+  (* keep *)
+  logic [ScaleWidth-1:0] scale_11_q[BinsPerGroup][NumHalves];  // by half of the difference
+  (* keep *)
+  logic [LogWidth-1:0] difference_11_q[BinsPerGroup][NumHalves];  // by half of the scale
+
+  always_comb begin
+    for (int lane = 0; lane < BinsPerGroup; lane++) begin
+      difference[lane] = log_live[lane] - log_escape[lane];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      scale_11_q   <= scale_log_q[LogLatency-1];
       clamped_11_q <= clamped_log_q[LogLatency-1];
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        difference_11_q[lane] <= log_live[lane] - log_escape[lane];
+        for (int half = 0; half < NumHalves; half++) begin
+          scale_11_q[lane][half]      <= scale_log_q[LogLatency-1];
+          difference_11_q[lane][half] <= difference[lane];
+        end
       end
     end
   end
@@ -332,13 +350,14 @@ module lrp_bgest_coates
     if (advance_i) begin
       clamped_12_q <= clamped_11_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        product_low_12_q[lane] <= scale_11_q[HalfWidth-1:0] * difference_11_q[lane][HalfWidth-1:0];
-        product_mid_12_q[lane] <= scale_11_q[ScaleWidth-1:HalfWidth] *
-            difference_11_q[lane][HalfWidth-1:0];
-        product_side_12_q[lane] <= scale_11_q[HalfWidth-1:0] *
-            difference_11_q[lane][LogWidth-1:HalfWidth];
-        product_high_12_q[lane] <= scale_11_q[ScaleWidth-1:HalfWidth] *
-            difference_11_q[lane][LogWidth-1:HalfWidth];
+        product_low_12_q[lane] <= scale_11_q[lane][LowHalf][HalfWidth-1:0] *
+            difference_11_q[lane][LowHalf][HalfWidth-1:0];
+        product_mid_12_q[lane] <= scale_11_q[lane][LowHalf][ScaleWidth-1:HalfWidth] *
+            difference_11_q[lane][HighHalf][HalfWidth-1:0];
+        product_side_12_q[lane] <= scale_11_q[lane][HighHalf][HalfWidth-1:0] *
+            difference_11_q[lane][LowHalf][LogWidth-1:HalfWidth];
+        product_high_12_q[lane] <= scale_11_q[lane][HighHalf][ScaleWidth-1:HalfWidth] *
+            difference_11_q[lane][HighHalf][LogWidth-1:HalfWidth];
       end
     end
   end

@@ -32,6 +32,10 @@ module lrp_mf
   localparam int unsigned ProductWidth = ValueWidth + 1 + TapWidth;
   localparam int unsigned SumWidth = ProductWidth + TapIndexWidth;
   localparam int unsigned Latency = 7;
+  localparam int unsigned NumValueParts = 2;
+  localparam int unsigned PartWidth = ValueWidth / NumValueParts;
+  localparam int unsigned LowPart = 0;
+  localparam int unsigned HighPart = 1;
   localparam int unsigned FifoDepth = 2;
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned KernelLengthWidth = TapIndexWidth + 1;
@@ -87,14 +91,26 @@ module lrp_mf
   // The window holds the group and the fifteen bins before it. A segment's first group sees
   // zeros before it.
   value_t       [       WindowBins-1:0] window_q;
-  tap_t         [          MaxTaps-1:0] taps_q;
   logic                                 segment_start;
   kernel_taps_t                         snapshot_taps;
+  kernel_taps_t                         kernel_taps;
   logic         [KernelLengthWidth-1:0] kernel_length;
+
+  // Each product is taken in two halves of the value, and every lane loads its own copy of the
+  // taps for each half, so a tap bit drives only about a dozen multiplier inputs. The keep
+  // attribute stops synthesis from joining the equal copies again.
+  (* keep *)
+  kernel_taps_t                         taps_q        [BinsPerGroup][NumValueParts];
 
   assign segment_start = in_i.group == '0 || (in_i.windowed && in_i.group == SecondSegmentGroup);
   assign snapshot_taps = snapshots_i[in_i.buffer].kernel_taps;
   assign kernel_length = snapshots_i[in_i.buffer].kernel_meta.length;
+
+  always_comb begin
+    for (int tap = 0; tap < MaxTaps; tap++) begin
+      kernel_taps[tap] = (tap < int'(kernel_length)) ? snapshot_taps[tap] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (in_accept) begin
@@ -103,9 +119,9 @@ module lrp_mf
       end
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         window_q[HistoryBins+lane] <= in_i.values[lane];
-      end
-      for (int tap = 0; tap < MaxTaps; tap++) begin
-        taps_q[tap] <= (tap < int'(kernel_length)) ? snapshot_taps[tap] : '0;
+        for (int part = 0; part < NumValueParts; part++) begin
+          taps_q[lane][part] <= kernel_taps;
+        end
       end
     end
   end
@@ -117,8 +133,11 @@ module lrp_mf
     if (advance) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         for (int tap = 0; tap < MaxTaps; tap++) begin
-          products_2_q[lane][tap] <= signed'({1'b0, window_q[HistoryBins+lane-tap]}) *
-              ProductWidth'(taps_q[tap]);
+          products_2_q[lane][tap] <=
+              ((signed'({1'b0, window_q[HistoryBins+lane-tap][ValueWidth-1:PartWidth]}) *
+               ProductWidth'(taps_q[lane][HighPart][tap])) <<< PartWidth) +
+              signed'({1'b0, window_q[HistoryBins+lane-tap][PartWidth-1:0]}) *
+              ProductWidth'(taps_q[lane][LowPart][tap]);
         end
       end
     end

@@ -54,63 +54,177 @@ module lrp_range
     NumStages
   } stage_e;
 
-  typedef struct packed {
-    item_e                                      kind;
-    buffer_t                                    buffer;
-    channel_t                                   channel;
-    echo_t                                      echo;
-    bin_t                                       bin;
-    logic                                       windowed;
-    logic                                       window;
-    logic                                       saturated;
-    logic                                       pileup_clamped;
-    logic [2:0]                                 echo_count;
-    interp_e                                    interp;
-    neighbourhood_t                             neighbourhood;
-    filtered_t                                  background;
-    logic [SqrtWidth-1:0]                       sigma;
-    logic signed [LocalBinWidth-1:0]            local_bin;
-    logic signed [DiffWidth-1:0]                rise;             // y[i] - y[i-1]
-    logic signed [DiffWidth-1:0]                fall;             // y[i] - y[i+1]
-    logic signed [DiffWidth-1:0]                slope;            // y[i+1] - y[i-1]
-    logic [NeighbourCount-1:0][WeightWidth-1:0] weight;
-    logic signed [DiffWidth:0]                  moment_inner;     // w[1] - w[-1]
-    logic signed [DiffWidth:0]                  moment_outer;     // w[2] - w[-2]
-    logic [WeightWidth:0]                       weight_low;       // w[-2] + w[-1]
-    logic [WeightWidth:0]                       weight_high;      // w[1] + w[2]
-    logic signed [NumeratorWidth-1:0]           numerator;
-    logic [DeltaDivisorWidth-1:0]               denominator;
-    logic                                       negative;
-    logic [DeltaDividendWidth-1:0]              magnitude;
-    logic [IntensityWidth-1:0]                  intensity;
-    logic [DeltaDividendWidth-1:0]              delta_quotient;
-    logic [DeltaDivisorWidth-1:0]               delta_remainder;
-    logic [ConfidenceWidth-1:0]                 confidence;
-    logic [DeltaWidth-1:0]                      delta_magnitude;
-    logic signed [DeltaWidth-1:0]               delta_offset;     // delta + 32
-    logic signed [BaseWidth-1:0]                base;
-    logic signed [ScaledWidth-1:0]              scaled;
-    logic [DistanceWidth-1:0]                   origin;           // window start in 1/64 tick
-    offset_t                                    offset;
-    logic signed [TotalWidth-1:0]               total;
-  } stage_t;
+  typedef logic [WeightWidth-1:0] weight_t;
+  typedef logic signed [LocalBinWidth-1:0] local_bin_t;
+  typedef logic signed [DiffWidth-1:0] difference_t;
+  typedef logic signed [NumeratorWidth-1:0] numerator_t;
+  typedef logic [DeltaDivisorWidth-1:0] denominator_t;
+  typedef logic [SqrtWidth-1:0] sigma_t;
+  typedef logic [IntensityWidth-1:0] intensity_t;
+  typedef logic [ConfidenceWidth-1:0] confidence_t;
 
-  logic      [             NumStages-1:0] valid_q;
-  // Each stage reads only some fields of the shared record, and synthesis removes the rest.
+  // STAGE RECORDS
+  // Each stage carries only the fields that a later stage or the output reads.
+  typedef struct packed {
+    item_e      kind;
+    buffer_t    buffer;
+    channel_t   channel;
+    echo_t      echo;
+    logic       windowed;
+    logic       window;
+    logic       saturated;
+    logic       pileup_clamped;
+    logic [2:0] echo_count;
+  } item_t;
+
+  typedef struct packed {
+    item_t          item;
+    bin_t           bin;
+    neighbourhood_t neighbourhood;
+    filtered_t      background;
+    sigma_t         sigma;
+  } accept_stage_t;
+
+  typedef struct packed {
+    item_t                        item;
+    interp_e                      interp;
+    sigma_t                       sigma;
+    local_bin_t                   local_bin;
+    difference_t                  rise;       // y[i] - y[i-1]
+    difference_t                  fall;       // y[i] - y[i+1]
+    difference_t                  slope;      // y[i+1] - y[i-1]
+    weight_t [NeighbourCount-1:0] weight;
+  } difference_stage_t;
+
+  typedef struct packed {
+    item_t                     item;
+    interp_e                   interp;
+    sigma_t                    sigma;
+    local_bin_t                local_bin;
+    intensity_t                intensity;
+    weight_t                   peak_weight;
+    numerator_t                numerator;
+    denominator_t              denominator;
+    logic signed [DiffWidth:0] moment_inner;  // w[1] - w[-1]
+    logic signed [DiffWidth:0] moment_outer;  // w[2] - w[-2]
+    logic [WeightWidth:0]      weight_low;    // w[-2] + w[-1]
+    logic [WeightWidth:0]      weight_high;   // w[1] + w[2]
+  } partial_stage_t;
+
+  typedef struct packed {
+    item_t        item;
+    interp_e      interp;
+    sigma_t       sigma;
+    local_bin_t   local_bin;
+    intensity_t   intensity;
+    weight_t      peak_weight;
+    numerator_t   numerator;
+    denominator_t denominator;
+  } centroid_stage_t;
+
+  typedef struct packed {
+    item_t        item;
+    sigma_t       sigma;
+    local_bin_t   local_bin;
+    intensity_t   intensity;
+    weight_t      peak_weight;
+    numerator_t   numerator;
+    denominator_t denominator;
+  } select_stage_t;
+
+  // Magnitude and divide stages
+  typedef struct packed {
+    item_t                         item;
+    sigma_t                        sigma;
+    local_bin_t                    local_bin;
+    intensity_t                    intensity;
+    weight_t                       peak_weight;
+    logic                          negative;
+    logic [DeltaDividendWidth-1:0] magnitude;
+    denominator_t                  denominator;
+  } magnitude_stage_t;
+
+  typedef struct packed {
+    item_t                 item;
+    local_bin_t            local_bin;
+    intensity_t            intensity;
+    confidence_t           confidence;
+    logic                  negative;
+    denominator_t          denominator;
+    logic [DeltaWidth-1:0] delta_quotient;
+    denominator_t          delta_remainder;
+  } round_stage_t;
+
+  typedef struct packed {
+    item_t                 item;
+    local_bin_t            local_bin;
+    intensity_t            intensity;
+    confidence_t           confidence;
+    logic                  negative;
+    logic [DeltaWidth-1:0] delta_magnitude;
+  } delta_stage_t;
+
+  typedef struct packed {
+    item_t                        item;
+    local_bin_t                   local_bin;
+    intensity_t                   intensity;
+    confidence_t                  confidence;
+    logic signed [DeltaWidth-1:0] delta_offset;  // delta + 32
+  } base_stage_t;
+
+  typedef struct packed {
+    item_t                         item;
+    intensity_t                    intensity;
+    confidence_t                   confidence;
+    logic signed [ScaledWidth-1:0] scaled;
+    logic [DistanceWidth-1:0]      origin;      // window start in 1/64 tick
+    offset_t                       offset;
+  } scale_stage_t;
+
+  typedef struct packed {
+    item_t                        item;
+    intensity_t                   intensity;
+    confidence_t                  confidence;
+    logic signed [TotalWidth-1:0] total;
+  } distance_stage_t;
+
+  logic              [             NumStages-1:0] valid_q;
+  logic              [             NumStages-1:0] ready;
+  logic              [             NumStages-1:0] load;
+  logic                                           divide_complete;
+
+  accept_stage_t                                  accept_q;
+  difference_stage_t                              difference_q;
+  difference_stage_t                              difference_d;
+  partial_stage_t                                 partial_q;
+  partial_stage_t                                 partial_d;
+  centroid_stage_t                                centroid_q;
+  centroid_stage_t                                centroid_d;
+  select_stage_t                                  select_q;
+  select_stage_t                                  select_d;
+  magnitude_stage_t                               magnitude_q;
+  magnitude_stage_t                               magnitude_d;
+  magnitude_stage_t                               divide_q;
+  round_stage_t                                   round_q;
+  round_stage_t                                   round_d;
+  delta_stage_t                                   delta_q;
+  delta_stage_t                                   delta_d;
+  base_stage_t                                    base_q;
+  base_stage_t                                    base_d;
+  scale_stage_t                                   scale_q;
+  scale_stage_t                                   scale_d;
+  distance_stage_t                                distance_q;
+  distance_stage_t                                distance_d;
+
+  // Each stage reads only some fields of the snapshot.
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t    [             NumStages-1:0] stage_q;
-  stage_t    [             NumStages-1:0] stage_d;  // what each stage loads from the one before
-  stage_t                                 divide_stage;
-  stage_t                                 last_stage;
-  snapshot_t                              accept_snapshot;
-  snapshot_t                              output_snapshot;
-  logic      [ConfidenceDivisorWidth-1:0] confidence_remainder;  // quotient alone is saturated
+  snapshot_t                                      accept_snapshot;
+  snapshot_t                                      output_snapshot;
+  logic              [ConfidenceDivisorWidth-1:0] confidence_remainder;  // quotient is saturated
   /* verilator lint_on UNUSEDSIGNAL */
-  logic      [             NumStages-1:0] ready;
-  logic                                   divide_complete;
 
   // FLOW
-  logic                                   active_q;  // no item is taken while in reset
+  logic                                           active_q;  // no item is taken while in reset
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,22 +260,68 @@ module lrp_range
     end
   end
 
+  assign in_ready_o = ready[0] && active_q;
+
+  // The stage behind the divide stage also loads while the dividers run, and its valid bit
+  // stays clear until they are done.
+  assign load[0] = in_ready_o && in_valid_i;
+  for (genvar s = 1; s < NumStages; s++) begin : gen_load
+    assign load[s] = ready[s] && valid_q[s-1];
+  end
+
   // Stage payloads carry no reset because their valid bits qualify them.
   always_ff @(posedge clk_i) begin
-    if (in_ready_o && in_valid_i) begin
-      stage_q[0] <= stage_d[0];
+    if (load[StageAccept]) begin
+      accept_q.item.kind           <= in_i.kind;
+      accept_q.item.buffer         <= in_i.buffer;
+      accept_q.item.channel        <= in_i.channel;
+      accept_q.item.echo           <= in_i.echo;
+      accept_q.item.windowed       <= in_i.windowed;
+      accept_q.item.window         <= in_i.windowed && in_i.bin[BinWidth-1];
+      accept_q.item.saturated      <= in_i.saturated;
+      accept_q.item.pileup_clamped <= in_i.pileup_clamped;
+      accept_q.item.echo_count     <= in_i.echo_count;
+      accept_q.bin                 <= in_i.bin;
+      accept_q.neighbourhood       <= in_i.neighbourhood;
+      accept_q.background          <= in_i.background;
+      accept_q.sigma               <= in_i.sigma;
     end
-    for (int s = 1; s < NumStages; s++) begin
-      if (ready[s] && valid_q[s-1]) begin
-        stage_q[s] <= stage_d[s];
-      end
+    if (load[StageDifference]) begin
+      difference_q <= difference_d;
+    end
+    if (load[StagePartial]) begin
+      partial_q <= partial_d;
+    end
+    if (load[StageCentroid]) begin
+      centroid_q <= centroid_d;
+    end
+    if (load[StageSelect]) begin
+      select_q <= select_d;
+    end
+    if (load[StageMagnitude]) begin
+      magnitude_q <= magnitude_d;
+    end
+    if (load[StageDivide]) begin
+      divide_q <= magnitude_q;
+    end
+    if (load[StageRound]) begin
+      round_q <= round_d;
+    end
+    if (load[StageDelta]) begin
+      delta_q <= delta_d;
+    end
+    if (load[StageBase]) begin
+      base_q <= base_d;
+    end
+    if (load[StageScale]) begin
+      scale_q <= scale_d;
+    end
+    if (load[StageDistance]) begin
+      distance_q <= distance_d;
     end
   end
 
-  assign in_ready_o = ready[0] && active_q;
-
   // DIVIDERS
-  logic                               divide_load;
   logic                               start_pending_q;
   logic                               delta_done_q;
   logic                               confidence_done_q;
@@ -177,10 +337,8 @@ module lrp_range
   logic                               divide_echo;
   logic                               sigma_zero;
 
-  assign divide_stage     = stage_q[StageDivide];
-  assign divide_echo      = divide_stage.kind == ItemEcho;
-  assign sigma_zero       = divide_stage.sigma == '0;
-  assign divide_load      = ready[StageDivide] && valid_q[StageDivide-1];
+  assign divide_echo      = divide_q.item.kind == ItemEcho;
+  assign sigma_zero       = divide_q.sigma == '0;
 
   // Each start waits one cycle after the load, so the stage behind has already captured the
   // previous echo's results, which stay on the divider outputs only until the next start.
@@ -193,8 +351,8 @@ module lrp_range
       start_pending_q   <= 1'b0;
       delta_done_q      <= 1'b0;
       confidence_done_q <= 1'b0;
-    end else if (divide_load) begin
-      start_pending_q   <= stage_d[StageDivide].kind == ItemEcho;
+    end else if (load[StageDivide]) begin
+      start_pending_q   <= magnitude_q.item.kind == ItemEcho;
       delta_done_q      <= 1'b0;
       confidence_done_q <= 1'b0;
     end else begin
@@ -215,8 +373,8 @@ module lrp_range
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (delta_start),
-      .dividend_i (divide_stage.magnitude),
-      .divisor_i  (divide_stage.denominator),
+      .dividend_i (divide_q.magnitude),
+      .divisor_i  (divide_q.denominator),
       .busy_o     (delta_busy),
       .done_o     (delta_done),
       .quotient_o (delta_quotient),
@@ -230,8 +388,8 @@ module lrp_range
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (confidence_start),
-      .dividend_i ({divide_stage.weight[PeakIndex], ConfidenceFracBits'(0)}),
-      .divisor_i  (divide_stage.sigma),
+      .dividend_i ({divide_q.peak_weight, ConfidenceFracBits'(0)}),
+      .divisor_i  (divide_q.sigma),
       .busy_o     (confidence_busy),
       .done_o     (confidence_done),
       .quotient_o (confidence_quotient),
@@ -239,187 +397,195 @@ module lrp_range
   );
 
   // STAGE LOGIC
-  assign accept_snapshot = snapshots_i[stage_q[StageAccept].buffer];
-  assign output_snapshot = snapshots_i[stage_q[StageBase].buffer];
+  assign accept_snapshot = snapshots_i[accept_q.item.buffer];
+  assign output_snapshot = snapshots_i[base_q.item.buffer];
 
+  // DIFFERENCES AND WEIGHTS
   always_comb begin
-    // ACCEPT
-    stage_d[StageAccept]                = stage_q[StageAccept];
-    stage_d[StageAccept].kind           = in_i.kind;
-    stage_d[StageAccept].buffer         = in_i.buffer;
-    stage_d[StageAccept].channel        = in_i.channel;
-    stage_d[StageAccept].echo           = in_i.echo;
-    stage_d[StageAccept].bin            = in_i.bin;
-    stage_d[StageAccept].windowed       = in_i.windowed;
-    stage_d[StageAccept].window         = in_i.windowed && in_i.bin[BinWidth-1];
-    stage_d[StageAccept].saturated      = in_i.saturated;
-    stage_d[StageAccept].pileup_clamped = in_i.pileup_clamped;
-    stage_d[StageAccept].echo_count     = in_i.echo_count;
-    stage_d[StageAccept].neighbourhood  = in_i.neighbourhood;
-    stage_d[StageAccept].background     = in_i.background;
-    stage_d[StageAccept].sigma          = in_i.sigma;
-
-    // DIFFERENCES AND WEIGHTS
-    stage_d[StageDifference]            = stage_q[StageAccept];
-    begin
-      stage_t s;
-      logic signed [DiffWidth-1:0] above;
-      s = stage_q[StageAccept];
-      s.interp = accept_snapshot.profile.interp;
-      s.local_bin = LocalBinWidth'($signed({1'b0, s.bin})) -
-          LocalBinWidth'($signed({1'b0, accept_snapshot.kernel_meta.centre})) -
-          (s.window ? LocalBinWidth'(SegmentBins) : '0);
-      s.rise = DiffWidth'($signed(s.neighbourhood[PeakIndex])) -
-          DiffWidth'($signed(s.neighbourhood[PeakIndex-1]));
-      s.fall = DiffWidth'($signed(s.neighbourhood[PeakIndex])) -
-          DiffWidth'($signed(s.neighbourhood[PeakIndex+1]));
-      s.slope = DiffWidth'($signed(s.neighbourhood[PeakIndex+1])) -
-          DiffWidth'($signed(s.neighbourhood[PeakIndex-1]));
-      for (int n = 0; n < NeighbourCount; n++) begin
-        above = DiffWidth'($signed(s.neighbourhood[n])) - DiffWidth'($signed(s.background));
-        s.weight[n] = above < 0 ? '0 : WeightWidth'(above);
-      end
-      stage_d[StageDifference] = s;
+    logic signed [DiffWidth-1:0] above;
+    difference_d.item = accept_q.item;
+    difference_d.interp = accept_snapshot.profile.interp;
+    difference_d.sigma = accept_q.sigma;
+    difference_d.local_bin = LocalBinWidth'($signed({1'b0, accept_q.bin})) -
+        LocalBinWidth'($signed({1'b0, accept_snapshot.kernel_meta.centre})) -
+        (accept_q.item.window ? LocalBinWidth'(SegmentBins) : '0);
+    difference_d.rise = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex])) -
+        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
+    difference_d.fall = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex])) -
+        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1]));
+    difference_d.slope = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1])) -
+        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
+    for (int n = 0; n < NeighbourCount; n++) begin
+      above = DiffWidth'($signed(accept_q.neighbourhood[n])) -
+          DiffWidth'($signed(accept_q.background));
+      difference_d.weight[n] = above < 0 ? '0 : WeightWidth'(above);
     end
+  end
 
-    // PARTIAL SUMS
-    begin
-      stage_t s;
-      s = stage_q[StageDifference];
-      s.numerator = NumeratorWidth'(s.slope) <<< ParabolicScale;
-      s.denominator = DeltaDivisorWidth'(s.rise) + DeltaDivisorWidth'(s.fall);
-      s.moment_inner = (DiffWidth + 1)'({1'b0, s.weight[PeakIndex+1]})
-          - (DiffWidth + 1)'({1'b0, s.weight[PeakIndex-1]});
-      s.moment_outer = (DiffWidth + 1)'({1'b0, s.weight[PeakIndex+2]})
-          - (DiffWidth + 1)'({1'b0, s.weight[PeakIndex-2]});
-      s.weight_low = (WeightWidth + 1)'(s.weight[PeakIndex-2])
-          + (WeightWidth + 1)'(s.weight[PeakIndex-1]);
-      s.weight_high = (WeightWidth + 1)'(s.weight[PeakIndex+1])
-          + (WeightWidth + 1)'(s.weight[PeakIndex+2]);
-      s.intensity = (s.weight[PeakIndex] >> ValueFracBits) > WeightWidth'(CountMax)
-          ? IntensityWidth'(CountMax) : IntensityWidth'(s.weight[PeakIndex] >> ValueFracBits);
-      stage_d[StagePartial] = s;
+  // PARTIAL SUMS
+  always_comb begin
+    weight_t peak_weight;
+    peak_weight = difference_q.weight[PeakIndex];
+    partial_d.item = difference_q.item;
+    partial_d.interp = difference_q.interp;
+    partial_d.sigma = difference_q.sigma;
+    partial_d.local_bin = difference_q.local_bin;
+    partial_d.peak_weight = peak_weight;
+    partial_d.numerator = NumeratorWidth'(difference_q.slope) <<< ParabolicScale;
+    partial_d.denominator = DeltaDivisorWidth'(difference_q.rise) +
+        DeltaDivisorWidth'(difference_q.fall);
+    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+1]})
+        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-1]});
+    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+2]})
+        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-2]});
+    partial_d.weight_low = (WeightWidth + 1)'(difference_q.weight[PeakIndex-2])
+        + (WeightWidth + 1)'(difference_q.weight[PeakIndex-1]);
+    partial_d.weight_high = (WeightWidth + 1)'(difference_q.weight[PeakIndex+1])
+        + (WeightWidth + 1)'(difference_q.weight[PeakIndex+2]);
+    partial_d.intensity = (peak_weight >> ValueFracBits) > WeightWidth'(CountMax)
+        ? IntensityWidth'(CountMax) : IntensityWidth'(peak_weight >> ValueFracBits);
+  end
+
+  // CENTROID SUMS
+  always_comb begin
+    centroid_d.item        = partial_q.item;
+    centroid_d.interp      = partial_q.interp;
+    centroid_d.sigma       = partial_q.sigma;
+    centroid_d.local_bin   = partial_q.local_bin;
+    centroid_d.intensity   = partial_q.intensity;
+    centroid_d.peak_weight = partial_q.peak_weight;
+    if (partial_q.interp == InterpCentroid) begin
+      centroid_d.numerator = NumeratorWidth'(partial_q.moment_inner) +
+          (NumeratorWidth'(partial_q.moment_outer) <<< 1);
+      centroid_d.denominator = DeltaDivisorWidth'(partial_q.weight_low) +
+          DeltaDivisorWidth'(partial_q.weight_high);
+    end else begin
+      centroid_d.numerator   = partial_q.numerator;
+      centroid_d.denominator = partial_q.denominator;
     end
+  end
 
-    // CENTROID SUMS
-    begin
-      stage_t s;
-      s = stage_q[StagePartial];
-      if (s.interp == InterpCentroid) begin
-        s.numerator   = NumeratorWidth'(s.moment_inner) + (NumeratorWidth'(s.moment_outer) <<< 1);
-        s.denominator = DeltaDivisorWidth'(s.weight_low) + DeltaDivisorWidth'(s.weight_high);
-      end
-      stage_d[StageCentroid] = s;
+  // SELECT
+  always_comb begin
+    select_d.item        = centroid_q.item;
+    select_d.sigma       = centroid_q.sigma;
+    select_d.local_bin   = centroid_q.local_bin;
+    select_d.intensity   = centroid_q.intensity;
+    select_d.peak_weight = centroid_q.peak_weight;
+    if (centroid_q.interp == InterpCentroid) begin
+      select_d.numerator   = centroid_q.numerator <<< SubBinFracBits;
+      select_d.denominator = centroid_q.denominator + DeltaDivisorWidth'(centroid_q.peak_weight);
+    end else begin
+      select_d.numerator   = centroid_q.numerator;
+      select_d.denominator = centroid_q.denominator;
     end
+  end
 
-    // SELECT
-    begin
-      stage_t s;
-      s = stage_q[StageCentroid];
-      if (s.interp == InterpCentroid) begin
-        s.numerator   = s.numerator <<< SubBinFracBits;
-        s.denominator = s.denominator + DeltaDivisorWidth'(s.weight[PeakIndex]);
-      end
-      stage_d[StageSelect] = s;
+  // MAGNITUDE
+  always_comb begin
+    magnitude_d.item = select_q.item;
+    magnitude_d.sigma = select_q.sigma;
+    magnitude_d.local_bin = select_q.local_bin;
+    magnitude_d.intensity = select_q.intensity;
+    magnitude_d.peak_weight = select_q.peak_weight;
+    magnitude_d.denominator = select_q.denominator;
+    magnitude_d.negative = select_q.numerator < 0;
+    magnitude_d.magnitude = DeltaDividendWidth'(select_q.numerator < 0 ? -select_q.numerator :
+        select_q.numerator);
+  end
+
+  // ROUND
+  // The delta quotient is at most 128 (asserted below), so only its low bits move on.
+  always_comb begin
+    round_d.item = divide_q.item;
+    round_d.local_bin = divide_q.local_bin;
+    round_d.intensity = divide_q.intensity;
+    round_d.negative = divide_q.negative;
+    round_d.denominator = divide_q.denominator;
+    round_d.delta_quotient = DeltaWidth'(delta_quotient);
+    round_d.delta_remainder = delta_remainder;
+    if (divide_q.sigma == '0 || confidence_quotient > ConfidenceDividendWidth'(255)) begin
+      round_d.confidence = '1;
+    end else begin
+      round_d.confidence = ConfidenceWidth'(confidence_quotient);
     end
+  end
 
-    // MAGNITUDE
-    begin
-      stage_t s;
-      s = stage_q[StageSelect];
-      s.negative = s.numerator < 0;
-      s.magnitude = DeltaDividendWidth'(s.numerator < 0 ? -s.numerator : s.numerator);
-      stage_d[StageMagnitude] = s;
-    end
+  // DELTA
+  // Half away from zero, taken on the magnitude: up when twice the remainder reaches the
+  // divisor.
+  always_comb begin
+    logic round_up;
+    round_up = {round_q.delta_remainder, 1'b0} >= {1'b0, round_q.denominator};
+    delta_d.item = round_q.item;
+    delta_d.local_bin = round_q.local_bin;
+    delta_d.intensity = round_q.intensity;
+    delta_d.confidence = round_q.confidence;
+    delta_d.negative = round_q.negative;
+    delta_d.delta_magnitude = round_q.delta_quotient + DeltaWidth'(round_up);
+  end
 
-    // DIVIDE
-    stage_d[StageDivide] = stage_q[StageMagnitude];
+  // SIGNED DELTA
+  always_comb begin
+    base_d.item = delta_q.item;
+    base_d.local_bin = delta_q.local_bin;
+    base_d.intensity = delta_q.intensity;
+    base_d.confidence = delta_q.confidence;
+    base_d.delta_offset = (delta_q.negative ? -$signed(delta_q.delta_magnitude) : $signed(
+                           delta_q.delta_magnitude)) + DeltaWidth'(1 << (SubBinFracBits - 1));
+  end
 
-    // ROUND
-    // Half away from zero, taken on the magnitude: up when twice the remainder reaches the
-    // divisor.
-    begin
-      stage_t s;
-      s = stage_q[StageDivide];
-      s.delta_quotient = delta_quotient;
-      s.delta_remainder = delta_remainder;
-      if (s.sigma == '0 || confidence_quotient > ConfidenceDividendWidth'(255)) begin
-        s.confidence = '1;
-      end else begin
-        s.confidence = ConfidenceWidth'(confidence_quotient);
-      end
-      stage_d[StageRound] = s;
-    end
+  // BASE AND SCALE
+  always_comb begin
+    logic signed [BaseWidth-1:0] base;
+    logic [ZoomShiftWidth-1:0] zoom_shift;
+    logic [BinShiftWidth-1:0] bin_shift;
+    zoom_shift = output_snapshot.profile.zoom_shift;
+    bin_shift = output_snapshot.profile.bin_shift;
+    base = (BaseWidth'(base_q.local_bin) <<< SubBinFracBits) + BaseWidth'(base_q.delta_offset);
+    scale_d.item = base_q.item;
+    scale_d.intensity = base_q.intensity;
+    scale_d.confidence = base_q.confidence;
+    scale_d.origin = base_q.item.windowed
+        ? {output_snapshot.windows[base_q.item.channel][base_q.item.window].start,
+           SubBinFracBits'(0)} : '0;
+    scale_d.scaled = base_q.item.windowed ? ScaledWidth'(base) <<< zoom_shift
+        : ScaledWidth'(base) <<< bin_shift;
+    scale_d.offset = output_snapshot.offsets[base_q.item.channel];
+  end
 
-    // DELTA
-    begin
-      stage_t s;
-      logic   round_up;
-      s = stage_q[StageRound];
-      round_up = {s.delta_remainder, 1'b0} >= {1'b0, s.denominator};
-      s.delta_magnitude = DeltaWidth'(s.delta_quotient) + DeltaWidth'(round_up);
-      stage_d[StageDelta] = s;
-    end
-
-    // SIGNED DELTA
-    begin
-      stage_t s;
-      s = stage_q[StageDelta];
-      s.delta_offset = (s.negative ? -$signed(s.delta_magnitude) : $signed(s.delta_magnitude)) +
-          DeltaWidth'(1 << (SubBinFracBits - 1));
-      stage_d[StageBase] = s;
-    end
-
-    // BASE AND SCALE
-    begin
-      stage_t s;
-      logic [ZoomShiftWidth-1:0] zoom_shift;
-      logic [BinShiftWidth-1:0] bin_shift;
-      s = stage_q[StageBase];
-      zoom_shift = output_snapshot.profile.zoom_shift;
-      bin_shift = output_snapshot.profile.bin_shift;
-      s.base = (BaseWidth'(s.local_bin) <<< SubBinFracBits) + BaseWidth'(s.delta_offset);
-      s.origin = s.windowed
-          ? {output_snapshot.windows[s.channel][s.window].start, SubBinFracBits'(0)} : '0;
-      s.scaled = s.windowed ? ScaledWidth'(s.base) <<< zoom_shift
-          : ScaledWidth'(s.base) <<< bin_shift;
-      s.offset = output_snapshot.offsets[s.channel];
-      stage_d[StageScale] = s;
-    end
-
-    // DISTANCE
-    begin
-      stage_t s;
-      s = stage_q[StageScale];
-      s.total = TotalWidth'(s.scaled) + TotalWidth'({1'b0, s.origin}) + TotalWidth'(s.offset);
-      stage_d[StageDistance] = s;
-    end
+  // DISTANCE
+  always_comb begin
+    distance_d.item = scale_q.item;
+    distance_d.intensity = scale_q.intensity;
+    distance_d.confidence = scale_q.confidence;
+    distance_d.total = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
+        TotalWidth'(scale_q.offset);
   end
 
   // OUTPUT
   point_item_t point;
 
   always_comb begin
-    last_stage           = stage_q[StageDistance];
     point                = '0;
-    point.kind           = last_stage.kind;
-    point.buffer         = last_stage.buffer;
-    point.channel        = last_stage.channel;
-    point.echo           = last_stage.echo;
-    point.windowed       = last_stage.windowed;
-    point.window         = last_stage.window;
-    point.saturated      = last_stage.saturated;
-    point.pileup_clamped = last_stage.pileup_clamped;
-    point.echo_count     = last_stage.echo_count;
-    if (last_stage.kind == ItemEcho) begin
-      point.intensity  = last_stage.intensity;
-      point.confidence = last_stage.confidence;
-      if (last_stage.total < 0) begin
+    point.kind           = distance_q.item.kind;
+    point.buffer         = distance_q.item.buffer;
+    point.channel        = distance_q.item.channel;
+    point.echo           = distance_q.item.echo;
+    point.windowed       = distance_q.item.windowed;
+    point.window         = distance_q.item.window;
+    point.saturated      = distance_q.item.saturated;
+    point.pileup_clamped = distance_q.item.pileup_clamped;
+    point.echo_count     = distance_q.item.echo_count;
+    if (distance_q.item.kind == ItemEcho) begin
+      point.intensity  = distance_q.intensity;
+      point.confidence = distance_q.confidence;
+      if (distance_q.total < 0) begin
         point.distance = '0;
-      end else if (last_stage.total > TotalWidth'((1 << DistanceWidth) - 1)) begin
+      end else if (distance_q.total > TotalWidth'((1 << DistanceWidth) - 1)) begin
         point.distance = '1;
       end else begin
-        point.distance = DistanceWidth'(last_stage.total);
+        point.distance = DistanceWidth'(distance_q.total);
       end
     end
   end
@@ -432,10 +598,10 @@ module lrp_range
               clk_i, rst_ni)
   `LRP_ASSERT(OutStableUntilAccepted,
               out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i, rst_ni)
-  `LRP_ASSERT(DivisorPositive, delta_start |-> divide_stage.denominator != '0, clk_i, rst_ni)
+  `LRP_ASSERT(DivisorPositive, delta_start |-> divide_q.denominator != '0, clk_i, rst_ni)
   `LRP_ASSERT(
       DeltaWithinRange,
-      valid_q[StageRound] && stage_q[StageRound].kind == ItemEcho |-> stage_q[StageRound].delta_quotient <= DeltaDividendWidth'(128),
+      load[StageRound] && divide_echo && divide_complete |-> delta_quotient <= DeltaDividendWidth'(128),
       clk_i, rst_ni)
   `LRP_ASSERT(DividersIdleAtStart, delta_start |-> !delta_busy && !confidence_busy, clk_i, rst_ni)
   `LRP_ASSERT(NoEarlyDone, delta_done |-> !delta_done_q && valid_q[StageDivide], clk_i, rst_ni)
