@@ -110,7 +110,11 @@ def main():
     next_id = max([int(r["id"]) for r in rows], default=0) + 1
     control_first = True
     for unit, prefixes, test in UNITS:
-        if unit in drawn_units or (only and unit not in only):
+        if only and unit not in only:
+            control_first = not control_first
+            continue
+        kept = [r for r in rows if r["unit"] == unit]
+        if unit in drawn_units and len(kept) >= PER_UNIT:
             control_first = not control_first
             continue
         files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
@@ -126,9 +130,16 @@ def main():
                 pool[kind].append((name, number, code))
         wanted = {"control": 2, "data": 1} if control_first else {"control": 1, "data": 2}
         control_first = not control_first
+        # A unit whose row was removed because it did not build gets a new draw of that class.
+        refill = "-refill" if kept else ""
+        taken = {(r["file"], int(r["line"])) for r in kept}
+        for row in kept:
+            wanted[row["class"]] -= 1
         for kind in ("control", "data"):
-            for name, number, code in shuf(pool[kind], f"lrp-{unit}-{kind}", wanted[kind] + 4):
-                if wanted[kind] == 0:
+            for name, number, code in shuf(pool[kind], f"lrp-{unit}-{kind}{refill}", wanted[kind] + 4):
+                if (f"rtl/{name}", number) in taken:
+                    continue
+                if wanted[kind] <= 0:
                     break
                 new = mutate(code, f"lrp-{unit}-{name}-{number}")
                 if new is None:

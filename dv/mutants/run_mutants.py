@@ -57,19 +57,27 @@ def run_mutant(row, work):
     tests = manifest_tests(row["test"])
     if not tests:
         return row, "no test", ""
-    build = subprocess.run(["bash", "-c", f"cd {copy} && $SIM_ELAB_CMD"], capture_output=True, text=True,
-                           env=dict(os.environ, UNIT=row["test"]))
+    build = subprocess.run(["slang", "--top", "lrp_top", "-F", "rtl/lrp.f"], cwd=copy,
+                           capture_output=True, text=True)
     if build.returncode != 0:
         return row, "does not build", build.stdout[-2000:] + build.stderr[-2000:]
-    result = subprocess.run([sys.executable, os.path.join(copy, "dv", "scripts", "run_tests.py"),
-                             os.path.join(copy, "dv", "tests.txt"), "--jobs", "1",
-                             "--build", os.path.join(copy, "build"), "--known", "/dev/null",
-                             "--only", *tests], capture_output=True, text=True)
-    output = result.stdout
-    timed_out = "exit timeout" in output
-    killed = result.returncode != 0 and not timed_out
+    # The unit's tests run one at a time, and the first failure kills the mutant.
+    verdict, output = "survived", ""
+    for test in tests:
+        result = subprocess.run([sys.executable, os.path.join(copy, "dv", "scripts", "run_tests.py"),
+                                 os.path.join(copy, "dv", "tests.txt"), "--jobs", "1",
+                                 "--timeout", "600", "--build", os.path.join(copy, "build"),
+                                 "--known", "/dev/null", "--only", test],
+                                capture_output=True, text=True)
+        output = result.stdout
+        if "exit timeout" in output:
+            verdict = "timed out"
+            break
+        if result.returncode != 0:
+            verdict = "killed"
+            break
     shutil.rmtree(copy, ignore_errors=True)
-    return row, "killed" if killed else ("timed out" if timed_out else "survived"), output
+    return row, verdict, output
 
 
 def main():
