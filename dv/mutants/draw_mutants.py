@@ -15,6 +15,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.csv")
+REMOVED = os.path.join(ROOT, "dv", "mutants", "removed.csv")
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
 PER_UNIT = 3
 
@@ -55,11 +56,15 @@ CONTROL_WORDS = ("if (", "valid", "ready", "state", "enable", "done", "full", "e
 
 def candidate_lines(path):
     rows = []
-    in_assertion = False
+    depth = 0  # open parentheses of an assertion macro
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             code = text.split("//", 1)[0].rstrip()
             stripped = code.strip()
+            if depth or stripped.startswith("`LRP_"):
+                depth += stripped.count("(") - stripped.count(")")
+                depth = max(depth, 0)
+                continue
             if not stripped or stripped.startswith(("`", "input", "output", "logic", "localparam",
                                                     "parameter", "typedef", "import", "module",
                                                     "end", "for (", "genvar", ".")):
@@ -106,8 +111,12 @@ def main():
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             rows = list(csv.DictReader(handle))
+    removed = []
+    if os.path.exists(REMOVED):
+        with open(REMOVED) as handle:
+            removed = list(csv.DictReader(handle))
     drawn_units = {row["unit"] for row in rows}
-    next_id = max([int(r["id"]) for r in rows], default=0) + 1
+    next_id = max([int(r["id"]) for r in rows + removed], default=0) + 1
     control_first = True
     for unit, prefixes, test in UNITS:
         if only and unit not in only:
@@ -132,7 +141,7 @@ def main():
         control_first = not control_first
         # A unit whose row was removed because it did not build gets a new draw of that class.
         refill = "-refill" if kept else ""
-        taken = {(r["file"], int(r["line"])) for r in kept}
+        taken = {(r["file"], int(r["line"])) for r in kept + removed}
         for row in kept:
             wanted[row["class"]] -= 1
         for kind in ("control", "data"):

@@ -25,13 +25,15 @@ def read_list(path):
 
 
 def manifest_tests(unit):
+    # Tests that already fail on the product cannot catch anything, so they are left out.
+    known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
     names = []
     with open(os.path.join(ROOT, "dv", "tests.txt")) as handle:
         for line in handle:
             line = line.split("#", 1)[0].strip()
             if line:
                 name = line.split()[0]
-                if name == unit or name.startswith(unit + "_"):
+                if (name == unit or name.startswith(unit + "_")) and name not in known:
                     names.append(name)
     return names
 
@@ -86,14 +88,20 @@ def main():
     parser.add_argument("build")
     parser.add_argument("--all", action="store_true", help="every row, not only units in CI")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--ids", nargs="*", help="only these rows")
     args = parser.parse_args()
 
+    if not os.environ.get("SIM"):
+        print("FAILED: SIM is not set; run through make")
+        return 1
     with open(args.table) as handle:
         rows = list(csv.DictReader(handle))
     in_ci = read_list(os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
     waived = read_list(os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
     if not args.all:
         rows = [r for r in rows if r["unit"] in in_ci]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
     os.makedirs(args.build, exist_ok=True)
     work = tempfile.mkdtemp(dir=args.build)
     bad = 0
