@@ -52,7 +52,11 @@ formal:
 
 # MUTANTS
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py dv/mutants/mutants.csv $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py dv/mutants/mutants.csv $(BUILD)/mutants $(MUTANT_ARGS)
+
+# COVERAGE
+coverage:
+	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage
 
 clean:
 	rm -rf $(BUILD)

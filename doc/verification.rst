@@ -1,0 +1,161 @@
+Verification
+============
+
+Coverage
+--------
+
+We measure line and branch coverage of the RTL with Verilator, because the simulator measures
+none. ``make coverage`` builds once every testbench that the test manifest (``dv/tests.txt``)
+uses, with line coverage, user coverage and assertions on, and runs every test of the manifest
+with its own vector generation and plusargs. The script ``dv/scripts/coverage.py`` stands in for
+the simulator. ``SIM`` and the top-level runner's ``SIM_CMD`` both call it, and it starts the
+Verilator build of the named testbench with the test's seed and plusargs. The data of all runs
+is merged with ``verilator_coverage --write`` and reported per RTL file and in total.
+
+The target fails when any of the following holds:
+
+- line or branch coverage of the whole RTL is below 90%,
+- a test fails, or a test that simulates writes no coverage data,
+- an exclusion does not match exactly one source line and at least one point, or an excluded
+  point was reached,
+- the design and testbenches hold no cover point, or a cover point was never hit,
+- our totals differ from ``verilator_coverage --report summary`` on the same data.
+
+The table of every file, the uncovered points with their source text, the exclusions and
+annotated sources are written to ``build/coverage``. After an edit of the exclusions,
+``--report-only`` repeats the report from the data of the last run.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Only files under ``rtl/`` count, never testbench code. A point counts once per source location.
+It is covered when any test reached it in any instance, whatever the parameters of that
+instance.
+
+- A line is a statement block as Verilator instruments it, which is the statements of one
+  process or of one arm of a decision, and every case item. It is not a line of text.
+  Declarations, instances and continuous assignments without ``?:`` carry no point, so
+  ``lrp_top``, ``lrp_out_path`` and the packages show none.
+- A branch is one arm of a decision. Both arms of every ``if`` count, with the ``else`` that
+  Verilator adds where the source has none, as do both arms of every ``?:`` and every case item.
+  Verilator files case items under line coverage, so we count each of them as a line and again
+  as a branch. A case without ``default`` has no point for the value that matches no item.
+- Conditions inside an expression (the terms of ``&&`` and ``||``) are not measured, and toggle
+  coverage is off.
+
+Differences from the simulator runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- For the same seed, ``$urandom`` in Verilator returns other values than in the simulator.
+  Stimulus from the Python generators and from seeded plusargs is the same in both.
+- A case with ``+x_init=1`` starts from zeros. Verilator can only randomize every variable,
+  those of the testbench included, and the top-level testbench does not run that way.
+- A failing test stops before Verilator writes its data, so its stimulus is missing from the
+  figures.
+- The builds use ``-fno-case`` and ``--output-split-cfuncs 1000``. With the default conversion of
+  case statements into decision trees, one generated function of the top-level testbench took
+  gcc 15 minutes at ``-Os``. The pile-up correction testbench wrote identical coverage data with
+  and without these options.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one line each, giving the file, the kind
+of point, text found on exactly one line of the file and the reason. Because the line is found by
+its text, edits elsewhere in the file do not move an exclusion. Seven points are excluded:
+
+- four ``default`` arms of state machines, which no state reached from reset enters,
+- the failing arm of the simulation-only order check in ``lrp_peak_list``,
+- the ``AGE_HIGHER`` increment in ``lrp_out_agu``, which the interface specification rules out
+  (Address generation efficiency) and the out unit tests check to stay at zero,
+- the ``if`` arm of a function in ``lrp_out_modseq`` whose body is a ``return``. Verilator 5.052
+  keeps the count of such an arm at zero even when it runs.
+
+Results
+~~~~~~~
+
+The figures below come from one run of the 70-test manifest. Two tests failed there, both listed
+as known issues (``top_range_accuracy`` and ``out_throughput_short_rows``), so their stimulus is
+not included.
+
+.. list-table:: Coverage of the RTL
+   :header-rows: 1
+
+   * - Scope
+     - Lines
+     - Branches
+   * - All RTL files
+     - 871 of 926 (94.1%)
+     - 1,104 of 1,163 (94.9%)
+   * - ``lrp_log2_table``
+     - 206 of 261 (78.9%)
+     - 201 of 256 (78.5%)
+   * - ``lrp_out_pack``
+     - 19 of 19
+     - 15 of 16 (93.8%)
+   * - ``lrp_bgest_ambient``
+     - 28 of 28
+     - 49 of 51 (96.1%)
+   * - ``lrp_ingress``
+     - 15 of 15
+     - 29 of 30 (96.7%)
+   * - Every other file
+     - 100%
+     - 100%
+
+The uncovered points fall into four groups.
+
+- The logarithm table is the largest gap. Its 55 entries with an odd index from 145 to 253 are
+  never read, because such an index needs a count from 401 to 511 or a larger count with
+  matching bits. The pile-up correction unit vectors use 400 shots per frame, and their one
+  frame at the largest shot count has live and escape counts just below 65,536. Frames of 401
+  to 1,023 shots in those vectors, or a sweep of the ``lrp_log2`` input, would read them.
+- Saturation arms. The out-of-window counter of ``lrp_ingress`` saturates only after 2^24 events
+  of one channel in one frame, more than four million cycles of events, and no test is that long.
+  The ambient result of ``lrp_bgest_ambient`` saturates only when the out-of-window count over a
+  short uncovered span exceeds the largest ambient value, which the unit vectors never produce.
+- Window geometry. ``lrp_bgest_ambient`` never sees both zoom windows end after the gate end, so
+  the clip of their common part to the gate is not exercised. The unit vectors need such a zoom
+  frame.
+- Back-pressure. ``lrp_out_pack`` never holds a beat that the burst stage refuses. A histogram
+  dump supplies at most half a beat per cycle (four 16-bit bins), and the tests accept write data
+  on 70% of cycles or more on average, which is the likely reason the 32-beat buffer never fills.
+  An out unit test with write ready below 50% of cycles, or with stalls of some tens of cycles
+  during a dump, should reach it.
+
+Cover points
+~~~~~~~~~~~~
+
+The design and the testbenches hold no cover property or covergroup yet, so the target fails
+on the cover point check. With user coverage on, Verilator records every cover property
+(``LRP_COVER``) and every covergroup bin, and the report lists each of them with its hit count.
+
+Run time
+~~~~~~~~
+
+.. list-table:: Wall time of ``make coverage`` from a clean build folder
+   :header-rows: 1
+
+   * - Cores
+     - Builds
+     - Tests
+     - Total
+   * - 8
+     - 271 s
+     - 181 s
+     - 452 s
+   * - 2
+     - 688 s
+     - 404 s
+     - 1,093 s
+
+Both runs shared the machine with other jobs (a load average of about 10 on 8 cores), so the
+figures are upper bounds. The 2-core run was pinned to two cores. The 8-core run used about
+1,800 CPU seconds. Verilator rebuilds a testbench only when its sources change, and with every
+build up to date a run on 8 cores takes 90 to 130 s.
+
+The builds dominate on 2 cores. The longest is the register unit testbench (140 s on two cores),
+because its stimulus is one long procedure that gcc compiles as a single function. On the
+register and top-level testbenches, compiling at ``-O1`` instead of the default ``-Os`` saved
+about 12% of the build time and made the ``coarse_basic`` simulation about 16% slower, so we
+kept the default.
