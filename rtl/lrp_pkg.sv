@@ -138,17 +138,17 @@ package lrp_pkg;
   } buffer_state_e;
 
   typedef enum logic [3:0] {
-    ReasonNone         = 4'd0,
-    ReasonGateRange    = 4'd1,
-    ReasonBinsMemory   = 4'd2,
-    ReasonFrameShort   = 4'd3,
-    ReasonSpadLate     = 4'd4,
-    ReasonSlotShort    = 4'd5,
-    ReasonDeadTime     = 4'd6,
-    ReasonZeroShots    = 4'd7,
-    ReasonKernel       = 4'd8,
-    ReasonZoomWindow   = 4'd9,
-    ReasonFieldRange   = 4'd10
+    ReasonNone       = 4'd0,
+    ReasonGateRange  = 4'd1,
+    ReasonBinsMemory = 4'd2,
+    ReasonFrameShort = 4'd3,
+    ReasonSpadLate   = 4'd4,
+    ReasonSlotShort  = 4'd5,
+    ReasonDeadTime   = 4'd6,
+    ReasonZeroShots  = 4'd7,
+    ReasonKernel     = 4'd8,
+    ReasonZoomWindow = 4'd9,
+    ReasonFieldRange = 4'd10
   } reason_e;
 
   typedef enum logic [1:0] {
@@ -220,7 +220,7 @@ package lrp_pkg;
   } profile_t;
 
   typedef struct packed {
-    logic [4:0]              length;  // 1 to 16 taps
+    logic [4:0]               length;  // 1 to 16 taps
     logic [TapIndexWidth-1:0] centre;
   } kernel_meta_t;
 
@@ -249,13 +249,13 @@ package lrp_pkg;
   typedef struct packed {
     logic          valid;
     cfg_id_t       cfg_id;
-    logic          profile_b;  // frame runs profile B
+    logic          profile_b;     // frame runs profile B
     frame_number_t frame_number;
-    logic          dump;  // histogram dump frame
-    logic          dma_hist;  // histogram stream enabled at the boundary
-    logic          dma_points;  // point stream enabled at the boundary
+    logic          dump;          // histogram dump frame
+    logic          dma_hist;      // histogram stream enabled at the boundary
+    logic          dma_points;    // point stream enabled at the boundary
     profile_t      profile;
-    binning_e      binning;  // effective binning after the mode
+    binning_e      binning;       // effective binning after the mode
     kernel_meta_t  kernel_meta;
     kernel_taps_t  kernel_taps;
     offset_table_t offsets;
@@ -285,13 +285,13 @@ package lrp_pkg;
 
   // HISTOGRAM READOUT
   typedef struct packed {
-    buffer_t                       buffer;
-    channel_t                      channel;
-    group_t                        group;
-    count_t [BinsPerGroup-1:0]     counts;
-    logic                          saturated;  // channel saw a saturated bin
-    logic                          last_in_channel;
-    logic                          last_in_frame;
+    buffer_t                   buffer;
+    channel_t                  channel;
+    group_t                    group;
+    count_t [BinsPerGroup-1:0] counts;
+    logic                      saturated;        // channel saw a saturated bin
+    logic                      last_in_channel;
+    logic                      last_in_frame;
   } readout_beat_t;
 
   // PROCESSING STREAM
@@ -319,7 +319,7 @@ package lrp_pkg;
   typedef struct packed {
     buffer_t  buffer;
     channel_t channel;
-    value_t   ambient;  // counts per bin, UQ18.4
+    value_t   ambient;         // counts per bin, UQ18.4
     logic     windowed;
     logic     saturated;
     logic     pileup_clamped;
@@ -335,38 +335,38 @@ package lrp_pkg;
   } item_e;
 
   typedef struct packed {
-    item_e          kind;
-    buffer_t        buffer;
-    channel_t       channel;
-    echo_t          echo;
-    bin_t           bin;
-    neighbourhood_t neighbourhood;
-    filtered_t      background;  // B_f, SQ27.4
-    logic [SqrtWidth-1:0] sigma;  // sqrt(V_f), UQ28.4
-    logic           windowed;
-    logic           saturated;
-    logic           pileup_clamped;
-    logic [2:0]     echo_count;
+    item_e                kind;
+    buffer_t              buffer;
+    channel_t             channel;
+    echo_t                echo;
+    bin_t                 bin;
+    neighbourhood_t       neighbourhood;
+    filtered_t            background;      // B_f, SQ27.4
+    logic [SqrtWidth-1:0] sigma;           // sqrt(V_f), UQ28.4
+    logic                 windowed;
+    logic                 saturated;
+    logic                 pileup_clamped;
+    logic [2:0]           echo_count;
   } echo_item_t;
 
   typedef struct packed {
-    item_e            kind;
-    buffer_t          buffer;
-    channel_t         channel;
-    echo_t            echo;
-    distance_t        distance;
-    logic [IntensityWidth-1:0] intensity;
+    item_e                      kind;
+    buffer_t                    buffer;
+    channel_t                   channel;
+    echo_t                      echo;
+    distance_t                  distance;
+    logic [IntensityWidth-1:0]  intensity;
     logic [ConfidenceWidth-1:0] confidence;
-    logic             windowed;
-    logic             window;  // segment the echo lies in
-    logic             saturated;
-    logic             pileup_clamped;
-    logic [2:0]       echo_count;
+    logic                       windowed;
+    logic                       window;          // segment the echo lies in
+    logic                       saturated;
+    logic                       pileup_clamped;
+    logic [2:0]                 echo_count;
   } point_item_t;
 
   // OUTPUT RECORDS
   typedef struct packed {
-    logic                       trailer;  // 0
+    logic                       trailer;         // 0
     logic                       windowed;
     logic                       pileup_clamped;
     logic                       saturated;
@@ -379,7 +379,7 @@ package lrp_pkg;
   } point_record_t;
 
   typedef struct packed {
-    logic          trailer;  // 1
+    logic          trailer;        // 1
     logic [7:0]    reserved;
     logic          dma_error;
     logic          dump;
@@ -425,9 +425,9 @@ package lrp_pkg;
   } frame_done_t;
 
   typedef struct packed {
-    logic        valid;
-    dma_stream_e stream;
-    logic [1:0]  resp;
+    logic                    valid;
+    dma_stream_e             stream;
+    logic [1:0]              resp;
     logic [AxiAddrWidth-1:0] addr;
   } dma_error_t;
 

@@ -2,8 +2,8 @@
 module lrp_top
   import lrp_pkg::*;
 (
-    input  logic clk_i,
-    input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     // APB4 SLAVE
     input  logic [ApbAddrWidth-1:0] paddr_i,
@@ -24,11 +24,11 @@ module lrp_top
     output logic                   frame_sync_o,
 
     // TDC
-    input logic                                    tdc_start_valid_i,
-    input logic [   TickWidth-1:0]                 tdc_start_time_i,
-    input logic [    NumLanes-1:0]                 tdc_ev_valid_i,
-    input logic [    NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel_i,
-    input logic [    NumLanes-1:0][   TickWidth-1:0] tdc_ev_time_i,
+    input logic                                   tdc_start_valid_i,
+    input logic [TickWidth-1:0]                   tdc_start_time_i,
+    input logic [ NumLanes-1:0]                   tdc_ev_valid_i,
+    input logic [ NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel_i,
+    input logic [ NumLanes-1:0][   TickWidth-1:0] tdc_ev_time_i,
 
     // POINT STREAM
     output logic                       m_axis_tvalid_o,
@@ -54,85 +54,85 @@ module lrp_top
 );
   `include "lrp_assert.svh"
 
-  logic rst_n;
+  logic                                          rst_n;
 
   // CONFIGURATION
-  snapshot_t                       next_snapshot;
-  snapshot_t [NumBuffers-1:0]      snapshots;
-  profile_t                        next_profile;
-  window_table_t                   auto_windows;
-  logic                            enable;
-  logic                            cfg_valid;
-  logic [SafetyCapWidth-1:0]       safety_cap;
+  snapshot_t                                     next_snapshot;
+  snapshot_t              [      NumBuffers-1:0] snapshots;
+  profile_t                                      next_profile;
+  window_table_t                                 auto_windows;
+  logic                                          enable;
+  logic                                          cfg_valid;
+  logic                   [  SafetyCapWidth-1:0] safety_cap;
 
   // FRAME CONTROL
-  logic                            boundary;
-  buffer_t                         boundary_buffer;
-  logic                            held;
-  buffer_state_e [NumBuffers-1:0]  buffer_state;
-  logic                            init_done;
-  shot_count_t [NumBuffers-1:0]    shots_fired;
-  frame_done_t                     frame_done;
+  logic                                          boundary;
+  buffer_t                                       boundary_buffer;
+  logic                                          held;
+  buffer_state_e          [      NumBuffers-1:0] buffer_state;
+  logic                                          init_done;
+  shot_count_t            [      NumBuffers-1:0] shots_fired;
+  frame_done_t                                   frame_done;
 
   // SEQUENCER TO INGRESS
-  logic                            shot_push;
-  shot_ctx_t                       shot_ctx;
-  logic                            shot_close;
-  logic                            frame_close_valid;
-  frame_close_t                    frame_close;
+  logic                                          shot_push;
+  shot_ctx_t                                     shot_ctx;
+  logic                                          shot_close;
+  logic                                          frame_close_valid;
+  frame_close_t                                  frame_close;
 
   // INGRESS TO HISTOGRAM
-  hist_update_t [NumLanes-1:0]     hist_updates;
-  logic                            hist_close_valid;
-  frame_close_t                    hist_close;
-  buffer_t                         oow_read_buffer;
-  channel_t                        oow_read_channel;
-  logic [OutOfWindowWidth-1:0]     oow_read_count;
+  hist_update_t           [        NumLanes-1:0] hist_updates;
+  logic                                          hist_close_valid;
+  frame_close_t                                  hist_close;
+  buffer_t                                       oow_read_buffer;
+  channel_t                                      oow_read_channel;
+  logic                   [OutOfWindowWidth-1:0] oow_read_count;
 
   // COUNTERS
-  shot_counts_t                    shot_counts;
-  ingress_counts_t                 ingress_counts;
-  ingress_global_counts_t          ingress_global_counts;
-  hist_counts_t [NumBuffers-1:0]   hist_counts;
-  frame_flags_t [NumBuffers-1:0]   frame_flags;
+  shot_counts_t                                  shot_counts;
+  ingress_counts_t                               ingress_counts;
+  ingress_global_counts_t                        ingress_global_counts;
+  hist_counts_t           [      NumBuffers-1:0] hist_counts;
+  frame_flags_t           [      NumBuffers-1:0] frame_flags;
 
   // READOUT AND PROCESSING
-  logic                            readout_valid;
-  logic                            readout_ready;
-  logic                            dump_valid;
-  logic                            dump_ready;
-  readout_beat_t                   readout_beat;
-  logic                            value_valid;
-  logic                            value_ready;
-  value_beat_t                     value_beat;
-  logic                            value_info_valid;
-  logic                            value_info_ready;
-  channel_info_t                   value_info;
-  logic                            filtered_valid;
-  logic                            filtered_ready;
-  filtered_beat_t                  filtered_beat;
-  logic                            filtered_info_valid;
-  logic                            filtered_info_ready;
-  channel_info_t                   filtered_info;
-  logic                            echo_valid;
-  logic                            echo_ready;
-  echo_item_t                      echo_item;
-  logic                            point_valid;
-  logic                            point_ready;
-  point_item_t                     point_item;
+  logic                                          readout_valid;
+  logic                                          readout_ready;
+  logic                                          dump_valid;
+  logic                                          dump_ready;
+  readout_beat_t                                 readout_beat;
+  logic                                          value_valid;
+  logic                                          value_ready;
+  value_beat_t                                   value_beat;
+  logic                                          value_info_valid;
+  logic                                          value_info_ready;
+  channel_info_t                                 value_info;
+  logic                                          filtered_valid;
+  logic                                          filtered_ready;
+  filtered_beat_t                                filtered_beat;
+  logic                                          filtered_info_valid;
+  logic                                          filtered_info_ready;
+  channel_info_t                                 filtered_info;
+  logic                                          echo_valid;
+  logic                                          echo_ready;
+  echo_item_t                                    echo_item;
+  logic                                          point_valid;
+  logic                                          point_ready;
+  point_item_t                                   point_item;
 
   // DMA CONTROL
-  dma_ctrl_t                       dma_ctrl;
-  logic                            desc_valid;
-  logic                            desc_ready;
-  dma_desc_t                       desc;
-  logic                            load_result_valid;
-  dma_load_result_t                load_result;
-  dma_error_t                      dma_error;
-  logic [AgeCounterWidth-1:0]      age_lower_hist;
-  logic [AgeCounterWidth-1:0]      age_higher_hist;
-  logic [AgeCounterWidth-1:0]      age_lower_points;
-  logic [AgeCounterWidth-1:0]      age_higher_points;
+  dma_ctrl_t                                     dma_ctrl;
+  logic                                          desc_valid;
+  logic                                          desc_ready;
+  dma_desc_t                                     desc;
+  logic                                          load_result_valid;
+  dma_load_result_t                              load_result;
+  dma_error_t                                    dma_error;
+  logic                   [ AgeCounterWidth-1:0] age_lower_hist;
+  logic                   [ AgeCounterWidth-1:0] age_higher_hist;
+  logic                   [ AgeCounterWidth-1:0] age_lower_points;
+  logic                   [ AgeCounterWidth-1:0] age_higher_points;
 
   lrp_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -209,29 +209,29 @@ module lrp_top
   );
 
   lrp_ingress u_ingress (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_n),
-      .tdc_start_valid_i      (tdc_start_valid_i),
-      .tdc_start_time_i       (tdc_start_time_i),
-      .tdc_ev_valid_i         (tdc_ev_valid_i),
-      .tdc_ev_channel_i       (tdc_ev_channel_i),
-      .tdc_ev_time_i          (tdc_ev_time_i),
-      .snapshots_i            (snapshots),
-      .boundary_i             (boundary),
-      .boundary_buffer_i      (boundary_buffer),
-      .shot_push_i            (shot_push),
-      .shot_ctx_i             (shot_ctx),
-      .shot_close_i           (shot_close),
-      .frame_close_valid_i    (frame_close_valid),
-      .frame_close_i          (frame_close),
-      .updates_o              (hist_updates),
-      .close_valid_o          (hist_close_valid),
-      .close_o                (hist_close),
-      .oow_read_buffer_i      (oow_read_buffer),
-      .oow_read_channel_i     (oow_read_channel),
-      .oow_read_count_o       (oow_read_count),
-      .counts_o               (ingress_counts),
-      .global_counts_o        (ingress_global_counts)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .tdc_start_valid_i  (tdc_start_valid_i),
+      .tdc_start_time_i   (tdc_start_time_i),
+      .tdc_ev_valid_i     (tdc_ev_valid_i),
+      .tdc_ev_channel_i   (tdc_ev_channel_i),
+      .tdc_ev_time_i      (tdc_ev_time_i),
+      .snapshots_i        (snapshots),
+      .boundary_i         (boundary),
+      .boundary_buffer_i  (boundary_buffer),
+      .shot_push_i        (shot_push),
+      .shot_ctx_i         (shot_ctx),
+      .shot_close_i       (shot_close),
+      .frame_close_valid_i(frame_close_valid),
+      .frame_close_i      (frame_close),
+      .updates_o          (hist_updates),
+      .close_valid_o      (hist_close_valid),
+      .close_o            (hist_close),
+      .oow_read_buffer_i  (oow_read_buffer),
+      .oow_read_channel_i (oow_read_channel),
+      .oow_read_count_o   (oow_read_count),
+      .counts_o           (ingress_counts),
+      .global_counts_o    (ingress_global_counts)
   );
 
   lrp_hist u_hist (
