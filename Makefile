@@ -8,7 +8,7 @@ TOP := lrp_top
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab formal mutants \
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab formal mutants mutants-equiv \
 	coverage synth pnr clean
 
 all: lint elab test
@@ -60,3 +60,6 @@ coverage:
 
 clean:
 	rm -rf $(BUILD)
+
+mutants-equiv:
+	$(PYTHON) dv/mutants/prove_equivalent.py $(BUILD)/mutants-equiv $(shell grep -o '^[0-9]*' dv/mutants/equivalent.txt)

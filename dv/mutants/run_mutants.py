@@ -98,6 +98,7 @@ def main():
         rows = list(csv.DictReader(handle))
     in_ci = read_list(os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
     waived = read_list(os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
+    equivalent = read_list(os.path.join(ROOT, "dv", "mutants", "equivalent.txt"))
     if not args.all:
         rows = [r for r in rows if r["unit"] in in_ci]
     if args.ids:
@@ -112,6 +113,9 @@ def main():
             if verdict == "killed":
                 killed += 1
                 print(f"ok      {label} killed")
+            elif verdict == "survived" and row["id"] in equivalent:
+                killed += 1
+                print(f"ok      {label} survived, proved equivalent: {equivalent[row['id']]}")
             elif verdict == "survived" and row["id"] in waived:
                 print(f"WAIVED  {label} survived: {waived[row['id']]}")
             else:
@@ -120,7 +124,7 @@ def main():
                 for line in output.splitlines()[-10:]:
                     print(f"    {line}")
     shutil.rmtree(work, ignore_errors=True)
-    print(f"mutants: {killed} killed of {len(rows)}")
+    print(f"mutants: {killed} killed or proved equivalent of {len(rows)}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad or not rows else 0
 

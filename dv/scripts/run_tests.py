@@ -42,7 +42,8 @@ def run_one(name, command, build, timeout):
     start = time.time()
     try:
         with open(log_path, "w") as log:
-            proc = subprocess.run(["bash", "-c", command], cwd=ROOT, env=env, stdout=log,
+            # A runaway log is cut at 1 GB, which fails the test.
+            proc = subprocess.run(["bash", "-c", f"ulimit -f 1048576; {command}"], cwd=ROOT, env=env, stdout=log,
                                   stderr=subprocess.STDOUT, timeout=timeout)
         code = proc.returncode
     except subprocess.TimeoutExpired:
