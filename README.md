@@ -80,7 +80,7 @@ produced it. Synthesis figures are estimates before layout.
 | clock at the ASAP7 slow corner | 333.33 MHz (3.0 ns) | met by the synthesis estimate with 10 ps of slack; the unbuffered report misses by 314 ps on high-fanout nets | `make synth` |
 | cells, whole block | | 328,733 cells (68,063 registers) and 266 register-file macros, 123,698 um2, before the fanout copies in the filter and pile-up stages (about 340,000 cells after) | `make synth` |
 | line and branch coverage of the RTL | 90% | 94.1% of lines, 94.9% of branches (the target still fails, see known issues) | `make coverage` |
-| mutants | 30 faults caught or proved equivalent, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants`, `make mutants-equiv` |
+| mutants | 30 faults caught or proved equivalent, at most two waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants`, `make mutants-equiv` |
 | proofs | pass at stated depths | eye safety (unbounded at a small window), histogram conservation (depth 12), DMA bursts (depth 16), one configuration per frame (k-induction) all pass | `make formal` |
 
 ## Known issues
@@ -120,5 +120,6 @@ review, with its reason.
   are not yet defined, and the two failing tests above contribute no data. Coverage is
   therefore not yet part of CI. The log2 table's odd entries 145 to 253, two saturation arms
   and one back-pressure arm of the DMA beat packer are never reached.
-- Mutant 20 is waived: it changes the reset value of a register that every command writes
-  before any read.
+- Mutants 20 and 24 are waived. Mutant 20 changes the reset value of a register that every
+  command writes before any read. Mutant 24 changes a comparison whose two arms give the same
+  value at the boundary, but its equivalence run did not finish within 15 minutes.
