@@ -6,6 +6,8 @@ import os
 import subprocess
 import sys
 
+from run_mutants import apply_mutant
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 JOB = """[gold]
@@ -43,8 +45,10 @@ def main():
         with open(os.path.join(ROOT, row["file"])) as handle:
             lines = handle.readlines()
         number = int(row["line"])
-        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new"] + "\n"
+        if not apply_mutant(lines, row):
+            failed += 1
+            print(f"FAILED mutant {mutant} {row['file']}:{number} line gone")
+            continue
         mutated = os.path.join(folder, os.path.basename(row["file"]))
         with open(mutated, "w") as handle:
             handle.writelines(lines)

@@ -38,6 +38,16 @@ def manifest_tests(unit):
     return names
 
 
+def apply_mutant(lines, row):
+    """Replace the row's line in place; False when the line no longer holds the old text."""
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].split("//", 1)[0].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    return True
+
+
 def run_mutant(row, work):
     copy = os.path.join(work, f"m{row['id']}")
     for part in ("rtl", "dv", "syn", "tools", "Makefile"):
@@ -49,11 +59,8 @@ def run_mutant(row, work):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].split("//", 1)[0].strip() != row["old"]:
+    if not apply_mutant(lines, row):
         return row, "line gone", ""
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
     tests = manifest_tests(row["test"])
