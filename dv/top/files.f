@@ -8,4 +8,5 @@ tb_lrp_safety_monitor.sv
 tb_lrp_axis_sink.sv
 tb_lrp_axi_memory.sv
 tb_lrp_port_monitor.sv
+tb_lrp_coverage.sv
 tb_lrp_top.sv

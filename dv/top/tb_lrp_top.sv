@@ -257,6 +257,37 @@ module tb_lrp_top;
       .m_axi_bready_i (m_axi_bready)
   );
 
+  // FUNCTIONAL COVERAGE
+  tb_lrp_coverage u_coverage (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cycle_i        (cycle),
+      .active_i       (active),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pready_i       (pready),
+      .prdata_i       (prdata),
+      .pslverr_i      (pslverr),
+      .laser_trig_i   (laser_trig),
+      .frame_sync_i   (frame_sync),
+      .m_axis_tvalid_i(m_axis_tvalid),
+      .m_axis_tready_i(m_axis_tready),
+      .m_axis_tdata_i (m_axis_tdata),
+      .m_axis_tlast_i (m_axis_tlast),
+      .m_axi_awvalid_i(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready),
+      .m_axi_awaddr_i (m_axi_awaddr),
+      .m_axi_wvalid_i (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready),
+      .m_axi_bvalid_i (m_axi_bvalid),
+      .m_axi_bready_i (m_axi_bready),
+      .m_axi_bresp_i  (m_axi_bresp)
+  );
+
   // END OF RUN
   initial begin
     wait (done);
