@@ -45,6 +45,8 @@ module tb_lrp_tdc_model
   int                               shot_close       [longint];
   int                               shot_inject_first[longint];
   int                               shot_inject_count[longint];
+  int                               shot_marker_at   [longint];  // own marker moved to T + n
+  bit                               shot_marker_drop [longint];
   bit                               shot_played      [longint];
   logic          [ChannelWidth-1:0] event_channel    [$];
   logic          [   TickWidth-1:0] event_time       [$];
@@ -133,6 +135,15 @@ module tb_lrp_tdc_model
             shot_inject_count[key]++;
           end
         end
+        "D", "P": begin
+          if (!have_shot || words.size() < ((words[0] == "P") ? 2 : 1)) begin
+            score::fail({where, ": bad ", words[0], " line"});
+          end else if (words[0] == "D") begin
+            shot_marker_drop[key] = 1'b1;
+          end else begin
+            shot_marker_at[key] = value[0];
+          end
+        end
         "G": begin
           if (words.size() < 4) score::fail({where, ": G needs cycle, channel and time"});
           global_events.push_back('{epoch: epoch, offset: longint'(value[0]),
@@ -203,7 +214,13 @@ module tb_lrp_tdc_model
 
     shot_played[key] = 1'b1;
     count = shot_events[key];
-    add_marker(first_cycle, shot_start[key][TickWidth-1:0]);
+
+    // OWN MARKER, DROPPED OR MOVED WHEN THE CASE SAYS SO
+    if (shot_marker_at.exists(key)) begin
+      add_marker(trigger + longint'(shot_marker_at[key]), shot_start[key][TickWidth-1:0]);
+    end else if (!shot_marker_drop.exists(key)) begin
+      add_marker(first_cycle, shot_start[key][TickWidth-1:0]);
+    end
     for (int i = 0; i < count; i++) begin
       add_event(first_cycle + longint'(i / NumLanes), event_channel[shot_first[key]+i],
                 event_time[shot_first[key]+i]);

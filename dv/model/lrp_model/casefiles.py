@@ -1,6 +1,8 @@
 import json
 import os
 
+from .markers import marker_lines, read_marker_line
+
 
 class CaseError(Exception):
     pass
@@ -47,6 +49,10 @@ def parse_shots(path):
             if current is None:
                 raise CaseError(f"shots.txt line {number}: M outside an S block")
             current["raw"].append(("M", int(fields[1]), int(fields[2]), 0))
+        elif tag in ("D", "P"):
+            if current is None:
+                raise CaseError(f"shots.txt line {number}: {tag} outside an S block")
+            read_marker_line(fields, current)
         elif tag == "G":
             book["global"].append((int(fields[1]), int(fields[2]), int(fields[3])))
         else:
@@ -73,6 +79,8 @@ def write_shots(path, epochs):
                         handle.write(f"X {offset} {a} {b}\n")
                     else:
                         handle.write(f"M {offset} {a}\n")
+                for line in marker_lines(entry):
+                    handle.write(line + "\n")
             for cycle, channel, time in book.get("global", []):
                 handle.write(f"G {cycle} {channel} {time}\n")
 

@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 from . import regmap as rm
 from .dma import ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, hist_elements, point_elements
 from .ingress import FrameCounts, Ingress, accumulate
+from .markers import own_marker_cycle
 from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
 from .records import point_record, trailer_record
 from .sequencer import LFSR_SEED, Limiter, frame_slots
@@ -321,7 +322,9 @@ class Replay:
                 entry = book["shots"].get((frame.number, ordinal))
                 marker_cycle = trigger + 1 + self.marker_delay
                 start = entry["start_time"] if entry else 0
-                inputs.append((marker_cycle, order, "M", start, 0))
+                own_marker = own_marker_cycle(entry, trigger, self.marker_delay)
+                if own_marker is not None:
+                    inputs.append((own_marker, order, "M", start, 0))
                 order += 1
                 if entry:
                     for j, (channel, time) in enumerate(entry["events"]):
