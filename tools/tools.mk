@@ -19,4 +19,7 @@ export SIM
 # Top-level case runner; {seed} is replaced per run
 SIM_CMD = $(SIM) -F dv/top/files.f --top tb_lrp_top --timescale 1ns/1ps --seed {seed}
 SIM_XINIT_ARGS = $(call SIM_RANDOM_INIT,{seed},lrp_top)
-export SIM_CMD SIM_XINIT_ARGS
+# Four-state top-level run: the simulator starts every variable unknown by default, so a case
+# that starts unreset needs no option for it
+SIM_XSTART_ARGS =
+export SIM_CMD SIM_XINIT_ARGS SIM_XSTART_ARGS
