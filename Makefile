@@ -8,8 +8,8 @@ TOP := lrp_top
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab formal mutants mutants-equiv \
-	coverage synth pnr clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal mutants \
+	mutants-equiv coverage synth pnr clean
 
 all: lint elab test
 
@@ -32,6 +32,14 @@ test:
 test-unit:
 	$(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/tests \
 		--only $(TESTS)
+
+# FOUR-STATE TOP LEVEL
+# Every top-level case again, started unreset from the unknown state
+TOP_TESTS = $(shell awk '/^top_/ {print $$1}' dv/tests.txt)
+
+test-four-state:
+	TOP_FOUR_STATE=1 $(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) \
+		--build $(BUILD)/four-state --only $(TOP_TESTS)
 
 # ELABORATION CHECK
 elab:
