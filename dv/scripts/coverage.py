@@ -346,13 +346,13 @@ def read_results(runs, tests):
     return [name for name, _ in tests if results.get(name) != "ok"]
 
 
-def measure(tests, build, runs, exclusions_path):
+def measure(tests, build, runs, exclusions_path, known):
     data = []
     missing = []
     for name, command in tests:
         files = sorted(glob.glob(os.path.join(runs, name, "coverage", "*.dat")))
         data += files
-        if any(sim_calls(command)) and not files:
+        if any(sim_calls(command)) and not files and name not in known:
             missing.append(name)
     if not data:
         raise CoverageError("no coverage data was written")
@@ -404,13 +404,16 @@ def run_all(args):
         print(f"builds done after {time.time() - start:.0f} s")
         run_manifest(tests, obj_root, runs, args.jobs, args.timeout)
         print(f"tests done after {time.time() - start:.0f} s")
-    problems = measure(tests, build, runs, args.exclusions)
-    failed = read_results(runs, tests)
     known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
-    if failed:
-        listed = [name for name in failed if name in known]
-        problems.append(f"tests failed or not run: {' '.join(failed)}"
-                        + (f" ({' '.join(listed)} listed as known issues)" if listed else ""))
+    problems = measure(tests, build, runs, args.exclusions, known)
+    failed = read_results(runs, tests)
+    # A failure listed as a known issue is reported but does not fail the target, as in make test
+    listed = [name for name in failed if name in known]
+    unexpected = [name for name in failed if name not in known]
+    if listed:
+        print(f"known issues that failed, their data included only if written: {' '.join(listed)}")
+    if unexpected:
+        problems.append(f"tests failed or not run: {' '.join(unexpected)}")
 
     print(f"report {os.path.join(build, 'report.txt')}, annotated sources "
           f"{os.path.join(build, 'annotated')}")

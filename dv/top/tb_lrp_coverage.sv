@@ -202,12 +202,16 @@ module tb_lrp_coverage
   int desc_index;
   table_t staging[2];
   table_t loaded[2];
-  bit swap_armed[2];  // accepted load, no trailer since
-  bit swap_waiting[2];  // a trailer followed, next pass uses it
+  bit swap_armed[2];  // accepted load, no pass start since
   bit pass_open[2];
+  bit pass_seen[2];
   int hist_bursts;
   burst_t bursts[$];
   int stall_cycles;
+
+  // SLOT TIMES
+  logic [LfsrWidth-1:0] lfsr;
+  bit lfsr_known;
 
   function automatic void clear_run();
     frames_seen   = 0;
@@ -227,13 +231,15 @@ module tb_lrp_coverage
     desc_index     = 0;
     hist_bursts    = 0;
     stall_cycles   = 0;
+    lfsr           = LfsrSeed;
+    lfsr_known     = 1'b1;
     bursts.delete();
     foreach (staging[s]) begin
-      staging[s]      = '0;
-      loaded[s]       = '0;
-      swap_armed[s]   = 1'b0;
-      swap_waiting[s] = 1'b0;
-      pass_open[s]    = 1'b0;
+      staging[s]    = '0;
+      loaded[s]     = '0;
+      swap_armed[s] = 1'b0;
+      pass_open[s]  = 1'b0;
+      pass_seen[s]  = 1'b0;
     end
     foreach (zoom_state[c]) begin
       zoom_state[c]      = 0;
@@ -297,9 +303,8 @@ module tb_lrp_coverage
       end
       DmaLoadAddr: begin
         if (load_accepted(int'(data[0]), staging[data[0]])) begin
-          loaded[data[0]]       = staging[data[0]];
-          swap_armed[data[0]]   = 1'b1;
-          swap_waiting[data[0]] = 1'b0;
+          loaded[data[0]]     = staging[data[0]];
+          swap_armed[data[0]] = 1'b1;
         end
       end
       default:        ;
@@ -325,16 +330,36 @@ module tb_lrp_coverage
     endcase
   endfunction
 
+  // SLOT SCHEDULE
+  // The dither LFSR advances once per slot of every frame since reset, so frames are followed
+  // in order from the first one, and an unknown profile stops the schedule for the run.
+  function automatic longint last_slot_time(logic [31:0] period_word, int shots, longint boundary);
+    longint slot;
+    longint last;
+    int     amplitude;
+    int     dither;
+    amplitude = int'(period_word[23:16]);
+    slot = boundary;
+    last = boundary;
+    for (int n = 0; n < shots; n++) begin
+      lfsr   = (lfsr >> 1) ^ (lfsr[0] ? LfsrTaps : '0);
+      dither = 0;
+      if (period_word[31])
+        dither = int'((longint'(lfsr) * longint'(2 * amplitude + 1)) >>> 16) - amplitude;
+      last = slot;
+      slot = slot + longint'(period_word[15:0]) + longint'(dither);
+    end
+    return last;
+  endfunction
+
   // FRAME END
   function automatic void on_trailer(logic [StreamDataWidth-1:0] trailer);
     int      number;
     int      profile;
     config_t frame_config;
     int      shots;
-    int      period;
-    int      amplitude;
     int      fired;
-    longint  span;
+    longint  last_slot;
     bit      zoom;
 
     number  = int'(trailer[31:0]);
@@ -347,12 +372,6 @@ module tb_lrp_coverage
       hist_bursts = 0;
     end
     pass_open[PointsStream] = 1'b0;
-    foreach (swap_armed[s]) begin
-      if (swap_armed[s]) begin
-        swap_armed[s]   = 1'b0;
-        swap_waiting[s] = 1'b1;
-      end
-    end
 
     zoom = 1'b0;
     if (committed_by_id.exists(int'(trailer[39:32]))) begin
@@ -368,21 +387,24 @@ module tb_lrp_coverage
 
       // Slots of the frame, from its profile and the triggers seen
       shots = int'(frame_config.profile[profile][ShotsWord][15:0]);
-      period = int'(frame_config.profile[profile][PeriodWord][15:0]);
-      amplitude = frame_config.profile[profile][PeriodWord][31] ?
-          int'(frame_config.profile[profile][PeriodWord][23:16]) : 0;
       if (frame_fired.exists(number)) begin
         fired = frame_fired[number];
         if (fired < shots) corners.sample(CornerSuppressedSlot);
         if (fired == 0 && shots > 0) corners.sample(CornerZeroShotFrame);
-        // With 2 n - 3 dither amplitudes below one period, a last trigger earlier than the
-        // earliest possible last slot can only mean that the last slot was refused.
-        if (fired > 0 && fired < shots && amplitude * (2 * shots - 3) < period) begin
-          span = frame_last_trigger[number] - frame_boundary[number];
-          if (span < longint'(shots - 1) * longint'(period - amplitude))
-            corners.sample(CornerRefusedLastSlot);
+        last_slot = last_slot_time(frame_config.profile[profile][PeriodWord], shots,
+                                   frame_boundary[number]);
+        if (lfsr_known && fired > 0 && fired < shots && frame_last_trigger[number] != last_slot)
+          corners.sample(CornerRefusedLastSlot);
+        if (lfsr_known && fired == shots && frame_last_trigger[number] != last_slot) begin
+          $display("tb_lrp_coverage: last trigger of frame %0d at %0d, slot schedule says %0d",
+                   number, frame_last_trigger[number], last_slot);
+          lfsr_known = 1'b0;
         end
+      end else begin
+        lfsr_known = 1'b0;
       end
+    end else begin
+      lfsr_known = 1'b0;
     end
 
     // Channels that left or regained their windows between zoom frames
@@ -407,13 +429,15 @@ module tb_lrp_coverage
     int stream;
     hist   = (hist_base > points_base) ? addr >= hist_base : addr < points_base;
     stream = hist ? HistStream : PointsStream;
+    // A table that replaces one already used by a pass counts as a swap
     if (!pass_open[stream]) begin
-      pass_open[stream] = 1'b1;
-      if (swap_waiting[stream]) begin
-        swap_waiting[stream] = 1'b0;
-        corners.sample(hist ? CornerHistSwap : CornerPointsSwap);
+      if (swap_armed[stream]) begin
+        swap_armed[stream] = 1'b0;
         sample_table(loaded[stream]);
+        if (pass_seen[stream]) corners.sample(hist ? CornerHistSwap : CornerPointsSwap);
       end
+      pass_open[stream] = 1'b1;
+      pass_seen[stream] = 1'b1;
     end
     bursts.push_back('{hist: hist, index: hist ? hist_bursts : 0});
     if (hist) hist_bursts++;

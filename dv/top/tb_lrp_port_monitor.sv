@@ -46,7 +46,9 @@ module tb_lrp_port_monitor
   else score::fail($sformatf("an output is active at %0d while the design is in reset", cycle_i));
 
   // KNOWN OUTPUTS
-  // Every output is checked from the end of reset, payloads included while their valid is low.
+  // From the end of reset every output is known, except that the payload of a valid/ready channel
+  // is checked only while its valid is high. The interface specification constrains payload only
+  // under valid, and the stream and write data registers are not reset.
   function automatic string unknown_outputs();
     string names;
     names = "";
@@ -54,42 +56,21 @@ module tb_lrp_port_monitor
     if ($isunknown(irq_i)) names = {names, " irq"};
     if ($isunknown({laser_trig_i, frame_sync_i})) names = {names, " trigger/sync"};
     if ($isunknown(spad_gate_i)) names = {names, " spad_gate"};
-    if ($isunknown(m_axis_tvalid_i)) names = {names, " tvalid"};
-    if ($isunknown({m_axis_tdata_i, m_axis_tlast_i})) names = {names, " tdata/tlast"};
-    if ($isunknown(m_axi_awvalid_i)) names = {names, " awvalid"};
-    if ($isunknown({m_axi_awaddr_i, m_axi_awlen_i, m_axi_awsize_i, m_axi_awburst_i}))
+    if ($isunknown({m_axis_tvalid_i, m_axi_awvalid_i, m_axi_wvalid_i, m_axi_bready_i}))
+      names = {names, " valid/ready"};
+    if (m_axis_tvalid_i && $isunknown({m_axis_tdata_i, m_axis_tlast_i}))
+      names = {names, " tdata/tlast"};
+    if (m_axi_awvalid_i && $isunknown(
+            {m_axi_awaddr_i, m_axi_awlen_i, m_axi_awsize_i, m_axi_awburst_i}
+        ))
       names = {names, " aw payload"};
-    if ($isunknown(m_axi_wvalid_i)) names = {names, " wvalid"};
-    if ($isunknown({m_axi_wdata_i, m_axi_wstrb_i, m_axi_wlast_i})) names = {names, " w payload"};
-    if ($isunknown(m_axi_bready_i)) names = {names, " bready"};
+    if (m_axi_wvalid_i && $isunknown({m_axi_wdata_i, m_axi_wstrb_i, m_axi_wlast_i}))
+      names = {names, " w payload"};
     return names;
   endfunction
 
   OutputsKnown :
-  assert property (@(posedge clk_i) disable iff (!active_i) !$isunknown(
-      {
-        pready_i,
-        prdata_i,
-        pslverr_i,
-        irq_i,
-        laser_trig_i,
-        spad_gate_i,
-        frame_sync_i,
-        m_axis_tvalid_i,
-        m_axis_tdata_i,
-        m_axis_tlast_i,
-        m_axi_awvalid_i,
-        m_axi_awaddr_i,
-        m_axi_awlen_i,
-        m_axi_awsize_i,
-        m_axi_awburst_i,
-        m_axi_wvalid_i,
-        m_axi_wdata_i,
-        m_axi_wstrb_i,
-        m_axi_wlast_i,
-        m_axi_bready_i
-      }
-  ))
+  assert property (@(posedge clk_i) disable iff (!active_i) unknown_outputs().len() == 0)
   else score::fail($sformatf("unknown output at %0d:%s", cycle_i, unknown_outputs()));
 
   // APB
