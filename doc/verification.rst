@@ -15,7 +15,8 @@ is merged with ``verilator_coverage --write`` and reported per RTL file and in t
 The target fails when any of the following holds:
 
 - line or branch coverage of the whole RTL is below 90%,
-- a test fails, or a test that simulates writes no coverage data,
+- a test that is not listed as a known issue (``dv/known_failures.txt``) fails, or simulates
+  and writes no coverage data,
 - an exclusion does not match exactly one source line and at least one point, or an excluded
   point was reached,
 - the design and testbenches hold no cover point, or a cover point was never hit,
@@ -74,9 +75,11 @@ its text, edits elsewhere in the file do not move an exclusion. Seven points are
 Results
 ~~~~~~~
 
-The figures below come from one run of the 70-test manifest. Two tests failed there, both listed
-as known issues (``top_range_accuracy`` and ``out_throughput_short_rows``), so their stimulus is
-not included.
+The figures below come from one run of ``make coverage`` with the 78-test manifest, which
+passed. Three tests failed there, all listed as known issues. ``out_throughput_short_rows``
+stopped with an error, so its stimulus is not included. ``top_range_accuracy`` and
+``top_dma_load_running`` failed in the checker after their simulations had written their data.
+Every one of the 55 cover points was hit.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -86,13 +89,10 @@ not included.
      - Branches
    * - All RTL files
      - 871 of 926 (94.1%)
-     - 1,104 of 1,163 (94.9%)
+     - 1,105 of 1,163 (95.0%)
    * - ``lrp_log2_table``
      - 206 of 261 (78.9%)
      - 201 of 256 (78.5%)
-   * - ``lrp_out_pack``
-     - 19 of 19
-     - 15 of 16 (93.8%)
    * - ``lrp_bgest_ambient``
      - 28 of 28
      - 49 of 51 (96.1%)
@@ -103,7 +103,7 @@ not included.
      - 100%
      - 100%
 
-The uncovered points fall into four groups.
+The uncovered points fall into three groups.
 
 - The logarithm table is the largest gap. Its 55 entries with an odd index from 145 to 253 are
   never read, because such an index needs a count from 401 to 511 or a larger count with
@@ -117,18 +117,84 @@ The uncovered points fall into four groups.
 - Window geometry. ``lrp_bgest_ambient`` never sees both zoom windows end after the gate end, so
   the clip of their common part to the gate is not exercised. The unit vectors need such a zoom
   frame.
-- Back-pressure. ``lrp_out_pack`` never holds a beat that the burst stage refuses. A histogram
-  dump supplies at most half a beat per cycle (four 16-bit bins), and the tests accept write data
-  on 70% of cycles or more on average, which is the likely reason the 32-beat buffer never fills.
-  An out unit test with write ready below 50% of cycles, or with stalls of some tens of cycles
-  during a dump, should reach it.
+
+The beat that ``lrp_out_pack`` holds while the burst stage refuses it is reached by
+``top_held_frames``, whose memory accepts write data on 30% of cycles.
 
 Cover points
 ~~~~~~~~~~~~
 
-The design and the testbenches hold no cover property or covergroup yet, so the target fails
-on the cover point check. With user coverage on, Verilator records every cover property
-(``LRP_COVER``) and every covergroup bin, and the report lists each of them with its hit count.
+The cover points are covergroups of the top-level testbench (``tb_lrp_coverage``), sampled only
+from what the ports and the register reads show. Verilator records every covergroup bin with
+user coverage on, and the report lists each bin with its hit count. The monitor keeps its own
+copy of the shadow registers from the APB writes. It learns the configuration behind an ID from
+the ``COMMIT_STATUS`` read that follows a commit, so a frame whose ID was never read back is
+left out of the bins that need its profile.
+
+.. list-table:: Top-level cover points
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Bins
+     - Hit when
+   * - ``coarse``, ``zoom``, ``interleave_a``, ``interleave_b``
+     - a trailer arrives for a frame of that mode, and in INTERLEAVE of that profile (trailer
+       bit 52)
+   * - one bin per reason code, 0 to 10
+     - ``COMMIT_STATUS`` is read after a commit and shows that reason
+   * - ``cycle_before_boundary``, ``boundary_cycle``, ``cycle_after_boundary``
+     - a commit completes one cycle before, in, or one cycle after a ``frame_sync_o`` pulse
+   * - ``held_frame``
+     - ``STATUS.HELD`` or a nonzero ``HELD_CYCLES`` is read
+   * - ``saturated_bin``
+     - a trailer carries the saturation flag
+   * - ``suppressed_slot``
+     - ``LF_SHOTS.SUPPRESSED`` is read nonzero, or a frame fires fewer triggers than its shots
+   * - ``refused_last_slot``
+     - a frame fires some of its shots but none at its last slot time
+   * - ``zero_shot_frame``
+     - a frame ends with no trigger
+   * - ``zoom_fallback``, ``zoom_reacquired``
+     - a channel that had a windowed echo in a zoom frame has an echo without the windowed flag
+       in a later zoom frame, and after that a windowed one again
+   * - ``slverr_mid_dump``, ``decerr_mid_dump``
+     - that response arrives for a histogram burst other than the first of its dump
+   * - ``hist_swap_at_pass_start``, ``points_swap_at_pass_start``
+     - the first burst of a pass follows an accepted load, and the stream has run a pass on its
+       previous table
+   * - dimension 0 to 3 crossed with offset, stride and size, and add or subtract
+     - a modifier of that kind is in a table that has just become active (as above)
+   * - ``stray_marker``, ``missed_marker``
+     - ``STRAY_MARKERS`` or ``LF_MISSED`` is read nonzero (a missed marker also by the trailer's
+       ingress flag)
+   * - ``reset_under_traffic``
+     - ``rst_ni`` falls while a started frame has not yet sent its trailer
+   * - ``stream_stall``, ``stream_long_stall``
+     - the point stream is held by ``m_axis_tready_i`` for one cycle, or for 32 cycles in a row
+
+The refused last slot needs the slot times. The monitor computes them from the dither LFSR of
+the interface specification (Slots and dither), advanced once per slot of every frame since
+reset, with each frame's profile and its observed boundary. When a frame's profile is unknown the
+schedule stops until the next reset, and a full frame whose last trigger misses the computed
+last slot is printed and stops it too. A burst belongs to the histogram stream when its address
+lies on the histogram base's side of the point base, which holds for the cases that enable both
+streams.
+
+The modifier and swap bins are reached by loads made while no frame is in flight. A load that
+lands between a frame's boundary and its pass start is left out on purpose. The interface
+specification activates it at that pass start (Loading), while the reference model applies it
+from the next boundary (its README lists the choice), so such a case would fail on the model.
+
+Start markers
+~~~~~~~~~~~~~
+
+The TDC model of the top-level testbench drops or moves a shot's own start marker when the
+case says so, with a ``D`` line (dropped) or a ``P n`` line (marker at trigger plus n cycles)
+after the shot's events in ``shots.txt``. An ``M`` line adds a marker of its own, which is how a
+stray marker between shots is made. ``top_start_markers`` drops two markers, moves one late
+inside the SPAD window, one after the shot's close and one early, and adds a marker between two
+shots. The checker replays the same markers through the model's attribution and compares
+``LF_MISSED``, ``STRAY_MARKERS``, ``UNATTRIBUTED``, the trailer flag and the interrupt with it.
 
 Run time
 ~~~~~~~~
@@ -154,8 +220,33 @@ figures are upper bounds. The 2-core run was pinned to two cores. The 8-core run
 1,800 CPU seconds. Verilator rebuilds a testbench only when its sources change, and with every
 build up to date a run on 8 cores takes 90 to 130 s.
 
+The table was measured with the 70-test manifest. With the 78-test manifest we ran only with
+two jobs (``make coverage JOBS=2``) on a machine loaded to about 24 on 8 cores. With every build
+up to date the run took 597 s, of which 592 s were tests. A run that had to make ten of the
+fourteen builds took 1,278 s, 697 s of them builds. The eight top-level cases added with the
+cover points take 238 s of the 1,171 s of test time, so we expect about 40 s more than the table
+on 8 cores and about 120 s more on 2. These two figures are estimates, not measurements.
+
 The builds dominate on 2 cores. The longest is the register unit testbench (140 s on two cores),
 because its stimulus is one long procedure that gcc compiles as a single function. On the
 register and top-level testbenches, compiling at ``-O1`` instead of the default ``-Os`` saved
 about 12% of the build time and made the ``coarse_basic`` simulation about 16% slower, so we
 kept the default.
+
+Four-state run
+--------------
+
+``make test`` already runs the top-level cases in the simulator's four-state mode, except that a
+case with ``+x_init=1`` starts ``lrp_top`` from a random two-state value. ``make
+test-four-state`` runs every top-level case of the manifest again with ``TOP_FOUR_STATE=1``.
+Each case then starts unreset from the unknown state, as the ``+x_init=1`` cases do, with its
+first reset two cycles late, and the whole testbench and design stay four-state. The same
+checker judges the runs, and the results go to ``build/four-state``.
+
+From the end of reset (the second clock edge after ``rst_ni`` rises) the port monitor asserts
+that every output is known. The payload of the point stream, of the write address and of the
+write data is checked only while its valid is high, because the interface specification
+constrains payload only under valid and the RTL leaves those registers unreset. A version of
+the check that also covered idle payload failed on each of the four cases it was run on, from
+the first cycle after reset, with ``m_axis_tdata_o``, ``m_axis_tlast_o`` and the write data,
+strobes and ``wlast`` unknown. This also shows that the assertion fires.

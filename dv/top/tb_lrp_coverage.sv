@@ -248,8 +248,7 @@ module tb_lrp_coverage
     end
   endfunction
 
-  // DESCRIPTOR CHECKS
-  // The refusal rules of the interface specification, applied to the staging entries.
+  // DESCRIPTOR LOAD REFUSAL
   function automatic bit load_accepted(int stream, table_t entry);
     if (entry.num_dims < 1 || entry.num_dims > MaxDims || entry.num_mods > MaxDims) return 1'b0;
     if (stream == HistStream) begin

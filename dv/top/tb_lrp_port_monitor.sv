@@ -46,9 +46,9 @@ module tb_lrp_port_monitor
   else score::fail($sformatf("an output is active at %0d while the design is in reset", cycle_i));
 
   // KNOWN OUTPUTS
-  // From the end of reset every output is known, except that the payload of a valid/ready channel
-  // is checked only while its valid is high. The interface specification constrains payload only
-  // under valid, and the stream and write data registers are not reset.
+  // Every output must be known from the end of reset. The payload of a valid/ready channel is
+  // checked only while its valid is high, because the stream and write data registers are not
+  // reset and the protocols leave idle payload free.
   function automatic string unknown_outputs();
     string names;
     names = "";
