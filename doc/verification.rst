@@ -243,10 +243,14 @@ Each case then starts unreset from the unknown state, as the ``+x_init=1`` cases
 first reset two cycles late, and the whole testbench and design stay four-state. The same
 checker judges the runs, and the results go to ``build/four-state``.
 
-From the end of reset (the second clock edge after ``rst_ni`` rises) the port monitor asserts
-that every output is known. The payload of the point stream, of the write address and of the
+From the end of the first reset (the second clock edge after ``rst_ni`` rises) the port monitor
+asserts that every output is known. The payload of the point stream, of the write address and of the
 write data is checked only while its valid is high, because the interface specification
 constrains payload only under valid and the RTL leaves those registers unreset. A version of
 the check that also covered idle payload failed on each of the four cases it was run on, from
 the first cycle after reset, with ``m_axis_tdata_o``, ``m_axis_tlast_o`` and the write data,
 strobes and ``wlast`` unknown. This also shows that the assertion fires.
+
+On a run with two jobs (``make test-four-state JOBS=2``), on a machine loaded to about 24 on 8
+cores, the 27 cases took 715 s of simulation and 6 minutes of wall time. 25 passed, and
+``top_range_accuracy`` and ``top_dma_load_running`` failed as their known issues say.

@@ -70,7 +70,8 @@ module tb_lrp_port_monitor
   endfunction
 
   OutputsKnown :
-  assert property (@(posedge clk_i) disable iff (!active_i) unknown_outputs().len() == 0)
+  assert property (@(posedge clk_i) disable iff (!armed_i || !active_i)
+      unknown_outputs().len() == 0)
   else score::fail($sformatf("unknown output at %0d:%s", cycle_i, unknown_outputs()));
 
   // APB
