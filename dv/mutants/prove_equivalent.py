@@ -1,7 +1,15 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the product with eqy: prove_equivalent.py BUILD ID.."""
+"""Prove surviving mutants equivalent to the product: prove_equivalent.py BUILD ID..
+
+Each mutant is compared with the product on the module of its own file. The first method
+compares the next-state and output functions with every register cut into a matched input and
+output pair, which proves equivalence for every reachable state at once. A mutant that changes a
+reset value fails that comparison by construction, so the second method builds a miter of the
+two modules, starts both in reset and proves with PDR that no output ever differs.
+"""
 import csv
 import glob
+import json
 import os
 import subprocess
 import sys
@@ -9,24 +17,132 @@ import sys
 from run_mutants import apply_mutant
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TIMEOUT = 900
 
-JOB = """[gold]
-read_slang -DSYNTHESIS -I {rtl} {gold} --top {top}
-prep -top {top}
+READ = """read_slang -DSYNTHESIS -I {rtl} {sources} --top {top}
+prep -flatten -top {top}
 memory_map
-async2sync
-
-[gate]
-read_slang -DSYNTHESIS -I {rtl} {gate} --top {top}
-prep -top {top}
-memory_map
-async2sync
-
-[strategy sby]
-use sby
-depth 2
-engine smtbmc bitwuzla
+opt_clean
 """
+
+COMBINATIONAL = """{gold}async2sync
+dffunmap
+splitnets -driver
+autoname t:*dff* %x:+[Q]
+expose -evert-dff
+opt_clean
+select -assert-none t:*dff*
+rename {top} gold
+design -stash gold
+{gate}async2sync
+dffunmap
+splitnets -driver
+autoname t:*dff* %x:+[Q]
+expose -evert-dff
+opt_clean
+select -assert-none t:*dff*
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_outputs gold gate miter
+hierarchy -top miter
+opt -full
+sat -verify -prove trigger 0 miter
+"""
+
+MITER = """{gold}rename {top} gold
+design -stash gold
+{gate}rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+async2sync
+write_rtlil miter.il
+write_json miter.json
+"""
+
+SBY = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_rtlil miter.il
+read_verilog -formal harness.v
+prep -top mutant_harness
+
+[files]
+miter.il
+harness.v
+"""
+
+
+def run(command, folder, log):
+    with open(os.path.join(folder, log), "w") as handle:
+        try:
+            return subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=TIMEOUT).returncode
+        except subprocess.TimeoutExpired:
+            return "timeout"
+
+
+def harness(folder):
+    """Drive every miter input freely, with reset asserted in the first cycle."""
+    with open(os.path.join(folder, "miter.json")) as handle:
+        ports = json.load(handle)["modules"]["miter"]["ports"]
+    inputs = [(name, len(port["bits"])) for name, port in ports.items()
+              if port["direction"] == "input"]
+    if "in_rst_ni" not in dict(inputs):
+        return False
+    lines = ["module mutant_harness ("]
+    lines.append(",\n".join(f"    input wire [{width - 1}:0] {name}" for name, width in inputs))
+    lines.append(");")
+    lines.append("  miter u_miter (")
+    lines.append(",\n".join(f"      .{name}({name})" for name, _ in inputs))
+    lines.append("  );")
+    lines.append("  always @* if ($initstate) assume (!in_rst_ni);")
+    lines.append("endmodule")
+    with open(os.path.join(folder, "harness.v"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return True
+
+
+def prove(row, folder, sources, rtl):
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.readlines()
+    if not apply_mutant(lines, row):
+        return "line gone"
+    mutated = os.path.join(folder, "mutant_" + os.path.basename(row["file"]))
+    with open(mutated, "w") as handle:
+        handle.writelines(lines)
+    top = os.path.splitext(os.path.basename(row["file"]))[0]
+    original = os.path.join(ROOT, row["file"])
+    gold = READ.format(rtl=rtl, sources=" ".join(sources), top=top)
+    gate = READ.format(rtl=rtl, top=top,
+                       sources=" ".join(mutated if s == original else s for s in sources))
+
+    with open(os.path.join(folder, "combinational.ys"), "w") as handle:
+        handle.write(COMBINATIONAL.format(gold=gold, gate=gate, top=top))
+    if run(["yosys", "-q", "-l", "combinational.log", "combinational.ys"], folder,
+           "combinational.out") == 0:
+        with open(os.path.join(folder, "combinational.log")) as handle:
+            if "SAT proof finished - no model found: SUCCESS!" in handle.read():
+                return "proved, next-state functions equal"
+
+    with open(os.path.join(folder, "miter.ys"), "w") as handle:
+        handle.write(MITER.format(gold=gold, gate=gate, top=top))
+    if run(["yosys", "-q", "miter.ys"], folder, "miter.log") != 0 or not harness(folder):
+        return "not proved, miter failed"
+    with open(os.path.join(folder, "sequential.sby"), "w") as handle:
+        handle.write(SBY)
+    code = run(["sby", "-f", "sequential.sby"], folder, "sequential.log")
+    if code == 0:
+        return "proved, no output differs from reset"
+    return f"not proved, sequential proof ended with {code}"
 
 
 def main():
@@ -34,36 +150,24 @@ def main():
     with open(os.path.join(ROOT, "dv", "mutants", "mutants.csv")) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle)}
     rtl = os.path.join(ROOT, "rtl")
-    sources = sorted(glob.glob(os.path.join(rtl, "*.sv")))
-    packages = [s for s in sources if s.endswith("_pkg.sv")]
-    others = [s for s in sources if not s.endswith("_pkg.sv") and not s.endswith("lrp_top.sv")]
+    files = sorted(glob.glob(os.path.join(rtl, "*.sv")))
+    packages = [f for f in files if f.endswith("_pkg.sv")]
+    sources = packages + [f for f in files if f not in packages and not f.endswith("lrp_top.sv")]
     failed = 0
     for mutant in ids:
-        row = rows[mutant]
+        row = rows.get(mutant)
+        if row is None:
+            failed += 1
+            print(f"FAILED mutant {mutant} is not in the table")
+            continue
         folder = os.path.join(build, f"mutant_{mutant}")
         os.makedirs(folder, exist_ok=True)
-        with open(os.path.join(ROOT, row["file"])) as handle:
-            lines = handle.readlines()
-        number = int(row["line"])
-        if not apply_mutant(lines, row):
-            failed += 1
-            print(f"FAILED mutant {mutant} {row['file']}:{number} line gone")
-            continue
-        mutated = os.path.join(folder, os.path.basename(row["file"]))
-        with open(mutated, "w") as handle:
-            handle.writelines(lines)
-        top = os.path.splitext(os.path.basename(row["file"]))[0]
-        gold = packages + others
-        gate = [mutated if s == os.path.join(ROOT, row["file"]) else s for s in gold]
-        job = os.path.join(folder, "equiv.eqy")
-        with open(job, "w") as handle:
-            handle.write(JOB.format(rtl=rtl, gold=" ".join(gold), gate=" ".join(gate), top=top))
-        result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=folder, capture_output=True,
-                                text=True, timeout=1800)
-        proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+        for stale in glob.glob(os.path.join(folder, "sequential")):
+            subprocess.run(["rm", "-rf", stale])
+        verdict = prove(row, folder, sources, rtl)
+        proved = verdict.startswith("proved")
         failed += not proved
-        print(f"{'ok    ' if proved else 'FAILED'} mutant {mutant} {row['file']}:{number} "
-              f"{'proved equivalent' if proved else 'not proved'}")
+        print(f"{'ok    ' if proved else 'FAILED'} mutant {mutant} {row['file']}:{row['line']} {verdict}")
     print(f"{len(ids) - failed} passed, {failed} failed")
     return 1 if failed or not ids else 0
 

@@ -38,13 +38,28 @@ def manifest_tests(unit):
     return names
 
 
+def locate(lines, row):
+    """Line index of the row's old text: its recorded line, or else the nearest line that holds
+    exactly that text, since edits elsewhere in the file move lines without changing them."""
+    def holds(index):
+        return lines[index].split("//", 1)[0].strip() == row["old"]
+
+    recorded = int(row["line"]) - 1
+    if recorded < len(lines) and holds(recorded):
+        return recorded
+    matches = [index for index in range(len(lines)) if holds(index)]
+    if not matches:
+        return None
+    return min(matches, key=lambda index: abs(index - recorded))
+
+
 def apply_mutant(lines, row):
-    """Replace the row's line in place; False when the line no longer holds the old text."""
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].split("//", 1)[0].strip() != row["old"]:
+    """Replace the row's line in place; False when no line holds the old text any more."""
+    index = locate(lines, row)
+    if index is None:
         return False
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
     return True
 
 
