@@ -484,8 +484,8 @@ value is an arithmetic shift. Division ``/`` is exact rational division, and ``f
 Pile-up correction
 ~~~~~~~~~~~~~~~~~~
 
-A value ``c[i]`` is a count with 4 fraction bits (UQ18.4, 22 bits). Without correction, and for
-every windowed channel, ``c[i] = h[i] << 4``.
+A value ``c[i]`` is a count with 8 fraction bits (UQ18.8, 26 bits). Without correction, and for
+every windowed channel, ``c[i] = h[i] << 8``.
 
 A coarse channel in a profile with pile-up enabled is corrected with the dead-time form. With S
 fired shots of the frame and a dead time of tau bins:
@@ -494,31 +494,32 @@ fired shots of the frame and a dead time of tau bins:
   is 0 (the classic first-photon form);
 - ``D = S - W[i]`` (signed), ``D' = max(D, 1)``, ``E = D' - h[i]``;
 - if ``E < 1`` then ``E = 1`` and the channel is flagged pile-up clamped;
-- ``c[i] = min(2^22 - 1, (S * (L(D') - L(E)) * 45426 + 2^27) >> 28)``.
+- ``c[i] = min(2^26 - 1, (S * (L(D') - L(E)) * 45426 + 2^27) >> 28)``.
 
-``L(x)`` is a fixed-point log2 in UQ4.16 for x from 1 to 65,535. With e the index of the
+``L(x)`` is a fixed-point log2 in UQ4.20 for x from 1 to 65,535. With e the index of the
 leading one of x, ``f = (x << (15 - e)) mod 2^15`` (15 fraction bits below the leading one),
-``k = f >> 7`` and ``r = f mod 128``:
+``k = f >> 6`` and ``r = f mod 64``:
 
-``L(x) = e * 2^16 + T[k] + (((T[k+1] - T[k]) * r) >> 7)``, with
-``T[k] = round(2^16 * log2(1 + k/256))`` for k from 0 to 256.
+``L(x) = e * 2^20 + T[k] + (((T[k+1] - T[k]) * r) >> 6)``, with
+``T[k] = round(2^20 * log2(1 + k/512))`` for k from 0 to 512.
 
 45,426 is ``round(2^16 * ln 2)``.
 
 Ambient
 ~~~~~~~
 
-Each channel gets one ambient level ``a`` in counts per bin (UQ18.4), known after the channel's
-last bin.
+Each channel gets one ambient level ``a`` in counts per bin with 16 fraction bits (UQ18.16, 34
+bits), known after the channel's last bin. The extra fraction bits keep the threshold close to
+the exact one for ambient levels down to 0.001 counts per bin.
 
-- Coarse channel: ``a = floor(sum(c[i] for i in the ambient window) / ambient_length)``. The
-  window is bins ``ambient_start`` to ``ambient_start + ambient_length - 1``.
+- Coarse channel: ``a = floor((sum(c[i] for i in the ambient window) << 8) / ambient_length)``.
+  The window is bins ``ambient_start`` to ``ambient_start + ambient_length - 1``.
 - Windowed channel: the out-of-window span U is the number of ticks of ``[gate_start,
   gate_end)`` that lie in no valid window of the channel. When ``U >= 256``,
-  ``a = floor((N << (4 + zoom_shift)) / U)`` with N the channel's out-of-window count, capped at
-  ``2^22 - 1``.
+  ``a = floor((N << (16 + zoom_shift)) / U)`` with N the channel's out-of-window count, capped
+  at ``2^34 - 1``.
 - Windowed channel with ``U < 256``: the bins of each valid window form eight blocks of 64 bins.
-  ``a = min over those blocks of (sum of c[i] in the block) >> 6``.
+  ``a = min over those blocks of (sum of c[i] in the block) << 2``.
 
 Matched filter
 ~~~~~~~~~~~~~~
@@ -528,21 +529,23 @@ segment, with zero history at the segment's first bin:
 
 ``y[i] = sum(k[j] * c[i - j] for j in 0..L-1 with i - j in the segment)``
 
-y is signed with 4 fraction bits, saturated to 32 bits. This equals ``lfilter(k, 1, c)`` per
-segment.
+y is signed with 8 fraction bits, saturated to 40 bits (SQ31.8). This equals ``lfilter(k, 1,
+c)`` per segment.
 
 Threshold
 ~~~~~~~~~
 
 Per channel, with ``sum_k`` the sum of taps and ``sum_k2`` the sum of squared taps:
 
-- ``B = a * sum_k`` (signed, 4 fraction bits);
-- ``V = a * sum_k2`` (4 fraction bits);
-- ``sigma = floor(sqrt(V << 4))``, which is sqrt(V) with 4 fraction bits;
-- ``T = B + ((k * sigma) >> 4)``, where k is the profile's threshold factor in UQ4.4.
+- ``B = a * sum_k`` (signed, 16 fraction bits);
+- ``V = a * sum_k2`` (16 fraction bits);
+- ``sigma = floor(sqrt(V << 16))``, which is sqrt(V) with 16 fraction bits (UQ19.16);
+- ``T = B + ((k * sigma) >> 4)`` with 16 fraction bits, where k is the profile's threshold factor
+  in UQ4.4.
 
-T is compared at full width. The B that an echo carries onward (for outside neighbours,
-centroid weights and intensity) saturates to a signed 32-bit value, which only matters for
+A filtered value passes when ``(y << 8) > T``, compared at full width. The background that an
+echo carries onward (for outside neighbours, centroid weights and intensity) is ``Bc = B >> 8``,
+with 8 fraction bits like y, saturated to a signed 40-bit value. The saturation only matters for
 ambient levels far above any count a bin can hold.
 
 Peak search
@@ -558,9 +561,9 @@ On a plateau the leftmost bin is the candidate. Two echoes with one bin between 
 candidates only with r = 1.
 
 Candidates rank by y descending, and equal y by lower bin first. The channel's echoes are the
-top four ranked candidates with ``y > T``, strongest first. The echo index (0 to 3) is this rank.
+top four ranked candidates that pass T, strongest first. The echo index (0 to 3) is this rank.
 Each echo keeps its neighbourhood ``y[i-2] .. y[i+2]``. A neighbour outside the segment reads as
-``B`` in the neighbourhood.
+``Bc`` in the neighbourhood.
 
 Interpolation
 ~~~~~~~~~~~~~
@@ -571,9 +574,9 @@ a radius of 1.
 
 - Parabolic: ``delta = round(32 * (y[i+1] - y[i-1]) / (2 y[i] - y[i-1] - y[i+1]))``. The
   divisor is positive at a candidate.
-- Centroid: with ``w[j] = max(y[i+j] - B, 0)`` for j from -2 to 2,
-  ``delta = round(64 * sum(j * w[j]) / sum(w[j]))``. The divisor is positive because ``y[i] >
-  T >= B`` when k and sigma are not negative.
+- Centroid: with ``w[j] = max(y[i+j] - Bc, 0)`` for j from -2 to 2,
+  ``delta = round(64 * sum(j * w[j]) / sum(w[j]))``. The divisor is positive because ``y[i] << 8
+  > T >= B`` when k and sigma are not negative, so ``y[i] > Bc``.
 
 Distance, intensity and confidence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -587,10 +590,11 @@ kernel centre, and the channel's zero offset ``o``:
 
 The result is clamped to 0 to 2^20 - 1.
 
-- intensity: ``min(65535, max(0, y[i] - B) >> 4)`` counts.
-- confidence: ``min(255, floor(8 * (y[i] - B) / sigma))`` in 1/8 sigma, 255 when sigma is 0.
+- intensity: ``min(65535, max(0, y[i] - Bc) >> 8)`` counts.
+- confidence: ``min(255, floor(((y[i] - Bc) << 11) / sigma))`` in 1/8 sigma, 255 when sigma is
+  0.
 
-Intensity and confidence use the carried B, saturated as stated under Threshold.
+Intensity and confidence use the carried ``Bc``.
 
 Zoom tracks
 -----------
@@ -599,13 +603,19 @@ Each channel has two tracks, each with a valid bit, a centre in ticks and a miss
 reset to invalid. A frame's updates are staged and applied when that frame completes, in frame
 order, so frame k's windows reflect exactly the frames up to k - 2.
 
+A track lives in raw tick time, the time base on which the ingress places windows. An echo's
+track position is ``clamp(floor(r / 64), 0, 16,383)``, where r is its distance as computed under
+Distance, intensity and confidence but without the zero offset ``o`` and before the clamp. The
+zero offset calibrates the reported distance only and never moves a window.
+
 - A channel processed with coarse binning that has at least one echo replaces its tracks. Track
-  w takes echo w (w = 0, 1) with centre ``distance >> 6`` (clamped to 0 to 16,383) and miss count
-  0. A track with no echo becomes invalid. A channel with no echo keeps its tracks.
+  w takes echo w (w = 0, 1) with centre at its track position and miss count 0. A track with no
+  echo becomes invalid. A channel with no echo keeps its tracks.
 - A windowed channel updates each track w whose window was valid in the frame, AUTO or MANUAL
   alike. If an echo lies in window w, track w becomes valid with its centre on the strongest
-  such echo and a miss count of 0. Otherwise, if track w is valid, its miss count increments,
-  and the track becomes invalid when the count exceeds the profile's miss limit.
+  such echo's track position and a miss count of 0. Otherwise, if track w is valid, its miss
+  count increments, and the track becomes invalid when the count exceeds the profile's miss
+  limit.
 - Only echoes 0 and 1 of a coarse channel are used. A frame's staged results are applied to the
   tracks as they stand when the frame completes.
 

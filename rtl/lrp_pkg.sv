@@ -57,14 +57,17 @@ package lrp_pkg;
   localparam int unsigned BinShiftWidth = 3;
 
   // FIXED POINT
-  localparam int unsigned ValueFracBits = 4;  // corrected and filtered values, counts
-  localparam int unsigned ValueWidth = 22;  // UQ18.4 corrected value
-  localparam int unsigned FilteredWidth = 32;  // SQ27.4 filtered value
-  localparam int unsigned LogFracBits = 16;
-  localparam int unsigned LogWidth = 20;  // UQ4.16 log2
-  localparam int unsigned LogTableBits = 8;
+  localparam int unsigned ValueFracBits = 8;  // corrected and filtered values, counts
+  localparam int unsigned ValueWidth = 26;  // UQ18.8 corrected value
+  localparam int unsigned FilteredWidth = 40;  // SQ31.8 filtered value
+  localparam int unsigned LogFracBits = 20;
+  localparam int unsigned LogWidth = 24;  // UQ4.20 log2
+  localparam int unsigned LogTableBits = 9;
+  localparam int unsigned AmbientFracBits = 16;
+  localparam int unsigned AmbientWidth = 34;  // UQ18.16 counts per bin
+  localparam int unsigned ThresholdFracBits = 16;  // B_f, V_f, sigma and T
   localparam int unsigned RunningSumWidth = 26;
-  localparam int unsigned SqrtWidth = 32;  // sqrt(V_f) in UQ28.4
+  localparam int unsigned SqrtWidth = 35;  // sqrt(V_f) in UQ19.16
   localparam int unsigned DistanceWidth = 20;  // 1/64 tick
   localparam int unsigned SubBinFracBits = 6;
   localparam int unsigned IntensityWidth = 16;
@@ -101,6 +104,7 @@ package lrp_pkg;
   typedef logic [NumChannels-1:0] channel_mask_t;
   typedef logic [ShotCountWidth-1:0] shot_count_t;
   typedef logic [ValueWidth-1:0] value_t;
+  typedef logic [AmbientWidth-1:0] ambient_t;
   typedef logic signed [FilteredWidth-1:0] filtered_t;
   typedef logic signed [TapWidth-1:0] tap_t;
   typedef logic [DistanceWidth-1:0] distance_t;
@@ -319,7 +323,7 @@ package lrp_pkg;
   typedef struct packed {
     buffer_t  buffer;
     channel_t channel;
-    value_t   ambient;         // counts per bin, UQ18.4
+    ambient_t ambient;         // counts per bin, UQ18.16
     logic     windowed;
     logic     saturated;
     logic     pileup_clamped;
@@ -341,8 +345,8 @@ package lrp_pkg;
     echo_t                echo;
     bin_t                 bin;
     neighbourhood_t       neighbourhood;
-    filtered_t            background;      // B_f, SQ27.4
-    logic [SqrtWidth-1:0] sigma;           // sqrt(V_f), UQ28.4
+    filtered_t            background;      // B_f >> 8, SQ31.8
+    logic [SqrtWidth-1:0] sigma;           // sqrt(V_f), UQ19.16
     logic                 windowed;
     logic                 saturated;
     logic                 pileup_clamped;
@@ -355,6 +359,7 @@ package lrp_pkg;
     channel_t                   channel;
     echo_t                      echo;
     distance_t                  distance;
+    tick_t                      position;        // track centre, before the zero offset
     logic [IntensityWidth-1:0]  intensity;
     logic [ConfidenceWidth-1:0] confidence;
     logic                       windowed;
