@@ -1,8 +1,9 @@
 import numpy as np
 from scipy.signal import find_peaks, lfilter
 
-from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, candidates, channel_windows, is_windowed,
-                      matched_filter, out_of_window_span, pileup_correct, segments)
+from .fixed import FILTERED_MAX, FILTERED_MIN
+from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, VALUE_FRACTION, candidates, channel_windows,
+                      is_windowed, matched_filter, out_of_window_span, pileup_correct, segments)
 
 
 def pileup_float(h, shots, dead_time):
@@ -106,7 +107,7 @@ def check_filter(c, taps, windowed):
     reference = np.zeros(NUM_BINS)
     for low, high in segments(windowed):
         reference[low:high] = lfilter(np.array(taps, dtype=np.float64), [1.0], c[low:high].astype(np.float64))
-    reference = np.clip(np.round(reference), -(1 << 31), (1 << 31) - 1)
+    reference = np.clip(np.round(reference), FILTERED_MIN, FILTERED_MAX)
     return int(np.count_nonzero(fixed != reference))
 
 
@@ -150,7 +151,7 @@ def crosscheck_frame(hist, snapshot, shots):
         if profile.pileup_enable and not windowed:
             c, _ = pileup_correct(hist[channel], shots, profile.dead_time)
         else:
-            c = hist[channel].astype(np.int64) << 4
+            c = hist[channel].astype(np.int64) << VALUE_FRACTION
         filter_diffs += check_filter(c, snapshot.taps, windowed)
         y = matched_filter(c, snapshot.taps, windowed)
         same, channel_rules = check_peaks(y, windowed)

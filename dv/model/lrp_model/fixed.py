@@ -4,9 +4,12 @@ from fractions import Fraction
 import numpy as np
 
 LN2_Q16 = 45426
-VALUE_MAX = (1 << 22) - 1
-FILTERED_MIN = -(1 << 31)
-FILTERED_MAX = (1 << 31) - 1
+VALUE_MAX = (1 << 26) - 1  # UQ18.8
+AMBIENT_MAX = (1 << 34) - 1  # UQ18.16
+FILTERED_MIN = -(1 << 39)  # SQ31.8
+FILTERED_MAX = (1 << 39) - 1
+LOG_ONE = 1 << 20  # UQ4.20
+LOG_STEPS = 512
 
 
 def round_half_away(value):
@@ -20,8 +23,8 @@ def round_half_away(value):
 
 def log_table():
     table = []
-    for k in range(257):
-        exact = 65536 * math.log2(1 + k / 256)
+    for k in range(LOG_STEPS + 1):
+        exact = LOG_ONE * math.log2(1 + k / LOG_STEPS)
         table.append(int(math.floor(exact + 0.5)))
     return np.array(table, dtype=np.int64)
 
@@ -30,7 +33,7 @@ LOG_TABLE = log_table()
 
 
 def log2_fixed(x):
-    # UQ4.16 log2 for x from 1 to 65535, vectorized
+    # vectorized, x from 1 to 65535
     x = np.asarray(x, dtype=np.int64)
     if np.any(x < 1) or np.any(x > 65535):
         raise ValueError("log2_fixed argument out of range")
@@ -38,11 +41,11 @@ def log2_fixed(x):
     for bit in range(16):
         e = np.where(x >> bit != 0, bit, e)
     f = (x << (15 - e)) & 0x7FFF
-    k = f >> 7
-    r = f & 0x7F
+    k = f >> 6
+    r = f & 0x3F
     low = LOG_TABLE[k]
     high = LOG_TABLE[k + 1]
-    return e * 65536 + low + (((high - low) * r) >> 7)
+    return e * LOG_ONE + low + (((high - low) * r) >> 6)
 
 
 def isqrt(value):
@@ -51,3 +54,7 @@ def isqrt(value):
 
 def saturate_filtered(y):
     return np.clip(y, FILTERED_MIN, FILTERED_MAX)
+
+
+def saturate_background(value):
+    return max(min(value, FILTERED_MAX), FILTERED_MIN)

@@ -3,12 +3,16 @@ from fractions import Fraction
 
 import numpy as np
 
-from .fixed import LN2_Q16, VALUE_MAX, isqrt, log2_fixed, round_half_away, saturate_filtered
+from .fixed import (AMBIENT_MAX, LN2_Q16, VALUE_MAX, isqrt, log2_fixed, round_half_away, saturate_background,
+                    saturate_filtered)
 
 NUM_CHANNELS = 64
 NUM_BINS = 1024
 SEGMENT_BINS = 512
 DISTANCE_MAX = (1 << 20) - 1
+TRACK_MAX = 16383
+VALUE_FRACTION = 8
+AMBIENT_FRACTION = 16
 
 
 @dataclass
@@ -34,6 +38,7 @@ class Echo:
     bin: int
     delta: int
     distance: int
+    track: int  # raw tick time, for the zoom tracks
     intensity: int
     confidence: int
     windowed: bool
@@ -90,15 +95,15 @@ def ambient_level(c, profile, windowed, windows, out_of_window):
     if not windowed:
         start = profile.ambient_start
         total = int(np.sum(c[start:start + profile.ambient_length]))
-        return total // profile.ambient_length
+        return (total << (AMBIENT_FRACTION - VALUE_FRACTION)) // profile.ambient_length
     span = out_of_window_span(profile, windows)
     if span >= 256:
-        return min(VALUE_MAX, (out_of_window << (4 + profile.zoom_shift)) // span)
+        return min(AMBIENT_MAX, (out_of_window << (AMBIENT_FRACTION + profile.zoom_shift)) // span)
     sums = []
     for w, (valid, _) in enumerate(windows):
         if valid:
             blocks = c[SEGMENT_BINS * w:SEGMENT_BINS * (w + 1)].reshape(8, 64).sum(axis=1)
-            sums.extend(int(value) >> 6 for value in blocks)
+            sums.extend(int(value) << 2 for value in blocks)
     return min(sums)
 
 
@@ -115,7 +120,7 @@ def threshold(ambient, taps, k):
     sum_k2 = sum(t * t for t in taps)
     background = ambient * sum_k
     variance = ambient * sum_k2
-    sigma = isqrt(variance << 4)
+    sigma = isqrt(variance << AMBIENT_FRACTION)
     return background, sigma, background + ((k * sigma) >> 4)
 
 
@@ -152,14 +157,22 @@ def interpolate(values, background, centroid):
     return round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)), sum(weights)))
 
 
-def distance_of(i, delta, centre, profile, windowed, windows, offset):
+def raw_distance(i, delta, centre, profile, windowed, windows):
     p = i - centre
     if not windowed:
-        value = (((p * 64) + delta + 32) << profile.bin_shift) + offset
-    else:
-        w = 1 if i >= SEGMENT_BINS else 0
-        value = windows[w][1] * 64 + (((p - SEGMENT_BINS * w) * 64 + delta + 32) << profile.zoom_shift) + offset
+        return ((p * 64) + delta + 32) << profile.bin_shift
+    w = 1 if i >= SEGMENT_BINS else 0
+    return windows[w][1] * 64 + (((p - SEGMENT_BINS * w) * 64 + delta + 32) << profile.zoom_shift)
+
+
+def distance_of(i, delta, centre, profile, windowed, windows, offset):
+    value = raw_distance(i, delta, centre, profile, windowed, windows) + offset
     return min(max(value, 0), DISTANCE_MAX)
+
+
+def track_position(i, delta, centre, profile, windowed, windows):
+    # the zero offset never moves a window, so tracks use the distance without it
+    return min(max(raw_distance(i, delta, centre, profile, windowed, windows) >> 6, 0), TRACK_MAX)
 
 
 def process_channel(channel, h, snapshot, shots, out_of_window, saturated):
@@ -170,25 +183,25 @@ def process_channel(channel, h, snapshot, shots, out_of_window, saturated):
     if profile.pileup_enable and not windowed:
         c, clamped = pileup_correct(h, shots, profile.dead_time)
     else:
-        c = h.astype(np.int64) << 4
+        c = h.astype(np.int64) << VALUE_FRACTION
     ambient = ambient_level(c, profile, windowed, windows, out_of_window)
     y = matched_filter(c, snapshot.taps, windowed)
     background, sigma, limit = threshold(ambient, snapshot.taps, profile.threshold_k)
-    # the compare uses the full-width B, everything after it the saturated one
-    background = max(min(background, (1 << 31) - 1), -(1 << 31))
+    carried = saturate_background(background >> (AMBIENT_FRACTION - VALUE_FRACTION))
     ranked = sorted(candidates(y, profile.nms_radius, windowed), key=lambda i: (-int(y[i]), i))
     echoes = []
     for i in ranked:
-        if len(echoes) == 4 or int(y[i]) <= limit:
+        if len(echoes) == 4 or int(y[i]) << (AMBIENT_FRACTION - VALUE_FRACTION) <= limit:
             break
-        values = neighbourhood(y, i, windowed, background)
-        delta = interpolate(values, background, profile.centroid)
-        height = int(y[i]) - background
-        intensity = min(65535, max(0, height) >> 4)
-        confidence = 255 if sigma == 0 else min(255, (8 * height) // sigma)
+        values = neighbourhood(y, i, windowed, carried)
+        delta = interpolate(values, carried, profile.centroid)
+        height = int(y[i]) - carried
+        intensity = min(65535, max(0, height) >> VALUE_FRACTION)
+        confidence = 255 if sigma == 0 else min(255, (height << 11) // sigma)
         echoes.append(Echo(channel=channel, rank=len(echoes), bin=i, delta=delta,
                            distance=distance_of(i, delta, snapshot.centre, profile, windowed, windows,
                                                 snapshot.offsets[channel]),
+                           track=track_position(i, delta, snapshot.centre, profile, windowed, windows),
                            intensity=intensity, confidence=confidence, windowed=windowed,
                            window=1 if windowed and i >= SEGMENT_BINS else 0,
                            saturated=bool(saturated), clamped=clamped))

@@ -1,7 +1,5 @@
 from .process import NUM_CHANNELS
 
-CENTRE_MAX = 16383
-
 
 class Tracks:
     def __init__(self):
@@ -35,8 +33,7 @@ class Tracks:
                     continue
                 for w in range(2):
                     if w < len(found):
-                        centre = min(max(found[w].distance >> 6, 0), CENTRE_MAX)
-                        tracks[w] = {"valid": 1, "centre": centre, "miss": 0}
+                        tracks[w] = {"valid": 1, "centre": found[w].track, "miss": 0}
                     else:
                         tracks[w] = {"valid": 0, "centre": 0, "miss": 0}
                 continue
@@ -47,8 +44,7 @@ class Tracks:
                 track = tracks[w]
                 inside = [echo for echo in found if echo.window == w]
                 if inside:
-                    centre = min(max(inside[0].distance >> 6, 0), CENTRE_MAX)
-                    tracks[w] = {"valid": 1, "centre": centre, "miss": 0}
+                    tracks[w] = {"valid": 1, "centre": inside[0].track, "miss": 0}
                 elif track["valid"]:
                     track["miss"] += 1
                     if track["miss"] > snapshot.profile.miss_limit:

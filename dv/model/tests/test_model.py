@@ -9,8 +9,8 @@ from lrp_model.dma import StreamTable, check_load
 from lrp_model.fixed import log2_fixed, round_half_away
 from lrp_model.gen import base_profile, seed_of
 from lrp_model.ingress import Ingress, classify
-from lrp_model.process import (Snapshot, candidates, distance_of, interpolate, pileup_correct, threshold,
-                               process_channel)
+from lrp_model.process import (Snapshot, ambient_level, candidates, distance_of, interpolate, pileup_correct,
+                               process_channel, threshold)
 from lrp_model.records import decode_trailer, point_record, trailer_record
 from lrp_model.sequencer import Limiter, dither, frame_slots, lfsr_advance
 
@@ -57,13 +57,19 @@ def test_limiter_window_and_release():
 
 # FIXED POINT
 def test_log2_fixed_exact_points():
-    assert list(log2_fixed([1, 2, 4, 32768])) == [0, 65536, 131072, 15 * 65536]
-    # x = 3: e = 1, f = 0x4000, k = 128, r = 0, so L = 65536 + T[128]
-    assert log2_fixed(3) == 65536 + round(65536 * math.log2(1.5))
-    # x = 65535: e = 15, f = 0x7FFF, k = 255, r = 127
-    t255 = round(65536 * math.log2(1 + 255 / 256))
-    t256 = 65536
-    assert log2_fixed(65535) == 15 * 65536 + t255 + (((t256 - t255) * 127) >> 7)
+    one = 1 << 20
+    assert list(log2_fixed([1, 2, 4, 32768])) == [0, one, 2 * one, 15 * one]
+    # x = 3: e = 1, f = 0x4000, k = 256, r = 0, so L = 2^20 + T[256]
+    assert log2_fixed(3) == one + round(one * math.log2(1.5))
+    # x = 65535: e = 15, f = 0x7FFF, k = 511, r = 63
+    t511 = round(one * math.log2(1 + 511 / 512))
+    assert log2_fixed(65535) == 15 * one + t511 + (((one - t511) * 63) >> 6)
+
+
+def test_log2_fixed_error():
+    x = np.arange(1, 65536)
+    error = np.abs(log2_fixed(x) / (1 << 20) - np.log2(x))
+    assert error.max() < 2e-6
 
 
 def test_round_half_away_from_zero():
@@ -78,7 +84,7 @@ def test_pileup_single_bin():
     h[5] = 5
     c, clamped = pileup_correct(h, 10, 0)
     expected = (10 * (int(log2_fixed(10)) - int(log2_fixed(5))) * 45426 + (1 << 27)) >> 28
-    assert c[5] == expected == 111  # 10 ln 2 = 6.93 counts, 4 fraction bits
+    assert c[5] == expected == 1774  # 10 ln 2 = 6.93 counts, 8 fraction bits
     assert not clamped
     # after the bin, W = 5 and no count: c = 0
     assert c[6] == 0
@@ -92,8 +98,71 @@ def test_pileup_clamp():
 
 
 def test_threshold_example():
-    # a = 1 count, taps 1 2 1: B = 64, V = 96, sigma = isqrt(1536) = 39, k = 2.0
-    assert threshold(16, [1, 2, 1], 32) == (64, 39, 64 + ((32 * 39) >> 4))
+    # a = 1 count, taps 1 2 1: B = 4, V = 6, sigma = sqrt(6) = 2.449 (160,529 / 2^16), k = 2.0
+    assert threshold(1 << 16, [1, 2, 1], 32) == (4 << 16, 160529, (4 << 16) + ((32 * 160529) >> 4))
+
+
+def test_night_threshold_follows_float():
+    # a = 0.001 count per bin: sixteen fraction bits keep T within 0.1% of the float value
+    taps = [1, 2, 3, 2, 1]
+    ambient = 66  # 0.001007 counts
+    background, sigma, limit = threshold(ambient, taps, 96)
+    exact = ambient / 65536 * 9 + 6 * math.sqrt(ambient / 65536 * 19)
+    assert abs(limit / 65536 - exact) < 1e-3 * exact
+    assert background == 9 * 66
+
+
+def coarse_snapshot(profile, taps, offset=0):
+    return Snapshot(cfg_id=1, profile=profile, zoom=False, profile_b=False, frame_number=0, dump=False,
+                    taps=taps, centre=0, offsets=(offset,) * 64, windows=None)
+
+
+def test_ambient_formats():
+    profile = base_profile(ambient_start=0, ambient_length=3)
+    c = np.zeros(1024, dtype=np.int64)
+    c[0:3] = [1 << 8, 0, 0]  # one count over three bins
+    assert ambient_level(c, profile, False, None, 0) == (1 << 16) // 3
+    zoom = replace(profile, zoom_shift=2, gate_start=0, gate_end=8192)
+    # one window of 2,048 ticks leaves 6,144 out of window: 3 counts give 3 * 4 / 6144 per zoom bin
+    assert ambient_level(c, zoom, True, ((1, 0), (0, 0)), 3) == (3 << 18) // 6144
+    near = replace(zoom, gate_end=2100)
+    c[64:128] = 1 << 8
+    c[0:3] = 0
+    # U = 52 ticks: the emptiest block of 64 bins gives the level
+    assert ambient_level(c, near, True, ((1, 0), (0, 0)), 3) == 0
+    c[:512] += 1
+    assert ambient_level(c, near, True, ((1, 0), (0, 0)), 3) == 64 << 2
+
+
+def test_carried_background_and_confidence():
+    # a = 0.5 count, single tap 2: B = 1.0, Bc = 256, sigma = sqrt(2) in Q16, k = 0
+    profile = base_profile(ambient_start=0, ambient_length=2, threshold_k=0, nms_radius=1)
+    h = np.zeros(1024, dtype=np.int64)
+    h[0] = 1
+    h[500] = 9
+    echoes = process_channel(0, h, coarse_snapshot(profile, [2]), 21, 0, False)
+    echo = next(e for e in echoes if e.bin == 500)
+    sigma = math.isqrt(2 << 32)
+    assert echo.intensity == (18 * 256 - 256) >> 8 == 17
+    assert echo.confidence == min(255, ((18 * 256 - 256) << 11) // sigma)
+    # neighbours 499 and 501 read 0, below Bc, so the centroid weights are the peak alone
+    centroid = process_channel(0, h, coarse_snapshot(replace(profile, centroid=1), [2]), 21, 0, False)
+    assert next(e for e in centroid if e.bin == 500).delta == 0
+
+
+def test_track_position_ignores_offset():
+    profile = base_profile(bin_shift=3)
+    h = np.zeros(1024, dtype=np.int64)
+    h[100] = 8
+    for offset in (300 * 64, -300 * 64, 32767, -32768):
+        echo = process_channel(0, h, coarse_snapshot(replace(profile, threshold_k=0), [1], offset), 21, 0, False)[0]
+        raw = (100 * 64 + 32) << 3
+        assert echo.distance == raw + offset
+        assert echo.track == raw >> 6 == 804
+    h[100] = 0
+    h[2] = 8
+    echo = process_channel(0, h, coarse_snapshot(replace(profile, threshold_k=0), [1], -32768), 21, 0, False)[0]
+    assert echo.distance == 0 and echo.track == 20
 
 
 def test_peak_rules():
@@ -227,6 +296,7 @@ def test_point_record_layout():
     word = point_record(echo, 0x5A)
     assert word & 0xFFFFF == ((100 * 64 + 32) << 3)
     assert word >> 20 & 0xFFFF == 8
+    assert word >> 36 & 0xFF == 255  # sigma is 0 with no ambient
     assert word >> 44 & 0x3F == 3
     assert word >> 52 & 0xFF == 0x5A
 
@@ -266,8 +336,8 @@ def test_windowed_hit_validates_track_and_misses_expire():
     snapshot = Snapshot(cfg_id=1, profile=profile, zoom=True, profile_b=False, frame_number=0, dump=False,
                         taps=[1], centre=0, offsets=(0,) * 64, windows=windows)
     tracks = Tracks()
-    hit = Echo(channel=4, rank=0, bin=10, delta=0, distance=(1010 * 64), intensity=1, confidence=1, windowed=True,
-               window=0, saturated=False, clamped=False)
+    hit = Echo(channel=4, rank=0, bin=10, delta=0, distance=1310 * 64, track=1010, intensity=1, confidence=1,
+               windowed=True, window=0, saturated=False, clamped=False)
     tracks.apply(snapshot, [hit], [True] * 64)
     assert tracks.tracks[4][0] == {"valid": 1, "centre": 1010, "miss": 0}
     assert not tracks.tracks[4][1]["valid"]

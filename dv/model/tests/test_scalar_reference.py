@@ -5,18 +5,20 @@ from fractions import Fraction
 import numpy as np
 import pytest
 
-from lrp_model.fixed import LOG_TABLE, round_half_away
+from lrp_model.fixed import round_half_away
 from lrp_model.gen import base_profile
 from lrp_model.process import Snapshot, process_channel
 
 
 # SPEC FORMULAS ONE BIN AT A TIME
+TABLE = [math.floor(2 ** 20 * math.log2(1 + k / 512) + 0.5) for k in range(513)]
+
+
 def log2_scalar(x):
     e = x.bit_length() - 1
     f = (x << (15 - e)) % (1 << 15)
-    k, r = f >> 7, f % 128
-    t = [int(v) for v in LOG_TABLE]
-    return e * 65536 + t[k] + (((t[k + 1] - t[k]) * r) >> 7)
+    k, r = f >> 6, f % 64
+    return e * 2 ** 20 + TABLE[k] + (((TABLE[k + 1] - TABLE[k]) * r) >> 6)
 
 
 def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_window):
@@ -34,28 +36,29 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
             if e < 1:
                 e = 1
                 clamped = True
-            c.append(min((1 << 22) - 1, (shots * (log2_scalar(d) - log2_scalar(e)) * 45426 + (1 << 27)) >> 28))
+            c.append(min((1 << 26) - 1, (shots * (log2_scalar(d) - log2_scalar(e)) * 45426 + (1 << 27)) >> 28))
     else:
-        c = [v << 4 for v in h]
+        c = [v << 8 for v in h]
     if not windowed:
-        a = sum(c[profile.ambient_start:profile.ambient_start + profile.ambient_length]) // profile.ambient_length
+        a = (sum(c[profile.ambient_start:profile.ambient_start + profile.ambient_length]) << 8) // profile.ambient_length
     else:
         span = 512 << profile.zoom_shift
         u = sum(1 for t in range(profile.gate_start, profile.gate_end)
                 if not any(valid and start <= t < start + span for valid, start in windows))
         if u >= 256:
-            a = min((1 << 22) - 1, (out_of_window << (4 + profile.zoom_shift)) // u)
+            a = min((1 << 34) - 1, (out_of_window << (16 + profile.zoom_shift)) // u)
         else:
-            a = min(sum(c[low:low + 64]) >> 6 for w, (valid, _) in enumerate(windows) if valid
+            a = min(sum(c[low:low + 64]) << 2 for w, (valid, _) in enumerate(windows) if valid
                     for low in range(512 * w, 512 * w + 512, 64))
     y = [0] * 1024
     for low, high in segments:
         for i in range(low, high):
             total = sum(taps[j] * c[i - j] for j in range(len(taps)) if i - j >= low)
-            y[i] = max(-(1 << 31), min((1 << 31) - 1, total))
+            y[i] = max(-(1 << 39), min((1 << 39) - 1, total))
     b = a * sum(taps)
-    sigma = math.isqrt((a * sum(t * t for t in taps)) << 4)
+    sigma = math.isqrt((a * sum(t * t for t in taps)) << 16)
     limit = b + ((profile.threshold_k * sigma) >> 4)
+    bc = max(-(1 << 39), min((1 << 39) - 1, b >> 8))
     found = []
     r = profile.nms_radius
     for low, high in segments:
@@ -67,25 +70,26 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
     found.sort(key=lambda i: (-y[i], i))
     echoes = []
     for i in found:
-        if len(echoes) == 4 or y[i] <= limit:
+        if len(echoes) == 4 or y[i] * 256 <= limit:
             break
         low, high = next(s for s in segments if s[0] <= i < s[1])
-        n = [y[j] if low <= j < high else b for j in range(i - 2, i + 3)]
+        n = [y[j] if low <= j < high else bc for j in range(i - 2, i + 3)]
         if profile.centroid:
-            wts = [max(v - b, 0) for v in n]
+            wts = [max(v - bc, 0) for v in n]
             delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), wts)), sum(wts)))
         else:
             delta = round_half_away(Fraction(32 * (n[3] - n[1]), 2 * n[2] - n[1] - n[3]))
         p = i - centre
         if windowed:
             w = 1 if i >= 512 else 0
-            distance = windows[w][1] * 64 + (((p - 512 * w) * 64 + delta + 32) << profile.zoom_shift) + offset
+            raw = windows[w][1] * 64 + (((p - 512 * w) * 64 + delta + 32) << profile.zoom_shift)
         else:
-            distance = (((p * 64) + delta + 32) << profile.bin_shift) + offset
-        distance = min(max(distance, 0), (1 << 20) - 1)
-        height = y[i] - b
-        confidence = 255 if sigma == 0 else min(255, (8 * height) // sigma)
-        echoes.append((i, delta, distance, min(65535, max(0, height) >> 4), confidence, clamped))
+            raw = ((p * 64) + delta + 32) << profile.bin_shift
+        distance = min(max(raw + offset, 0), (1 << 20) - 1)
+        track = min(max(math.floor(Fraction(raw, 64)), 0), 16383)
+        height = y[i] - bc
+        confidence = 255 if sigma == 0 else min(255, math.floor(Fraction(height * 2048, sigma)))
+        echoes.append((i, delta, distance, track, min(65535, max(0, height) // 256), confidence, clamped))
     return echoes
 
 
@@ -111,11 +115,12 @@ def test_vectorized_chain_matches_scalar_formulas(seed):
     if seed % 6 == 5:
         # windows covering almost the whole gate use the block minimum instead
         profile = replace(profile, gate_start=100, gate_end=2200)
+    offset = (-7, 300 * 64, -300 * 64, 32767, -32768)[seed % 5]
     snapshot = Snapshot(cfg_id=1, profile=profile, zoom=seed % 3 == 2, profile_b=False, frame_number=0,
-                        dump=False, taps=taps, centre=centre, offsets=(-7,) * 64, windows=(windows,) * 64)
+                        dump=False, taps=taps, centre=centre, offsets=(offset,) * 64, windows=(windows,) * 64)
     out_of_window = int(rng.integers(0, 3000))
     echoes = process_channel(0, h, snapshot, shots, out_of_window, False)
-    expected = reference_channel(h, snapshot.profile, taps, centre, shots, -7, windows, out_of_window)
+    expected = reference_channel(h, snapshot.profile, taps, centre, shots, offset, windows, out_of_window)
     assert expected, "the random histogram gave no echo, so the comparison would be empty"
-    seen = [(e.bin, e.delta, e.distance, e.intensity, e.confidence, e.clamped) for e in echoes]
+    seen = [(e.bin, e.delta, e.distance, e.track, e.intensity, e.confidence, e.clamped) for e in echoes]
     assert seen == expected
