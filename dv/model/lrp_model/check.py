@@ -5,8 +5,9 @@ import numpy as np
 
 from . import regmap as rm
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
-from .estimator import compare_frame, crosscheck_frame
+from .estimator import compare_channels, crosscheck_frame
 from .records import decode_point, decode_trailer, describe
+from .process import NUM_CHANNELS, is_windowed
 from .replay import Replay
 from .sequencer import SAFETY_WINDOW
 
@@ -475,51 +476,7 @@ def measure_targets(replay, obs, log, case):
         accepted = sum(f.counts.accepted for f in frames)
         lines.append(f"INFO accepted_events {accepted}")
     if "range" in wanted:
-        errors = []
-        by_mode = {}
-        matched = fixed_only = float_only = 0
-        xfilter = xagree = 0
-        rules = {"plateau": 0, "edge": 0, "unexplained": 0}
-        for frame in frames:
-            fixed = []
-            for _, word in frame.observed[:-1]:
-                point = decode_point(word)
-                echo = next((e for e in frame.echoes if e.channel == point["channel"] and e.rank == point["echo"]),
-                            None)
-                if echo is not None:
-                    fixed.append((point["channel"], echo.bin, point["distance"]))
-            e, m, fo, flo = compare_frame(frame.hist, frame.snapshot, len(frame.fired),
-                                          frame.counts.oow_channel, fixed)
-            errors += e
-            mode = ("pileup" if frame.profile.pileup_enable else "plain") + \
-                ("_centroid" if frame.profile.centroid else "_parabolic")
-            by_mode.setdefault(mode, []).extend(e)
-            matched += m
-            fixed_only += fo
-            float_only += flo
-            fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired))
-            xfilter += fd
-            xagree += agree
-            for key in rules:
-                rules[key] += frame_rules[key]
-        union = matched + fixed_only + float_only
-        p999 = float(np.percentile(errors, 99.9)) if errors else float("nan")
-        target("peaks_measured", matched, RANGE_PEAKS_MIN, matched >= RANGE_PEAKS_MIN)
-        target("range_error_p99.9_bins", f"{p999:.6f}", f"{RANGE_LIMIT:.6f}", bool(errors) and p999 <= RANGE_LIMIT)
-        agreement = matched / union if union else 0.0
-        target("detection_agreement", f"{agreement:.5f}", AGREEMENT_LIMIT, union > 0 and agreement >= AGREEMENT_LIMIT)
-        for mode, values in sorted(by_mode.items()):
-            if values:
-                within = sum(1 for v in values if v <= RANGE_LIMIT)
-                lines.append(f"INFO range {mode} peaks {len(values)} within_limit {within} "
-                             f"p99.9 {np.percentile(values, 99.9):.6f} max {max(values):.6f}")
-        lines.append(f"INFO detections matched {matched} fixed_only {fixed_only} float_only {float_only}")
-        lines.append(f"XCHECK lfilter differing_bins {xfilter}")
-        lines.append(f"XCHECK find_peaks agree {xagree} plateau {rules['plateau']} edge {rules['edge']} "
-                     f"unexplained {rules['unexplained']}")
-        log.expect(xfilter == 0, f"matched filter differs from lfilter in {xfilter} bins")
-        log.expect(rules["unexplained"] == 0, f"{rules['unexplained']} peak differences against find_peaks "
-                                              f"not explained by the plateau or edge rules")
+        lines += measure_range(frames, log, case)
     if "latency" in wanted:
         worst = 0
         for frame in frames:
@@ -537,6 +494,97 @@ def measure_targets(replay, obs, log, case):
         commits = sum(1 for e in replay.epochs for c in e.commits)
         lines.append(f"INFO commits {commits} accepted "
                      f"{sum(1 for e in replay.epochs for c in e.commits if c[1])} frames {started}")
+    return lines
+
+
+class RangeTally:
+    def __init__(self):
+        self.errors = []
+        self.matched = self.fixed_only = self.float_only = 0
+
+    def add(self, errors, matched, fixed_only, float_only):
+        self.errors += errors
+        self.matched += matched
+        self.fixed_only += fixed_only
+        self.float_only += float_only
+
+    def figures(self):
+        union = self.matched + self.fixed_only + self.float_only
+        p999 = float(np.percentile(self.errors, 99.9)) if self.errors else float("nan")
+        return p999, (self.matched / union if union else 0.0)
+
+
+def channel_modes(frame, channel, labels):
+    """Modes a channel of a frame counts toward: method, binning and scene label."""
+    profile = frame.profile
+    windowed = is_windowed(frame.snapshot, channel)
+    method = "pileup" if profile.pileup_enable and not windowed else "plain"
+    modes = [method + ("_centroid" if profile.centroid else "_parabolic"), "zoom" if windowed else "coarse"]
+    label = labels.get(str(frame.number))
+    if label:
+        modes.append(label)
+    return modes
+
+
+def measure_range(frames, log, case):
+    lines = []
+    total = RangeTally()
+    by_mode = {}
+    labels = case.get("scene_labels", {})
+    xfilter = xagree = 0
+    rules = {"plateau": 0, "edge": 0, "unexplained": 0}
+    for frame in frames:
+        fixed = []
+        for _, word in frame.observed[:-1]:
+            point = decode_point(word)
+            echo = next((e for e in frame.echoes if e.channel == point["channel"] and e.rank == point["echo"]), None)
+            if echo is not None:
+                fixed.append((point["channel"], echo.bin, point["distance"]))
+        results = compare_channels(frame.hist, frame.snapshot, len(frame.fired), frame.counts.oow_channel, fixed)
+        for channel in range(NUM_CHANNELS):
+            total.add(*results[channel])
+            for mode in channel_modes(frame, channel, labels):
+                by_mode.setdefault(mode, RangeTally()).add(*results[channel])
+        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired))
+        xfilter += fd
+        xagree += agree
+        for key in rules:
+            rules[key] += frame_rules[key]
+
+    def target(name, value, limit, ok):
+        lines.append(f"TARGET {name} {value} {limit} {'ok' if ok else 'MISS'}")
+        log.expect(ok, f"target {name} missed: {value} against {limit}")
+
+    def judge(prefix, tally):
+        p999, agreement = tally.figures()
+        target(f"{prefix}peaks_measured", tally.matched, RANGE_PEAKS_MIN, tally.matched >= RANGE_PEAKS_MIN)
+        target(f"{prefix}range_error_p99.9_bins", f"{p999:.6f}", f"{RANGE_LIMIT:.6f}",
+               bool(tally.errors) and p999 <= RANGE_LIMIT)
+        target(f"{prefix}detection_agreement", f"{agreement:.5f}", AGREEMENT_LIMIT,
+               tally.matched > 0 and agreement >= AGREEMENT_LIMIT)
+
+    # a case that names its modes is judged per mode, otherwise over all peaks
+    wanted = case.get("range_modes", [])
+    if wanted:
+        for mode in wanted:
+            judge(f"{mode}_", by_mode.get(mode, RangeTally()))
+    else:
+        judge("", total)
+    for mode, tally in sorted(by_mode.items()):
+        if tally.errors:
+            p999, agreement = tally.figures()
+            within = sum(1 for v in tally.errors if v <= RANGE_LIMIT)
+            lines.append(f"INFO range {mode} peaks {tally.matched} within_limit {within} p99.9 {p999:.6f} "
+                         f"max {max(tally.errors):.6f} agreement {agreement:.5f} fixed_only {tally.fixed_only} "
+                         f"float_only {tally.float_only}")
+    lines.append(f"INFO detections matched {total.matched} fixed_only {total.fixed_only} "
+                 f"float_only {total.float_only}")
+    lines.append(f"XCHECK lfilter differing_bins {xfilter}")
+    lines.append(f"XCHECK find_peaks agree {xagree} plateau {rules['plateau']} edge {rules['edge']} "
+                 f"unexplained {rules['unexplained']}")
+    log.expect(xfilter == 0, f"matched filter differs from lfilter in {xfilter} bins")
+    log.expect(rules["unexplained"] == 0, f"{rules['unexplained']} peak differences against find_peaks "
+                                          f"not explained by the plateau or edge rules")
     return lines
 
 

@@ -74,17 +74,18 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window):
     return echoes
 
 
-def compare_frame(hist, snapshot, shots, out_of_window, fixed_echoes):
-    """Matches fixed-point echoes (bin, distance) per channel against float64 ones.
-    Returns (errors in bins of matched peaks, matched, fixed only, float only)."""
-    errors = []
-    matched = fixed_only = float_only = 0
+def compare_channels(hist, snapshot, shots, out_of_window, fixed_echoes):
+    """Matches fixed-point echoes (channel, bin, distance) against float64 ones within one bin.
+    Returns per channel (errors in bins of matched peaks, matched, fixed only, float only)."""
     by_channel = [[] for _ in range(NUM_CHANNELS)]
     for channel, bin_index, distance in fixed_echoes:
         by_channel[channel].append((bin_index, distance))
+    results = []
     for channel in range(NUM_CHANNELS):
         reference = estimate_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]))
         unused = list(reference)
+        errors = []
+        fixed_only = 0
         for bin_index, distance in by_channel[channel]:
             best = None
             for item in unused:
@@ -94,10 +95,9 @@ def compare_frame(hist, snapshot, shots, out_of_window, fixed_echoes):
                 fixed_only += 1
                 continue
             unused.remove(best)
-            matched += 1
             errors.append(abs(distance - best[1]) / best[2])
-        float_only += len(unused)
-    return errors, matched, fixed_only, float_only
+        results.append((errors, len(errors), fixed_only, len(unused)))
+    return results
 
 
 # SCIPY CROSS-CHECKS

@@ -72,6 +72,8 @@ class CaseBuilder:
         self.epochs = {0: {"shots": {}, "global": []}}
         self.epoch = 0
         self.targets = []
+        self.range_modes = []
+        self.scene_labels = {}  # frame number -> scene label, a mode of its own in the range targets
         self.cover = []
         self.trailers = 0
         self.notes = []
@@ -179,12 +181,14 @@ class CaseBuilder:
         self.ops.append("END")
 
     # SHOTS
-    def scene(self, frames, profile, scene, shots=None):
+    def scene(self, frames, profile, scene, shots=None, label=None):
         """Events of every shot of `frames` under `profile` (gate, close and shot count)."""
         close = profile.spad_off + profile.tdc_bound
         capacity = 4 * (close - self.plusargs["marker_delay"])
         book = self.epochs[self.epoch]["shots"]
         for frame in frames:
+            if label:
+                self.scene_labels[frame] = label
             for ordinal in range(shots or profile.shots):
                 start, events = scene.shot(self.rng, profile)
                 if len(events) > capacity:
@@ -208,7 +212,9 @@ class CaseBuilder:
                 handle.write(f"+{key}={value}\n")
         description = {"name": self.name, "seed_name": self.seed_name, "seed": self.seed,
                        "marker_delay": self.plusargs["marker_delay"], "plusargs": self.plusargs,
-                       "targets": self.targets, "cover": self.cover, "notes": self.notes,
+                       "targets": self.targets, "range_modes": self.range_modes,
+                       "scene_labels": {str(frame): label for frame, label in self.scene_labels.items()},
+                       "cover": self.cover, "notes": self.notes,
                        "generated_by": "lrp_model.gen"}
         with open(os.path.join(out_dir, "case.json"), "w") as handle:
             json.dump(description, handle, indent=1)
