@@ -32,7 +32,9 @@ module lrp_bgest
 
   localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
   localparam int unsigned LaneWidth = $clog2(BinsPerGroup);
-  localparam int unsigned AmbientSumWidth = 32;
+  localparam int unsigned AmbientSumWidth = ValueWidth + BinWidth;  // 1,024 values
+  localparam int unsigned AmbientLowWidth = 32;
+  localparam int unsigned AmbientHighWidth = AmbientSumWidth - AmbientLowWidth;
   localparam int unsigned BlockWidth = ValueWidth + 6;
   localparam int unsigned BlockGroups = 16;  // 64 bins
   localparam int unsigned BlockGroupWidth = $clog2(BlockGroups);
@@ -214,20 +216,24 @@ module lrp_bgest
   end
 
   // STAGE 4: CHANNEL ACCUMULATORS
-  // Each accumulator holds the channel's total up to and including the beat in stage 4.
+  // Each accumulator holds the channel's total up to and including the beat in stage 4. The
+  // window sum is kept as a 32-bit low part, its last carry and a high part, so that no add is
+  // wider than 32 bits. The ambient unit adds the last carry.
   // Stage 4 keeps the whole record, though its flags are already in the accumulators.
-  logic                         valid_4_q;
-  value_t [   BinsPerGroup-1:0] values_4_q;
+  logic                          valid_4_q;
+  value_t [    BinsPerGroup-1:0] values_4_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  meta_t                        meta_4_q;
+  meta_t                         meta_4_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic   [AmbientSumWidth-1:0] ambient_sum_q;
-  logic   [     BlockWidth-1:0] block_sum_q;
-  logic   [     BlockWidth-1:0] block_min_q;
-  logic                         saturated_q;
-  logic                         clamped_q;
-  logic                         first_3;
-  logic                         block_first_3;
+  logic   [ AmbientLowWidth-1:0] ambient_low_q;
+  logic                          ambient_carry_q;  // not yet in ambient_high_q
+  logic   [AmbientHighWidth-1:0] ambient_high_q;
+  logic   [      BlockWidth-1:0] block_sum_q;
+  logic   [      BlockWidth-1:0] block_min_q;
+  logic                          saturated_q;
+  logic                          clamped_q;
+  logic                          first_3;
+  logic                          block_first_3;
 
   assign first_3       = meta_3_q.group == '0;
   assign block_first_3 = meta_3_q.group[BlockGroupWidth-1:0] == '0;
@@ -241,15 +247,19 @@ module lrp_bgest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ambient_sum_q <= '0;
-      block_sum_q   <= '0;
-      saturated_q   <= 1'b0;
-      clamped_q     <= 1'b0;
+      ambient_low_q   <= '0;
+      ambient_carry_q <= 1'b0;
+      ambient_high_q  <= '0;
+      block_sum_q     <= '0;
+      saturated_q     <= 1'b0;
+      clamped_q       <= 1'b0;
     end else if (advance && valid_3_q) begin
-      ambient_sum_q <= (first_3 ? '0 : ambient_sum_q) + AmbientSumWidth'(group_sum_3_q);
-      block_sum_q   <= (block_first_3 ? '0 : block_sum_q) + BlockWidth'(group_sum_3_q);
-      saturated_q   <= (first_3 ? 1'b0 : saturated_q) || meta_3_q.saturated;
-      clamped_q     <= (first_3 ? 1'b0 : clamped_q) || meta_3_q.clamped;
+      {ambient_carry_q, ambient_low_q} <= (AmbientLowWidth + 1)'(first_3 ? '0 : ambient_low_q) +
+          (AmbientLowWidth + 1)'(group_sum_3_q);
+      ambient_high_q <= first_3 ? '0 : ambient_high_q + AmbientHighWidth'(ambient_carry_q);
+      block_sum_q <= (block_first_3 ? '0 : block_sum_q) + BlockWidth'(group_sum_3_q);
+      saturated_q <= (first_3 ? 1'b0 : saturated_q) || meta_3_q.saturated;
+      clamped_q <= (first_3 ? 1'b0 : clamped_q) || meta_3_q.clamped;
     end
   end
 
@@ -312,7 +322,8 @@ module lrp_bgest
       .job_buffer_i       (meta_4_q.buffer),
       .job_channel_i      (meta_4_q.channel),
       .job_windowed_i     (meta_4_q.windowed),
-      .job_sum_i          (ambient_sum_q),
+      .job_sum_i          ({ambient_high_q, ambient_low_q}),
+      .job_sum_carry_i    (ambient_carry_q),
       .job_block_min_i    (block_min_next),
       .job_saturated_i    (saturated_q),
       .job_clamped_i      (clamped_q),

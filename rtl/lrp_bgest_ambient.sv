@@ -2,7 +2,7 @@
 module lrp_bgest_ambient
   import lrp_pkg::*;
 #(
-    localparam int unsigned SumWidth = 32,  // sum of up to 1,024 values of UQ18.4
+    localparam int unsigned SumWidth = ValueWidth + BinWidth,  // sum of up to 1,024 values
     localparam int unsigned BlockWidth = ValueWidth + 6  // sum of 64 values
 ) (
     input logic clk_i,
@@ -17,6 +17,7 @@ module lrp_bgest_ambient
     input  channel_t                  job_channel_i,
     input  logic                      job_windowed_i,
     input  logic     [  SumWidth-1:0] job_sum_i,           // ambient window of a coarse channel
+    input  logic                      job_sum_carry_i,     // still to add at bit 32 of the sum
     input  logic     [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
     input  logic                      job_saturated_i,
     input  logic                      job_clamped_i,
@@ -35,10 +36,13 @@ module lrp_bgest_ambient
   `include "lrp_assert.svh"
 
   localparam int unsigned SpanWidth = TickWidth + 2;
-  localparam int unsigned DividendWidth = 32;
+  localparam int unsigned SumLowWidth = 32;
+  localparam int unsigned DividendWidth = SumWidth + ValueFracBits;
   localparam int unsigned DivisorWidth = SpanWidth;
-  localparam int unsigned BlockShift = 6;
-  localparam logic [ValueWidth-1:0] ValueMax = '1;
+  localparam int unsigned CountShift = AmbientFracBits;  // plus the zoom shift
+  localparam int unsigned SumShift = AmbientFracBits - ValueFracBits;
+  localparam int unsigned BlockShift = AmbientFracBits - ValueFracBits - 6;  // mean of 64 bins
+  localparam logic [AmbientWidth-1:0] AmbientMax = '1;
 
   typedef enum logic [3:0] {
     StateIdle,
@@ -62,6 +66,7 @@ module lrp_bgest_ambient
   channel_t channel_q;
   logic windowed_q;
   logic [SumWidth-1:0] sum_q;
+  logic sum_carry_q;
   logic [BlockWidth-1:0] block_min_q;
   logic saturated_q;
   logic clamped_q;
@@ -119,10 +124,10 @@ module lrp_bgest_ambient
 
   always_comb begin
     if (windowed_q) begin
-      dividend = DividendWidth'(count_q) << (ValueFracBits + 32'(zoom_shift_q));
+      dividend = DividendWidth'(count_q) << (CountShift + 32'(zoom_shift_q));
       divisor  = span_q;
     end else begin
-      dividend = sum_q;
+      dividend = DividendWidth'(sum_q) << SumShift;
       divisor  = DivisorWidth'(length_q);
     end
   end
@@ -182,6 +187,7 @@ module lrp_bgest_ambient
       channel_q       <= job_channel_i;
       windowed_q      <= job_windowed_i;
       sum_q           <= job_sum_i;
+      sum_carry_q     <= job_sum_carry_i;
       block_min_q     <= job_block_min_i;
       saturated_q     <= job_saturated_i;
       clamped_q       <= job_clamped_i;
@@ -194,6 +200,9 @@ module lrp_bgest_ambient
         window_valid_q[window] <= job_windows[window].valid;
         window_start_q[window] <= SpanWidth'(job_windows[window].start);
       end
+    end else if (state_q == StateEnds) begin
+      sum_q[SumWidth-1:SumLowWidth] <= sum_q[SumWidth-1:SumLowWidth] +
+          (SumWidth - SumLowWidth)'(sum_carry_q);
     end
   end
 
@@ -244,13 +253,17 @@ module lrp_bgest_ambient
   end
 
   // RESULT
-  logic [ValueWidth-1:0] ambient_q;
+  ambient_t ambient_q;
 
   always_ff @(posedge clk_i) begin
     if (state_q == StateStart && !divide_start) begin
-      ambient_q <= ValueWidth'(block_min_q >> BlockShift);
+      ambient_q <= AmbientWidth'(block_min_q) << BlockShift;
     end else if (state_q == StateDivide && divider_done) begin
-      ambient_q <= (quotient > DividendWidth'(ValueMax)) ? ValueMax : ValueWidth'(quotient);
+      if (quotient[DividendWidth-1:AmbientWidth] != '0) begin
+        ambient_q <= AmbientMax;
+      end else begin
+        ambient_q <= quotient[AmbientWidth-1:0];
+      end
     end
   end
 
@@ -273,6 +286,9 @@ module lrp_bgest_ambient
   // ASSERTIONS
   `LRP_ASSERT(DividerIdleOnStart, divide_start |-> !divider_busy, clk_i, rst_ni)
   `LRP_ASSERT(DoneOnlyWhileDividing, divider_done |-> state_q == StateDivide, clk_i, rst_ni)
+  `LRP_ASSERT_INIT(BlockFitsAmbient, BlockWidth + BlockShift <= AmbientWidth)
+  `LRP_ASSERT_INIT(DividendHoldsCount,
+                   DividendWidth >= OutOfWindowWidth + CountShift + (1 << ZoomShiftWidth) - 1)
   `LRP_ASSERT(GateOrdered, state_q == StateSpan |-> gate_length_q >= covered_q, clk_i, rst_ni)
   `LRP_ASSERT(InfoHeldUntilTaken,
               info_valid_o && !info_ready_i |=> info_valid_o && $stable(info_o), clk_i, rst_ni)

@@ -4,7 +4,7 @@ module lrp_bgest_coates
 #(
     parameter  int unsigned TagWidth = 1,
     localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1),
-    localparam int unsigned Latency  = 15
+    localparam int unsigned Latency  = 16
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -37,8 +37,11 @@ module lrp_bgest_coates
   localparam int unsigned HighHalf = 1;
   localparam int unsigned LogHighWidth = LogWidth - HalfWidth;
   localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
-  localparam int unsigned SumWidth = ScaleWidth + LogWidth - HalfWidth + 1;
   localparam int unsigned RoundShift = 12;  // 28 minus the 16 bits dropped below the sum
+  localparam int unsigned RoundedWidth = HalfWidth + 1;
+  localparam int unsigned LowSumWidth = HalfWidth + 2;
+  localparam int unsigned HighSumWidth = CrossWidth - HalfWidth + LogHighWidth;
+  localparam int unsigned ResultWidth = HighSumWidth + HalfWidth - RoundShift;
   localparam logic [HalfWidth-1:0] RoundBit = HalfWidth'(1 << (RoundShift - 1));
   localparam logic [ValueWidth-1:0] ValueMax = '1;
 
@@ -362,11 +365,12 @@ module lrp_bgest_coates
     end
   end
 
-  // STAGE 13: CROSS AND HIGH SUMS
-  // The low 16 bits of the low product cannot carry past bit 28, so they are dropped. The
-  // rounding constant 2^27 enters as bit 11 of the high term.
+  // STAGE 13: CROSS SUM AND ROUNDING
+  // The low 16 bits of the low product are the low 16 bits of the whole product and never
+  // carry, so they are dropped. The rounding constant 2^27 enters as bit 11 of what is left.
   logic [CrossWidth-1:0] cross_13_q[BinsPerGroup];
-  logic [SumWidth-1:0] high_13_q[BinsPerGroup];
+  logic [RoundedWidth-1:0] rounded_13_q[BinsPerGroup];
+  logic [HalfWidth+LogHighWidth-1:0] high_13_q[BinsPerGroup];
   logic [BinsPerGroup-1:0] clamped_13_q;
 
   always_ff @(posedge clk_i) begin
@@ -375,51 +379,75 @@ module lrp_bgest_coates
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         cross_13_q[lane] <= CrossWidth'(product_mid_12_q[lane]) +
             CrossWidth'(product_side_12_q[lane]);
-        high_13_q[lane] <= SumWidth'({
-          product_high_12_q[lane], product_low_12_q[lane][2*HalfWidth-1:HalfWidth]
-        }) + SumWidth'(RoundBit);
+        rounded_13_q[lane] <= RoundedWidth'(product_low_12_q[lane][2*HalfWidth-1:HalfWidth]) +
+            RoundedWidth'(RoundBit);
+        high_13_q[lane] <= product_high_12_q[lane];
       end
     end
   end
 
-  // STAGE 14: PRODUCT
-  logic [SumWidth-1:0] sum_14_q[BinsPerGroup];
+  // STAGE 14: LOW AND HIGH HALVES
+  // The sum above bit 16 of the shifted product is split at bit 16, and the low half's carry
+  // is added one stage later, so no add is wider than 25 bits.
+  logic [ LowSumWidth-1:0] low_sum_14_q [BinsPerGroup];
+  logic [HighSumWidth-1:0] high_sum_14_q[BinsPerGroup];
   logic [BinsPerGroup-1:0] clamped_14_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       clamped_14_q <= clamped_13_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        sum_14_q[lane] <= high_13_q[lane] + SumWidth'(cross_13_q[lane]);
+        low_sum_14_q[lane] <= LowSumWidth'(cross_13_q[lane][HalfWidth-1:0]) +
+            LowSumWidth'(rounded_13_q[lane]);
+        high_sum_14_q[lane] <= HighSumWidth'(cross_13_q[lane][CrossWidth-1:HalfWidth]) +
+            HighSumWidth'(high_13_q[lane]);
       end
     end
   end
 
-  // STAGE 15: SATURATION
-  value_t [BinsPerGroup-1:0] values_15_q;
-  logic clamped_15_q;
+  // STAGE 15: CARRY
+  logic [ ResultWidth-1:0] result_15_q  [BinsPerGroup];  // (product + 2^27) >> 28
+  logic [BinsPerGroup-1:0] clamped_15_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      clamped_15_q <= |clamped_14_q;
+      clamped_15_q <= clamped_14_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        if (sum_14_q[lane][SumWidth-1:RoundShift+ValueWidth] != '0) begin
-          values_15_q[lane] <= ValueMax;
+        result_15_q[lane] <= {
+          high_sum_14_q[lane] + HighSumWidth'(low_sum_14_q[lane][LowSumWidth-1:HalfWidth]),
+          low_sum_14_q[lane][HalfWidth-1:RoundShift]
+        };
+      end
+    end
+  end
+
+  // STAGE 16: SATURATION
+  value_t [BinsPerGroup-1:0] values_16_q;
+  logic clamped_16_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      clamped_16_q <= |clamped_15_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        if (result_15_q[lane][ResultWidth-1:ValueWidth] != '0) begin
+          values_16_q[lane] <= ValueMax;
         end else begin
-          values_15_q[lane] <= sum_14_q[lane][RoundShift+:ValueWidth];
+          values_16_q[lane] <= result_15_q[lane][ValueWidth-1:0];
         end
       end
     end
   end
 
   assign valid_o   = valid_q[Latency];
-  assign values_o  = values_15_q;
-  assign clamped_o = clamped_15_q;
+  assign values_o  = values_16_q;
+  assign clamped_o = clamped_16_q;
   assign tag_o     = tag_q[Latency-1];
 
   // ASSERTIONS
   `LRP_ASSERT_INIT(DelayCoversDeadTime, DelayDepth * BinsPerGroup > DeadTimeMax)
-  `LRP_ASSERT_INIT(SumHoldsProduct, SumWidth >= ScaleWidth + LogWidth - HalfWidth + 1)
+  `LRP_ASSERT_INIT(HalvesCoverLog, LogWidth > HalfWidth && LogWidth <= 2 * HalfWidth)
+  `LRP_ASSERT_INIT(ResultHoldsProduct,
+                   ResultWidth + RoundShift + HalfWidth >= ScaleWidth + LogWidth + 1)
   `LRP_ASSERT(
       GroupsAscend,
       advance_i && valid_q[3] && valid_q[4] |-> group_3_q == '0 || group_3_q == group_4_q + 1'b1,

@@ -14,7 +14,7 @@ module lrp_log2
 );
   `include "lrp_assert.svh"
 
-  localparam int unsigned SlopeWidth = 9;
+  localparam int unsigned SlopeWidth = 12;
   localparam int unsigned ProductWidth = SlopeWidth + RestWidth;
 
   // NORMALIZE
@@ -82,6 +82,6 @@ module lrp_log2
   end
 
   `LRP_ASSERT_INIT(WidthsMatch, ExponentWidth + LogFracBits == LogWidth)
-  `LRP_ASSERT_INIT(RestWidthMatch, RestWidth == 7)
+  `LRP_ASSERT_INIT(RestWidthMatch, RestWidth == 6)
 
 endmodule

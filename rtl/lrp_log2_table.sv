@@ -2,7 +2,7 @@
 module lrp_log2_table
   import lrp_pkg::*;
 #(
-    localparam int unsigned SlopeWidth = 9
+    localparam int unsigned SlopeWidth = 12
 ) (
     input  logic [LogTableBits-1:0] index_i,
     output logic [ LogFracBits-1:0] base_o,
@@ -13,1034 +13,2058 @@ module lrp_log2_table
   // Do not edit; run the generator instead.
   always_comb begin
     case (index_i)
-      8'd0: begin
-        base_o  = 16'd0;
-        slope_o = 9'd369;
-      end
-      8'd1: begin
-        base_o  = 16'd369;
-        slope_o = 9'd367;
-      end
-      8'd2: begin
-        base_o  = 16'd736;
-        slope_o = 9'd366;
-      end
-      8'd3: begin
-        base_o  = 16'd1102;
-        slope_o = 9'd364;
-      end
-      8'd4: begin
-        base_o  = 16'd1466;
-        slope_o = 9'd363;
-      end
-      8'd5: begin
-        base_o  = 16'd1829;
-        slope_o = 9'd361;
-      end
-      8'd6: begin
-        base_o  = 16'd2190;
-        slope_o = 9'd361;
-      end
-      8'd7: begin
-        base_o  = 16'd2551;
-        slope_o = 9'd358;
-      end
-      8'd8: begin
-        base_o  = 16'd2909;
-        slope_o = 9'd358;
-      end
-      8'd9: begin
-        base_o  = 16'd3267;
-        slope_o = 9'd356;
-      end
-      8'd10: begin
-        base_o  = 16'd3623;
-        slope_o = 9'd355;
-      end
-      8'd11: begin
-        base_o  = 16'd3978;
-        slope_o = 9'd353;
-      end
-      8'd12: begin
-        base_o  = 16'd4331;
-        slope_o = 9'd352;
-      end
-      8'd13: begin
-        base_o  = 16'd4683;
-        slope_o = 9'd351;
-      end
-      8'd14: begin
-        base_o  = 16'd5034;
-        slope_o = 9'd350;
-      end
-      8'd15: begin
-        base_o  = 16'd5384;
-        slope_o = 9'd348;
-      end
-      8'd16: begin
-        base_o  = 16'd5732;
-        slope_o = 9'd347;
-      end
-      8'd17: begin
-        base_o  = 16'd6079;
-        slope_o = 9'd346;
-      end
-      8'd18: begin
-        base_o  = 16'd6425;
-        slope_o = 9'd344;
-      end
-      8'd19: begin
-        base_o  = 16'd6769;
-        slope_o = 9'd343;
-      end
-      8'd20: begin
-        base_o  = 16'd7112;
-        slope_o = 9'd342;
-      end
-      8'd21: begin
-        base_o  = 16'd7454;
-        slope_o = 9'd341;
-      end
-      8'd22: begin
-        base_o  = 16'd7795;
-        slope_o = 9'd339;
-      end
-      8'd23: begin
-        base_o  = 16'd8134;
-        slope_o = 9'd339;
-      end
-      8'd24: begin
-        base_o  = 16'd8473;
-        slope_o = 9'd337;
-      end
-      8'd25: begin
-        base_o  = 16'd8810;
-        slope_o = 9'd336;
-      end
-      8'd26: begin
-        base_o  = 16'd9146;
-        slope_o = 9'd334;
-      end
-      8'd27: begin
-        base_o  = 16'd9480;
-        slope_o = 9'd334;
-      end
-      8'd28: begin
-        base_o  = 16'd9814;
-        slope_o = 9'd332;
-      end
-      8'd29: begin
-        base_o  = 16'd10146;
-        slope_o = 9'd331;
-      end
-      8'd30: begin
-        base_o  = 16'd10477;
-        slope_o = 9'd330;
-      end
-      8'd31: begin
-        base_o  = 16'd10807;
-        slope_o = 9'd329;
-      end
-      8'd32: begin
-        base_o  = 16'd11136;
-        slope_o = 9'd328;
-      end
-      8'd33: begin
-        base_o  = 16'd11464;
-        slope_o = 9'd327;
-      end
-      8'd34: begin
-        base_o  = 16'd11791;
-        slope_o = 9'd325;
-      end
-      8'd35: begin
-        base_o  = 16'd12116;
-        slope_o = 9'd324;
-      end
-      8'd36: begin
-        base_o  = 16'd12440;
-        slope_o = 9'd324;
-      end
-      8'd37: begin
-        base_o  = 16'd12764;
-        slope_o = 9'd322;
-      end
-      8'd38: begin
-        base_o  = 16'd13086;
-        slope_o = 9'd321;
-      end
-      8'd39: begin
-        base_o  = 16'd13407;
-        slope_o = 9'd320;
-      end
-      8'd40: begin
-        base_o  = 16'd13727;
-        slope_o = 9'd319;
-      end
-      8'd41: begin
-        base_o  = 16'd14046;
-        slope_o = 9'd317;
-      end
-      8'd42: begin
-        base_o  = 16'd14363;
-        slope_o = 9'd317;
-      end
-      8'd43: begin
-        base_o  = 16'd14680;
-        slope_o = 9'd316;
-      end
-      8'd44: begin
-        base_o  = 16'd14996;
-        slope_o = 9'd314;
-      end
-      8'd45: begin
-        base_o  = 16'd15310;
-        slope_o = 9'd314;
-      end
-      8'd46: begin
-        base_o  = 16'd15624;
-        slope_o = 9'd313;
-      end
-      8'd47: begin
-        base_o  = 16'd15937;
-        slope_o = 9'd311;
-      end
-      8'd48: begin
-        base_o  = 16'd16248;
-        slope_o = 9'd311;
-      end
-      8'd49: begin
-        base_o  = 16'd16559;
-        slope_o = 9'd309;
-      end
-      8'd50: begin
-        base_o  = 16'd16868;
-        slope_o = 9'd309;
-      end
-      8'd51: begin
-        base_o  = 16'd17177;
-        slope_o = 9'd307;
-      end
-      8'd52: begin
-        base_o  = 16'd17484;
-        slope_o = 9'd307;
-      end
-      8'd53: begin
-        base_o  = 16'd17791;
-        slope_o = 9'd305;
-      end
-      8'd54: begin
-        base_o  = 16'd18096;
-        slope_o = 9'd305;
-      end
-      8'd55: begin
-        base_o  = 16'd18401;
-        slope_o = 9'd303;
-      end
-      8'd56: begin
-        base_o  = 16'd18704;
-        slope_o = 9'd303;
-      end
-      8'd57: begin
-        base_o  = 16'd19007;
-        slope_o = 9'd301;
-      end
-      8'd58: begin
-        base_o  = 16'd19308;
-        slope_o = 9'd301;
-      end
-      8'd59: begin
-        base_o  = 16'd19609;
-        slope_o = 9'd300;
-      end
-      8'd60: begin
-        base_o  = 16'd19909;
-        slope_o = 9'd298;
-      end
-      8'd61: begin
-        base_o  = 16'd20207;
-        slope_o = 9'd298;
-      end
-      8'd62: begin
-        base_o  = 16'd20505;
-        slope_o = 9'd297;
-      end
-      8'd63: begin
-        base_o  = 16'd20802;
-        slope_o = 9'd296;
-      end
-      8'd64: begin
-        base_o  = 16'd21098;
-        slope_o = 9'd295;
-      end
-      8'd65: begin
-        base_o  = 16'd21393;
-        slope_o = 9'd294;
-      end
-      8'd66: begin
-        base_o  = 16'd21687;
-        slope_o = 9'd293;
-      end
-      8'd67: begin
-        base_o  = 16'd21980;
-        slope_o = 9'd292;
-      end
-      8'd68: begin
-        base_o  = 16'd22272;
-        slope_o = 9'd292;
-      end
-      8'd69: begin
-        base_o  = 16'd22564;
-        slope_o = 9'd290;
-      end
-      8'd70: begin
-        base_o  = 16'd22854;
-        slope_o = 9'd290;
-      end
-      8'd71: begin
-        base_o  = 16'd23144;
-        slope_o = 9'd289;
-      end
-      8'd72: begin
-        base_o  = 16'd23433;
-        slope_o = 9'd287;
-      end
-      8'd73: begin
-        base_o  = 16'd23720;
-        slope_o = 9'd287;
-      end
-      8'd74: begin
-        base_o  = 16'd24007;
-        slope_o = 9'd286;
-      end
-      8'd75: begin
-        base_o  = 16'd24293;
-        slope_o = 9'd286;
-      end
-      8'd76: begin
-        base_o  = 16'd24579;
-        slope_o = 9'd284;
-      end
-      8'd77: begin
-        base_o  = 16'd24863;
-        slope_o = 9'd283;
-      end
-      8'd78: begin
-        base_o  = 16'd25146;
-        slope_o = 9'd283;
-      end
-      8'd79: begin
-        base_o  = 16'd25429;
-        slope_o = 9'd282;
-      end
-      8'd80: begin
-        base_o  = 16'd25711;
-        slope_o = 9'd281;
-      end
-      8'd81: begin
-        base_o  = 16'd25992;
-        slope_o = 9'd280;
-      end
-      8'd82: begin
-        base_o  = 16'd26272;
-        slope_o = 9'd279;
-      end
-      8'd83: begin
-        base_o  = 16'd26551;
-        slope_o = 9'd279;
-      end
-      8'd84: begin
-        base_o  = 16'd26830;
-        slope_o = 9'd278;
-      end
-      8'd85: begin
-        base_o  = 16'd27108;
-        slope_o = 9'd276;
-      end
-      8'd86: begin
-        base_o  = 16'd27384;
-        slope_o = 9'd276;
-      end
-      8'd87: begin
-        base_o  = 16'd27660;
-        slope_o = 9'd276;
-      end
-      8'd88: begin
-        base_o  = 16'd27936;
-        slope_o = 9'd274;
-      end
-      8'd89: begin
-        base_o  = 16'd28210;
-        slope_o = 9'd274;
-      end
-      8'd90: begin
-        base_o  = 16'd28484;
-        slope_o = 9'd273;
-      end
-      8'd91: begin
-        base_o  = 16'd28757;
-        slope_o = 9'd272;
-      end
-      8'd92: begin
-        base_o  = 16'd29029;
-        slope_o = 9'd271;
-      end
-      8'd93: begin
-        base_o  = 16'd29300;
-        slope_o = 9'd271;
-      end
-      8'd94: begin
-        base_o  = 16'd29571;
-        slope_o = 9'd269;
-      end
-      8'd95: begin
-        base_o  = 16'd29840;
-        slope_o = 9'd269;
-      end
-      8'd96: begin
-        base_o  = 16'd30109;
-        slope_o = 9'd269;
-      end
-      8'd97: begin
-        base_o  = 16'd30378;
-        slope_o = 9'd267;
-      end
-      8'd98: begin
-        base_o  = 16'd30645;
-        slope_o = 9'd267;
-      end
-      8'd99: begin
-        base_o  = 16'd30912;
-        slope_o = 9'd266;
-      end
-      8'd100: begin
-        base_o  = 16'd31178;
-        slope_o = 9'd265;
-      end
-      8'd101: begin
-        base_o  = 16'd31443;
-        slope_o = 9'd264;
-      end
-      8'd102: begin
-        base_o  = 16'd31707;
-        slope_o = 9'd264;
-      end
-      8'd103: begin
-        base_o  = 16'd31971;
-        slope_o = 9'd263;
-      end
-      8'd104: begin
-        base_o  = 16'd32234;
-        slope_o = 9'd262;
-      end
-      8'd105: begin
-        base_o  = 16'd32496;
-        slope_o = 9'd262;
-      end
-      8'd106: begin
-        base_o  = 16'd32758;
-        slope_o = 9'd261;
-      end
-      8'd107: begin
-        base_o  = 16'd33019;
-        slope_o = 9'd260;
-      end
-      8'd108: begin
-        base_o  = 16'd33279;
-        slope_o = 9'd259;
-      end
-      8'd109: begin
-        base_o  = 16'd33538;
-        slope_o = 9'd259;
-      end
-      8'd110: begin
-        base_o  = 16'd33797;
-        slope_o = 9'd258;
-      end
-      8'd111: begin
-        base_o  = 16'd34055;
-        slope_o = 9'd257;
-      end
-      8'd112: begin
-        base_o  = 16'd34312;
-        slope_o = 9'd257;
-      end
-      8'd113: begin
-        base_o  = 16'd34569;
-        slope_o = 9'd256;
-      end
-      8'd114: begin
-        base_o  = 16'd34825;
-        slope_o = 9'd255;
-      end
-      8'd115: begin
-        base_o  = 16'd35080;
-        slope_o = 9'd254;
-      end
-      8'd116: begin
-        base_o  = 16'd35334;
-        slope_o = 9'd254;
-      end
-      8'd117: begin
-        base_o  = 16'd35588;
-        slope_o = 9'd253;
-      end
-      8'd118: begin
-        base_o  = 16'd35841;
-        slope_o = 9'd253;
-      end
-      8'd119: begin
-        base_o  = 16'd36094;
-        slope_o = 9'd252;
-      end
-      8'd120: begin
-        base_o  = 16'd36346;
-        slope_o = 9'd251;
-      end
-      8'd121: begin
-        base_o  = 16'd36597;
-        slope_o = 9'd250;
-      end
-      8'd122: begin
-        base_o  = 16'd36847;
-        slope_o = 9'd250;
-      end
-      8'd123: begin
-        base_o  = 16'd37097;
-        slope_o = 9'd249;
-      end
-      8'd124: begin
-        base_o  = 16'd37346;
-        slope_o = 9'd249;
-      end
-      8'd125: begin
-        base_o  = 16'd37595;
-        slope_o = 9'd247;
-      end
-      8'd126: begin
-        base_o  = 16'd37842;
-        slope_o = 9'd248;
-      end
-      8'd127: begin
-        base_o  = 16'd38090;
-        slope_o = 9'd246;
-      end
-      8'd128: begin
-        base_o  = 16'd38336;
-        slope_o = 9'd246;
-      end
-      8'd129: begin
-        base_o  = 16'd38582;
-        slope_o = 9'd245;
-      end
-      8'd130: begin
-        base_o  = 16'd38827;
-        slope_o = 9'd245;
-      end
-      8'd131: begin
-        base_o  = 16'd39072;
-        slope_o = 9'd244;
-      end
-      8'd132: begin
-        base_o  = 16'd39316;
-        slope_o = 9'd243;
-      end
-      8'd133: begin
-        base_o  = 16'd39559;
-        slope_o = 9'd243;
-      end
-      8'd134: begin
-        base_o  = 16'd39802;
-        slope_o = 9'd242;
-      end
-      8'd135: begin
-        base_o  = 16'd40044;
-        slope_o = 9'd242;
-      end
-      8'd136: begin
-        base_o  = 16'd40286;
-        slope_o = 9'd241;
-      end
-      8'd137: begin
-        base_o  = 16'd40527;
-        slope_o = 9'd240;
-      end
-      8'd138: begin
-        base_o  = 16'd40767;
-        slope_o = 9'd239;
-      end
-      8'd139: begin
-        base_o  = 16'd41006;
-        slope_o = 9'd240;
-      end
-      8'd140: begin
-        base_o  = 16'd41246;
-        slope_o = 9'd238;
-      end
-      8'd141: begin
-        base_o  = 16'd41484;
-        slope_o = 9'd238;
-      end
-      8'd142: begin
-        base_o  = 16'd41722;
-        slope_o = 9'd237;
-      end
-      8'd143: begin
-        base_o  = 16'd41959;
-        slope_o = 9'd237;
-      end
-      8'd144: begin
-        base_o  = 16'd42196;
-        slope_o = 9'd236;
-      end
-      8'd145: begin
-        base_o  = 16'd42432;
-        slope_o = 9'd235;
-      end
-      8'd146: begin
-        base_o  = 16'd42667;
-        slope_o = 9'd235;
-      end
-      8'd147: begin
-        base_o  = 16'd42902;
-        slope_o = 9'd235;
-      end
-      8'd148: begin
-        base_o  = 16'd43137;
-        slope_o = 9'd233;
-      end
-      8'd149: begin
-        base_o  = 16'd43370;
-        slope_o = 9'd233;
-      end
-      8'd150: begin
-        base_o  = 16'd43603;
-        slope_o = 9'd233;
-      end
-      8'd151: begin
-        base_o  = 16'd43836;
-        slope_o = 9'd232;
-      end
-      8'd152: begin
-        base_o  = 16'd44068;
-        slope_o = 9'd232;
-      end
-      8'd153: begin
-        base_o  = 16'd44300;
-        slope_o = 9'd230;
-      end
-      8'd154: begin
-        base_o  = 16'd44530;
-        slope_o = 9'd231;
-      end
-      8'd155: begin
-        base_o  = 16'd44761;
-        slope_o = 9'd229;
-      end
-      8'd156: begin
-        base_o  = 16'd44990;
-        slope_o = 9'd230;
-      end
-      8'd157: begin
-        base_o  = 16'd45220;
-        slope_o = 9'd228;
-      end
-      8'd158: begin
-        base_o  = 16'd45448;
-        slope_o = 9'd228;
-      end
-      8'd159: begin
-        base_o  = 16'd45676;
-        slope_o = 9'd228;
-      end
-      8'd160: begin
-        base_o  = 16'd45904;
-        slope_o = 9'd227;
-      end
-      8'd161: begin
-        base_o  = 16'd46131;
-        slope_o = 9'd226;
-      end
-      8'd162: begin
-        base_o  = 16'd46357;
-        slope_o = 9'd226;
-      end
-      8'd163: begin
-        base_o  = 16'd46583;
-        slope_o = 9'd226;
-      end
-      8'd164: begin
-        base_o  = 16'd46809;
-        slope_o = 9'd225;
-      end
-      8'd165: begin
-        base_o  = 16'd47034;
-        slope_o = 9'd224;
-      end
-      8'd166: begin
-        base_o  = 16'd47258;
-        slope_o = 9'd224;
-      end
-      8'd167: begin
-        base_o  = 16'd47482;
-        slope_o = 9'd223;
-      end
-      8'd168: begin
-        base_o  = 16'd47705;
-        slope_o = 9'd223;
-      end
-      8'd169: begin
-        base_o  = 16'd47928;
-        slope_o = 9'd222;
-      end
-      8'd170: begin
-        base_o  = 16'd48150;
-        slope_o = 9'd222;
-      end
-      8'd171: begin
-        base_o  = 16'd48372;
-        slope_o = 9'd221;
-      end
-      8'd172: begin
-        base_o  = 16'd48593;
-        slope_o = 9'd220;
-      end
-      8'd173: begin
-        base_o  = 16'd48813;
-        slope_o = 9'd221;
-      end
-      8'd174: begin
-        base_o  = 16'd49034;
-        slope_o = 9'd219;
-      end
-      8'd175: begin
-        base_o  = 16'd49253;
-        slope_o = 9'd219;
-      end
-      8'd176: begin
-        base_o  = 16'd49472;
-        slope_o = 9'd219;
-      end
-      8'd177: begin
-        base_o  = 16'd49691;
-        slope_o = 9'd218;
-      end
-      8'd178: begin
-        base_o  = 16'd49909;
-        slope_o = 9'd218;
-      end
-      8'd179: begin
-        base_o  = 16'd50127;
-        slope_o = 9'd217;
-      end
-      8'd180: begin
-        base_o  = 16'd50344;
-        slope_o = 9'd216;
-      end
-      8'd181: begin
-        base_o  = 16'd50560;
-        slope_o = 9'd216;
-      end
-      8'd182: begin
-        base_o  = 16'd50776;
-        slope_o = 9'd216;
-      end
-      8'd183: begin
-        base_o  = 16'd50992;
-        slope_o = 9'd215;
-      end
-      8'd184: begin
-        base_o  = 16'd51207;
-        slope_o = 9'd215;
-      end
-      8'd185: begin
-        base_o  = 16'd51422;
-        slope_o = 9'd214;
-      end
-      8'd186: begin
-        base_o  = 16'd51636;
-        slope_o = 9'd214;
-      end
-      8'd187: begin
-        base_o  = 16'd51850;
-        slope_o = 9'd213;
-      end
-      8'd188: begin
-        base_o  = 16'd52063;
-        slope_o = 9'd213;
-      end
-      8'd189: begin
-        base_o  = 16'd52276;
-        slope_o = 9'd212;
-      end
-      8'd190: begin
-        base_o  = 16'd52488;
-        slope_o = 9'd212;
-      end
-      8'd191: begin
-        base_o  = 16'd52700;
-        slope_o = 9'd211;
-      end
-      8'd192: begin
-        base_o  = 16'd52911;
-        slope_o = 9'd211;
-      end
-      8'd193: begin
-        base_o  = 16'd53122;
-        slope_o = 9'd210;
-      end
-      8'd194: begin
-        base_o  = 16'd53332;
-        slope_o = 9'd210;
-      end
-      8'd195: begin
-        base_o  = 16'd53542;
-        slope_o = 9'd209;
-      end
-      8'd196: begin
-        base_o  = 16'd53751;
-        slope_o = 9'd209;
-      end
-      8'd197: begin
-        base_o  = 16'd53960;
-        slope_o = 9'd209;
-      end
-      8'd198: begin
-        base_o  = 16'd54169;
-        slope_o = 9'd208;
-      end
-      8'd199: begin
-        base_o  = 16'd54377;
-        slope_o = 9'd207;
-      end
-      8'd200: begin
-        base_o  = 16'd54584;
-        slope_o = 9'd207;
-      end
-      8'd201: begin
-        base_o  = 16'd54791;
-        slope_o = 9'd207;
-      end
-      8'd202: begin
-        base_o  = 16'd54998;
-        slope_o = 9'd206;
-      end
-      8'd203: begin
-        base_o  = 16'd55204;
-        slope_o = 9'd206;
-      end
-      8'd204: begin
-        base_o  = 16'd55410;
-        slope_o = 9'd205;
-      end
-      8'd205: begin
-        base_o  = 16'd55615;
-        slope_o = 9'd205;
-      end
-      8'd206: begin
-        base_o  = 16'd55820;
-        slope_o = 9'd205;
-      end
-      8'd207: begin
-        base_o  = 16'd56025;
-        slope_o = 9'd204;
-      end
-      8'd208: begin
-        base_o  = 16'd56229;
-        slope_o = 9'd203;
-      end
-      8'd209: begin
-        base_o  = 16'd56432;
-        slope_o = 9'd203;
-      end
-      8'd210: begin
-        base_o  = 16'd56635;
-        slope_o = 9'd203;
-      end
-      8'd211: begin
-        base_o  = 16'd56838;
-        slope_o = 9'd202;
-      end
-      8'd212: begin
-        base_o  = 16'd57040;
-        slope_o = 9'd202;
-      end
-      8'd213: begin
-        base_o  = 16'd57242;
-        slope_o = 9'd201;
-      end
-      8'd214: begin
-        base_o  = 16'd57443;
-        slope_o = 9'd201;
-      end
-      8'd215: begin
-        base_o  = 16'd57644;
-        slope_o = 9'd201;
-      end
-      8'd216: begin
-        base_o  = 16'd57845;
-        slope_o = 9'd200;
-      end
-      8'd217: begin
-        base_o  = 16'd58045;
-        slope_o = 9'd200;
-      end
-      8'd218: begin
-        base_o  = 16'd58245;
-        slope_o = 9'd199;
-      end
-      8'd219: begin
-        base_o  = 16'd58444;
-        slope_o = 9'd199;
-      end
-      8'd220: begin
-        base_o  = 16'd58643;
-        slope_o = 9'd198;
-      end
-      8'd221: begin
-        base_o  = 16'd58841;
-        slope_o = 9'd198;
-      end
-      8'd222: begin
-        base_o  = 16'd59039;
-        slope_o = 9'd198;
-      end
-      8'd223: begin
-        base_o  = 16'd59237;
-        slope_o = 9'd197;
-      end
-      8'd224: begin
-        base_o  = 16'd59434;
-        slope_o = 9'd197;
-      end
-      8'd225: begin
-        base_o  = 16'd59631;
-        slope_o = 9'd196;
-      end
-      8'd226: begin
-        base_o  = 16'd59827;
-        slope_o = 9'd196;
-      end
-      8'd227: begin
-        base_o  = 16'd60023;
-        slope_o = 9'd196;
-      end
-      8'd228: begin
-        base_o  = 16'd60219;
-        slope_o = 9'd195;
-      end
-      8'd229: begin
-        base_o  = 16'd60414;
-        slope_o = 9'd195;
-      end
-      8'd230: begin
-        base_o  = 16'd60609;
-        slope_o = 9'd194;
-      end
-      8'd231: begin
-        base_o  = 16'd60803;
-        slope_o = 9'd194;
-      end
-      8'd232: begin
-        base_o  = 16'd60997;
-        slope_o = 9'd193;
-      end
-      8'd233: begin
-        base_o  = 16'd61190;
-        slope_o = 9'd194;
-      end
-      8'd234: begin
-        base_o  = 16'd61384;
-        slope_o = 9'd192;
-      end
-      8'd235: begin
-        base_o  = 16'd61576;
-        slope_o = 9'd193;
-      end
-      8'd236: begin
-        base_o  = 16'd61769;
-        slope_o = 9'd192;
-      end
-      8'd237: begin
-        base_o  = 16'd61961;
-        slope_o = 9'd191;
-      end
-      8'd238: begin
-        base_o  = 16'd62152;
-        slope_o = 9'd191;
-      end
-      8'd239: begin
-        base_o  = 16'd62343;
-        slope_o = 9'd191;
-      end
-      8'd240: begin
-        base_o  = 16'd62534;
-        slope_o = 9'd191;
-      end
-      8'd241: begin
-        base_o  = 16'd62725;
-        slope_o = 9'd190;
-      end
-      8'd242: begin
-        base_o  = 16'd62915;
-        slope_o = 9'd189;
-      end
-      8'd243: begin
-        base_o  = 16'd63104;
-        slope_o = 9'd190;
-      end
-      8'd244: begin
-        base_o  = 16'd63294;
-        slope_o = 9'd189;
-      end
-      8'd245: begin
-        base_o  = 16'd63483;
-        slope_o = 9'd188;
-      end
-      8'd246: begin
-        base_o  = 16'd63671;
-        slope_o = 9'd188;
-      end
-      8'd247: begin
-        base_o  = 16'd63859;
-        slope_o = 9'd188;
-      end
-      8'd248: begin
-        base_o  = 16'd64047;
-        slope_o = 9'd187;
-      end
-      8'd249: begin
-        base_o  = 16'd64234;
-        slope_o = 9'd187;
-      end
-      8'd250: begin
-        base_o  = 16'd64421;
-        slope_o = 9'd187;
-      end
-      8'd251: begin
-        base_o  = 16'd64608;
-        slope_o = 9'd186;
-      end
-      8'd252: begin
-        base_o  = 16'd64794;
-        slope_o = 9'd186;
-      end
-      8'd253: begin
-        base_o  = 16'd64980;
-        slope_o = 9'd186;
-      end
-      8'd254: begin
-        base_o  = 16'd65166;
-        slope_o = 9'd185;
-      end
-      8'd255: begin
-        base_o  = 16'd65351;
-        slope_o = 9'd185;
+      9'd0: begin
+        base_o  = 20'd0;
+        slope_o = 12'd2952;
+      end
+      9'd1: begin
+        base_o  = 20'd2952;
+        slope_o = 12'd2946;
+      end
+      9'd2: begin
+        base_o  = 20'd5898;
+        slope_o = 12'd2940;
+      end
+      9'd3: begin
+        base_o  = 20'd8838;
+        slope_o = 12'd2935;
+      end
+      9'd4: begin
+        base_o  = 20'd11773;
+        slope_o = 12'd2929;
+      end
+      9'd5: begin
+        base_o  = 20'd14702;
+        slope_o = 12'd2923;
+      end
+      9'd6: begin
+        base_o  = 20'd17625;
+        slope_o = 12'd2917;
+      end
+      9'd7: begin
+        base_o  = 20'd20542;
+        slope_o = 12'd2912;
+      end
+      9'd8: begin
+        base_o  = 20'd23454;
+        slope_o = 12'd2907;
+      end
+      9'd9: begin
+        base_o  = 20'd26361;
+        slope_o = 12'd2901;
+      end
+      9'd10: begin
+        base_o  = 20'd29262;
+        slope_o = 12'd2895;
+      end
+      9'd11: begin
+        base_o  = 20'd32157;
+        slope_o = 12'd2890;
+      end
+      9'd12: begin
+        base_o  = 20'd35047;
+        slope_o = 12'd2884;
+      end
+      9'd13: begin
+        base_o  = 20'd37931;
+        slope_o = 12'd2879;
+      end
+      9'd14: begin
+        base_o  = 20'd40810;
+        slope_o = 12'd2873;
+      end
+      9'd15: begin
+        base_o  = 20'd43683;
+        slope_o = 12'd2868;
+      end
+      9'd16: begin
+        base_o  = 20'd46551;
+        slope_o = 12'd2862;
+      end
+      9'd17: begin
+        base_o  = 20'd49413;
+        slope_o = 12'd2857;
+      end
+      9'd18: begin
+        base_o  = 20'd52270;
+        slope_o = 12'd2852;
+      end
+      9'd19: begin
+        base_o  = 20'd55122;
+        slope_o = 12'd2846;
+      end
+      9'd20: begin
+        base_o  = 20'd57968;
+        slope_o = 12'd2841;
+      end
+      9'd21: begin
+        base_o  = 20'd60809;
+        slope_o = 12'd2835;
+      end
+      9'd22: begin
+        base_o  = 20'd63644;
+        slope_o = 12'd2831;
+      end
+      9'd23: begin
+        base_o  = 20'd66475;
+        slope_o = 12'd2825;
+      end
+      9'd24: begin
+        base_o  = 20'd69300;
+        slope_o = 12'd2819;
+      end
+      9'd25: begin
+        base_o  = 20'd72119;
+        slope_o = 12'd2815;
+      end
+      9'd26: begin
+        base_o  = 20'd74934;
+        slope_o = 12'd2809;
+      end
+      9'd27: begin
+        base_o  = 20'd77743;
+        slope_o = 12'd2804;
+      end
+      9'd28: begin
+        base_o  = 20'd80547;
+        slope_o = 12'd2799;
+      end
+      9'd29: begin
+        base_o  = 20'd83346;
+        slope_o = 12'd2794;
+      end
+      9'd30: begin
+        base_o  = 20'd86140;
+        slope_o = 12'd2788;
+      end
+      9'd31: begin
+        base_o  = 20'd88928;
+        slope_o = 12'd2783;
+      end
+      9'd32: begin
+        base_o  = 20'd91711;
+        slope_o = 12'd2779;
+      end
+      9'd33: begin
+        base_o  = 20'd94490;
+        slope_o = 12'd2773;
+      end
+      9'd34: begin
+        base_o  = 20'd97263;
+        slope_o = 12'd2768;
+      end
+      9'd35: begin
+        base_o  = 20'd100031;
+        slope_o = 12'd2763;
+      end
+      9'd36: begin
+        base_o  = 20'd102794;
+        slope_o = 12'd2758;
+      end
+      9'd37: begin
+        base_o  = 20'd105552;
+        slope_o = 12'd2753;
+      end
+      9'd38: begin
+        base_o  = 20'd108305;
+        slope_o = 12'd2748;
+      end
+      9'd39: begin
+        base_o  = 20'd111053;
+        slope_o = 12'd2743;
+      end
+      9'd40: begin
+        base_o  = 20'd113796;
+        slope_o = 12'd2738;
+      end
+      9'd41: begin
+        base_o  = 20'd116534;
+        slope_o = 12'd2733;
+      end
+      9'd42: begin
+        base_o  = 20'd119267;
+        slope_o = 12'd2728;
+      end
+      9'd43: begin
+        base_o  = 20'd121995;
+        slope_o = 12'd2724;
+      end
+      9'd44: begin
+        base_o  = 20'd124719;
+        slope_o = 12'd2718;
+      end
+      9'd45: begin
+        base_o  = 20'd127437;
+        slope_o = 12'd2714;
+      end
+      9'd46: begin
+        base_o  = 20'd130151;
+        slope_o = 12'd2708;
+      end
+      9'd47: begin
+        base_o  = 20'd132859;
+        slope_o = 12'd2704;
+      end
+      9'd48: begin
+        base_o  = 20'd135563;
+        slope_o = 12'd2699;
+      end
+      9'd49: begin
+        base_o  = 20'd138262;
+        slope_o = 12'd2694;
+      end
+      9'd50: begin
+        base_o  = 20'd140956;
+        slope_o = 12'd2690;
+      end
+      9'd51: begin
+        base_o  = 20'd143646;
+        slope_o = 12'd2684;
+      end
+      9'd52: begin
+        base_o  = 20'd146330;
+        slope_o = 12'd2680;
+      end
+      9'd53: begin
+        base_o  = 20'd149010;
+        slope_o = 12'd2675;
+      end
+      9'd54: begin
+        base_o  = 20'd151685;
+        slope_o = 12'd2671;
+      end
+      9'd55: begin
+        base_o  = 20'd154356;
+        slope_o = 12'd2665;
+      end
+      9'd56: begin
+        base_o  = 20'd157021;
+        slope_o = 12'd2661;
+      end
+      9'd57: begin
+        base_o  = 20'd159682;
+        slope_o = 12'd2657;
+      end
+      9'd58: begin
+        base_o  = 20'd162339;
+        slope_o = 12'd2651;
+      end
+      9'd59: begin
+        base_o  = 20'd164990;
+        slope_o = 12'd2647;
+      end
+      9'd60: begin
+        base_o  = 20'd167637;
+        slope_o = 12'd2643;
+      end
+      9'd61: begin
+        base_o  = 20'd170280;
+        slope_o = 12'd2637;
+      end
+      9'd62: begin
+        base_o  = 20'd172917;
+        slope_o = 12'd2634;
+      end
+      9'd63: begin
+        base_o  = 20'd175551;
+        slope_o = 12'd2628;
+      end
+      9'd64: begin
+        base_o  = 20'd178179;
+        slope_o = 12'd2624;
+      end
+      9'd65: begin
+        base_o  = 20'd180803;
+        slope_o = 12'd2620;
+      end
+      9'd66: begin
+        base_o  = 20'd183423;
+        slope_o = 12'd2615;
+      end
+      9'd67: begin
+        base_o  = 20'd186038;
+        slope_o = 12'd2610;
+      end
+      9'd68: begin
+        base_o  = 20'd188648;
+        slope_o = 12'd2606;
+      end
+      9'd69: begin
+        base_o  = 20'd191254;
+        slope_o = 12'd2602;
+      end
+      9'd70: begin
+        base_o  = 20'd193856;
+        slope_o = 12'd2597;
+      end
+      9'd71: begin
+        base_o  = 20'd196453;
+        slope_o = 12'd2592;
+      end
+      9'd72: begin
+        base_o  = 20'd199045;
+        slope_o = 12'd2589;
+      end
+      9'd73: begin
+        base_o  = 20'd201634;
+        slope_o = 12'd2583;
+      end
+      9'd74: begin
+        base_o  = 20'd204217;
+        slope_o = 12'd2580;
+      end
+      9'd75: begin
+        base_o  = 20'd206797;
+        slope_o = 12'd2575;
+      end
+      9'd76: begin
+        base_o  = 20'd209372;
+        slope_o = 12'd2570;
+      end
+      9'd77: begin
+        base_o  = 20'd211942;
+        slope_o = 12'd2566;
+      end
+      9'd78: begin
+        base_o  = 20'd214508;
+        slope_o = 12'd2562;
+      end
+      9'd79: begin
+        base_o  = 20'd217070;
+        slope_o = 12'd2558;
+      end
+      9'd80: begin
+        base_o  = 20'd219628;
+        slope_o = 12'd2553;
+      end
+      9'd81: begin
+        base_o  = 20'd222181;
+        slope_o = 12'd2549;
+      end
+      9'd82: begin
+        base_o  = 20'd224730;
+        slope_o = 12'd2545;
+      end
+      9'd83: begin
+        base_o  = 20'd227275;
+        slope_o = 12'd2540;
+      end
+      9'd84: begin
+        base_o  = 20'd229815;
+        slope_o = 12'd2536;
+      end
+      9'd85: begin
+        base_o  = 20'd232351;
+        slope_o = 12'd2532;
+      end
+      9'd86: begin
+        base_o  = 20'd234883;
+        slope_o = 12'd2527;
+      end
+      9'd87: begin
+        base_o  = 20'd237410;
+        slope_o = 12'd2524;
+      end
+      9'd88: begin
+        base_o  = 20'd239934;
+        slope_o = 12'd2519;
+      end
+      9'd89: begin
+        base_o  = 20'd242453;
+        slope_o = 12'd2515;
+      end
+      9'd90: begin
+        base_o  = 20'd244968;
+        slope_o = 12'd2511;
+      end
+      9'd91: begin
+        base_o  = 20'd247479;
+        slope_o = 12'd2506;
+      end
+      9'd92: begin
+        base_o  = 20'd249985;
+        slope_o = 12'd2503;
+      end
+      9'd93: begin
+        base_o  = 20'd252488;
+        slope_o = 12'd2498;
+      end
+      9'd94: begin
+        base_o  = 20'd254986;
+        slope_o = 12'd2495;
+      end
+      9'd95: begin
+        base_o  = 20'd257481;
+        slope_o = 12'd2490;
+      end
+      9'd96: begin
+        base_o  = 20'd259971;
+        slope_o = 12'd2486;
+      end
+      9'd97: begin
+        base_o  = 20'd262457;
+        slope_o = 12'd2482;
+      end
+      9'd98: begin
+        base_o  = 20'd264939;
+        slope_o = 12'd2478;
+      end
+      9'd99: begin
+        base_o  = 20'd267417;
+        slope_o = 12'd2474;
+      end
+      9'd100: begin
+        base_o  = 20'd269891;
+        slope_o = 12'd2470;
+      end
+      9'd101: begin
+        base_o  = 20'd272361;
+        slope_o = 12'd2465;
+      end
+      9'd102: begin
+        base_o  = 20'd274826;
+        slope_o = 12'd2462;
+      end
+      9'd103: begin
+        base_o  = 20'd277288;
+        slope_o = 12'd2458;
+      end
+      9'd104: begin
+        base_o  = 20'd279746;
+        slope_o = 12'd2454;
+      end
+      9'd105: begin
+        base_o  = 20'd282200;
+        slope_o = 12'd2450;
+      end
+      9'd106: begin
+        base_o  = 20'd284650;
+        slope_o = 12'd2445;
+      end
+      9'd107: begin
+        base_o  = 20'd287095;
+        slope_o = 12'd2442;
+      end
+      9'd108: begin
+        base_o  = 20'd289537;
+        slope_o = 12'd2438;
+      end
+      9'd109: begin
+        base_o  = 20'd291975;
+        slope_o = 12'd2434;
+      end
+      9'd110: begin
+        base_o  = 20'd294409;
+        slope_o = 12'd2431;
+      end
+      9'd111: begin
+        base_o  = 20'd296840;
+        slope_o = 12'd2426;
+      end
+      9'd112: begin
+        base_o  = 20'd299266;
+        slope_o = 12'd2422;
+      end
+      9'd113: begin
+        base_o  = 20'd301688;
+        slope_o = 12'd2419;
+      end
+      9'd114: begin
+        base_o  = 20'd304107;
+        slope_o = 12'd2414;
+      end
+      9'd115: begin
+        base_o  = 20'd306521;
+        slope_o = 12'd2411;
+      end
+      9'd116: begin
+        base_o  = 20'd308932;
+        slope_o = 12'd2407;
+      end
+      9'd117: begin
+        base_o  = 20'd311339;
+        slope_o = 12'd2403;
+      end
+      9'd118: begin
+        base_o  = 20'd313742;
+        slope_o = 12'd2400;
+      end
+      9'd119: begin
+        base_o  = 20'd316142;
+        slope_o = 12'd2395;
+      end
+      9'd120: begin
+        base_o  = 20'd318537;
+        slope_o = 12'd2392;
+      end
+      9'd121: begin
+        base_o  = 20'd320929;
+        slope_o = 12'd2388;
+      end
+      9'd122: begin
+        base_o  = 20'd323317;
+        slope_o = 12'd2384;
+      end
+      9'd123: begin
+        base_o  = 20'd325701;
+        slope_o = 12'd2381;
+      end
+      9'd124: begin
+        base_o  = 20'd328082;
+        slope_o = 12'd2376;
+      end
+      9'd125: begin
+        base_o  = 20'd330458;
+        slope_o = 12'd2373;
+      end
+      9'd126: begin
+        base_o  = 20'd332831;
+        slope_o = 12'd2370;
+      end
+      9'd127: begin
+        base_o  = 20'd335201;
+        slope_o = 12'd2365;
+      end
+      9'd128: begin
+        base_o  = 20'd337566;
+        slope_o = 12'd2362;
+      end
+      9'd129: begin
+        base_o  = 20'd339928;
+        slope_o = 12'd2358;
+      end
+      9'd130: begin
+        base_o  = 20'd342286;
+        slope_o = 12'd2355;
+      end
+      9'd131: begin
+        base_o  = 20'd344641;
+        slope_o = 12'd2350;
+      end
+      9'd132: begin
+        base_o  = 20'd346991;
+        slope_o = 12'd2348;
+      end
+      9'd133: begin
+        base_o  = 20'd349339;
+        slope_o = 12'd2343;
+      end
+      9'd134: begin
+        base_o  = 20'd351682;
+        slope_o = 12'd2340;
+      end
+      9'd135: begin
+        base_o  = 20'd354022;
+        slope_o = 12'd2337;
+      end
+      9'd136: begin
+        base_o  = 20'd356359;
+        slope_o = 12'd2332;
+      end
+      9'd137: begin
+        base_o  = 20'd358691;
+        slope_o = 12'd2329;
+      end
+      9'd138: begin
+        base_o  = 20'd361020;
+        slope_o = 12'd2326;
+      end
+      9'd139: begin
+        base_o  = 20'd363346;
+        slope_o = 12'd2322;
+      end
+      9'd140: begin
+        base_o  = 20'd365668;
+        slope_o = 12'd2318;
+      end
+      9'd141: begin
+        base_o  = 20'd367986;
+        slope_o = 12'd2315;
+      end
+      9'd142: begin
+        base_o  = 20'd370301;
+        slope_o = 12'd2312;
+      end
+      9'd143: begin
+        base_o  = 20'd372613;
+        slope_o = 12'd2307;
+      end
+      9'd144: begin
+        base_o  = 20'd374920;
+        slope_o = 12'd2305;
+      end
+      9'd145: begin
+        base_o  = 20'd377225;
+        slope_o = 12'd2301;
+      end
+      9'd146: begin
+        base_o  = 20'd379526;
+        slope_o = 12'd2297;
+      end
+      9'd147: begin
+        base_o  = 20'd381823;
+        slope_o = 12'd2294;
+      end
+      9'd148: begin
+        base_o  = 20'd384117;
+        slope_o = 12'd2290;
+      end
+      9'd149: begin
+        base_o  = 20'd386407;
+        slope_o = 12'd2287;
+      end
+      9'd150: begin
+        base_o  = 20'd388694;
+        slope_o = 12'd2283;
+      end
+      9'd151: begin
+        base_o  = 20'd390977;
+        slope_o = 12'd2280;
+      end
+      9'd152: begin
+        base_o  = 20'd393257;
+        slope_o = 12'd2277;
+      end
+      9'd153: begin
+        base_o  = 20'd395534;
+        slope_o = 12'd2273;
+      end
+      9'd154: begin
+        base_o  = 20'd397807;
+        slope_o = 12'd2270;
+      end
+      9'd155: begin
+        base_o  = 20'd400077;
+        slope_o = 12'd2266;
+      end
+      9'd156: begin
+        base_o  = 20'd402343;
+        slope_o = 12'd2263;
+      end
+      9'd157: begin
+        base_o  = 20'd404606;
+        slope_o = 12'd2260;
+      end
+      9'd158: begin
+        base_o  = 20'd406866;
+        slope_o = 12'd2256;
+      end
+      9'd159: begin
+        base_o  = 20'd409122;
+        slope_o = 12'd2253;
+      end
+      9'd160: begin
+        base_o  = 20'd411375;
+        slope_o = 12'd2249;
+      end
+      9'd161: begin
+        base_o  = 20'd413624;
+        slope_o = 12'd2246;
+      end
+      9'd162: begin
+        base_o  = 20'd415870;
+        slope_o = 12'd2243;
+      end
+      9'd163: begin
+        base_o  = 20'd418113;
+        slope_o = 12'd2240;
+      end
+      9'd164: begin
+        base_o  = 20'd420353;
+        slope_o = 12'd2236;
+      end
+      9'd165: begin
+        base_o  = 20'd422589;
+        slope_o = 12'd2233;
+      end
+      9'd166: begin
+        base_o  = 20'd424822;
+        slope_o = 12'd2229;
+      end
+      9'd167: begin
+        base_o  = 20'd427051;
+        slope_o = 12'd2227;
+      end
+      9'd168: begin
+        base_o  = 20'd429278;
+        slope_o = 12'd2223;
+      end
+      9'd169: begin
+        base_o  = 20'd431501;
+        slope_o = 12'd2219;
+      end
+      9'd170: begin
+        base_o  = 20'd433720;
+        slope_o = 12'd2217;
+      end
+      9'd171: begin
+        base_o  = 20'd435937;
+        slope_o = 12'd2213;
+      end
+      9'd172: begin
+        base_o  = 20'd438150;
+        slope_o = 12'd2210;
+      end
+      9'd173: begin
+        base_o  = 20'd440360;
+        slope_o = 12'd2207;
+      end
+      9'd174: begin
+        base_o  = 20'd442567;
+        slope_o = 12'd2204;
+      end
+      9'd175: begin
+        base_o  = 20'd444771;
+        slope_o = 12'd2200;
+      end
+      9'd176: begin
+        base_o  = 20'd446971;
+        slope_o = 12'd2197;
+      end
+      9'd177: begin
+        base_o  = 20'd449168;
+        slope_o = 12'd2194;
+      end
+      9'd178: begin
+        base_o  = 20'd451362;
+        slope_o = 12'd2191;
+      end
+      9'd179: begin
+        base_o  = 20'd453553;
+        slope_o = 12'd2188;
+      end
+      9'd180: begin
+        base_o  = 20'd455741;
+        slope_o = 12'd2184;
+      end
+      9'd181: begin
+        base_o  = 20'd457925;
+        slope_o = 12'd2182;
+      end
+      9'd182: begin
+        base_o  = 20'd460107;
+        slope_o = 12'd2178;
+      end
+      9'd183: begin
+        base_o  = 20'd462285;
+        slope_o = 12'd2175;
+      end
+      9'd184: begin
+        base_o  = 20'd464460;
+        slope_o = 12'd2172;
+      end
+      9'd185: begin
+        base_o  = 20'd466632;
+        slope_o = 12'd2169;
+      end
+      9'd186: begin
+        base_o  = 20'd468801;
+        slope_o = 12'd2165;
+      end
+      9'd187: begin
+        base_o  = 20'd470966;
+        slope_o = 12'd2163;
+      end
+      9'd188: begin
+        base_o  = 20'd473129;
+        slope_o = 12'd2160;
+      end
+      9'd189: begin
+        base_o  = 20'd475289;
+        slope_o = 12'd2156;
+      end
+      9'd190: begin
+        base_o  = 20'd477445;
+        slope_o = 12'd2154;
+      end
+      9'd191: begin
+        base_o  = 20'd479599;
+        slope_o = 12'd2150;
+      end
+      9'd192: begin
+        base_o  = 20'd481749;
+        slope_o = 12'd2147;
+      end
+      9'd193: begin
+        base_o  = 20'd483896;
+        slope_o = 12'd2145;
+      end
+      9'd194: begin
+        base_o  = 20'd486041;
+        slope_o = 12'd2141;
+      end
+      9'd195: begin
+        base_o  = 20'd488182;
+        slope_o = 12'd2138;
+      end
+      9'd196: begin
+        base_o  = 20'd490320;
+        slope_o = 12'd2135;
+      end
+      9'd197: begin
+        base_o  = 20'd492455;
+        slope_o = 12'd2132;
+      end
+      9'd198: begin
+        base_o  = 20'd494587;
+        slope_o = 12'd2129;
+      end
+      9'd199: begin
+        base_o  = 20'd496716;
+        slope_o = 12'd2127;
+      end
+      9'd200: begin
+        base_o  = 20'd498843;
+        slope_o = 12'd2123;
+      end
+      9'd201: begin
+        base_o  = 20'd500966;
+        slope_o = 12'd2120;
+      end
+      9'd202: begin
+        base_o  = 20'd503086;
+        slope_o = 12'd2117;
+      end
+      9'd203: begin
+        base_o  = 20'd505203;
+        slope_o = 12'd2115;
+      end
+      9'd204: begin
+        base_o  = 20'd507318;
+        slope_o = 12'd2111;
+      end
+      9'd205: begin
+        base_o  = 20'd509429;
+        slope_o = 12'd2108;
+      end
+      9'd206: begin
+        base_o  = 20'd511537;
+        slope_o = 12'd2106;
+      end
+      9'd207: begin
+        base_o  = 20'd513643;
+        slope_o = 12'd2102;
+      end
+      9'd208: begin
+        base_o  = 20'd515745;
+        slope_o = 12'd2100;
+      end
+      9'd209: begin
+        base_o  = 20'd517845;
+        slope_o = 12'd2097;
+      end
+      9'd210: begin
+        base_o  = 20'd519942;
+        slope_o = 12'd2093;
+      end
+      9'd211: begin
+        base_o  = 20'd522035;
+        slope_o = 12'd2091;
+      end
+      9'd212: begin
+        base_o  = 20'd524126;
+        slope_o = 12'd2088;
+      end
+      9'd213: begin
+        base_o  = 20'd526214;
+        slope_o = 12'd2086;
+      end
+      9'd214: begin
+        base_o  = 20'd528300;
+        slope_o = 12'd2082;
+      end
+      9'd215: begin
+        base_o  = 20'd530382;
+        slope_o = 12'd2079;
+      end
+      9'd216: begin
+        base_o  = 20'd532461;
+        slope_o = 12'd2077;
+      end
+      9'd217: begin
+        base_o  = 20'd534538;
+        slope_o = 12'd2074;
+      end
+      9'd218: begin
+        base_o  = 20'd536612;
+        slope_o = 12'd2070;
+      end
+      9'd219: begin
+        base_o  = 20'd538682;
+        slope_o = 12'd2068;
+      end
+      9'd220: begin
+        base_o  = 20'd540750;
+        slope_o = 12'd2066;
+      end
+      9'd221: begin
+        base_o  = 20'd542816;
+        slope_o = 12'd2062;
+      end
+      9'd222: begin
+        base_o  = 20'd544878;
+        slope_o = 12'd2060;
+      end
+      9'd223: begin
+        base_o  = 20'd546938;
+        slope_o = 12'd2057;
+      end
+      9'd224: begin
+        base_o  = 20'd548995;
+        slope_o = 12'd2054;
+      end
+      9'd225: begin
+        base_o  = 20'd551049;
+        slope_o = 12'd2051;
+      end
+      9'd226: begin
+        base_o  = 20'd553100;
+        slope_o = 12'd2048;
+      end
+      9'd227: begin
+        base_o  = 20'd555148;
+        slope_o = 12'd2046;
+      end
+      9'd228: begin
+        base_o  = 20'd557194;
+        slope_o = 12'd2043;
+      end
+      9'd229: begin
+        base_o  = 20'd559237;
+        slope_o = 12'd2040;
+      end
+      9'd230: begin
+        base_o  = 20'd561277;
+        slope_o = 12'd2037;
+      end
+      9'd231: begin
+        base_o  = 20'd563314;
+        slope_o = 12'd2035;
+      end
+      9'd232: begin
+        base_o  = 20'd565349;
+        slope_o = 12'd2032;
+      end
+      9'd233: begin
+        base_o  = 20'd567381;
+        slope_o = 12'd2029;
+      end
+      9'd234: begin
+        base_o  = 20'd569410;
+        slope_o = 12'd2027;
+      end
+      9'd235: begin
+        base_o  = 20'd571437;
+        slope_o = 12'd2023;
+      end
+      9'd236: begin
+        base_o  = 20'd573460;
+        slope_o = 12'd2021;
+      end
+      9'd237: begin
+        base_o  = 20'd575481;
+        slope_o = 12'd2019;
+      end
+      9'd238: begin
+        base_o  = 20'd577500;
+        slope_o = 12'd2016;
+      end
+      9'd239: begin
+        base_o  = 20'd579516;
+        slope_o = 12'd2013;
+      end
+      9'd240: begin
+        base_o  = 20'd581529;
+        slope_o = 12'd2010;
+      end
+      9'd241: begin
+        base_o  = 20'd583539;
+        slope_o = 12'd2008;
+      end
+      9'd242: begin
+        base_o  = 20'd585547;
+        slope_o = 12'd2005;
+      end
+      9'd243: begin
+        base_o  = 20'd587552;
+        slope_o = 12'd2002;
+      end
+      9'd244: begin
+        base_o  = 20'd589554;
+        slope_o = 12'd2000;
+      end
+      9'd245: begin
+        base_o  = 20'd591554;
+        slope_o = 12'd1997;
+      end
+      9'd246: begin
+        base_o  = 20'd593551;
+        slope_o = 12'd1994;
+      end
+      9'd247: begin
+        base_o  = 20'd595545;
+        slope_o = 12'd1992;
+      end
+      9'd248: begin
+        base_o  = 20'd597537;
+        slope_o = 12'd1989;
+      end
+      9'd249: begin
+        base_o  = 20'd599526;
+        slope_o = 12'd1987;
+      end
+      9'd250: begin
+        base_o  = 20'd601513;
+        slope_o = 12'd1984;
+      end
+      9'd251: begin
+        base_o  = 20'd603497;
+        slope_o = 12'd1981;
+      end
+      9'd252: begin
+        base_o  = 20'd605478;
+        slope_o = 12'd1979;
+      end
+      9'd253: begin
+        base_o  = 20'd607457;
+        slope_o = 12'd1976;
+      end
+      9'd254: begin
+        base_o  = 20'd609433;
+        slope_o = 12'd1974;
+      end
+      9'd255: begin
+        base_o  = 20'd611407;
+        slope_o = 12'd1971;
+      end
+      9'd256: begin
+        base_o  = 20'd613378;
+        slope_o = 12'd1968;
+      end
+      9'd257: begin
+        base_o  = 20'd615346;
+        slope_o = 12'd1966;
+      end
+      9'd258: begin
+        base_o  = 20'd617312;
+        slope_o = 12'd1963;
+      end
+      9'd259: begin
+        base_o  = 20'd619275;
+        slope_o = 12'd1961;
+      end
+      9'd260: begin
+        base_o  = 20'd621236;
+        slope_o = 12'd1959;
+      end
+      9'd261: begin
+        base_o  = 20'd623195;
+        slope_o = 12'd1955;
+      end
+      9'd262: begin
+        base_o  = 20'd625150;
+        slope_o = 12'd1953;
+      end
+      9'd263: begin
+        base_o  = 20'd627103;
+        slope_o = 12'd1951;
+      end
+      9'd264: begin
+        base_o  = 20'd629054;
+        slope_o = 12'd1948;
+      end
+      9'd265: begin
+        base_o  = 20'd631002;
+        slope_o = 12'd1946;
+      end
+      9'd266: begin
+        base_o  = 20'd632948;
+        slope_o = 12'd1943;
+      end
+      9'd267: begin
+        base_o  = 20'd634891;
+        slope_o = 12'd1941;
+      end
+      9'd268: begin
+        base_o  = 20'd636832;
+        slope_o = 12'd1938;
+      end
+      9'd269: begin
+        base_o  = 20'd638770;
+        slope_o = 12'd1936;
+      end
+      9'd270: begin
+        base_o  = 20'd640706;
+        slope_o = 12'd1933;
+      end
+      9'd271: begin
+        base_o  = 20'd642639;
+        slope_o = 12'd1931;
+      end
+      9'd272: begin
+        base_o  = 20'd644570;
+        slope_o = 12'd1928;
+      end
+      9'd273: begin
+        base_o  = 20'd646498;
+        slope_o = 12'd1926;
+      end
+      9'd274: begin
+        base_o  = 20'd648424;
+        slope_o = 12'd1924;
+      end
+      9'd275: begin
+        base_o  = 20'd650348;
+        slope_o = 12'd1921;
+      end
+      9'd276: begin
+        base_o  = 20'd652269;
+        slope_o = 12'd1918;
+      end
+      9'd277: begin
+        base_o  = 20'd654187;
+        slope_o = 12'd1916;
+      end
+      9'd278: begin
+        base_o  = 20'd656103;
+        slope_o = 12'd1914;
+      end
+      9'd279: begin
+        base_o  = 20'd658017;
+        slope_o = 12'd1911;
+      end
+      9'd280: begin
+        base_o  = 20'd659928;
+        slope_o = 12'd1909;
+      end
+      9'd281: begin
+        base_o  = 20'd661837;
+        slope_o = 12'd1907;
+      end
+      9'd282: begin
+        base_o  = 20'd663744;
+        slope_o = 12'd1904;
+      end
+      9'd283: begin
+        base_o  = 20'd665648;
+        slope_o = 12'd1901;
+      end
+      9'd284: begin
+        base_o  = 20'd667549;
+        slope_o = 12'd1900;
+      end
+      9'd285: begin
+        base_o  = 20'd669449;
+        slope_o = 12'd1896;
+      end
+      9'd286: begin
+        base_o  = 20'd671345;
+        slope_o = 12'd1895;
+      end
+      9'd287: begin
+        base_o  = 20'd673240;
+        slope_o = 12'd1892;
+      end
+      9'd288: begin
+        base_o  = 20'd675132;
+        slope_o = 12'd1890;
+      end
+      9'd289: begin
+        base_o  = 20'd677022;
+        slope_o = 12'd1887;
+      end
+      9'd290: begin
+        base_o  = 20'd678909;
+        slope_o = 12'd1885;
+      end
+      9'd291: begin
+        base_o  = 20'd680794;
+        slope_o = 12'd1883;
+      end
+      9'd292: begin
+        base_o  = 20'd682677;
+        slope_o = 12'd1881;
+      end
+      9'd293: begin
+        base_o  = 20'd684558;
+        slope_o = 12'd1878;
+      end
+      9'd294: begin
+        base_o  = 20'd686436;
+        slope_o = 12'd1875;
+      end
+      9'd295: begin
+        base_o  = 20'd688311;
+        slope_o = 12'd1874;
+      end
+      9'd296: begin
+        base_o  = 20'd690185;
+        slope_o = 12'd1871;
+      end
+      9'd297: begin
+        base_o  = 20'd692056;
+        slope_o = 12'd1869;
+      end
+      9'd298: begin
+        base_o  = 20'd693925;
+        slope_o = 12'd1866;
+      end
+      9'd299: begin
+        base_o  = 20'd695791;
+        slope_o = 12'd1864;
+      end
+      9'd300: begin
+        base_o  = 20'd697655;
+        slope_o = 12'd1862;
+      end
+      9'd301: begin
+        base_o  = 20'd699517;
+        slope_o = 12'd1860;
+      end
+      9'd302: begin
+        base_o  = 20'd701377;
+        slope_o = 12'd1857;
+      end
+      9'd303: begin
+        base_o  = 20'd703234;
+        slope_o = 12'd1855;
+      end
+      9'd304: begin
+        base_o  = 20'd705089;
+        slope_o = 12'd1853;
+      end
+      9'd305: begin
+        base_o  = 20'd706942;
+        slope_o = 12'd1850;
+      end
+      9'd306: begin
+        base_o  = 20'd708792;
+        slope_o = 12'd1849;
+      end
+      9'd307: begin
+        base_o  = 20'd710641;
+        slope_o = 12'd1846;
+      end
+      9'd308: begin
+        base_o  = 20'd712487;
+        slope_o = 12'd1843;
+      end
+      9'd309: begin
+        base_o  = 20'd714330;
+        slope_o = 12'd1842;
+      end
+      9'd310: begin
+        base_o  = 20'd716172;
+        slope_o = 12'd1839;
+      end
+      9'd311: begin
+        base_o  = 20'd718011;
+        slope_o = 12'd1837;
+      end
+      9'd312: begin
+        base_o  = 20'd719848;
+        slope_o = 12'd1835;
+      end
+      9'd313: begin
+        base_o  = 20'd721683;
+        slope_o = 12'd1832;
+      end
+      9'd314: begin
+        base_o  = 20'd723515;
+        slope_o = 12'd1831;
+      end
+      9'd315: begin
+        base_o  = 20'd725346;
+        slope_o = 12'd1828;
+      end
+      9'd316: begin
+        base_o  = 20'd727174;
+        slope_o = 12'd1826;
+      end
+      9'd317: begin
+        base_o  = 20'd729000;
+        slope_o = 12'd1823;
+      end
+      9'd318: begin
+        base_o  = 20'd730823;
+        slope_o = 12'd1822;
+      end
+      9'd319: begin
+        base_o  = 20'd732645;
+        slope_o = 12'd1819;
+      end
+      9'd320: begin
+        base_o  = 20'd734464;
+        slope_o = 12'd1817;
+      end
+      9'd321: begin
+        base_o  = 20'd736281;
+        slope_o = 12'd1815;
+      end
+      9'd322: begin
+        base_o  = 20'd738096;
+        slope_o = 12'd1813;
+      end
+      9'd323: begin
+        base_o  = 20'd739909;
+        slope_o = 12'd1811;
+      end
+      9'd324: begin
+        base_o  = 20'd741720;
+        slope_o = 12'd1808;
+      end
+      9'd325: begin
+        base_o  = 20'd743528;
+        slope_o = 12'd1807;
+      end
+      9'd326: begin
+        base_o  = 20'd745335;
+        slope_o = 12'd1804;
+      end
+      9'd327: begin
+        base_o  = 20'd747139;
+        slope_o = 12'd1802;
+      end
+      9'd328: begin
+        base_o  = 20'd748941;
+        slope_o = 12'd1800;
+      end
+      9'd329: begin
+        base_o  = 20'd750741;
+        slope_o = 12'd1797;
+      end
+      9'd330: begin
+        base_o  = 20'd752538;
+        slope_o = 12'd1796;
+      end
+      9'd331: begin
+        base_o  = 20'd754334;
+        slope_o = 12'd1793;
+      end
+      9'd332: begin
+        base_o  = 20'd756127;
+        slope_o = 12'd1792;
+      end
+      9'd333: begin
+        base_o  = 20'd757919;
+        slope_o = 12'd1789;
+      end
+      9'd334: begin
+        base_o  = 20'd759708;
+        slope_o = 12'd1787;
+      end
+      9'd335: begin
+        base_o  = 20'd761495;
+        slope_o = 12'd1785;
+      end
+      9'd336: begin
+        base_o  = 20'd763280;
+        slope_o = 12'd1783;
+      end
+      9'd337: begin
+        base_o  = 20'd765063;
+        slope_o = 12'd1781;
+      end
+      9'd338: begin
+        base_o  = 20'd766844;
+        slope_o = 12'd1778;
+      end
+      9'd339: begin
+        base_o  = 20'd768622;
+        slope_o = 12'd1777;
+      end
+      9'd340: begin
+        base_o  = 20'd770399;
+        slope_o = 12'd1774;
+      end
+      9'd341: begin
+        base_o  = 20'd772173;
+        slope_o = 12'd1773;
+      end
+      9'd342: begin
+        base_o  = 20'd773946;
+        slope_o = 12'd1770;
+      end
+      9'd343: begin
+        base_o  = 20'd775716;
+        slope_o = 12'd1768;
+      end
+      9'd344: begin
+        base_o  = 20'd777484;
+        slope_o = 12'd1767;
+      end
+      9'd345: begin
+        base_o  = 20'd779251;
+        slope_o = 12'd1764;
+      end
+      9'd346: begin
+        base_o  = 20'd781015;
+        slope_o = 12'd1762;
+      end
+      9'd347: begin
+        base_o  = 20'd782777;
+        slope_o = 12'd1760;
+      end
+      9'd348: begin
+        base_o  = 20'd784537;
+        slope_o = 12'd1758;
+      end
+      9'd349: begin
+        base_o  = 20'd786295;
+        slope_o = 12'd1756;
+      end
+      9'd350: begin
+        base_o  = 20'd788051;
+        slope_o = 12'd1754;
+      end
+      9'd351: begin
+        base_o  = 20'd789805;
+        slope_o = 12'd1752;
+      end
+      9'd352: begin
+        base_o  = 20'd791557;
+        slope_o = 12'd1750;
+      end
+      9'd353: begin
+        base_o  = 20'd793307;
+        slope_o = 12'd1748;
+      end
+      9'd354: begin
+        base_o  = 20'd795055;
+        slope_o = 12'd1746;
+      end
+      9'd355: begin
+        base_o  = 20'd796801;
+        slope_o = 12'd1743;
+      end
+      9'd356: begin
+        base_o  = 20'd798544;
+        slope_o = 12'd1742;
+      end
+      9'd357: begin
+        base_o  = 20'd800286;
+        slope_o = 12'd1740;
+      end
+      9'd358: begin
+        base_o  = 20'd802026;
+        slope_o = 12'd1738;
+      end
+      9'd359: begin
+        base_o  = 20'd803764;
+        slope_o = 12'd1736;
+      end
+      9'd360: begin
+        base_o  = 20'd805500;
+        slope_o = 12'd1733;
+      end
+      9'd361: begin
+        base_o  = 20'd807233;
+        slope_o = 12'd1732;
+      end
+      9'd362: begin
+        base_o  = 20'd808965;
+        slope_o = 12'd1730;
+      end
+      9'd363: begin
+        base_o  = 20'd810695;
+        slope_o = 12'd1728;
+      end
+      9'd364: begin
+        base_o  = 20'd812423;
+        slope_o = 12'd1726;
+      end
+      9'd365: begin
+        base_o  = 20'd814149;
+        slope_o = 12'd1724;
+      end
+      9'd366: begin
+        base_o  = 20'd815873;
+        slope_o = 12'd1722;
+      end
+      9'd367: begin
+        base_o  = 20'd817595;
+        slope_o = 12'd1720;
+      end
+      9'd368: begin
+        base_o  = 20'd819315;
+        slope_o = 12'd1718;
+      end
+      9'd369: begin
+        base_o  = 20'd821033;
+        slope_o = 12'd1716;
+      end
+      9'd370: begin
+        base_o  = 20'd822749;
+        slope_o = 12'd1714;
+      end
+      9'd371: begin
+        base_o  = 20'd824463;
+        slope_o = 12'd1713;
+      end
+      9'd372: begin
+        base_o  = 20'd826176;
+        slope_o = 12'd1710;
+      end
+      9'd373: begin
+        base_o  = 20'd827886;
+        slope_o = 12'd1708;
+      end
+      9'd374: begin
+        base_o  = 20'd829594;
+        slope_o = 12'd1707;
+      end
+      9'd375: begin
+        base_o  = 20'd831301;
+        slope_o = 12'd1704;
+      end
+      9'd376: begin
+        base_o  = 20'd833005;
+        slope_o = 12'd1703;
+      end
+      9'd377: begin
+        base_o  = 20'd834708;
+        slope_o = 12'd1701;
+      end
+      9'd378: begin
+        base_o  = 20'd836409;
+        slope_o = 12'd1699;
+      end
+      9'd379: begin
+        base_o  = 20'd838108;
+        slope_o = 12'd1696;
+      end
+      9'd380: begin
+        base_o  = 20'd839804;
+        slope_o = 12'd1695;
+      end
+      9'd381: begin
+        base_o  = 20'd841499;
+        slope_o = 12'd1693;
+      end
+      9'd382: begin
+        base_o  = 20'd843192;
+        slope_o = 12'd1692;
+      end
+      9'd383: begin
+        base_o  = 20'd844884;
+        slope_o = 12'd1689;
+      end
+      9'd384: begin
+        base_o  = 20'd846573;
+        slope_o = 12'd1687;
+      end
+      9'd385: begin
+        base_o  = 20'd848260;
+        slope_o = 12'd1686;
+      end
+      9'd386: begin
+        base_o  = 20'd849946;
+        slope_o = 12'd1684;
+      end
+      9'd387: begin
+        base_o  = 20'd851630;
+        slope_o = 12'd1681;
+      end
+      9'd388: begin
+        base_o  = 20'd853311;
+        slope_o = 12'd1680;
+      end
+      9'd389: begin
+        base_o  = 20'd854991;
+        slope_o = 12'd1678;
+      end
+      9'd390: begin
+        base_o  = 20'd856669;
+        slope_o = 12'd1677;
+      end
+      9'd391: begin
+        base_o  = 20'd858346;
+        slope_o = 12'd1674;
+      end
+      9'd392: begin
+        base_o  = 20'd860020;
+        slope_o = 12'd1672;
+      end
+      9'd393: begin
+        base_o  = 20'd861692;
+        slope_o = 12'd1671;
+      end
+      9'd394: begin
+        base_o  = 20'd863363;
+        slope_o = 12'd1669;
+      end
+      9'd395: begin
+        base_o  = 20'd865032;
+        slope_o = 12'd1667;
+      end
+      9'd396: begin
+        base_o  = 20'd866699;
+        slope_o = 12'd1665;
+      end
+      9'd397: begin
+        base_o  = 20'd868364;
+        slope_o = 12'd1663;
+      end
+      9'd398: begin
+        base_o  = 20'd870027;
+        slope_o = 12'd1662;
+      end
+      9'd399: begin
+        base_o  = 20'd871689;
+        slope_o = 12'd1659;
+      end
+      9'd400: begin
+        base_o  = 20'd873348;
+        slope_o = 12'd1658;
+      end
+      9'd401: begin
+        base_o  = 20'd875006;
+        slope_o = 12'd1656;
+      end
+      9'd402: begin
+        base_o  = 20'd876662;
+        slope_o = 12'd1655;
+      end
+      9'd403: begin
+        base_o  = 20'd878317;
+        slope_o = 12'd1652;
+      end
+      9'd404: begin
+        base_o  = 20'd879969;
+        slope_o = 12'd1651;
+      end
+      9'd405: begin
+        base_o  = 20'd881620;
+        slope_o = 12'd1648;
+      end
+      9'd406: begin
+        base_o  = 20'd883268;
+        slope_o = 12'd1647;
+      end
+      9'd407: begin
+        base_o  = 20'd884915;
+        slope_o = 12'd1646;
+      end
+      9'd408: begin
+        base_o  = 20'd886561;
+        slope_o = 12'd1643;
+      end
+      9'd409: begin
+        base_o  = 20'd888204;
+        slope_o = 12'd1642;
+      end
+      9'd410: begin
+        base_o  = 20'd889846;
+        slope_o = 12'd1640;
+      end
+      9'd411: begin
+        base_o  = 20'd891486;
+        slope_o = 12'd1638;
+      end
+      9'd412: begin
+        base_o  = 20'd893124;
+        slope_o = 12'd1636;
+      end
+      9'd413: begin
+        base_o  = 20'd894760;
+        slope_o = 12'd1634;
+      end
+      9'd414: begin
+        base_o  = 20'd896394;
+        slope_o = 12'd1633;
+      end
+      9'd415: begin
+        base_o  = 20'd898027;
+        slope_o = 12'd1631;
+      end
+      9'd416: begin
+        base_o  = 20'd899658;
+        slope_o = 12'd1630;
+      end
+      9'd417: begin
+        base_o  = 20'd901288;
+        slope_o = 12'd1627;
+      end
+      9'd418: begin
+        base_o  = 20'd902915;
+        slope_o = 12'd1626;
+      end
+      9'd419: begin
+        base_o  = 20'd904541;
+        slope_o = 12'd1624;
+      end
+      9'd420: begin
+        base_o  = 20'd906165;
+        slope_o = 12'd1622;
+      end
+      9'd421: begin
+        base_o  = 20'd907787;
+        slope_o = 12'd1621;
+      end
+      9'd422: begin
+        base_o  = 20'd909408;
+        slope_o = 12'd1618;
+      end
+      9'd423: begin
+        base_o  = 20'd911026;
+        slope_o = 12'd1618;
+      end
+      9'd424: begin
+        base_o  = 20'd912644;
+        slope_o = 12'd1615;
+      end
+      9'd425: begin
+        base_o  = 20'd914259;
+        slope_o = 12'd1614;
+      end
+      9'd426: begin
+        base_o  = 20'd915873;
+        slope_o = 12'd1611;
+      end
+      9'd427: begin
+        base_o  = 20'd917484;
+        slope_o = 12'd1611;
+      end
+      9'd428: begin
+        base_o  = 20'd919095;
+        slope_o = 12'd1608;
+      end
+      9'd429: begin
+        base_o  = 20'd920703;
+        slope_o = 12'd1607;
+      end
+      9'd430: begin
+        base_o  = 20'd922310;
+        slope_o = 12'd1605;
+      end
+      9'd431: begin
+        base_o  = 20'd923915;
+        slope_o = 12'd1603;
+      end
+      9'd432: begin
+        base_o  = 20'd925518;
+        slope_o = 12'd1602;
+      end
+      9'd433: begin
+        base_o  = 20'd927120;
+        slope_o = 12'd1600;
+      end
+      9'd434: begin
+        base_o  = 20'd928720;
+        slope_o = 12'd1598;
+      end
+      9'd435: begin
+        base_o  = 20'd930318;
+        slope_o = 12'd1597;
+      end
+      9'd436: begin
+        base_o  = 20'd931915;
+        slope_o = 12'd1595;
+      end
+      9'd437: begin
+        base_o  = 20'd933510;
+        slope_o = 12'd1593;
+      end
+      9'd438: begin
+        base_o  = 20'd935103;
+        slope_o = 12'd1592;
+      end
+      9'd439: begin
+        base_o  = 20'd936695;
+        slope_o = 12'd1589;
+      end
+      9'd440: begin
+        base_o  = 20'd938284;
+        slope_o = 12'd1589;
+      end
+      9'd441: begin
+        base_o  = 20'd939873;
+        slope_o = 12'd1586;
+      end
+      9'd442: begin
+        base_o  = 20'd941459;
+        slope_o = 12'd1585;
+      end
+      9'd443: begin
+        base_o  = 20'd943044;
+        slope_o = 12'd1583;
+      end
+      9'd444: begin
+        base_o  = 20'd944627;
+        slope_o = 12'd1582;
+      end
+      9'd445: begin
+        base_o  = 20'd946209;
+        slope_o = 12'd1580;
+      end
+      9'd446: begin
+        base_o  = 20'd947789;
+        slope_o = 12'd1578;
+      end
+      9'd447: begin
+        base_o  = 20'd949367;
+        slope_o = 12'd1577;
+      end
+      9'd448: begin
+        base_o  = 20'd950944;
+        slope_o = 12'd1575;
+      end
+      9'd449: begin
+        base_o  = 20'd952519;
+        slope_o = 12'd1573;
+      end
+      9'd450: begin
+        base_o  = 20'd954092;
+        slope_o = 12'd1572;
+      end
+      9'd451: begin
+        base_o  = 20'd955664;
+        slope_o = 12'd1570;
+      end
+      9'd452: begin
+        base_o  = 20'd957234;
+        slope_o = 12'd1568;
+      end
+      9'd453: begin
+        base_o  = 20'd958802;
+        slope_o = 12'd1567;
+      end
+      9'd454: begin
+        base_o  = 20'd960369;
+        slope_o = 12'd1565;
+      end
+      9'd455: begin
+        base_o  = 20'd961934;
+        slope_o = 12'd1564;
+      end
+      9'd456: begin
+        base_o  = 20'd963498;
+        slope_o = 12'd1562;
+      end
+      9'd457: begin
+        base_o  = 20'd965060;
+        slope_o = 12'd1560;
+      end
+      9'd458: begin
+        base_o  = 20'd966620;
+        slope_o = 12'd1559;
+      end
+      9'd459: begin
+        base_o  = 20'd968179;
+        slope_o = 12'd1557;
+      end
+      9'd460: begin
+        base_o  = 20'd969736;
+        slope_o = 12'd1556;
+      end
+      9'd461: begin
+        base_o  = 20'd971292;
+        slope_o = 12'd1554;
+      end
+      9'd462: begin
+        base_o  = 20'd972846;
+        slope_o = 12'd1552;
+      end
+      9'd463: begin
+        base_o  = 20'd974398;
+        slope_o = 12'd1551;
+      end
+      9'd464: begin
+        base_o  = 20'd975949;
+        slope_o = 12'd1549;
+      end
+      9'd465: begin
+        base_o  = 20'd977498;
+        slope_o = 12'd1548;
+      end
+      9'd466: begin
+        base_o  = 20'd979046;
+        slope_o = 12'd1546;
+      end
+      9'd467: begin
+        base_o  = 20'd980592;
+        slope_o = 12'd1544;
+      end
+      9'd468: begin
+        base_o  = 20'd982136;
+        slope_o = 12'd1543;
+      end
+      9'd469: begin
+        base_o  = 20'd983679;
+        slope_o = 12'd1541;
+      end
+      9'd470: begin
+        base_o  = 20'd985220;
+        slope_o = 12'd1540;
+      end
+      9'd471: begin
+        base_o  = 20'd986760;
+        slope_o = 12'd1538;
+      end
+      9'd472: begin
+        base_o  = 20'd988298;
+        slope_o = 12'd1537;
+      end
+      9'd473: begin
+        base_o  = 20'd989835;
+        slope_o = 12'd1535;
+      end
+      9'd474: begin
+        base_o  = 20'd991370;
+        slope_o = 12'd1533;
+      end
+      9'd475: begin
+        base_o  = 20'd992903;
+        slope_o = 12'd1532;
+      end
+      9'd476: begin
+        base_o  = 20'd994435;
+        slope_o = 12'd1530;
+      end
+      9'd477: begin
+        base_o  = 20'd995965;
+        slope_o = 12'd1529;
+      end
+      9'd478: begin
+        base_o  = 20'd997494;
+        slope_o = 12'd1528;
+      end
+      9'd479: begin
+        base_o  = 20'd999022;
+        slope_o = 12'd1525;
+      end
+      9'd480: begin
+        base_o  = 20'd1000547;
+        slope_o = 12'd1525;
+      end
+      9'd481: begin
+        base_o  = 20'd1002072;
+        slope_o = 12'd1522;
+      end
+      9'd482: begin
+        base_o  = 20'd1003594;
+        slope_o = 12'd1521;
+      end
+      9'd483: begin
+        base_o  = 20'd1005115;
+        slope_o = 12'd1520;
+      end
+      9'd484: begin
+        base_o  = 20'd1006635;
+        slope_o = 12'd1518;
+      end
+      9'd485: begin
+        base_o  = 20'd1008153;
+        slope_o = 12'd1517;
+      end
+      9'd486: begin
+        base_o  = 20'd1009670;
+        slope_o = 12'd1515;
+      end
+      9'd487: begin
+        base_o  = 20'd1011185;
+        slope_o = 12'd1513;
+      end
+      9'd488: begin
+        base_o  = 20'd1012698;
+        slope_o = 12'd1512;
+      end
+      9'd489: begin
+        base_o  = 20'd1014210;
+        slope_o = 12'd1511;
+      end
+      9'd490: begin
+        base_o  = 20'd1015721;
+        slope_o = 12'd1509;
+      end
+      9'd491: begin
+        base_o  = 20'd1017230;
+        slope_o = 12'd1507;
+      end
+      9'd492: begin
+        base_o  = 20'd1018737;
+        slope_o = 12'd1506;
+      end
+      9'd493: begin
+        base_o  = 20'd1020243;
+        slope_o = 12'd1505;
+      end
+      9'd494: begin
+        base_o  = 20'd1021748;
+        slope_o = 12'd1503;
+      end
+      9'd495: begin
+        base_o  = 20'd1023251;
+        slope_o = 12'd1501;
+      end
+      9'd496: begin
+        base_o  = 20'd1024752;
+        slope_o = 12'd1500;
+      end
+      9'd497: begin
+        base_o  = 20'd1026252;
+        slope_o = 12'd1499;
+      end
+      9'd498: begin
+        base_o  = 20'd1027751;
+        slope_o = 12'd1497;
+      end
+      9'd499: begin
+        base_o  = 20'd1029248;
+        slope_o = 12'd1495;
+      end
+      9'd500: begin
+        base_o  = 20'd1030743;
+        slope_o = 12'd1495;
+      end
+      9'd501: begin
+        base_o  = 20'd1032238;
+        slope_o = 12'd1492;
+      end
+      9'd502: begin
+        base_o  = 20'd1033730;
+        slope_o = 12'd1491;
+      end
+      9'd503: begin
+        base_o  = 20'd1035221;
+        slope_o = 12'd1490;
+      end
+      9'd504: begin
+        base_o  = 20'd1036711;
+        slope_o = 12'd1488;
+      end
+      9'd505: begin
+        base_o  = 20'd1038199;
+        slope_o = 12'd1487;
+      end
+      9'd506: begin
+        base_o  = 20'd1039686;
+        slope_o = 12'd1485;
+      end
+      9'd507: begin
+        base_o  = 20'd1041171;
+        slope_o = 12'd1484;
+      end
+      9'd508: begin
+        base_o  = 20'd1042655;
+        slope_o = 12'd1483;
+      end
+      9'd509: begin
+        base_o  = 20'd1044138;
+        slope_o = 12'd1480;
+      end
+      9'd510: begin
+        base_o  = 20'd1045618;
+        slope_o = 12'd1480;
+      end
+      9'd511: begin
+        base_o  = 20'd1047098;
+        slope_o = 12'd1478;
       end
     endcase
   end
 
-  `LRP_ASSERT_INIT(TableBitsMatch, LogTableBits == 8)
-  `LRP_ASSERT_INIT(BaseBitsMatch, LogFracBits == 16)
+  `LRP_ASSERT_INIT(TableBitsMatch, LogTableBits == 9)
+  `LRP_ASSERT_INIT(BaseBitsMatch, LogFracBits == 20)
 
 endmodule

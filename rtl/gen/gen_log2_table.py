@@ -2,16 +2,16 @@
 import math
 import sys
 
-TABLE_BITS = 8
-FRAC_BITS = 16
-BASE_WIDTH = 16  # LogFracBits
-SLOPE_WIDTH = 9
+TABLE_BITS = 9
+FRAC_BITS = 20
+BASE_WIDTH = 20  # LogFracBits
+SLOPE_WIDTH = 12
 
 
 def table():
-    # T[k] = round(2^16 * log2(1 + k/256)) for k from 0 to 256
+    # T[k] = round(2^20 * log2(1 + k/512)) for k from 0 to 512
     size = 1 << TABLE_BITS
-    # Half away from zero; no entry lies on a half.
+    # Half away from zero, and no entry lies on a half.
     return [math.floor((1 << FRAC_BITS) * math.log2(1 + k / size) + 0.5) for k in range(size + 1)]
 
 

@@ -10,24 +10,31 @@ NUM_BINS = 1024
 BINS_PER_GROUP = 4
 SEGMENT_BINS = 512
 COUNT_MAX = 0xFFFF
-VALUE_MAX = (1 << 22) - 1
+VALUE_FRAC_BITS = 8
+VALUE_MAX = (1 << 26) - 1
+AMBIENT_FRAC_BITS = 16
+AMBIENT_MAX = (1 << 34) - 1
 OOW_MAX = (1 << 24) - 1
 LN2_Q16 = 45426
 MIN_OOW_SPAN = 256
+RATED_EVENTS_PER_SHOT = 16
+LOW_AMBIENT = 0.07  # counts per bin per frame
 
 
 # FIXED-POINT LOG2 AND CORRECTION
 
-LOG_TABLE = [math.floor((1 << 16) * math.log2(1 + k / 256) + 0.5) for k in range(257)]
+LOG_TABLE = [math.floor((1 << 20) * math.log2(1 + k / 512) + 0.5) for k in range(513)]
+log_entries_read = set()
 
 
 def log2_fixed(x):
     assert 1 <= x <= COUNT_MAX
     e = x.bit_length() - 1
     f = (x << (15 - e)) & 0x7FFF
-    k = f >> 7
-    r = f & 0x7F
-    return (e << 16) + LOG_TABLE[k] + (((LOG_TABLE[k + 1] - LOG_TABLE[k]) * r) >> 7)
+    k = f >> 6
+    r = f & 0x3F
+    log_entries_read.add(k)
+    return (e << 20) + LOG_TABLE[k] + (((LOG_TABLE[k + 1] - LOG_TABLE[k]) * r) >> 6)
 
 
 def correct(hist, shots, tau):
@@ -50,7 +57,7 @@ def correct(hist, shots, tau):
         values.append(c)
         if not bin_clamped and c < VALUE_MAX:
             exact = shots * (math.log(live) - math.log(escape))
-            errors.append((c / 16.0 - exact, exact))
+            errors.append((c / (1 << VALUE_FRAC_BITS) - exact, exact))
     return values, clamped, errors
 
 
@@ -94,19 +101,19 @@ def ambient_level(frame, channel, values):
     if not frame["windowed"][channel]:
         start = frame["ambient_start"]
         length = frame["ambient_length"]
-        return min(VALUE_MAX, sum(values[start:start + length]) // length)
+        return (sum(values[start:start + length]) << 8) // length
     windows = frame["windows"][channel]
     span = out_of_window_span(frame["gate_start"], frame["gate_end"], windows,
                               frame["zoom_shift"])
     if span >= MIN_OOW_SPAN:
         count = frame["oow"][channel]
-        return min(VALUE_MAX, (count << (4 + frame["zoom_shift"])) // span)
+        return min(AMBIENT_MAX, (count << (16 + frame["zoom_shift"])) // span)
     blocks = []
     for window, (valid, _) in enumerate(windows):
         if valid:
             for block in range(8):
                 first = window * SEGMENT_BINS + block * 64
-                blocks.append(sum(values[first:first + 64]) >> 6)
+                blocks.append(sum(values[first:first + 64]) << 2)
     return min(blocks)
 
 
@@ -134,14 +141,15 @@ def new_frame(buffer, shots, pileup, tau, zoom=False, zoom_shift=0, gate=(0, 1 <
 def build_frames(rng):
     frames = []
 
-    # Rated load: 400 shots, first-photon form with tau 0, then dead times of 8 and 127 bins.
+    # Rated load: 400 shots, first-photon form with tau 0, then dead times of 8 and 127 bins at
+    # 16 ambient events per shot.
     for buffer, tau, ambient in ((0, 0, (0, 100)), (1, 8, (900, 124)), (0, 127, (5, 1019))):
         frame = new_frame(buffer, 400, True, tau, ambient=ambient)
         for channel in range(8):
             if tau == 0:
                 rates = echo_rates(rng, rng.uniform(0.0005, 0.003))
             else:
-                rates = echo_rates(rng, rng.uniform(0.012, 0.02))
+                rates = echo_rates(rng, RATED_EVENTS_PER_SHOT / NUM_BINS)
             hist = dead_time_histogram(rng, rates, 400, tau, tau == 0)
             frame["channels"].append((channel * 8 + 3, hist, -1))
         if tau == 0:
@@ -175,10 +183,16 @@ def build_frames(rng):
         else:
             hist = dead_time_histogram(rng, echo_rates(rng, 0.015), 400, 8, False)
         frame["channels"].append((channel, hist, 77 if index == 3 else -1))
-    # Out-of-window level above the cap
-    frame["windows"][63] = [(1, 2000), (0, 0)]
-    frame["oow"][63] = OOW_MAX
-    frame["channels"].append((63, rng.poisson(5, NUM_BINS), -1))
+    # Both windows past the gate end, a level below 1/16 count per bin, the largest count
+    extra = {
+        58: ([(1, 7500), (1, 8000)], int(rng.integers(0, 200000))),
+        60: ([(1, 2000), (0, 0)], 3),
+        63: ([(1, 2000), (0, 0)], OOW_MAX),
+    }
+    for channel, (windows, count) in extra.items():
+        frame["windows"][channel] = windows
+        frame["oow"][channel] = count
+        frame["channels"].append((channel, rng.poisson(5, NUM_BINS), -1))
     frames.append(frame)
 
     # Full frame without correction, large counts and the widest ambient window.
@@ -199,13 +213,15 @@ def build_frames(rng):
         6: [(0, 0), (1, 100)],  # U = 104
         9: [(1, 4000), (1, 0)],  # U = 0
         11: [(1, 256), (0, 0)],  # U = 256
+        14: [(0, 0), (1, 256)],  # U = 256, level above the cap
         12: [(0, 0), (1, 257)],  # U = 257
         13: [(1, 255), (0, 0)],  # U = 255
     }
     for channel, windows in layouts.items():
         frame["windows"][channel] = windows
         frame["oow"][channel] = int(rng.integers(0, 5000))
-    for channel in (5, 6, 9, 10, 11, 12, 13):
+    frame["oow"][14] = OOW_MAX
+    for channel in (5, 6, 9, 10, 11, 12, 13, 14):
         hist = rng.poisson(2, NUM_BINS)
         frame["channels"].append((channel, hist, -1))
     frames.append(frame)
@@ -228,6 +244,33 @@ def build_frames(rng):
     hist[8] = 20
     frame["channels"].append((1, hist, -1))
     frames.append(frame)
+
+    # 401 to 1,023 shots, so that D' and E pass 511 and read every log2 table entry. The
+    # staircase gives D' = 1023 - i under the first-photon form.
+    frame = new_frame(1, 1023, True, 0, ambient=(0, 1000))
+    hist = np.ones(NUM_BINS, dtype=np.int64)
+    hist[-1] = 0
+    frame["channels"].append((7, hist, -1))
+    rates = echo_rates(rng, 0.002)
+    frame["channels"].append((8, dead_time_histogram(rng, rates, 1023, 0, True), -1))
+    frames.append(frame)
+    for buffer, tau in ((0, 8), (1, 127)):
+        shots = int(rng.integers(401, 1024))
+        frame = new_frame(buffer, shots, True, tau, ambient=(200, 600))
+        for channel in range(3):
+            rates = echo_rates(rng, RATED_EVENTS_PER_SHOT / NUM_BINS)
+            hist = dead_time_histogram(rng, rates, shots, tau, False)
+            frame["channels"].append((channel * 21 + 2, hist, -1))
+        frames.append(frame)
+
+    # Low ambient, about 0.07 counts per bin per frame, with and without correction
+    for buffer, pileup in ((0, True), (1, False)):
+        frame = new_frame(buffer, 400, pileup, 8, ambient=(0, NUM_BINS))
+        for channel in range(4):
+            hist = rng.poisson(LOW_AMBIENT, NUM_BINS)
+            hist[rng.integers(20, NUM_BINS - 20)] += int(rng.integers(5, 60))
+            frame["channels"].append((channel * 9 + 4, hist, -1))
+        frames.append(frame)
     return frames
 
 
@@ -251,6 +294,9 @@ def main():
     value_lines = []
     info_lines = []
     spans = []
+    ambients = []
+    low_levels = []
+    both_past_gate = False
     for frame in frames:
         frame["windowed"] = windowed_flags(frame)
         channels = frame["channels"]
@@ -272,7 +318,7 @@ def main():
                 if key:
                     errors_by_key.setdefault(key, []).extend(errors)
             else:
-                values = [h << 4 for h in hist]
+                values = [h << VALUE_FRAC_BITS for h in hist]
                 clamped = False
             last_frame = position == len(channels) - 1
             for group in range(NUM_BINS // BINS_PER_GROUP):
@@ -285,10 +331,17 @@ def main():
                     frame["buffer"], channel, group, *values[group * 4:group * 4 + 4],
                     int(windowed), int(last_channel), int(last_channel and last_frame))))
             ambient = ambient_level(frame, channel, values)
+            ambients.append(ambient)
             if windowed:
                 span = out_of_window_span(frame["gate_start"], frame["gate_end"],
                                           frame["windows"][channel], frame["zoom_shift"])
                 spans.append(span)
+                if span >= MIN_OOW_SPAN and ambient < (1 << (AMBIENT_FRAC_BITS - 4)):
+                    low_levels.append(ambient)
+                ends = [start + (SEGMENT_BINS << frame["zoom_shift"])
+                        for valid, start in frame["windows"][channel] if valid]
+                if len(ends) == 2 and min(ends) > frame["gate_end"]:
+                    both_past_gate = True
             info_lines.append(" ".join(str(v) for v in (
                 frame["buffer"], channel, ambient, int(windowed), int(saturated_beat >= 0),
                 int(clamped), int(last_frame))))
@@ -305,6 +358,10 @@ def main():
         print(f"model: {key}: {len(errors)} bins, max error {absolute:.4f} counts, "
               f"max relative error {relative:.2e} where the value is at least 16 counts")
     assert min(spans) < MIN_OOW_SPAN <= max(spans)
+    assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"
+    assert AMBIENT_MAX in ambients, "no capped out-of-window level"
+    assert both_past_gate, "no pair of windows that both end after the gate end"
+    print(f"model: windowed levels below 1/16 count per bin {sorted(a for a in low_levels if a)}")
     print(f"model: out-of-window spans {sorted(spans)}")
     print(f"model: {len(frames)} frames, {len(beat_lines)} beats, {len(info_lines)} channels")
 

@@ -217,13 +217,14 @@ module tb_lrp_bgest;
     while (!$feof(
         handle
     )) begin
-      channel_info_t item;
-      fields = $fscanf(handle, "%d %d %d %d %d %d %d", v[0], v[1], v[2], v[3], v[4], v[5], v[6]);
+      channel_info_t   item;
+      longint unsigned ambient;
+      fields = $fscanf(handle, "%d %d %d %d %d %d %d", v[0], v[1], ambient, v[3], v[4], v[5], v[6]);
       if (fields == 7) begin
         item = '0;
         item.buffer = buffer_t'(v[0]);
         item.channel = channel_t'(v[1]);
-        item.ambient = value_t'(v[2]);
+        item.ambient = ambient_t'(ambient);
         item.windowed = v[3][0];
         item.saturated = v[4][0];
         item.pileup_clamped = v[5][0];
