@@ -44,7 +44,7 @@ module tb_lrp_divider;
 
   // The widths of the ambient division
   divider_harness #(
-      .DividendWidth(32),
+      .DividendWidth(44),
       .DivisorWidth (16),
       .Exhaustive   (1'b0),
       .RandomCount  (20000),
