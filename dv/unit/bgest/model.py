@@ -283,10 +283,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir")
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--log2", action="store_true", help="write only L(x) for every x")
     args = parser.parse_args()
+    os.makedirs(args.outdir, exist_ok=True)
+    if args.log2:
+        with open(os.path.join(args.outdir, "log2.txt"), "w", encoding="ascii") as handle:
+            for x in range(1, COUNT_MAX + 1):
+                handle.write(f"{x} {log2_fixed(x)}\n")
+        assert log_entries_read == set(range(1 << 9))
+        print(f"model: L(x) for x from 1 to {COUNT_MAX}")
+        return
     rng = np.random.default_rng(args.seed)
     frames = build_frames(rng)
-    os.makedirs(args.outdir, exist_ok=True)
 
     errors_by_key = {}
     config_lines = [f"{len(frames)}"]
