@@ -40,8 +40,6 @@ module lrp_mf
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned KernelLengthWidth = TapIndexWidth + 1;
   localparam group_t SecondSegmentGroup = group_t'(SegmentBins / BinsPerGroup);
-  localparam logic signed [SumWidth-1:0] FilteredMax = SumWidth'(2 ** (FilteredWidth - 1) - 1);
-  localparam logic signed [SumWidth-1:0] FilteredMin = -SumWidth'(2 ** (FilteredWidth - 1));
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -168,17 +166,32 @@ module lrp_mf
   end
 
   // STAGE 7: SATURATION
+  // Sixteen 8-bit taps on 26-bit values stay inside the 40-bit range, so the clamp is only
+  // built when the sum is wider than the output.
   filtered_t [BinsPerGroup-1:0] filtered_7_q;
 
-  always_ff @(posedge clk_i) begin
-    if (advance) begin
-      for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        if (sums_6_q[lane] > FilteredMax) begin
-          filtered_7_q[lane] <= FilteredMax[FilteredWidth-1:0];
-        end else if (sums_6_q[lane] < FilteredMin) begin
-          filtered_7_q[lane] <= FilteredMin[FilteredWidth-1:0];
-        end else begin
-          filtered_7_q[lane] <= sums_6_q[lane][FilteredWidth-1:0];
+  if (SumWidth > FilteredWidth) begin : gen_saturate
+    localparam sum_t FilteredMax = sum_t'((65'sd1 <<< (FilteredWidth - 1)) - 1);
+    localparam sum_t FilteredMin = -sum_t'(65'sd1 <<< (FilteredWidth - 1));
+
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        for (int lane = 0; lane < BinsPerGroup; lane++) begin
+          if (sums_6_q[lane] > FilteredMax) begin
+            filtered_7_q[lane] <= FilteredMax[FilteredWidth-1:0];
+          end else if (sums_6_q[lane] < FilteredMin) begin
+            filtered_7_q[lane] <= FilteredMin[FilteredWidth-1:0];
+          end else begin
+            filtered_7_q[lane] <= sums_6_q[lane][FilteredWidth-1:0];
+          end
+        end
+      end
+    end
+  end else begin : gen_extend
+    always_ff @(posedge clk_i) begin
+      if (advance) begin
+        for (int lane = 0; lane < BinsPerGroup; lane++) begin
+          filtered_7_q[lane] <= FilteredWidth'(sums_6_q[lane]);
         end
       end
     end

@@ -35,13 +35,16 @@ module lrp_peak_threshold
   localparam int unsigned SquareWidth = 2 * TapWidth;
   localparam int unsigned SquareSumWidth = SquareWidth + TapIndexWidth - 1;  // at most 2**18
   localparam int unsigned MultiplierWidth = SquareSumWidth;
-  localparam int unsigned ProductWidth = ValueWidth + MultiplierWidth;
-  localparam int unsigned BackgroundWidth = ValueWidth + TapSumWidth;  // signed, exact B
-  localparam int unsigned VarianceBits = ValueWidth + SquareSumWidth - 1;  // V below 2**40
-  localparam int unsigned RadicandWidth = VarianceBits + ValueFracBits;
+  localparam int unsigned ProductWidth = AmbientWidth + MultiplierWidth;
+  localparam int unsigned BackgroundWidth = AmbientWidth + TapSumWidth;  // signed, exact B
+  localparam int unsigned VarianceBits = AmbientWidth + SquareSumWidth - 1;  // V below 2**52
+  localparam int unsigned RadicandWidth = VarianceBits + ThresholdFracBits;
   localparam int unsigned RootWidth = RadicandWidth / 2;
-  localparam int unsigned ScaledWidth = ThresholdWidth + RootWidth - ValueFracBits;
+  localparam int unsigned KFracBits = 4;  // k in UQ4.4
+  localparam int unsigned ScaledWidth = ThresholdWidth + RootWidth - KFracBits;
   localparam int unsigned LimitWidth = BackgroundWidth + 2;  // signed, exact T
+  localparam int unsigned CarryShift = ThresholdFracBits - ValueFracBits;  // T to y scale
+  localparam int unsigned LevelWidth = LimitWidth - CarryShift;  // signed, floor(T / 256)
   localparam int unsigned StepWidth = $clog2(MultiplierWidth + 1);
 
   typedef enum logic [3:0] {
@@ -95,19 +98,19 @@ module lrp_peak_threshold
 
   // SERIAL MULTIPLY
   // a * sum_k and a * sum_k2 retire one multiplier bit per cycle, so each step adds only the
-  // 22-bit ambient level into the top of a right-shifting product.
+  // 34-bit ambient level into the top of a right-shifting product.
   // Padded to every value of the step count, so no read passes the end.
   logic [(1 << StepWidth)-1:0] background_multiplier;
   logic [(1 << StepWidth)-1:0] variance_multiplier;
-  logic [        ValueWidth:0] background_partial;
-  logic [        ValueWidth:0] variance_partial;
+  logic [      AmbientWidth:0] background_partial;
+  logic [      AmbientWidth:0] variance_partial;
 
   always_comb begin
     background_multiplier = (1 << StepWidth)'(tap_sum_q < 0 ? TapSumWidth'(-tap_sum_q) : tap_sum_q);
     variance_multiplier = (1 << StepWidth)'(square_sum_q);
-    background_partial = {1'b0, background_product_q[ProductWidth-1-:ValueWidth]}
+    background_partial = {1'b0, background_product_q[ProductWidth-1-:AmbientWidth]}
         + (background_multiplier[step_q] ? {1'b0, info_q.ambient} : '0);
-    variance_partial = {1'b0, variance_product_q[ProductWidth-1-:ValueWidth]}
+    variance_partial = {1'b0, variance_product_q[ProductWidth-1-:AmbientWidth]}
         + (variance_multiplier[step_q] ? {1'b0, info_q.ambient} : '0);
   end
 
@@ -119,7 +122,7 @@ module lrp_peak_threshold
   logic [RadicandWidth-1:0] radicand;
 
   assign root_start = state_q == StateRoot && !root_started_q;
-  assign radicand   = {variance_product_q[VarianceBits-1:0], ValueFracBits'(0)};
+  assign radicand   = {variance_product_q[VarianceBits-1:0], ThresholdFracBits'(0)};
 
   lrp_isqrt #(
       .RadicandWidth(RadicandWidth)
@@ -134,17 +137,22 @@ module lrp_peak_threshold
   );
 
   // THRESHOLD COMPARE
-  // The 32-bit filtered value passes when T is below its range and never when T is above it.
-  localparam logic signed [LimitWidth-1:0] FilteredMax = LimitWidth'((64'sd1 <<< 31) - 1);
-  localparam logic signed [LimitWidth-1:0] FilteredMin = -LimitWidth'(64'sd1 <<< 31);
+  // (y << 8) > T holds exactly when y > floor(T / 256), because y << 8 is a multiple of 256.
+  // The compare therefore runs at 41 bits against the shifted limit instead of 49.
+  localparam logic signed [LimitWidth-1:0] FilteredMax =
+      LimitWidth'((65'sd1 <<< (FilteredWidth - 1)) - 1);
+  localparam logic signed [LimitWidth-1:0] FilteredMin = -LimitWidth'(65'sd1 <<< (FilteredWidth - 1));
 
-  logic [NumEchoes-1:0] passes;
-  logic [          2:0] pass_count;
+  logic signed [LevelWidth-1:0] level;
+  logic        [ NumEchoes-1:0] passes;
+  logic        [           2:0] pass_count;
+
+  assign level = LevelWidth'(limit_q >>> CarryShift);
 
   always_comb begin
     for (int e = 0; e < NumEchoes; e++) begin
       passes[e] = held_entry_valid_i[e] &&
-          LimitWidth'($signed(held_values_i[e][PeakIndex])) > limit_q;
+          LevelWidth'($signed(held_values_i[e][PeakIndex])) > level;
     end
     // Entries are sorted, so the passing ones form a prefix.
     pass_count = '0;
@@ -153,15 +161,25 @@ module lrp_peak_threshold
     end
   end
 
+  // THRESHOLD SCALE
+  logic [ThresholdWidth+RootWidth-1:0] k_sigma;
+
+  assign k_sigma = snapshot.profile.threshold_k * sigma_q;
+
   // SATURATED BACKGROUND
-  filtered_t background_out;
+  // Bc = B >> 8 carries the eight fraction bits of y.
+  logic signed [LimitWidth-1:0] background_shifted;
+  filtered_t                    background_out;
+
+  assign background_shifted = LimitWidth'(background_q) >>> CarryShift;
+
   always_comb begin
-    if (LimitWidth'(background_q) > FilteredMax) begin
+    if (background_shifted > FilteredMax) begin
       background_out = filtered_t'(FilteredMax);
-    end else if (LimitWidth'(background_q) < FilteredMin) begin
+    end else if (background_shifted < FilteredMin) begin
       background_out = filtered_t'(FilteredMin);
     end else begin
-      background_out = filtered_t'(background_q);
+      background_out = filtered_t'(background_shifted);
     end
   end
 
@@ -280,7 +298,7 @@ module lrp_peak_threshold
         end
 
         StateScale: begin
-          scaled_q <= ScaledWidth'((snapshot.profile.threshold_k * sigma_q) >> ValueFracBits);
+          scaled_q <= ScaledWidth'(k_sigma >> KFracBits);
           state_q  <= StateLimit;
         end
 

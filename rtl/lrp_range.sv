@@ -20,11 +20,11 @@ module lrp_range
 
   // WIDTHS
   localparam int unsigned DiffWidth = FilteredWidth + 1;  // difference of two filtered values
-  localparam int unsigned WeightWidth = FilteredWidth;  // max(y - B, 0) is below 2**32
+  localparam int unsigned WeightWidth = FilteredWidth;  // max(y - Bc, 0) is below 2**40
   localparam int unsigned DeltaDividendWidth = WeightWidth + 2 + SubBinFracBits;
   localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;  // five weights
   localparam int unsigned NumeratorWidth = DeltaDividendWidth + 1;  // signed
-  localparam int unsigned ConfidenceFracBits = 3;
+  localparam int unsigned ConfidenceFracBits = 11;  // 1/8 sigma on a sigma with 16 fraction bits
   localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits;
   localparam int unsigned ConfidenceDivisorWidth = SqrtWidth;
   localparam int unsigned DeltaWidth = SubBinFracBits + 4;  // signed, -128 to 128 plus offset
@@ -185,6 +185,7 @@ module lrp_range
     item_t                        item;
     intensity_t                   intensity;
     confidence_t                  confidence;
+    logic signed [TotalWidth-1:0] raw;         // before the zero offset
     logic signed [TotalWidth-1:0] total;
   } distance_stage_t;
 
@@ -559,6 +560,7 @@ module lrp_range
     distance_d.item = scale_q.item;
     distance_d.intensity = scale_q.intensity;
     distance_d.confidence = scale_q.confidence;
+    distance_d.raw = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin});
     distance_d.total = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
         TotalWidth'(scale_q.offset);
   end
@@ -586,6 +588,15 @@ module lrp_range
         point.distance = '1;
       end else begin
         point.distance = DistanceWidth'(distance_q.total);
+      end
+
+      // Track position in whole ticks
+      if (distance_q.raw < 0) begin
+        point.position = '0;
+      end else if ((distance_q.raw >>> SubBinFracBits) > TotalWidth'((1 << TickWidth) - 1)) begin
+        point.position = '1;
+      end else begin
+        point.position = distance_q.raw[SubBinFracBits+:TickWidth];
       end
     end
   end

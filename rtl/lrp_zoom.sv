@@ -46,7 +46,7 @@ module lrp_zoom
   logic [NumWindows-1:0] frame_windows;
   logic [NumWindows-1:0] seen_d;
 
-  assign centre = point_i.distance[DistanceWidth-1-:TickWidth];
+  assign centre = point_i.position;
 
   always_comb begin
     for (int w = 0; w < NumWindows; w++) begin

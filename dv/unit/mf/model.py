@@ -9,9 +9,11 @@ NUM_BINS = 1024
 BINS_PER_GROUP = 4
 SEGMENT_BINS = 512
 MAX_TAPS = 16
-VALUE_MAX = (1 << 22) - 1
-FILTERED_MAX = (1 << 31) - 1
-FILTERED_MIN = -(1 << 31)
+VALUE_MAX = (1 << 26) - 1
+AMBIENT_MAX = (1 << 34) - 1
+FILTERED_MAX = (1 << 39) - 1
+FILTERED_MIN = -(1 << 39)
+FRAC_BITS = 8
 
 
 def filter_segment(taps, values):
@@ -42,14 +44,14 @@ def random_values(rng, kind):
         return values
     if kind == "edges":
         # Steps at the segment edge and the channel's ends show any leaked history.
-        values = rng.integers(0, 200, NUM_BINS) << 4
+        values = rng.integers(0, 200, NUM_BINS) << FRAC_BITS
         values[SEGMENT_BINS - 16:SEGMENT_BINS] = VALUE_MAX
         values[NUM_BINS - 16:] = VALUE_MAX
         return values
-    values = rng.poisson(30, NUM_BINS) << 4
+    values = rng.poisson(30, NUM_BINS) << FRAC_BITS
     for _ in range(rng.integers(1, 4)):
         centre = rng.integers(0, NUM_BINS)
-        values[max(0, centre - 3):centre + 3] += rng.integers(0, 1 << 20)
+        values[max(0, centre - 3):centre + 3] += rng.integers(0, 1 << 24)
     return np.minimum(values, VALUE_MAX)
 
 
@@ -95,7 +97,7 @@ def main():
     value_lines = []
     filtered_lines = []
     info_lines = []
-    saturated = [0, 0]
+    extremes = [0, 0]
     for frame in frames:
         buffer = frame["buffer"]
         taps = frame["taps"][:frame["length"]]
@@ -104,8 +106,8 @@ def main():
         for position, (channel, windowed, values) in enumerate(frame["channels"]):
             assert values.min() >= 0 and values.max() <= VALUE_MAX
             raw = filter_channel(taps, values, windowed)
-            saturated[0] += int(np.count_nonzero(raw > FILTERED_MAX))
-            saturated[1] += int(np.count_nonzero(raw < FILTERED_MIN))
+            extremes[0] = max(extremes[0], int(raw.max()))
+            extremes[1] = min(extremes[1], int(raw.min()))
             filtered = np.clip(raw, FILTERED_MIN, FILTERED_MAX)
             last_frame = position == len(frame["channels"]) - 1
             for group in range(NUM_BINS // BINS_PER_GROUP):
@@ -117,16 +119,19 @@ def main():
                 filtered_lines.append(" ".join(str(int(v)) for v in (
                     buffer, channel, group, *filtered[bins], *tail)))
             info_lines.append(" ".join(str(int(v)) for v in (
-                buffer, channel, rng.integers(0, VALUE_MAX + 1), int(windowed),
+                buffer, channel, rng.integers(0, AMBIENT_MAX + 1), int(windowed),
                 rng.integers(0, 2), rng.integers(0, 2), int(last_frame))))
 
     for name, lines in (("config.txt", config_lines), ("values.txt", value_lines),
                         ("filtered.txt", filtered_lines), ("infos.txt", info_lines)):
         with open(os.path.join(args.outdir, name), "w", encoding="ascii") as handle:
             handle.write("\n".join(lines) + "\n")
-    assert saturated[0] > 0 and saturated[1] > 0
+    # The 40-bit range holds every sum of sixteen taps, so the full-scale frames must reach
+    # both ends of the sum exactly and never the clamp.
+    assert extremes == [16 * 127 * VALUE_MAX, -16 * 128 * VALUE_MAX], extremes
+    assert FILTERED_MIN < extremes[1] and extremes[0] < FILTERED_MAX
     print(f"model: {len(frames)} frames, {len(value_lines)} beats, {len(info_lines)} channels, "
-          f"{saturated[0]} bins saturated high and {saturated[1]} low, lfilter agrees")
+          f"filtered range {extremes[1]} to {extremes[0]}, lfilter agrees")
 
 
 if __name__ == "__main__":

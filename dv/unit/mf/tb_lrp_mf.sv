@@ -88,7 +88,7 @@ module tb_lrp_mf;
   task automatic read_beats(string name, bit filtered);
     int handle;
     int fields;
-    int v[10];
+    longint v[10];
     handle = open_vector(name);
     while (!$feof(
         handle
@@ -146,7 +146,7 @@ module tb_lrp_mf;
     int handle;
     int count;
     int fields;
-    int v[7];
+    longint v[7];
     handle = open_vector("config.txt");
     fields = $fscanf(handle, "%d", count);
     for (int f = 0; f < count; f++) begin
@@ -175,7 +175,7 @@ module tb_lrp_mf;
         item = '0;
         item.buffer = buffer_t'(v[0]);
         item.channel = channel_t'(v[1]);
-        item.ambient = value_t'(v[2]);
+        item.ambient = ambient_t'(v[2]);
         item.windowed = v[3][0];
         item.saturated = v[4][0];
         item.pileup_clamped = v[5][0];

@@ -10,9 +10,12 @@ from scipy import signal
 NUM_BINS = 1024
 SEGMENT_BINS = 512
 NUM_ECHOES = 4
-FILTERED_MIN = -(1 << 31)
-FILTERED_MAX = (1 << 31) - 1
-VALUE_MAX = (1 << 22) - 1
+FILTERED_MIN = -(1 << 39)
+FILTERED_MAX = (1 << 39) - 1
+VALUE_MAX = (1 << 26) - 1
+AMBIENT_MAX = (1 << 34) - 1
+ONE = 1 << 8  # one count in corrected and filtered values
+AMBIENT_ONE = 1 << 16  # one count per bin in the ambient level
 ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
 
 
@@ -20,8 +23,8 @@ def saturate(value):
     return max(FILTERED_MIN, min(FILTERED_MAX, value))
 
 
-def hex32(value):
-    return f"{value & 0xFFFFFFFF:08x}"
+def hex40(value):
+    return f"{value & 0xFFFFFFFFFF:010x}"
 
 
 def segments(windowed):
@@ -85,14 +88,14 @@ def channel_items(frame, channel, stats):
     a = channel["ambient"]
     background = a * sum_k
     variance = a * sum_k2
-    sigma = math.isqrt(variance << 4)
+    sigma = math.isqrt(variance << 16)
     limit = background + ((frame["k"] * sigma) >> 4)
-    background_out = saturate(background)
+    background_out = saturate(background >> 8)
 
     y = channel["y"]
     found = cross_check(y, channel["windowed"], frame["radius"], stats)
     ranked = sorted(found, key=lambda i: (-y[i], i))[:NUM_ECHOES]
-    echoes = [i for i in ranked if y[i] > limit]
+    echoes = [i for i in ranked if (y[i] << 8) > limit]
     stats["candidates"] += len(found)
     stats["echoes"] += len(echoes)
     stats["max_candidates"] = max(stats["max_candidates"], len(found))
@@ -107,10 +110,10 @@ def channel_items(frame, channel, stats):
     for kind, index, i, hood, count in items:
         if kind == ITEM_ECHO:
             fields = [kind, frame["buffer"], f"{channel['channel']:x}", index, i]
-            fields += [hex32(v) for v in hood]
+            fields += [hex40(v) for v in hood]
         else:
             fields = [kind, frame["buffer"], f"{channel['channel']:x}", 0, 0] + ["0"] * 5
-        fields += [hex32(background_out), f"{sigma:x}", int(channel["windowed"]),
+        fields += [hex40(background_out), f"{sigma:x}", int(channel["windowed"]),
                    int(channel["saturated"]), int(channel["pileup"]), count]
         lines.append(" ".join(str(f) if isinstance(f, int) else f for f in fields))
     return lines
@@ -132,16 +135,16 @@ def filtered_from_counts(counts, taps, windowed):
 
 def shape_realistic(rng, frame, windowed):
     rate = rng.uniform(0.2, 30.0)
-    counts = (rng.poisson(rate, NUM_BINS) << 4).astype(np.int64)
+    counts = (rng.poisson(rate, NUM_BINS) << 8).astype(np.int64)
     for _ in range(rng.integers(0, 7)):
         centre = rng.uniform(0, NUM_BINS)
         width = rng.uniform(0.6, 3.0)
         height = rng.uniform(5, 4000)
         bins = np.arange(NUM_BINS)
-        counts += (16 * height * np.exp(-0.5 * ((bins - centre) / width) ** 2)).astype(np.int64)
+        counts += (ONE * height * np.exp(-0.5 * ((bins - centre) / width) ** 2)).astype(np.int64)
     counts = np.minimum(counts, VALUE_MAX)
     taps = frame["taps"][: frame["length"]]
-    ambient = int(max(0, min(VALUE_MAX, round(rate * 16 + rng.normal(0, 4)))))
+    ambient = int(max(0, min(AMBIENT_MAX, round(rate * AMBIENT_ONE + rng.normal(0, 4 * 4096)))))
     return filtered_from_counts(counts, taps, windowed), ambient
 
 
@@ -154,7 +157,7 @@ def shape_two_close(rng, frame, windowed):
         y[base + 2] = level - int(rng.integers(1, 100))
         y[base - 1] = 0
         y[base + 3] = 0
-    return y, int(rng.integers(0, 30))
+    return y, int(rng.integers(0, 30 << 8))
 
 
 def shape_plateau(rng, frame, windowed):
@@ -166,7 +169,7 @@ def shape_plateau(rng, frame, windowed):
         for i in range(position, min(NUM_BINS, position + length)):
             y[i] = level
         position += length
-    return y, int(rng.integers(0, 30))
+    return y, int(rng.integers(0, 30 << 8))
 
 
 def shape_edges(rng, frame, windowed):
@@ -174,7 +177,7 @@ def shape_edges(rng, frame, windowed):
     for i, level in ((0, 9000), (1, 8000), (510, 7000), (511, 9500), (512, 9900), (513, 6000),
                      (1022, 8500), (1023, 9999), (2, 10), (509, 10), (514, 10), (1021, 10)):
         y[i] = level
-    return y, int(rng.integers(0, 30))
+    return y, int(rng.integers(0, 30 << 8))
 
 
 def shape_edges_inner(rng, frame, windowed):
@@ -184,16 +187,19 @@ def shape_edges_inner(rng, frame, windowed):
                      (512, 5000), (513, 9000), (514, 50), (1021, 60), (1022, 8500),
                      (1023, 8400)):
         y[i] = level
-    return y, int(rng.integers(0, 10))
+    return y, int(rng.integers(0, 10 << 8))
 
 
 def shape_at_threshold(rng, frame, windowed):
-    """Peaks just below, at and just above T for unit taps and k = 0, where T = a."""
-    level = int(rng.integers(1000, 1 << 21))
+    """Peaks just below, at and just above T for unit taps and k = 0, where T = a.
+
+    The ambient level is placed on a multiple of 256, one below it, or between two, so that
+    (y << 8) > T is tried on both sides of each rounding of T."""
+    level = int(rng.integers(1000, 1 << 25))
     y = [0] * NUM_BINS
     for position, value in ((100, level - 1), (300, level), (500, level + 1), (700, level + 2)):
         y[position] = value
-    return y, level
+    return y, (level << 8) + int(rng.choice([0, -1, 1, int(rng.integers(2, 256))]))
 
 
 def shape_pair_ties(rng, frame, windowed):
@@ -209,13 +215,13 @@ def shape_pair_ties(rng, frame, windowed):
 
 def shape_flat(rng, frame, windowed):
     level = int(rng.integers(5000, 50000))
-    return [level] * NUM_BINS, 1
+    return [level] * NUM_BINS, 1 << 8
 
 
 def shape_noisy_above(rng, frame, windowed):
     level = int(rng.integers(5000, 50000))
     y = [level + int(v) for v in rng.integers(-300, 300, NUM_BINS)]
-    return y, 1
+    return y, 1 << 8
 
 
 def shape_ties(rng, frame, windowed):
@@ -230,12 +236,12 @@ def shape_extremes(rng, frame, windowed):
     y = [int(v) for v in rng.integers(FILTERED_MIN, FILTERED_MAX, NUM_BINS, dtype=np.int64)]
     for i in rng.choice(NUM_BINS, 6, replace=False):
         y[int(i)] = int(rng.choice([FILTERED_MIN, FILTERED_MAX]))
-    return y, int(rng.choice([0, 1, VALUE_MAX, int(rng.integers(0, VALUE_MAX))]))
+    return y, int(rng.choice([0, 1, AMBIENT_MAX, int(rng.integers(0, AMBIENT_MAX))]))
 
 
 def shape_negative(rng, frame, windowed):
     y = [int(v) for v in rng.integers(-200000, -1000, NUM_BINS)]
-    return y, int(rng.integers(0, 5000))
+    return y, int(rng.integers(0, 5000 << 8))
 
 
 SHAPES = {
@@ -276,6 +282,7 @@ def make_frame(rng, index, plan):
         shape = plan["shapes"][number % len(plan["shapes"])]
         windowed = bool(rng.random() < 0.4) if "windowed" not in plan else plan["windowed"]
         y, ambient = SHAPES[shape](rng, frame, windowed)
+        assert 0 <= ambient <= AMBIENT_MAX and all(FILTERED_MIN <= v <= FILTERED_MAX for v in y)
         frame["channels"].append({
             "channel": (plan.get("first_channel", 0) + number) % 64,
             "windowed": windowed,
@@ -335,7 +342,7 @@ def main():
                                        f"{channel['channel']:x}", f"{group:x}",
                                        str(int(channel["windowed"])), str(int(group == 255)),
                                        str(int(group == 255 and last_frame))]
-                                      + [hex32(v) for v in values]))
+                                      + [hex40(v) for v in values]))
             expected.extend(channel_items(frame, channel, stats))
         for number, channel in enumerate(frame["channels"]):
             # Infos may come before or after the channel's own last beat, but never later than
@@ -350,7 +357,7 @@ def main():
                 int(channel["pileup"]), last_frame, release]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"],
                                                   f"{frame['channels'][-1]['channel']:x}", 0, 0]
-                                 + ["0"] * 5 + [hex32(saturate(0)), "0", 0, 0, 0, 0]))
+                                 + ["0"] * 5 + [hex40(saturate(0)), "0", 0, 0, 0, 0]))
 
     for name, lines in (("config.txt", configs), ("beats.txt", beats), ("infos.txt", infos),
                         ("expected.txt", expected)):

@@ -41,9 +41,12 @@ module tb_lrp_peak;
 
   // SQUARE ROOT
   // The root is checked by its defining bounds, r * r <= x < (r + 1) * (r + 1), exhaustively at
-  // 12 bits and on random and edge radicands at the 44 bits the threshold uses.
+  // 12 bits and on random and edge radicands at the 68 bits the threshold uses.
   localparam int unsigned SmallWidth = 12;
-  localparam int unsigned FullWidth = 44;
+  localparam int unsigned FullWidth = 68;
+  localparam int unsigned CheckWidth = 2 * FullWidth;
+
+  typedef logic [CheckWidth-1:0] wide_t;
 
   logic                    small_start;
   logic [  SmallWidth-1:0] small_radicand;
@@ -79,7 +82,7 @@ module tb_lrp_peak;
       .root_o    (full_root)
   );
 
-  task automatic check_root(longint unsigned radicand, longint unsigned root);
+  task automatic check_root(wide_t radicand, wide_t root);
     if (!(root * root <= radicand && (root + 1) * (root + 1) > radicand)) begin
       errors++;
       $error("square root of %0d is %0d", radicand, root);
@@ -88,7 +91,7 @@ module tb_lrp_peak;
   endtask
 
   initial begin
-    longint unsigned value;
+    wide_t value;
     small_start = 1'b0;
     full_start  = 1'b0;
     repeat (3) @(negedge clk);
@@ -100,23 +103,23 @@ module tb_lrp_peak;
       @(negedge clk);
       small_start = 1'b0;
       while (!small_done) @(negedge clk);
-      check_root(longint'(x), longint'(small_root));
+      check_root(wide_t'(x), wide_t'(small_root));
     end
     for (int n = 0; n < 3000; n++) begin
       unique case (n % 4)
-        0: value = {$urandom, $urandom};
-        1: value = longint'($urandom_range(0, 1 << 20)) ** 2;
-        2: value = longint'($urandom_range(1, 1 << 22)) ** 2 - 1;
-        default: value = (64'd1 << FullWidth) - 64'($urandom_range(0, 3));
+        0: value = wide_t'({$urandom, $urandom, $urandom}) >> (n % 37);
+        1: value = wide_t'({$urandom_range(0, 3), $urandom}) ** 2;
+        2: value = wide_t'({$urandom_range(0, 3), $urandom} + 1) ** 2 - 1;
+        default: value = (wide_t'(1) << FullWidth) - wide_t'($urandom_range(1, 4));
       endcase
-      value = value & ((64'd1 << FullWidth) - 1);
+      value = value & ((wide_t'(1) << FullWidth) - 1);
       @(negedge clk);
       full_start    = 1'b1;
       full_radicand = FullWidth'(value);
       @(negedge clk);
       full_start = 1'b0;
       while (!full_done) @(negedge clk);
-      check_root(value, longint'(full_root));
+      check_root(value, wide_t'(full_root));
     end
     roots_finished = 1'b1;
   end
@@ -129,13 +132,14 @@ module tb_lrp_peak;
   logic [7:0] config_taps[MaxFrames][16];
   int beat_frame[], beat_buffer[], beat_channel[], beat_group[];
   bit beat_windowed[], beat_last_channel[], beat_last_frame[];
-  logic [31:0] beat_values[][4];
+  filtered_t beat_values[][4];
   int info_frame[], info_buffer[], info_channel[], info_release[];
-  logic [31:0] info_ambient[];
+  ambient_t info_ambient[];
   bit info_windowed[], info_saturated[], info_pileup[], info_last_frame[];
   int exp_kind[], exp_buffer[], exp_channel[], exp_echo[], exp_bin[], exp_count[];
-  logic [31:0] exp_hood[][5];
-  logic [31:0] exp_background[], exp_sigma[];
+  filtered_t exp_hood[][5];
+  filtered_t exp_background[];
+  logic [SqrtWidth-1:0] exp_sigma[];
   bit exp_windowed[], exp_saturated[], exp_pileup[];
 
   function automatic int open_file(string name);
@@ -419,7 +423,7 @@ module tb_lrp_peak;
           info_valid          <= 1'b1;
           info.buffer         <= buffer_t'(info_buffer[next]);
           info.channel        <= channel_t'(info_channel[next]);
-          info.ambient        <= value_t'(info_ambient[next]);
+          info.ambient        <= info_ambient[next];
           info.windowed       <= info_windowed[next];
           info.saturated      <= info_saturated[next];
           info.pileup_clamped <= info_pileup[next];

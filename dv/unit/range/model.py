@@ -8,14 +8,16 @@ import numpy as np
 
 NUM_CHANNELS = 64
 SEGMENT_BINS = 512
-FILTERED_MIN = -(1 << 31)
-FILTERED_MAX = (1 << 31) - 1
+FILTERED_MIN = -(1 << 39)
+FILTERED_MAX = (1 << 39) - 1
+SIGMA_MAX = (1 << 35) - 1
 DISTANCE_MAX = (1 << 20) - 1
+POSITION_MAX = (1 << 14) - 1
 ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
 
 
-def hex32(value):
-    return f"{value & 0xFFFFFFFF:08x}"
+def hex40(value):
+    return f"{value & 0xFFFFFFFFFF:010x}"
 
 
 def round_half_away(value):
@@ -39,16 +41,18 @@ def point(frame, item):
     if item["windowed"]:
         window = item["bin"] // SEGMENT_BINS
         start = frame["starts"][item["channel"]][window]
-        distance = start * 64 + ((((p - SEGMENT_BINS * window) * 64) + delta + 32)
-                                 << frame["zoom_shift"]) + offset
+        raw = start * 64 + ((((p - SEGMENT_BINS * window) * 64) + delta + 32)
+                            << frame["zoom_shift"])
     else:
         window = 0
-        distance = (((p * 64) + delta + 32) << frame["bin_shift"]) + offset
+        raw = ((p * 64) + delta + 32) << frame["bin_shift"]
+    distance = raw + offset
     clamped = max(0, min(DISTANCE_MAX, distance))
+    position = max(0, min(POSITION_MAX, raw // 64))
     above = peak - background
-    intensity = min(65535, max(0, above) >> 4)
-    confidence = 255 if sigma == 0 else min(255, (8 * max(0, above)) // sigma)
-    return delta, distance, clamped, intensity, confidence, window
+    intensity = min(65535, max(0, above) >> 8)
+    confidence = 255 if sigma == 0 else min(255, (max(0, above) << 11) // sigma)
+    return delta, distance, clamped, intensity, confidence, window, position
 
 
 # ECHO SHAPES
@@ -60,11 +64,11 @@ def echo_parabola(rng, stats):
     """Samples of a parabola with its vertex at a known sub-bin position."""
     while True:
         offset = rng.uniform(-0.5, 0.5)
-        height = rng.uniform(2e3, 1e9)
+        height = rng.uniform(3e4, 1.6e10)
         curvature = height * rng.uniform(0.01, 0.3)
-        floor = int(rng.integers(-1000, 1000))
+        floor = int(rng.integers(-16000, 16000))
         hood = [int(round(height - curvature * (j - offset) ** 2)) + floor for j in range(-2, 3)]
-        background = floor - int(rng.integers(0, 1000))
+        background = floor - int(rng.integers(0, 16000))
         if valid_echo(hood, background):
             return hood, background, ("parabola", offset)
 
@@ -73,9 +77,9 @@ def echo_gaussian(rng, stats):
     """Samples of a Gaussian pulse, the usual centroid case."""
     while True:
         offset = rng.uniform(-0.5, 0.5)
-        height = rng.uniform(500, 1e8)
+        height = rng.uniform(8000, 1.6e9)
         width = rng.uniform(0.5, 2.5)
-        background = int(rng.integers(-5000, 50000))
+        background = int(rng.integers(-80000, 800000))
         hood = [int(round(height * np.exp(-0.5 * ((j - offset) / width) ** 2))) + background
                 for j in range(-2, 3)]
         if valid_echo(hood, background):
@@ -117,7 +121,7 @@ def echo_halfway(rng, stats):
     # With rise = n (65 + 2k) and fall = n (63 - 2k), 32 (rise - fall) / (rise + fall) is k + 1/2.
     k = int(rng.integers(-32, 32))
     n = int(rng.integers(1, 1 << 20))
-    peak = int(rng.integers(1 << 27, 1 << 30))
+    peak = int(rng.integers(1 << 31, 1 << 34))
     left = peak - n * (65 + 2 * k)
     right = peak - n * (63 - 2 * k)
     hood = [left - 5, left, peak, right, right - 5]
@@ -157,12 +161,12 @@ def make_frame(rng, index, plan):
                 bin_index = int(rng.integers(1, 511)) + SEGMENT_BINS * int(rng.integers(0, 2))
             else:
                 bin_index = int(rng.integers(1, 1023))
-            sigma = int(rng.choice([0, int(rng.integers(1, 1 << 22)), int(rng.integers(1, 64)),
-                                    int(rng.integers(0, 1 << 32, dtype=np.int64))]))
+            sigma = int(rng.choice([0, int(rng.integers(1, 1 << 26)), int(rng.integers(1, 64)),
+                                    int(rng.integers(0, SIGMA_MAX + 1, dtype=np.int64))]))
             if rng.random() < 0.25:
                 # Land the confidence on or next to its saturation point.
                 scale = int(rng.choice([255, 256, 257]))
-                sigma = max(1, 8 * (hood[2] - background) // scale)
+                sigma = max(1, min(SIGMA_MAX, ((hood[2] - background) << 11) // scale))
             echoes.append({"channel": channel, "echo": echo, "bin": bin_index, "hood": hood,
                            "background": background, "sigma": sigma, "windowed": windowed,
                            "truth": truth})
@@ -214,7 +218,8 @@ def main():
         plans = [{"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4}] * args.frames
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     configs, channel_lines, items, expected = [], [], [], []
-    stats = {"echoes": 0, "negative": 0, "saturated": 0, "worst_parabola": 0.0,
+    stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0,
+             "worst_parabola": 0.0,
              "worst_gaussian": 0.0, "deltas": set()}
     for frame in frames:
         configs.append(" ".join(str(frame[key]) for key in ("index", "buffer", "centre",
@@ -228,10 +233,12 @@ def main():
             flags = [int(channel["windowed"]), int(channel["saturated"]), int(channel["pileup"])]
             count = len(channel["echoes"])
             for echo in channel["echoes"]:
-                delta, raw, distance, intensity, confidence, window = point(frame, echo)
+                delta, raw, distance, intensity, confidence, window, position = point(frame,
+                                                                                      echo)
                 stats["echoes"] += 1
                 stats["negative"] += raw < 0
                 stats["saturated"] += raw > DISTANCE_MAX
+                stats["position_edges"] += position in (0, POSITION_MAX)
                 stats["deltas"].add(delta)
                 kind, truth = echo["truth"]
                 if kind == "parabola" and frame["interp"] == 0:
@@ -240,24 +247,25 @@ def main():
                 items.append(" ".join([str(frame["index"]), str(ITEM_ECHO), str(frame["buffer"]),
                                        f"{channel['channel']:x}", str(echo["echo"]),
                                        f"{echo['bin']:x}"]
-                                      + [hex32(v) for v in echo["hood"]]
-                                      + [hex32(echo["background"]), f"{echo['sigma']:x}"]
+                                      + [hex40(v) for v in echo["hood"]]
+                                      + [hex40(echo["background"]), f"{echo['sigma']:x}"]
                                       + [str(f) for f in flags] + [str(count)]))
                 expected.append(" ".join(str(v) for v in [
                     ITEM_ECHO, frame["buffer"], f"{channel['channel']:x}", echo["echo"],
-                    f"{distance:x}", f"{intensity:x}", f"{confidence:x}"] + flags[:1]
+                    f"{distance:x}", f"{position:x}", f"{intensity:x}", f"{confidence:x}"]
+                    + flags[:1]
                     + [window] + flags[1:] + [count]))
             items.append(" ".join([str(frame["index"]), str(ITEM_CHANNEL_END),
                                    str(frame["buffer"]), f"{channel['channel']:x}", "0", "0"]
                                   + ["0"] * 7 + [str(f) for f in flags] + [str(count)]))
             expected.append(" ".join(str(v) for v in [
-                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0]
+                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0, 0]
                 + flags[:1] + [0] + flags[1:] + [count]))
         last = frame["channels"][-1]["channel"]
         items.append(" ".join([str(frame["index"]), str(ITEM_FRAME_END), str(frame["buffer"]),
                                f"{last:x}", "0", "0"] + ["0"] * 7 + ["0", "0", "0", "0"]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"], f"{last:x}",
-                                                  0, 0, 0, 0, 0, 0, 0, 0, 0]))
+                                                  0, 0, 0, 0, 0, 0, 0, 0, 0, 0]))
 
     # A parabola sampled on integer bins gives its vertex back to within the rounding of the
     # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
@@ -270,7 +278,8 @@ def main():
     with open(os.path.join(args.out, "counts.txt"), "w") as handle:
         handle.write(f"{len(configs)} {len(items)} {len(expected)}\n")
     print(f"model: {len(frames)} frames, {stats['echoes']} echoes, {stats['negative']} negative "
-          f"and {stats['saturated']} saturating distances, delta from {min(stats['deltas'])} to "
+          f"and {stats['saturated']} saturating distances, {stats['position_edges']} positions on "
+          f"a clamp, delta from {min(stats['deltas'])} to "
           f"{max(stats['deltas'])}, parabolic vertex error at most "
           f"{stats['worst_parabola'] * 64:.3f}/64 bin")
 

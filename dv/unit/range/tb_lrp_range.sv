@@ -39,11 +39,12 @@ module tb_lrp_range;
   logic [OffsetWidth-1:0] config_offset[MaxFrames][NumChannels];
   int item_frame[], item_kind[], item_buffer[], item_channel[], item_echo[], item_bin[];
   int item_count[];
-  logic [31:0] item_hood[][5];
-  logic [31:0] item_background[], item_sigma[];
+  filtered_t item_hood[][5];
+  filtered_t item_background[];
+  logic [SqrtWidth-1:0] item_sigma[];
   bit item_windowed[], item_saturated[], item_pileup[];
   int exp_kind[], exp_buffer[], exp_channel[], exp_echo[], exp_count[];
-  logic [31:0] exp_distance[], exp_intensity[], exp_confidence[];
+  logic [31:0] exp_distance[], exp_position[], exp_intensity[], exp_confidence[];
   bit exp_windowed[], exp_window[], exp_saturated[], exp_pileup[];
 
   function automatic int open_file(string name);
@@ -134,6 +135,7 @@ module tb_lrp_range;
     exp_echo = new[num_expected];
     exp_count = new[num_expected];
     exp_distance = new[num_expected];
+    exp_position = new[num_expected];
     exp_intensity = new[num_expected];
     exp_confidence = new[num_expected];
     exp_windowed = new[num_expected];
@@ -144,12 +146,13 @@ module tb_lrp_range;
     for (int i = 0; i < num_expected; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %h %d %h %h %h %d %d %d %d %d",
+          "%d %d %h %d %h %h %h %h %d %d %d %d %d",
           exp_kind[i],
           exp_buffer[i],
           exp_channel[i],
           exp_echo[i],
           exp_distance[i],
+          exp_position[i],
           exp_intensity[i],
           exp_confidence[i],
           exp_windowed[i],
@@ -158,7 +161,7 @@ module tb_lrp_range;
           exp_pileup[i],
           exp_count[i]
       );
-      if (n != 12) $fatal(1, "bad expected.txt line %0d", i);
+      if (n != 13) $fatal(1, "bad expected.txt line %0d", i);
     end
     $fclose(fd);
   endtask
@@ -233,6 +236,9 @@ module tb_lrp_range;
         end
         if (32'(out_item.distance) != exp_distance[i]) begin
           fail($sformatf("distance %h, expected %h", out_item.distance, exp_distance[i]));
+        end
+        if (32'(out_item.position) != exp_position[i]) begin
+          fail($sformatf("position %h, expected %h", out_item.position, exp_position[i]));
         end
         if (32'(out_item.intensity) != exp_intensity[i]) begin
           fail($sformatf("intensity %h, expected %h", out_item.intensity, exp_intensity[i]));

@@ -9,6 +9,8 @@ NUM_CHANNELS = 64
 NUM_WINDOWS = 2
 SEGMENT_BINS = 512
 TICK_MAX = (1 << 14) - 1
+DISTANCE_MAX = (1 << 20) - 1
+OFFSET_MIN, OFFSET_MAX = -(1 << 15), (1 << 15) - 1
 ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
 
 
@@ -25,23 +27,24 @@ class Tracks:
         self.staged = [dict() for _ in range(2)]
 
     def stage_frame(self, buffer, frame_windows, channels):
-        """channels: per channel (windowed, echoes as (window, distance)), strongest first."""
+        """channels: per channel (windowed, echoes as (window, distance, position)), strongest
+        first."""
         staged = {}
         for channel, (windowed, echoes) in enumerate(channels):
             if not windowed:
                 if echoes:
                     for w in range(NUM_WINDOWS):
                         if w < len(echoes):
-                            staged[(channel, w)] = ("set", True, echoes[w][1] >> 6)
+                            staged[(channel, w)] = ("set", True, echoes[w][2])
                         else:
                             staged[(channel, w)] = ("set", False, 0)
                 continue
             for w in range(NUM_WINDOWS):
                 if not frame_windows[channel][w]:
                     continue
-                hits = [distance for window, distance in echoes if window == w]
+                hits = [position for window, _, position in echoes if window == w]
                 if hits:
-                    staged[(channel, w)] = ("set", True, hits[0] >> 6)
+                    staged[(channel, w)] = ("set", True, hits[0])
                 else:
                     staged[(channel, w)] = ("miss",)
         self.staged[buffer] = staged
@@ -80,7 +83,15 @@ def window_bits(frame_windows):
     return f"{bits:032x}"
 
 
-def make_frame(rng, tracks, kind):
+def echo_point(raw, offset):
+    """Reported distance and track position of an echo whose distance before the zero offset
+    and the clamp is raw, both in 1/64 tick."""
+    distance = max(0, min(DISTANCE_MAX, raw + offset))
+    position = max(0, min(TICK_MAX, raw // 64))
+    return distance, position
+
+
+def make_frame(rng, tracks, kind, offsets):
     """Window validity at the boundary and the channels' echoes."""
     if kind == "coarse":
         frame_windows = [[False] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
@@ -100,11 +111,17 @@ def make_frame(rng, tracks, kind):
                 window = int(rng.choice(valid))
             else:
                 window = 0
-            # Centres next to the lower clamp of every zoom shift are included.
+            # Centres next to the lower clamp of every zoom shift are included, and raw
+            # distances beyond both ends of the position range. A windowed echo mostly sits
+            # near its track, as a target that holds still.
             edge = ((256 << int(rng.integers(0, 4))) + int(rng.integers(-1, 2))) * 64
-            distance = int(rng.choice([int(rng.integers(0, 1 << 20)), 0, (1 << 20) - 1,
-                                       int(rng.integers(0, 4096)), edge]))
-            echoes.append((window, distance))
+            raw = int(rng.choice([int(rng.integers(0, 1 << 20)), 0, (1 << 20) - 1,
+                                  int(rng.integers(0, 4096)), edge,
+                                  -int(rng.integers(1, 1 << 16)),
+                                  int(rng.integers(1 << 20, 1 << 22))]))
+            if windowed and tracks.valid[channel][window] and rng.random() < 0.5:
+                raw = tracks.centre[channel][window] * 64 + int(rng.integers(-600, 600))
+            echoes.append((window, *echo_point(raw, offsets[channel])))
         channels.append((windowed, echoes))
     return frame_windows, channels
 
@@ -112,12 +129,12 @@ def make_frame(rng, tracks, kind):
 def frame_items(buffer, channels):
     items = []
     for channel, (windowed, echoes) in enumerate(channels):
-        for echo, (window, distance) in enumerate(echoes):
-            items.append(f"P {ITEM_ECHO} {buffer} {channel:x} {echo} {distance:x} {int(windowed)} "
-                         f"{window} {len(echoes)}")
-        items.append(f"P {ITEM_CHANNEL_END} {buffer} {channel:x} 0 0 {int(windowed)} 0 "
+        for echo, (window, distance, position) in enumerate(echoes):
+            items.append(f"P {ITEM_ECHO} {buffer} {channel:x} {echo} {distance:x} {position:x} "
+                         f"{int(windowed)} {window} {len(echoes)}")
+        items.append(f"P {ITEM_CHANNEL_END} {buffer} {channel:x} 0 0 0 {int(windowed)} 0 "
                      f"{len(echoes)}")
-    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0")
+    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0 0")
     return items
 
 
@@ -126,9 +143,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=40)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--offset", type=int, action="append",
+                        help="zero offset in 1/64 tick, given to the channels in turn "
+                             "(random per channel when absent)")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
+    if args.offset:
+        if not all(OFFSET_MIN <= o <= OFFSET_MAX for o in args.offset):
+            raise SystemExit("model: offset outside the 16-bit field")
+        offsets = [args.offset[c % len(args.offset)] for c in range(NUM_CHANNELS)]
+    else:
+        offsets = [int(o) for o in rng.integers(OFFSET_MIN, OFFSET_MAX + 1, NUM_CHANNELS)]
 
     tracks = Tracks()
     steps = []
@@ -174,7 +200,7 @@ def main():
         buffer = number % 2
         limit = int(rng.choice([0, 1, 2, 15, int(rng.integers(0, 16))]))
         limits[buffer] = limit
-        frame_windows, channels = make_frame(rng, tracks, kind)
+        frame_windows, channels = make_frame(rng, tracks, kind, offsets)
         steps.append(f"B {buffer} {limit:x} {window_bits(frame_windows)}")
         tracks.stage_frame(buffer, frame_windows, channels)
         items = frame_items(buffer, channels)

@@ -91,26 +91,28 @@ module tb_lrp_zoom;
   endtask
 
   task automatic drive_point(string line);
-    int kind, buffer, channel, echo, distance, windowed, window, count, n;
+    int kind, buffer, channel, echo, distance, position, windowed, window, count, n;
     n = $sscanf(
         line,
-        "P %d %d %h %d %h %d %d %d",
+        "P %d %d %h %d %h %h %d %d %d",
         kind,
         buffer,
         channel,
         echo,
         distance,
+        position,
         windowed,
         window,
         count
     );
-    if (n != 8) $fatal(1, "bad point step: %s", line);
+    if (n != 9) $fatal(1, "bad point step: %s", line);
     point            = '0;
     point.kind       = item_e'(kind);
     point.buffer     = buffer_t'(buffer);
     point.channel    = channel_t'(channel);
     point.echo       = echo_t'(echo);
     point.distance   = distance_t'(distance);
+    point.position   = tick_t'(position);
     point.windowed   = windowed[0];
     point.window     = window[0];
     point.echo_count = 3'(count);
