@@ -2,7 +2,7 @@ lrp_divider
 ===========
 
 ``lrp_divider`` is an unsigned restoring divider that retires one quotient bit per cycle.
-``lrp_bgest`` and ``lrp_range`` each have one instance.
+``lrp_bgest`` has one instance (44-bit dividend, 16-bit divisor) and ``lrp_range`` two.
 
 .. list-table::
    :header-rows: 1
