@@ -69,6 +69,9 @@ module lrp_peak_detect
   end
 
   // COMPARE
+  // The next group is read without its valid. A group is only evaluated with a beat at the
+  // input or as the last of its segment, whose right context is flagged outside, so the valid
+  // stays off the compare path.
   filtered_t [ WindowCount-1:0]                  window;
   logic      [ WindowCount-1:0]                  window_outside;
   logic      [             2:0]                  radius;
@@ -79,7 +82,7 @@ module lrp_peak_detect
     for (int k = 0; k < BinsPerGroup; k++) begin
       window[k]                        = previous_q[k];
       window[BinsPerGroup+k]           = current_q.values[k];
-      window[2*BinsPerGroup+k]         = (beat_valid_i && !current_last) ? beat_i.values[k] : '0;
+      window[2*BinsPerGroup+k]         = beat_i.values[k];
       window_outside[k]                = current_first;
       window_outside[BinsPerGroup+k]   = 1'b0;
       window_outside[2*BinsPerGroup+k] = current_last;

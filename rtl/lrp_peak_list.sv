@@ -38,10 +38,34 @@ module lrp_peak_list
   localparam int unsigned PeakIndex = NeighbourCount / 2;
 
   // FILLING LIST
-  logic           [    NumEchoes-1:0]                     entry_valid_q;
-  bin_t           [    NumEchoes-1:0]                     entry_bin_q;
-  neighbourhood_t [    NumEchoes-1:0]                     entry_values_q;
-  logic           [    NumEchoes-1:0][NeighbourCount-1:0] entry_outside_q;
+  logic           [NumEchoes-1:0]                     entry_valid_q;
+  bin_t           [NumEchoes-1:0]                     entry_bin_q;
+  neighbourhood_t [NumEchoes-1:0]                     entry_values_q;
+  logic           [NumEchoes-1:0][NeighbourCount-1:0] entry_outside_q;
+
+  // SPLIT COMPARE
+  // The merge is a one-cycle loop, so each 40-bit compare is written as four 10-bit parts that
+  // resolve side by side. Synthesis otherwise builds one ripple chain of 40 bits inside the loop.
+  localparam int unsigned NumParts = 4;
+  localparam int unsigned PartBits = FilteredWidth / NumParts;
+
+  function automatic logic value_above(filtered_t value, filtered_t other, logic or_equal);
+    logic [NumParts-1:0] part_above;
+    logic [NumParts-1:0] part_equal;
+    logic                above;
+    for (int part = 0; part < NumParts; part++) begin
+      part_above[part] = value[part*PartBits+:PartBits] > other[part*PartBits+:PartBits];
+      part_equal[part] = value[part*PartBits+:PartBits] == other[part*PartBits+:PartBits];
+    end
+    // The top part carries the sign
+    part_above[NumParts-1] = $signed(value[FilteredWidth-1-:PartBits]) >
+        $signed(other[FilteredWidth-1-:PartBits]);
+    above = or_equal;
+    for (int part = 0; part < NumParts; part++) begin
+      above = part_above[part] || (part_equal[part] && above);
+    end
+    return above;
+  endfunction
 
   // MERGE
   // Candidates arrive in ascending bin order, so a new candidate ties in favour of every listed
@@ -77,12 +101,12 @@ module lrp_peak_list
       for (int e = 0; e < NumEchoes; e++) begin
         beats_entry[c][e] = candidate_valid_i[c] &&
             (!entry_valid_q[e] ||
-             $signed(candidate_values_i[c][PeakIndex]) > $signed(entry_values_q[e][PeakIndex]));
+             value_above(candidate_values_i[c][PeakIndex], entry_values_q[e][PeakIndex], 1'b0));
       end
     end
     first_beats_second = candidate_valid_i[0] &&
         (!candidate_valid_i[1] ||
-         $signed(candidate_values_i[0][PeakIndex]) >= $signed(candidate_values_i[1][PeakIndex]));
+         value_above(candidate_values_i[0][PeakIndex], candidate_values_i[1][PeakIndex], 1'b1));
 
     // Listed entries keep their order, so each one's new rank is its slot plus the candidates
     // above it. A candidate's rank counts the listed entries and the other candidate above it.

@@ -46,6 +46,9 @@ module lrp_peak_threshold
   localparam int unsigned CarryShift = ThresholdFracBits - ValueFracBits;  // T to y scale
   localparam int unsigned LevelWidth = LimitWidth - CarryShift;  // signed, floor(T / 256)
   localparam int unsigned StepWidth = $clog2(MultiplierWidth + 1);
+  localparam int unsigned ScaleProductWidth = ThresholdWidth + RootWidth;
+  localparam int unsigned LimitLowBits = LimitWidth / 2;
+  localparam int unsigned LimitHighBits = LimitWidth - LimitLowBits;
 
   typedef enum logic [3:0] {
     StateIdle,
@@ -55,6 +58,7 @@ module lrp_peak_threshold
     StateSign,
     StateRoot,
     StateScale,
+    StateLimitLow,
     StateLimit,
     StateCompare,
     StateEmit,
@@ -62,34 +66,38 @@ module lrp_peak_threshold
     StateFrameEnd
   } state_e;
 
-  state_e                              state_q;
-  logic          [  TapIndexWidth-1:0] tap_index_q;
-  logic          [      StepWidth-1:0] step_q;
-  logic signed   [    TapSumWidth-1:0] tap_sum_q;
-  logic          [ SquareSumWidth-1:0] square_sum_q;
+  state_e                                state_q;
+  logic          [    TapIndexWidth-1:0] tap_index_q;
+  logic          [        StepWidth-1:0] step_q;
+  logic signed   [      TapSumWidth-1:0] tap_sum_q;
+  logic          [   SquareSumWidth-1:0] square_sum_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  channel_info_t                       info_q;  // buffer and channel are checked on arrival only
+  channel_info_t                         info_q;  // buffer and channel are checked on arrival only
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [   ProductWidth-1:0] background_product_q;
-  logic          [   ProductWidth-1:0] variance_product_q;
-  logic signed   [BackgroundWidth-1:0] background_q;
-  logic                                root_started_q;
-  logic          [      RootWidth-1:0] sigma_q;
-  logic          [    ScaledWidth-1:0] scaled_q;
-  logic signed   [     LimitWidth-1:0] limit_q;
-  logic          [                2:0] echo_count_q;
-  echo_t                               echo_index_q;
-  logic                                out_valid_q;
-  echo_item_t                          out_q;
+  logic          [     ProductWidth-1:0] background_product_q;
+  logic          [     ProductWidth-1:0] variance_product_q;
+  logic signed   [  BackgroundWidth-1:0] background_q;
+  logic                                  root_started_q;
+  logic          [        RootWidth-1:0] sigma_q;
+  logic          [   ThresholdWidth-1:0] k_q;  // LSB first while scaling
+  logic          [      TapSumWidth-1:0] background_multiplier_q;  // |sum_k|, LSB first
+  logic          [   SquareSumWidth-1:0] variance_multiplier_q;  // sum_k2, LSB first
+  logic          [ScaleProductWidth-1:0] scale_product_q;
+  logic          [       LimitLowBits:0] limit_low_q;  // low half of T and its carry
+  logic signed   [       LimitWidth-1:0] limit_q;
+  logic          [                  2:0] echo_count_q;
+  echo_t                                 echo_index_q;
+  logic                                  out_valid_q;
+  echo_item_t                            out_q;
 
   // KERNEL SUMS
   // Only the kernel and the threshold factor are read from the snapshot.
   /* verilator lint_off UNUSEDSIGNAL */
-  snapshot_t                           snapshot;
+  snapshot_t                             snapshot;
   /* verilator lint_on UNUSEDSIGNAL */
-  tap_t                                tap;
-  logic signed   [    SquareWidth-1:0] square;
-  logic                                tap_used;
+  tap_t                                  tap;
+  logic signed   [      SquareWidth-1:0] square;
+  logic                                  tap_used;
 
   assign snapshot = snapshots_i[held_buffer_i];
   assign tap      = snapshot.kernel_taps[tap_index_q];
@@ -99,19 +107,14 @@ module lrp_peak_threshold
   // SERIAL MULTIPLY
   // a * sum_k and a * sum_k2 retire one multiplier bit per cycle, so each step adds only the
   // 34-bit ambient level into the top of a right-shifting product.
-  // Padded to every value of the step count, so no read passes the end.
-  logic [(1 << StepWidth)-1:0] background_multiplier;
-  logic [(1 << StepWidth)-1:0] variance_multiplier;
-  logic [      AmbientWidth:0] background_partial;
-  logic [      AmbientWidth:0] variance_partial;
+  logic [AmbientWidth:0] background_partial;
+  logic [AmbientWidth:0] variance_partial;
 
   always_comb begin
-    background_multiplier = (1 << StepWidth)'(tap_sum_q < 0 ? TapSumWidth'(-tap_sum_q) : tap_sum_q);
-    variance_multiplier = (1 << StepWidth)'(square_sum_q);
     background_partial = {1'b0, background_product_q[ProductWidth-1-:AmbientWidth]}
-        + (background_multiplier[step_q] ? {1'b0, info_q.ambient} : '0);
+        + (background_multiplier_q[0] ? {1'b0, info_q.ambient} : '0);
     variance_partial = {1'b0, variance_product_q[ProductWidth-1-:AmbientWidth]}
-        + (variance_multiplier[step_q] ? {1'b0, info_q.ambient} : '0);
+        + (variance_multiplier_q[0] ? {1'b0, info_q.ambient} : '0);
   end
 
   // SQUARE ROOT
@@ -162,9 +165,21 @@ module lrp_peak_threshold
   end
 
   // THRESHOLD SCALE
-  logic [ThresholdWidth+RootWidth-1:0] k_sigma;
+  // k * sigma retires one bit of k per cycle in the same way, and T = B + ((k * sigma) >> 4)
+  // is added in two halves on consecutive cycles.
+  logic        [      RootWidth:0] scale_partial;
+  logic        [  ScaledWidth-1:0] scaled;
+  logic signed [   LimitWidth-1:0] background_wide;
+  logic        [   LimitWidth-1:0] scaled_wide;
+  logic        [LimitHighBits-1:0] limit_high;
 
-  assign k_sigma = snapshot.profile.threshold_k * sigma_q;
+  assign scale_partial = {1'b0, scale_product_q[ScaleProductWidth-1-:RootWidth]}
+      + (k_q[0] ? {1'b0, sigma_q} : '0);
+  assign scaled = ScaledWidth'(scale_product_q >> KFracBits);
+  assign background_wide = LimitWidth'(background_q);
+  assign scaled_wide = LimitWidth'(scaled);
+  assign limit_high = background_wide[LimitWidth-1-:LimitHighBits]
+      + scaled_wide[LimitWidth-1-:LimitHighBits] + LimitHighBits'(limit_low_q[LimitLowBits]);
 
   // SATURATED BACKGROUND
   // Bc = B >> 8 carries the eight fraction bits of y.
@@ -220,23 +235,27 @@ module lrp_peak_threshold
   // SEQUENCE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q              <= StateIdle;
-      tap_index_q          <= '0;
-      step_q               <= '0;
-      tap_sum_q            <= '0;
-      square_sum_q         <= '0;
-      info_q               <= '0;
-      background_product_q <= '0;
-      variance_product_q   <= '0;
-      background_q         <= '0;
-      root_started_q       <= 1'b0;
-      sigma_q              <= '0;
-      scaled_q             <= '0;
-      limit_q              <= '0;
-      echo_count_q         <= '0;
-      echo_index_q         <= '0;
-      out_valid_q          <= 1'b0;
-      out_q                <= '0;
+      state_q                 <= StateIdle;
+      tap_index_q             <= '0;
+      step_q                  <= '0;
+      tap_sum_q               <= '0;
+      square_sum_q            <= '0;
+      info_q                  <= '0;
+      background_product_q    <= '0;
+      variance_product_q      <= '0;
+      background_q            <= '0;
+      root_started_q          <= 1'b0;
+      sigma_q                 <= '0;
+      k_q                     <= '0;
+      background_multiplier_q <= '0;
+      variance_multiplier_q   <= '0;
+      scale_product_q         <= '0;
+      limit_low_q             <= '0;
+      limit_q                 <= '0;
+      echo_count_q            <= '0;
+      echo_index_q            <= '0;
+      out_valid_q             <= 1'b0;
+      out_q                   <= '0;
     end else begin
       if (out_valid_q && out_ready_i) begin
         out_valid_q <= 1'b0;
@@ -265,18 +284,22 @@ module lrp_peak_threshold
 
         StateWaitInfo: begin
           if (info_valid_i) begin
-            state_q              <= StateMultiply;
-            info_q               <= info_i;
-            step_q               <= '0;
-            background_product_q <= '0;
-            variance_product_q   <= '0;
+            state_q                 <= StateMultiply;
+            info_q                  <= info_i;
+            step_q                  <= '0;
+            background_multiplier_q <= tap_sum_q < 0 ? -tap_sum_q : tap_sum_q;
+            variance_multiplier_q   <= square_sum_q;
+            background_product_q    <= '0;
+            variance_product_q      <= '0;
           end
         end
 
         StateMultiply: begin
           background_product_q <= {background_partial, background_product_q[MultiplierWidth-1:1]};
-          variance_product_q   <= {variance_partial, variance_product_q[MultiplierWidth-1:1]};
-          step_q               <= step_q + 1'b1;
+          variance_product_q <= {variance_partial, variance_product_q[MultiplierWidth-1:1]};
+          background_multiplier_q <= background_multiplier_q >> 1;
+          variance_multiplier_q <= variance_multiplier_q >> 1;
+          step_q <= step_q + 1'b1;
           if (step_q == StepWidth'(MultiplierWidth - 1)) begin
             state_q <= StateSign;
           end
@@ -291,19 +314,32 @@ module lrp_peak_threshold
 
         StateRoot: begin
           root_started_q <= 1'b1;
+          k_q            <= snapshot.profile.threshold_k;
           if (root_done) begin
-            sigma_q <= root;
-            state_q <= StateScale;
+            sigma_q         <= root;
+            scale_product_q <= '0;
+            step_q          <= '0;
+            state_q         <= StateScale;
           end
         end
 
         StateScale: begin
-          scaled_q <= ScaledWidth'(k_sigma >> KFracBits);
-          state_q  <= StateLimit;
+          scale_product_q <= {scale_partial, scale_product_q[ThresholdWidth-1:1]};
+          k_q             <= k_q >> 1;
+          step_q          <= step_q + 1'b1;
+          if (step_q == StepWidth'(ThresholdWidth - 1)) begin
+            state_q <= StateLimitLow;
+          end
+        end
+
+        StateLimitLow: begin
+          limit_low_q <= (LimitLowBits + 1)'(background_wide[LimitLowBits-1:0])
+              + (LimitLowBits + 1)'(scaled_wide[LimitLowBits-1:0]);
+          state_q <= StateLimit;
         end
 
         StateLimit: begin
-          limit_q <= LimitWidth'(background_q) + LimitWidth'(scaled_q);
+          limit_q <= {limit_high, limit_low_q[LimitLowBits-1:0]};
           state_q <= StateCompare;
         end
 

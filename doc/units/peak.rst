@@ -38,7 +38,9 @@ no part in the comparisons and are flagged.
 
 - Stage 1 forms the eight comparisons of each bin (strictly greater on the left, greater or
   equal on the right), masked by the radius and the segment, and keeps bins i-2 to i+5 of the
-  window.
+  window. The next group is taken from the input without its valid, which keeps the valid off
+  the compare path. A group is evaluated only with a beat at the input or as the last group of
+  its segment, whose right context is flagged outside.
 - Stage 2 drops the first and last bin of the segment and selects the lowest and the highest
   candidate of the group. Two candidates are never adjacent, so a group has at most two.
 - Stage 3 is the list insertion.
@@ -51,7 +53,9 @@ The list holds up to four entries sorted by y descending, each with its neighbou
 so a new candidate never beats a listed entry of equal y, and the lower of a pair beats the higher
 on equal y. Each of the six items (four entries, two candidates) gets its rank from these
 comparisons, and slot s takes the valid item of rank s. The merge is a loop of one cycle, made of
-nine 32-bit comparisons, a 3-bit rank sum and a six-way select.
+nine 40-bit comparisons, a 3-bit rank sum and a six-way select. Each comparison is written as two
+20-bit halves that resolve side by side, because synthesis otherwise builds one ripple chain of
+40 bits inside the loop.
 
 At channel end the merged list moves to the held copy and the filling list clears. The held copy
 is released when the channel's last item has been loaded into the output register.
@@ -75,34 +79,40 @@ Threshold and emission
      - waits for ``info_valid_i``, which may come before or after the channel's last beat
    * - products
      - 19
-     - ``a * |sum_k|`` and ``a * sum_k2``, one multiplier bit per cycle, 23-bit adds
+     - ``a * |sum_k|`` and ``a * sum_k2``, one multiplier bit per cycle, 35-bit adds
    * - sign
      - 1
-     - exact B in 35 bits
+     - exact B in 47 bits
    * - square root
-     - 24
-     - ``sigma = floor(sqrt(V << 4))``, radicand of 44 bits
+     - 36
+     - ``sigma = floor(sqrt(V << 16))``, radicand of 68 bits, root of 34 bits
+   * - scale
+     - 8
+     - ``k * sigma``, one bit of k per cycle, 35-bit adds
    * - threshold
      - 2
-     - ``(k * sigma) >> 4``, then T in 37 bits
+     - T in 49 bits, added as two halves with the carry registered between them
    * - compare
      - 1
-     - ``y > T`` for the four entries, exact in 37 bits
+     - ``(y << 8) > T`` for the four entries, as ``y > floor(T / 256)`` in 41 bits
    * - emission
      - 2 to 6
      - echoes strongest first, ``ItemChannelEnd``, and ``ItemFrameEnd`` when the info says so
 
-A channel takes about 70 cycles from its held copy to its last item when the info and the
-output are ready, against 256 cycles per channel of input.
+A channel takes about 90 cycles from its held copy to its last item when the info and the
+output are ready, against 256 cycles per channel of input. Because ``y << 8`` is a multiple of
+256, ``(y << 8) > T`` holds exactly when ``y > floor(T / 256)``, so the compare needs only the
+arithmetic shift of T and 41 bits.
 
 Rules we fixed
 --------------
 
 These points are open in the interface specification, and we settled them as follows.
 
-- B is exact for the threshold. The ``background`` field of the item is B saturated to the
-  32-bit filtered range, and the same saturated B replaces neighbours outside the segment.
-  B leaves the 32-bit range only for ambient levels near the top of the UQ18.4 range.
+- B is exact for the threshold. The ``background`` field of the item is ``Bc = B >> 8``
+  saturated to the 40-bit filtered range, and the same Bc replaces neighbours outside the
+  segment. With a 34-bit ambient level and ``|sum_k|`` at most 2,048, Bc stays below 2^37, so
+  the saturation is built but never acts.
 - Echo items carry the channel's echo count in ``echo_count``, and ``ItemChannelEnd`` carries
   B, sigma and the channel flags as well.
 - ``ItemFrameEnd`` carries the buffer and the channel of the frame's last channel. Its other
@@ -146,9 +156,10 @@ larger radii are left to the rule. Filtered values of the realistic channels com
    * - ties
      - equal peaks in different groups and two equal peaks inside one group
    * - threshold edge
-     - peaks at T - 1, T, T + 1 and T + 2
+     - peaks at T - 1, T, T + 1 and T + 2 counts of y, with T on, one below and between
+       multiples of 256
    * - extremes
-     - full 32-bit values, negative taps, ambient at the top of its range, k of 0 and 255
+     - full 40-bit values, negative taps, ambient at the top of its range, k of 0 and 255
    * - realistic
      - Poisson ambient with Gaussian returns, filtered with the frame's kernel
 
@@ -160,4 +171,4 @@ full rates, each info follows its channel's last beat and the input must never s
 
 Two more ``lrp_isqrt`` instances in the testbench check the root by its bounds
 (``r * r <= x < (r + 1) * (r + 1)``), for every radicand at 12 bits and for 3,000 random, square
-and near-maximum radicands at 44 bits.
+and near-maximum radicands at 68 bits.

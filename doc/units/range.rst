@@ -1,8 +1,8 @@
 lrp_range
 =========
 
-``lrp_range`` turns each echo item into a point item with distance, intensity and confidence,
-and passes channel and frame ends through in order. It is one in-order pipeline of twelve
+``lrp_range`` turns each echo item into a point item with distance, track position, intensity
+and confidence, and passes channel and frame ends through in order. It is one in-order pipeline of twelve
 stages. Every item takes every stage, and only the divide stage holds an echo for more than one
 cycle.
 
@@ -18,7 +18,7 @@ Pipeline
      - input register
    * - difference
      - ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]``, the weights
-       ``w[j] = max(y[i+j] - B, 0)``, ``p = i - C - 512 w``
+       ``w[j] = max(y[i+j] - Bc, 0)``, ``p = i - C - 512 w``
    * - partial
      - parabolic numerator and divisor, centroid partial sums, intensity
    * - centroid
@@ -39,7 +39,9 @@ Pipeline
    * - base and scale
      - ``(p * 64 + delta + 32) << shift``, window origin ``start_w * 64``, zero offset
    * - distance
-     - sum and clamp to 0 to ``2^20 - 1``, output register
+     - the sum r before the zero offset and the sum with it, side by side, then the distance
+       clamp to 0 to ``2^20 - 1`` and the track position ``floor(r / 64)`` clamped to 0 to
+       16,383, output register
 
 A stage loads when it is empty or its item moves on. The ready chain runs back from
 ``out_ready_i`` through every stage to ``in_ready_o`` as plain gates, with no valid in it.
@@ -59,18 +61,21 @@ Two ``lrp_divider`` instances run side by side on each echo.
    * - delta
      - ``|32 (y[i+1] - y[i-1])|`` or ``|64 sum(j w[j])|``
      - ``2 y[i] - y[i-1] - y[i+1]`` or ``sum(w[j])``
-     - 40 / 35
+     - 48 / 43
    * - confidence
-     - ``8 max(y[i] - B, 0)``
+     - ``max(y[i] - Bc, 0) << 11``
      - sigma
-     - 35 / 32
+     - 51 / 35
 
 Each start comes one cycle after the echo enters the divide stage, so the stage behind has
 already captured the previous echo's results. When sigma is 0 the confidence divider is not
-started and the confidence is 255. An echo takes 43 cycles in the divide stage. With the input
-and output always ready, 128 channels of four echoes took 22,158 cycles in the testbench, which
-is 173 cycles per channel against the 256 cycles of a channel's readout. One pair of dividers is
-therefore enough.
+started and the confidence is 255. An echo takes 53 cycles in the divide stage, set by the
+51-bit confidence dividend. With the input and output always ready, 128 channels of four echoes
+took 27,514 cycles in the testbench (``range_rate``), which is 214 cycles per channel against the
+256 cycles of a channel's readout. One pair of dividers is therefore enough, with 16% to spare.
+
+The track position is the distance before the zero offset, so a zoom track follows the raw tick
+time on which the ingress places windows (see the interface specification, Zoom tracks).
 
 Rules we fixed
 --------------
@@ -81,8 +86,9 @@ Rules we fixed
 - The window of an echo is bit 9 of its bin on a windowed channel and 0 on a coarse one.
 - ``ItemChannelEnd`` and ``ItemFrameEnd`` keep the kind, buffer, channel, echo count and channel
   flags. Their distance, intensity and confidence are 0.
-- Intensity and confidence use ``max(y[i] - B, 0)``, so a B above the peak (possible only when
-  B is saturated) gives 0 and not a negative value.
+- Intensity and confidence use ``max(y[i] - Bc, 0)``, so a Bc above the peak gives 0 and not a
+  negative value.
+- Channel and frame ends carry a track position of 0.
 
 Assertions
 ----------
@@ -96,9 +102,10 @@ Tests
 ``dv/unit/range/model.py`` writes echo items and the expected point items from the exact
 rational formulas (``fractions.Fraction``, round half away from zero). The cases are parabolas
 with their vertex at random sub-bin positions, Gaussian returns for the centroid, neighbourhoods
-at the 32-bit limits, echoes beside a segment end with neighbours at B, parabolic deltas that fall
-exactly on a half, confidences next to 255, and zero offsets chosen so that distances land on
--1, 0, 1 and on both sides of ``2^20 - 1``. The model also checks that the parabolic delta of a
+at the 40-bit limits, echoes beside a segment end with neighbours at Bc, parabolic deltas that
+fall exactly on a half, confidences next to 255, sigma up to the 35-bit maximum, and zero
+offsets chosen so that distances land on -1, 0, 1 and on both sides of ``2^20 - 1``. Track
+positions are checked on every echo, including positions on both clamps. The model also checks that the parabolic delta of a
 sampled parabola is within 1.5/64 bin of its true vertex.
 
 The testbench drives items and the output ready at random rates, changes each buffer's

@@ -36,8 +36,9 @@ current channel and clears it at the channel end.
      - coarse channel
      - windowed channel
    * - ``ItemEcho``
-     - echo 0 or 1 stages a set of that track with ``distance >> 6``
-     - the first echo in a window that is valid in the frame stages a set of that track
+     - echo 0 or 1 stages a set of that track with its track position
+     - the first echo in a window that is valid in the frame stages a set of that track with
+       its track position
    * - ``ItemChannelEnd``
      - with at least one echo, each track without an echo stages a set to invalid
      - each window valid in the frame without a hit stages a miss
@@ -72,6 +73,9 @@ Rules we fixed
 - A zoom frame's channel without a valid window is a coarse channel and acquires tracks.
 - Only the first two echoes of a coarse channel are used, so a coarse channel with one echo
   invalidates its track 1.
+- A centre is the item's ``position`` field, which ``lrp_range`` computes before the zero offset.
+  The reported distance includes the offset and is never read here, so a channel's calibration
+  does not move its windows.
 
 Assertions
 ----------
@@ -91,3 +95,25 @@ again, and random MANUAL frames. Each frame completes in the middle of the next 
 so the testbench checks that staged updates reach the windows only at completion. Centres and
 range ends are placed on both sides of both clamps. The testbench idles at random and puts a
 completion and an item of the other buffer into one cycle.
+
+Each echo carries a distance that includes a zero offset and a position that does not, and the
+model centres tracks on the position only. The default cases draw a random offset per channel.
+Four more cases give every channel the same offset, +300 and -300 ticks and the two ends of the
+16-bit field, and about half of their windowed echoes sit near the track, as a target that holds
+still.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - zero offset of every channel
+   * - ``zoom``, ``zoom_pairs``
+     - random per channel
+   * - ``zoom_offset_plus300``
+     - +19,200 (+300 ticks)
+   * - ``zoom_offset_minus300``
+     - -19,200 (-300 ticks)
+   * - ``zoom_offset_min``
+     - -32,768
+   * - ``zoom_offset_max``
+     - 32,767
