@@ -17,6 +17,7 @@ LATENCY_LIMIT = 20000
 RANGE_LIMIT = 1 / 64
 AGREEMENT_LIMIT = 0.99
 RANGE_PEAKS_MIN = 2000
+ZOOM_HOLD_FRAMES = 10  # AUTO frames whose windows must hold every return
 
 
 class Log:
@@ -623,10 +624,33 @@ def check_coverage(replay, log, case):
                 fell_back |= windowed_before - now
                 windowed_before |= now
         log.expect(bool(fell_back), "no channel lost its windows and fell back to coarse binning")
+    if "zoom_tracks_hold" in needs:
+        check_zoom_hold(epochs, log, case)
     if "saturation" in needs:
         log.expect(any(f.sat_lost for e in epochs for f in e.frames), "no bin saturated")
     if "reset" in needs:
         log.expect(len(epochs) >= 2, "no reset seen")
+
+
+def check_zoom_hold(epochs, log, case):
+    """Every AUTO frame from the third on has, on every channel with returns, a valid window over each
+    return. Frame k reflects frames up to k - 2, so frames 0 and 1 run with no track."""
+    delays = {int(channel): row for channel, row in case.get("zoom_targets", {}).items()}
+    judged = 0
+    for epoch in epochs:
+        for frame in epoch.frames:
+            if not frame.observed or not frame.zoom or frame.profile.manual or frame.number < 2:
+                continue
+            judged += 1
+            span = 512 << frame.profile.zoom_shift
+            for channel, row in delays.items():
+                windows = frame.snapshot.windows[channel]
+                for delay in row:
+                    log.expect(any(valid and start <= delay < start + span for valid, start in windows),
+                               f"frame {frame.number} channel {channel}: no window holds the return at "
+                               f"{delay:.0f} ticks, windows {windows}")
+    log.expect(bool(delays) and judged >= ZOOM_HOLD_FRAMES,
+               f"{judged} AUTO frames judged for held windows, need {ZOOM_HOLD_FRAMES}")
 
 
 def main(argv):

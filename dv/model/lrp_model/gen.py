@@ -74,6 +74,7 @@ class CaseBuilder:
         self.targets = []
         self.range_modes = []
         self.scene_labels = {}  # frame number -> scene label, a mode of its own in the range targets
+        self.zoom_targets = {}  # channel -> return delays in ticks that AUTO windows must hold
         self.cover = []
         self.trailers = 0
         self.notes = []
@@ -214,6 +215,7 @@ class CaseBuilder:
                        "marker_delay": self.plusargs["marker_delay"], "plusargs": self.plusargs,
                        "targets": self.targets, "range_modes": self.range_modes,
                        "scene_labels": {str(frame): label for frame, label in self.scene_labels.items()},
+                       "zoom_targets": {str(channel): row for channel, row in self.zoom_targets.items()},
                        "cover": self.cover, "notes": self.notes,
                        "generated_by": "lrp_model.gen"}
         with open(os.path.join(out_dir, "case.json"), "w") as handle:

@@ -1,10 +1,11 @@
+import dataclasses
 import os
 import shutil
 
 import pytest
 
 import fake_bench
-from lrp_model import check, gen
+from lrp_model import check, gen, zoom
 
 
 @pytest.fixture(scope="module")
@@ -56,3 +57,31 @@ def test_missing_writes_log_fails(ideal_case, tmp_path):
     shutil.copytree(ideal_case, target)
     os.remove(os.path.join(target, "obs", "writes.txt"))
     assert run_check(target) == 1
+
+
+@pytest.fixture(scope="module")
+def offsets_case(tmp_path_factory):
+    folder = str(tmp_path_factory.mktemp("cases") / "zoom_offsets")
+    gen.generate("zoom_offsets", folder)
+    fake_bench.run(folder)
+    return folder
+
+
+def test_zoom_offsets_hold_their_windows(offsets_case):
+    assert run_check(offsets_case) == 0
+
+
+def test_tracks_moved_by_the_offset_lose_their_windows(offsets_case, monkeypatch, capsys):
+    # the earlier rule centred a track on the reported distance, zero offset included
+    def shifted(echo):
+        return min(max(echo.distance >> 6, 0), 16383)
+
+    original = zoom.Tracks.apply
+
+    def apply(self, snapshot, echoes, windowed):
+        moved = [dataclasses.replace(echo, track=shifted(echo)) for echo in echoes]
+        original(self, snapshot, moved, windowed)
+
+    monkeypatch.setattr(zoom.Tracks, "apply", apply)
+    assert run_check(offsets_case) == 1
+    assert "no window holds the return" in capsys.readouterr().out
