@@ -574,9 +574,17 @@ a radius of 1.
 
 - Parabolic: ``delta = round(32 * (y[i+1] - y[i-1]) / (2 y[i] - y[i-1] - y[i+1]))``. The
   divisor is positive at a candidate.
-- Centroid: with ``w[j] = max(y[i+j] - Bc, 0)`` for j from -2 to 2,
-  ``delta = round(64 * sum(j * w[j]) / sum(w[j]))``. The divisor is positive because ``y[i] << 8
-  > T >= B`` when k and sigma are not negative, so ``y[i] > Bc``.
+- Centroid: with ``w[j] = max(y[i+j] - Bc, 0)`` for j from -2 to 2, the outer weights are
+  limited by the drop on the far side of the peak, ``u[-2] = min(w[-2], 16 (y[i] - y[i+1]))`` and
+  ``u[2] = min(w[2], 16 (y[i] - y[i-1]))``, and ``u[j] = w[j]`` for j from -1 to 1. Then
+  ``delta = round(64 * sum(j * u[j]) / sum(u[j]))``. The divisor is positive because ``y[i] << 8
+  > T >= B`` when k and sigma are not negative, so ``u[0] = w[0] > 0``.
+
+The limits keep the centroid continuous where two bins tie for the peak. When ``y[i+1]`` equals
+``y[i]``, ``u[-2]`` is 0 from bin i, and from bin i + 1 the weight two bins to its right is 0,
+so both bins give the window ``y[i-1] .. y[i+2]`` as long as the other drops exceed 1/16 of the
+outer weights. A tie broken the other way by rounding then moves the result by a small amount
+only.
 
 Distance, intensity and confidence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

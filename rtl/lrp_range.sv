@@ -34,6 +34,7 @@ module lrp_range
   localparam int unsigned ScaledWidth = BaseWidth + MaxShift;
   localparam int unsigned TotalWidth = ScaledWidth + 2;
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
+  localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
   localparam int unsigned PeakIndex = NeighbourCount / 2;
 
@@ -41,6 +42,7 @@ module lrp_range
   typedef enum int unsigned {
     StageAccept,
     StageDifference,
+    StageLimit,
     StagePartial,
     StageCentroid,
     StageSelect,
@@ -197,6 +199,8 @@ module lrp_range
   accept_stage_t                                  accept_q;
   difference_stage_t                              difference_q;
   difference_stage_t                              difference_d;
+  difference_stage_t                              limit_q;
+  difference_stage_t                              limit_d;
   partial_stage_t                                 partial_q;
   partial_stage_t                                 partial_d;
   centroid_stage_t                                centroid_q;
@@ -289,6 +293,9 @@ module lrp_range
     end
     if (load[StageDifference]) begin
       difference_q <= difference_d;
+    end
+    if (load[StageLimit]) begin
+      limit_q <= limit_d;
     end
     if (load[StagePartial]) begin
       partial_q <= partial_d;
@@ -423,26 +430,46 @@ module lrp_range
     end
   end
 
+  // OUTER WEIGHT LIMITS
+  // w[-2] is held to 16 (y[i] - y[i+1]) and w[2] to 16 (y[i] - y[i-1]). At a tie of y[i] and
+  // y[i+1] either bin then sees the window y[i-1] .. y[i+2], so the centroid does not move when
+  // the tie is broken the other way.
+  function automatic weight_t limited(weight_t weight, difference_t drop);
+    logic signed [DiffWidth+LimitShift-1:0] scaled;
+    scaled = (DiffWidth + LimitShift)'(drop) <<< LimitShift;
+    if (scaled < 0) begin
+      return '0;
+    end else if (scaled < (DiffWidth + LimitShift)'({1'b0, weight})) begin
+      return WeightWidth'(scaled);
+    end
+    return weight;
+  endfunction
+
+  always_comb begin
+    limit_d = difference_q;
+    limit_d.weight[PeakIndex-2] = limited(difference_q.weight[PeakIndex-2], difference_q.fall);
+    limit_d.weight[PeakIndex+2] = limited(difference_q.weight[PeakIndex+2], difference_q.rise);
+  end
+
   // PARTIAL SUMS
   always_comb begin
     weight_t peak_weight;
-    peak_weight = difference_q.weight[PeakIndex];
-    partial_d.item = difference_q.item;
-    partial_d.interp = difference_q.interp;
-    partial_d.sigma = difference_q.sigma;
-    partial_d.local_bin = difference_q.local_bin;
+    peak_weight = limit_q.weight[PeakIndex];
+    partial_d.item = limit_q.item;
+    partial_d.interp = limit_q.interp;
+    partial_d.sigma = limit_q.sigma;
+    partial_d.local_bin = limit_q.local_bin;
     partial_d.peak_weight = peak_weight;
-    partial_d.numerator = NumeratorWidth'(difference_q.slope) <<< ParabolicScale;
-    partial_d.denominator = DeltaDivisorWidth'(difference_q.rise) +
-        DeltaDivisorWidth'(difference_q.fall);
-    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+1]})
-        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-1]});
-    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+2]})
-        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-2]});
-    partial_d.weight_low = (WeightWidth + 1)'(difference_q.weight[PeakIndex-2])
-        + (WeightWidth + 1)'(difference_q.weight[PeakIndex-1]);
-    partial_d.weight_high = (WeightWidth + 1)'(difference_q.weight[PeakIndex+1])
-        + (WeightWidth + 1)'(difference_q.weight[PeakIndex+2]);
+    partial_d.numerator = NumeratorWidth'(limit_q.slope) <<< ParabolicScale;
+    partial_d.denominator = DeltaDivisorWidth'(limit_q.rise) + DeltaDivisorWidth'(limit_q.fall);
+    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+1]})
+        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-1]});
+    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+2]})
+        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-2]});
+    partial_d.weight_low = (WeightWidth + 1)'(limit_q.weight[PeakIndex-2])
+        + (WeightWidth + 1)'(limit_q.weight[PeakIndex-1]);
+    partial_d.weight_high = (WeightWidth + 1)'(limit_q.weight[PeakIndex+1])
+        + (WeightWidth + 1)'(limit_q.weight[PeakIndex+2]);
     partial_d.intensity = (peak_weight >> ValueFracBits) > WeightWidth'(CountMax)
         ? IntensityWidth'(CountMax) : IntensityWidth'(peak_weight >> ValueFracBits);
   end

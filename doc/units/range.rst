@@ -2,7 +2,7 @@ lrp_range
 =========
 
 ``lrp_range`` turns each echo item into a point item with distance, track position, intensity
-and confidence, and passes channel and frame ends through in order. It is one in-order pipeline of twelve
+and confidence, and passes channel and frame ends through in order. It is one in-order pipeline of thirteen
 stages. Every item takes every stage, and only the divide stage holds an echo for more than one
 cycle.
 
@@ -19,6 +19,8 @@ Pipeline
    * - difference
      - ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]``, the weights
        ``w[j] = max(y[i+j] - Bc, 0)``, ``p = i - C - 512 w``
+   * - limit
+     - outer centroid weights held to 16 times the drop on the far side of the peak
    * - partial
      - parabolic numerator and divisor, centroid partial sums, intensity
    * - centroid
@@ -112,3 +114,39 @@ The testbench drives items and the output ready at random rates, changes each bu
 snapshot between frames, and resets the unit in traffic with ``+reset_cycle``. With
 ``+rate_check`` and full rates it measures the cycles per channel of four echoes and fails above
 256.
+
+``dv/unit/range/accuracy.py`` (test ``range_accuracy_model``) runs the unit models of pile-up
+correction, filter, threshold, peak search and ranging on 1,024 channels of scenes like the
+top-level range case (21 shots, three targets of 8 ticks r.m.s., ambient of 0.002 per tick, a
+dead time of 16 bins), and the float64 formulas of the interface specification on the same
+histograms. Echoes within one bin of each other are paired. The test fails when the 99.9th
+percentile of the range error exceeds 1/64 bin in any of the four cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - method
+     - pile-up correction
+     - 99.9th percentile (bin)
+     - largest (bin)
+   * - parabolic
+     - off
+     - 0.00754
+     - 0.00756
+   * - centroid
+     - off
+     - 0.00780
+     - 0.00781
+   * - parabolic
+     - on
+     - 0.00782
+     - 0.00784
+   * - centroid
+     - on
+     - 0.00789
+     - 0.01033
+
+With correction on, 35 of the 3,918 echoes have their peak one bin away from the float64 peak.
+The ones we inspected were exact ties, which the float64 sums break either way by their own
+rounding. Without the limits on the outer centroid weights the same scenes gave 0.650 bin for
+the centroid with correction.

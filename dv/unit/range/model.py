@@ -12,6 +12,7 @@ FILTERED_MIN = -(1 << 39)
 FILTERED_MAX = (1 << 39) - 1
 SIGMA_MAX = (1 << 35) - 1
 DISTANCE_MAX = (1 << 20) - 1
+LIMIT_SCALE = 16  # outer centroid weights at most 16 drops of the peak
 POSITION_MAX = (1 << 14) - 1
 ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
 
@@ -34,6 +35,8 @@ def point(frame, item):
                                          2 * peak - hood[1] - hood[3]))
     else:
         weights = [max(v - background, 0) for v in hood]
+        weights[0] = min(weights[0], LIMIT_SCALE * (peak - hood[3]))
+        weights[4] = min(weights[4], LIMIT_SCALE * (peak - hood[1]))
         delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)),
                                          sum(weights)))
     p = item["bin"] - frame["centre"]
@@ -53,6 +56,14 @@ def point(frame, item):
     intensity = min(65535, max(0, above) >> 8)
     confidence = 255 if sigma == 0 else min(255, (max(0, above) << 11) // sigma)
     return delta, distance, clamped, intensity, confidence, window, position
+
+
+def limit_acts(item):
+    """True when an outer centroid weight is cut by its limit."""
+    hood, background = item["hood"], item["background"]
+    peak = hood[2]
+    return (max(hood[0] - background, 0) > LIMIT_SCALE * (peak - hood[3])
+            or max(hood[4] - background, 0) > LIMIT_SCALE * (peak - hood[1]))
 
 
 # ECHO SHAPES
@@ -128,7 +139,22 @@ def echo_halfway(rng, stats):
     return hood, left - 100, ("halfway", None)
 
 
-SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway]
+def echo_tie(rng, stats):
+    """A Gaussian whose peak ties or nearly ties one neighbour, so one outer weight is limited."""
+    hood, background, _ = echo_gaussian(rng, stats)
+    drop = int(rng.choice([0, 1, int(rng.integers(2, 1 << 12))]))
+    if rng.random() < 0.5:
+        # Tie on the right: w[-2] is limited by 16 (y[i] - y[i+1]).
+        hood[3] = hood[2] - drop
+    else:
+        # Near tie on the left: w[2] is limited by 16 (y[i] - y[i-1]).
+        hood[1] = hood[2] - max(1, drop)
+    if valid_echo(hood, background):
+        return hood, background, ("tie", None)
+    return echo_tie(rng, stats)
+
+
+SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway, echo_tie]
 
 
 def make_frame(rng, index, plan):
@@ -192,10 +218,11 @@ PLANS = [
     {"shapes": [1], "interp": 1, "echoes": 4},
     {"shapes": [4], "interp": 0},
     {"shapes": [2, 3], "interp": 1},
+    {"shapes": [5], "interp": 1, "echoes": 4},
     {"shapes": [2, 3], "interp": 0},
     {"shapes": [0, 1], "bin": 1, "centre": 15, "offset": -(1 << 15), "windowed": False},
     {"shapes": [0, 1], "bin": 1022, "bin_shift": 7, "offset": (1 << 15) - 1, "windowed": False},
-    {"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4},
+    {"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 0,
      "bin": 300, "centre": 0, "targets": [-1, 0, 1]},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 4,
@@ -213,12 +240,12 @@ def main():
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4]}] * max(0, args.frames - len(PLANS))
+    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5]}] * max(0, args.frames - len(PLANS))
     if args.full:
-        plans = [{"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4}] * args.frames
+        plans = [{"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4}] * args.frames
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     configs, channel_lines, items, expected = [], [], [], []
-    stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0,
+    stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0, "limited": 0,
              "worst_parabola": 0.0,
              "worst_gaussian": 0.0, "deltas": set()}
     for frame in frames:
@@ -240,6 +267,7 @@ def main():
                 stats["saturated"] += raw > DISTANCE_MAX
                 stats["position_edges"] += position in (0, POSITION_MAX)
                 stats["deltas"].add(delta)
+                stats["limited"] += frame["interp"] == 1 and limit_acts(echo)
                 kind, truth = echo["truth"]
                 if kind == "parabola" and frame["interp"] == 0:
                     stats["worst_parabola"] = max(stats["worst_parabola"],
@@ -269,6 +297,8 @@ def main():
 
     # A parabola sampled on integer bins gives its vertex back to within the rounding of the
     # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
+    if any(frame["interp"] == 1 for frame in frames) and not stats["limited"]:
+        raise SystemExit("model: no centroid had a limited outer weight")
     if stats["worst_parabola"] > 1.5 / 64:
         raise SystemExit(f"model: parabolic delta off by {stats['worst_parabola'] * 64:.2f}/64")
     for name, lines in (("config.txt", configs), ("channels.txt", channel_lines),
@@ -279,7 +309,7 @@ def main():
         handle.write(f"{len(configs)} {len(items)} {len(expected)}\n")
     print(f"model: {len(frames)} frames, {stats['echoes']} echoes, {stats['negative']} negative "
           f"and {stats['saturated']} saturating distances, {stats['position_edges']} positions on "
-          f"a clamp, delta from {min(stats['deltas'])} to "
+          f"a clamp, {stats['limited']} centroids with a limited outer weight, delta from {min(stats['deltas'])} to "
           f"{max(stats['deltas'])}, parabolic vertex error at most "
           f"{stats['worst_parabola'] * 64:.3f}/64 bin")
 
