@@ -58,6 +58,8 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window):
         values = [y[j] if low <= j < high else background for j in range(i - 2, i + 3)]
         if profile.centroid:
             weights = np.maximum(np.array(values) - background, 0.0)
+            weights[0] = min(weights[0], 16 * (values[2] - values[3]))
+            weights[4] = min(weights[4], 16 * (values[2] - values[1]))
             delta = float(np.dot(np.arange(-2, 3), weights) / weights.sum())
         else:
             delta = 0.5 * (values[3] - values[1]) / (2 * values[2] - values[1] - values[3])

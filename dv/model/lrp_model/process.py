@@ -154,6 +154,9 @@ def interpolate(values, background, centroid):
     if not centroid:
         return round_half_away(Fraction(32 * (yp1 - ym1), 2 * y0 - ym1 - yp1))
     weights = [max(v - background, 0) for v in values]
+    # outer weights limited by the drop on the far side, so a tie for the peak keeps one window
+    weights[0] = min(weights[0], 16 * (y0 - yp1))
+    weights[4] = min(weights[4], 16 * (y0 - ym1))
     return round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)), sum(weights)))
 
 

@@ -1,5 +1,6 @@
 import math
 from dataclasses import replace
+from fractions import Fraction
 
 import numpy as np
 import pytest
@@ -181,6 +182,15 @@ def test_interpolation():
     assert interpolate([0, 10, 20, 15, 0], 0, False) == 11  # round(160 / 15)
     assert interpolate([0, 5, 10, 5, 0], 0, True) == 0
     assert interpolate([0, 0, 10, 10, 10], 0, True) == 64  # centroid is not limited to half a bin
+    # a tie on the right limits the weight two bins left to 16 times a drop of 0
+    assert interpolate([6, 0, 10, 10, 10], 0, True) == 64
+    assert interpolate([0, 2, 10, 9, 8], 0, True) == round_half_away(Fraction(64 * (-2 + 9 + 2 * 8), 2 + 10 + 9 + 8))
+    assert interpolate([10, 2, 10, 9, 8], 0, True) == round_half_away(Fraction(64 * (-2 * 10 - 2 + 9 + 2 * 8),
+                                                                               10 + 2 + 10 + 9 + 8))
+    # the plateau gives nearly the same result from either bin of the tie
+    left = interpolate([4, 8, 10, 10, 7], 0, True)
+    right = interpolate([8, 10, 10, 7, 3], 0, True) + 64
+    assert abs(left - right) <= 1
 
 
 def test_distance_coarse_and_windowed():

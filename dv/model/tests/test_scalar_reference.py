@@ -76,6 +76,8 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
         n = [y[j] if low <= j < high else bc for j in range(i - 2, i + 3)]
         if profile.centroid:
             wts = [max(v - bc, 0) for v in n]
+            wts[0] = min(wts[0], 16 * (n[2] - n[3]))
+            wts[4] = min(wts[4], 16 * (n[2] - n[1]))
             delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), wts)), sum(wts)))
         else:
             delta = round_half_away(Fraction(32 * (n[3] - n[1]), 2 * n[2] - n[1] - n[3]))
