@@ -435,14 +435,9 @@ module lrp_range
   // y[i+1] either bin then sees the window y[i-1] .. y[i+2], so the centroid does not move when
   // the tie is broken the other way.
   function automatic weight_t limited(weight_t weight, difference_t drop);
-    logic signed [DiffWidth+LimitShift-1:0] scaled;
-    scaled = (DiffWidth + LimitShift)'(drop) <<< LimitShift;
-    if (scaled < 0) begin
-      return '0;
-    end else if (scaled < (DiffWidth + LimitShift)'({1'b0, weight})) begin
-      return WeightWidth'(scaled);
-    end
-    return weight;
+    logic [DiffWidth+LimitShift-1:0] scaled;
+    scaled = (DiffWidth + LimitShift)'($unsigned(drop)) << LimitShift;
+    return scaled < (DiffWidth + LimitShift)'(weight) ? WeightWidth'(scaled) : weight;
   endfunction
 
   always_comb begin
@@ -636,6 +631,12 @@ module lrp_range
               clk_i, rst_ni)
   `LRP_ASSERT(OutStableUntilAccepted,
               out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i, rst_ni)
+  // A candidate is above its left neighbour and not below its right one, so neither drop is
+  // negative.
+  `LRP_ASSERT(
+      DropsNotNegative,
+      valid_q[StageDifference] && difference_q.item.kind == ItemEcho |-> difference_q.rise > 0 && difference_q.fall >= 0,
+      clk_i, rst_ni)
   `LRP_ASSERT(DivisorPositive, delta_start |-> divide_q.denominator != '0, clk_i, rst_ni)
   `LRP_ASSERT(
       DeltaWithinRange,

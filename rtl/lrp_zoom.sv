@@ -177,8 +177,11 @@ module lrp_zoom
   end
 
   // AUTO WINDOWS
+  // Each track compares its centre with two shared bounds instead of clamping centre - half,
+  // which keeps the subtract and the compares side by side on this port-to-port path.
   logic signed [SignedTickWidth-1:0] half_width;
   logic signed [SignedTickWidth-1:0] last_start;
+  logic signed [SignedTickWidth-1:0] last_centre;
 
   always_comb begin
     half_width = SignedTickWidth'(HalfWindowTicks) <<< next_profile_i.zoom_shift;
@@ -186,17 +189,21 @@ module lrp_zoom
     if (last_start < 0) begin
       last_start = '0;
     end
+    last_centre = last_start + half_width;
     for (int c = 0; c < NumChannels; c++) begin
       for (int w = 0; w < NumWindows; w++) begin
-        logic signed [SignedTickWidth-1:0] start;
-        start = SignedTickWidth'(track_centre_q[c][w]) - half_width;
-        if (start < 0) begin
+        logic signed [SignedTickWidth-1:0] centre_wide;
+        tick_t                             start;
+        centre_wide = SignedTickWidth'(track_centre_q[c][w]);
+        if (centre_wide < half_width) begin
           start = '0;
-        end else if (start > last_start) begin
-          start = last_start;
+        end else if (centre_wide > last_centre) begin
+          start = tick_t'(last_start);
+        end else begin
+          start = tick_t'(centre_wide - half_width);
         end
         auto_windows_o[c][w].valid = track_valid_q[c][w];
-        auto_windows_o[c][w].start = tick_t'(start);
+        auto_windows_o[c][w].start = start;
       end
     end
   end
