@@ -516,14 +516,15 @@ class RangeTally:
 
 
 def channel_modes(frame, channel, labels):
-    """Modes a channel of a frame counts toward: method, binning and scene label."""
+    """Modes a channel of a frame counts toward: method, binning, scene label, and label by binning."""
     profile = frame.profile
     windowed = is_windowed(frame.snapshot, channel)
     method = "pileup" if profile.pileup_enable and not windowed else "plain"
-    modes = [method + ("_centroid" if profile.centroid else "_parabolic"), "zoom" if windowed else "coarse"]
+    binning = "zoom" if windowed else "coarse"
+    modes = [method + ("_centroid" if profile.centroid else "_parabolic"), binning]
     label = labels.get(str(frame.number))
     if label:
-        modes.append(label)
+        modes += [label, f"{label}_{binning}"]
     return modes
 
 

@@ -13,7 +13,7 @@ HIGH = 1.0  # counts per coarse bin per frame
 
 def build(case):
     case.targets = ["range", "drops"]
-    case.range_modes = ["ambient_high"]
+    case.range_modes = ["ambient_high", "ambient_high_coarse", "ambient_high_zoom"]
     # twice the shots and the longer shot window, so that the ambient fits the four TDC lanes
     timing = dict(shots=42, **LONG_SHOT)
     coarse = coarse_profile(**timing)

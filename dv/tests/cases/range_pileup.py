@@ -11,7 +11,7 @@ SEED = "range_pileup_parabolic_and_centroid"
 
 def build(case):
     case.targets = ["range", "drops"]
-    case.range_modes = ["pileup_parabolic", "pileup_centroid"]
+    case.range_modes = ["pileup_parabolic", "pileup_centroid", "coarse"]
     parabolic = pileup(coarse_profile())
     centroid = pileup(coarse_profile(centroid=1))
     rate = tick_rate(NORMAL, 1 << parabolic.bin_shift, parabolic.shots)

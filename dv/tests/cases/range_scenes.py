@@ -8,6 +8,7 @@ ZOOM_KERNEL = [1, 2, 3, 4, 5, 4, 3, 2, 1]
 ZOOM_SHIFT = 1
 WINDOW_TICKS = 512 << ZOOM_SHIFT
 FRAMES_PER_MODE = 12
+NIGHT_FRAMES_PER_BINNING = 18  # fewer echoes per channel at night
 NORMAL = 0.1  # counts per bin per frame
 
 
@@ -86,7 +87,7 @@ def interleaved(case, profile_a, profile_b, scene_a, scene_b, label=None, frames
 def night(case, counts_per_bin, label):
     """Coarse and zoom frames in turn at one ambient level per bin of the frame's own binning."""
     case.targets = ["range", "drops"]
-    case.range_modes = [label]
+    case.range_modes = [label, f"{label}_coarse", f"{label}_zoom"]
     coarse = coarse_profile()
     zoom = zoom_profile()
     # fewer returns than echo slots, so that ambient peaks near the threshold fill the rest
@@ -94,7 +95,8 @@ def night(case, counts_per_bin, label):
     scene_coarse = Scene(ambient=tick_rate(counts_per_bin, 1 << coarse.bin_shift, coarse.shots),
                          targets=coarse_targets(case.rng, count=2))
     scene_zoom = Scene(ambient=tick_rate(counts_per_bin, 1 << ZOOM_SHIFT, zoom.shots), targets=zoom_targets)
-    interleaved(case, coarse, zoom, scene_coarse, scene_zoom, label=label, windows=windows)
+    interleaved(case, coarse, zoom, scene_coarse, scene_zoom, label=label, frames=2 * NIGHT_FRAMES_PER_BINNING,
+                windows=windows)
 
 
 def pileup(profile):
