@@ -85,3 +85,26 @@ def test_tracks_moved_by_the_offset_lose_their_windows(offsets_case, monkeypatch
     monkeypatch.setattr(zoom.Tracks, "apply", apply)
     assert run_check(offsets_case) == 1
     assert "no window holds the return" in capsys.readouterr().out
+
+
+def test_a_named_mode_without_peaks_misses():
+    log = check.Log("empty")
+    lines = check.measure_range([], log, {"range_modes": ["zoom"]})
+    assert "TARGET zoom_peaks_measured 0 2000 MISS" in lines
+    assert any(line.startswith("TARGET zoom_range_error_p99.9_bins nan") and line.endswith("MISS") for line in lines)
+    assert len(log.failures) == 3
+
+
+def test_channel_modes_follow_binning_and_label():
+    from lrp_model.gen import base_profile
+    from lrp_model.process import Snapshot
+    windows = (((1, 100), (0, 0)),) + (((0, 0), (0, 0)),) * 63
+    profile = base_profile(pileup_enable=1, dead_time=4, centroid=1, zoom=1, manual=1)
+    snapshot = Snapshot(cfg_id=1, profile=profile, zoom=True, profile_b=False, frame_number=3, dump=False,
+                        taps=[1], centre=0, offsets=(0,) * 64, windows=windows)
+    frame = type("Frame", (), {"profile": profile, "snapshot": snapshot, "number": 3})()
+    labels = {"3": "ambient_0.01"}
+    assert check.channel_modes(frame, 0, labels) == ["plain_centroid", "zoom", "ambient_0.01", "ambient_0.01_zoom"]
+    assert check.channel_modes(frame, 1, labels) == ["pileup_centroid", "coarse", "ambient_0.01",
+                                                     "ambient_0.01_coarse"]
+    assert check.channel_modes(frame, 1, {}) == ["pileup_centroid", "coarse"]
