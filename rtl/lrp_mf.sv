@@ -165,34 +165,15 @@ module lrp_mf
     end
   end
 
-  // STAGE 7: SATURATION
-  // Sixteen 8-bit taps on 26-bit values stay inside the 40-bit range, so the clamp is only
-  // built when the sum is wider than the output.
+  // STAGE 7: SIGN EXTENSION
+  // Sixteen 8-bit taps on 26-bit values stay within -2**37 and 2**37, so the saturation to 40
+  // bits never acts and the sum is only sign-extended.
   filtered_t [BinsPerGroup-1:0] filtered_7_q;
 
-  if (SumWidth > FilteredWidth) begin : gen_saturate
-    localparam sum_t FilteredMax = sum_t'((65'sd1 <<< (FilteredWidth - 1)) - 1);
-    localparam sum_t FilteredMin = -sum_t'(65'sd1 <<< (FilteredWidth - 1));
-
-    always_ff @(posedge clk_i) begin
-      if (advance) begin
-        for (int lane = 0; lane < BinsPerGroup; lane++) begin
-          if (sums_6_q[lane] > FilteredMax) begin
-            filtered_7_q[lane] <= FilteredMax[FilteredWidth-1:0];
-          end else if (sums_6_q[lane] < FilteredMin) begin
-            filtered_7_q[lane] <= FilteredMin[FilteredWidth-1:0];
-          end else begin
-            filtered_7_q[lane] <= sums_6_q[lane][FilteredWidth-1:0];
-          end
-        end
-      end
-    end
-  end else begin : gen_extend
-    always_ff @(posedge clk_i) begin
-      if (advance) begin
-        for (int lane = 0; lane < BinsPerGroup; lane++) begin
-          filtered_7_q[lane] <= FilteredWidth'(sums_6_q[lane]);
-        end
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        filtered_7_q[lane] <= FilteredWidth'(sums_6_q[lane]);
       end
     end
   end
@@ -303,6 +284,7 @@ module lrp_mf
   end
 
   `LRP_ASSERT_INIT(HistoryCoversKernel, HistoryBins >= MaxTaps - 1)
+  `LRP_ASSERT_INIT(SumFitsFiltered, SumWidth <= FilteredWidth)
   logic next_group;
 
   assign next_group = in_i.group == last_group_q + 1'b1 && in_i.channel == last_channel_q;

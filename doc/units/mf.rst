@@ -30,8 +30,8 @@ A segment starts at group 0, and at group 128 when the beat's ``windowed`` flag 
 window then holds zeros before the group, which gives the zero history of ``lfilter``.
 
 The sum of sixteen 8-bit taps on 26-bit values lies within -2^37 and 2^37, so it never reaches
-the 40-bit saturation of the interface specification. Stage 7 builds the clamp only when the sum
-is wider than the output, and with the present widths it is a plain register.
+the 40-bit saturation of the interface specification. Stage 7 only sign-extends the 39-bit sum,
+and an elaboration check fails if a change of widths ever makes the sum wider than the output.
 
 Flow control
 ------------
