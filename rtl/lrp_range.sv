@@ -20,11 +20,11 @@ module lrp_range
 
   // WIDTHS
   localparam int unsigned DiffWidth = FilteredWidth + 1;  // difference of two filtered values
-  localparam int unsigned WeightWidth = FilteredWidth;  // max(y - B, 0) is below 2**32
+  localparam int unsigned WeightWidth = FilteredWidth;  // max(y - Bc, 0) is below 2**40
   localparam int unsigned DeltaDividendWidth = WeightWidth + 2 + SubBinFracBits;
   localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;  // five weights
   localparam int unsigned NumeratorWidth = DeltaDividendWidth + 1;  // signed
-  localparam int unsigned ConfidenceFracBits = 3;
+  localparam int unsigned ConfidenceFracBits = 11;  // 1/8 sigma on a sigma with 16 fraction bits
   localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits;
   localparam int unsigned ConfidenceDivisorWidth = SqrtWidth;
   localparam int unsigned DeltaWidth = SubBinFracBits + 4;  // signed, -128 to 128 plus offset
@@ -34,6 +34,7 @@ module lrp_range
   localparam int unsigned ScaledWidth = BaseWidth + MaxShift;
   localparam int unsigned TotalWidth = ScaledWidth + 2;
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
+  localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
   localparam int unsigned PeakIndex = NeighbourCount / 2;
 
@@ -41,6 +42,7 @@ module lrp_range
   typedef enum int unsigned {
     StageAccept,
     StageDifference,
+    StageLimit,
     StagePartial,
     StageCentroid,
     StageSelect,
@@ -185,6 +187,7 @@ module lrp_range
     item_t                        item;
     intensity_t                   intensity;
     confidence_t                  confidence;
+    logic signed [TotalWidth-1:0] raw;         // before the zero offset
     logic signed [TotalWidth-1:0] total;
   } distance_stage_t;
 
@@ -196,6 +199,8 @@ module lrp_range
   accept_stage_t                                  accept_q;
   difference_stage_t                              difference_q;
   difference_stage_t                              difference_d;
+  difference_stage_t                              limit_q;
+  difference_stage_t                              limit_d;
   partial_stage_t                                 partial_q;
   partial_stage_t                                 partial_d;
   centroid_stage_t                                centroid_q;
@@ -288,6 +293,9 @@ module lrp_range
     end
     if (load[StageDifference]) begin
       difference_q <= difference_d;
+    end
+    if (load[StageLimit]) begin
+      limit_q <= limit_d;
     end
     if (load[StagePartial]) begin
       partial_q <= partial_d;
@@ -422,26 +430,41 @@ module lrp_range
     end
   end
 
+  // OUTER WEIGHT LIMITS
+  // w[-2] is held to 16 (y[i] - y[i+1]) and w[2] to 16 (y[i] - y[i-1]). At a tie of y[i] and
+  // y[i+1] either bin then sees the window y[i-1] .. y[i+2], so the centroid does not move when
+  // the tie is broken the other way.
+  function automatic weight_t limited(weight_t weight, difference_t drop);
+    logic [DiffWidth+LimitShift-1:0] scaled;
+    scaled = (DiffWidth + LimitShift)'($unsigned(drop)) << LimitShift;
+    return scaled < (DiffWidth + LimitShift)'(weight) ? WeightWidth'(scaled) : weight;
+  endfunction
+
+  always_comb begin
+    limit_d = difference_q;
+    limit_d.weight[PeakIndex-2] = limited(difference_q.weight[PeakIndex-2], difference_q.fall);
+    limit_d.weight[PeakIndex+2] = limited(difference_q.weight[PeakIndex+2], difference_q.rise);
+  end
+
   // PARTIAL SUMS
   always_comb begin
     weight_t peak_weight;
-    peak_weight = difference_q.weight[PeakIndex];
-    partial_d.item = difference_q.item;
-    partial_d.interp = difference_q.interp;
-    partial_d.sigma = difference_q.sigma;
-    partial_d.local_bin = difference_q.local_bin;
+    peak_weight = limit_q.weight[PeakIndex];
+    partial_d.item = limit_q.item;
+    partial_d.interp = limit_q.interp;
+    partial_d.sigma = limit_q.sigma;
+    partial_d.local_bin = limit_q.local_bin;
     partial_d.peak_weight = peak_weight;
-    partial_d.numerator = NumeratorWidth'(difference_q.slope) <<< ParabolicScale;
-    partial_d.denominator = DeltaDivisorWidth'(difference_q.rise) +
-        DeltaDivisorWidth'(difference_q.fall);
-    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+1]})
-        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-1]});
-    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+2]})
-        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-2]});
-    partial_d.weight_low = (WeightWidth + 1)'(difference_q.weight[PeakIndex-2])
-        + (WeightWidth + 1)'(difference_q.weight[PeakIndex-1]);
-    partial_d.weight_high = (WeightWidth + 1)'(difference_q.weight[PeakIndex+1])
-        + (WeightWidth + 1)'(difference_q.weight[PeakIndex+2]);
+    partial_d.numerator = NumeratorWidth'(limit_q.slope) <<< ParabolicScale;
+    partial_d.denominator = DeltaDivisorWidth'(limit_q.rise) + DeltaDivisorWidth'(limit_q.fall);
+    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+1]})
+        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-1]});
+    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+2]})
+        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-2]});
+    partial_d.weight_low = (WeightWidth + 1)'(limit_q.weight[PeakIndex-2])
+        + (WeightWidth + 1)'(limit_q.weight[PeakIndex-1]);
+    partial_d.weight_high = (WeightWidth + 1)'(limit_q.weight[PeakIndex+1])
+        + (WeightWidth + 1)'(limit_q.weight[PeakIndex+2]);
     partial_d.intensity = (peak_weight >> ValueFracBits) > WeightWidth'(CountMax)
         ? IntensityWidth'(CountMax) : IntensityWidth'(peak_weight >> ValueFracBits);
   end
@@ -559,6 +582,7 @@ module lrp_range
     distance_d.item = scale_q.item;
     distance_d.intensity = scale_q.intensity;
     distance_d.confidence = scale_q.confidence;
+    distance_d.raw = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin});
     distance_d.total = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
         TotalWidth'(scale_q.offset);
   end
@@ -587,6 +611,15 @@ module lrp_range
       end else begin
         point.distance = DistanceWidth'(distance_q.total);
       end
+
+      // Track position in whole ticks
+      if (distance_q.raw < 0) begin
+        point.position = '0;
+      end else if ((distance_q.raw >>> SubBinFracBits) > TotalWidth'((1 << TickWidth) - 1)) begin
+        point.position = '1;
+      end else begin
+        point.position = distance_q.raw[SubBinFracBits+:TickWidth];
+      end
     end
   end
 
@@ -598,6 +631,12 @@ module lrp_range
               clk_i, rst_ni)
   `LRP_ASSERT(OutStableUntilAccepted,
               out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i, rst_ni)
+  // A candidate is above its left neighbour and not below its right one, so neither drop is
+  // negative.
+  `LRP_ASSERT(
+      DropsNotNegative,
+      valid_q[StageDifference] && difference_q.item.kind == ItemEcho |-> difference_q.rise > 0 && difference_q.fall >= 0,
+      clk_i, rst_ni)
   `LRP_ASSERT(DivisorPositive, delta_start |-> divide_q.denominator != '0, clk_i, rst_ni)
   `LRP_ASSERT(
       DeltaWithinRange,

@@ -1,8 +1,9 @@
 import numpy as np
 from scipy.signal import find_peaks, lfilter
 
-from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, candidates, channel_windows, is_windowed,
-                      matched_filter, out_of_window_span, pileup_correct, segments)
+from .fixed import FILTERED_MAX, FILTERED_MIN
+from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, VALUE_FRACTION, candidates, channel_windows,
+                      is_windowed, matched_filter, out_of_window_span, pileup_correct, segments)
 
 
 def pileup_float(h, shots, dead_time):
@@ -57,6 +58,8 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window):
         values = [y[j] if low <= j < high else background for j in range(i - 2, i + 3)]
         if profile.centroid:
             weights = np.maximum(np.array(values) - background, 0.0)
+            weights[0] = min(weights[0], 16 * (values[2] - values[3]))
+            weights[4] = min(weights[4], 16 * (values[2] - values[1]))
             delta = float(np.dot(np.arange(-2, 3), weights) / weights.sum())
         else:
             delta = 0.5 * (values[3] - values[1]) / (2 * values[2] - values[1] - values[3])
@@ -73,17 +76,18 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window):
     return echoes
 
 
-def compare_frame(hist, snapshot, shots, out_of_window, fixed_echoes):
-    """Matches fixed-point echoes (bin, distance) per channel against float64 ones.
-    Returns (errors in bins of matched peaks, matched, fixed only, float only)."""
-    errors = []
-    matched = fixed_only = float_only = 0
+def compare_channels(hist, snapshot, shots, out_of_window, fixed_echoes):
+    """Matches fixed-point echoes (channel, bin, distance) against float64 ones within one bin.
+    Returns per channel (errors in bins of matched peaks, matched, fixed only, float only)."""
     by_channel = [[] for _ in range(NUM_CHANNELS)]
     for channel, bin_index, distance in fixed_echoes:
         by_channel[channel].append((bin_index, distance))
+    results = []
     for channel in range(NUM_CHANNELS):
         reference = estimate_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]))
         unused = list(reference)
+        errors = []
+        fixed_only = 0
         for bin_index, distance in by_channel[channel]:
             best = None
             for item in unused:
@@ -93,10 +97,9 @@ def compare_frame(hist, snapshot, shots, out_of_window, fixed_echoes):
                 fixed_only += 1
                 continue
             unused.remove(best)
-            matched += 1
             errors.append(abs(distance - best[1]) / best[2])
-        float_only += len(unused)
-    return errors, matched, fixed_only, float_only
+        results.append((errors, len(errors), fixed_only, len(unused)))
+    return results
 
 
 # SCIPY CROSS-CHECKS
@@ -106,7 +109,7 @@ def check_filter(c, taps, windowed):
     reference = np.zeros(NUM_BINS)
     for low, high in segments(windowed):
         reference[low:high] = lfilter(np.array(taps, dtype=np.float64), [1.0], c[low:high].astype(np.float64))
-    reference = np.clip(np.round(reference), -(1 << 31), (1 << 31) - 1)
+    reference = np.clip(np.round(reference), FILTERED_MIN, FILTERED_MAX)
     return int(np.count_nonzero(fixed != reference))
 
 
@@ -150,7 +153,7 @@ def crosscheck_frame(hist, snapshot, shots):
         if profile.pileup_enable and not windowed:
             c, _ = pileup_correct(hist[channel], shots, profile.dead_time)
         else:
-            c = hist[channel].astype(np.int64) << 4
+            c = hist[channel].astype(np.int64) << VALUE_FRACTION
         filter_diffs += check_filter(c, snapshot.taps, windowed)
         y = matched_filter(c, snapshot.taps, windowed)
         same, channel_rules = check_peaks(y, windowed)
