@@ -5,7 +5,7 @@ module lrp_out_agu
     parameter int unsigned LaneBits = 3,
     parameter int unsigned ElemShift = 1,
     parameter int unsigned FrameElements = 65536,
-    parameter int unsigned IterDepth = 6,
+    parameter int unsigned IterDepth = 8,
     localparam int unsigned Lanes = 1 << LaneBits,
     localparam int unsigned ElemCountWidth = $clog2(FrameElements + 1),
     localparam int unsigned LineWidth = AxiAddrWidth - 4
@@ -43,6 +43,7 @@ module lrp_out_agu
     output logic [LineWidth-1:0] iter_line_o,
     output logic [ LaneBits-1:0] iter_lane_o,
     output logic [   LaneBits:0] iter_count_o,
+    output logic                 iter_join_o,
     output logic                 iter_pass_end_o,
     output logic                 iter_short_o,
 
@@ -52,7 +53,7 @@ module lrp_out_agu
 );
   `include "lrp_assert.svh"
 
-  localparam int unsigned EntryWidth = LineWidth + LaneBits + LaneBits + 1 + 2;
+  localparam int unsigned EntryWidth = LineWidth + LaneBits + LaneBits + 1 + 3;
   localparam int unsigned IterCountWidth = $clog2(IterDepth + 1);
   localparam int unsigned SplitBits = LaneBits + 1;  // low part that takes the count
 
@@ -139,6 +140,15 @@ module lrp_out_agu
   logic iter_full;  // credits keep the queue from filling
   /* verilator lint_on UNUSEDSIGNAL */
   logic [EntryWidth-1:0] iter_data;
+  logic iter_pop;
+  logic head_valid_q;
+  logic [EntryWidth-1:0] head_q;
+
+  // JOIN
+  logic previous_open_q;  // the last iteration pushed did not end its pass
+  logic [LineWidth-1:0] previous_line_q;
+  logic [LaneBits:0] previous_end_q;
+  logic join_3;
 
   logic [AgeCounterWidth-1:0] age_lower_q;
   logic [AgeCounterWidth-1:0] age_higher_q;
@@ -190,7 +200,8 @@ module lrp_out_agu
   assign block_o = (start_pending_q && start_swap_q) || (state_q == StateSwap);
 
   // ITERATION
-  assign credit = (32'(iter_count) + 32'(valid_1_q) + 32'(valid_2_q) + 32'(valid_3_q)) < IterDepth;
+  assign credit = (32'(iter_count) + 32'(head_valid_q) + 32'(valid_1_q) + 32'(valid_2_q) +
+      32'(valid_3_q)) < IterDepth;
   assign fire = (state_q == StateRun) && credit && seq_ready_i;
   assign stall_for_params = (state_q == StateRun) && credit && !seq_ready_i;
 
@@ -344,6 +355,25 @@ module lrp_out_agu
     flags_3_q  <= flags_2_q;
   end
 
+  // JOIN
+  // An iteration joins the previous one when it starts in the same line at the lane right after
+  // it, so the packer can fill one beat from both.
+  assign join_3 = previous_open_q && !previous_end_q[LaneBits] &&
+      (previous_end_q[LaneBits-1:0] == lane_3_q) &&
+      (previous_line_q == address_q[AxiAddrWidth-1:4]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_open_q <= 1'b0;
+      previous_line_q <= '0;
+      previous_end_q  <= '0;
+    end else if (valid_3_q) begin
+      previous_open_q <= !flags_3_q[1];
+      previous_line_q <= address_q[AxiAddrWidth-1:4];
+      previous_end_q  <= (LaneBits + 1)'(lane_3_q) + count_3_q;
+    end
+  end
+
   lrp_out_fifo #(
       .Width(EntryWidth),
       .Depth(IterDepth)
@@ -352,16 +382,36 @@ module lrp_out_agu
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (valid_3_q),
-      .data_i ({address_q[AxiAddrWidth-1:4], lane_3_q, count_3_q, flags_3_q}),
-      .pop_i  (iter_valid_o && iter_ready_i),
+      .data_i ({address_q[AxiAddrWidth-1:4], lane_3_q, count_3_q, join_3, flags_3_q}),
+      .pop_i  (iter_pop),
       .data_o (iter_data),
       .empty_o(iter_empty),
       .full_o (iter_full),
       .count_o(iter_count)
   );
 
-  assign iter_valid_o = !iter_empty;
-  assign {iter_line_o, iter_lane_o, iter_count_o, iter_pass_end_o, iter_short_o} = iter_data;
+  // HEAD REGISTER
+  // The packer sees the queue's head from a register, so its element shift starts the cycle
+  // without the queue's read multiplexer in front.
+  assign iter_pop = !iter_empty && (!head_valid_q || iter_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (!head_valid_q || iter_ready_i) begin
+      head_valid_q <= !iter_empty;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iter_pop) begin
+      head_q <= iter_data;
+    end
+  end
+
+  assign iter_valid_o = head_valid_q;
+  assign {iter_line_o, iter_lane_o, iter_count_o, iter_join_o, iter_pass_end_o, iter_short_o} =
+      head_q;
 
   // EFFICIENCY COUNTERS
   // A cycle in which the loop had room but waited for rolled-over parameters is an iteration

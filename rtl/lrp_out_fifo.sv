@@ -26,9 +26,22 @@ module lrp_out_fifo #(
   logic [CountWidth-1:0] count_q;
 
   // STORAGE
+  // Entries are picked by constant indices, so a pointer value past the last entry reads zero in
+  // simulation and in the netlist alike.
   always_ff @(posedge clk_i) begin
-    if (push_i) begin
-      storage_q[write_ptr_q] <= data_i;
+    for (int i = 0; i < Depth; i++) begin
+      if (push_i && write_ptr_q == PtrWidth'(i)) begin
+        storage_q[i] <= data_i;
+      end
+    end
+  end
+
+  always_comb begin
+    data_o = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (read_ptr_q == PtrWidth'(i)) begin
+        data_o = storage_q[i];
+      end
     end
   end
 
@@ -53,7 +66,6 @@ module lrp_out_fifo #(
     end
   end
 
-  assign data_o  = storage_q[read_ptr_q];
   assign empty_o = (count_q == '0);
   assign full_o  = (count_q == CountWidth'(Depth));
   assign count_o = count_q;

@@ -26,6 +26,7 @@ module lrp_out_pack
     input  logic [LineWidth-1:0] iter_line_i,
     input  logic [ LaneBits-1:0] iter_lane_i,
     input  logic [   LaneBits:0] iter_count_i,
+    input  logic                 iter_join_i,
     input  logic                 iter_pass_end_i,
     input  logic                 iter_short_i,
 
@@ -50,11 +51,25 @@ module lrp_out_pack
 
   logic push;
   logic out_free;
+  logic available;
+  logic complete;
+  logic move;
   logic emit;
   logic [LevelWidth-1:0] discard_count;
   logic discard_end;
   logic [LevelWidth-1:0] remove;
   logic [LevelWidth-1:0] kept;
+  logic [LevelWidth-1:0] kept_emit;
+  logic [LevelWidth-1:0] kept_discard;
+
+  // OPEN BEAT
+  logic open_valid_q;
+  logic [LineWidth-1:0] open_line_q;
+  logic [AxiDataWidth-1:0] open_data_q;
+  logic [AxiStrbWidth-1:0] open_strb_q;
+  logic [LaneBits:0] open_end_q;  // lane after the last element, Lanes once full
+  buffer_t open_buffer_q;
+  logic open_pass_end_q;
 
   logic out_valid_q;
   logic [LineWidth-1:0] out_line_q;
@@ -64,10 +79,16 @@ module lrp_out_pack
   logic out_pass_end_q;
 
   // HANDSHAKES
+  // An iteration that continues the open beat (iter_join_i) fills its next lanes. Any other
+  // iteration first moves the open beat to the output register. A full beat or the end of a pass
+  // moves without waiting for the next iteration.
   assign in_ready_o = (count_q <= LevelWidth'(Capacity - InElems));
   assign push = in_valid_i && in_ready_o;
   assign out_free = !out_valid_q || out_ready_i;
-  assign emit = !discard_q && iter_valid_i && (count_q >= LevelWidth'(iter_count_i)) && out_free;
+  assign available = !discard_q && iter_valid_i && (count_q >= LevelWidth'(iter_count_i));
+  assign complete = open_pass_end_q || (open_end_q == (LaneBits + 1)'(Lanes));
+  assign move = open_valid_q && out_free && (complete || (available && !iter_join_i));
+  assign emit = available && (!open_valid_q || iter_join_i || move);
   assign iter_ready_o = emit;
 
   // DISCARD
@@ -76,7 +97,7 @@ module lrp_out_pack
   always_comb begin
     discard_count = '0;
     discard_end   = 1'b0;
-    for (int i = 0; i < Lanes; i++) begin
+    for (int i = 0; i < Lanes && i < Capacity; i++) begin
       if (!discard_end && LevelWidth'(i) < count_q) begin
         discard_count = LevelWidth'(i + 1);
         discard_end   = last_q[i];
@@ -84,32 +105,39 @@ module lrp_out_pack
     end
   end
 
+  // Both levels after a removal are formed from registers, so that emit only picks one.
   always_comb begin
+    kept_emit    = count_q - LevelWidth'(iter_count_i);
+    kept_discard = count_q - discard_count;
     if (emit) begin
       remove = LevelWidth'(iter_count_i);
+      kept   = kept_emit;
     end else if (discard_q) begin
       remove = discard_count;
+      kept   = kept_discard;
     end else begin
       remove = '0;
+      kept   = count_q;
     end
-    kept = count_q - remove;
   end
 
   // ELEMENT STORE
+  // Every shift and insert is written with constant indices, so no read can leave its array.
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < Capacity; i++) begin
-      int source;
-      int slot;
-      source = i + int'(remove);
-      slot   = i - int'(kept);
-      if (source < int'(count_q)) begin
-        elem_q[i] <= elem_q[source];
-        last_q[i] <= last_q[source];
-        tag_q[i]  <= tag_q[source];
-      end else if (push && slot >= 0 && slot < InElems) begin
-        elem_q[i] <= in_data_i[slot];
-        last_q[i] <= in_last_i && (slot == InElems - 1);
-        tag_q[i]  <= in_buffer_i;
+      for (int r = 0; r <= Lanes && i + r < Capacity; r++) begin
+        if (int'(remove) == r && i + r < int'(count_q)) begin
+          elem_q[i] <= elem_q[i+r];
+          last_q[i] <= last_q[i+r];
+          tag_q[i]  <= tag_q[i+r];
+        end
+      end
+      for (int k = 0; k < InElems && k <= i; k++) begin
+        if (push && int'(kept) == i - k) begin
+          elem_q[i] <= in_data_i[k];
+          last_q[i] <= in_last_i && (k == InElems - 1);
+          tag_q[i]  <= in_buffer_i;
+        end
       end
     end
   end
@@ -128,31 +156,58 @@ module lrp_out_pack
     end
   end
 
-  // BEAT
+  // BEAT ASSEMBLY
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= emit;
+      open_valid_q    <= 1'b0;
+      open_end_q      <= '0;
+      open_pass_end_q <= 1'b0;
+    end else if (emit) begin
+      open_valid_q    <= 1'b1;
+      open_end_q      <= (LaneBits + 1)'(iter_lane_i) + iter_count_i;
+      open_pass_end_q <= iter_pass_end_i;
+    end else if (move) begin
+      open_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      out_line_q     <= iter_line_i;
-      out_buffer_q   <= tag_q[0];
-      out_pass_end_q <= iter_pass_end_i;
+      open_line_q <= iter_line_i;
+      if (!iter_join_i) begin
+        open_buffer_q <= tag_q[0];
+      end
       for (int j = 0; j < Lanes; j++) begin
-        int position;
-        position = j - int'(iter_lane_i);
-        if (position >= 0 && position < int'(iter_count_i)) begin
-          out_data_q[j*ElemWidth+:ElemWidth] <= elem_q[position];
-          out_strb_q[j*ElemBytes+:ElemBytes] <= '1;
-        end else begin
-          out_data_q[j*ElemWidth+:ElemWidth] <= '0;
-          out_strb_q[j*ElemBytes+:ElemBytes] <= '0;
+        if (!iter_join_i) begin
+          open_data_q[j*ElemWidth+:ElemWidth] <= '0;
+          open_strb_q[j*ElemBytes+:ElemBytes] <= '0;
+        end
+        for (int p = 0; p <= j && p < Capacity; p++) begin
+          if (int'(iter_lane_i) == j - p && p < int'(iter_count_i)) begin
+            open_data_q[j*ElemWidth+:ElemWidth] <= elem_q[p];
+            open_strb_q[j*ElemBytes+:ElemBytes] <= '1;
+          end
         end
       end
+    end
+  end
+
+  // BEAT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (move) begin
+      out_line_q     <= open_line_q;
+      out_data_q     <= open_data_q;
+      out_strb_q     <= open_strb_q;
+      out_buffer_q   <= open_buffer_q;
+      out_pass_end_q <= open_pass_end_q;
     end
   end
 
@@ -167,7 +222,7 @@ module lrp_out_pack
   logic consumed_last;
   always_comb begin
     consumed_last = 1'b0;
-    for (int i = 0; i < Lanes; i++) begin
+    for (int i = 0; i < Lanes && i < Capacity; i++) begin
       if (32'(i) < 32'(iter_count_i) && last_q[i]) begin
         consumed_last = 1'b1;
       end
@@ -178,6 +233,10 @@ module lrp_out_pack
               rst_ni)
   `LRP_ASSERT(PassEndTakesLast,
               emit && iter_pass_end_i && !iter_short_i |-> last_q[iter_count_i-1], clk_i, rst_ni)
+  `LRP_ASSERT(
+      JoinContinuesOpenBeat,
+      iter_valid_i && iter_join_i |-> open_valid_q && !complete && iter_line_i == open_line_q && (LaneBits + 1)'(iter_lane_i) == open_end_q,
+      clk_i, rst_ni)
   `LRP_ASSERT(BeatStable, out_valid_q && !out_ready_i |=> out_valid_q && $stable(out_line_q),
               clk_i, rst_ni)
   `LRP_ASSERT(CountInRange, count_q <= LevelWidth'(Capacity), clk_i, rst_ni)

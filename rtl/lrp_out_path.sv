@@ -85,6 +85,7 @@ module lrp_out_path
   logic [LineWidth-1:0] iter_line;
   logic [LaneBits-1:0] iter_lane;
   logic [LaneBits:0] iter_count;
+  logic iter_join;
   logic iter_pass_end;
   logic iter_short;
 
@@ -166,6 +167,7 @@ module lrp_out_path
       .iter_line_o    (iter_line),
       .iter_lane_o    (iter_lane),
       .iter_count_o   (iter_count),
+      .iter_join_o    (iter_join),
       .iter_pass_end_o(iter_pass_end),
       .iter_short_o   (iter_short),
       .age_lower_o    (age_lower_o),
@@ -190,6 +192,7 @@ module lrp_out_path
       .iter_line_i    (iter_line),
       .iter_lane_i    (iter_lane),
       .iter_count_i   (iter_count),
+      .iter_join_i    (iter_join),
       .iter_pass_end_i(iter_pass_end),
       .iter_short_i   (iter_short),
       .out_valid_o    (beat_valid),

@@ -267,6 +267,8 @@ module tb_lrp_out;
     automatic int row = 0;
     automatic int beat_row = -1;
     automatic bit beat_unit = 0;
+    automatic longint unsigned iterations = 0;
+    logic [31:0] previous_address;
     automatic int pass_id = pass_count[s]++;
     exp_burst burst;
 
@@ -288,15 +290,22 @@ module tb_lrp_out;
       unit = (effective(s, 0, 1) == 32'd1);
       lane = (address[3:0]) / esize;
 
+      // An iteration covers one element, or with unit stride the part of a row in one line
       if (!(beat_open && unit && beat_unit && beat_row == row && beat.line == address[31:4])) begin
+        iterations++;
+      end
+      beat_row  = row;
+      beat_unit = unit;
+
+      // A beat takes elements while each lands right after the previous one in the same line
+      if (!(beat_open && address == previous_address + esize && beat.line == address[31:4])) begin
         if (beat_open) beats.push_back(beat);
         beat_open = 1;
         beat.line = address[31:4];
         beat.data = '0;
         beat.strb = '0;
-        beat_row  = row;
-        beat_unit = unit;
       end
+      previous_address = address;
       for (int b = 0; b < esize; b++) begin
         beat.data[(lane*esize+b)*8+:8] = value[b*8+:8];
         beat.strb[lane*esize+b] = 1'b1;
@@ -322,7 +331,7 @@ module tb_lrp_out;
       end
     end
     if (beat_open) beats.push_back(beat);
-    model_iterations[s] += beats.size();
+    model_iterations[s] += iterations;
 
     // Greedy bursts of consecutive lines within one 4 KB page
     burst = null;
