@@ -33,6 +33,8 @@ module lrp_out_table
 
   localparam int unsigned DimIndexWidth = $clog2(NumDmaDims);
   localparam bit IsHist = (Stream == StreamHist);
+  localparam int unsigned HistLanes = AxiDataWidth / CountWidth;
+  localparam int unsigned LaneBits = $clog2(HistLanes);
 
   // One table copy
   typedef struct packed {
@@ -64,7 +66,7 @@ module lrp_out_table
   logic pending_q;
   logic checking_q;
   logic inner_stride_bad_q;
-  logic inner_size_bad_q;
+  logic inner_size_bad;
   logic result_valid_q;
   dma_load_result_t result_q;
   logic beat_fire;
@@ -80,7 +82,6 @@ module lrp_out_table
     if (!rst_ni) begin
       inactive_q         <= reset_table();
       inner_stride_bad_q <= 1'b0;
-      inner_size_bad_q   <= 1'b0;
     end else if (beat_fire) begin
       // Unused dimensions have size 1 and never move the address
       if (desc_i.dim_valid) begin
@@ -98,13 +99,49 @@ module lrp_out_table
         inactive_q.one_minus_stride <= AxiAddrWidth'(1) - desc_i.dim.stride;
         inactive_q.unit             <= desc_i.dim_valid && (desc_i.dim.stride == 32'sd1);
         inner_stride_bad_q          <= (desc_i.dim.stride != 32'sd1);
-        inner_size_bad_q            <= (desc_i.dim.size < DmaSizeWidth'(MinDumpInnerSize));
       end
       if (desc_i.last) begin
         inactive_q.num_dims <= desc_i.num_dims;
         inactive_q.num_mods <= desc_i.num_mods;
       end
     end
+  end
+
+  // ROW PLACEMENT
+  // Rows of 8 elements or more never need more than one iteration per four elements. Shorter
+  // rows keep up only when each lies in one line, which holds when every offset, stride and
+  // modifier step leaves the row starts at one lane, or at two lanes half a line apart for
+  // rows of 4.
+  always_comb begin
+    logic [LaneBits-1:0] start_lane;
+    logic [LaneBits-1:0] step_bits;
+    logic [DmaSizeWidth:0] row_length;
+    logic fits_line;
+    start_lane = '0;
+    step_bits  = '0;
+    for (int d = 0; d < NumDmaDims; d++) begin
+      start_lane = start_lane + inactive_q.offset[d][LaneBits-1:0];
+      if (d > 0) begin
+        step_bits = step_bits | inactive_q.stride[d][LaneBits-1:0];
+      end
+    end
+    for (int m = 0; m < NumDmaMods; m++) begin
+      if (inactive_q.mod_valid[m] && 3'(m) < inactive_q.num_mods &&
+          inactive_q.mods[m].param != ParamSize) begin
+        step_bits = step_bits | inactive_q.mods[m].displacement[LaneBits-1:0];
+      end
+    end
+    row_length = {1'b0, inactive_q.size_m1[0]} + 1'b1;
+    if (step_bits == '0) begin
+      fits_line = ((DmaSizeWidth + 1)'(start_lane) + row_length) <= (DmaSizeWidth + 1)'(HistLanes);
+    end else if (step_bits[LaneBits-2:0] == '0) begin
+      fits_line = (row_length == (DmaSizeWidth + 1)'(HistLanes / 2)) &&
+          (start_lane[LaneBits-2:0] == '0);
+    end else begin
+      fits_line = 1'b0;
+    end
+    inner_size_bad = (row_length < (DmaSizeWidth + 1)'(HistLanes)) &&
+        ((row_length < (DmaSizeWidth + 1)'(HistLanes / 2)) || !fits_line);
   end
 
   // CHECK
@@ -125,7 +162,7 @@ module lrp_out_table
       reason = DmaReasonDims;
     end else if (IsHist && inner_stride_bad_q) begin
       reason = DmaReasonInnerStride;
-    end else if (IsHist && inner_size_bad_q) begin
+    end else if (IsHist && inner_size_bad) begin
       reason = DmaReasonInnerSize;
     end else if (target_bad) begin
       reason = DmaReasonModTarget;

@@ -355,6 +355,28 @@ module tb_lrp_out;
   endfunction
 
   // LOAD CHECK MODEL
+  // Rows of 4 to 7 elements are accepted only where every row start stays at lanes that keep
+  // the row inside one 16-byte line.
+  function automatic bit rows_keep_up(mtable_t t);
+    automatic longint unsigned n = count_of(t.dims[0].size);
+    automatic int start = 0;
+    automatic int step = 0;
+    if (n >= 8) return 1;
+    if (n < 4) return 0;
+    for (int d = 0; d < 4; d++) begin
+      start = (start + int'(t.dims[d].offset % 8)) % 8;
+      if (d > 0) step = step | int'(t.dims[d].stride % 8);
+    end
+    for (int m = 0; m < 4; m++) begin
+      if (t.mods[m].valid && m < t.num_mods && t.mods[m].param != 2) begin
+        step = step | int'(t.mods[m].displacement % 8);
+      end
+    end
+    if (step == 0) return (start + n <= 8);
+    if (step % 4 == 0) return (n == 4 && start % 4 == 0);
+    return 0;
+  endfunction
+
   function automatic dma_reason_e expected_reason(int s, mtable_t t);
     automatic bit target_bad = (t.num_mods > 4);
     for (int m = 0; m < 4; m++) begin
@@ -365,7 +387,7 @@ module tb_lrp_out;
     end
     if (t.num_dims < 1 || t.num_dims > 4) return DmaReasonDims;
     if (s == 0 && t.dims[0].stride != 32'd1) return DmaReasonInnerStride;
-    if (s == 0 && t.dims[0].size < 8) return DmaReasonInnerSize;
+    if (s == 0 && !rows_keep_up(t)) return DmaReasonInnerSize;
     if (target_bad) return DmaReasonModTarget;
     return DmaReasonNone;
   endfunction
@@ -1219,12 +1241,24 @@ module tb_lrp_out;
     mtable_t bad_size = rotation_table();
     mtable_t bad_target = rotation_table();
     mtable_t bad_dims = rotation_table();
+    mtable_t bad_short = rotation_table();
+    mtable_t quad_rows = rotation_table();
+    mtable_t full_frame = table_1d(0, 1, 0);
     bad_stride.dims[0].stride = 2;
-    bad_size.dims[0].size = 4;
+    // Rows of 6 starting at lane 4 cross a line; rows of 3 never keep up
+    bad_size.dims[0].size = 6;
+    bad_size.dims[0].offset = 4;
+    bad_short.dims[0].size = 3;
     bad_target.mods[0].target = 0;
     bad_dims.num_dims = 5;
+    // Rows of 4 at lanes 4 and 0 each fit one line, and a size of 0 is 65,536 elements
+    quad_rows.dims[0].size = 4;
+    quad_rows.dims[0].offset = 4;
+    quad_rows.dims[1].stride = 12;
+    quad_rows.dims[1].size = 0;
+    quad_rows.num_mods = 0;
     load(0, rotation_table(), 10);
-    set_frames(6, 1, 1, 0, 2, 30);
+    set_frames(9, 1, 1, 0, 2, 30);
     hook_table[1][0] = bad_stride;
     hook_load[1][0]  = 1;
     hook_table[2][0] = bad_size;
@@ -1233,8 +1267,15 @@ module tb_lrp_out;
     hook_load[3][0]  = 1;
     hook_table[4][0] = bad_dims;
     hook_load[4][0]  = 1;
+    hook_table[5][0] = bad_short;
+    hook_load[5][0]  = 1;
+    hook_table[6][0] = quad_rows;
+    hook_load[6][0]  = 1;
+    hook_table[7][0] = full_frame;
+    hook_load[7][0]  = 1;
     run_frames();
-    check(load_refusals_seen == 4, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_refusals_seen == 5, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_results_seen == 8, $sformatf("%0d load results", load_results_seen));
   endtask
 
   task automatic test_slverr();
@@ -1363,6 +1404,44 @@ module tb_lrp_out;
     end
   endtask
 
+  // Rows of 13 elements from an odd offset, 16 contiguous rows then a gap of 3 elements, with the
+  // dump offered every cycle and responses up to 60 cycles late
+  task automatic test_odd_rows();
+    mtable_t rows = default_table();
+    dump_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 60;
+    rows.dims[0].offset = 5;
+    rows.dims[0].stride = 1;
+    rows.dims[0].size = 13;
+    rows.dims[1].stride = 13;
+    rows.dims[1].size = 16;
+    rows.dims[2].stride = 211;
+    rows.dims[2].size = 0;
+    rows.num_dims = 3;
+    load(0, rows, 0);
+    set_frames(3, 1, 1, 1, 4, 30);
+    run_frames();
+    for (int k = 0; k < 3; k++) begin
+      bit ok = 1;
+      $display("tb_lrp_out %s: frame %0d dump of %0d beats took %0d cycles", test_name, k,
+               HistElems / BinsPerGroup, dump_cycles[k]);
+      check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
+            "frame %0d dump took %0d cycles", k, dump_cycles[k]));
+      // Every frame overwrites the same slots, so the image holds the last frame
+      if (k == 2) begin
+        for (int i = 0; i < HistElems; i += 37) begin
+          automatic int row = i / 13;
+          automatic int element = 5 + (row / 16) * 211 + (row % 16) * 13 + i % 13;
+          if (memory_half(HistBase + 32'(element * 2)) !== hist_values[k][i]) ok = 0;
+        end
+        check(ok, "odd rows: memory image does not hold the last frame");
+      end
+    end
+  endtask
+
   task automatic test_reset();
     load(0, rotation_table(), 0);
     set_frames(3, 1, 1, 1, 3, 40);
@@ -1417,6 +1496,7 @@ module tb_lrp_out;
       "reset": test_reset();
       "throughput": throughput_frames(0);
       "throughput_short_rows": throughput_frames(1);
+      "odd_rows": test_odd_rows();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
