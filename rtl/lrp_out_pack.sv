@@ -78,13 +78,20 @@ module lrp_out_pack
   buffer_t out_buffer_q;
   logic out_pass_end_q;
 
+  logic skid_valid_q;
+  logic [LineWidth-1:0] skid_line_q;
+  logic [AxiDataWidth-1:0] skid_data_q;
+  logic [AxiStrbWidth-1:0] skid_strb_q;
+  buffer_t skid_buffer_q;
+  logic skid_pass_end_q;
+
   // HANDSHAKES
   // An iteration that continues the open beat (iter_join_i) fills its next lanes. Any other
   // iteration first moves the open beat to the output register. A full beat or the end of a pass
   // moves without waiting for the next iteration.
   assign in_ready_o = (count_q <= LevelWidth'(Capacity - InElems));
   assign push = in_valid_i && in_ready_o;
-  assign out_free = !out_valid_q || out_ready_i;
+  assign out_free = !skid_valid_q;
   assign available = !discard_q && iter_valid_i && (count_q >= LevelWidth'(iter_count_i));
   assign complete = open_pass_end_q || (open_end_q == (LaneBits + 1)'(Lanes));
   assign move = open_valid_q && out_free && (complete || (available && !iter_join_i));
@@ -193,16 +200,41 @@ module lrp_out_pack
   end
 
   // BEAT
+  // A second register takes a moved beat while the burst stage refuses the first, so that the
+  // packer never waits on that stage's ready within the cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (out_free) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (skid_valid_q) begin
+      if (out_ready_i) begin
+        skid_valid_q <= 1'b0;
+      end
+    end else if (out_valid_q && !out_ready_i) begin
+      skid_valid_q <= move;
+    end else begin
       out_valid_q <= move;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (move) begin
+    if (skid_valid_q) begin
+      if (out_ready_i) begin
+        out_line_q     <= skid_line_q;
+        out_data_q     <= skid_data_q;
+        out_strb_q     <= skid_strb_q;
+        out_buffer_q   <= skid_buffer_q;
+        out_pass_end_q <= skid_pass_end_q;
+      end
+    end else if (out_valid_q && !out_ready_i) begin
+      if (move) begin
+        skid_line_q     <= open_line_q;
+        skid_data_q     <= open_data_q;
+        skid_strb_q     <= open_strb_q;
+        skid_buffer_q   <= open_buffer_q;
+        skid_pass_end_q <= open_pass_end_q;
+      end
+    end else if (move) begin
       out_line_q     <= open_line_q;
       out_data_q     <= open_data_q;
       out_strb_q     <= open_strb_q;
@@ -239,6 +271,7 @@ module lrp_out_pack
       clk_i, rst_ni)
   `LRP_ASSERT(BeatStable, out_valid_q && !out_ready_i |=> out_valid_q && $stable(out_line_q),
               clk_i, rst_ni)
+  `LRP_ASSERT(SkidOnlyBehindBeat, skid_valid_q |-> out_valid_q, clk_i, rst_ni)
   `LRP_ASSERT(CountInRange, count_q <= LevelWidth'(Capacity), clk_i, rst_ni)
   `LRP_ASSERT_INIT(LineHoldsLanes, Lanes * ElemWidth == AxiDataWidth)
 
