@@ -1442,6 +1442,48 @@ module tb_lrp_out;
     end
   endtask
 
+  // Write ready on under a third of cycles fills the beat buffer, so the burst stage refuses
+  // beats and the packer must hold them in its output and second registers
+  int pack_hold_cycles = 0;
+  int pack_skid_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_dma.u_hist.u_pack.out_valid_q && !dut.u_dma.u_hist.u_pack.out_ready_i) begin
+      pack_hold_cycles++;
+    end
+    if (rst_n && dut.u_dma.u_hist.u_pack.skid_valid_q) pack_skid_cycles++;
+  end
+
+  task automatic test_slow_writes();
+    mtable_t rows = rotation_table();
+    rows.dims[0].offset = 3;
+    rows.dims[0].size = 1021;
+    dump_gap_pct = 0;
+    awready_pct = 40;
+    wready_pct = 30;
+    b_latency_max = 50;
+    load(0, rows, 0);
+    load(1, table_1d(0, 1, 256), 0);
+    set_frames(4, 1, 1, 1, 4, 40);
+    run_frames();
+    $display("tb_lrp_out %s: beat held %0d cycles, second register full %0d cycles", test_name,
+             pack_hold_cycles, pack_skid_cycles);
+    check(pack_hold_cycles > 1000 && pack_skid_cycles > 100, $sformatf(
+          "packer held a refused beat in %0d cycles, second register full in %0d",
+          pack_hold_cycles,
+          pack_skid_cycles
+          ));
+    for (int k = 0; k < 4; k++) begin
+      bit ok = 1;
+      // The pattern covers 64 rows of 1,021 elements, and the rest of each frame is dropped
+      for (int i = 0; i < 64 * 1021; i += 331) begin
+        automatic int element = (k % 4) * 65536 + 3 + (i / 1021) * 1024 + i % 1021;
+        if (memory_half(HistBase + 32'(element * 2)) !== hist_values[k][i]) ok = 0;
+      end
+      check(ok, $sformatf("slow writes: slot %0d does not hold frame %0d", k % 4, k));
+    end
+  endtask
+
   task automatic test_reset();
     load(0, rotation_table(), 0);
     set_frames(3, 1, 1, 1, 3, 40);
@@ -1497,6 +1539,7 @@ module tb_lrp_out;
       "throughput": throughput_frames(0);
       "throughput_short_rows": throughput_frames(1);
       "odd_rows": test_odd_rows();
+      "slow_writes": test_slow_writes();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
