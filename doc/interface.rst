@@ -712,18 +712,40 @@ the next frame starts a new pass with the modifiers advanced once.
 Beats and bursts
 ~~~~~~~~~~~~~~~~
 
-With a unit-stride dimension 0, one beat carries the run of consecutive elements of one row of
-dimension 0 that lie in one 16-byte line, with ``wstrb`` marking their bytes. With any other
-stride, a beat carries one element. Beats to consecutive lines form INCR bursts of up to 16
-beats that never cross a 4 KB boundary. A burst's address is issued only when all of its data is
+A beat carries a run of elements that follow one another in address-generation order, each at
+the next element address and all within one 16-byte line, with ``wstrb`` marking their bytes.
+Rows of a unit-stride dimension 0 that meet in memory therefore share the line where one ends
+and the next begins. With any other stride a beat carries one element, unless consecutive
+elements happen to be adjacent. Beats to consecutive lines form INCR bursts of up to 16 beats
+that never cross a 4 KB boundary. A burst's address is issued only when all of its data is
 buffered, and at most eight bursts are outstanding. The order between the two streams' bursts is
 free, and within a stream bursts are issued in address-generation order.
 
-The histogram stream must keep up with the readout. A histogram load is refused when NUM_DIMS is
-not 1 to 4 (reason 3), when dimension 0 does not have stride 1 (reason 1), when its size is below
-8 (reason 2), or when a modifier targets dimension 0 or a dimension at or above NUM_DIMS, or
-NUM_MODS is above 4 (reason 4). The first failing check in that order gives the reason. A
-point-stream load is refused only for the dimension and modifier counts.
+The histogram stream must keep up with the readout, which delivers four elements per cycle.
+The address generator forms one iteration per cycle, and with stride 1 an iteration covers the
+part of one row of dimension 0 that lies in one line. A histogram load is therefore refused
+when its rows could need more than one iteration per four elements. The checks run in this
+order, and the first that fails gives the reason:
+
+- NUM_DIMS is not 1 to 4 (reason 3);
+- dimension 0 does not have stride 1 (reason 1);
+- the rows are too short for their placement (reason 2, defined below);
+- a modifier targets dimension 0 or a dimension at or above NUM_DIMS, or NUM_MODS is above 4
+  (reason 4).
+
+For reason 2, let n be the size of dimension 0 (0 meaning 65,536), L the sum of the offsets of
+all four dimensions modulo 8, and S the bitwise OR of bits 2:0 of the strides of dimensions 1
+to 3 and of the displacements of every modifier below NUM_MODS whose parameter is the offset or
+the stride. Rows are accepted when n is 8 or more, when S is 0 and L + n is at most 8, or when
+S has bits 1:0 clear, n is 4 and L is a multiple of 4. Every other load with n below 8 is
+refused. In the accepted short cases every row lies within one line.
+
+A point-stream load is refused only for the dimension and modifier counts.
+
+A dump that passes the check needs at most one beat per cycle. Where rows do not meet in
+consecutive lines, every row of n elements ends a burst, and eight outstanding bursts then keep
+pace with the readout only while write responses return within about 2n cycles. That depends
+on the memory, so the load check does not judge it.
 
 Loading
 ~~~~~~~
@@ -753,8 +775,11 @@ Address generation efficiency
 
 Following the address generation efficiency metric of the streaming engine thesis (Section
 6.1.1), each stream counts iterations that produce an address (``AGE_LOWER``) and iterations
-spent only on rolling over dimensions or applying modifiers (``AGE_HIGHER``). The block produces
-an address on every iteration, so ``AGE_HIGHER`` stays zero and the efficiency is 1.0.
+spent only on rolling over dimensions or applying modifiers (``AGE_HIGHER``). An iteration
+covers one element, or with a unit-stride dimension 0 the part of one row that lies in one
+line. Iterations that continue one another share a beat, so ``AGE_LOWER`` can exceed the number
+of beats. The block produces an address on every iteration, rollovers and modifier
+applications included, so ``AGE_HIGHER`` stays zero and the efficiency is exactly 1.0.
 
 Frame completion
 ----------------

@@ -26,9 +26,11 @@ Structure
    * - ``lrp_out_modseq``
      - each dimension's parameters after its next modifier applications, prepared ahead
    * - ``lrp_out_agu``
-     - the address loop, one beat address per iteration, and a three-stage address adder
+     - the address loop, one iteration per cycle, a three-stage address adder and the
+       iteration queue with a registered head
    * - ``lrp_out_pack``
-     - element store and beat assembly with byte strobes
+     - element store, beat assembly with byte strobes, joining of iterations that continue one
+       another, and a two-register beat output
    * - ``lrp_out_burst``
      - burst forming, beat buffer (``lrp_ram_1r1w``, 32 x 144 bits) and burst queue
    * - ``lrp_out_axi``
@@ -106,6 +108,29 @@ applied exactly once per pass: when the pattern ends, or at the frame's end if t
 longer. A pattern shorter than the frame ends its pass, and the packer drops the rest of the
 frame's elements.
 
+Beat assembly
+~~~~~~~~~~~~~
+
+Behind the address adder the generator compares each iteration with the one before it. An
+iteration that starts in the same line at the lane right after the previous one, within the
+same pass, is marked as joining. The mark travels with the iteration through the queue, so the
+packer needs no address compare of its own.
+
+The packer keeps one open beat. A joining iteration fills the next lanes of the open beat. Any
+other iteration first moves the open beat out and then opens a new one. A full beat and the
+last beat of a pass move without waiting for the next iteration. Rows that meet inside a line
+therefore leave as full beats, and a dump of rows off the line grid forms bursts of up to 16
+beats.
+
+The moved beat goes to an output register, and a second register takes the next beat while
+the burst stage refuses the first. The packer decides from its own registers whether it can
+move a beat, so the burst stage's ready only loads these two registers. The queue's head is a
+register too, so the element shift starts its cycle without the queue's read multiplexer.
+
+Every element shift, insert and lane select uses constant indices, and the flop queues pick
+entries by comparing the pointer with each constant index. No read can pass the end of its
+array, whatever the pointer holds.
+
 Bursts and responses
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -127,33 +152,59 @@ On SLVERR or DECERR the unit:
 Throughput
 ----------
 
-With rows aligned to 16-byte lines, a dump frame of 16,384 beats offered every cycle took
-16,388 to 16,394 cycles with the AXI slave always ready and responses up to 60 cycles late.
-The test allows 64 cycles above 16,384 for pipeline fill.
+Dump frames of 16,384 readout beats, offered every cycle with the AXI slave always ready and
+responses up to 60 cycles late, took these numbers of cycles (``make test``). The tests allow
+64 cycles above 16,384 for pipeline fill.
 
-Rows of eight elements that start in the middle of a line need two beats and usually two
-bursts each. One beat per cycle is then needed on W, and eight outstanding bursts sustain that
-only when responses return within about 16 cycles. With responses up to 60 cycles late, such a
-dump took about 53,000 cycles. The load check of the interface specification accepts this
-pattern, so the ``throughput_short_rows`` test fails.
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - test
+     - cycles per frame
+   * - 1,024 elements on the line grid
+     - ``out_throughput``
+     - 16,388 to 16,394
+   * - 8 elements from lane 4, meeting end to start
+     - ``out_throughput_short_rows``
+     - 16,388 to 16,394
+   * - 13 elements from lane 5, groups of 16 rows with gaps of 3 elements
+     - ``out_odd_rows``
+     - 16,390 to 16,396
+
+Before beats were joined, the eight-element rows took about 53,000 cycles, because every row
+needed two beats and usually two bursts. Rows that do not meet in consecutive lines still end a
+burst each, and the rate then depends on the response latency (see the interface
+specification, Beats and bursts).
 
 Synthesis
 ---------
 
 The unit alone was synthesized for the ASAP7 slow corner at 333.33 MHz with the block's
-constraints, before placement and with ideal clocks.
+constraints, before placement and with ideal clocks (``make synth SYNTH_TOP=lrp_out``). The
+unbuffered figure is the worst slack as the netlist stands, and the estimate adds wires, clock
+tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
 
 .. list-table::
    :header-rows: 1
 
-   * - cells
+   * - design
+     - cells
      - registers
-     - beat buffer macros
-     - worst slack
-   * - 48,198
+     - worst slack, unbuffered
+     - worst slack, estimate
+   * - before beat joining
+     - 48,198
      - 12,584
-     - six 128 x 64 register files
      - +175 ps
+     - +60 ps (iteration queue to element store)
+   * - with beat joining, registered queue head and two-register beat output
+     - 51,027
+     - 13,541
+     - +174 ps (queue head to element store)
+     - +177 ps (address loop, dimension terms to remaining counts)
+
+The beat buffers are six 128 x 64 register files in both.
 
 Verification
 ------------
@@ -161,7 +212,8 @@ Verification
 ``dv/unit/out/tb_lrp_out.sv`` holds a model of the stream tables written from the interface
 specification. It walks each pass index by index, computes every effective parameter as the
 loaded value plus the application count times the displacement, and forms beats and greedy
-bursts from the element sequence. The AXI memory model checks held payloads, AWSIZE, AWBURST,
+bursts from the element sequence. A beat takes elements while each lands right after the
+previous one in the same line, and the model counts iterations apart from beats. The AXI memory model checks held payloads, AWSIZE, AWBURST,
 AWLEN, WLAST position, 4 KB boundaries, at most eight outstanding bursts, and every beat's data
 and strobes against the model. It answers after random delays and injects one SLVERR or DECERR
 where a test asks. Records, trailers and ``frame_done_o`` are compared field by field.
@@ -180,8 +232,9 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - loads whose result lands around a pass start, one or two loads back to back; both
        outcomes and a cancel in the start cycle must occur
    * - ``refused``
-     - histogram loads refused for stride 2, size 4, target 0 and five dimensions, old
-       rotation kept
+     - histogram loads refused for stride 2, rows of 6 from lane 4, rows of 3, target 0 and
+       five dimensions with the old rotation kept; rows of 4 on half lines and a dimension 0 of
+       65,536 elements accepted and written
    * - ``slverr``
      - SLVERR in the middle of a dump, later frames checked in their slots
    * - ``decerr_points``
@@ -197,7 +250,13 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
    * - ``throughput``
      - dump rate with aligned rows
    * - ``throughput_short_rows``
-     - dump rate with eight-element rows off the line grid (fails, see Throughput)
+     - dump rate with eight-element rows off the line grid
+   * - ``odd_rows``
+     - dump rate and memory image with 13-element rows from an odd offset and gaps between
+       groups of rows
+   * - ``slow_writes``
+     - write ready on 30% of cycles and a pattern shorter than the frame, so the burst stage
+       refuses beats; the held beats and every slot's contents are checked
 
 Every test ends by checking that each expected burst was written or belonged to an aborted
 pass, that the memory is idle, that ``AGE_LOWER`` equals the model's beat count and that
