@@ -57,10 +57,16 @@ module lrp_out_pack
   logic emit;
   logic [LevelWidth-1:0] discard_count;
   logic discard_end;
-  logic [LevelWidth-1:0] remove;
+  logic [LevelWidth-1:0] remove_idle;
   logic [LevelWidth-1:0] kept;
   logic [LevelWidth-1:0] kept_emit;
-  logic [LevelWidth-1:0] kept_discard;
+  logic [LevelWidth-1:0] kept_idle;
+  logic [Capacity-1:0][ElemWidth-1:0] elem_emit;
+  logic [Capacity-1:0][ElemWidth-1:0] elem_idle;
+  logic [Capacity-1:0] last_emit;
+  logic [Capacity-1:0] last_idle;
+  buffer_t [Capacity-1:0] tag_emit;
+  buffer_t [Capacity-1:0] tag_idle;
 
   // OPEN BEAT
   logic open_valid_q;
@@ -112,41 +118,62 @@ module lrp_out_pack
     end
   end
 
-  // Both levels after a removal are formed from registers, so that emit only picks one.
+  // The store's next contents are formed twice from registers, once for an emitted iteration
+  // and once without, and emit only picks between them. It settles late and would otherwise
+  // steer every shift select.
   always_comb begin
-    kept_emit    = count_q - LevelWidth'(iter_count_i);
-    kept_discard = count_q - discard_count;
-    if (emit) begin
-      remove = LevelWidth'(iter_count_i);
-      kept   = kept_emit;
-    end else if (discard_q) begin
-      remove = discard_count;
-      kept   = kept_discard;
+    kept_emit = count_q - LevelWidth'(iter_count_i);
+    if (discard_q) begin
+      remove_idle = discard_count;
+      kept_idle   = count_q - discard_count;
     end else begin
-      remove = '0;
-      kept   = count_q;
+      remove_idle = '0;
+      kept_idle   = count_q;
     end
+    kept = emit ? kept_emit : kept_idle;
   end
 
   // ELEMENT STORE
   // Every shift and insert is written with constant indices, so no read can leave its array.
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int i = 0; i < Capacity; i++) begin
+      elem_emit[i] = elem_q[i];
+      last_emit[i] = last_q[i];
+      tag_emit[i]  = tag_q[i];
+      elem_idle[i] = elem_q[i];
+      last_idle[i] = last_q[i];
+      tag_idle[i]  = tag_q[i];
       for (int r = 0; r <= Lanes && i + r < Capacity; r++) begin
-        if (int'(remove) == r && i + r < int'(count_q)) begin
-          elem_q[i] <= elem_q[i+r];
-          last_q[i] <= last_q[i+r];
-          tag_q[i]  <= tag_q[i+r];
+        if (int'(iter_count_i) == r && i + r < int'(count_q)) begin
+          elem_emit[i] = elem_q[i+r];
+          last_emit[i] = last_q[i+r];
+          tag_emit[i]  = tag_q[i+r];
+        end
+        if (int'(remove_idle) == r && i + r < int'(count_q)) begin
+          elem_idle[i] = elem_q[i+r];
+          last_idle[i] = last_q[i+r];
+          tag_idle[i]  = tag_q[i+r];
         end
       end
       for (int k = 0; k < InElems && k <= i; k++) begin
-        if (push && int'(kept) == i - k) begin
-          elem_q[i] <= in_data_i[k];
-          last_q[i] <= in_last_i && (k == InElems - 1);
-          tag_q[i]  <= in_buffer_i;
+        if (push && int'(kept_emit) == i - k) begin
+          elem_emit[i] = in_data_i[k];
+          last_emit[i] = in_last_i && (k == InElems - 1);
+          tag_emit[i]  = in_buffer_i;
+        end
+        if (push && int'(kept_idle) == i - k) begin
+          elem_idle[i] = in_data_i[k];
+          last_idle[i] = in_last_i && (k == InElems - 1);
+          tag_idle[i]  = in_buffer_i;
         end
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    elem_q <= emit ? elem_emit : elem_idle;
+    last_q <= emit ? last_emit : last_idle;
+    tag_q  <= emit ? tag_emit : tag_idle;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
