@@ -729,16 +729,9 @@ order, and the first that fails gives the reason:
 
 - NUM_DIMS is not 1 to 4 (reason 3);
 - dimension 0 does not have stride 1 (reason 1);
-- the rows are too short for their placement (reason 2, defined below);
+- the size of dimension 0 is below 8, where a size of 0 means 65,536 (reason 2);
 - a modifier targets dimension 0 or a dimension at or above NUM_DIMS, or NUM_MODS is above 4
   (reason 4).
-
-For reason 2, let n be the size of dimension 0 (0 meaning 65,536), L the sum of the offsets of
-all four dimensions modulo 8, and S the bitwise OR of bits 2:0 of the strides of dimensions 1
-to 3 and of the displacements of every modifier below NUM_MODS whose parameter is the offset or
-the stride. Rows are accepted when n is 8 or more, when S is 0 and L + n is at most 8, or when
-S has bits 1:0 clear, n is 4 and L is a multiple of 4. Every other load with n below 8 is
-refused. In the accepted short cases every row lies within one line.
 
 A point-stream load is refused only for the dimension and modifier counts.
 

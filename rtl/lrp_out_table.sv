@@ -34,7 +34,6 @@ module lrp_out_table
   localparam int unsigned DimIndexWidth = $clog2(NumDmaDims);
   localparam bit IsHist = (Stream == StreamHist);
   localparam int unsigned HistLanes = AxiDataWidth / CountWidth;
-  localparam int unsigned LaneBits = $clog2(HistLanes);
 
   // One table copy
   typedef struct packed {
@@ -107,41 +106,13 @@ module lrp_out_table
     end
   end
 
-  // ROW PLACEMENT
-  // Rows of 8 elements or more never need more than one iteration per four elements. Shorter
-  // rows keep up only when each lies in one line, which holds when every offset, stride and
-  // modifier step leaves the row starts at one lane, or at two lanes half a line apart for
-  // rows of 4.
+  // ROW LENGTH
+  // A row of fewer than 8 elements can start at a lane where it needs two iterations, more than
+  // one per four elements. A size of 0 stands for 65,536 and passes.
   always_comb begin
-    logic [LaneBits-1:0] start_lane;
-    logic [LaneBits-1:0] step_bits;
     logic [DmaSizeWidth:0] row_length;
-    logic fits_line;
-    start_lane = '0;
-    step_bits  = '0;
-    for (int d = 0; d < NumDmaDims; d++) begin
-      start_lane = start_lane + inactive_q.offset[d][LaneBits-1:0];
-      if (d > 0) begin
-        step_bits = step_bits | inactive_q.stride[d][LaneBits-1:0];
-      end
-    end
-    for (int m = 0; m < NumDmaMods; m++) begin
-      if (inactive_q.mod_valid[m] && 3'(m) < inactive_q.num_mods &&
-          inactive_q.mods[m].param != ParamSize) begin
-        step_bits = step_bits | inactive_q.mods[m].displacement[LaneBits-1:0];
-      end
-    end
     row_length = {1'b0, inactive_q.size_m1[0]} + 1'b1;
-    if (step_bits == '0) begin
-      fits_line = ((DmaSizeWidth + 1)'(start_lane) + row_length) <= (DmaSizeWidth + 1)'(HistLanes);
-    end else if (step_bits[LaneBits-2:0] == '0) begin
-      fits_line = (row_length == (DmaSizeWidth + 1)'(HistLanes / 2)) &&
-          (start_lane[LaneBits-2:0] == '0);
-    end else begin
-      fits_line = 1'b0;
-    end
-    inner_size_bad = (row_length < (DmaSizeWidth + 1)'(HistLanes)) &&
-        ((row_length < (DmaSizeWidth + 1)'(HistLanes / 2)) || !fits_line);
+    inner_size_bad = (row_length < (DmaSizeWidth + 1)'(HistLanes));
   end
 
   // CHECK

@@ -232,9 +232,9 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - loads whose result lands around a pass start, one or two loads back to back; both
        outcomes and a cancel in the start cycle must occur
    * - ``refused``
-     - histogram loads refused for stride 2, rows of 6 from lane 4, rows of 3, target 0 and
-       five dimensions with the old rotation kept; rows of 4 on half lines and a dimension 0 of
-       65,536 elements accepted and written
+     - histogram loads refused for stride 2, rows of 6, 4 and 3 elements, target 0 and five
+       dimensions with the old rotation kept; a dimension 0 of 65,536 elements accepted and
+       written
    * - ``slverr``
      - SLVERR in the middle of a dump, later frames checked in their slots
    * - ``decerr_points``

@@ -355,26 +355,9 @@ module tb_lrp_out;
   endfunction
 
   // LOAD CHECK MODEL
-  // Rows of 4 to 7 elements are accepted only where every row start stays at lanes that keep
-  // the row inside one 16-byte line.
+  // Histogram rows need at least 8 elements, a size of 0 standing for 65,536
   function automatic bit rows_keep_up(mtable_t t);
-    automatic longint unsigned n = count_of(t.dims[0].size);
-    automatic int start = 0;
-    automatic int step = 0;
-    if (n >= 8) return 1;
-    if (n < 4) return 0;
-    for (int d = 0; d < 4; d++) begin
-      start = (start + int'(t.dims[d].offset % 8)) % 8;
-      if (d > 0) step = step | int'(t.dims[d].stride % 8);
-    end
-    for (int m = 0; m < 4; m++) begin
-      if (t.mods[m].valid && m < t.num_mods && t.mods[m].param != 2) begin
-        step = step | int'(t.mods[m].displacement % 8);
-      end
-    end
-    if (step == 0) return (start + n <= 8);
-    if (step % 4 == 0) return (n == 4 && start % 4 == 0);
-    return 0;
+    return count_of(t.dims[0].size) >= 8;
   endfunction
 
   function automatic dma_reason_e expected_reason(int s, mtable_t t);
@@ -1251,7 +1234,7 @@ module tb_lrp_out;
     bad_short.dims[0].size = 3;
     bad_target.mods[0].target = 0;
     bad_dims.num_dims = 5;
-    // Rows of 4 at lanes 4 and 0 each fit one line, and a size of 0 is 65,536 elements
+    // Rows of 4 are refused however they lie, and a size of 0 is 65,536 elements
     quad_rows.dims[0].size = 4;
     quad_rows.dims[0].offset = 4;
     quad_rows.dims[1].stride = 12;
@@ -1274,7 +1257,7 @@ module tb_lrp_out;
     hook_table[7][0] = full_frame;
     hook_load[7][0]  = 1;
     run_frames();
-    check(load_refusals_seen == 5, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_refusals_seen == 6, $sformatf("%0d refusals", load_refusals_seen));
     check(load_results_seen == 8, $sformatf("%0d load results", load_results_seen));
   endtask
 
