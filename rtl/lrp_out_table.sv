@@ -33,7 +33,6 @@ module lrp_out_table
 
   localparam int unsigned DimIndexWidth = $clog2(NumDmaDims);
   localparam bit IsHist = (Stream == StreamHist);
-  localparam int unsigned HistLanes = AxiDataWidth / CountWidth;
 
   // One table copy
   typedef struct packed {
@@ -112,7 +111,7 @@ module lrp_out_table
   always_comb begin
     logic [DmaSizeWidth:0] row_length;
     row_length = {1'b0, inactive_q.size_m1[0]} + 1'b1;
-    inner_size_bad = (row_length < (DmaSizeWidth + 1)'(HistLanes));
+    inner_size_bad = (row_length < (DmaSizeWidth + 1)'(MinDumpInnerSize));
   end
 
   // CHECK
