@@ -55,7 +55,6 @@ module lrp_out_agu
 
   localparam int unsigned EntryWidth = LineWidth + LaneBits + LaneBits + 1 + 3;
   localparam int unsigned IterCountWidth = $clog2(IterDepth + 1);
-  localparam int unsigned SplitBits = LaneBits + 1;  // low part that takes the count
 
   typedef logic [AxiAddrWidth-1:0] word_t;
 
@@ -85,33 +84,31 @@ module lrp_out_agu
   logic cur_unit_q;  // dimension 0 runs with stride 1
   logic [ElemCountWidth-1:0] elements_left_q;
 
+  // DECISION
+  // What the current iteration does is worked out one cycle ahead and held in registers, so
+  // that the loop's many selects hang on registers and on fire alone.
+  typedef struct packed {
+    logic [LaneBits-1:0]   lane;
+    logic [LaneBits:0]     count;
+    logic [NumDmaDims-1:0] wrap;
+    logic [NumDmaDims-1:0] reload;     // dimension takes its next parameters
+    logic                  pass_end;
+    logic                  short_end;  // pattern ended before the frame
+  } decision_t;
+
+  decision_t decision_q;
+  decision_t decision_load;
+  decision_t decision_next;
+
   // LOOP
   logic credit;
   logic fire;
   logic stall_for_params;
-  logic [LaneBits-1:0] lane;
-  logic [LaneBits:0] room;
-  logic [DmaSizeWidth:0] row_left;
-  logic [LaneBits:0] count_geometric;
-  logic [LaneBits:0] count;
-  logic last_inner;
-  logic frame_end;
-  logic natural_end;
-  logic pass_end;
-  logic [NumDmaDims-1:0] wrap;
-  logic chain;
   logic [NumDmaDims-1:0] pop;
-
-  // DIMENSION 0 ADVANCE
-  logic [SplitBits:0] term_low_sum;
-  logic [AxiAddrWidth-1:SplitBits] term_high;
-  logic [AxiAddrWidth-1:SplitBits] term_high_plus;
-  logic [SplitBits:0] remaining_low_diff;
-  logic [DmaSizeWidth-1:SplitBits] remaining_high;
-  logic [DmaSizeWidth-1:SplitBits] remaining_high_minus;
-  word_t term_run_next;
-  logic [DmaSizeWidth-1:0] remaining_run_next;
-  word_t term_stride_next;
+  word_t [NumDmaDims-1:0] term_next;
+  logic [NumDmaDims-1:0][DmaSizeWidth-1:0] remaining_next;
+  logic unit_next;
+  logic [ElemCountWidth-1:0] elements_left_next;
 
   // ADDRESS PIPELINE
   logic valid_1_q;
@@ -187,7 +184,7 @@ module lrp_out_agu
         end
         StateLoad: state_q <= StateRun;
         StateRun: begin
-          if (fire && pass_end) begin
+          if (fire && decision_q.pass_end) begin
             state_q <= StateIdle;
           end
         end
@@ -201,70 +198,105 @@ module lrp_out_agu
 
   // ITERATION
   assign credit = (32'(iter_count) + 32'(head_valid_q) + 32'(valid_1_q) + 32'(valid_2_q) +
-      32'(valid_3_q)) < IterDepth;
+                   32'(valid_3_q)) < IterDepth;
   assign fire = (state_q == StateRun) && credit && seq_ready_i;
   assign stall_for_params = (state_q == StateRun) && credit && !seq_ready_i;
 
-  always_comb begin
-    lane = '0;
+  // One iteration of a loop state: the lane and element count of its beat, the dimensions that
+  // wrap and reload, and whether the pass ends.
+  function automatic decision_t decide(
+      logic [NumDmaDims-1:0][LaneBits-1:0] low, logic [NumDmaDims-1:0][DmaSizeWidth-1:0] remaining,
+      logic unit, logic [ElemCountWidth-1:0] elements_left, logic [1:0] outer);
+    decision_t result;
+    logic [LaneBits:0] room;
+    logic [LaneBits:0] row_left_low;
+    logic row_short;
+    logic [LaneBits:0] count_geometric;
+    logic last_inner;
+    logic frame_end;
+    logic chain;
+
+    result.lane = '0;
     for (int d = 0; d < NumDmaDims; d++) begin
-      lane = lane + term_q[d][LaneBits-1:0];
+      result.lane = result.lane + low[d];
     end
-    room = (LaneBits + 1)'(Lanes) - {1'b0, lane};
-    row_left = {1'b0, remaining_q[0]} + 1'b1;
+    room = (LaneBits + 1)'(Lanes) - {1'b0, result.lane};
 
-    if (cur_unit_q) begin
-      if (row_left < (DmaSizeWidth + 1)'(room)) begin
-        count_geometric = row_left[LaneBits:0];
-        last_inner = 1'b1;
-      end else begin
-        count_geometric = room;
-        last_inner = (row_left == (DmaSizeWidth + 1)'(room));
-      end
-    end else begin
+    // Rows shorter than a line compare in the low bits only
+    row_short = (remaining[0][DmaSizeWidth-1:LaneBits] == '0);
+    row_left_low = {1'b0, remaining[0][LaneBits-1:0]} + 1'b1;
+    if (!unit) begin
       count_geometric = (LaneBits + 1)'(1);
-      last_inner = (remaining_q[0] == '0);
+      last_inner = (remaining[0] == '0);
+    end else if (row_short && row_left_low < room) begin
+      count_geometric = row_left_low;
+      last_inner = 1'b1;
+    end else begin
+      count_geometric = room;
+      last_inner = row_short && (row_left_low == room);
     end
 
-    frame_end = (elements_left_q <= ElemCountWidth'(count_geometric));
-    count = frame_end ? (LaneBits + 1)'(elements_left_q) : count_geometric;
+    frame_end = (elements_left[ElemCountWidth-1:LaneBits+1] == '0) &&
+        (elements_left[LaneBits:0] <= count_geometric);
+    result.count = frame_end ? elements_left[LaneBits:0] : count_geometric;
 
     chain = last_inner;
     for (int d = 0; d < NumDmaDims; d++) begin
       if (d > 0) begin
-        chain = chain && (remaining_q[d] == '0);
+        chain = chain && (remaining[d] == '0);
       end
-      wrap[d] = chain;
+      result.wrap[d] = chain;
     end
-    natural_end = wrap[outer_i];
-    pass_end = natural_end || frame_end;
-
+    result.pass_end  = result.wrap[outer] || frame_end;
+    result.short_end = result.wrap[outer] && !frame_end;
     for (int d = 0; d < NumDmaDims; d++) begin
-      pop[d] = fire && (2'(d) <= outer_i) && (wrap[d] || (pass_end && 2'(d) == outer_i));
+      result.reload[d] = (2'(d) <= outer) &&
+          (result.wrap[d] || (result.pass_end && 2'(d) == outer));
+    end
+    return result;
+  endfunction
+
+  always_comb begin
+    for (int d = 0; d < NumDmaDims; d++) begin
+      pop[d] = fire && decision_q.reload[d];
     end
   end
 
   assign seq_pop_o = pop;
 
-  // The count settles late in the cycle, so only the low bits wait for it. The upper bits are
-  // prepared both ways from the registers and picked by the low part's carry or borrow.
+  // LOOP STATE AFTER THIS ITERATION
   always_comb begin
-    term_low_sum = {1'b0, term_q[0][SplitBits-1:0]} + {1'b0, count};
-    term_high = term_q[0][AxiAddrWidth-1:SplitBits];
-    term_high_plus = term_high + 1'b1;
-    term_run_next = {
-      term_low_sum[SplitBits] ? term_high_plus : term_high, term_low_sum[SplitBits-1:0]
-    };
+    logic [NumDmaDims-1:0][LaneBits-1:0] low_next;
+    logic [NumDmaDims-1:0][LaneBits-1:0] low_load;
 
-    remaining_low_diff = {1'b0, remaining_q[0][SplitBits-1:0]} - {1'b0, count};
-    remaining_high = remaining_q[0][DmaSizeWidth-1:SplitBits];
-    remaining_high_minus = remaining_high - 1'b1;
-    remaining_run_next = {
-      remaining_low_diff[SplitBits] ? remaining_high_minus : remaining_high,
-      remaining_low_diff[SplitBits-1:0]
-    };
+    for (int d = 0; d < NumDmaDims; d++) begin
+      if (decision_q.reload[d]) begin
+        term_next[d]      = head_offset_i[d];
+        remaining_next[d] = head_size_m1_i[d];
+      end else if (d == 0) begin
+        if (cur_unit_q) begin
+          term_next[d]      = term_q[d] + AxiAddrWidth'(decision_q.count);
+          remaining_next[d] = remaining_q[d] - DmaSizeWidth'(decision_q.count);
+        end else begin
+          term_next[d]      = term_q[d] + cur_stride_q[d];
+          remaining_next[d] = remaining_q[d] - 1'b1;
+        end
+      end else if (decision_q.wrap[d-1]) begin
+        term_next[d]      = term_q[d] + cur_stride_q[d];
+        remaining_next[d] = remaining_q[d] - 1'b1;
+      end else begin
+        term_next[d]      = term_q[d];
+        remaining_next[d] = remaining_q[d];
+      end
+      low_next[d] = term_next[d][LaneBits-1:0];
+      low_load[d] = cur_offset_q[d][LaneBits-1:0];
+    end
+    unit_next = decision_q.reload[0] ? head_unit_i : cur_unit_q;
+    elements_left_next = elements_left_q - ElemCountWidth'(decision_q.count);
 
-    term_stride_next = term_q[0] + cur_stride_q[0];
+    decision_next = decide(low_next, remaining_next, unit_next, elements_left_next, outer_i);
+    decision_load =
+        decide(low_load, cur_size_m1_q, cur_unit_q, ElemCountWidth'(FrameElements), outer_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,6 +308,7 @@ module lrp_out_agu
       cur_size_m1_q   <= '0;
       cur_unit_q      <= '0;
       elements_left_q <= '0;
+      decision_q      <= '0;
     end else begin
       unique case (state_q)
         StateInit, StateFill: begin
@@ -288,31 +321,20 @@ module lrp_out_agu
           term_q          <= cur_offset_q;
           remaining_q     <= cur_size_m1_q;
           elements_left_q <= ElemCountWidth'(FrameElements);
+          decision_q      <= decision_load;
         end
         StateRun: begin
           if (fire) begin
-            elements_left_q <= elements_left_q - ElemCountWidth'(count);
+            term_q          <= term_next;
+            remaining_q     <= remaining_next;
+            cur_unit_q      <= unit_next;
+            elements_left_q <= elements_left_next;
+            decision_q      <= decision_next;
             for (int d = 0; d < NumDmaDims; d++) begin
-              if (pop[d]) begin
-                term_q[d]        <= head_offset_i[d];
-                remaining_q[d]   <= head_size_m1_i[d];
+              if (decision_q.reload[d]) begin
                 cur_offset_q[d]  <= head_offset_i[d];
                 cur_stride_q[d]  <= head_stride_i[d];
                 cur_size_m1_q[d] <= head_size_m1_i[d];
-                if (d == 0) begin
-                  cur_unit_q <= head_unit_i;
-                end
-              end else if (d == 0) begin
-                if (cur_unit_q) begin
-                  term_q[0]      <= term_run_next;
-                  remaining_q[0] <= remaining_run_next;
-                end else begin
-                  term_q[0]      <= term_stride_next;
-                  remaining_q[0] <= remaining_q[0] - 1'b1;
-                end
-              end else if (wrap[d-1]) begin
-                term_q[d]      <= term_q[d] + cur_stride_q[d];
-                remaining_q[d] <= remaining_q[d] - 1'b1;
               end
             end
           end
@@ -339,9 +361,9 @@ module lrp_out_agu
     sum_low_q  <= term_q[0] + term_q[1];
     sum_high_q <= term_q[2] + term_q[3];
     base_1_q   <= pass_base_q;
-    lane_1_q   <= lane;
-    count_1_q  <= count;
-    flags_1_q  <= {pass_end, natural_end && !frame_end};
+    lane_1_q   <= decision_q.lane;
+    count_1_q  <= decision_q.count;
+    flags_1_q  <= {decision_q.pass_end, decision_q.short_end};
 
     sum_q      <= sum_low_q + sum_high_q;
     base_2_q   <= base_1_q;
@@ -436,7 +458,10 @@ module lrp_out_agu
   // ASSERTIONS
   `LRP_ASSERT(NoStartWhilePending, start_i |-> !start_pending_q, clk_i, rst_ni)
   `LRP_ASSERT(LaneMatchesAddress, valid_3_q |-> address_q[3:ElemShift] == lane_3_q, clk_i, rst_ni)
-  `LRP_ASSERT(CountInLine, fire |-> count != '0 && (32'(lane) + 32'(count)) <= Lanes, clk_i, rst_ni)
+  `LRP_ASSERT(
+      CountInLine,
+      fire |-> decision_q.count != '0 && (32'(decision_q.lane) + 32'(decision_q.count)) <= Lanes,
+      clk_i, rst_ni)
   `LRP_ASSERT(NoPushWhenFull, valid_3_q |-> iter_count < IterCountWidth'(IterDepth), clk_i, rst_ni)
   `LRP_ASSERT_INIT(LineHoldsLanes, (Lanes << ElemShift) == 16)
 
