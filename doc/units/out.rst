@@ -91,9 +91,13 @@ The loop keeps, per dimension, the term ``offset + index * stride`` and the rema
 the current run, and adds one stride or reloads one prepared offset per cycle. The address
 ``base + esize * sum of terms`` is formed by a three-stage adder behind the loop. With stride 1
 in dimension 0, an iteration covers the elements of the row that share one 16-byte line. The
-lane is the low bits of the term sum, so the loop never waits for the full address. The run
-length settles late in the cycle, so it is added to the low bits of the dimension 0 term only,
-and the upper bits are picked from values prepared from the registers.
+lane is the low bits of the term sum, so the loop never waits for the full address.
+
+What an iteration does (its lane and count, the dimensions that wrap and reload, and whether
+the pass ends) is worked out one cycle ahead from the loop state that the previous iteration
+leaves behind, and held in registers. Every select of the loop therefore depends on these
+registers and on the fire condition alone, and a rollover costs no cycle. Rows shorter than a
+line are compared in their low bits only.
 
 Modifiers are applied by ``lrp_out_modseq``. Per dimension it keeps a five-entry queue of
 the offset, stride and size that follow the next applications. Each entry comes from the
@@ -198,13 +202,17 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - 12,584
      - +175 ps
      - +60 ps (iteration queue to element store)
-   * - with beat joining, registered queue head and two-register beat output
-     - 51,027
-     - 13,541
-     - +174 ps (queue head to element store)
-     - +177 ps (address loop, dimension terms to remaining counts)
+   * - beat joining, registered queue head, two-register beat output, late store select and
+       the address loop's decisions prepared ahead
+     - 51,703
+     - 13,569
+     - +388 ps (write address ready to response tracker)
+     - +449 ps (modifier displacements)
 
-The beat buffers are six 128 x 64 register files in both.
+The beat buffers are six 128 x 64 register files in both. In a synthesis of the whole block
+(``make synth``) with these changes, no path of ``lrp_out`` was among the 20 worst unbuffered
+paths, the 20th of which had +199 ps. Before them, the whole block's estimate placed the
+iteration queue to element store path of ``lrp_out`` at +93 ps.
 
 Verification
 ------------
