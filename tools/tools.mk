@@ -4,7 +4,9 @@ SIM ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 SIM_NETLIST_OPTS = -nospecify
 
-ELAB ?= gatesyn lint --top lrp_top --rules chip --no-latches
+# SV-276 (a read that can pass the end of an array) fails the check, since lint only warns of it
+ELAB ?= sh -c 'log=$$(gatesyn lint --top lrp_top --rules chip --no-latches "$$@" 2>&1); \
+	code=$$?; echo "$$log"; test $$code -eq 0 && ! echo "$$log" | grep -q "SV-276"' elab
 
 SYNTH ?= gatesyn
 SYNTH_SCRIPT = tools/synth.tcl
