@@ -801,8 +801,8 @@ Register map
    * - 0x000
      - ID
      - RO
-     - 0x4C52_5001
-     - block identifier and version
+     - 0x4C52_5010
+     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.0.
    * - 0x004
      - CTRL
      - RW

@@ -53,7 +53,15 @@
 #define LRP_AGE_LOWER_POINTS   0x23Cu
 #define LRP_AGE_HIGHER_POINTS  0x240u
 
-#define LRP_ID_VALUE           0x4C525001u
+#define LRP_ID_VALUE           0x4C525010u
+
+/* ID */
+#define LRP_ID_BLOCK_SHIFT     8
+#define LRP_ID_BLOCK_MASK      0xFFFFFF00u
+#define LRP_ID_MAJOR_SHIFT     4
+#define LRP_ID_MAJOR_MASK      0x000000F0u
+#define LRP_ID_MINOR_SHIFT     0
+#define LRP_ID_MINOR_MASK      0x0000000Fu
 
 /* CTRL */
 #define LRP_CTRL_ENABLE_SHIFT  0

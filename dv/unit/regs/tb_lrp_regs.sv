@@ -456,7 +456,7 @@ module tb_lrp_regs;
     if (a >= AProfileB && a < AProfileB + 48) return m_prof[1][(a-AProfileB)/4];
     if (a >= ARunProfile && a < ARunProfile + 48) return m_snap_words[m_active][(a-ARunProfile)/4];
     case (a)
-      AId: return 'h4C52_5001;
+      AId: return 'h4C52_5010;
       ACtrl: return m_enable;
       AStatus:
       return m_cfg_valid | ((m_in_flight != 0) << 1) | (held_i << 2) | (init_done_i << 3)
@@ -1273,7 +1273,7 @@ module tb_lrp_regs;
     int unsigned data;
     bit err;
     $display("test reset_values");
-    expect_read(AId, 'h4C52_5001, "ID");
+    expect_read(AId, 'h4C52_5010, "ID");
     expect_read(ACtrl, 0, "CTRL");
     expect_read(AStatus, 0, "STATUS");
     expect_read(ACalData, 0, "CAL_DATA");
@@ -1509,7 +1509,7 @@ module tb_lrp_regs;
     rst_ni = 1'b1;
     @(negedge clk_i);
     check(pready_o == 1'b1, "access completes in the first cycle after release");
-    check(prdata_o == 'h4C52_5001, "read in the first cycle after release");
+    check(prdata_o == 'h4C52_5010, "read in the first cycle after release");
     @(posedge clk_i);
     #1;
     psel_i = 1'b0;
