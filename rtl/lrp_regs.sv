@@ -20,7 +20,8 @@ module lrp_regs
     output logic                    irq_o,
 
     // CONFIGURATION
-    output logic                               enable_o,
+    output logic                               enable_next_o,
+    output channel_mask_t                      first_gates_next_o,
     output logic                               cfg_valid_o,
     output logic          [SafetyCapWidth-1:0] safety_cap_o,
     output profile_t                           next_profile_o,
@@ -64,20 +65,34 @@ module lrp_regs
 
   typedef logic [CommitCountWidth-1:0] commit_count_t;
 
-  // ACCESS DECODE
-  word_addr_t                         word;
-  reg_access_t                        access_info;
-  logic                               access;
-  logic                               commit_access;
-  logic                               error;
+  // SETUP PHASE
+  word_addr_t                         setup_word;
+  reg_access_t                        setup_info;
+  logic                               sample;
+  logic                               setup_error;
+  logic                               setup_commit;
+  logic                               setup_read;
+
+  // ACCESS PHASE
+  logic                               pending_q;  // a sampled transfer waits for completion
+  word_addr_t                         word_q;
+  logic                               write_q;
+  word_t                              wdata_q;
+  logic                               error_q;
+  logic                               commit_q;
+  logic                               ready_d;
+  logic                               ready_q;
+  word_t                              rdata_d;
+  word_t                              rdata_q;
+  logic                               slverr_q;
   logic                               complete;
   logic                               write_ok;
-  logic                               read_ok;
   logic                               commit_done;
   commit_count_t                      commit_count_q;
 
   // LOCAL REGISTERS
   logic                               enable_q;
+  logic                               enable_next;
   logic          [       NumIrqs-1:0] irq_status_q;
   logic          [       NumIrqs-1:0] irq_enable_q;
   logic          [       NumIrqs-1:0] irq_events;
@@ -97,50 +112,84 @@ module lrp_regs
   logic                               running;
 
   // APB4 TRANSFERS
-  // Zero wait states leave no cycle to register the read, so PRDATA is an OR of shallow per-unit
-  // multiplexers over flop outputs. The calibration entry is the one wide read and is
-  // registered inside the bank.
-  assign word = paddr_i[ApbAddrWidth-1:2];
-  assign access_info = access_of(word);
-  assign access = psel_i && penable_i;
-  assign commit_access = access && pwrite_i && word == RegCommit && pstrb_i == FullStrobe
-      && pwdata_i[0];
+  // A transfer is sampled in its setup phase and answered from flops in the access phase, so
+  // reads return the state of the setup cycle. Side effects happen in the completion cycle.
+  // A transfer whose setup fell into reset is sampled in its first access cycle instead, which
+  // costs it one wait state.
+  assign setup_word = paddr_i[ApbAddrWidth-1:2];
+  assign setup_info = access_of(setup_word);
+  assign sample = psel_i && !pending_q;
+  assign setup_commit = pwrite_i && setup_word == RegCommit && pstrb_i == FullStrobe && pwdata_i[0];
+  assign setup_read = sample && !pwrite_i && !setup_error;
 
   always_comb begin
-    error = !access_info.exists;
+    setup_error = !setup_info.exists;
     if (pwrite_i) begin
-      if (!access_info.writable || pstrb_i != FullStrobe) begin
-        error = 1'b1;
+      if (!setup_info.writable || pstrb_i != FullStrobe) begin
+        setup_error = 1'b1;
       end
-      if (word == RegSafetyCap && (cap_lock_q || pwdata_i[SafetyCapWidth-1:0] > cap_q)) begin
-        error = 1'b1;
+      if (setup_word == RegSafetyCap && (cap_lock_q || pwdata_i[SafetyCapWidth-1:0] > cap_q)) begin
+        setup_error = 1'b1;
       end
-      if (word == RegDmaLoad && load_busy) begin
-        error = 1'b1;
+      if (setup_word == RegDmaLoad && load_busy) begin
+        setup_error = 1'b1;
       end
     end
   end
 
-  // PREADY is low while the synchronized reset is active, with no register in between, so an
-  // access pending at release completes in the first cycle after it.
-  assign pready_o = rst_ni && !(commit_access && commit_count_q != commit_count_t'(CommitCycles));
-  assign complete = access && pready_o;
-  assign commit_done = complete && commit_access;
-  assign write_ok = complete && pwrite_i && !error;
-  assign read_ok = complete && !pwrite_i && !error;
-  assign pslverr_o = complete && error;
-  assign prdata_o = read_ok && access_info.readable
+  assign rdata_d = setup_read && setup_info.readable
       ? (local_read_data | bank_read_data | counters_read_data | dma_read_data) : '0;
+
+  // PREADY rises for the access cycle that follows the sample, except for a commit, which
+  // counts its wait states in the access phase.
+  always_comb begin
+    ready_d = 1'b0;
+    if (sample) begin
+      ready_d = !setup_commit;
+    end else if (pending_q && commit_q && !ready_q) begin
+      ready_d = commit_count_q == commit_count_t'(CommitCycles - 1);
+    end
+  end
+
+  assign complete = pending_q && ready_q;
+  assign commit_done = complete && commit_q;
+  assign write_ok = complete && write_q && !error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pending_q      <= 1'b0;
+      word_q         <= '0;
+      write_q        <= 1'b0;
+      wdata_q        <= '0;
+      error_q        <= 1'b0;
+      commit_q       <= 1'b0;
+      ready_q        <= 1'b0;
+      rdata_q        <= '0;
+      slverr_q       <= 1'b0;
       commit_count_q <= '0;
-    end else if (commit_access && !commit_done) begin
-      commit_count_q <= commit_count_q + 1'b1;
     end else begin
-      commit_count_q <= '0;
+      ready_q  <= ready_d;
+      rdata_q  <= rdata_d;
+      slverr_q <= sample && setup_error;
+      if (sample) begin
+        pending_q      <= 1'b1;
+        word_q         <= setup_word;
+        write_q        <= pwrite_i;
+        wdata_q        <= pwdata_i;
+        error_q        <= setup_error;
+        commit_q       <= setup_commit;
+        commit_count_q <= '0;
+      end else if (complete) begin
+        pending_q <= 1'b0;
+        commit_q  <= 1'b0;
+      end else if (pending_q && commit_q) begin
+        commit_count_q <= commit_count_q + 1'b1;
+      end
     end
   end
+
+  // The sequencer decides a boundary one cycle ahead, so it sees ENABLE as it will stand next
+  assign enable_next = (write_ok && word_q == RegCtrl) ? wdata_q[0] : enable_q;
 
   // INTERRUPTS
   always_comb begin
@@ -172,27 +221,25 @@ module lrp_regs
     end else begin
       held_q <= held_i;
       irq_q  <= |(irq_status_q & irq_enable_q);
-      if (write_ok && word == RegIrqStatus) begin
-        irq_status_q <= (irq_status_q & ~pwdata_i[NumIrqs-1:0]) | irq_events;
+      if (write_ok && word_q == RegIrqStatus) begin
+        irq_status_q <= (irq_status_q & ~wdata_q[NumIrqs-1:0]) | irq_events;
       end else begin
         irq_status_q <= irq_status_q | irq_events;
       end
-      if (write_ok && word == RegIrqEnable) begin
-        irq_enable_q <= pwdata_i[NumIrqs-1:0];
+      if (write_ok && word_q == RegIrqEnable) begin
+        irq_enable_q <= wdata_q[NumIrqs-1:0];
       end
-      if (write_ok && word == RegCtrl) begin
-        enable_q <= pwdata_i[0];
-      end
-      if (write_ok && word == RegSafetyCap) begin
-        cap_q <= pwdata_i[SafetyCapWidth-1:0];
-        cap_lock_q <= pwdata_i[CapLockBit];
+      enable_q <= enable_next;
+      if (write_ok && word_q == RegSafetyCap) begin
+        cap_q <= wdata_q[SafetyCapWidth-1:0];
+        cap_lock_q <= wdata_q[CapLockBit];
       end
     end
   end
 
   always_comb begin
     local_read_data = '0;
-    unique case (word)
+    unique case (setup_word)
       RegId: local_read_data = BlockId;
       RegCtrl: local_read_data[0] = enable_q;
       RegStatus: begin
@@ -215,33 +262,36 @@ module lrp_regs
 
   // UNITS
   lrp_regs_bank u_bank (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .word_i           (word),
-      .write_i          (write_ok),
-      .wdata_i          (pwdata_i),
-      .read_data_o      (bank_read_data),
-      .commit_i         (commit_done),
-      .commit_accepted_o(commit_accepted),
-      .commit_refused_o (commit_refused),
-      .dma_hist_i       (dma_ctrl_o.hist_enable),
-      .dma_points_i     (dma_ctrl_o.points_enable),
-      .boundary_i       (boundary_i),
-      .boundary_buffer_i(boundary_buffer_i),
-      .auto_windows_i   (auto_windows_i),
-      .cfg_valid_o      (cfg_valid_o),
-      .next_profile_o   (next_profile_o),
-      .next_snapshot_o  (next_snapshot_o),
-      .snapshots_o      (snapshots_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .word_i            (word_q),
+      .write_i           (write_ok),
+      .wdata_i           (wdata_q),
+      .read_word_i       (setup_word),
+      .read_data_o       (bank_read_data),
+      .commit_i          (commit_done),
+      .commit_accepted_o (commit_accepted),
+      .commit_refused_o  (commit_refused),
+      .dma_hist_i        (dma_ctrl_o.hist_enable),
+      .dma_points_i      (dma_ctrl_o.points_enable),
+      .boundary_i        (boundary_i),
+      .boundary_buffer_i (boundary_buffer_i),
+      .auto_windows_i    (auto_windows_i),
+      .cfg_valid_o       (cfg_valid_o),
+      .next_profile_o    (next_profile_o),
+      .first_gates_next_o(first_gates_next_o),
+      .next_snapshot_o   (next_snapshot_o),
+      .snapshots_o       (snapshots_o)
   );
 
   lrp_regs_counters u_counters (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .word_i                 (word),
+      .word_i                 (word_q),
       .write_i                (write_ok),
-      .read_i                 (read_ok),
-      .clear_bit_i            (pwdata_i[0]),
+      .read_word_i            (setup_word),
+      .read_i                 (setup_read),
+      .clear_bit_i            (wdata_q[0]),
       .read_data_o            (counters_read_data),
       .boundary_i             (boundary_i),
       .boundary_buffer_i      (boundary_buffer_i),
@@ -259,9 +309,10 @@ module lrp_regs
   lrp_regs_dma u_dma (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .word_i             (word),
+      .word_i             (word_q),
       .write_i            (write_ok),
-      .wdata_i            (pwdata_i),
+      .read_word_i        (setup_word),
+      .wdata_i            (wdata_q),
       .read_data_o        (dma_read_data),
       .load_busy_o        (load_busy),
       .dma_ctrl_o         (dma_ctrl_o),
@@ -278,31 +329,38 @@ module lrp_regs
   );
 
   // OUTPUTS
+  assign pready_o = ready_q;
+  assign prdata_o = rdata_q;
+  assign pslverr_o = slverr_q;
   assign irq_o = irq_q;
-  assign enable_o = enable_q;
+  assign enable_next_o = enable_next;
   assign safety_cap_o = cap_q;
 
-  // The protection type carries no meaning for this slave.
+  // The protection type and the byte offset carry no meaning for this slave.
   logic unused_pprot;
+  logic unused_byte_offset;
   assign unused_pprot = ^pprot_i;
+  assign unused_byte_offset = ^paddr_i[1:0];
 
   // ASSERTIONS
   `LRP_ASSERT(NotReadyInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
   `LRP_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
   `LRP_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
-  // The sampled reset is part of the antecedents below, because the release makes PREADY rise
-  // while the sampled access still shows the wait of the reset.
-  `LRP_ASSERT(AccessHeldWhileWaiting,
-              rst_ni && access && !pready_o |=> access && $stable(paddr_i) && $stable(pwrite_i)
-              && $stable(pwdata_i) && $stable(pstrb_i), clk_i, rst_ni)
+  `LRP_ASSERT(
+      SampledAccessHeld,
+      pending_q |-> psel_i && penable_i && paddr_i[ApbAddrWidth-1:2] == word_q && pwrite_i == write_q && (!write_q || pwdata_i == wdata_q),
+      clk_i, rst_ni)
+  `LRP_ASSERT(ReadyOnlyInAccess, pready_o |-> pending_q, clk_i, rst_ni)
+  `LRP_ASSERT(ResponseOnlyWhenReady, pslverr_o || prdata_o != '0 |-> pready_o, clk_i, rst_ni)
   `LRP_ASSERT(CommitWaitBounded, commit_count_q <= commit_count_t'(CommitCycles), clk_i, rst_ni)
   `LRP_ASSERT(CommitWaitExact, commit_done |-> commit_count_q == commit_count_t'(CommitCycles),
               clk_i, rst_ni)
-  `LRP_ASSERT(OnlyCommitWaits, rst_ni && access && !pready_o |-> commit_access, clk_i, rst_ni)
+  `LRP_ASSERT(OnlyCommitWaits, pending_q && !pready_o |-> commit_q, clk_i, rst_ni)
   `LRP_ASSERT(NoDataOnError, pslverr_o |-> prdata_o == '0, clk_i, rst_ni)
   `LRP_ASSERT(CapNeverRises, cap_q <= $past(cap_q), clk_i, rst_ni)
   `LRP_ASSERT(LockHolds, $past(cap_lock_q) |-> cap_lock_q && $stable(cap_q), clk_i, rst_ni)
   `LRP_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
+  `LRP_ASSERT(EnableAnnounced, enable_q == $past(enable_next), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(PreadyKnown, pready_o, clk_i, rst_ni)
 
 endmodule

@@ -10,6 +10,7 @@ module lrp_regs_bank
     input  word_addr_t word_i,
     input  logic       write_i,
     input  word_t      wdata_i,
+    input  word_addr_t read_word_i,
     output word_t      read_data_o,
 
     // COMMIT
@@ -25,6 +26,7 @@ module lrp_regs_bank
     input  window_table_t                  auto_windows_i,
     output logic                           cfg_valid_o,
     output profile_t                       next_profile_o,
+    output channel_mask_t                  first_gates_next_o,
     output snapshot_t                      next_snapshot_o,
     output snapshot_t     [NumBuffers-1:0] snapshots_o
 );
@@ -65,8 +67,7 @@ module lrp_regs_bank
   logic          [  CalTableWidth-1:0]                        cal_table_q;
   cal_index_t                                                 cal_index_d;
   cal_index_t                                                 cal_index_q;
-  word_t                                                      cal_read_d;
-  word_t                                                      cal_read_q;
+  word_t                                                      cal_read;
 
   // FRAME STATE
   snapshot_t     [     NumBuffers-1:0]                        snapshots_d;
@@ -94,6 +95,9 @@ module lrp_regs_bank
   binning_e                                                   next_binning;
   logic                                                       next_dump;
   snapshot_t                                                  next_snapshot;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the mask and spad_on are read
+  profile_t                                                   gate_profile;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lrp_regs_validate u_validate (
       .clk_i        (clk_i),
@@ -168,23 +172,21 @@ module lrp_regs_bank
   end
 
   // CALIBRATION READ
-  // The entry is registered from the index every cycle. An APB read starts at least one cycle
-  // after the write that moved the index, so the registered word is always current.
   always_comb begin
     window_t window;
-    cal_read_d = '0;
-    window = shadow_q.windows[cal_index_q[WindowIndexWidth-1:1]][cal_index_q[0]];
+    cal_read = '0;
+    window   = shadow_q.windows[cal_index_q[WindowIndexWidth-1:1]][cal_index_q[0]];
     unique case (cal_table_q)
-      CalOffsets: cal_read_d[OffsetWidth-1:0] = shadow_q.offsets[cal_index_q[OffsetIndexWidth-1:0]];
+      CalOffsets: cal_read[OffsetWidth-1:0] = shadow_q.offsets[cal_index_q[OffsetIndexWidth-1:0]];
       CalKernels: begin
-        cal_read_d[TapWidth-1:0] = shadow_q.kernel_taps[cal_index_q[TapTableWidth-1:TapIndexWidth]]
+        cal_read[TapWidth-1:0] = shadow_q.kernel_taps[cal_index_q[TapTableWidth-1:TapIndexWidth]]
             [cal_index_q[TapIndexWidth-1:0]];
       end
       CalWindows: begin
-        cal_read_d[TickWidth-1:0]  = window.start;
-        cal_read_d[ApbDataWidth-1] = window.valid;
+        cal_read[TickWidth-1:0]  = window.start;
+        cal_read[ApbDataWidth-1] = window.valid;
       end
-      default: cal_read_d = '0;
+      default: cal_read = '0;
     endcase
   end
 
@@ -264,6 +266,12 @@ module lrp_regs_bank
     end
   end
 
+  // FIRST GATES
+  // The sequencer registers the gates of a boundary's trigger cycle one cycle ahead. A commit
+  // accepted now changes the profile of that boundary, and its first frame always runs profile A.
+  assign gate_profile = commit_accepted ? shadow_q.profile_a : next_profile;
+  assign first_gates_next_o = (gate_profile.spad_on_cyc == '0) ? gate_profile.channel_mask : '0;
+
   // BOUNDARY
   // An accepted commit restarts the alternation and the dump counts. It overrides the advance
   // of a boundary in the same cycle, whose frame still ran under the old bank.
@@ -307,7 +315,6 @@ module lrp_regs_bank
       status_profile_b_q <= 1'b0;
       cal_table_q <= '0;
       cal_index_q <= '0;
-      cal_read_q <= '0;
       snapshots_q <= '0;
       active_buffer_q <= '0;
       frame_number_q <= '0;
@@ -324,7 +331,6 @@ module lrp_regs_bank
       status_profile_b_q <= status_profile_b_d;
       cal_table_q <= cal_table_d;
       cal_index_q <= cal_index_d;
-      cal_read_q <= cal_read_d;
       snapshots_q <= snapshots_d;
       active_buffer_q <= active_buffer_d;
       frame_number_q <= frame_number_d;
@@ -336,15 +342,15 @@ module lrp_regs_bank
   // READ DATA
   always_comb begin
     read_data_o = '0;
-    if (in_block(word_i, BlockProfileA)) begin
-      read_data_o = profile_word(shadow_q.profile_a, word_i[ProfileIndexWidth-1:0]);
-    end else if (in_block(word_i, BlockProfileB)) begin
-      read_data_o = profile_word(shadow_q.profile_b, word_i[ProfileIndexWidth-1:0]);
-    end else if (in_block(word_i, BlockRunProfile)) begin
+    if (in_block(read_word_i, BlockProfileA)) begin
+      read_data_o = profile_word(shadow_q.profile_a, read_word_i[ProfileIndexWidth-1:0]);
+    end else if (in_block(read_word_i, BlockProfileB)) begin
+      read_data_o = profile_word(shadow_q.profile_b, read_word_i[ProfileIndexWidth-1:0]);
+    end else if (in_block(read_word_i, BlockRunProfile)) begin
       read_data_o =
-          profile_word(snapshots_q[active_buffer_q].profile, word_i[ProfileIndexWidth-1:0]);
+          profile_word(snapshots_q[active_buffer_q].profile, read_word_i[ProfileIndexWidth-1:0]);
     end else begin
-      unique case (word_i)
+      unique case (read_word_i)
         RegActiveId: begin
           read_data_o[CfgIdWidth-1:0] = snapshots_q[active_buffer_q].cfg_id;
           read_data_o[8] = snapshots_q[active_buffer_q].profile_b;
@@ -361,11 +367,11 @@ module lrp_regs_bank
           read_data_o[CalIndexWidth-1:0] = cal_index_q;
           read_data_o[CalIndexWidth+CalTableWidth-1:CalIndexWidth] = cal_table_q;
         end
-        RegCalData: read_data_o = cal_read_q;
+        RegCalData: read_data_o = cal_read;
         RegMode: read_data_o[1:0] = shadow_q.mode;
         RegKernelMeta, RegKernelMeta + 10'd1, RegKernelMeta + 10'd2, RegKernelMeta + 10'd3: begin
-          read_data_o[4:0]  = shadow_q.kernel_meta[word_i[KernelIndexWidth-1:0]].length;
-          read_data_o[11:8] = shadow_q.kernel_meta[word_i[KernelIndexWidth-1:0]].centre;
+          read_data_o[4:0]  = shadow_q.kernel_meta[read_word_i[KernelIndexWidth-1:0]].length;
+          read_data_o[11:8] = shadow_q.kernel_meta[read_word_i[KernelIndexWidth-1:0]].centre;
         end
         default: read_data_o = '0;
       endcase

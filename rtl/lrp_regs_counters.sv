@@ -9,6 +9,7 @@ module lrp_regs_counters
     // REGISTER ACCESS
     input  word_addr_t word_i,
     input  logic       write_i,
+    input  word_addr_t read_word_i,
     input  logic       read_i,
     input  logic       clear_bit_i,
     output word_t      read_data_o,
@@ -57,7 +58,7 @@ module lrp_regs_counters
   logic                                hold_load;
 
   assign clear = write_i && word_i == RegCounterClear && clear_bit_i;
-  assign hold_load = read_i && word_i == RegLfNumber;
+  assign hold_load = read_i && read_word_i == RegLfNumber;
 
   // PER-BUFFER COUNTERS
   // A boundary restarts the buffer's counts, and an increment in that cycle already belongs to
@@ -157,7 +158,7 @@ module lrp_regs_counters
   // READ DATA
   always_comb begin
     read_data_o = '0;
-    unique case (word_i)
+    unique case (read_word_i)
       RegFramesStarted: read_data_o = frames_started_q;
       RegFramesDone: read_data_o = frames_done_q;
       RegHeldCycles: read_data_o = held_cycles_q;

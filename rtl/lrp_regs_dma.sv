@@ -9,6 +9,7 @@ module lrp_regs_dma
     // REGISTER ACCESS
     input  word_addr_t word_i,
     input  logic       write_i,
+    input  word_addr_t read_word_i,
     input  word_t      wdata_i,
     output word_t      read_data_o,
     output logic       load_busy_o,
@@ -228,7 +229,7 @@ module lrp_regs_dma
   // READ DATA
   always_comb begin
     read_data_o = '0;
-    unique case (word_i)
+    unique case (read_word_i)
       RegDmaCtrl: read_data_o[1:0] = {points_enable_q, hist_enable_q};
       RegDmaStatus: begin
         read_data_o[0] = error_q;

@@ -11,7 +11,8 @@ module lrp_safety
     input  logic               rst_ni,
     input  logic [CapBits-1:0] cap_i,
     input  logic               fire_i,
-    output logic               permit_o
+    output logic               permit_o,
+    output logic               permit_next_o  // permit_o of the next cycle
 );
   `include "lrp_assert.svh"
 
@@ -138,10 +139,11 @@ module lrp_safety
   // The permit registered here is for the next cycle. A fire in this cycle is not yet in the
   // ring view, so the next cycle is refused. Slots are at least two cycles apart.
   assign entry_time = bypass_q ? bypass_time_q : read_time;
-  assign entry_age  = limit_q - entry_time;
-  assign entry_old  = !entry_age[TimeBits-1];
-  assign permit_d   = released_next && !cap_zero_q && (below_cap_q || entry_old) && !fire_i;
-  assign permit_o   = permit_q;
+  assign entry_age = limit_q - entry_time;
+  assign entry_old = !entry_age[TimeBits-1];
+  assign permit_d = released_next && !cap_zero_q && (below_cap_q || entry_old) && !fire_i;
+  assign permit_o = permit_q;
+  assign permit_next_o = permit_d;
 
   // ASSERTIONS
   `LRP_ASSERT_INIT(RingIsPowerOfTwo, (1 << PointerWidth) == RingDepth)
@@ -152,6 +154,7 @@ module lrp_safety
   `LRP_ASSERT(RecentWithinRing, recent_q <= RingFull, clk_i, rst_ni)
   `LRP_ASSERT(CapWithinRing, cap_q <= RingFull, clk_i, rst_ni)
   `LRP_ASSERT(NoBackToBackFire, fire_i |=> !fire_i, clk_i, rst_ni)
+  `LRP_ASSERT(PermitAnnounced, permit_o == $past(permit_next_o), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(PermitKnown, permit_o, clk_i, rst_ni)
 
 endmodule

@@ -7,10 +7,14 @@ module lrp_shot
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
-    input  logic                               enable_i,
+    input  logic                               enable_next_i,
     input  logic                               cfg_valid_i,
     input  logic                               init_done_i,
     input  buffer_state_e [    NumBuffers-1:0] buffer_state_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the buffer that becomes FREE is read
+    input  frame_done_t                        frame_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  channel_mask_t                      first_gates_next_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the sequencing fields are read
     input  snapshot_t                          next_snapshot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -60,10 +64,14 @@ module lrp_shot
   // No frame is scheduled and a boundary may start in this cycle. It is clear in the first
   // cycle after reset, so no boundary can leave while the rest of the block is in reset.
   logic candidate_q;
-  logic start_ok;
-  logic next_free;
+  logic candidate_d;
+  logic start_next;
+  logic free_next;
+  logic boundary_q;
+  logic boundary_d;
+  logic held_q;
+  logic held_d;
   logic boundary;
-  logic held;
   buffer_t next_buffer_q;
   buffer_t frame_buffer_q;
   buffer_t slot_buffer;
@@ -77,7 +85,11 @@ module lrp_shot
   // SLOTS
   logic slot_q;  // a later slot of the running frame falls in this cycle
   logic slot;
+  logic slot_d;
   logic permit;
+  logic permit_next;
+  logic trigger_q;
+  logic trigger_d;
   logic trigger;
   logic running_q;
   shot_count_t slot_index_q;
@@ -107,8 +119,10 @@ module lrp_shot
   logic closing_q;
   logic closing_now;
   logic close_due;
-  logic gate_q;
   logic gate_d;
+  channel_mask_t first_gates;
+  channel_mask_t gates_d;
+  channel_mask_t gates_q;
   logic shot_close_q;
   logic frame_close_q;
   frame_close_t frame_close_data_q;
@@ -131,12 +145,15 @@ module lrp_shot
           cfg_id: next_snapshot_i.cfg_id
       };
 
-  // The FREE state is taken in the cycle it appears, so a held frame starts in the first FREE
-  // cycle. Every term is a register output of another unit.
-  assign start_ok = enable_i && cfg_valid_i && init_done_i;
-  assign next_free = buffer_state_i[next_buffer_q] == BufferFree;
-  assign boundary = candidate_q && start_ok && next_free;
-  assign held = candidate_q && start_ok && !next_free;
+  // Every pin is a flop, so the boundary and each slot are decided one cycle ahead. ENABLE and
+  // FREE come with their values for the next cycle. CFG_VALID and INIT_DONE only ever rise, so
+  // taking them one cycle late can only delay the first boundary by that cycle.
+  assign start_next = enable_next_i && cfg_valid_i && init_done_i;
+  assign free_next = buffer_state_i[next_buffer_q] == BufferFree ||
+      (frame_done_i.valid && frame_done_i.buffer == next_buffer_q);
+  assign boundary_d = candidate_d && start_next && free_next;
+  assign held_d = candidate_d && start_next && !free_next;
+  assign boundary = boundary_q;
 
   // Slot 0 reads the snapshot, later slots the frame copy
   assign frame_now = candidate_q ? snapshot_cfg : frame_q;
@@ -147,7 +164,9 @@ module lrp_shot
 
   // SLOTS
   assign slot = boundary || slot_q;
-  assign trigger = slot && permit;
+  assign slot_d = boundary_d || (due && !last_flag_now);
+  assign trigger_d = slot_d && permit_next;
+  assign trigger = trigger_q;
   assign fired_now = slot ? trigger : fired_q;
   assign last_flag_now = slot ? last_now : last_q;
   assign fired_count_now = boundary ? shot_count_t'(trigger) : fired_count_q +
@@ -157,11 +176,12 @@ module lrp_shot
       .WindowCycles(WindowCycles),
       .RingDepth   (RingDepth)
   ) u_safety (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .cap_i   (safety_cap_i),
-      .fire_i  (trigger),
-      .permit_o(permit)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cap_i        (safety_cap_i),
+      .fire_i       (trigger),
+      .permit_o     (permit),
+      .permit_next_o(permit_next)
   );
 
   // DITHER
@@ -176,9 +196,21 @@ module lrp_shot
   assign due = running_q && !slot && (pending_q ?
       (base_q == interval_t'(2)) && (dither_q == '0) : (remaining_q == '0));
 
+  always_comb begin
+    candidate_d = candidate_q;
+    if (boundary) begin
+      candidate_d = 1'b0;
+    end else if ((due && last_flag_now) || !running_q) begin
+      candidate_d = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_q    <= 1'b0;
+      boundary_q     <= 1'b0;
+      held_q         <= 1'b0;
+      trigger_q      <= 1'b0;
       slot_q         <= 1'b0;
       running_q      <= 1'b0;
       next_buffer_q  <= '0;
@@ -195,19 +227,19 @@ module lrp_shot
       remaining_q    <= '0;
       ahead_q        <= '0;
     end else begin
-      pending_q <= slot;
-      slot_q    <= due && !last_flag_now;
+      candidate_q <= candidate_d;
+      boundary_q  <= boundary_d;
+      held_q      <= held_d;
+      trigger_q   <= trigger_d;
+      pending_q   <= slot;
+      slot_q      <= due && !last_flag_now;
       if (boundary) begin
-        candidate_q    <= 1'b0;
         running_q      <= 1'b1;
         next_buffer_q  <= ~next_buffer_q;
         frame_buffer_q <= next_buffer_q;
         frame_q        <= snapshot_cfg;
       end else if (due && last_flag_now) begin
-        candidate_q <= 1'b1;
-        running_q   <= 1'b0;
-      end else if (!running_q) begin
-        candidate_q <= 1'b1;
+        running_q <= 1'b0;
       end
       // The waiting sequencer reads the next snapshot, so no gate may follow from the old slot
       if (due && last_flag_now) begin
@@ -244,34 +276,39 @@ module lrp_shot
   assign gate_d = fired_now && (ahead_now >= interval_t'(frame_now.spad_on_cyc)) &&
       (ahead_now < interval_t'(frame_now.spad_off_cyc));
 
+  // A trigger in the next cycle opens its gates in that cycle when spad_on is 0. For slot 0 the
+  // mask comes from the register file, which already accounts for a commit completing now.
+  assign first_gates = boundary_d ? first_gates_next_i :
+      (frame_now.spad_on_cyc == '0) ? frame_now.channel_mask : '0;
+  assign gates_d = (gate_d ? frame_now.channel_mask : '0) | (trigger_d ? first_gates : '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       closing_q          <= 1'b0;
-      gate_q             <= 1'b0;
+      gates_q            <= '0;
       shot_close_q       <= 1'b0;
       frame_close_q      <= 1'b0;
       frame_close_data_q <= '0;
       shot_counts_q      <= '0;
     end else begin
       closing_q     <= closing_now && !close_due;
-      gate_q        <= gate_d;
+      gates_q       <= gates_d;
       shot_close_q  <= close_due && fired_now;
       frame_close_q <= close_due && last_flag_now;
       if (close_due && last_flag_now) begin
         frame_close_data_q <= '{buffer: slot_buffer, shots_fired: fired_count_now};
       end
-      shot_counts_q <= '{fired: trigger, suppressed: slot && !permit, buffer: slot_buffer};
+      shot_counts_q <= '{fired: trigger, suppressed: slot && !trigger, buffer: slot_buffer};
     end
   end
 
   // OUTPUTS
-  assign laser_trig_o = trigger;
-  assign spad_gate_o = (gate_q ? frame_q.channel_mask : '0) |
-      ((trigger && (frame_now.spad_on_cyc == '0)) ? frame_now.channel_mask : '0);
-  assign frame_sync_o = boundary;
-  assign boundary_o = boundary;
+  assign laser_trig_o = trigger_q;
+  assign spad_gate_o = gates_q;
+  assign frame_sync_o = boundary_q;
+  assign boundary_o = boundary_q;
   assign boundary_buffer_o = next_buffer_q;
-  assign held_o = held;
+  assign held_o = held_q;
   assign shot_push_o = trigger;
   assign shot_ctx_o = '{
           buffer: slot_buffer,
@@ -300,6 +337,11 @@ module lrp_shot
   `LRP_ASSERT(BoundaryNotHeld, !(boundary_o && held_o), clk_i, rst_ni)
   `LRP_ASSERT(LfsrNonZero, lfsr_q != '0, clk_i, rst_ni)
   `LRP_ASSERT(PushIsTrigger, shot_push_o == laser_trig_o, clk_i, rst_ni)
+  `LRP_ASSERT(TriggerPermitted, laser_trig_o |-> permit && slot, clk_i, rst_ni)
+  `LRP_ASSERT(BoundaryWaited, boundary_o |-> candidate_q, clk_i, rst_ni)
+  `LRP_ASSERT(BoundaryOnFree, boundary_o |-> buffer_state_i[next_buffer_q] == BufferFree, clk_i,
+              rst_ni)
+  `LRP_ASSERT(GatesOnlyAfterFire, spad_gate_o != '0 |-> fired_now, clk_i, rst_ni)
   `LRP_ASSERT(FrameCloseCountsFired,
               frame_close_valid_o |-> frame_close_o.shots_fired <= slot_index_q, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(TriggerKnown, laser_trig_o, clk_i, rst_ni)

@@ -61,7 +61,8 @@ module lrp_top
   snapshot_t              [      NumBuffers-1:0] snapshots;
   profile_t                                      next_profile;
   window_table_t                                 auto_windows;
-  logic                                          enable;
+  logic                                          enable_next;
+  channel_mask_t                                 first_gates_next;
   logic                                          cfg_valid;
   logic                   [  SafetyCapWidth-1:0] safety_cap;
 
@@ -154,7 +155,8 @@ module lrp_top
       .prdata_o               (prdata_o),
       .pslverr_o              (pslverr_o),
       .irq_o                  (irq_o),
-      .enable_o               (enable),
+      .enable_next_o          (enable_next),
+      .first_gates_next_o     (first_gates_next),
       .cfg_valid_o            (cfg_valid),
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
@@ -188,10 +190,12 @@ module lrp_top
   lrp_shot u_shot (
       .clk_i              (clk_i),
       .rst_ni             (rst_n),
-      .enable_i           (enable),
+      .enable_next_i      (enable_next),
       .cfg_valid_i        (cfg_valid),
       .init_done_i        (init_done),
       .buffer_state_i     (buffer_state),
+      .frame_done_i       (frame_done),
+      .first_gates_next_i (first_gates_next),
       .next_snapshot_i    (next_snapshot),
       .safety_cap_i       (safety_cap),
       .laser_trig_o       (laser_trig_o),
