@@ -343,7 +343,7 @@ module lrp_regs
   assign unused_byte_offset = ^paddr_i[1:0];
 
   // ASSERTIONS
-  `LRP_ASSERT(NotReadyInReset, !rst_ni |-> !pready_o, clk_i, 1'b1)
+  `LRP_ASSERT(NotReadyInReset, !rst_ni |-> pready_o !== 1'b1, clk_i, 1'b1)
   `LRP_ASSERT(EnableNeedsSelect, penable_i |-> psel_i, clk_i, rst_ni)
   `LRP_ASSERT(SetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_ni)
   `LRP_ASSERT(

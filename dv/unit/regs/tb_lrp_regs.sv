@@ -86,7 +86,8 @@ module tb_lrp_regs;
   logic                   [   ApbDataWidth-1:0] prdata_o;
   logic                                         pslverr_o;
   logic                                         irq_o;
-  logic                                         enable_o;
+  logic                                         enable_next_o;
+  channel_mask_t                                first_gates_next_o;
   logic                                         cfg_valid_o;
   logic                   [ SafetyCapWidth-1:0] safety_cap_o;
   profile_t                                     next_profile_o;
@@ -130,7 +131,8 @@ module tb_lrp_regs;
       .prdata_o               (prdata_o),
       .pslverr_o              (pslverr_o),
       .irq_o                  (irq_o),
-      .enable_o               (enable_o),
+      .enable_next_o          (enable_next_o),
+      .first_gates_next_o     (first_gates_next_o),
       .cfg_valid_o            (cfg_valid_o),
       .safety_cap_o           (safety_cap_o),
       .next_profile_o         (next_profile_o),
@@ -230,6 +232,15 @@ module tb_lrp_regs;
   int unsigned m_cap;
   bit          m_lock;
   int unsigned m_commit_count;
+  // The transfer sampled in its setup phase, and what it will answer
+  bit          m_pending;
+  bit          m_ready;
+  int          m_address;
+  bit          m_write;
+  int unsigned m_wdata;
+  bit          m_commit;
+  bit          m_err;
+  int unsigned m_rdata;
 
   // Counter order: fired, suppressed, accepted, gated, out of window, missed, dropped, lost
   longint      m_count                     [  2] [ 8];
@@ -280,6 +291,9 @@ module tb_lrp_regs;
   int unsigned seen_errors_apb = 0;
   int unsigned seen_id_skips = 0;
   int unsigned seen_commit_at_boundary = 0;
+  int unsigned seen_setup_samples = 0;
+  int unsigned seen_late_samples = 0;
+  int unsigned seen_first_gates = 0;
 
   // MODEL FUNCTIONS
   function automatic int kind_of(int address);
@@ -569,6 +583,8 @@ module tb_lrp_regs;
     m_cap = 1024;
     m_lock = 0;
     m_commit_count = 0;
+    m_pending = 0;
+    m_ready = 0;
     for (int i = 0; i < 8; i++) begin
       m_lf_count[i]   = 0;
       m_hold_count[i] = 0;
@@ -712,7 +728,6 @@ module tb_lrp_regs;
     // OUTPUT CHECKS
     next_snapshot = model_next_snapshot();
     check(irq_o === m_irq, $sformatf("irq_o %0b expected %0b", irq_o, m_irq));
-    check(enable_o === m_enable, "enable_o");
     check(cfg_valid_o === m_cfg_valid, "cfg_valid_o");
     check(safety_cap_o === m_cap[10:0], "safety_cap_o");
     check(snapshots_o[0] === m_snap[0], "snapshot 0");
@@ -755,35 +770,53 @@ module tb_lrp_regs;
     end
 
     // APB
-    access = psel_i && penable_i;
-    address = int'(paddr_i);
-    commit_access = access && pwrite_i && (address & 'hFFC) == ACommit && pstrb_i == 4'hF
-        && pwdata_i[0];
-    if (access) begin
-      check(pready_o === !(commit_access && m_commit_count != 8), $sformatf(
-            "pready %0b at commit count %0d", pready_o, m_commit_count));
+    // A transfer is sampled in its setup phase, or in its first access cycle when the setup fell
+    // into reset. Its response and data are those of the sampling cycle.
+    complete = m_pending && m_ready;
+    check(pready_o === complete, $sformatf(
+          "pready %0b, expected %0b at commit count %0d", pready_o, complete, m_commit_count));
+    if (m_pending) begin
+      check(psel_i && penable_i && int'(paddr_i) == m_address && pwrite_i == m_write,
+            "access phase differs from its setup");
     end
-    complete = access && pready_o;
-    commit_done = complete && commit_access;
+    commit_done = complete && m_commit;
     err = 0;
     w1c = 0;
     dma_clear = 0;
     lf_read = 0;
     counter_clear = 0;
+    address = m_address;
     if (complete) begin
-      err = model_error(address, pwrite_i, pwdata_i, pstrb_i);
+      err = m_err;
       if (err) seen_errors_apb++;
       check(pslverr_o === err, $sformatf(
-            "pslverr %0b at 0x%03h write %0b", pslverr_o, address, pwrite_i));
-      expected_data = (pwrite_i || err || kind_of(address) == KindWo) ? 0 : model_read(address);
-      check(prdata_o === expected_data, $sformatf(
-            "prdata 0x%08h expected 0x%08h at 0x%03h", prdata_o, expected_data, address));
-      if (!err && !pwrite_i && (address & 'hFFC) == ALfNumber) lf_read = 1;
-      if (!err && pwrite_i && (address & 'hFFC) == AIrqStatus) w1c = 1;
-      if (!err && pwrite_i && (address & 'hFFC) == ADmaStatus) dma_clear = pwdata_i[0];
-      if (!err && pwrite_i && (address & 'hFFC) == ACounterClear) counter_clear = pwdata_i[0];
+            "pslverr %0b at 0x%03h write %0b", pslverr_o, address, m_write));
+      check(prdata_o === m_rdata, $sformatf(
+            "prdata 0x%08h expected 0x%08h at 0x%03h", prdata_o, m_rdata, address));
+      if (!err && m_write && (address & 'hFFC) == AIrqStatus) w1c = 1;
+      if (!err && m_write && (address & 'hFFC) == ADmaStatus) dma_clear = m_wdata[0];
+      if (!err && m_write && (address & 'hFFC) == ACounterClear) counter_clear = m_wdata[0];
+    end else begin
+      check(pslverr_o === 1'b0 && prdata_o === '0, "response outside a completion");
     end
-    m_commit_count = (commit_access && !commit_done) ? m_commit_count + 1 : 0;
+    if (m_pending && !complete) m_commit_count++;
+    if (complete) m_pending = 0;
+    if (psel_i && !m_pending && !complete) begin
+      m_pending = 1;
+      m_address = int'(paddr_i);
+      m_write = pwrite_i;
+      m_wdata = pwdata_i;
+      m_commit = pwrite_i && (m_address & 'hFFC) == ACommit && pstrb_i == 4'hF && pwdata_i[0];
+      m_err = model_error(m_address, pwrite_i, pwdata_i, pstrb_i);
+      m_rdata = (pwrite_i || m_err || kind_of(m_address) == KindWo) ? 0 : model_read(m_address);
+      m_commit_count = 0;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) == ALfNumber) lf_read = 1;
+      if (!penable_i) seen_setup_samples++;
+      else seen_late_samples++;
+      m_ready = !m_commit;
+    end else begin
+      m_ready = m_pending && m_commit && m_commit_count == 8;
+    end
 
     // PRE-STATE COPIES
     old_snap = m_snap;
@@ -820,6 +853,18 @@ module tb_lrp_regs;
       end
     end
 
+    // FIRST GATES
+    // The gates of a boundary in the next cycle, with a commit completing now already applied
+    begin
+      profile_t gate_profile;
+      channel_mask_t expected_gates;
+      gate_profile   = accepted ? profile_of(m_prof[0]) : next_snapshot.profile;
+      expected_gates = (gate_profile.spad_on_cyc == '0) ? gate_profile.channel_mask : '0;
+      check(first_gates_next_o === expected_gates, $sformatf(
+            "first gates %h expected %h", first_gates_next_o, expected_gates));
+      if (accepted && expected_gates != '0) seen_first_gates++;
+    end
+
     // EVENTS
     events = 0;
     events[0] = frame_done_i.valid;
@@ -835,7 +880,7 @@ module tb_lrp_regs;
     events[9] = load_result_valid_i && load_result_i.refused;
     m_irq = (m_irq_status & m_irq_enable) != 0;
     m_held_prev = held_i;
-    if (w1c) m_irq_status = (m_irq_status & ~pwdata_i) | events;
+    if (w1c) m_irq_status = (m_irq_status & ~m_wdata) | events;
     else m_irq_status = m_irq_status | events;
 
     // DESCRIPTOR HANDSHAKE
@@ -851,9 +896,10 @@ module tb_lrp_regs;
     end
 
     // REGISTER WRITES
-    if (complete && !err && pwrite_i && (address & 'hFFC) != AIrqStatus) begin
-      model_write(address, pwdata_i, events);
+    if (complete && !err && m_write && (address & 'hFFC) != AIrqStatus) begin
+      model_write(address, m_wdata, events);
     end
+    check(enable_next_o === m_enable, "enable_next_o");
 
     // BOUNDARY
     if (boundary_i) begin
@@ -1485,10 +1531,11 @@ module tb_lrp_regs;
 
   task automatic test_reset_access();
     int unsigned data;
+    bit err;
     $display("test reset_access");
     auto_counts = 1;
     idle(20);
-    // Reset in mid-traffic with an access pending across the release
+    // A read whose setup falls into reset is sampled in its first access cycle after release
     #2;
     rst_ni = 1'b0;
     @(posedge clk_i);
@@ -1508,14 +1555,17 @@ module tb_lrp_regs;
     #1;
     rst_ni = 1'b1;
     @(negedge clk_i);
-    check(pready_o == 1'b1, "access completes in the first cycle after release");
-    check(prdata_o == 'h4C52_5010, "read in the first cycle after release");
+    check(pready_o == 1'b0, "one wait state for an access set up in reset");
+    @(posedge clk_i);
+    @(negedge clk_i);
+    check(pready_o == 1'b1 && pslverr_o == 1'b0, "access set up in reset completes");
+    check(prdata_o == 'h4C52_5010, "read set up in reset");
     @(posedge clk_i);
     #1;
     psel_i = 1'b0;
     penable_i = 1'b0;
     idle(2);
-    // A write in the first cycle after release
+    // The same for a write
     #2;
     rst_ni = 1'b0;
     @(posedge clk_i);
@@ -1532,13 +1582,42 @@ module tb_lrp_regs;
     #1;
     rst_ni = 1'b1;
     @(negedge clk_i);
-    check(pready_o == 1'b1 && pslverr_o == 1'b0, "write completes after release");
+    check(pready_o == 1'b0, "one wait state for a write set up in reset");
+    @(posedge clk_i);
+    @(negedge clk_i);
+    check(pready_o == 1'b1 && pslverr_o == 1'b0, "write set up in reset completes");
     @(posedge clk_i);
     #1;
     psel_i = 1'b0;
     penable_i = 1'b0;
     auto_counts = 0;
-    expect_read(AIrqEnable, 'h155, "write in the first cycle after release");
+    expect_read(AIrqEnable, 'h155, "write set up in reset");
+    // A read and a write set up in the first cycle after release take no wait state
+    for (int kind = 0; kind < 2; kind++) begin
+      #2;
+      rst_ni = 1'b0;
+      repeat (2) @(posedge clk_i);
+      #1;
+      rst_ni = 1'b1;
+      if (kind == 0) begin
+        apb(AId, 0, 0, 0, data, err);
+        check(data == 'h4C52_5010 && !err, "read set up in the first cycle after release");
+      end else begin
+        apb(AIrqEnable, 1, 'h2AA, 'hF, data, err);
+        check(!err, "write set up in the first cycle after release");
+      end
+      check(
+          last_wait_states == 0, $sformatf(
+          "%0d wait states for an access set up in the first cycle after release", last_wait_states
+          ));
+    end
+    expect_read(AIrqEnable, 'h2AA, "write in the first cycle after release");
+    // Back-to-back transfers, each setup right after the previous completion
+    write_reg(ACtrl, 1);
+    check(last_wait_states == 0, "write without wait states");
+    expect_read(ACtrl, 1, "read right after the write");
+    check(last_wait_states == 0, "read without wait states");
+    write_reg(ACtrl, 0);
   endtask
 
   task automatic test_id_skip();
@@ -1724,9 +1803,19 @@ module tb_lrp_regs;
         check(number == mine - 1, $sformatf("LF_NUMBER %0d read with a completion", number));
         read_reg(ALfInfo, info);
         read_reg(ALfNumber, number);
+      end else if (f % 4 == 3) begin
+        // The completion lands in the setup cycle of the LF_NUMBER read, which returns and holds
+        // the set latched before it
+        request_done(buffer, points);
+        read_reg(ALfNumber, number);
+        check(number == mine - 1, $sformatf("LF_NUMBER %0d read in a completion cycle", number));
+        read_reg(ALfInfo, info);
+        check(((info >> 9) & 1) == (buffer ^ 1), $sformatf(
+              "LF_INFO 0x%08h held from the frame before the one completing", info));
+        read_reg(ALfNumber, number);
       end else begin
         request_done(buffer, points);
-        idle(rnd(4));
+        idle(1 + rnd(4));
         read_reg(ALfNumber, number);
       end
       check(number == mine, $sformatf("LF_NUMBER %0d after frame %0d", number, mine));
@@ -1759,6 +1848,7 @@ module tb_lrp_regs;
     big_saturation = 0;
     request_done(frame_number % 2, 0);
     request_done((frame_number + 1) % 2, 0);
+    idle(1);
     read_reg(ALfNumber, number);
     expect_read(ALfSatLost, 'hFFFF_FFFF, "LF_SAT_LOST saturates");
   endtask
@@ -1817,6 +1907,7 @@ module tb_lrp_regs;
     idle(65600);
     big_shots = 0;
     request_done(0, 0);
+    idle(1);
     read_reg(ALfNumber, number);
     expect_read(ALfShots, 'hFFFF_FFFF, "LF_SHOTS saturates");
   endtask
@@ -1963,7 +2054,12 @@ module tb_lrp_regs;
         seen_beat_stalls, seen_errors_apb, seen_id_skips);
     for (int i = 1; i <= 10; i++)
     $display("coverage: reason %0d refused %0d times", i, seen_reason[i]);
+    $display(
+        "coverage: %0d transfers sampled in setup, %0d in access after a reset, %0d commits with first gates",
+        seen_setup_samples, seen_late_samples, seen_first_gates);
     if (test_name == "all") begin
+      check(seen_late_samples > 0, "no access set up in reset");
+      check(seen_first_gates > 0, "no accepted commit with gates in the trigger cycle");
       for (int i = 1; i <= 10; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
       check(seen_boundary > 50 && seen_frame_done > 50 && seen_beats > 100 && seen_beat_stalls > 10,
             "traffic exercised");

@@ -5,14 +5,17 @@ module tb_lrp_shot;
   localparam int unsigned Window = SafetyWindowCycles;
   localparam int unsigned CapLatency = 3;
   localparam longint unsigned WatchdogCycles = 64'd6_000_000;
+  localparam int unsigned SafetyRingAddrCheck = $clog2(SafetyRingDepth);
 
   // DUT PORTS
   logic                               clk;
   logic                               rst_n;
-  logic                               enable;
+  logic                               enable;  // ENABLE as it stands in the next cycle
   logic                               cfg_valid;
   logic                               init_done;
   buffer_state_e [    NumBuffers-1:0] buffer_state;
+  frame_done_t                        frame_done;
+  channel_mask_t                      first_gates_next;
   snapshot_t                          next_snapshot;
   logic          [SafetyCapWidth-1:0] safety_cap;
   logic                               laser_trig;
@@ -31,10 +34,12 @@ module tb_lrp_shot;
   lrp_shot u_dut (
       .clk_i              (clk),
       .rst_ni             (rst_n),
-      .enable_i           (enable),
+      .enable_next_i      (enable),
       .cfg_valid_i        (cfg_valid),
       .init_done_i        (init_done),
       .buffer_state_i     (buffer_state),
+      .frame_done_i       (frame_done),
+      .first_gates_next_i (first_gates_next),
       .next_snapshot_i    (next_snapshot),
       .safety_cap_i       (safety_cap),
       .laser_trig_o       (laser_trig),
@@ -127,6 +132,15 @@ module tb_lrp_shot;
   int unsigned cov_two_cycle_fires;
   int unsigned cov_close_after_last;
   bit prev_held;
+  bit prev_enable;
+  bit prev_cfg_valid;
+  bit prev_init_done;
+  bit prev_trigger;
+  logic [SafetyRingAddrCheck-1:0] prev_write_pointer;
+  logic pins_early_valid;
+  logic [NumChannels+1:0] pins_early;
+  int unsigned cov_stable_pin_cycles;
+  int unsigned cov_late_commits;
   bit frame_refused_any;
   longint unsigned last_reset_cycle;
 
@@ -192,6 +206,9 @@ module tb_lrp_shot;
 
     if (!rst_n) begin
       model_reset();
+      prev_enable    = enable;
+      prev_cfg_valid = cfg_valid;
+      prev_init_done = init_done;
       check(
           !laser_trig && !frame_sync && !held && spad_gate == '0 && !shot_close &&
             !frame_close_valid && !shot_counts.fired && !shot_counts.suppressed,
@@ -211,7 +228,11 @@ module tb_lrp_shot;
       m_candidate = 1'b1;
     end
 
-    start_ok        = enable && cfg_valid && init_done;
+    // ENABLE arrives one cycle ahead. CFG_VALID and INIT_DONE are taken one cycle late.
+    start_ok        = prev_enable && prev_cfg_valid && prev_init_done;
+    prev_enable     = enable;
+    prev_cfg_valid  = cfg_valid;
+    prev_init_done  = init_done;
     free            = buffer_state[m_next_buffer] == BufferFree;
     exp_boundary    = m_candidate && start_ok && free;
     exp_held        = m_candidate && start_ok && !free;
@@ -295,6 +316,9 @@ module tb_lrp_shot;
     exp_gate = (cycle >= m_gate_from && cycle <= m_gate_to) ? m_gate_mask : '0;
 
     // compare
+    check((spad_gate & ~exp_gate) == '0, $sformatf(
+          "gate open outside its window: %h, window %h", spad_gate, exp_gate));
+    check(!exp_held || spad_gate == '0, "gate open while held");
     check(frame_sync == exp_boundary, $sformatf(
           "frame_sync %0b, expected %0b", frame_sync, exp_boundary));
     check(boundary == exp_boundary, "boundary_o differs from the model");
@@ -326,6 +350,24 @@ module tb_lrp_shot;
   endtask
 
   // Every window of Window cycles ending here, counted on the trigger port across resets
+  // The limiter must record exactly the fires seen on the pin
+  task automatic limiter_step();
+    check(u_dut.u_safety.fire_i == laser_trig, "limiter fire differs from the trigger pin");
+    if (rst_n && prev_write_pointer !== 'x) begin
+      check(u_dut.u_safety.write_pointer_q == prev_write_pointer + prev_trigger,
+            "limiter ring did not record the trigger of the previous cycle");
+    end
+    prev_write_pointer = u_dut.u_safety.write_pointer_q;
+    prev_trigger = laser_trig && rst_n;
+    // The pins are flops, so they hold from just after the clock edge to the falling edge, even
+    // though every input of the unit changes in between.
+    if (pins_early_valid && rst_n) begin
+      check({laser_trig, frame_sync, spad_gate} == pins_early,
+            "a pin changed after the clock edge");
+      cov_stable_pin_cycles++;
+    end
+  endtask
+
   task automatic window_step();
     int unsigned cap_now;
     if (laser_trig) w_fires.push_back(cycle);
@@ -368,6 +410,9 @@ module tb_lrp_shot;
   longint unsigned                  free_at           [NumBuffers];
   bit                               closed            [NumBuffers];
   buffer_state_e   [NumBuffers-1:0] buffer_state_next;
+  frame_done_t                      frame_done_next;
+  snapshot_t                        pending_snapshot;
+  bit                               snapshot_pending;
   int unsigned                      cfg_id_next;
   bit                               fixed_profile;
   model_profile_t                   fixed;
@@ -415,8 +460,16 @@ module tb_lrp_shot;
     s.profile.spad_on_cyc = CycleFieldWidth'(spad_on);
     s.profile.spad_off_cyc = CycleFieldWidth'(spad_off);
     s.profile.tdc_bound_cyc = CycleFieldWidth'(bound);
-    next_snapshot = s;
+    pending_snapshot = s;
+    snapshot_pending = 1'b1;
   endtask
+
+  // The register file announces the gates of a boundary's trigger cycle one cycle ahead
+  function automatic channel_mask_t first_gates_of(snapshot_t s);
+    return (s.profile.spad_on_cyc == '0) ? s.profile.channel_mask : '0;
+  endfunction
+
+  assign first_gates_next = first_gates_of(snapshot_pending ? pending_snapshot : next_snapshot);
 
   // Buffer states as the histogram would move them, released after a random delay
   task automatic hist_step();
@@ -429,6 +482,14 @@ module tb_lrp_shot;
         buffer_state_next[b] = BufferDraining;
         closed[b] = 1'b1;
         free_at[b] = cycle + urange(release_min, release_min + release_span);
+        // one frame completes per cycle
+        if (closed[1-b] && free_at[1-b] == free_at[b]) free_at[b]++;
+      end
+      // the frame completes one cycle before its buffer reads FREE
+      if (closed[b] && cycle + 1 == free_at[b]) begin
+        frame_done_next = '0;
+        frame_done_next.valid = 1'b1;
+        frame_done_next.buffer = buffer_t'(b);
       end
       if (closed[b] && cycle == free_at[b]) begin
         buffer_state_next[b] = BufferFree;
@@ -441,12 +502,12 @@ module tb_lrp_shot;
   // Returns just after a rising edge, where the stimulus changes
   task automatic run_cycles(longint unsigned count);
     repeat (count) @(posedge clk);
-    #1;
+    #2;
   endtask
 
   task automatic apply_reset(int unsigned length);
     @(posedge clk);
-    #1;
+    #2;
     rst_n = 1'b0;
     enable = 1'b0;
     cfg_valid = 1'b0;
@@ -454,16 +515,18 @@ module tb_lrp_shot;
     safety_cap = SafetyCapWidth'(SafetyRingDepth);
     buffer_state = {BufferFree, BufferFree};
     buffer_state_next = {BufferFree, BufferFree};
+    frame_done = '0;
+    frame_done_next = '0;
     closed = '{default: 1'b0};
     repeat (length) @(posedge clk);
-    #1;
+    #2;
     rst_n = 1'b1;
     last_reset_cycle = cycle;
   endtask
 
   task automatic start_running(int unsigned init_cycles);
     repeat (init_cycles) @(posedge clk);
-    #1;
+    #2;
     init_done = 1'b1;
     cfg_valid = 1'b1;
     enable = 1'b1;
@@ -473,18 +536,38 @@ module tb_lrp_shot;
   always @(negedge clk) begin
     if (rst_n !== 1'bx) begin
       model_step();
+      limiter_step();
       window_step();
       if (rst_n) hist_step();
     end
   end
 
+  // Stimulus changes 2 time units after the rising edge, the pins are sampled at 1
+  always @(posedge clk) begin
+    #1;
+    pins_early = {laser_trig, frame_sync, spad_gate};
+    pins_early_valid = rst_n === 1'b1;
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    #1;
+    #2;
     if (rst_n) begin
       buffer_state = buffer_state_next;
-      // the committed bank changes now and then, also in boundary cycles
+      frame_done = frame_done_next;
+      frame_done_next = '0;
+      if (snapshot_pending) begin
+        next_snapshot = pending_snapshot;
+        snapshot_pending = 1'b0;
+      end
+      // The committed bank changes now and then, also in the cycle before a boundary (a commit
+      // completing there) and in boundary cycles.
       if ($urandom % 2000 == 0 || (boundary && $urandom % 3 == 0)) random_snapshot();
+    end
+    #1;
+    if (rst_n && !snapshot_pending && u_dut.boundary_d && $urandom % 3 == 0) begin
+      random_snapshot();
+      cov_late_commits++;
     end
     if (cycle > WatchdogCycles) begin
       $error("watchdog: %0d cycles", cycle);
@@ -627,6 +710,13 @@ module tb_lrp_shot;
     buffer_state = {BufferFree, BufferFree};
     buffer_state_next = {BufferFree, BufferFree};
     next_snapshot = '0;
+    pending_snapshot = '0;
+    snapshot_pending = 1'b0;
+    frame_done = '0;
+    frame_done_next = '0;
+    pins_early_valid = 1'b0;
+    prev_write_pointer = 'x;
+    prev_trigger = 1'b0;
     m_last_fire = 0;
     last_reset_cycle = 0;
     w_cap = SafetyRingDepth;
@@ -661,6 +751,8 @@ module tb_lrp_shot;
       check(cov_close_after_last > 0, "no frame close in the cycle after a fired last slot");
     end
     check(cov_fired > 0 && cov_suppressed > 0, "no fired or no suppressed slot");
+    check(cov_late_commits > 0, "no snapshot change in the cycle before a boundary");
+    check(cov_stable_pin_cycles > 0, "pin stability never checked");
 
     $display("tb_lrp_shot: %0d frames, %0d fired, %0d suppressed, %0d holds (%0d cycles)",
              cov_frames, cov_fired, cov_suppressed, cov_holds, cov_held_cycles);
@@ -669,6 +761,7 @@ module tb_lrp_shot;
         cov_dither_refused, cov_last_refused, cov_zero_frames);
     $display("tb_lrp_shot: most fires in one window %0d, %0d cycles with a window across a reset",
              w_max_count, cov_spanning_windows);
+    $display("tb_lrp_shot: %0d snapshot changes in the cycle before a boundary", cov_late_commits);
     if (errors == 0) begin
       $display("PASS tb_lrp_shot %0d checks", checks);
     end else begin
