@@ -30,7 +30,11 @@ The bus peers (APB master, stream sink, AXI slave) are reset with the block. Aft
 register holds its reset value and no configuration is valid. The histogram init sweep then
 writes zero to both buffers (4,096 cycles), and no frame can start before it ends. The
 eye-safety limiter refuses every trigger for one full window (333,333 cycles) after release, as if
-the cap had just been reached. An APB access in the first cycle after release completes normally.
+the cap had just been reached.
+
+An APB transfer whose setup phase is the first cycle after release completes with no wait state.
+A transfer whose setup phase falls into the internal reset is taken in its first access cycle
+after release and completes one cycle later, so it sees one wait state.
 
 Top-level ports
 ---------------
@@ -164,6 +168,26 @@ The AXI4 master uses one ID (zero, not brought out) and has no read channels. Ev
 memory port follows the valid/ready rules of its protocol: a valid, once raised, holds with
 stable payload until accepted.
 
+Every output is driven straight from a flop, so it changes only at the rising edge of
+``clk_i`` and never glitches, with the exceptions below. None of them depends combinationally on
+an input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - output
+     - logic after the last flop, and why it is allowed
+   * - ``m_axis_tvalid_o``, ``m_axi_wvalid_o``
+     - the empty decode of an output queue's occupancy count. The receiver samples them at the
+       clock edge, so a glitch between edges is never seen.
+   * - ``m_axis_tdata_o``, ``m_axis_tlast_o``, ``m_axi_wdata_o``, ``m_axi_wstrb_o``,
+       ``m_axi_wlast_o``
+     - the read multiplexer of an output queue. The payload is sampled at the clock edge only
+       together with its valid.
+   * - ``m_axi_awsize_o``, ``m_axi_awburst_o``
+     - constants
+
 TDC interface
 -------------
 
@@ -228,10 +252,17 @@ Boundary
 A frame boundary is a cycle B in which ``frame_sync_o`` pulses. The sequencer starts a frame
 when all of these hold: ``CTRL.ENABLE`` is set, a configuration has been accepted since reset,
 the init sweep is done, and the next buffer is FREE, all in the boundary cycle itself. The first
-boundary after these hold comes within 16 cycles, and none comes if ENABLE is cleared before it. A later boundary comes at the next frame's first slot time, which is the last
+boundary after these hold comes within 16 cycles, and none comes if ENABLE is cleared before it.
+A later boundary comes at the next frame's first slot time, which is the last
 slot time of the previous frame plus one dithered interval. If the next buffer is not FREE then,
 the sequencer holds with triggers and gates off, counts each held cycle, sets ``STATUS.HELD``
 and raises ``IrqFrameHeld``, and starts the frame in the first cycle the buffer is FREE.
+
+The sequencer decides every boundary and every slot in the cycle before it and registers
+``frame_sync_o``, ``laser_trig_o`` and ``spad_gate_o``, so each pin follows its decision by
+exactly one cycle. Every cycle number in this section is the cycle in which the pin shows the
+event. The decision for cycle B uses the values that ENABLE and the buffer state will have in
+B, so the rules above hold at the pin.
 
 Clearing ``CTRL.ENABLE`` lets the current frame run to its end. No new boundary follows, and the
 started frames are processed completely.
@@ -263,7 +294,9 @@ Triggers and gates
 
 At slot time t the sequencer asks the eye-safety limiter for permission. If it is granted,
 ``laser_trig_o`` pulses in cycle t and the shot is fired. Otherwise the slot passes without a
-shot and the frame's suppressed counter increments.
+shot and the frame's suppressed counter increments. The limiter gives its answer for cycle t in
+cycle t - 1, and the trigger flop that drives the pin is also the fire that the limiter records,
+so the limiter counts exactly the pulses seen on ``laser_trig_o``.
 
 For a fired shot at t, ``spad_gate_o[c]`` is high in cycles t + spad_on to t + spad_off - 1 for
 every channel enabled in the mask. The gates stay low for a suppressed slot and while the
@@ -775,8 +808,14 @@ APB4 register interface
 Transfers
 ~~~~~~~~~
 
-Every transfer completes with no wait state except a COMMIT write (see Commit) and any transfer
-while the internal reset is active. ``pslverr`` is raised, with no side effect, for:
+A transfer is taken in its setup phase, where address, direction, strobes and write data are
+valid, and ``pready``, ``pslverr`` and ``prdata`` are driven from flops in the access phase. A
+read therefore returns the register as it stood in the setup cycle. A write takes effect in the
+cycle in which it completes, so a transfer set up in the next cycle sees it.
+
+Every transfer completes with no wait state except a COMMIT write (see Commit) and a transfer
+whose setup phase falls into the internal reset (see Clock and reset). Whether a transfer gets
+``pslverr`` is decided in its setup cycle. ``pslverr`` is raised, with no side effect, for:
 
 - an address with no register;
 - a write to a read-only register;
@@ -1163,8 +1202,14 @@ Where requests meet
      - the bit stays set
    * - a counter increment in the cycle of COUNTER_CLEAR or of its buffer's boundary
      - the increment is kept
-   * - a counter increment and an LF_NUMBER read in one cycle
-     - the read sees the set latched before that cycle
+   * - a register changes between the setup and the access phase of a read
+     - the read returns the value of the setup cycle
+   * - a counter increment or a frame completion in the setup cycle of an LF_NUMBER read
+     - the read returns, and the hold set takes, the set latched before that cycle
+   * - a load finishes between the setup and the access phase of a ``DMA_LOAD`` write
+     - the write still gets ``pslverr`` and has no effect
+   * - commit completes in the cycle before a boundary
+     - the boundary takes the new committed bank, including for the gates of slot 0
    * - a frame completes while firmware reads the LF set
      - the hold set is unchanged until the next LF_NUMBER read
    * - marker and events of one shot in one cycle

@@ -27,26 +27,38 @@ Structure
    * - ``lrp_regs_pkg``
      - word addresses, access kinds, profile word packing, saturating adds
 
-Each unit decodes its own words from the word address and returns zero for words it does not
-own, so PRDATA is the OR of four small multiplexers.
+Each unit decodes its own words from the setup-phase word address and returns zero for words it
+does not own, so the read data is the OR of four small multiplexers, registered into PRDATA.
 
 APB transfers
 -------------
 
-Reads and writes complete in their first access cycle. PREADY is ``rst_ni`` combined with the
-COMMIT wait, with no register in between. An access whose setup fell into reset therefore
-completes in the first cycle after release with correct data.
+A transfer is sampled in the first cycle in which PSEL is high and no transfer is pending. That
+is its setup phase, or its first access cycle when the setup fell into reset. The sample
+registers the word address, the direction, the write data, the PSLVERR decision and whether it
+is a commit, and it registers the read data and PREADY for the next cycle. PREADY, PSLVERR and
+PRDATA are therefore flop outputs, and a read returns the state of its setup cycle.
 
-Zero wait states leave no cycle in which a registered read could be taken, because the setup
-phase of a transfer can lie inside reset. The read path is therefore combinational from
-``paddr_i``. It is one decode of the word address and one multiplexer per unit over flop
-outputs. The calibration entry is the one wide read (256 entries), and it is registered from
-``CAL_ADDR`` every cycle. An APB read starts at least one cycle after the write that moved the
-index, so the registered word is always current.
+Writes, W1C clears, COUNTER_CLEAR and the commit act in the completion cycle from the sampled
+registers, so the write decode no longer starts at ``paddr_i``. The read path runs from
+``paddr_i`` through one decode and the unit multiplexers into the PRDATA flops. The calibration
+entry is read combinationally from ``CAL_ADDR``, because a transfer set up right after a
+CAL_DATA write must see the moved index.
 
 A COMMIT write with bit 0 set and a full strobe holds PREADY low for ``CommitCycles`` (8)
 access cycles and completes in the ninth. The shadow bank cannot change during the wait,
 because the bus is held.
+
+PREADY resets to low, so it is low while the synchronized reset is active. A transfer set up in
+the last reset cycle is sampled in the first cycle after release and completes in the second,
+with one wait state. A flop cannot answer in the first cycle after release, because every flop
+of the unit is still held by the reset at that clock edge.
+
+``lrp_regs`` also gives the sequencer two values one cycle ahead. ``enable_next_o`` is CTRL.ENABLE
+as it will stand in the next cycle, with a CTRL write completing now applied.
+``first_gates_next_o`` is the channel mask of the next frame's profile when its spad_on is 0,
+else zero, taken from the shadow profile A when a commit is accepted in this cycle. An accepted
+commit restarts the INTERLEAVE alternation, so the first frame after it always runs profile A.
 
 Commit
 ------
@@ -83,7 +95,8 @@ Counters
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
 to keep the boundary off the carry chains. At ``frame_done_i`` the registered counts of that
 buffer and the frame's ID, profile, dump flag and number from its snapshot are latched. A read
-of LF_NUMBER copies the latched set into the hold set in the cycle it completes.
+of LF_NUMBER copies the latched set into the hold set in its setup cycle, the same cycle whose
+latched number it returns.
 ``frame_flags_o`` are sticky per-buffer flags that a boundary clears.
 
 Decisions
@@ -100,6 +113,8 @@ The interface specification leaves these cases open. We chose the following rule
   wraps inside the table. TABLE 3 reads zero, ignores CAL_DATA writes and keeps the index.
 - CAL_DATA returns a zero offset in bits 15:0 without sign extension.
 - ``irq_o`` is registered from IRQ_STATUS and IRQ_ENABLE, so it follows them one cycle later.
+- PSLVERR of a transfer is decided in its setup cycle. A DMA_LOAD write set up while a load is
+  moving gets PSLVERR even when the load finishes before the access phase.
 - An increment in the cycle of COUNTER_CLEAR is kept, so the counter restarts at that increment.
 - A per-frame increment in its buffer's boundary cycle counts for the new frame.
 - RUNNING is set from the cycle after a boundary until the cycle after the last started frame
@@ -155,7 +170,9 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
    * - ``irq``
      - W1C, an event in the cycle of the clearing write, ``irq_o``
    * - ``reset_access``
-     - reset under traffic, PREADY low in reset, a read and a write pending at release
+     - reset under traffic, PREADY low in reset, a read and a write set up in reset (one wait
+       state), a read and a write set up in the first cycle after release (no wait state),
+       back-to-back transfers
    * - ``calibration``
      - auto-increment, wrap, reads that keep the index, TABLE 3
    * - ``dma``
@@ -167,7 +184,8 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
    * - ``interleave``
      - alternation and dump flags over many frames, restart at a commit
    * - ``lf_tear``
-     - completions during the LF read, and in the LF_NUMBER access cycle, saturation
+     - completions during the LF read, and in the setup and the access cycle of LF_NUMBER,
+       saturation
    * - ``saturation``
      - saturation of the global counters (preloaded near their limit) and of the shot counts
    * - ``random``

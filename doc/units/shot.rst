@@ -22,18 +22,27 @@ Structure
 Boundary and slots
 ------------------
 
-The sequencer is either running a frame or waiting for a boundary. While it waits, a boundary
-starts in the first cycle in which ``enable_i``, ``cfg_valid_i`` and ``init_done_i`` are set and
-the next buffer in turn is FREE. Every one of these terms is a register output of another unit,
-and the FREE state is used in the cycle it appears, so a held frame starts in the first FREE
-cycle. The sequencer waits from the second cycle after reset and from the scheduled start of
-the next frame, which is the last slot time plus one dithered interval.
+The sequencer is either running a frame or waiting for a boundary. Every pin is a flop, so the
+boundary and each slot are decided in the cycle before they show. While it waits, the sequencer
+decides a boundary for the next cycle when these hold:
+
+- ``enable_next_i``, the value CTRL.ENABLE will have in the next cycle, is set;
+- ``cfg_valid_i`` and ``init_done_i`` are set now. Both only ever rise, so taking them one
+  cycle late can only delay the first boundary by that cycle;
+- the next buffer in turn will be FREE in the next cycle, which is the case when it is FREE now
+  or when ``frame_done_i`` frees it now. A held frame therefore starts in the first FREE cycle.
+
+The sequencer waits from the second cycle after reset and from the scheduled start of the next
+frame, which is the last slot time plus one dithered interval.
 
 At a slot the sequencer advances the LFSR and multiplies the new state by ``2A + 1`` (one 16 x 9
 multiply, registered). In the next cycle a two-cycle interval is recognised directly from the
 two registered terms, and a longer one loads a down counter. No adder feeds a compare in any
 stage. Slot 0 reads its settings from ``next_snapshot_i`` in the boundary cycle, and later slots
-read the copy registered there.
+read the copy registered there. The one exception is the gate mask of a trigger cycle when
+spad_on is 0, which is needed a cycle before the boundary. ``lrp_regs`` supplies it as
+``first_gates_next_i``, taken from the shadow profile A when a commit completes in that cycle
+and from the next profile otherwise.
 
 Every slot counts towards the frame, fired or not. A close counter runs from each slot to
 ``spad_off + tdc_bound``, which validation keeps below the next slot. The frame close leaves in
@@ -48,18 +57,24 @@ Port timing
    * - output
      - cycle
      - source
-   * - ``frame_sync_o``, ``boundary_o``, ``boundary_buffer_o``
+   * - ``frame_sync_o``, ``boundary_o``
      - B
-     - AND of registers (here and in other units)
-   * - ``laser_trig_o``, ``shot_push_o``, ``shot_ctx_o``
+     - flop, decided in B - 1
+   * - ``boundary_buffer_o``
+     - B
+     - flop
+   * - ``laser_trig_o``, ``shot_push_o``
      - slot t, fired
-     - slot or boundary, AND the registered permit
+     - one flop, slot AND the limiter's permit for t, decided in t - 1
+   * - ``shot_ctx_o``
+     - slot t, fired
+     - registers, slot 0 read from ``next_snapshot_i`` in B
    * - ``spad_gate_o``
      - t + spad_on to t + spad_off - 1
-     - register, except the trigger cycle itself when spad_on is 0
+     - 64 flops, decided one cycle ahead
    * - ``held_o``
      - every held cycle
-     - AND of registers
+     - flop, decided with the boundary
    * - ``shot_close_o``
      - t + spad_off + tdc_bound, fired slots
      - register
@@ -70,10 +85,8 @@ Port timing
      - t + 1
      - register, one slot outcome tagged with the frame's buffer
 
-The trigger, frame sync and gate outputs are not flops. A flop would have to know one cycle
-ahead that the next buffer becomes FREE, and ``lrp_shot`` does not see ``frame_done``. With
-``frame_done`` as an input, FREE in cycle B would be known in B - 1 and all three outputs could
-come straight from flops.
+The trigger flop drives ``fire_i`` of the limiter, so the ring records exactly the pulses on the
+pin.
 
 Decisions
 ---------
@@ -84,6 +97,8 @@ These rules fill gaps in the interface specification.
   INIT_DONE set and the next buffer not FREE. This includes the first frame after ENABLE is set.
 - ENABLE set again before the scheduled start of the next frame keeps that start. Set later, it
   starts a frame in the first cycle the other conditions hold.
+- The first boundary comes one cycle after the later of CFG_VALID and INIT_DONE rises, or in
+  the cycle ENABLE is set if that is later.
 - The LFSR advances only at slots. Held cycles and waiting cycles do not advance it.
 - ``shot_ctx_o.shot_index`` is the slot index within the frame, counting refused slots.
 - ``shot_counts_o`` reports a slot one cycle after the slot, so it never meets the clearing of
@@ -95,8 +110,9 @@ Eye-safety limiter
 A trigger at cycle t is permitted when the cap-th most recent fire lies at or before t - 333,333,
 or when fewer than cap fires are on record. The ring holds the fire time stamps (32-bit cycle
 count since the reset release), and the permit test reads one entry, at ``write_pointer - cap``.
-The read is issued two cycles ahead and the permit is registered, so the test for cycle t uses
-the fires up to t - 2. A fire in t - 1 refuses the trigger in t. Validation keeps slots at least
+The read is issued two cycles ahead. ``permit_next_o`` is the permit for the next cycle, which
+the sequencer registers into the trigger, and ``permit_o`` is the same value registered, so the
+test for cycle t uses the fires up to t - 2. A fire in t - 1 refuses the trigger in t. Validation keeps slots at least
 two cycles apart, so this never refuses a slot.
 
 - After the reset release every trigger is refused until cycle R + 333,333, where R is the first
@@ -117,7 +133,13 @@ Verification
 
 The unit testbench (``dv/unit/shot``) runs the full-size limiter against a cycle model written
 from the specification. It checks every output in every cycle, and it counts the fires on
-``laser_trig_o`` in every sliding window of 333,333 cycles, across resets. Its phases cover
+``laser_trig_o`` in every sliding window of 333,333 cycles, across resets. In every cycle it also
+checks that the limiter's ``fire_i`` equals the trigger pin and that the ring's write pointer
+advanced by the previous cycle's pulse, that no gate bit is high outside its shot's window or
+while held, and that the trigger, frame sync and gate pins keep their value from just after the
+clock edge to the falling edge while every input changes in between. The stimulus gives
+``frame_done_i`` one cycle before a buffer reads FREE, ENABLE one cycle ahead, and changes the
+next snapshot in the cycle before a boundary as a commit would. Its phases cover
 dithered frames with holds and ENABLE toggled, dither that pushes a shot into a cap of 100, a
 reset in a burst at the cap, a cap of 0, refused last slots, a close one cycle after a fired last
 slot and slots two cycles apart. Each directed case has a counter that must be nonzero.
