@@ -139,10 +139,11 @@ The interface specification leaves these cases open. We chose the following rule
 Timing
 ------
 
-Synthesis of ``lrp_regs`` alone at the slow ASAP7 corner (RVT cells, 3.0 ns clock, 0.6 ns input
-and output delays) met the clock by the synthesis estimate of the layout. It gave about 66,000
-cells, 18,200 of them flops. The latest path runs from ``paddr_i`` to ``prdata_o``. The tool
-reported about 1.2 ns to spare for a build tuned for speed. This was not placed or routed.
+Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``) at the slow ASAP7 corner
+(RVT cells, 3.0 ns clock, 0.6 ns input and output delays) gave 68,812 cells, 18,287 of them
+flops, and met the clock by the synthesis estimate of the layout with 211 ps to spare. The
+latest path runs from the committed bank through the next-snapshot multiplexer to
+``next_snapshot_o``. The APB read path ends at the PRDATA flops. This was not placed or routed.
 
 Verification
 ------------

@@ -128,6 +128,15 @@ two cycles apart, so this never refuses a slot.
 ``WindowCycles``, ``RingDepth``, ``TimeBits`` and ``CapBits`` are parameters. The instance must
 satisfy ``(RingDepth + 2) * WindowCycles < 2^(TimeBits - 1)``.
 
+Timing
+------
+
+Synthesis of ``lrp_shot`` alone (``make synth SYNTH_TOP=lrp_shot``), with the same corner and
+constraints as the other units, gave 2,500 cells, 519 of them flops, and met the clock by the
+synthesis estimate with 1 ps to spare. The latest path is the dither multiply of slot 0, from
+``next_snapshot_i`` to the dither register. The trigger decision adds one AND after the
+limiter's age compare. This was not placed or routed.
+
 Verification
 ------------
 
@@ -146,6 +155,8 @@ slot and slots two cycles apart. Each directed case has a counter that must be n
 
 The formal job (``formal/safety``) proves with abc pdr, unbounded, that no window of 6 cycles
 holds more than ``min(cap, 4)`` fires with a ring of 4, free requests, free caps and free resets
-after an initial one. A bounded run (smtbmc, 48 steps) checks a window of 8 cycles. The same
+after an initial one. The task ``prove`` grants a request by ``permit_o`` in its own cycle, and
+``prove_registered`` registers it with ``permit_next_o`` into a trigger flop, as the sequencer
+does. A bounded run (smtbmc, 48 steps) checks a window of 8 cycles. The same
 check is a concurrent assertion in ``lrp_safety_check``, bound into ``lrp_safety`` by
 ``lrp_safety_bind.sv`` for the small-instance simulation ``tb_lrp_safety``.

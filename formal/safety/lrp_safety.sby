@@ -1,17 +1,19 @@
 [tasks]
-prove
+prove pdr
+prove_registered pdr
 bmc
 
 [options]
-prove: mode prove
+pdr: mode prove
 bmc: mode bmc
 bmc: depth 48
 
 [engines]
-prove: abc pdr
+pdr: abc pdr
 bmc: smtbmc yices
 
 [script]
+prove_registered: read_slang -DSYNTHESIS -DFORMAL -G WindowCycles=6 -G RingDepth=4 -G TimeBits=7 -G CapBits=3 -G RegisteredFire=1 lrp_pkg.sv lrp_ram_1r1w.sv lrp_safety.sv lrp_safety_check.sv lrp_safety_formal.sv --top lrp_safety_formal
 prove: read_slang -DSYNTHESIS -DFORMAL -G WindowCycles=6 -G RingDepth=4 -G TimeBits=7 -G CapBits=3 lrp_pkg.sv lrp_ram_1r1w.sv lrp_safety.sv lrp_safety_check.sv lrp_safety_formal.sv --top lrp_safety_formal
 bmc: read_slang -DSYNTHESIS -DFORMAL lrp_pkg.sv lrp_ram_1r1w.sv lrp_safety.sv lrp_safety_check.sv lrp_safety_formal.sv --top lrp_safety_formal
 prep -top lrp_safety_formal

@@ -3,7 +3,8 @@ module lrp_safety_formal #(
     parameter int unsigned WindowCycles = 8,
     parameter int unsigned RingDepth = 4,
     parameter int unsigned TimeBits = 7,
-    parameter int unsigned CapBits = 3
+    parameter int unsigned CapBits = 3,
+    parameter bit RegisteredFire = 1'b0  // fire as the sequencer does, from permit_next_o
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -11,7 +12,9 @@ module lrp_safety_formal #(
     input logic               request_i
 );
   logic permit;
+  logic permit_next;
   logic fire;
+  logic fire_q;
   logic started_q = 1'b0;
 
   // Every trace begins in reset. Later resets are free.
@@ -25,7 +28,17 @@ module lrp_safety_formal #(
     end
   end
 
-  assign fire = request_i && permit;
+  // A free request is either granted by permit_o in its cycle, or registered with permit_next_o
+  // into a trigger flop as in the sequencer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fire_q <= 1'b0;
+    end else begin
+      fire_q <= request_i && permit_next;
+    end
+  end
+
+  assign fire = RegisteredFire ? fire_q : request_i && permit;
 
   lrp_safety #(
       .WindowCycles(WindowCycles),
@@ -33,11 +46,12 @@ module lrp_safety_formal #(
       .TimeBits    (TimeBits),
       .CapBits     (CapBits)
   ) u_safety (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .cap_i   (cap_i),
-      .fire_i  (fire),
-      .permit_o(permit)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cap_i        (cap_i),
+      .fire_i       (fire),
+      .permit_o     (permit),
+      .permit_next_o(permit_next)
   );
 
   lrp_safety_check #(
