@@ -133,8 +133,10 @@ Timing
 
 Synthesis of ``lrp_shot`` alone (``make synth SYNTH_TOP=lrp_shot``), with the same corner and
 constraints as the other units, gave 2,500 cells, 519 of them flops, and met the clock by the
-synthesis estimate with 1 ps to spare. The latest path is the dither multiply of slot 0, from
-``next_snapshot_i`` to the dither register. The trigger decision adds one AND after the
+synthesis estimate with 1 ps to spare, because synthesis trades spare time for area. It
+reported about 1 ns to spare for a build tuned for speed. The unbuffered timing report misses by
+79 ps on the same path. The latest path is the dither multiply of slot 0, from
+``next_snapshot_i`` to the dither register, and it is unchanged by the registered pins. The trigger decision adds one AND after the
 limiter's age compare. This was not placed or routed.
 
 Verification
