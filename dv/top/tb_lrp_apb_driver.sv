@@ -36,6 +36,7 @@ module tb_lrp_apb_driver
   int line_number;
   bit align_pending;
   bit bus_held;
+  bit setup_in_reset;  // next setup phase falls into the internal reset
   int align_delta;
 
   function automatic int access_length(bit write, logic [ApbAddrWidth-1:0] addr,
@@ -84,7 +85,12 @@ module tb_lrp_apb_driver
       release_bus();
       do @(posedge clk_i); while (!frame_sync_i);
       align_to_sync(length);
+      setup_in_reset = 1'b0;
     end
+
+    // A transfer set up while the internal reset is still active gets one wait state.
+    length += int'(setup_in_reset);
+    setup_in_reset = 1'b0;
 
     psel_o    <= 1'b1;
     penable_o <= 1'b0;
@@ -147,6 +153,7 @@ module tb_lrp_apb_driver
   task automatic wait_reset_end();
     do @(posedge clk_i); while (rst_ni);
     do @(posedge clk_i); while (!rst_ni);
+    setup_in_reset = 1'b1;
   endtask
 
   task automatic reset_design(int cycles);
