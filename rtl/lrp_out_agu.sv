@@ -465,4 +465,16 @@ module lrp_out_agu
   `LRP_ASSERT(NoPushWhenFull, valid_3_q |-> iter_count < IterCountWidth'(IterDepth), clk_i, rst_ni)
   `LRP_ASSERT_INIT(LineHoldsLanes, (Lanes << ElemShift) == 16)
 
+  // The decision prepared ahead must equal one worked out from the loop state it stands for
+  logic [NumDmaDims-1:0][LaneBits-1:0] low_now;
+  always_comb begin
+    for (int d = 0; d < NumDmaDims; d++) begin
+      low_now[d] = term_q[d][LaneBits-1:0];
+    end
+  end
+
+  `LRP_ASSERT(DecisionMatchesState, state_q == StateRun |-> decision_q == decide(
+                                    low_now, remaining_q, cur_unit_q, elements_left_q, outer_i),
+              clk_i, rst_ni)
+
 endmodule
