@@ -267,8 +267,13 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
        refuses beats; the held beats and every slot's contents are checked
 
 Every test ends by checking that each expected burst was written or belonged to an aborted
-pass, that the memory is idle, that ``AGE_LOWER`` equals the model's beat count and that
+pass, that the memory is idle, that ``AGE_LOWER`` equals the model's iteration count and that
 ``AGE_HIGHER`` is zero.
+
+The coverage script of ``make coverage``, run on the out tests alone, reached every line and
+branch of the ``lrp_out`` files apart from the three arms of ``lrp_out_agu`` and
+``lrp_out_modseq`` that ``dv/coverage_exclusions.txt`` lists. ``slow_writes`` is the test that fills the packer's
+second register, and it checks by itself that this happened.
 
 ``formal/dma`` checks the burst formers and the AXI master together in a small instance:
 bursts of up to four beats, an eight-beat buffer, two queued bursts per stream, two bursts
