@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed twice by engineers who had no part in it and saw only the requirements and
 the plan. They worked concrete cases through it and reported the faults they could show. Every
-finding below was fixed in the plan before the RTL was written, and each names the test or run
-that covers it. Test names are the entries of ``dv/tests.txt``, run by ``make test`` unless
+finding of those two reviews was fixed in the plan before the RTL was written. A third review
+read the RTL against the specification once every unit ran at the top level, and its findings
+were fixed in the RTL and the specification. Each finding names the test or run that covers it. Test names are the entries of ``dv/tests.txt``, run by ``make test`` unless
 another target is named.
 
 First review
@@ -143,3 +144,75 @@ Second review
      - Below a span of 256 ticks the ambient is the lowest block mean over the channel's valid
        windows.
      - ``bgest_a_bp1`` and the other ``bgest`` runs (spans below and above 256 ticks)
+
+RTL review
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - ``laser_trig_o``, ``frame_sync_o`` and the first-cycle SPAD gates were an AND of registers
+       of three units, and the APB response was combinational from the address. A glitch on the
+       trigger is a pulse that the limiter never counted, and one on a gate opens a detector
+       outside its window.
+     - critical
+     - The sequencer decides the boundary and each slot one cycle ahead and drives the pins from
+       flops. The trigger flop is the limiter's fire input. APB transfers are sampled in the
+       setup phase and answered from flops.
+     - ``shot_seed1`` to ``shot_seed3`` (every pin pulse counted, no gate outside its window,
+       pins steady between edges), ``shot_pins``, ``regs_pins``, ``regs_seed1`` to
+       ``regs_seed4`` (transfers around reset), the limiter proof of ``make formal``
+   * - R3-2
+     - Zero offset +300 ticks on every channel, ZOOM with AUTO windows, zoom_shift 0. Track
+       centres followed the calibrated distance, so every target lay outside its own window and
+       the channel alternated between zoom and coarse binning.
+     - major
+     - Tracks take the echo's position in raw ticks, before the zero offset, which the ranging
+       unit reports with each echo.
+     - ``zoom_offset_plus300``, ``zoom_offset_minus300``, ``zoom_offset_min``,
+       ``zoom_offset_max``, ``top_zoom_offsets``
+   * - R3-3
+     - At about 0.07 counts per bin per frame detection agreement was 0.951, and in zoom bins an
+       ambient below 1/16 count per bin rounded to zero, so any single count passed the
+       threshold.
+     - major
+     - The ambient level has 16 fraction bits, and B, V, sigma and T carry 16 fraction bits.
+     - ``bgest_a_bp1`` and the other ``bgest`` runs, ``top_range_night_0p001``,
+       ``top_range_night_0p01``, ``top_range_night_0p07``
+   * - R3-4
+     - With pile-up correction and parabolic interpolation the range error was 0.01565 bin at the
+       99.9th percentile against 1/64 bin. Corrected values had 4 fraction bits and the log2 16.
+     - major
+     - Corrected and filtered values carry 8 fraction bits, and the log2 is UQ4.20 from a
+       513-entry table.
+     - ``bgest_log2_sweep``, ``bgest_c_bp4``, ``range_accuracy_model``, ``top_range_pileup``
+   * - R3-5
+     - A histogram dump whose rows start or end inside a 16-byte line took two beats per eight
+       bins, so a frame took about 53,000 cycles and held processing.
+     - major
+     - Iterations that continue each other within a line share a beat, so such rows leave as
+       full beats in 16-beat bursts.
+     - ``out_throughput_short_rows``, ``out_odd_rows``, ``out_refused``
+   * - R3-6
+     - The output FIFO and the beat packer read arrays at indices that, by their width, can pass
+       the array end, so simulation and netlist could disagree.
+     - minor
+     - Every such read uses constant indices with explicit compares, and the elaboration check
+       fails on this warning class.
+     - ``make elab``, the ``out`` unit tests
+   * - R3-7
+     - Pile-up correction with centroid interpolation. When two bins nearly tie, float64 and fixed
+       point break the tie differently, the five-bin window moves by one bin, and the range error
+       was 0.53 bin at the 99.9th percentile.
+     - major
+     - The outer centroid weights are limited to 16 times the drop on the far side of the peak,
+       so both tied bins see the same window.
+     - ``range`` (tie and near-tie echoes), ``range_accuracy_model``, ``top_range_accuracy``,
+       ``top_range_pileup``
