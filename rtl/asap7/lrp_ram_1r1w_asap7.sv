@@ -138,7 +138,20 @@ module lrp_ram_1r1w_asap7 #(
       end
     end
 
-    assign read_data_o = Width'(macro_data[read_macro_q]);
+    // Constant-index select, because a macro count that is not a power of two leaves select
+    // values past the last macro.
+    logic [Width-1:0] read_word;
+
+    always_comb begin
+      read_word = '0;
+      for (int m = 0; m < NumMacros; m++) begin
+        if (read_macro_q == MacroSelWidth'(m)) begin
+          read_word = Width'(macro_data[m]);
+        end
+      end
+    end
+
+    assign read_data_o = read_word;
   end
 
   `LRP_ASSERT_INIT(LanesDivideMacro, (Width > MacroBits) || (MacroBits % Width == 0))
