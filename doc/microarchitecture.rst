@@ -27,8 +27,12 @@ Unit map
 Boundary
 --------
 
-``lrp_shot`` raises ``boundary_o`` for one cycle (the ``frame_sync_o`` cycle B) with the
-frame's buffer. In that cycle:
+Every pin of ``lrp_shot`` is a flop, so the sequencer decides the boundary in cycle B - 1 and
+raises ``boundary_o`` for one cycle (the ``frame_sync_o`` cycle B) with the frame's buffer. For
+that decision ``lrp_regs`` supplies ``enable_next`` (the value CTRL.ENABLE will have in the
+next cycle) and ``first_gates_next`` (the slot-0 gate mask, from the shadow profile A when a
+commit completes in that cycle), and ``lrp_out`` supplies ``frame_done``, which frees its buffer
+in the next cycle. In cycle B:
 
 - ``lrp_shot`` reads ``next_snapshot_i`` combinationally for slot 0 and registers the profile
   fields it needs for the rest of the frame;
@@ -37,6 +41,9 @@ frame's buffer. In that cycle:
   per-frame counters;
 - ``lrp_hist`` moves the buffer from FREE to ACCUMULATING;
 - ``lrp_ingress`` clears the buffer's out-of-window counts.
+
+The trigger flop is also the limiter's fire input, so the limiter counts exactly the pulses on
+``laser_trig_o``.
 
 ``next_snapshot`` depends only on registers of ``lrp_regs`` and on ``auto_windows`` from
 ``lrp_zoom``. ``next_profile`` depends only on registers of ``lrp_regs``,
@@ -85,8 +92,8 @@ Processing stream
 - ``lrp_peak`` sends, per channel in order, the channel's echoes (``ItemEcho``, strongest
   first), then ``ItemChannelEnd`` with the echo count, and after the frame's last channel
   ``ItemFrameEnd``.
-- ``lrp_range`` turns each echo into a point item and passes the channel and frame ends through
-  in order.
+- ``lrp_range`` turns each echo into a point item, with the echo's track position in raw ticks
+  for ``lrp_zoom``, and passes the channel and frame ends through in order.
 - ``lrp_zoom`` sees every point item that ``lrp_out`` accepts and never stalls.
 - ``lrp_out`` sends the records, a trailer per frame end, and reports ``frame_done`` once the
   trailer is accepted and every DMA response of the frame is back.
