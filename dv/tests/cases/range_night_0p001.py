@@ -9,4 +9,5 @@ SEED = "range_night_ambient_0p001"
 
 
 def build(case):
-    night(case, 0.001, "ambient_0.001")
+    # the highest threshold factor puts single ambient counts just below the threshold
+    night(case, 0.001, "ambient_0.001", threshold_k=255)

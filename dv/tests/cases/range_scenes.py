@@ -13,14 +13,15 @@ NORMAL = 0.1  # counts per bin per frame
 
 
 def coarse_profile(**fields):
-    return base_profile(threshold_k=96, **fields)
+    return base_profile(**{"threshold_k": 96, **fields})
 
 
 LONG_SHOT = dict(spad_off=600, tdc_bound=150)  # room for more events per shot on the four TDC lanes
 
 
 def zoom_profile(**fields):
-    return base_profile(threshold_k=96, zoom=1, manual=1, zoom_shift=ZOOM_SHIFT, kernel=1, nms_radius=4, **fields)
+    return base_profile(**{"threshold_k": 96, "zoom": 1, "manual": 1, "zoom_shift": ZOOM_SHIFT, "kernel": 1,
+                           "nms_radius": 4, **fields})
 
 
 def tick_rate(counts_per_bin, ticks_per_bin, shots):
@@ -84,12 +85,12 @@ def interleaved(case, profile_a, profile_b, scene_a, scene_b, label=None, frames
     case.finish()
 
 
-def night(case, counts_per_bin, label):
+def night(case, counts_per_bin, label, threshold_k=96):
     """Coarse and zoom frames in turn at one ambient level per bin of the frame's own binning."""
     case.targets = ["range", "drops"]
     case.range_modes = [label, f"{label}_coarse", f"{label}_zoom"]
-    coarse = coarse_profile()
-    zoom = zoom_profile()
+    coarse = coarse_profile(threshold_k=threshold_k)
+    zoom = zoom_profile(threshold_k=threshold_k)
     # fewer returns than echo slots, so that ambient peaks near the threshold fill the rest
     windows, zoom_targets = zoom_layout(case.rng, per_window=1)
     scene_coarse = Scene(ambient=tick_rate(counts_per_bin, 1 << coarse.bin_shift, coarse.shots),
