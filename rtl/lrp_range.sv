@@ -374,20 +374,89 @@ module lrp_range
     end
   end
 
-  lrp_divider #(
-      .DividendWidth(DeltaDividendWidth),
-      .DivisorWidth (DeltaDivisorWidth)
-  ) u_delta_divider (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (delta_start),
-      .dividend_i (divide_q.magnitude),
-      .divisor_i  (divide_q.denominator),
-      .busy_o     (delta_busy),
-      .done_o     (delta_done),
-      .quotient_o (delta_quotient),
-      .remainder_o(delta_remainder)
-  );
+  // DELTA DIVISION
+  // The delta quotient is at most 128, so eight restoring steps from a preloaded remainder
+  // give it. Each step takes two cycles, with the 44-bit subtract split into halves and the
+  // borrow registered between them, to keep a subtract of that width out of one cycle.
+  localparam int unsigned DeltaQuotientBits = 8;
+  localparam int unsigned TrialWidth = DeltaDivisorWidth + 1;
+  localparam int unsigned TrialLowBits = TrialWidth / 2;
+  localparam int unsigned TrialHighBits = TrialWidth - TrialLowBits;
+  localparam int unsigned DeltaStepWidth = $clog2(DeltaQuotientBits + 1);
+
+  logic                                 delta_running_q;
+  logic                                 delta_finished_q;
+  logic                                 delta_high_half_q;  // low half done, high half next
+  logic         [   DeltaStepWidth-1:0] delta_steps_q;  // quotient bits still to retire
+  denominator_t                         delta_divisor_q;
+  denominator_t                         delta_remainder_q;
+  logic         [DeltaQuotientBits-1:0] delta_bits_q;  // dividend bits still to bring in
+  logic         [DeltaQuotientBits-1:0] delta_quotient_q;
+  logic         [     TrialLowBits-1:0] delta_low_q;
+  logic                                 delta_borrow_q;
+
+  logic         [       TrialWidth-1:0] delta_trial;
+  logic         [       TrialWidth-1:0] delta_divisor_wide;
+  logic         [       TrialLowBits:0] delta_low;
+  logic         [      TrialHighBits:0] delta_high;
+  logic                                 delta_fits;
+
+  assign delta_trial = {delta_remainder_q, delta_bits_q[DeltaQuotientBits-1]};
+  assign delta_divisor_wide = TrialWidth'(delta_divisor_q);
+  assign delta_low = {1'b0, delta_trial[TrialLowBits-1:0]}
+      - {1'b0, delta_divisor_wide[TrialLowBits-1:0]};
+  assign delta_high = {1'b0, delta_trial[TrialWidth-1-:TrialHighBits]}
+      - {1'b0, delta_divisor_wide[TrialWidth-1-:TrialHighBits]}
+      - (TrialHighBits + 1)'(delta_borrow_q);
+  assign delta_fits = !delta_high[TrialHighBits];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_running_q   <= 1'b0;
+      delta_finished_q  <= 1'b0;
+      delta_high_half_q <= 1'b0;
+      delta_steps_q     <= '0;
+    end else begin
+      delta_finished_q <= 1'b0;
+      if (delta_start && !delta_running_q) begin
+        delta_running_q   <= 1'b1;
+        delta_high_half_q <= 1'b0;
+        delta_steps_q     <= DeltaStepWidth'(DeltaQuotientBits);
+      end else if (delta_running_q) begin
+        delta_high_half_q <= !delta_high_half_q;
+        if (delta_high_half_q) begin
+          delta_steps_q <= delta_steps_q - 1'b1;
+          if (delta_steps_q == DeltaStepWidth'(1)) begin
+            delta_running_q  <= 1'b0;
+            delta_finished_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Datapath registers carry no reset because the busy and done flags qualify them.
+  always_ff @(posedge clk_i) begin
+    if (delta_start && !delta_running_q) begin
+      delta_divisor_q   <= divide_q.denominator;
+      delta_remainder_q <= DeltaDivisorWidth'(divide_q.magnitude >> DeltaQuotientBits);
+      delta_bits_q      <= divide_q.magnitude[DeltaQuotientBits-1:0];
+      delta_quotient_q  <= '0;
+    end else if (delta_running_q && !delta_high_half_q) begin
+      delta_low_q    <= delta_low[TrialLowBits-1:0];
+      delta_borrow_q <= delta_low[TrialLowBits];
+    end else if (delta_running_q) begin
+      delta_remainder_q <= delta_fits ? DeltaDivisorWidth'({delta_high[TrialHighBits-1:0], delta_low_q})
+          : DeltaDivisorWidth'(delta_trial);
+      delta_bits_q <= delta_bits_q << 1;
+      delta_quotient_q <= {delta_quotient_q[DeltaQuotientBits-2:0], delta_fits};
+    end
+  end
+
+  assign delta_busy      = delta_running_q;
+  assign delta_done      = delta_finished_q;
+  assign delta_quotient  = DeltaDividendWidth'(delta_quotient_q);
+  assign delta_remainder = delta_remainder_q;
 
   lrp_divider #(
       .DividendWidth(ConfidenceDividendWidth),
@@ -409,8 +478,31 @@ module lrp_range
   assign output_snapshot = snapshots_i[base_q.item.buffer];
 
   // DIFFERENCES AND WEIGHTS
+  // Whether a neighbour is above Bc is found by a compare in four 10-bit parts, beside the
+  // subtract, so the zero select of each weight does not wait for the subtract's sign.
+  localparam int unsigned NumParts = 4;
+  localparam int unsigned PartBits = FilteredWidth / NumParts;
+
+  function automatic logic exceeds(filtered_t value, filtered_t other);
+    logic [NumParts-1:0] part_above;
+    logic [NumParts-1:0] part_equal;
+    logic                above;
+    for (int part = 0; part < NumParts; part++) begin
+      part_above[part] = value[part*PartBits+:PartBits] > other[part*PartBits+:PartBits];
+      part_equal[part] = value[part*PartBits+:PartBits] == other[part*PartBits+:PartBits];
+    end
+    // The top part carries the sign
+    part_above[NumParts-1] = $signed(value[FilteredWidth-1-:PartBits]) >
+        $signed(other[FilteredWidth-1-:PartBits]);
+    above = 1'b0;
+    for (int part = 0; part < NumParts; part++) begin
+      above = part_above[part] || (part_equal[part] && above);
+    end
+    return above;
+  endfunction
+
   always_comb begin
-    logic signed [DiffWidth-1:0] above;
+    weight_t above;  // modulo 2**40, exact whenever y[i+j] > Bc
     difference_d.item = accept_q.item;
     difference_d.interp = accept_snapshot.profile.interp;
     difference_d.sigma = accept_q.sigma;
@@ -424,9 +516,9 @@ module lrp_range
     difference_d.slope = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1])) -
         DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
     for (int n = 0; n < NeighbourCount; n++) begin
-      above = DiffWidth'($signed(accept_q.neighbourhood[n])) -
-          DiffWidth'($signed(accept_q.background));
-      difference_d.weight[n] = above < 0 ? '0 : WeightWidth'(above);
+      above = accept_q.neighbourhood[n] - accept_q.background;
+      difference_d.weight[n] = exceeds(accept_q.neighbourhood[n], accept_q.background) ?
+          WeightWidth'(above) : '0;
     end
   end
 
@@ -638,6 +730,10 @@ module lrp_range
       valid_q[StageDifference] && difference_q.item.kind == ItemEcho |-> difference_q.rise > 0 && difference_q.fall >= 0,
       clk_i, rst_ni)
   `LRP_ASSERT(DivisorPositive, delta_start |-> divide_q.denominator != '0, clk_i, rst_ni)
+  `LRP_ASSERT(
+      DeltaQuotientFits,
+      delta_start |-> (divide_q.magnitude >> DeltaQuotientBits) < DeltaDividendWidth'(divide_q.denominator),
+      clk_i, rst_ni)
   `LRP_ASSERT(
       DeltaWithinRange,
       load[StageRound] && divide_echo && divide_complete |-> delta_quotient <= DeltaDividendWidth'(128),

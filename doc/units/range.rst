@@ -18,7 +18,8 @@ Pipeline
      - input register
    * - difference
      - ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]``, the weights
-       ``w[j] = max(y[i+j] - Bc, 0)``, ``p = i - C - 512 w``
+       ``w[j] = max(y[i+j] - Bc, 0)`` with the zero select from a compare in four 10-bit
+       parts, ``p = i - C - 512 w``
    * - limit
      - outer centroid weights held to 16 times the drop on the far side of the peak
    * - partial
@@ -30,7 +31,7 @@ Pipeline
    * - magnitude
      - sign and magnitude of the numerator
    * - divide
-     - both divisions, about 43 cycles
+     - both divisions, 53 cycles
    * - round
      - quotients captured, confidence saturated
    * - delta
@@ -51,7 +52,7 @@ A stage loads when it is empty or its item moves on. The ready chain runs back f
 Dividers
 --------
 
-Two ``lrp_divider`` instances run side by side on each echo.
+Two divisions run side by side on each echo.
 
 .. list-table::
    :header-rows: 1
@@ -60,21 +61,30 @@ Two ``lrp_divider`` instances run side by side on each echo.
      - dividend
      - divisor
      - bits
+     - cycles
    * - delta
-     - ``|32 (y[i+1] - y[i-1])|`` or ``|64 sum(j w[j])|``
-     - ``2 y[i] - y[i-1] - y[i+1]`` or ``sum(w[j])``
+     - ``|32 (y[i+1] - y[i-1])|`` or ``|64 sum(j u[j])|``
+     - ``2 y[i] - y[i-1] - y[i+1]`` or ``sum(u[j])``
      - 48 / 43
+     - 16
    * - confidence
      - ``max(y[i] - Bc, 0) << 11``
      - sigma
      - 51 / 35
+     - 51
+
+The delta quotient is at most 128, so the delta division is a restoring loop of eight steps
+inside the unit. Its remainder starts at the dividend shifted right by 8, which is below the
+divisor (asserted), and each step brings in one of the 8 low dividend bits. A step takes two
+cycles, because its 44-bit subtract is split into halves with the borrow registered between
+them. The confidence division uses an ``lrp_divider``.
 
 Each start comes one cycle after the echo enters the divide stage, so the stage behind has
 already captured the previous echo's results. When sigma is 0 the confidence divider is not
 started and the confidence is 255. An echo takes 53 cycles in the divide stage, set by the
 51-bit confidence dividend. With the input and output always ready, 128 channels of four echoes
-took 27,514 cycles in the testbench (``range_rate``), which is 214 cycles per channel against the
-256 cycles of a channel's readout. One pair of dividers is therefore enough, with 16% to spare.
+took 25,201 cycles in the testbench (``range_rate``), which is 196 cycles per channel against the
+256 cycles of a channel's readout.
 
 The track position is the distance before the zero offset, so a zoom track follows the raw tick
 time on which the ingress places windows (see the interface specification, Zoom tracks).
@@ -95,8 +105,9 @@ Rules we fixed
 Assertions
 ----------
 
-The unit checks both handshakes, a nonzero delta divisor at each start, a delta quotient of at
-most 128, idle dividers at each start and no divider result without an echo waiting for it.
+The unit checks both handshakes, a nonzero delta divisor at each start, a shifted delta dividend
+below the divisor, a delta quotient of at most 128, drops that are not negative at each echo,
+idle dividers at each start and no divider result without an echo waiting for it.
 
 Tests
 -----
