@@ -12,24 +12,29 @@ REASON_INNER_STRIDE = 1
 REASON_INNER_SIZE = 2
 REASON_DIMS = 3
 REASON_MOD_TARGET = 4
+FULL_COUNT = 65536  # a size or modifier count of 0
 
 
 def check_load(stream, staging):
     """Refusal reason of a descriptor load (0 when accepted)."""
     num_dims = staging["count"] & 7
     num_mods = staging["count"] >> 4 & 7
-    if not 1 <= num_dims <= 4 or num_mods > 4:
+    if not 1 <= num_dims <= 4:
         return REASON_DIMS
-    mods = staging["mods"][:num_mods]
     if stream == 0:
         offset, stride, size = staging["dims"][0]
         if signed(stride, 32) != 1:
             return REASON_INNER_STRIDE
-        if size < 8:
+        if (size & 0xFFFF or FULL_COUNT) < 8:
             return REASON_INNER_SIZE
-        if any((ctrl & 3) == 0 or (ctrl & 3) >= num_dims for ctrl, _ in mods):
+        mods = staging["mods"][:min(num_mods, 4)]
+        if num_mods > 4 or any((ctrl & 3) == 0 or (ctrl & 3) >= num_dims for ctrl, _ in mods):
             return REASON_MOD_TARGET
-    elif any((ctrl & 3) >= num_dims for ctrl, _ in mods):
+    elif num_mods > 4:
+        return REASON_MOD_TARGET
+    elif any((ctrl & 3) >= num_dims for ctrl, _ in staging["mods"][:num_mods]):
+        # the specification refuses a point-stream load only for its counts and leaves a modifier
+        # of an unused dimension open, so the model refuses it rather than guess its timing
         return REASON_MOD_TARGET
     return REASON_NONE
 
@@ -62,7 +67,7 @@ class StreamTable:
         for mod in self.mods:
             if mod["target"] == dimension:
                 mod["applied"] += 1
-                if mod["count"] and mod["applied"] >= mod["count"]:
+                if mod["applied"] >= (mod["count"] or FULL_COUNT):
                     mod["applied"] = 0
 
     def run_pass(self, base, esize, elements):
@@ -70,15 +75,13 @@ class StreamTable:
         addresses = []
         index = [0] * self.num_dims
         params = self.params()
-        if any(dim[2] == 0 for dim in params):
-            return [None] * elements
         while len(addresses) < elements:
             total = sum(params[d][0] + index[d] * params[d][1] for d in range(self.num_dims))
             addresses.append((base + esize * total) & 0xFFFFFFFF)
             d = 0
             while d < self.num_dims:
                 index[d] += 1
-                if index[d] < params[d][2]:
+                if index[d] < (params[d][2] or FULL_COUNT):
                     break
                 index[d] = 0
                 if d < self.num_dims - 1:

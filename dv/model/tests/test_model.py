@@ -366,3 +366,31 @@ def test_auto_window_clamp():
     tracks.tracks[0][1] = {"valid": 1, "centre": 8000, "miss": 0}
     profile = base_profile(zoom_shift=2, range_end=8192)
     assert tracks.auto_windows(profile)[0] == ((1, 0), (1, 8192 - 2048))
+
+
+def test_load_refusal_order_and_full_sizes():
+    staging = {"dims": [[0, 1, 0], [0, 0, 0], [0, 0, 0], [0, 0, 0]], "mods": [[0, 0]] * 4, "count": 1 | 5 << 4}
+    # a size of 0 is 65,536 and passes, so the modifier count decides
+    assert check_load(0, staging) == 4
+    staging["dims"][0] = [0, 1, 4]
+    assert check_load(0, staging) == 2
+    staging["dims"][0] = [0, 2, 4]
+    assert check_load(0, staging) == 1
+    staging["count"] = 0
+    assert check_load(0, staging) == 3
+    staging["count"] = 1 | 5 << 4
+    assert check_load(1, staging) == 4
+    staging["count"] = 1
+    assert check_load(1, staging) == 0
+
+
+def test_size_and_count_of_zero_mean_65536():
+    staging = {"dims": [[0, 1, 0], [0, 0, 0], [0, 0, 0], [0, 0, 0]],
+               "mods": [[0 | 0 << 4, 16], [0, 0], [0, 0], [0, 0]], "count": 1 | 1 << 4}
+    table = StreamTable(staging)
+    addresses = table.run_pass(0x1000, 2, 65536)
+    assert addresses[:2] == [0x1000, 0x1002] and addresses[-1] == 0x1000 + 2 * 65535
+    # the outermost dimension's modifier applies once per pass, and a count of 0 never wraps early
+    for _ in range(3):
+        first = table.run_pass(0x1000, 2, 4)[0]
+    assert first == 0x1000 + 2 * 16 * 3
