@@ -40,8 +40,6 @@ module lrp_mf
   localparam int unsigned PendingWidth = 4;
   localparam int unsigned KernelLengthWidth = TapIndexWidth + 1;
   localparam group_t SecondSegmentGroup = group_t'(SegmentBins / BinsPerGroup);
-  localparam logic signed [SumWidth-1:0] FilteredMax = SumWidth'(2 ** (FilteredWidth - 1) - 1);
-  localparam logic signed [SumWidth-1:0] FilteredMin = -SumWidth'(2 ** (FilteredWidth - 1));
 
   typedef logic signed [ProductWidth-1:0] product_t;
   typedef logic signed [SumWidth-1:0] sum_t;
@@ -167,19 +165,15 @@ module lrp_mf
     end
   end
 
-  // STAGE 7: SATURATION
+  // STAGE 7: SIGN EXTENSION
+  // Sixteen 8-bit taps on 26-bit values stay within -2**37 and 2**37, so the saturation to 40
+  // bits never acts and the sum is only sign-extended.
   filtered_t [BinsPerGroup-1:0] filtered_7_q;
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        if (sums_6_q[lane] > FilteredMax) begin
-          filtered_7_q[lane] <= FilteredMax[FilteredWidth-1:0];
-        end else if (sums_6_q[lane] < FilteredMin) begin
-          filtered_7_q[lane] <= FilteredMin[FilteredWidth-1:0];
-        end else begin
-          filtered_7_q[lane] <= sums_6_q[lane][FilteredWidth-1:0];
-        end
+        filtered_7_q[lane] <= FilteredWidth'(sums_6_q[lane]);
       end
     end
   end
@@ -290,6 +284,7 @@ module lrp_mf
   end
 
   `LRP_ASSERT_INIT(HistoryCoversKernel, HistoryBins >= MaxTaps - 1)
+  `LRP_ASSERT_INIT(SumFitsFiltered, SumWidth <= FilteredWidth)
   logic next_group;
 
   assign next_group = in_i.group == last_group_q + 1'b1 && in_i.channel == last_channel_q;

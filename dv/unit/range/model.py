@@ -8,14 +8,17 @@ import numpy as np
 
 NUM_CHANNELS = 64
 SEGMENT_BINS = 512
-FILTERED_MIN = -(1 << 31)
-FILTERED_MAX = (1 << 31) - 1
+FILTERED_MIN = -(1 << 39)
+FILTERED_MAX = (1 << 39) - 1
+SIGMA_MAX = (1 << 35) - 1
 DISTANCE_MAX = (1 << 20) - 1
+LIMIT_SCALE = 16  # outer centroid weights at most 16 drops of the peak
+POSITION_MAX = (1 << 14) - 1
 ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
 
 
-def hex32(value):
-    return f"{value & 0xFFFFFFFF:08x}"
+def hex40(value):
+    return f"{value & 0xFFFFFFFFFF:010x}"
 
 
 def round_half_away(value):
@@ -32,6 +35,8 @@ def point(frame, item):
                                          2 * peak - hood[1] - hood[3]))
     else:
         weights = [max(v - background, 0) for v in hood]
+        weights[0] = min(weights[0], LIMIT_SCALE * (peak - hood[3]))
+        weights[4] = min(weights[4], LIMIT_SCALE * (peak - hood[1]))
         delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)),
                                          sum(weights)))
     p = item["bin"] - frame["centre"]
@@ -39,16 +44,26 @@ def point(frame, item):
     if item["windowed"]:
         window = item["bin"] // SEGMENT_BINS
         start = frame["starts"][item["channel"]][window]
-        distance = start * 64 + ((((p - SEGMENT_BINS * window) * 64) + delta + 32)
-                                 << frame["zoom_shift"]) + offset
+        raw = start * 64 + ((((p - SEGMENT_BINS * window) * 64) + delta + 32)
+                            << frame["zoom_shift"])
     else:
         window = 0
-        distance = (((p * 64) + delta + 32) << frame["bin_shift"]) + offset
+        raw = ((p * 64) + delta + 32) << frame["bin_shift"]
+    distance = raw + offset
     clamped = max(0, min(DISTANCE_MAX, distance))
+    position = max(0, min(POSITION_MAX, raw // 64))
     above = peak - background
-    intensity = min(65535, max(0, above) >> 4)
-    confidence = 255 if sigma == 0 else min(255, (8 * max(0, above)) // sigma)
-    return delta, distance, clamped, intensity, confidence, window
+    intensity = min(65535, max(0, above) >> 8)
+    confidence = 255 if sigma == 0 else min(255, (max(0, above) << 11) // sigma)
+    return delta, distance, clamped, intensity, confidence, window, position
+
+
+def limit_acts(item):
+    """True when an outer centroid weight is cut by its limit."""
+    hood, background = item["hood"], item["background"]
+    peak = hood[2]
+    return (max(hood[0] - background, 0) > LIMIT_SCALE * (peak - hood[3])
+            or max(hood[4] - background, 0) > LIMIT_SCALE * (peak - hood[1]))
 
 
 # ECHO SHAPES
@@ -60,11 +75,11 @@ def echo_parabola(rng, stats):
     """Samples of a parabola with its vertex at a known sub-bin position."""
     while True:
         offset = rng.uniform(-0.5, 0.5)
-        height = rng.uniform(2e3, 1e9)
+        height = rng.uniform(3e4, 1.6e10)
         curvature = height * rng.uniform(0.01, 0.3)
-        floor = int(rng.integers(-1000, 1000))
+        floor = int(rng.integers(-16000, 16000))
         hood = [int(round(height - curvature * (j - offset) ** 2)) + floor for j in range(-2, 3)]
-        background = floor - int(rng.integers(0, 1000))
+        background = floor - int(rng.integers(0, 16000))
         if valid_echo(hood, background):
             return hood, background, ("parabola", offset)
 
@@ -73,9 +88,9 @@ def echo_gaussian(rng, stats):
     """Samples of a Gaussian pulse, the usual centroid case."""
     while True:
         offset = rng.uniform(-0.5, 0.5)
-        height = rng.uniform(500, 1e8)
+        height = rng.uniform(8000, 1.6e9)
         width = rng.uniform(0.5, 2.5)
-        background = int(rng.integers(-5000, 50000))
+        background = int(rng.integers(-80000, 800000))
         hood = [int(round(height * np.exp(-0.5 * ((j - offset) / width) ** 2))) + background
                 for j in range(-2, 3)]
         if valid_echo(hood, background):
@@ -117,14 +132,29 @@ def echo_halfway(rng, stats):
     # With rise = n (65 + 2k) and fall = n (63 - 2k), 32 (rise - fall) / (rise + fall) is k + 1/2.
     k = int(rng.integers(-32, 32))
     n = int(rng.integers(1, 1 << 20))
-    peak = int(rng.integers(1 << 27, 1 << 30))
+    peak = int(rng.integers(1 << 31, 1 << 34))
     left = peak - n * (65 + 2 * k)
     right = peak - n * (63 - 2 * k)
     hood = [left - 5, left, peak, right, right - 5]
     return hood, left - 100, ("halfway", None)
 
 
-SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway]
+def echo_tie(rng, stats):
+    """A Gaussian whose peak ties or nearly ties one neighbour, so one outer weight is limited."""
+    hood, background, _ = echo_gaussian(rng, stats)
+    drop = int(rng.choice([0, 1, int(rng.integers(2, 1 << 12))]))
+    if rng.random() < 0.5:
+        # Tie on the right: w[-2] is limited by 16 (y[i] - y[i+1]).
+        hood[3] = hood[2] - drop
+    else:
+        # Near tie on the left: w[2] is limited by 16 (y[i] - y[i-1]).
+        hood[1] = hood[2] - max(1, drop)
+    if valid_echo(hood, background):
+        return hood, background, ("tie", None)
+    return echo_tie(rng, stats)
+
+
+SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway, echo_tie]
 
 
 def make_frame(rng, index, plan):
@@ -157,12 +187,12 @@ def make_frame(rng, index, plan):
                 bin_index = int(rng.integers(1, 511)) + SEGMENT_BINS * int(rng.integers(0, 2))
             else:
                 bin_index = int(rng.integers(1, 1023))
-            sigma = int(rng.choice([0, int(rng.integers(1, 1 << 22)), int(rng.integers(1, 64)),
-                                    int(rng.integers(0, 1 << 32, dtype=np.int64))]))
+            sigma = int(rng.choice([0, int(rng.integers(1, 1 << 26)), int(rng.integers(1, 64)),
+                                    int(rng.integers(0, SIGMA_MAX + 1, dtype=np.int64))]))
             if rng.random() < 0.25:
                 # Land the confidence on or next to its saturation point.
                 scale = int(rng.choice([255, 256, 257]))
-                sigma = max(1, 8 * (hood[2] - background) // scale)
+                sigma = max(1, min(SIGMA_MAX, ((hood[2] - background) << 11) // scale))
             echoes.append({"channel": channel, "echo": echo, "bin": bin_index, "hood": hood,
                            "background": background, "sigma": sigma, "windowed": windowed,
                            "truth": truth})
@@ -188,10 +218,11 @@ PLANS = [
     {"shapes": [1], "interp": 1, "echoes": 4},
     {"shapes": [4], "interp": 0},
     {"shapes": [2, 3], "interp": 1},
+    {"shapes": [5], "interp": 1, "echoes": 4},
     {"shapes": [2, 3], "interp": 0},
     {"shapes": [0, 1], "bin": 1, "centre": 15, "offset": -(1 << 15), "windowed": False},
     {"shapes": [0, 1], "bin": 1022, "bin_shift": 7, "offset": (1 << 15) - 1, "windowed": False},
-    {"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4},
+    {"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 0,
      "bin": 300, "centre": 0, "targets": [-1, 0, 1]},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 4,
@@ -209,12 +240,13 @@ def main():
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4]}] * max(0, args.frames - len(PLANS))
+    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5]}] * max(0, args.frames - len(PLANS))
     if args.full:
-        plans = [{"shapes": [0, 1, 2, 3, 4], "channels": 64, "echoes": 4}] * args.frames
+        plans = [{"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4}] * args.frames
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     configs, channel_lines, items, expected = [], [], [], []
-    stats = {"echoes": 0, "negative": 0, "saturated": 0, "worst_parabola": 0.0,
+    stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0, "limited": 0,
+             "worst_parabola": 0.0,
              "worst_gaussian": 0.0, "deltas": set()}
     for frame in frames:
         configs.append(" ".join(str(frame[key]) for key in ("index", "buffer", "centre",
@@ -228,11 +260,14 @@ def main():
             flags = [int(channel["windowed"]), int(channel["saturated"]), int(channel["pileup"])]
             count = len(channel["echoes"])
             for echo in channel["echoes"]:
-                delta, raw, distance, intensity, confidence, window = point(frame, echo)
+                delta, raw, distance, intensity, confidence, window, position = point(frame,
+                                                                                      echo)
                 stats["echoes"] += 1
                 stats["negative"] += raw < 0
                 stats["saturated"] += raw > DISTANCE_MAX
+                stats["position_edges"] += position in (0, POSITION_MAX)
                 stats["deltas"].add(delta)
+                stats["limited"] += frame["interp"] == 1 and limit_acts(echo)
                 kind, truth = echo["truth"]
                 if kind == "parabola" and frame["interp"] == 0:
                     stats["worst_parabola"] = max(stats["worst_parabola"],
@@ -240,27 +275,30 @@ def main():
                 items.append(" ".join([str(frame["index"]), str(ITEM_ECHO), str(frame["buffer"]),
                                        f"{channel['channel']:x}", str(echo["echo"]),
                                        f"{echo['bin']:x}"]
-                                      + [hex32(v) for v in echo["hood"]]
-                                      + [hex32(echo["background"]), f"{echo['sigma']:x}"]
+                                      + [hex40(v) for v in echo["hood"]]
+                                      + [hex40(echo["background"]), f"{echo['sigma']:x}"]
                                       + [str(f) for f in flags] + [str(count)]))
                 expected.append(" ".join(str(v) for v in [
                     ITEM_ECHO, frame["buffer"], f"{channel['channel']:x}", echo["echo"],
-                    f"{distance:x}", f"{intensity:x}", f"{confidence:x}"] + flags[:1]
+                    f"{distance:x}", f"{position:x}", f"{intensity:x}", f"{confidence:x}"]
+                    + flags[:1]
                     + [window] + flags[1:] + [count]))
             items.append(" ".join([str(frame["index"]), str(ITEM_CHANNEL_END),
                                    str(frame["buffer"]), f"{channel['channel']:x}", "0", "0"]
                                   + ["0"] * 7 + [str(f) for f in flags] + [str(count)]))
             expected.append(" ".join(str(v) for v in [
-                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0]
+                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0, 0]
                 + flags[:1] + [0] + flags[1:] + [count]))
         last = frame["channels"][-1]["channel"]
         items.append(" ".join([str(frame["index"]), str(ITEM_FRAME_END), str(frame["buffer"]),
                                f"{last:x}", "0", "0"] + ["0"] * 7 + ["0", "0", "0", "0"]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"], f"{last:x}",
-                                                  0, 0, 0, 0, 0, 0, 0, 0, 0]))
+                                                  0, 0, 0, 0, 0, 0, 0, 0, 0, 0]))
 
     # A parabola sampled on integer bins gives its vertex back to within the rounding of the
     # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
+    if any(frame["interp"] == 1 for frame in frames) and not stats["limited"]:
+        raise SystemExit("model: no centroid had a limited outer weight")
     if stats["worst_parabola"] > 1.5 / 64:
         raise SystemExit(f"model: parabolic delta off by {stats['worst_parabola'] * 64:.2f}/64")
     for name, lines in (("config.txt", configs), ("channels.txt", channel_lines),
@@ -270,7 +308,8 @@ def main():
     with open(os.path.join(args.out, "counts.txt"), "w") as handle:
         handle.write(f"{len(configs)} {len(items)} {len(expected)}\n")
     print(f"model: {len(frames)} frames, {stats['echoes']} echoes, {stats['negative']} negative "
-          f"and {stats['saturated']} saturating distances, delta from {min(stats['deltas'])} to "
+          f"and {stats['saturated']} saturating distances, {stats['position_edges']} positions on "
+          f"a clamp, {stats['limited']} centroids with a limited outer weight, delta from {min(stats['deltas'])} to "
           f"{max(stats['deltas'])}, parabolic vertex error at most "
           f"{stats['worst_parabola'] * 64:.3f}/64 bin")
 
