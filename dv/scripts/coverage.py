@@ -95,6 +95,9 @@ def build_bench(top, bench, obj_root, jobs):
         code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
     binary = os.path.join(obj, "V" + top)
     if code != 0 or not os.path.exists(binary):
+        # A binary left from an earlier build must not run in place of this one
+        if os.path.exists(binary):
+            os.remove(binary)
         raise CoverageError(f"Verilator build of {top} failed, log {obj}/build.log")
     return top, time.time() - start
 
@@ -296,15 +299,22 @@ def report(points, user_points, files, exclusions, out):
 
 
 # MAIN FLOW
+# A failed build fails the target, but the other testbenches still run and are reported
 def build_all(tests, obj_root, jobs):
     benches = collect_benches(tests)
     workers = max(1, min(len(benches), jobs // 2))
+    problems = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         builds = [pool.submit(build_bench, top, bench, obj_root, 2)
                   for top, bench in benches.items()]
         for future in concurrent.futures.as_completed(builds):
-            top, seconds = future.result()
-            print(f"built   {top} ({seconds:.0f} s)")
+            try:
+                top, seconds = future.result()
+                print(f"built   {top} ({seconds:.0f} s)")
+            except CoverageError as error:
+                print(f"FAILED  {error}")
+                problems.append(str(error))
+    return problems
 
 
 def run_manifest(tests, obj_root, runs, jobs, timeout):
@@ -399,13 +409,14 @@ def run_all(args):
     if not tests:
         raise CoverageError("no tests selected from the manifest")
 
+    build_problems = []
     if not args.report_only:
-        build_all(tests, obj_root, args.jobs)
+        build_problems = build_all(tests, obj_root, args.jobs)
         print(f"builds done after {time.time() - start:.0f} s")
         run_manifest(tests, obj_root, runs, args.jobs, args.timeout)
         print(f"tests done after {time.time() - start:.0f} s")
     known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
-    problems = measure(tests, build, runs, args.exclusions, known)
+    problems = build_problems + measure(tests, build, runs, args.exclusions, known)
     failed = read_results(runs, tests)
     # A failure listed as a known issue is reported but does not fail the target, as in make test
     listed = [name for name in failed if name in known]
