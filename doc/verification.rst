@@ -15,6 +15,7 @@ is merged with ``verilator_coverage --write`` and reported per RTL file and in t
 The target fails when any of the following holds:
 
 - line or branch coverage of the whole RTL is below 90%,
+- a testbench does not build (the others still run, and the report is written),
 - a test that is not listed as a known issue (``dv/known_failures.txt``) fails, or simulates
   and writes no coverage data,
 - an exclusion does not match exactly one source line and at least one point, or an excluded
@@ -75,11 +76,12 @@ its text, edits elsewhere in the file do not move an exclusion. Seven points are
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` with the 78-test manifest, which
-passed. Three tests failed there, all listed as known issues. ``out_throughput_short_rows``
-stopped with an error, so its stimulus is not included. ``top_range_accuracy`` and
-``top_dma_load_running`` failed in the checker after their simulations had written their data.
-Every one of the 55 cover points was hit.
+The figures below come from one run of ``make coverage`` with the 97-test manifest. The target
+failed there for one reason: the testbench of the configuration proof (``tb_lrp_cfg_formal``)
+does not build against the present ports of ``lrp_regs``, so ``cfg_formal_sim`` ran no
+stimulus. ``top_dma_load_running`` failed in the checker, as its known issue says, after its
+simulation had written its data. Every other test passed, and every one of the 55 cover points
+was hit.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -88,14 +90,11 @@ Every one of the 55 cover points was hit.
      - Lines
      - Branches
    * - All RTL files
-     - 871 of 926 (94.1%)
-     - 1,105 of 1,163 (95.0%)
-   * - ``lrp_log2_table``
-     - 206 of 261 (78.9%)
-     - 201 of 256 (78.5%)
-   * - ``lrp_bgest_ambient``
-     - 28 of 28
-     - 49 of 51 (96.1%)
+     - 1,237 of 1,239 (99.8%)
+     - 1,485 of 1,486 (99.9%)
+   * - ``lrp_peak_threshold``
+     - 22 of 24 (91.7%)
+     - 51 of 51
    * - ``lrp_ingress``
      - 15 of 15
      - 29 of 30 (96.7%)
@@ -103,23 +102,13 @@ Every one of the 55 cover points was hit.
      - 100%
      - 100%
 
-The uncovered points fall into three groups.
+The three uncovered points are saturation arms.
 
-- The logarithm table is the largest gap. Its 55 entries with an odd index from 145 to 253 are
-  never read, because such an index needs a count from 401 to 511 or a larger count with
-  matching bits. The pile-up correction unit vectors use 400 shots per frame, and their one
-  frame at the largest shot count has live and escape counts just below 65,536. Frames of 401
-  to 1,023 shots in those vectors, or a sweep of the ``lrp_log2`` input, would read them.
-- Saturation arms. The out-of-window counter of ``lrp_ingress`` saturates only after 2^24 events
-  of one channel in one frame, more than four million cycles of events, and no test is that long.
-  The ambient result of ``lrp_bgest_ambient`` saturates only when the out-of-window count over a
-  short uncovered span exceeds the largest ambient value, which the unit vectors never produce.
-- Window geometry. ``lrp_bgest_ambient`` never sees both zoom windows end after the gate end, so
-  the clip of their common part to the gate is not exercised. The unit vectors need such a zoom
-  frame.
-
-The beat that ``lrp_out_pack`` holds while the burst stage refuses it is reached by
-``top_held_frames``, whose memory accepts write data on 30% of cycles.
+- The out-of-window counter of ``lrp_ingress`` saturates only after 2^24 events of one channel
+  in one frame, more than four million cycles of events, and no test is that long.
+- ``lrp_peak_threshold`` clamps the shifted background to the range of a filtered value, above
+  and below. Both arms need an ambient level far above any count a bin can hold, which no test
+  produces.
 
 Cover points
 ~~~~~~~~~~~~
@@ -220,12 +209,12 @@ figures are upper bounds. The 2-core run was pinned to two cores. The 8-core run
 1,800 CPU seconds. Verilator rebuilds a testbench only when its sources change, and with every
 build up to date a run on 8 cores takes 90 to 130 s.
 
-The table was measured with the 70-test manifest. With the 78-test manifest we ran only with
-two jobs (``make coverage JOBS=2``) on a machine loaded to about 24 on 8 cores. With every build
-up to date the run took 597 s, of which 592 s were tests. A run that had to make ten of the
-fourteen builds took 1,278 s, 697 s of them builds. The eight top-level cases added with the
-cover points take 238 s of the 1,171 s of test time, so we expect about 40 s more than the table
-on 8 cores and about 120 s more on 2. These two figures are estimates, not measurements.
+The table was measured with the 70-test manifest. The 97-test manifest, with its 35 top-level
+cases, we ran only with two jobs (``make coverage JOBS=2``) on a shared machine (a load average
+of about 8 on 8 cores). With every build up to date it took 743 s, and the tests took 1,452 s of
+simulation in all. Its fifteen builds took 763 s one after another, the longest being the out
+unit testbench (370 s). On 8 cores we therefore expect about 250 s of tests and a clean run of
+about 650 s. This is an estimate, not a measurement.
 
 The builds dominate on 2 cores. The longest is the register unit testbench (140 s on two cores),
 because its stimulus is one long procedure that gcc compiles as a single function. On the
@@ -244,13 +233,12 @@ first reset two cycles late, and the whole testbench and design stay four-state.
 checker judges the runs, and the results go to ``build/four-state``.
 
 From the end of the first reset (the second clock edge after ``rst_ni`` rises) the port monitor
-asserts that every output is known. The payload of the point stream, of the write address and of the
-write data is checked only while its valid is high, because the interface specification
-constrains payload only under valid and the RTL leaves those registers unreset. A version of
-the check that also covered idle payload failed on each of the four cases it was run on, from
-the first cycle after reset, with ``m_axis_tdata_o``, ``m_axis_tlast_o`` and the write data,
-strobes and ``wlast`` unknown. This also shows that the assertion fires.
+asserts that every output is known. The payload of the point stream, of the write address and
+of the write data is checked only while its valid is high, because the interface specification
+constrains payload only under valid (Top-level ports) and the RTL leaves those registers
+unreset. A version of the check that also covered idle payload failed on each case it was run
+on, from the first cycle after reset, with ``m_axis_tdata_o``, ``m_axis_tlast_o`` and the write
+data, strobes and ``wlast`` unknown. This also shows that the assertion fires.
 
-On a run with two jobs (``make test-four-state JOBS=2``), on a machine loaded to about 24 on 8
-cores, the 27 cases took 715 s of simulation and 6 minutes of wall time. 25 passed, and
-``top_range_accuracy`` and ``top_dma_load_running`` failed as their known issues say.
+With two jobs (``make test-four-state JOBS=2``) on a shared machine, the 35 cases took 6 minutes
+of wall time (364 s). 34 passed, and ``top_dma_load_running`` failed as its known issue says.
