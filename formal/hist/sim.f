@@ -1,8 +1,12 @@
 +incdir+../../rtl
 ../../rtl/lrp_pkg.sv
+../../rtl/lrp_ram_1r1w.sv
+../../rtl/lrp_hist_ctrl.sv
 ../../rtl/lrp_hist_combine.sv
 ../../rtl/lrp_hist_queue.sv
 ../../rtl/lrp_hist_xbar.sv
 ../../rtl/lrp_hist_bank.sv
+../../rtl/lrp_hist_readout.sv
+../../rtl/lrp_hist.sv
 lrp_hist_formal.sv
 tb_lrp_hist_formal.sv
