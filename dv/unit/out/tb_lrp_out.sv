@@ -267,6 +267,8 @@ module tb_lrp_out;
     automatic int row = 0;
     automatic int beat_row = -1;
     automatic bit beat_unit = 0;
+    automatic longint unsigned iterations = 0;
+    logic [31:0] previous_address;
     automatic int pass_id = pass_count[s]++;
     exp_burst burst;
 
@@ -288,15 +290,22 @@ module tb_lrp_out;
       unit = (effective(s, 0, 1) == 32'd1);
       lane = (address[3:0]) / esize;
 
+      // An iteration covers one element, or with unit stride the part of a row in one line
       if (!(beat_open && unit && beat_unit && beat_row == row && beat.line == address[31:4])) begin
+        iterations++;
+      end
+      beat_row  = row;
+      beat_unit = unit;
+
+      // A beat takes elements while each lands right after the previous one in the same line
+      if (!(beat_open && address == previous_address + esize && beat.line == address[31:4])) begin
         if (beat_open) beats.push_back(beat);
         beat_open = 1;
         beat.line = address[31:4];
         beat.data = '0;
         beat.strb = '0;
-        beat_row  = row;
-        beat_unit = unit;
       end
+      previous_address = address;
       for (int b = 0; b < esize; b++) begin
         beat.data[(lane*esize+b)*8+:8] = value[b*8+:8];
         beat.strb[lane*esize+b] = 1'b1;
@@ -322,7 +331,7 @@ module tb_lrp_out;
       end
     end
     if (beat_open) beats.push_back(beat);
-    model_iterations[s] += beats.size();
+    model_iterations[s] += iterations;
 
     // Greedy bursts of consecutive lines within one 4 KB page
     burst = null;
@@ -346,6 +355,11 @@ module tb_lrp_out;
   endfunction
 
   // LOAD CHECK MODEL
+  // Histogram rows need at least 8 elements, a size of 0 standing for 65,536
+  function automatic bit rows_keep_up(mtable_t t);
+    return count_of(t.dims[0].size) >= 8;
+  endfunction
+
   function automatic dma_reason_e expected_reason(int s, mtable_t t);
     automatic bit target_bad = (t.num_mods > 4);
     for (int m = 0; m < 4; m++) begin
@@ -356,7 +370,7 @@ module tb_lrp_out;
     end
     if (t.num_dims < 1 || t.num_dims > 4) return DmaReasonDims;
     if (s == 0 && t.dims[0].stride != 32'd1) return DmaReasonInnerStride;
-    if (s == 0 && t.dims[0].size < 8) return DmaReasonInnerSize;
+    if (s == 0 && !rows_keep_up(t)) return DmaReasonInnerSize;
     if (target_bad) return DmaReasonModTarget;
     return DmaReasonNone;
   endfunction
@@ -1210,12 +1224,24 @@ module tb_lrp_out;
     mtable_t bad_size = rotation_table();
     mtable_t bad_target = rotation_table();
     mtable_t bad_dims = rotation_table();
+    mtable_t bad_short = rotation_table();
+    mtable_t quad_rows = rotation_table();
+    mtable_t full_frame = table_1d(0, 1, 0);
     bad_stride.dims[0].stride = 2;
-    bad_size.dims[0].size = 4;
+    // Rows of 6 starting at lane 4 cross a line; rows of 3 never keep up
+    bad_size.dims[0].size = 6;
+    bad_size.dims[0].offset = 4;
+    bad_short.dims[0].size = 3;
     bad_target.mods[0].target = 0;
     bad_dims.num_dims = 5;
+    // Rows of 4 are refused however they lie, and a size of 0 is 65,536 elements
+    quad_rows.dims[0].size = 4;
+    quad_rows.dims[0].offset = 4;
+    quad_rows.dims[1].stride = 12;
+    quad_rows.dims[1].size = 0;
+    quad_rows.num_mods = 0;
     load(0, rotation_table(), 10);
-    set_frames(6, 1, 1, 0, 2, 30);
+    set_frames(9, 1, 1, 0, 2, 30);
     hook_table[1][0] = bad_stride;
     hook_load[1][0]  = 1;
     hook_table[2][0] = bad_size;
@@ -1224,8 +1250,15 @@ module tb_lrp_out;
     hook_load[3][0]  = 1;
     hook_table[4][0] = bad_dims;
     hook_load[4][0]  = 1;
+    hook_table[5][0] = bad_short;
+    hook_load[5][0]  = 1;
+    hook_table[6][0] = quad_rows;
+    hook_load[6][0]  = 1;
+    hook_table[7][0] = full_frame;
+    hook_load[7][0]  = 1;
     run_frames();
-    check(load_refusals_seen == 4, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_refusals_seen == 6, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_results_seen == 8, $sformatf("%0d load results", load_results_seen));
   endtask
 
   task automatic test_slverr();
@@ -1354,6 +1387,86 @@ module tb_lrp_out;
     end
   endtask
 
+  // Rows of 13 elements from an odd offset, 16 contiguous rows then a gap of 3 elements, with the
+  // dump offered every cycle and responses up to 60 cycles late
+  task automatic test_odd_rows();
+    mtable_t rows = default_table();
+    dump_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 60;
+    rows.dims[0].offset = 5;
+    rows.dims[0].stride = 1;
+    rows.dims[0].size = 13;
+    rows.dims[1].stride = 13;
+    rows.dims[1].size = 16;
+    rows.dims[2].stride = 211;
+    rows.dims[2].size = 0;
+    rows.num_dims = 3;
+    load(0, rows, 0);
+    set_frames(3, 1, 1, 1, 4, 30);
+    run_frames();
+    for (int k = 0; k < 3; k++) begin
+      bit ok = 1;
+      $display("tb_lrp_out %s: frame %0d dump of %0d beats took %0d cycles", test_name, k,
+               HistElems / BinsPerGroup, dump_cycles[k]);
+      check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
+            "frame %0d dump took %0d cycles", k, dump_cycles[k]));
+      // Every frame overwrites the same slots, so the image holds the last frame
+      if (k == 2) begin
+        for (int i = 0; i < HistElems; i += 37) begin
+          automatic int row = i / 13;
+          automatic int element = 5 + (row / 16) * 211 + (row % 16) * 13 + i % 13;
+          if (memory_half(HistBase + 32'(element * 2)) !== hist_values[k][i]) ok = 0;
+        end
+        check(ok, "odd rows: memory image does not hold the last frame");
+      end
+    end
+  endtask
+
+  // Write ready on under a third of cycles fills the beat buffer, so the burst stage refuses
+  // beats and the packer must hold them in its output and second registers
+  int pack_hold_cycles = 0;
+  int pack_skid_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_dma.u_hist.u_pack.out_valid_q && !dut.u_dma.u_hist.u_pack.out_ready_i) begin
+      pack_hold_cycles++;
+    end
+    if (rst_n && dut.u_dma.u_hist.u_pack.skid_valid_q) pack_skid_cycles++;
+  end
+
+  task automatic test_slow_writes();
+    mtable_t rows = rotation_table();
+    rows.dims[0].offset = 3;
+    rows.dims[0].size = 1021;
+    dump_gap_pct = 0;
+    awready_pct = 40;
+    wready_pct = 30;
+    b_latency_max = 50;
+    load(0, rows, 0);
+    load(1, table_1d(0, 1, 256), 0);
+    set_frames(4, 1, 1, 1, 4, 40);
+    run_frames();
+    $display("tb_lrp_out %s: beat held %0d cycles, second register full %0d cycles", test_name,
+             pack_hold_cycles, pack_skid_cycles);
+    check(pack_hold_cycles > 1000 && pack_skid_cycles > 100, $sformatf(
+          "packer held a refused beat in %0d cycles, second register full in %0d",
+          pack_hold_cycles,
+          pack_skid_cycles
+          ));
+    for (int k = 0; k < 4; k++) begin
+      bit ok = 1;
+      // The pattern covers 64 rows of 1,021 elements, and the rest of each frame is dropped
+      for (int i = 0; i < 64 * 1021; i += 331) begin
+        automatic int element = (k % 4) * 65536 + 3 + (i / 1021) * 1024 + i % 1021;
+        if (memory_half(HistBase + 32'(element * 2)) !== hist_values[k][i]) ok = 0;
+      end
+      check(ok, $sformatf("slow writes: slot %0d does not hold frame %0d", k % 4, k));
+    end
+  endtask
+
   task automatic test_reset();
     load(0, rotation_table(), 0);
     set_frames(3, 1, 1, 1, 3, 40);
@@ -1408,6 +1521,8 @@ module tb_lrp_out;
       "reset": test_reset();
       "throughput": throughput_frames(0);
       "throughput_short_rows": throughput_frames(1);
+      "odd_rows": test_odd_rows();
+      "slow_writes": test_slow_writes();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
