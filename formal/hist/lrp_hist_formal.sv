@@ -896,7 +896,7 @@ module lrp_hist_formal
              && sent_q > TallyBits'(1));
       cover (beat_done && beat_watched && dropped_q != '0 && beat_count != '0);
       cover (beat_done && beat_watched && sent_q > TallyBits'(6));
-      cover (beat_done && beat_watched && frames_read_q[watch_buffer_i] && beat_count != '0);
+      cover (watch_boundary && frames_read_q[watch_buffer_i]);
     end
   end
 `endif
