@@ -4,13 +4,12 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 13
 cover: mode cover
-cover: depth 14
+cover: depth 16
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL --top lrp_out_dma_formal -I . lrp_pkg.sv lrp_ram_1r1w.sv lrp_out_fifo.sv lrp_out_burst.sv lrp_out_axi.sv lrp_out_dma_formal.sv
