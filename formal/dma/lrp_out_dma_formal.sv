@@ -275,6 +275,45 @@ module lrp_out_dma_formal
     end
   end
 
+  // DISCARDS
+  // Each stream's beat buffer holds the beats written and not yet read or skipped, and a skip
+  // covers exactly the beats of the burst that was discarded.
+  localparam int unsigned DiscardDepth = MaxOutstanding + 2;
+  localparam int unsigned DiscardCountBits = $clog2(DiscardDepth + 1);
+
+  logic [NumStreams-1:0][BeatCountBits-1:0] buffered_q;
+  logic [NumStreams-1:0][DiscardDepth-1:0][LenWidth:0] discard_q;
+  logic [NumStreams-1:0][DiscardCountBits-1:0] discard_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buffered_q      <= '0;
+      discard_q       <= '0;
+      discard_count_q <= '0;
+    end else begin
+      for (int s = 0; s < NumStreams; s++) begin
+        logic [DiscardDepth-1:0][LenWidth:0] discard_next;
+        logic [DiscardCountBits-1:0] discard_count;
+        discard_next  = discard_q[s];
+        discard_count = discard_count_q[s];
+        buffered_q[s] <= buffered_q[s] + BeatCountBits'(write[s]) - BeatCountBits'(read[s])
+            - (skip[s] ? BeatCountBits'(skip_count[s]) : '0);
+        if (skip[s] && discard_count != '0) begin
+          for (int i = 0; i < DiscardDepth - 1; i++) begin
+            discard_next[i] = discard_next[i+1];
+          end
+          discard_count = discard_count - 1'b1;
+        end
+        if (burst_pop[s] && !issue[s] && discard_count < DiscardDepth) begin
+          discard_next[discard_count] = (LenWidth + 1)'(burst_len[s]) + 1'b1;
+          discard_count = discard_count + 1'b1;
+        end
+        discard_q[s] <= discard_next;
+        discard_count_q[s] <= discard_count;
+      end
+    end
+  end
+
   // PASSES
   // A pass of a stream on a buffer runs from the buffer's clear to its pass end. The buffer is
   // cleared once each stream's pass on it has ended and every burst of it is answered or
@@ -405,6 +444,8 @@ module lrp_out_dma_formal
   logic w_was_written;
   logic [NumStreams-1:0] issue_before_error;
   logic [NumStreams-1:0] drop_after_error;
+  logic [NumStreams-1:0] buffer_in_range;
+  logic [NumStreams-1:0] skip_matches;
   logic [NumStreams-1:0] discard_after_error;
   logic [NumStreams-1:0][NumBuffers-1:0] none_invented;
   logic [NumStreams-1:0][NumBuffers-1:0] pass_whole;
@@ -426,6 +467,8 @@ module lrp_out_dma_formal
     for (int s = 0; s < NumStreams; s++) begin
       issue_before_error[s] = !issue[s] || !error_q[s][burst_buffer[s]];
       drop_after_error[s] = !(in_fire[s] && !write[s]) || error_q[s][in_buffer_i[s]];
+      buffer_in_range[s] = 32'(buffered_q[s]) <= BeatDepth && 32'(discard_count_q[s]) < DiscardDepth;
+      skip_matches[s] = !skip[s] || (discard_count_q[s] != '0 && skip_count[s] == discard_q[s][0]);
       discard_after_error[s] = !(burst_pop[s] && !issue[s]) || error_q[s][burst_buffer[s]];
       for (int b = 0; b < NumBuffers; b++) begin
         none_invented[s][b] = BeatCountBits'(beats_in_q[s][b] - beats_out_q[s][b])
@@ -467,6 +510,8 @@ module lrp_out_dma_formal
       assert (within_outstanding);
       assert (issue_before_error == '1);
       assert (drop_after_error == '1);
+      assert (buffer_in_range == '1);
+      assert (skip_matches == '1);
       assert (discard_after_error == '1);
       assert (none_invented == '1);
       assert (pass_whole == '1);
@@ -497,6 +542,8 @@ module lrp_out_dma_formal
   `LRP_ASSERT(WithinOutstanding, within_outstanding, clk_i, rst_ni)
   `LRP_ASSERT(NoIssueAfterError, issue_before_error == '1, clk_i, rst_ni)
   `LRP_ASSERT(DropOnlyAfterError, drop_after_error == '1, clk_i, rst_ni)
+  `LRP_ASSERT(BufferInRange, buffer_in_range == '1, clk_i, rst_ni)
+  `LRP_ASSERT(SkipMatchesDiscard, skip_matches == '1, clk_i, rst_ni)
   `LRP_ASSERT(DiscardOnlyAfterError, discard_after_error == '1, clk_i, rst_ni)
   `LRP_ASSERT(NoBeatInvented, none_invented == '1, clk_i, rst_ni)
   `LRP_ASSERT(PassWhole, pass_whole == '1, clk_i, rst_ni)
