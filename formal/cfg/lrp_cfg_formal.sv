@@ -37,20 +37,21 @@ module lrp_cfg_formal
   localparam logic [3:0] FullStrobe = 4'hF;
 
   // UNIT
-  logic                              pready;
-  logic         [  ApbDataWidth-1:0] prdata;
-  logic                              pslverr;
-  logic                              irq;
-  logic                              enable;
-  logic                              cfg_valid;
-  logic         [SafetyCapWidth-1:0] safety_cap;
-  profile_t                          next_profile;
-  snapshot_t                         next_snapshot;
-  snapshot_t    [    NumBuffers-1:0] snapshots;
-  frame_flags_t [    NumBuffers-1:0] frame_flags;
-  dma_ctrl_t                         dma_ctrl;
-  logic                              desc_valid;
-  dma_desc_t                         desc;
+  logic                               pready;
+  logic          [  ApbDataWidth-1:0] prdata;
+  logic                               pslverr;
+  logic                               irq;
+  logic                               enable_next;
+  channel_mask_t                      first_gates_next;
+  logic                               cfg_valid;
+  logic          [SafetyCapWidth-1:0] safety_cap;
+  profile_t                           next_profile;
+  snapshot_t                          next_snapshot;
+  snapshot_t     [    NumBuffers-1:0] snapshots;
+  frame_flags_t  [    NumBuffers-1:0] frame_flags;
+  dma_ctrl_t                          dma_ctrl;
+  logic                               desc_valid;
+  dma_desc_t                          desc;
 
   lrp_regs u_regs (
       .clk_i                  (clk_i),
@@ -66,7 +67,8 @@ module lrp_cfg_formal
       .prdata_o               (prdata),
       .pslverr_o              (pslverr),
       .irq_o                  (irq),
-      .enable_o               (enable),
+      .enable_next_o          (enable_next),
+      .first_gates_next_o     (first_gates_next),
       .cfg_valid_o            (cfg_valid),
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
@@ -141,12 +143,41 @@ module lrp_cfg_formal
     commit_complete_q <= commit_complete;
   end
 
+  // APB4 SEQUENCING
+  // A transfer holds its address, direction, data and strobes from its setup cycle until its
+  // completion, because the unit samples them in the setup cycle.
+  logic                    psel_q;
+  logic                    penable_q;
+  logic                    pready_q;
+  logic [ApbAddrWidth-1:0] paddr_q;
+  logic                    pwrite_q;
+  logic [ApbDataWidth-1:0] pwdata_q;
+  logic [             3:0] pstrb_q;
+  logic                    in_transfer;
+  logic                    apb_legal;
+
+  always_ff @(posedge clk_i) begin
+    psel_q    <= psel_i && rst_ni;
+    penable_q <= penable_i && rst_ni;
+    pready_q  <= pready;
+    paddr_q   <= paddr_i;
+    pwrite_q  <= pwrite_i;
+    pwdata_q  <= pwdata_i;
+    pstrb_q   <= pstrb_i;
+  end
+
+  assign in_transfer = psel_q && !(penable_q && pready_q);
+  assign apb_legal = (penable_i == in_transfer) && (!in_transfer || (psel_i
+      && paddr_i == paddr_q && pwrite_i == pwrite_q && pwdata_i == pwdata_q && pstrb_i == pstrb_q));
+
   // Reset is asserted in the first cycle and released for the rest of the trace.
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
+      assume (!psel_i);
     end else begin
       assume (rst_ni);
+      assume (apb_legal);
     end
   end
 
@@ -166,7 +197,16 @@ module lrp_cfg_formal
   end
 
   // COMMITTED BANK
+  // The unit's sampled transfer is the one held on the bus, which makes the commit decode
+  // inductive.
   always_comb begin
+    if (running_q) begin
+      assert (u_regs.pending_q == in_transfer);
+      if (in_transfer) begin
+        assert (u_regs.commit_q == (pwrite_q && paddr_q[ApbAddrWidth-1:2] == RegCommit
+                                    && pstrb_q == FullStrobe && pwdata_q[0]));
+      end
+    end
     if (started_q && rst_ni) begin
       if (commit_accepted) begin
         assert (commit_complete);

@@ -23,7 +23,8 @@ module tb_lrp_cfg_formal;
   logic                   [   ApbDataWidth-1:0] prdata;
   logic                                         pslverr;
   logic                                         irq;
-  logic                                         enable;
+  logic                                         enable_next;
+  channel_mask_t                                first_gates_next;
   logic                                         cfg_valid;
   logic                   [ SafetyCapWidth-1:0] safety_cap;
   profile_t                                     next_profile;
@@ -67,7 +68,8 @@ module tb_lrp_cfg_formal;
       .prdata_o               (prdata),
       .pslverr_o              (pslverr),
       .irq_o                  (irq),
-      .enable_o               (enable),
+      .enable_next_o          (enable_next),
+      .first_gates_next_o     (first_gates_next),
       .cfg_valid_o            (cfg_valid),
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
