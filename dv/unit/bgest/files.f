@@ -7,4 +7,6 @@
 ../../../rtl/lrp_bgest_coates.sv
 ../../../rtl/lrp_bgest_ambient.sv
 ../../../rtl/lrp_bgest.sv
+../../common/tb_lrp_stream_if.sv
+../../common/tb_lrp_pkg.sv
 tb_lrp_bgest.sv

@@ -1,6 +1,7 @@
 // Testbench of lrp_log2 over every input from 1 to 65,535 against model.py.
 module tb_lrp_log2;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned Latency = 3;
@@ -32,11 +33,8 @@ module tb_lrp_log2;
     int unsigned x;
     int unsigned log_read;
     int unsigned count;
-    handle = $fopen({vector_dir, "/log2.txt"}, "r");
-    if (handle == 0) begin
-      $fatal(1, "FAIL tb_lrp_log2 cannot open %s/log2.txt", vector_dir);
-    end
-    count = 0;
+    handle = open_vector(vector_dir, "log2.txt", "tb_lrp_log2");
+    count  = 0;
     while (!$feof(
         handle
     )) begin
@@ -75,20 +73,12 @@ module tb_lrp_log2;
 
   // DRIVER AND CHECKER
   // Inputs change at falling edges. The enable drops at random, so held stages are checked too.
-  longint unsigned random_state = 64'h9E37_79B9_7F4A_7C15;
-
-  function automatic int unsigned next_random();
-    random_state = random_state ^ (random_state << 13);
-    random_state = random_state ^ (random_state >> 7);
-    random_state = random_state ^ (random_state << 17);
-    return int'(random_state[40:9]);
-  endfunction
+  xorshift  source = new(64'h9E37_79B9_7F4A_7C15);
+  check_log log = new("tb_lrp_log2");
 
   initial begin
     int unsigned next_input;
     int unsigned last_checked;
-    int checks;
-    int errors;
     if (!$value$plusargs("vectors=%s", vector_dir)) begin
       $fatal(1, "FAIL tb_lrp_log2 needs +vectors=DIR");
     end
@@ -97,36 +87,27 @@ module tb_lrp_log2;
     value        = '0;
     next_input   = 1;
     last_checked = 0;
-    checks       = 0;
-    errors       = 0;
     while (last_checked < NumInputs) begin
       @(negedge clk);
       if (valid_q[Latency-1]) begin
-        checks++;
-        if (log_value !== expected_q[Latency-1]) begin
-          errors++;
-          $error("L(%0d): got %0d, expected %0d", input_q[Latency-1], log_value,
-                 expected_q[Latency-1]);
-        end
+        log.check(
+            log_value === expected_q[Latency-1], $sformatf(
+            "L(%0d): got %0d, expected %0d", input_q[Latency-1], log_value, expected_q[Latency-1]));
         if (input_q[Latency-1] != last_checked && input_q[Latency-1] != last_checked + 1) begin
-          errors++;
-          $error("inputs %0d to %0d were never checked", last_checked + 1, input_q[Latency-1] - 1);
+          log.fail($sformatf(
+                   "inputs %0d to %0d were never checked", last_checked + 1, input_q[Latency-1] - 1
+                   ));
         end
         last_checked = input_q[Latency-1];
       end
       // Past the last input the pipeline is flushed with the last input again.
-      enable = next_input > NumInputs || next_random() % 8 != 0;
+      enable = next_input > NumInputs || source.word() % 8 != 0;
       if (enable && next_input <= NumInputs) begin
         value = CountWidth'(next_input);
         next_input++;
       end
     end
-    if (errors != 0 || checks < NumInputs) begin
-      $display("FAIL tb_lrp_log2 %0d errors in %0d checks", errors, checks);
-      $fatal(1, "FAIL tb_lrp_log2");
-    end
-    $display("PASS tb_lrp_log2 %0d checks", checks);
-    $finish;
+    log.finish(NumInputs);
   end
 
   initial begin

@@ -12,6 +12,7 @@ module divider_harness #(
     output int   checks_o,
     output int   errors_o
 );
+  import tb_lrp_pkg::*;
 
   logic                     start;
   logic [DividendWidth-1:0] dividend;
@@ -37,14 +38,7 @@ module divider_harness #(
   );
 
   // STIMULUS GENERATOR
-  longint unsigned state = Seed;
-
-  function automatic longint unsigned next_random();
-    state = state ^ (state << 13);
-    state = state ^ (state >> 7);
-    state = state ^ (state << 17);
-    return state;
-  endfunction
+  xorshift source = new(Seed);
 
   // REFERENCE
   function automatic void expected(input longint unsigned a, input longint unsigned b,
@@ -58,6 +52,7 @@ module divider_harness #(
     end
   endfunction
 
+  check_log log = new("divider_harness");
   int checks = 0;
   int errors = 0;
   bit finished = 1'b0;
@@ -76,34 +71,39 @@ module divider_harness #(
     start    = 1'b1;
     @(negedge clk_i);
     start    = 1'b0;
-    dividend = DividendWidth'(next_random());
-    divisor  = DivisorWidth'(next_random());
+    dividend = DividendWidth'(source.next());
+    divisor  = DivisorWidth'(source.next());
     latency = 1;  // cycles after the start cycle
     while (!done) begin
       if (!busy) begin
-        errors++;
-        $error("busy low before done (%0d / %0d)", a, b);
+        log.fail($sformatf("busy low before done (%0d / %0d)", a, b));
       end
       latency++;
       @(negedge clk_i);
     end
     expected(a, b, q, r);
-    checks++;
     if (quotient !== DividendWidth'(q) || remainder !== DivisorWidth'(r)
         || latency != DividendWidth + 1 || busy) begin
-      errors++;
-      $error("%0d / %0d gave q %0d r %0d after %0d cycles, expected q %0d r %0d after %0d", a, b,
-             quotient, remainder, latency, q, r, DividendWidth + 1);
+      log.check(1'b0, $sformatf(
+                "%0d / %0d gave q %0d r %0d after %0d cycles, expected q %0d r %0d after %0d",
+                a,
+                b,
+                quotient,
+                remainder,
+                latency,
+                q,
+                r,
+                DividendWidth + 1
+                ));
+    end else begin
+      log.check(1'b1, "");
     end
     // Results hold until the next start.
     if (!back_to_back) begin
-      repeat (int'(next_random() % 3)) begin
+      repeat (int'(source.next() % 3)) begin
         @(negedge clk_i);
-        checks++;
-        if (done || quotient !== DividendWidth'(q) || remainder !== DivisorWidth'(r)) begin
-          errors++;
-          $error("result of %0d / %0d not held", a, b);
-        end
+        log.check(!done && quotient === DividendWidth'(q) && remainder === DivisorWidth'(r),
+                  $sformatf("result of %0d / %0d not held", a, b));
       end
     end
   endtask
@@ -117,7 +117,7 @@ module divider_harness #(
     if (Exhaustive) begin
       for (longint unsigned a = 0; a < (64'd1 << DividendWidth); a++) begin
         for (longint unsigned b = 0; b < (64'd1 << DivisorWidth); b++) begin
-          divide(a, b, next_random() % 2 == 0);
+          divide(a, b, source.next() % 2 == 0);
         end
       end
     end
@@ -129,11 +129,13 @@ module divider_harness #(
     for (int n = 0; n < RandomCount; n++) begin
       longint unsigned a;
       longint unsigned b;
-      a = next_random() >> (next_random() % 64'(DividendWidth));
-      b = next_random() >> (next_random() % 64);
+      a = source.next() >> (source.next() % 64'(DividendWidth));
+      b = source.next() >> (source.next() % 64);
       divide(a & ((64'd1 << DividendWidth) - 1), b & ((64'd1 << DivisorWidth) - 1),
-             next_random() % 2 == 0);
+             source.next() % 2 == 0);
     end
+    checks   = log.checks;
+    errors   = log.errors;
     finished = 1'b1;
   end
 

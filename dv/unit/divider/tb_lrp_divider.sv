@@ -1,5 +1,6 @@
 // Testbench of the divider at small exhaustive and full random widths.
 module tb_lrp_divider;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned NumHarnesses = 3;
@@ -58,14 +59,13 @@ module tb_lrp_divider;
   );
 
   // A reset in the middle of a division must leave the divider idle.
-  logic        mid_start;
-  logic        mid_busy;
-  logic        mid_done;
-  logic [15:0] mid_quotient;
-  logic [ 7:0] mid_remainder;
-  logic        mid_rst_n = 1'b0;
-  int          mid_checks = 0;
-  int          mid_errors = 0;
+  logic            mid_start;
+  logic            mid_busy;
+  logic            mid_done;
+  logic     [15:0] mid_quotient;
+  logic     [ 7:0] mid_remainder;
+  logic            mid_rst_n = 1'b0;
+  check_log        log = new("tb_lrp_divider");
 
   lrp_divider #(
       .DividendWidth(16),
@@ -94,11 +94,8 @@ module tb_lrp_divider;
       repeat (cut) @(posedge clk);
       mid_rst_n <= 1'b0;
       @(posedge clk);
-      mid_checks++;
-      if (mid_busy || mid_done) begin
-        mid_errors++;
-        $error("divider not idle in reset after %0d cycles", cut);
-      end
+      log.check(!mid_busy && !mid_done, $sformatf("divider not idle in reset after %0d cycles", cut
+                ));
       mid_rst_n <= 1'b1;
       @(posedge clk);
       mid_start <= 1'b1;
@@ -106,18 +103,13 @@ module tb_lrp_divider;
       mid_start <= 1'b0;
       @(posedge mid_done);
       #0.1;
-      mid_checks++;
-      if (mid_quotient != 16'd7142 || mid_remainder != 8'd6) begin
-        mid_errors++;
-        $error("division after reset gave q %0d r %0d", mid_quotient, mid_remainder);
-      end
+      log.check(mid_quotient == 16'd7142 && mid_remainder == 8'd6, $sformatf(
+                "division after reset gave q %0d r %0d", mid_quotient, mid_remainder));
       @(posedge clk);
     end
   end
 
   initial begin
-    int total_checks;
-    int total_errors;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -131,18 +123,14 @@ module tb_lrp_divider;
       end
     join_any
     disable fork;
-    total_checks = mid_checks;
-    total_errors = mid_errors;
+    if (log.checks != 36) begin
+      log.fail($sformatf("%0d checks of the reset in a division, expected 36", log.checks));
+    end
     for (int h = 0; h < NumHarnesses; h++) begin
-      total_checks += checks[h];
-      total_errors += errors[h];
+      log.checks += checks[h];
+      log.errors += errors[h];
     end
-    if (total_errors != 0 || mid_checks != 36) begin
-      $display("FAIL tb_lrp_divider %0d errors in %0d checks", total_errors, total_checks);
-      $fatal(1, "FAIL tb_lrp_divider");
-    end
-    $display("PASS tb_lrp_divider %0d checks", total_checks);
-    $finish;
+    log.finish();
   end
 
 endmodule

@@ -8,4 +8,6 @@
 ../../../rtl/lrp_hist_readout.sv
 ../../../rtl/lrp_hist_ctrl.sv
 ../../../rtl/lrp_hist.sv
+../../common/tb_lrp_stream_if.sv
+../../common/tb_lrp_pkg.sv
 tb_lrp_hist.sv

@@ -2,6 +2,7 @@ module tb_lrp_hist;
   timeunit 1ns; timeprecision 1ps;
 
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned Depth = BankDepth;
   localparam int unsigned WatchdogCycles = 4_000_000;
@@ -36,11 +37,23 @@ module tb_lrp_hist;
   logic                           init_done;
   shot_count_t   [NumBuffers-1:0] shots_fired;
   hist_counts_t  [NumBuffers-1:0] counts;
-  logic                           readout_valid;
-  logic                           readout_ready;
-  logic                           dump_valid;
-  logic                           dump_ready;
   readout_beat_t                  readout;
+
+  tb_lrp_stream_if #(
+      .T(readout_beat_t)
+  ) readout_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  tb_lrp_stream_if #(
+      .T(readout_beat_t)
+  ) dump_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign readout_if.data = readout;
+  assign dump_if.data    = readout;
 
   lrp_hist u_dut (
       .clk_i            (clk),
@@ -55,10 +68,10 @@ module tb_lrp_hist;
       .init_done_o      (init_done),
       .shots_fired_o    (shots_fired),
       .counts_o         (counts),
-      .readout_valid_o  (readout_valid),
-      .readout_ready_i  (readout_ready),
-      .dump_valid_o     (dump_valid),
-      .dump_ready_i     (dump_ready),
+      .readout_valid_o  (readout_if.valid),
+      .readout_ready_i  (readout_if.ready),
+      .dump_valid_o     (dump_if.valid),
+      .dump_ready_i     (dump_if.ready),
       .readout_o        (readout)
   );
 
@@ -66,37 +79,13 @@ module tb_lrp_hist;
   // Local xorshift generators give the same stimulus in every simulator for one seed. The
   // consumers draw from their own stream, so the order in which processes wake up does not
   // matter.
-  localparam int unsigned StimulusStream = 0;
-  localparam int unsigned ConsumerStream = 1;
-  longint unsigned rng_state[2] = '{64'h9E37_79B9_7F4A_7C15, 64'hD1B5_4A32_D192_ED03};
-
-  function automatic int unsigned random_word(int unsigned stream = StimulusStream);
-    rng_state[stream] = rng_state[stream] ^ (rng_state[stream] << 13);
-    rng_state[stream] = rng_state[stream] ^ (rng_state[stream] >> 7);
-    rng_state[stream] = rng_state[stream] ^ (rng_state[stream] << 17);
-    return rng_state[stream][47:16];
-  endfunction
-
-  function automatic int unsigned random_below(int unsigned limit,
-                                               int unsigned stream = StimulusStream);
-    return int'((longint'(random_word(stream)) * longint'(limit)) >> 32);
-  endfunction
+  xorshift stimulus = new(64'h9E37_79B9_7F4A_7C15, 16);
+  xorshift consumer = new(64'hD1B5_4A32_D192_ED03, 16);
 
   // SCOREBOARD STATE
-  int unsigned errors = 0;
-  int unsigned checks = 0;
-  int unsigned reports = 0;
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (reports < MaxReports) begin
-        reports++;
-        $error("check failed at %0t: %s", $time, message);
-      end
-    end
-  endfunction
+  check_log log = new("tb_lrp_hist", MaxReports);
+  hold_monitor #(readout_beat_t) readout_hold;
+  hold_monitor #(readout_beat_t) dump_hold;
 
   // REFERENCE HISTOGRAM
   int unsigned model_bins[NumBuffers][NumChannels][NumBins];
@@ -141,7 +130,7 @@ module tb_lrp_hist;
         longint signed total;
         total = 0;
         for (int addr = 0; addr < Depth; addr++) begin
-          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr] = count_t'(random_word());
+          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr] = count_t'(stimulus.word());
           total += longint'(u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr]);
         end
         shadow_delta[buffer][bank] = total;
@@ -210,39 +199,39 @@ module tb_lrp_hist;
       if (!init_done) begin
         init_cycles <= init_cycles + 1;
         for (int buffer = 0; buffer < NumBuffers; buffer++) begin
-          check(buffer_state[buffer] != BufferFree, "buffer FREE before the init sweep ended");
+          log.check(buffer_state[buffer] != BufferFree, "buffer FREE before the init sweep ended");
         end
       end else if (init_cycles != 0) begin
-        check(init_cycles == Depth, $sformatf("init sweep took %0d cycles", init_cycles));
+        log.check(init_cycles == Depth, $sformatf("init sweep took %0d cycles", init_cycles));
         init_cycles <= 0;
       end
       for (int buffer = 0; buffer < NumBuffers; buffer++) begin
         if (init_done_previous && state_previous[buffer] != buffer_state[buffer]) begin
           unique case (buffer_state[buffer])
             BufferAccumulating: begin
-              check(
+              log.check(
                   state_previous[buffer] == BufferFree && boundary_previous
                     && boundary_buffer_previous == buffer_t'(buffer),
                   "ACCUMULATING without a boundary");
             end
             BufferDraining: begin
-              check(state_previous[buffer] == BufferAccumulating, "DRAINING out of order");
-              check(shots_fired[buffer] == expected_shots[buffer], "fired shot count");
+              log.check(state_previous[buffer] == BufferAccumulating, "DRAINING out of order");
+              log.check(shots_fired[buffer] == expected_shots[buffer], "fired shot count");
             end
             BufferProcessing: begin
-              check(state_previous[buffer] == BufferDraining, "PROCESSING out of order");
+              log.check(state_previous[buffer] == BufferDraining, "PROCESSING out of order");
             end
             BufferFree: begin
-              check(
+              log.check(
                   state_previous[buffer] == BufferProcessing && frame_done_previous.valid
                     && frame_done_previous.buffer == buffer_t'(buffer),
                   "FREE without a frame done");
             end
-            default: check(1'b0, "unknown buffer state");
+            default: log.check(1'b0, "unknown buffer state");
           endcase
         end
         if (frame_done_previous.valid && frame_done_previous.buffer == buffer_t'(buffer)) begin
-          check(buffer_state[buffer] == BufferFree, "frame done did not free its buffer");
+          log.check(buffer_state[buffer] == BufferFree, "frame done did not free its buffer");
         end
       end
     end
@@ -267,9 +256,6 @@ module tb_lrp_hist;
   buffer_t frame_done_buffer;
   int unsigned frames_started;
   int unsigned frames_completed;
-  readout_beat_t readout_held;
-  bit readout_was_stalled;
-  bit dump_was_stalled;
 
   function automatic void check_beat(int side, readout_beat_t beat);
     channel_t channel;
@@ -278,31 +264,34 @@ module tb_lrp_hist;
     channel = channel_t'(beat_index[side] >> GroupWidth);
     group   = group_t'(beat_index[side]);
     buffer  = readout_buffer_expected;
-    check(beat.buffer == buffer, "beat buffer");
-    check(beat.channel == channel && beat.group == group, $sformatf(
-          "beat order: got %0d/%0d expected %0d/%0d", beat.channel, beat.group, channel, group));
-    check(beat.last_in_channel == (group == group_t'('1)), "last in channel flag");
-    check(beat.last_in_frame == (beat_index[side] == NumChannels * NumBins / BinsPerGroup - 1),
-          "last in frame flag");
-    check(beat.saturated == model_saturated[buffer][channel], $sformatf(
-          "saturated flag of channel %0d", channel));
+    log.check(beat.buffer == buffer, "beat buffer");
+    log.check(beat.channel == channel && beat.group == group, $sformatf(
+              "beat order: got %0d/%0d expected %0d/%0d", beat.channel, beat.group, channel, group
+              ));
+    log.check(beat.last_in_channel == (group == group_t'('1)), "last in channel flag");
+    log.check(beat.last_in_frame == (beat_index[side] == NumChannels * NumBins / BinsPerGroup - 1),
+              "last in frame flag");
+    log.check(beat.saturated == model_saturated[buffer][channel], $sformatf(
+              "saturated flag of channel %0d", channel));
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
       if (side == 0) begin
         readout_sum += longint'(beat.counts[lane]);
       end
       if (expect_exact[buffer]) begin
-        check(beat.counts[lane] == count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
-              $sformatf(
-              "side %0d channel %0d bin %0d: got %0d expected %0d",
-              side,
-              channel,
-              group * BinsPerGroup + lane,
-              beat.counts[lane],
-              model_bins[buffer][channel][group*BinsPerGroup+lane]
-              ));
+        log.check(
+            beat.counts[lane] == count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
+            $sformatf(
+            "side %0d channel %0d bin %0d: got %0d expected %0d",
+            side,
+            channel,
+            group * BinsPerGroup + lane,
+            beat.counts[lane],
+            model_bins[buffer][channel][group*BinsPerGroup+lane]
+            ));
       end else begin
-        check(beat.counts[lane] <= count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
-              "bin above the model with drops");
+        log.check(
+            beat.counts[lane] <= count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
+            "bin above the model with drops");
       end
     end
     beat_index[side]++;
@@ -311,24 +300,26 @@ module tb_lrp_hist;
   function automatic void finish_frame();
     buffer_t buffer;
     buffer = readout_buffer_expected;
-    check(readout_sum + lost_total[buffer] + dropped_total[buffer] == accepted[buffer], $sformatf(
-          "buffer %0d: bins %0d + lost %0d + dropped %0d != accepted %0d",
-          buffer,
-          readout_sum,
-          lost_total[buffer],
-          dropped_total[buffer],
-          accepted[buffer]
-          ));
+    log.check(readout_sum + lost_total[buffer] + dropped_total[buffer] == accepted[buffer],
+              $sformatf(
+              "buffer %0d: bins %0d + lost %0d + dropped %0d != accepted %0d",
+              buffer,
+              readout_sum,
+              lost_total[buffer],
+              dropped_total[buffer],
+              accepted[buffer]
+              ));
     if (expect_exact[buffer]) begin
-      check(dropped_total[buffer] == 0, $sformatf("dropped %0d updates", dropped_total[buffer]));
-      check(lost_total[buffer] == model_lost[buffer], $sformatf(
-            "saturation lost %0d expected %0d", lost_total[buffer], model_lost[buffer]));
+      log.check(dropped_total[buffer] == 0, $sformatf("dropped %0d updates", dropped_total[buffer]
+                ));
+      log.check(lost_total[buffer] == model_lost[buffer], $sformatf(
+                "saturation lost %0d expected %0d", lost_total[buffer], model_lost[buffer]));
     end
     $display("frame on buffer %0d: accepted %0d, bins %0d, lost %0d, dropped %0d", buffer,
              accepted[buffer], readout_sum, lost_total[buffer], dropped_total[buffer]);
     frame_done_pending = 1'b1;
     frame_done_buffer = buffer;
-    frame_done_wait = random_below(40, ConsumerStream);
+    frame_done_wait = consumer.below(40);
     readout_sum = 0;
     beat_index[0] = 0;
     beat_index[1] = 0;
@@ -340,40 +331,27 @@ module tb_lrp_hist;
       stall_left[side]--;
       return 1'b0;
     end
-    if (random_below(1000, ConsumerStream) < stall_permille) begin
-      stall_left[side] = random_below(400, ConsumerStream);
+    if (consumer.below(1000) < stall_permille) begin
+      stall_left[side] = consumer.below(400);
     end
-    return random_below(100, ConsumerStream) < ready_percent;
+    return consumer.below(100) < ready_percent;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      readout_ready <= 1'b0;
-      dump_ready <= 1'b0;
+      readout_if.ready <= 1'b0;
+      dump_if.ready <= 1'b0;
       frame_done <= '0;
       beat_index[0] = 0;
       beat_index[1] = 0;
       readout_sum = 0;
       readout_buffer_expected = '0;
       frame_done_pending = 1'b0;
-      readout_was_stalled = 1'b0;
-      dump_was_stalled = 1'b0;
     end else begin
-      // Protocol: a raised valid holds with its payload until taken.
-      if (readout_was_stalled) begin
-        check(readout_valid && readout == readout_held, "readout valid or payload moved");
-      end
-      if (dump_was_stalled) begin
-        check(dump_valid && readout == readout_held, "dump valid or payload moved");
-      end
-      readout_was_stalled = readout_valid && !readout_ready;
-      dump_was_stalled = dump_valid && !dump_ready;
-      readout_held = readout;
-
-      if (readout_valid && readout_ready) begin
+      if (readout_if.valid && readout_if.ready) begin
         check_beat(0, readout);
       end
-      if (dump_valid && dump_ready) begin
+      if (dump_if.valid && dump_if.ready) begin
         check_beat(1, readout);
       end
       if (beat_index[0] == NumChannels * NumBins / BinsPerGroup
@@ -397,8 +375,8 @@ module tb_lrp_hist;
           frame_done_wait--;
         end
       end
-      readout_ready <= next_ready(0);
-      dump_ready <= next_ready(1);
+      readout_if.ready <= next_ready(0);
+      dump_if.ready <= next_ready(1);
     end
   end
 
@@ -450,7 +428,7 @@ module tb_lrp_hist;
     for (int channel = NumChannels - 1; channel > 0; channel--) begin
       int unsigned other;
       channel_t swap;
-      other = random_below(channel + 1);
+      other = stimulus.below(channel + 1);
       swap = wall_order[channel];
       wall_order[channel] = wall_order[other];
       wall_order[other] = swap;
@@ -467,11 +445,11 @@ module tb_lrp_hist;
     // cycles and its queue never fills.
     burst_phase = burst_phase + 1;
     burst = burst_phase % 8 == 0;
-    pick = random_below(4);
+    pick = stimulus.below(4);
     for (int lane = 0; lane < NumLanes; lane++) begin
       valid[lane] = 1'b1;
-      channel[lane] = channel_t'(random_word());
-      bin[lane] = bin_t'(random_word());
+      channel[lane] = channel_t'(stimulus.word());
+      bin[lane] = bin_t'(stimulus.word());
       unique case (traffic)
         TrafficUniform: begin
         end
@@ -488,7 +466,7 @@ module tb_lrp_hist;
         TrafficHazard: begin
           // Up to one address a cycle out of four that share a bank, in random runs, which
           // exercises merging and forwarding. Further lanes repeat lane 0 and combine with it.
-          valid[lane] = (lane == 0) ? random_below(100) < 90 : random_below(100) < 30;
+          valid[lane] = (lane == 0) ? stimulus.below(100) < 90 : stimulus.below(100) < 30;
           channel[lane] = hazard_channel[pick];
           bin[lane] = hazard_bin[pick];
         end
@@ -496,7 +474,7 @@ module tb_lrp_hist;
           // Four bins of one channel that share a bank, in one cycle out of eight.
           valid[lane] = burst;
           channel[lane] = run_channel;
-          bin[lane] = bin_t'({6'(lane * 16 + random_below(16)), run_bin[3:0]});
+          bin[lane] = bin_t'({6'(lane * 16 + stimulus.below(16)), run_bin[3:0]});
         end
         TrafficWall: begin
           channel[lane] = wall_order[wall_position];
@@ -509,17 +487,17 @@ module tb_lrp_hist;
         end
         TrafficSaturate: begin
           // Two bins of one bank pass the maximum count with merged increments of 1 to 8.
-          valid[lane] = random_below(100) < 80;
+          valid[lane] = stimulus.below(100) < 80;
           channel[lane] = hazard_channel[0];
           bin[lane] = hazard_bin[pick&1];
         end
         TrafficOverflow: begin
           // Every lane hits one bank at a new address, four times the bank's service rate.
           channel[lane] = run_channel;
-          bin[lane] = bin_t'({6'(lane * 16 + random_below(16)), run_bin[3:0]});
+          bin[lane] = bin_t'({6'(lane * 16 + stimulus.below(16)), run_bin[3:0]});
         end
         TrafficSparse: begin
-          valid[lane] = random_below(100) < 10;
+          valid[lane] = stimulus.below(100) < 10;
         end
         default: begin
         end
@@ -572,7 +550,7 @@ module tb_lrp_hist;
 
   task automatic end_frame(buffer_t buffer);
     shot_count_t shots;
-    shots = shot_count_t'(random_word());
+    shots = shot_count_t'(stimulus.word());
     expected_shots[buffer] = shots;
     close_valid <= 1'b1;
     close <= '{buffer: buffer, shots_fired: shots};
@@ -603,18 +581,18 @@ module tb_lrp_hist;
     repeat (20) @(posedge clk);
     $display("TARGET %s: %0d events at four per cycle, %0d dropped", name, events,
              dropped_total[buffer]);
-    check(events >= longint'(TargetEvents), $sformatf("%s sent only %0d events", name, events));
-    check(dropped_total[buffer] == 0, $sformatf("%s dropped %0d events", name, dropped_total[buffer]
-          ));
+    log.check(events >= longint'(TargetEvents), $sformatf("%s sent only %0d events", name, events));
+    log.check(dropped_total[buffer] == 0, $sformatf(
+              "%s dropped %0d events", name, dropped_total[buffer]));
   endtask
 
   function automatic void pick_hazard_set();
-    run_channel = channel_t'(random_word());
-    run_bin = bin_t'(random_word());
+    run_channel = channel_t'(stimulus.word());
+    run_bin = bin_t'(stimulus.word());
     // Same bank for every pair: keep bin[3:0] ^ channel[3:0] fixed.
     for (int index = 0; index < 4; index++) begin
-      hazard_channel[index] = channel_t'({2'(random_word()), run_channel[3:0]});
-      hazard_bin[index] = bin_t'({6'(random_word()), run_bin[3:0]});
+      hazard_channel[index] = channel_t'({2'(stimulus.word()), run_channel[3:0]});
+      hazard_bin[index] = bin_t'({6'(stimulus.word()), run_bin[3:0]});
     end
   endfunction
 
@@ -674,7 +652,7 @@ module tb_lrp_hist;
   task automatic test_overlap();
     // Frames back to back, so each close and drain overlaps the next buffer's accumulation.
     for (int frame = 0; frame < 4; frame++) begin
-      run_frame(TrafficUniform, 500 + random_below(3000), 1'b1);
+      run_frame(TrafficUniform, 500 + stimulus.below(3000), 1'b1);
     end
   endtask
 
@@ -713,14 +691,19 @@ module tb_lrp_hist;
       test_name = "all";
     end
     if ($value$plusargs("seed=%d", seed)) begin
-      rng_state[StimulusStream] ^= (longint'(seed) << 20) ^ longint'(seed);
-      rng_state[ConsumerStream] ^= (longint'(seed) << 24) ^ (longint'(seed) << 3);
-      void'(random_word(StimulusStream));
-      void'(random_word(ConsumerStream));
+      stimulus.state ^= (longint'(seed) << 20) ^ longint'(seed);
+      consumer.state ^= (longint'(seed) << 24) ^ (longint'(seed) << 3);
+      void'(stimulus.word());
+      void'(consumer.word());
     end
+    readout_hold = new(readout_if, log, "readout beat");
+    dump_hold = new(dump_if, log, "dump beat");
+    fork
+      readout_hold.run();
+      dump_hold.run();
+    join_none
     idle_inputs();
     frame_done_buffer = '0;
-    readout_held = '0;
     boundary_buffer = '0;
     close = '0;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
@@ -745,14 +728,8 @@ module tb_lrp_hist;
     wait_all_done();
     repeat (10) @(posedge clk);
 
-    check(frames_completed > 0, "no frame completed");
-    if (errors == 0) begin
-      $display("PASS tb_lrp_hist %0d checks", checks);
-    end else begin
-      $display("FAIL tb_lrp_hist %0d errors in %0d checks", errors, checks);
-      $fatal(1, "tb_lrp_hist failed");
-    end
-    $finish;
+    log.check(frames_completed > 0, "no frame completed");
+    log.finish();
   end
 
 endmodule
