@@ -159,3 +159,44 @@ because its stimulus is one long procedure that gcc compiles as a single functio
 register and top-level testbenches, compiling at ``-O1`` instead of the default ``-Os`` saved
 about 12% of the build time and made the ``coarse_basic`` simulation about 16% slower, so we
 kept the default.
+
+Shared testbench package
+------------------------
+
+The unit testbenches take their common parts from one package, ``tb_lrp_pkg``, and connect
+each valid and ready port of a DUT through the interface ``tb_lrp_stream_if``. The interface
+holds the valid, ready and payload signals and a flag that the last rising edge took a beat. Both
+files are kept in ``dv/common`` and listed in the file list of every testbench that uses them.
+
+.. list-table:: Contents of the shared testbench package
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``xorshift``
+     - Seeded xorshift64 generator of bulk stimulus. One seed gives the same stimulus in the
+       simulator and in Verilator, which ``randomize()`` would not.
+   * - ``check_log``
+     - Counts checks and errors, reports a failed check with ``$error`` and prints the PASS or
+       FAIL line that the test runner reads. A run with fewer checks than its stated minimum fails.
+   * - ``stall_profile``
+     - Ready probabilities of two outputs and the gap probability of an input, redrawn every few
+       hundred cycles so that long stalls and full rate both occur.
+   * - ``stream_driver``
+     - Offers a beat at a falling edge and holds it until a rising edge takes it.
+   * - ``hold_monitor``
+     - Checks that a raised valid holds with an unchanged, fully known payload until it is taken.
+   * - ``expect_queue``
+     - Compares the items of an output in order against the list read from the vectors.
+   * - ``read_readout_beats``, ``read_value_beats``, ``read_filtered_beats``,
+       ``read_channel_infos``
+     - Read the beat and channel information files of the Python models.
+
+Each testbench keeps its own reference model, stimulus sequence, seeds and cycle watchdog. A
+generator is created with the seed and word position that the testbench used before, and the
+draws are made in the same order, so a converted test runs the same stimulus and reports the same
+number of checks. The hold monitor is stricter than the checks it replaced in one respect: an
+unknown valid or payload of a stalled beat fails.
+
+The testbenches of the pile-up correction (with its log2 sweep), the divider and the histogram
+use the package.
