@@ -60,7 +60,8 @@ package tb_lrp_pkg;
       end
     endfunction
 
-    // An error outside any counted check
+    // Reports a failure. Callers that compare several fields of one item count the check
+    // themselves and call this for each field that differs.
     function void fail(string what);
       errors++;
       if (report_limit == 0 || errors <= report_limit) begin
@@ -215,12 +216,11 @@ package tb_lrp_pkg;
     endfunction
 
     function void check_next(T got);
+      log.checks++;
       if (seen >= items.size()) begin
-        log.check(1'b0, $sformatf("unexpected %s %p", what, got));
+        log.fail($sformatf("unexpected %s %p", what, got));
       end else if (got !== items[seen]) begin
-        log.check(1'b0, $sformatf("%s %0d: got %p, expected %p", what, seen, got, items[seen]));
-      end else begin
-        log.check(1'b1, "");
+        log.fail($sformatf("%s %0d: got %p, expected %p", what, seen, got, items[seen]));
       end
       seen++;
     endfunction

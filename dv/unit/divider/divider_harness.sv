@@ -82,21 +82,20 @@ module divider_harness #(
       @(negedge clk_i);
     end
     expected(a, b, q, r);
+    log.checks++;
     if (quotient !== DividendWidth'(q) || remainder !== DivisorWidth'(r)
         || latency != DividendWidth + 1 || busy) begin
-      log.check(1'b0, $sformatf(
-                "%0d / %0d gave q %0d r %0d after %0d cycles, expected q %0d r %0d after %0d",
-                a,
-                b,
-                quotient,
-                remainder,
-                latency,
-                q,
-                r,
-                DividendWidth + 1
-                ));
-    end else begin
-      log.check(1'b1, "");
+      log.fail($sformatf(
+               "%0d / %0d gave q %0d r %0d after %0d cycles, expected q %0d r %0d after %0d",
+               a,
+               b,
+               quotient,
+               remainder,
+               latency,
+               q,
+               r,
+               DividendWidth + 1
+               ));
     end
     // Results hold until the next start.
     if (!back_to_back) begin
