@@ -176,9 +176,9 @@ files are kept in ``dv/common`` and listed in the file list of every testbench t
    * - ``xorshift``
      - Seeded xorshift64 generator of bulk stimulus. One seed gives the same stimulus in the
        simulator and in Verilator, which ``randomize()`` would not.
-   * - ``check_log``
-     - Counts checks and errors, reports a failed check with ``$error`` and prints the PASS or
-       FAIL line that the test runner reads. A run with fewer checks than its stated minimum fails.
+   * - ``check``, ``report_error``, ``finish_checks``
+     - Count checks and errors, report a failure with ``$error`` and print the PASS or FAIL line
+       that the test runner reads. A run with fewer checks than its stated minimum fails.
    * - ``stall_profile``
      - Ready probabilities of two outputs and the gap probability of an input, redrawn every few
        hundred cycles so that long stalls and full rate both occur.
@@ -191,6 +191,10 @@ files are kept in ``dv/common`` and listed in the file list of every testbench t
    * - ``read_readout_beats``, ``read_value_beats``, ``read_filtered_beats``,
        ``read_channel_infos``
      - Read the beat and channel information files of the Python models.
+
+The check counts are package variables rather than an object, because the simulator seeds
+every new object from the random generator of the process that creates it. An object created
+in a testbench that draws on ``$urandom`` would change its stimulus.
 
 Each testbench keeps its own reference model, stimulus sequence, seeds and cycle watchdog. A
 generator is created with the seed and word position that the testbench used before, and the

@@ -38,52 +38,49 @@ package tb_lrp_pkg;
   endclass
 
   // CHECK LOG
-  // Counts checks and errors and prints the result line that the test runner reads. A failed
-  // check is reported with $error up to report_limit times (0 for every time).
-  class check_log;
-    string           bench;
-    int unsigned     checks        = 0;
-    int unsigned     errors        = 0;
-    int unsigned     report_limit;
-    bit              use_cycle     = 1'b0;  // report cycle instead of time
-    longint unsigned cycle         = 0;
+  // One log of checks serves the whole simulation. It is kept in package variables, because
+  // some simulators seed a new object from the random generator of the process that creates
+  // it, which would change the $urandom stimulus of the testbenches that use it.
+  string bench_name = "testbench";
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned report_limit = 0;  // 0 reports every error
+  bit report_cycle = 1'b0;  // report check_cycle instead of the time
+  longint unsigned check_cycle = 0;
 
-    function new(string bench, int unsigned report_limit = 0);
-      this.bench        = bench;
-      this.report_limit = report_limit;
-    endfunction
+  function automatic void start_checks(string bench, int unsigned limit = 0);
+    bench_name   = bench;
+    report_limit = limit;
+  endfunction
 
-    function void check(bit ok, string what);
-      checks++;
-      if (!ok) begin
-        fail(what);
+  function automatic void report_error(string what);
+    errors++;
+    if (report_limit == 0 || errors <= report_limit) begin
+      if (report_cycle) begin
+        $error("cycle %0d: %s", check_cycle, what);
+      end else begin
+        $error("%s", what);
       end
-    endfunction
+    end
+  endfunction
 
-    // Reports a failure. Callers that compare several fields of one item count the check
-    // themselves and call this for each field that differs.
-    function void fail(string what);
-      errors++;
-      if (report_limit == 0 || errors <= report_limit) begin
-        if (use_cycle) begin
-          $error("cycle %0d: %s", cycle, what);
-        end else begin
-          $error("%s", what);
-        end
-      end
-    endfunction
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      report_error(what);
+    end
+  endfunction
 
-    // Ends the run. Fewer than min_checks checks fail it, so a run that compared nothing
-    // never passes.
-    function void finish(int unsigned min_checks = 1);
-      if (errors != 0 || checks < min_checks) begin
-        $display("FAIL %s %0d errors in %0d checks", bench, errors, checks);
-        $fatal(1, "FAIL %s", bench);
-      end
-      $display("PASS %s %0d checks", bench, checks);
-      $finish;
-    endfunction
-  endclass
+  // Ends the run. Fewer than min_checks checks fail it, so a run that compared nothing
+  // never passes.
+  function automatic void finish_checks(int unsigned min_checks = 1);
+    if (errors != 0 || checks < min_checks) begin
+      $display("FAIL %s %0d errors in %0d checks", bench_name, errors, checks);
+      $fatal(1, "FAIL %s", bench_name);
+    end
+    $display("PASS %s %0d checks", bench_name, checks);
+    $finish;
+  endfunction
 
   // STALL PROFILE
   // Ready probabilities of up to two outputs and the gap probability of the input change every
@@ -168,12 +165,10 @@ package tb_lrp_pkg;
       type T = logic
   );
     virtual tb_lrp_stream_if #(T) vif;
-    check_log                     log;
     string                        what;
 
-    function new(virtual tb_lrp_stream_if #(T) vif, check_log log, string what);
+    function new(virtual tb_lrp_stream_if #(T) vif, string what);
       this.vif  = vif;
-      this.log  = log;
       this.what = what;
     endfunction
 
@@ -184,8 +179,8 @@ package tb_lrp_pkg;
         @(posedge vif.clk);
         if (vif.rst_n) begin
           if (stalled) begin
-            log.check(vif.valid === 1'b1 && vif.data === held && !$isunknown(vif.data), {
-                      what, " dropped or changed while stalled"});
+            check(vif.valid === 1'b1 && vif.data === held && !$isunknown(vif.data), {
+                  what, " dropped or changed while stalled"});
           end
           stalled = vif.valid && !vif.ready;
           held    = vif.data;
@@ -203,11 +198,9 @@ package tb_lrp_pkg;
   );
     T            items[$];
     int unsigned seen      = 0;
-    check_log    log;
     string       what;
 
-    function new(check_log log, string what);
-      this.log  = log;
+    function new(string what);
       this.what = what;
     endfunction
 
@@ -216,11 +209,11 @@ package tb_lrp_pkg;
     endfunction
 
     function void check_next(T got);
-      log.checks++;
+      checks++;
       if (seen >= items.size()) begin
-        log.fail($sformatf("unexpected %s %p", what, got));
+        report_error($sformatf("unexpected %s %p", what, got));
       end else if (got !== items[seen]) begin
-        log.fail($sformatf("%s %0d: got %p, expected %p", what, seen, got, items[seen]));
+        report_error($sformatf("%s %0d: got %p, expected %p", what, seen, got, items[seen]));
       end
       seen++;
     endfunction

@@ -62,10 +62,9 @@ module tb_lrp_bgest;
   // STIMULUS AND CHECKS
   xorshift source;
   stall_profile profile;
-  check_log log = new("tb_lrp_bgest");
   stream_driver #(readout_beat_t) driver;
-  expect_queue #(value_beat_t) values = new(log, "value beat");
-  expect_queue #(channel_info_t) infos = new(log, "channel info");
+  expect_queue #(value_beat_t) values = new("value beat");
+  expect_queue #(channel_info_t) infos = new("channel info");
   hold_monitor #(value_beat_t) out_hold;
   hold_monitor #(channel_info_t) info_hold;
 
@@ -191,8 +190,8 @@ module tb_lrp_bgest;
       end
       if (info_if.valid && info_if.ready) begin
         infos.check_next(info_if.data);
-        log.check(lasts_seen > infos.seen - 1, $sformatf(
-                  "channel info %0d before the channel's last value beat", infos.seen - 1));
+        check(lasts_seen > infos.seen - 1, $sformatf(
+              "channel info %0d before the channel's last value beat", infos.seen - 1));
       end
     end
   end
@@ -221,6 +220,7 @@ module tb_lrp_bgest;
   initial begin
     int unsigned seed;
     string test;
+    start_checks("tb_lrp_bgest");
     if (!$value$plusargs("vectors=%s", vector_dir)) begin
       $fatal(1, "FAIL tb_lrp_bgest needs +vectors=DIR");
     end
@@ -230,8 +230,8 @@ module tb_lrp_bgest;
     source = new(longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 1);
     profile = new(source);
     driver = new(in_if, profile);
-    out_hold = new(out_if, log, "value beat");
-    info_hold = new(info_if, log, "channel info");
+    out_hold = new(out_if, "value beat");
+    info_hold = new(info_if, "channel info");
     if (!$value$plusargs("test=%s", test)) begin
       test = "all";
     end
@@ -258,14 +258,13 @@ module tb_lrp_bgest;
       #0.7 rst_n = 1'b0;
       repeat (3) begin
         @(negedge clk);
-        log.check(!out_if.valid && !info_if.valid, "outputs valid during reset");
+        check(!out_if.valid && !info_if.valid, "outputs valid during reset");
       end
       @(posedge clk);
       rst_n <= 1'b1;
       repeat (40) begin
         @(posedge clk);
-        log.check(!out_if.valid && !info_if.valid && in_if.ready,
-                  "stale output or stall after reset");
+        check(!out_if.valid && !info_if.valid && in_if.ready, "stale output or stall after reset");
       end
     end
 
@@ -273,8 +272,8 @@ module tb_lrp_bgest;
     run_frames();
     while (!values.done() || !infos.done()) @(posedge clk);
     repeat (200) @(posedge clk);
-    log.check(!out_if.valid && !info_if.valid, "output after the last expected item");
-    log.finish();
+    check(!out_if.valid && !info_if.valid, "output after the last expected item");
+    finish_checks();
   end
 
   initial begin

@@ -73,12 +73,12 @@ module tb_lrp_log2;
 
   // DRIVER AND CHECKER
   // Inputs change at falling edges. The enable drops at random, so held stages are checked too.
-  xorshift  source = new(64'h9E37_79B9_7F4A_7C15);
-  check_log log = new("tb_lrp_log2");
+  xorshift source = new(64'h9E37_79B9_7F4A_7C15);
 
   initial begin
     int unsigned next_input;
     int unsigned last_checked;
+    start_checks("tb_lrp_log2");
     if (!$value$plusargs("vectors=%s", vector_dir)) begin
       $fatal(1, "FAIL tb_lrp_log2 needs +vectors=DIR");
     end
@@ -90,13 +90,13 @@ module tb_lrp_log2;
     while (last_checked < NumInputs) begin
       @(negedge clk);
       if (valid_q[Latency-1]) begin
-        log.check(
-            log_value === expected_q[Latency-1], $sformatf(
-            "L(%0d): got %0d, expected %0d", input_q[Latency-1], log_value, expected_q[Latency-1]));
+        check(log_value === expected_q[Latency-1], $sformatf(
+              "L(%0d): got %0d, expected %0d", input_q[Latency-1], log_value, expected_q[Latency-1]
+              ));
         if (input_q[Latency-1] != last_checked && input_q[Latency-1] != last_checked + 1) begin
-          log.fail($sformatf(
-                   "inputs %0d to %0d were never checked", last_checked + 1, input_q[Latency-1] - 1
-                   ));
+          report_error(
+              $sformatf(
+              "inputs %0d to %0d were never checked", last_checked + 1, input_q[Latency-1] - 1));
         end
         last_checked = input_q[Latency-1];
       end
@@ -107,7 +107,7 @@ module tb_lrp_log2;
         next_input++;
       end
     end
-    log.finish(NumInputs);
+    finish_checks(NumInputs);
   end
 
   initial begin

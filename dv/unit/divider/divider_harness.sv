@@ -8,9 +8,7 @@ module divider_harness #(
 ) (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic finished_o,
-    output int   checks_o,
-    output int   errors_o
+    output logic finished_o
 );
   import tb_lrp_pkg::*;
 
@@ -52,12 +50,7 @@ module divider_harness #(
     end
   endfunction
 
-  check_log log = new("divider_harness");
-  int checks = 0;
-  int errors = 0;
   bit finished = 1'b0;
-  assign checks_o   = checks;
-  assign errors_o   = errors;
   assign finished_o = finished;
 
   // One division: start, wait for done, compare, and hold the result for a random time. Inputs
@@ -76,33 +69,33 @@ module divider_harness #(
     latency = 1;  // cycles after the start cycle
     while (!done) begin
       if (!busy) begin
-        log.fail($sformatf("busy low before done (%0d / %0d)", a, b));
+        report_error($sformatf("busy low before done (%0d / %0d)", a, b));
       end
       latency++;
       @(negedge clk_i);
     end
     expected(a, b, q, r);
-    log.checks++;
+    checks++;
     if (quotient !== DividendWidth'(q) || remainder !== DivisorWidth'(r)
         || latency != DividendWidth + 1 || busy) begin
-      log.fail($sformatf(
-               "%0d / %0d gave q %0d r %0d after %0d cycles, expected q %0d r %0d after %0d",
-               a,
-               b,
-               quotient,
-               remainder,
-               latency,
-               q,
-               r,
-               DividendWidth + 1
-               ));
+      report_error($sformatf(
+                   "%0d / %0d gave q %0d r %0d after %0d cycles, expected q %0d r %0d after %0d",
+                   a,
+                   b,
+                   quotient,
+                   remainder,
+                   latency,
+                   q,
+                   r,
+                   DividendWidth + 1
+                   ));
     end
     // Results hold until the next start.
     if (!back_to_back) begin
       repeat (int'(source.next() % 3)) begin
         @(negedge clk_i);
-        log.check(!done && quotient === DividendWidth'(q) && remainder === DivisorWidth'(r),
-                  $sformatf("result of %0d / %0d not held", a, b));
+        check(!done && quotient === DividendWidth'(q) && remainder === DivisorWidth'(r), $sformatf(
+              "result of %0d / %0d not held", a, b));
       end
     end
   endtask
@@ -133,8 +126,6 @@ module divider_harness #(
       divide(a & ((64'd1 << DividendWidth) - 1), b & ((64'd1 << DivisorWidth) - 1),
              source.next() % 2 == 0);
     end
-    checks   = log.checks;
-    errors   = log.errors;
     finished = 1'b1;
   end
 

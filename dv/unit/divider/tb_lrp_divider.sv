@@ -11,8 +11,6 @@ module tb_lrp_divider;
   always #1.5 clk = ~clk;
 
   logic [NumHarnesses-1:0] finished;
-  int checks[NumHarnesses];
-  int errors[NumHarnesses];
 
   // Divisor narrower, then wider, than the dividend, both exhaustive.
   divider_harness #(
@@ -24,9 +22,7 @@ module tb_lrp_divider;
   ) u_narrow (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .finished_o(finished[0]),
-      .checks_o  (checks[0]),
-      .errors_o  (errors[0])
+      .finished_o(finished[0])
   );
 
   divider_harness #(
@@ -38,9 +34,7 @@ module tb_lrp_divider;
   ) u_wide (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .finished_o(finished[1]),
-      .checks_o  (checks[1]),
-      .errors_o  (errors[1])
+      .finished_o(finished[1])
   );
 
   // The widths of the ambient division
@@ -53,19 +47,17 @@ module tb_lrp_divider;
   ) u_full (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .finished_o(finished[2]),
-      .checks_o  (checks[2]),
-      .errors_o  (errors[2])
+      .finished_o(finished[2])
   );
 
   // A reset in the middle of a division must leave the divider idle.
-  logic            mid_start;
-  logic            mid_busy;
-  logic            mid_done;
-  logic     [15:0] mid_quotient;
-  logic     [ 7:0] mid_remainder;
-  logic            mid_rst_n = 1'b0;
-  check_log        log = new("tb_lrp_divider");
+  logic               mid_start;
+  logic               mid_busy;
+  logic               mid_done;
+  logic        [15:0] mid_quotient;
+  logic        [ 7:0] mid_remainder;
+  logic               mid_rst_n = 1'b0;
+  int unsigned        cuts_done = 0;
 
   lrp_divider #(
       .DividendWidth(16),
@@ -94,8 +86,7 @@ module tb_lrp_divider;
       repeat (cut) @(posedge clk);
       mid_rst_n <= 1'b0;
       @(posedge clk);
-      log.check(!mid_busy && !mid_done, $sformatf("divider not idle in reset after %0d cycles", cut
-                ));
+      check(!mid_busy && !mid_done, $sformatf("divider not idle in reset after %0d cycles", cut));
       mid_rst_n <= 1'b1;
       @(posedge clk);
       mid_start <= 1'b1;
@@ -103,13 +94,15 @@ module tb_lrp_divider;
       mid_start <= 1'b0;
       @(posedge mid_done);
       #0.1;
-      log.check(mid_quotient == 16'd7142 && mid_remainder == 8'd6, $sformatf(
-                "division after reset gave q %0d r %0d", mid_quotient, mid_remainder));
+      check(mid_quotient == 16'd7142 && mid_remainder == 8'd6, $sformatf(
+            "division after reset gave q %0d r %0d", mid_quotient, mid_remainder));
+      cuts_done++;
       @(posedge clk);
     end
   end
 
   initial begin
+    start_checks("tb_lrp_divider");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -123,14 +116,10 @@ module tb_lrp_divider;
       end
     join_any
     disable fork;
-    if (log.checks != 36) begin
-      log.fail($sformatf("%0d checks of the reset in a division, expected 36", log.checks));
+    if (cuts_done != 18) begin
+      report_error($sformatf("%0d of 18 resets in a division done", cuts_done));
     end
-    for (int h = 0; h < NumHarnesses; h++) begin
-      log.checks += checks[h];
-      log.errors += errors[h];
-    end
-    log.finish();
+    finish_checks();
   end
 
 endmodule

@@ -83,7 +83,6 @@ module tb_lrp_hist;
   xorshift consumer = new(64'hD1B5_4A32_D192_ED03, 16);
 
   // SCOREBOARD STATE
-  check_log log = new("tb_lrp_hist", MaxReports);
   hold_monitor #(readout_beat_t) readout_hold;
   hold_monitor #(readout_beat_t) dump_hold;
 
@@ -199,39 +198,39 @@ module tb_lrp_hist;
       if (!init_done) begin
         init_cycles <= init_cycles + 1;
         for (int buffer = 0; buffer < NumBuffers; buffer++) begin
-          log.check(buffer_state[buffer] != BufferFree, "buffer FREE before the init sweep ended");
+          check(buffer_state[buffer] != BufferFree, "buffer FREE before the init sweep ended");
         end
       end else if (init_cycles != 0) begin
-        log.check(init_cycles == Depth, $sformatf("init sweep took %0d cycles", init_cycles));
+        check(init_cycles == Depth, $sformatf("init sweep took %0d cycles", init_cycles));
         init_cycles <= 0;
       end
       for (int buffer = 0; buffer < NumBuffers; buffer++) begin
         if (init_done_previous && state_previous[buffer] != buffer_state[buffer]) begin
           unique case (buffer_state[buffer])
             BufferAccumulating: begin
-              log.check(
+              check(
                   state_previous[buffer] == BufferFree && boundary_previous
                     && boundary_buffer_previous == buffer_t'(buffer),
                   "ACCUMULATING without a boundary");
             end
             BufferDraining: begin
-              log.check(state_previous[buffer] == BufferAccumulating, "DRAINING out of order");
-              log.check(shots_fired[buffer] == expected_shots[buffer], "fired shot count");
+              check(state_previous[buffer] == BufferAccumulating, "DRAINING out of order");
+              check(shots_fired[buffer] == expected_shots[buffer], "fired shot count");
             end
             BufferProcessing: begin
-              log.check(state_previous[buffer] == BufferDraining, "PROCESSING out of order");
+              check(state_previous[buffer] == BufferDraining, "PROCESSING out of order");
             end
             BufferFree: begin
-              log.check(
+              check(
                   state_previous[buffer] == BufferProcessing && frame_done_previous.valid
                     && frame_done_previous.buffer == buffer_t'(buffer),
                   "FREE without a frame done");
             end
-            default: log.check(1'b0, "unknown buffer state");
+            default: check(1'b0, "unknown buffer state");
           endcase
         end
         if (frame_done_previous.valid && frame_done_previous.buffer == buffer_t'(buffer)) begin
-          log.check(buffer_state[buffer] == BufferFree, "frame done did not free its buffer");
+          check(buffer_state[buffer] == BufferFree, "frame done did not free its buffer");
         end
       end
     end
@@ -264,34 +263,31 @@ module tb_lrp_hist;
     channel = channel_t'(beat_index[side] >> GroupWidth);
     group   = group_t'(beat_index[side]);
     buffer  = readout_buffer_expected;
-    log.check(beat.buffer == buffer, "beat buffer");
-    log.check(beat.channel == channel && beat.group == group, $sformatf(
-              "beat order: got %0d/%0d expected %0d/%0d", beat.channel, beat.group, channel, group
-              ));
-    log.check(beat.last_in_channel == (group == group_t'('1)), "last in channel flag");
-    log.check(beat.last_in_frame == (beat_index[side] == NumChannels * NumBins / BinsPerGroup - 1),
-              "last in frame flag");
-    log.check(beat.saturated == model_saturated[buffer][channel], $sformatf(
-              "saturated flag of channel %0d", channel));
+    check(beat.buffer == buffer, "beat buffer");
+    check(beat.channel == channel && beat.group == group, $sformatf(
+          "beat order: got %0d/%0d expected %0d/%0d", beat.channel, beat.group, channel, group));
+    check(beat.last_in_channel == (group == group_t'('1)), "last in channel flag");
+    check(beat.last_in_frame == (beat_index[side] == NumChannels * NumBins / BinsPerGroup - 1),
+          "last in frame flag");
+    check(beat.saturated == model_saturated[buffer][channel], $sformatf(
+          "saturated flag of channel %0d", channel));
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
       if (side == 0) begin
         readout_sum += longint'(beat.counts[lane]);
       end
       if (expect_exact[buffer]) begin
-        log.check(
-            beat.counts[lane] == count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
-            $sformatf(
-            "side %0d channel %0d bin %0d: got %0d expected %0d",
-            side,
-            channel,
-            group * BinsPerGroup + lane,
-            beat.counts[lane],
-            model_bins[buffer][channel][group*BinsPerGroup+lane]
-            ));
+        check(beat.counts[lane] == count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
+              $sformatf(
+              "side %0d channel %0d bin %0d: got %0d expected %0d",
+              side,
+              channel,
+              group * BinsPerGroup + lane,
+              beat.counts[lane],
+              model_bins[buffer][channel][group*BinsPerGroup+lane]
+              ));
       end else begin
-        log.check(
-            beat.counts[lane] <= count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
-            "bin above the model with drops");
+        check(beat.counts[lane] <= count_t'(model_bins[buffer][channel][group*BinsPerGroup+lane]),
+              "bin above the model with drops");
       end
     end
     beat_index[side]++;
@@ -300,20 +296,18 @@ module tb_lrp_hist;
   function automatic void finish_frame();
     buffer_t buffer;
     buffer = readout_buffer_expected;
-    log.check(readout_sum + lost_total[buffer] + dropped_total[buffer] == accepted[buffer],
-              $sformatf(
-              "buffer %0d: bins %0d + lost %0d + dropped %0d != accepted %0d",
-              buffer,
-              readout_sum,
-              lost_total[buffer],
-              dropped_total[buffer],
-              accepted[buffer]
-              ));
+    check(readout_sum + lost_total[buffer] + dropped_total[buffer] == accepted[buffer], $sformatf(
+          "buffer %0d: bins %0d + lost %0d + dropped %0d != accepted %0d",
+          buffer,
+          readout_sum,
+          lost_total[buffer],
+          dropped_total[buffer],
+          accepted[buffer]
+          ));
     if (expect_exact[buffer]) begin
-      log.check(dropped_total[buffer] == 0, $sformatf("dropped %0d updates", dropped_total[buffer]
-                ));
-      log.check(lost_total[buffer] == model_lost[buffer], $sformatf(
-                "saturation lost %0d expected %0d", lost_total[buffer], model_lost[buffer]));
+      check(dropped_total[buffer] == 0, $sformatf("dropped %0d updates", dropped_total[buffer]));
+      check(lost_total[buffer] == model_lost[buffer], $sformatf(
+            "saturation lost %0d expected %0d", lost_total[buffer], model_lost[buffer]));
     end
     $display("frame on buffer %0d: accepted %0d, bins %0d, lost %0d, dropped %0d", buffer,
              accepted[buffer], readout_sum, lost_total[buffer], dropped_total[buffer]);
@@ -581,9 +575,9 @@ module tb_lrp_hist;
     repeat (20) @(posedge clk);
     $display("TARGET %s: %0d events at four per cycle, %0d dropped", name, events,
              dropped_total[buffer]);
-    log.check(events >= longint'(TargetEvents), $sformatf("%s sent only %0d events", name, events));
-    log.check(dropped_total[buffer] == 0, $sformatf(
-              "%s dropped %0d events", name, dropped_total[buffer]));
+    check(events >= longint'(TargetEvents), $sformatf("%s sent only %0d events", name, events));
+    check(dropped_total[buffer] == 0, $sformatf("%s dropped %0d events", name, dropped_total[buffer]
+          ));
   endtask
 
   function automatic void pick_hazard_set();
@@ -687,6 +681,7 @@ module tb_lrp_hist;
   int unsigned seed;
 
   initial begin
+    start_checks("tb_lrp_hist", MaxReports);
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "all";
     end
@@ -696,8 +691,8 @@ module tb_lrp_hist;
       void'(stimulus.word());
       void'(consumer.word());
     end
-    readout_hold = new(readout_if, log, "readout beat");
-    dump_hold = new(dump_if, log, "dump beat");
+    readout_hold = new(readout_if, "readout beat");
+    dump_hold = new(dump_if, "dump beat");
     fork
       readout_hold.run();
       dump_hold.run();
@@ -728,8 +723,8 @@ module tb_lrp_hist;
     wait_all_done();
     repeat (10) @(posedge clk);
 
-    log.check(frames_completed > 0, "no frame completed");
-    log.finish();
+    check(frames_completed > 0, "no frame completed");
+    finish_checks();
   end
 
 endmodule
