@@ -45,7 +45,8 @@ package tb_lrp_pkg;
   int unsigned checks = 0;
   int unsigned errors = 0;
   int unsigned report_limit = 0;  // 0 reports every error
-  bit report_cycle = 1'b0;  // report check_cycle instead of the time
+  bit report_cycle = 1'b0;  // report check_cycle with each error
+  bit report_display = 1'b0;  // report with $display instead of $error
   longint unsigned check_cycle = 0;
 
   function automatic void start_checks(string bench, int unsigned limit = 0);
@@ -53,14 +54,19 @@ package tb_lrp_pkg;
     report_limit = limit;
   endfunction
 
+  // A testbench that must print its summary after a failed check reports with $display and
+  // fails in finish_checks(), because Verilator stops at the first $error.
   function automatic void report_error(string what);
+    string where;
     errors++;
-    if (report_limit == 0 || errors <= report_limit) begin
-      if (report_cycle) begin
-        $error("cycle %0d: %s", check_cycle, what);
-      end else begin
-        $error("%s", what);
-      end
+    if (report_limit != 0 && errors > report_limit) begin
+      return;
+    end
+    where = report_cycle ? $sformatf("cycle %0d: ", check_cycle) : "";
+    if (report_display) begin
+      $display("ERROR: %s%s", where, what);
+    end else begin
+      $error("%s%s", where, what);
     end
   endfunction
 
