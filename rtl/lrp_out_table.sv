@@ -64,7 +64,7 @@ module lrp_out_table
   logic pending_q;
   logic checking_q;
   logic inner_stride_bad_q;
-  logic inner_size_bad_q;
+  logic inner_size_bad;
   logic result_valid_q;
   dma_load_result_t result_q;
   logic beat_fire;
@@ -80,7 +80,6 @@ module lrp_out_table
     if (!rst_ni) begin
       inactive_q         <= reset_table();
       inner_stride_bad_q <= 1'b0;
-      inner_size_bad_q   <= 1'b0;
     end else if (beat_fire) begin
       // Unused dimensions have size 1 and never move the address
       if (desc_i.dim_valid) begin
@@ -98,13 +97,21 @@ module lrp_out_table
         inactive_q.one_minus_stride <= AxiAddrWidth'(1) - desc_i.dim.stride;
         inactive_q.unit             <= desc_i.dim_valid && (desc_i.dim.stride == 32'sd1);
         inner_stride_bad_q          <= (desc_i.dim.stride != 32'sd1);
-        inner_size_bad_q            <= (desc_i.dim.size < DmaSizeWidth'(MinDumpInnerSize));
       end
       if (desc_i.last) begin
         inactive_q.num_dims <= desc_i.num_dims;
         inactive_q.num_mods <= desc_i.num_mods;
       end
     end
+  end
+
+  // ROW LENGTH
+  // A row of fewer than 8 elements can start at a lane where it needs two iterations, more than
+  // one per four elements. A size of 0 stands for 65,536 and passes.
+  always_comb begin
+    logic [DmaSizeWidth:0] row_length;
+    row_length = {1'b0, inactive_q.size_m1[0]} + 1'b1;
+    inner_size_bad = (row_length < (DmaSizeWidth + 1)'(MinDumpInnerSize));
   end
 
   // CHECK
@@ -125,7 +132,7 @@ module lrp_out_table
       reason = DmaReasonDims;
     end else if (IsHist && inner_stride_bad_q) begin
       reason = DmaReasonInnerStride;
-    end else if (IsHist && inner_size_bad_q) begin
+    end else if (IsHist && inner_size_bad) begin
       reason = DmaReasonInnerSize;
     end else if (target_bad) begin
       reason = DmaReasonModTarget;
