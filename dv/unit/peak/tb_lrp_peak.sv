@@ -1,6 +1,7 @@
 // Testbench of the peak search against vectors from the Python model.
 module tb_lrp_peak;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned MaxFrames = 64;
 
@@ -9,34 +10,42 @@ module tb_lrp_peak;
   logic root_rst_n = 1'b0;  // the square-root checks see only the first reset
   always #1.5 clk = ~clk;
 
-  int                              checks = 0;
-  int                              errors = 0;
 
   // DUT
-  snapshot_t      [NumBuffers-1:0] snapshots;
-  logic                            in_valid;
-  logic                            in_ready;
-  filtered_beat_t                  in_beat;
-  logic                            info_valid;
-  logic                            info_ready;
-  channel_info_t                   info;
-  logic                            out_valid;
-  logic                            out_ready;
-  echo_item_t                      out_item;
+  snapshot_t [NumBuffers-1:0] snapshots;
+
+  tb_lrp_stream_if #(
+      .T(filtered_beat_t)
+  ) in_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  tb_lrp_stream_if #(
+      .T(channel_info_t)
+  ) info_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  tb_lrp_stream_if #(
+      .T(echo_item_t)
+  ) out_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   lrp_peak u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .snapshots_i (snapshots),
-      .in_valid_i  (in_valid),
-      .in_ready_o  (in_ready),
-      .in_i        (in_beat),
-      .info_valid_i(info_valid),
-      .info_ready_o(info_ready),
-      .info_i      (info),
-      .out_valid_o (out_valid),
-      .out_ready_i (out_ready),
-      .out_o       (out_item)
+      .in_valid_i  (in_if.valid),
+      .in_ready_o  (in_if.ready),
+      .in_i        (in_if.data),
+      .info_valid_i(info_if.valid),
+      .info_ready_o(info_if.ready),
+      .info_i      (info_if.data),
+      .out_valid_o (out_if.valid),
+      .out_ready_i (out_if.ready),
+      .out_o       (out_if.data)
   );
 
   // SQUARE ROOT
@@ -83,11 +92,8 @@ module tb_lrp_peak;
   );
 
   task automatic check_root(wide_t radicand, wide_t root);
-    if (!(root * root <= radicand && (root + 1) * (root + 1) > radicand)) begin
-      errors++;
-      $error("square root of %0d is %0d", radicand, root);
-    end
-    checks++;
+    check(root * root <= radicand && (root + 1) * (root + 1) > radicand, $sformatf(
+          "square root of %0d is %0d", radicand, root));
   endtask
 
   initial begin
@@ -142,21 +148,14 @@ module tb_lrp_peak;
   logic [SqrtWidth-1:0] exp_sigma[];
   bit exp_windowed[], exp_saturated[], exp_pileup[];
 
-  function automatic int open_file(string name);
-    int fd;
-    fd = $fopen({directory, "/", name}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/%s", directory, name);
-    return fd;
-  endfunction
-
   task automatic read_vectors();
     int fd, n, frame;
-    fd = open_file("counts.txt");
+    fd = open_vector(directory, "counts.txt", "tb_lrp_peak");
     n  = $fscanf(fd, "%d %d %d %d", num_configs, num_beats, num_infos, num_expected);
     $fclose(fd);
     if (n != 4 || num_configs > MaxFrames) $fatal(1, "bad counts.txt");
 
-    fd = open_file("config.txt");
+    fd = open_vector(directory, "config.txt", "tb_lrp_peak");
     for (int i = 0; i < num_configs; i++) begin
       n = $fscanf(
           fd,
@@ -183,7 +182,7 @@ module tb_lrp_peak;
     beat_last_channel = new[num_beats];
     beat_last_frame = new[num_beats];
     beat_values = new[num_beats];
-    fd = open_file("beats.txt");
+    fd = open_vector(directory, "beats.txt", "tb_lrp_peak");
     for (int i = 0; i < num_beats; i++) begin
       n = $fscanf(
           fd,
@@ -213,7 +212,7 @@ module tb_lrp_peak;
     info_saturated = new[num_infos];
     info_pileup = new[num_infos];
     info_last_frame = new[num_infos];
-    fd = open_file("infos.txt");
+    fd = open_vector(directory, "infos.txt", "tb_lrp_peak");
     for (int i = 0; i < num_infos; i++) begin
       n = $fscanf(
           fd,
@@ -244,7 +243,7 @@ module tb_lrp_peak;
     exp_windowed = new[num_expected];
     exp_saturated = new[num_expected];
     exp_pileup = new[num_expected];
-    fd = open_file("expected.txt");
+    fd = open_vector(directory, "expected.txt", "tb_lrp_peak");
     for (int i = 0; i < num_expected; i++) begin
       n = $fscanf(
           fd,
@@ -290,63 +289,57 @@ module tb_lrp_peak;
   int configured_frame = -1;
   bit resetting = 1'b0;
 
-  task automatic fail(string message);
-    errors++;
-    $error("item %0d: %s", expected_index, message);
-  endtask
+  function automatic void fail(string message);
+    report_error($sformatf("item %0d: %s", expected_index, message));
+  endfunction
 
-  task automatic check_item();
+  task automatic check_item(echo_item_t item);
     int i;
     i = expected_index;
     if (i >= num_expected) begin
       fail("unexpected item");
       return;
     end
-    if (int'(out_item.kind) != exp_kind[i]) begin
-      fail($sformatf("kind %0d, expected %0d", out_item.kind, exp_kind[i]));
-    end else if (int'(out_item.buffer) != exp_buffer[i]) begin
-      fail($sformatf("buffer %0d, expected %0d", out_item.buffer, exp_buffer[i]));
+    if (int'(item.kind) != exp_kind[i]) begin
+      fail($sformatf("kind %0d, expected %0d", item.kind, exp_kind[i]));
+    end else if (int'(item.buffer) != exp_buffer[i]) begin
+      fail($sformatf("buffer %0d, expected %0d", item.buffer, exp_buffer[i]));
     end else if (exp_kind[i] != int'(ItemFrameEnd)) begin
-      if (int'(out_item.channel) != exp_channel[i]) begin
-        fail($sformatf("channel %0d, expected %0d", out_item.channel, exp_channel[i]));
+      if (int'(item.channel) != exp_channel[i]) begin
+        fail($sformatf("channel %0d, expected %0d", item.channel, exp_channel[i]));
       end
-      if (int'(out_item.echo_count) != exp_count[i]) begin
-        fail($sformatf("echo count %0d, expected %0d", out_item.echo_count, exp_count[i]));
+      if (int'(item.echo_count) != exp_count[i]) begin
+        fail($sformatf("echo count %0d, expected %0d", item.echo_count, exp_count[i]));
       end
-      if (out_item.background != exp_background[i] || out_item.sigma != exp_sigma[i]) begin
+      if (item.background != exp_background[i] || item.sigma != exp_sigma[i]) begin
         fail($sformatf(
              "background %h sigma %h, expected %h %h",
-             out_item.background,
-             out_item.sigma,
+             item.background,
+             item.sigma,
              exp_background[i],
              exp_sigma[i]
              ));
       end
-      if (out_item.windowed != exp_windowed[i] || out_item.saturated != exp_saturated[i]
-          || out_item.pileup_clamped != exp_pileup[i]) begin
+      if (item.windowed != exp_windowed[i] || item.saturated != exp_saturated[i]
+          || item.pileup_clamped != exp_pileup[i]) begin
         fail("channel flags differ");
       end
       if (exp_kind[i] == int'(ItemEcho)) begin
-        if (int'(out_item.echo) != exp_echo[i] || int'(out_item.bin) != exp_bin[i]) begin
+        if (int'(item.echo) != exp_echo[i] || int'(item.bin) != exp_bin[i]) begin
           fail($sformatf(
-               "echo %0d bin %0d, expected %0d %0d",
-               out_item.echo,
-               out_item.bin,
-               exp_echo[i],
-               exp_bin[i]
-               ));
+               "echo %0d bin %0d, expected %0d %0d", item.echo, item.bin, exp_echo[i], exp_bin[i]));
         end
         for (int n = 0; n < 5; n++) begin
-          if (out_item.neighbourhood[n] != exp_hood[i][n]) begin
-            fail($sformatf(
-                 "neighbour %0d %h, expected %h", n, out_item.neighbourhood[n], exp_hood[i][n]));
+          if (item.neighbourhood[n] != exp_hood[i][n]) begin
+            fail($sformatf("neighbour %0d %h, expected %h", n, item.neighbourhood[n], exp_hood[i][n]
+                 ));
           end
         end
       end
     end
     checks++;
     expected_index++;
-    if (out_item.kind == ItemFrameEnd) begin
+    if (item.kind == ItemFrameEnd) begin
       frame_ends++;
     end
   endtask
@@ -368,9 +361,9 @@ module tb_lrp_peak;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n || resetting) begin
-      in_valid         <= 1'b0;
-      info_valid       <= 1'b0;
-      out_ready        <= 1'b0;
+      in_if.valid      <= 1'b0;
+      info_if.valid    <= 1'b0;
+      out_if.ready     <= 1'b0;
       beat_index       <= 0;
       beats_accepted   <= 0;
       info_index       <= 0;
@@ -379,13 +372,13 @@ module tb_lrp_peak;
       configured_frame <= -1;
     end else begin
       // Beats
-      if (in_valid && in_ready) begin
+      if (in_if.valid && in_if.ready) begin
         beats_accepted <= beats_accepted + 1;
       end
-      if (!in_valid || in_ready) begin
+      if (!in_if.valid || in_if.ready) begin
         int next;
-        next = beat_index + ((in_valid && in_ready) ? 1 : 0);
-        in_valid <= 1'b0;
+        next = beat_index + ((in_if.valid && in_if.ready) ? 1 : 0);
+        in_if.valid <= 1'b0;
         if (next < num_beats && $urandom_range(
                 99
             ) < valid_pct && frame_ends >= beat_frame[next] - 1) begin
@@ -393,54 +386,54 @@ module tb_lrp_peak;
             snapshots[beat_buffer[next]] <= make_snapshot(beat_frame[next]);
             configured_frame <= beat_frame[next];
           end
-          in_valid                <= 1'b1;
-          in_beat.buffer          <= buffer_t'(beat_buffer[next]);
-          in_beat.channel         <= channel_t'(beat_channel[next]);
-          in_beat.group           <= group_t'(beat_group[next]);
-          in_beat.windowed        <= beat_windowed[next];
-          in_beat.last_in_channel <= beat_last_channel[next];
-          in_beat.last_in_frame   <= beat_last_frame[next];
+          in_if.valid                <= 1'b1;
+          in_if.data.buffer          <= buffer_t'(beat_buffer[next]);
+          in_if.data.channel         <= channel_t'(beat_channel[next]);
+          in_if.data.group           <= group_t'(beat_group[next]);
+          in_if.data.windowed        <= beat_windowed[next];
+          in_if.data.last_in_channel <= beat_last_channel[next];
+          in_if.data.last_in_frame   <= beat_last_frame[next];
           for (int k = 0; k < 4; k++) begin
-            in_beat.values[k] <= beat_values[next][k];
+            in_if.data.values[k] <= beat_values[next][k];
           end
         end else begin
-          in_beat <= 'x;
+          in_if.data <= 'x;
         end
         beat_index <= next;
       end
 
       // Channel infos
-      if (!info_valid || info_ready) begin
+      if (!info_if.valid || info_if.ready) begin
         int next;
-        next = info_index + ((info_valid && info_ready) ? 1 : 0);
-        info_valid <= 1'b0;
-        info       <= 'x;
+        next = info_index + ((info_if.valid && info_if.ready) ? 1 : 0);
+        info_if.valid <= 1'b0;
+        info_if.data  <= 'x;
         // At full rate each info follows its channel's last beat, 256 beats per channel.
         if (next < num_infos
             && beats_accepted > (rate_check ? 256 * (next + 1) - 1 : info_release[next]) && $urandom_range(
                 99
             ) < info_pct) begin
-          info_valid          <= 1'b1;
-          info.buffer         <= buffer_t'(info_buffer[next]);
-          info.channel        <= channel_t'(info_channel[next]);
-          info.ambient        <= info_ambient[next];
-          info.windowed       <= info_windowed[next];
-          info.saturated      <= info_saturated[next];
-          info.pileup_clamped <= info_pileup[next];
-          info.last_in_frame  <= info_last_frame[next];
+          info_if.valid               <= 1'b1;
+          info_if.data.buffer         <= buffer_t'(info_buffer[next]);
+          info_if.data.channel        <= channel_t'(info_channel[next]);
+          info_if.data.ambient        <= info_ambient[next];
+          info_if.data.windowed       <= info_windowed[next];
+          info_if.data.saturated      <= info_saturated[next];
+          info_if.data.pileup_clamped <= info_pileup[next];
+          info_if.data.last_in_frame  <= info_last_frame[next];
         end
         info_index <= next;
       end
 
-      if (in_valid && !in_ready) begin
+      if (in_if.valid && !in_if.ready) begin
         stall_cycles <= stall_cycles + 1;
       end
 
       // Items
-      if (out_valid && out_ready) begin
-        check_item();
+      if (out_if.valid && out_if.ready) begin
+        check_item(out_if.data);
       end
-      out_ready <= $urandom_range(99) < ready_pct;
+      out_if.ready <= $urandom_range(99) < ready_pct;
     end
   end
 
@@ -448,7 +441,7 @@ module tb_lrp_peak;
   // A reset in the middle of the run restarts the stimulus, and every item after it must match
   // the vectors from the start.
   initial begin
-    int saved_errors;
+    start_checks("tb_lrp_peak");
     if (!$value$plusargs("vectors=%s", directory)) $fatal(1, "+vectors=DIR is required");
     void'($value$plusargs("valid_pct=%d", valid_pct));
     void'($value$plusargs("info_pct=%d", info_pct));
@@ -457,10 +450,10 @@ module tb_lrp_peak;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     rate_check = $test$plusargs("rate_check");
     read_vectors();
-    snapshots  = '0;
-    in_valid   = 1'b0;
-    info_valid = 1'b0;
-    out_ready  = 1'b0;
+    snapshots     = '0;
+    in_if.valid   = 1'b0;
+    info_if.valid = 1'b0;
+    out_if.ready  = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     if (reset_cycle > 0) begin
@@ -470,9 +463,8 @@ module tb_lrp_peak;
       #0.7 rst_n = 1'b0;
       resetting = 1'b1;
       repeat (3) @(posedge clk);
-      if (out_valid || in_ready || info_ready) begin
-        $error("outputs not idle during reset");
-        errors++;
+      if (out_if.valid || in_if.ready || info_if.ready) begin
+        report_error("outputs not idle during reset");
       end
       rst_n <= 1'b1;
       @(posedge clk);
@@ -485,26 +477,15 @@ module tb_lrp_peak;
     if (rst_n && !resetting && expected_index == num_expected && num_expected > 0
         && roots_finished) begin
       repeat (200) @(posedge clk);
-      if (out_valid) begin
-        $error("item after the last expected one");
-        errors++;
+      if (out_if.valid) begin
+        report_error("item after the last expected one");
       end
       if (rate_check) begin
         // With the infos on time and the output always ready, the input must never stall.
         $display("peak: %0d beats, %0d stalled cycles", num_beats, stall_cycles);
-        checks++;
-        if (stall_cycles != 0) begin
-          $error("input stalled at full rate");
-          errors++;
-        end
+        check(stall_cycles == 0, "input stalled at full rate");
       end
-      if (errors == 0 && checks >= num_expected) begin
-        $display("PASS tb_lrp_peak %0d checks", checks);
-      end else begin
-        $display("FAIL tb_lrp_peak %0d errors in %0d checks", errors, checks);
-        $error("test failed");
-      end
-      $finish;
+      finish_checks(num_expected);
     end
     if (cycle > max_cycles) begin
       $display("FAIL tb_lrp_peak watchdog after %0d cycles at item %0d of %0d", cycle,

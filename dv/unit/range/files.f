@@ -2,4 +2,6 @@
 ../../../rtl/lrp_pkg.sv
 ../../../rtl/lrp_divider.sv
 ../../../rtl/lrp_range.sv
+../../common/tb_lrp_stream_if.sv
+../../common/tb_lrp_pkg.sv
 tb_lrp_range.sv

@@ -1,6 +1,7 @@
 // Testbench of the range unit against vectors from the Python model.
 module tb_lrp_range;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned MaxFrames = 64;
   localparam int unsigned ChannelPeriod = NumBins / BinsPerGroup;  // cycles per channel
@@ -10,24 +11,31 @@ module tb_lrp_range;
   always #1.5 clk = ~clk;
 
   // DUT
-  snapshot_t   [NumBuffers-1:0] snapshots;
-  logic                         in_valid;
-  logic                         in_ready;
-  echo_item_t                   in_item;
-  logic                         out_valid;
-  logic                         out_ready;
-  point_item_t                  out_item;
+  snapshot_t [NumBuffers-1:0] snapshots;
+
+  tb_lrp_stream_if #(
+      .T(echo_item_t)
+  ) in_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  tb_lrp_stream_if #(
+      .T(point_item_t)
+  ) out_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   lrp_range u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .snapshots_i(snapshots),
-      .in_valid_i (in_valid),
-      .in_ready_o (in_ready),
-      .in_i       (in_item),
-      .out_valid_o(out_valid),
-      .out_ready_i(out_ready),
-      .out_o      (out_item)
+      .in_valid_i (in_if.valid),
+      .in_ready_o (in_if.ready),
+      .in_i       (in_if.data),
+      .out_valid_o(out_if.valid),
+      .out_ready_i(out_if.ready),
+      .out_o      (out_if.data)
   );
 
   // VECTORS
@@ -47,21 +55,14 @@ module tb_lrp_range;
   logic [31:0] exp_distance[], exp_position[], exp_intensity[], exp_confidence[];
   bit exp_windowed[], exp_window[], exp_saturated[], exp_pileup[];
 
-  function automatic int open_file(string name);
-    int fd;
-    fd = $fopen({directory, "/", name}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/%s", directory, name);
-    return fd;
-  endfunction
-
   task automatic read_vectors();
     int fd, n, frame, channel;
-    fd = open_file("counts.txt");
+    fd = open_vector(directory, "counts.txt", "tb_lrp_range");
     n  = $fscanf(fd, "%d %d %d", num_configs, num_items, num_expected);
     $fclose(fd);
     if (n != 3 || num_configs > MaxFrames) $fatal(1, "bad counts.txt");
 
-    fd = open_file("config.txt");
+    fd = open_vector(directory, "config.txt", "tb_lrp_range");
     for (int i = 0; i < num_configs; i++) begin
       n = $fscanf(
           fd,
@@ -77,7 +78,7 @@ module tb_lrp_range;
     end
     $fclose(fd);
 
-    fd = open_file("channels.txt");
+    fd = open_vector(directory, "channels.txt", "tb_lrp_range");
     for (int i = 0; i < num_configs * NumChannels; i++) begin
       logic [TickWidth-1:0] start0, start1;
       logic [OffsetWidth-1:0] offset;
@@ -102,7 +103,7 @@ module tb_lrp_range;
     item_windowed = new[num_items];
     item_saturated = new[num_items];
     item_pileup = new[num_items];
-    fd = open_file("items.txt");
+    fd = open_vector(directory, "items.txt", "tb_lrp_range");
     for (int i = 0; i < num_items; i++) begin
       n = $fscanf(
           fd,
@@ -142,7 +143,7 @@ module tb_lrp_range;
     exp_window = new[num_expected];
     exp_saturated = new[num_expected];
     exp_pileup = new[num_expected];
-    fd = open_file("expected.txt");
+    fd = open_vector(directory, "expected.txt", "tb_lrp_range");
     for (int i = 0; i < num_expected; i++) begin
       n = $fscanf(
           fd,
@@ -179,44 +180,41 @@ module tb_lrp_range;
   int expected_index = 0;
   int frame_ends = 0;
   int configured_frame = -1;
-  int checks = 0;
-  int errors = 0;
   bit resetting = 1'b0;
   int first_in_cycle = -1;
   int last_out_cycle = 0;
   int channel_ends = 0;
 
-  task automatic fail(string message);
-    errors++;
-    $error("item %0d: %s", expected_index, message);
-  endtask
+  function automatic void fail(string message);
+    report_error($sformatf("item %0d: %s", expected_index, message));
+  endfunction
 
-  task automatic check_item();
+  task automatic check_item(point_item_t item);
     int i;
     i = expected_index;
     if (i >= num_expected) begin
       fail("unexpected item");
       return;
     end
-    if (int'(out_item.kind) != exp_kind[i] || int'(out_item.buffer) != exp_buffer[i]) begin
+    if (int'(item.kind) != exp_kind[i] || int'(item.buffer) != exp_buffer[i]) begin
       fail($sformatf(
            "kind %0d buffer %0d, expected %0d %0d",
-           out_item.kind,
-           out_item.buffer,
+           item.kind,
+           item.buffer,
            exp_kind[i],
            exp_buffer[i]
            ));
     end else if (exp_kind[i] != int'(ItemFrameEnd)) begin
-      if (int'(out_item.channel) != exp_channel[i] || int'(out_item.echo_count) != exp_count[i]
-          || out_item.windowed != exp_windowed[i] || out_item.saturated != exp_saturated[i]
-          || out_item.pileup_clamped != exp_pileup[i]) begin
+      if (int'(item.channel) != exp_channel[i] || int'(item.echo_count) != exp_count[i]
+          || item.windowed != exp_windowed[i] || item.saturated != exp_saturated[i]
+          || item.pileup_clamped != exp_pileup[i]) begin
         fail($sformatf(
              "channel %0d count %0d flags %b%b%b, expected %0d %0d %b%b%b",
-             out_item.channel,
-             out_item.echo_count,
-             out_item.windowed,
-             out_item.saturated,
-             out_item.pileup_clamped,
+             item.channel,
+             item.echo_count,
+             item.windowed,
+             item.saturated,
+             item.pileup_clamped,
              exp_channel[i],
              exp_count[i],
              exp_windowed[i],
@@ -225,35 +223,35 @@ module tb_lrp_range;
              ));
       end
       if (exp_kind[i] == int'(ItemEcho)) begin
-        if (int'(out_item.echo) != exp_echo[i] || out_item.window != exp_window[i]) begin
+        if (int'(item.echo) != exp_echo[i] || item.window != exp_window[i]) begin
           fail($sformatf(
                "echo %0d window %0d, expected %0d %0d",
-               out_item.echo,
-               out_item.window,
+               item.echo,
+               item.window,
                exp_echo[i],
                exp_window[i]
                ));
         end
-        if (32'(out_item.distance) != exp_distance[i]) begin
-          fail($sformatf("distance %h, expected %h", out_item.distance, exp_distance[i]));
+        if (32'(item.distance) != exp_distance[i]) begin
+          fail($sformatf("distance %h, expected %h", item.distance, exp_distance[i]));
         end
-        if (32'(out_item.position) != exp_position[i]) begin
-          fail($sformatf("position %h, expected %h", out_item.position, exp_position[i]));
+        if (32'(item.position) != exp_position[i]) begin
+          fail($sformatf("position %h, expected %h", item.position, exp_position[i]));
         end
-        if (32'(out_item.intensity) != exp_intensity[i]) begin
-          fail($sformatf("intensity %h, expected %h", out_item.intensity, exp_intensity[i]));
+        if (32'(item.intensity) != exp_intensity[i]) begin
+          fail($sformatf("intensity %h, expected %h", item.intensity, exp_intensity[i]));
         end
-        if (32'(out_item.confidence) != exp_confidence[i]) begin
-          fail($sformatf("confidence %h, expected %h", out_item.confidence, exp_confidence[i]));
+        if (32'(item.confidence) != exp_confidence[i]) begin
+          fail($sformatf("confidence %h, expected %h", item.confidence, exp_confidence[i]));
         end
       end
     end
     checks++;
     expected_index++;
-    if (out_item.kind == ItemFrameEnd) begin
+    if (item.kind == ItemFrameEnd) begin
       frame_ends++;
     end
-    if (out_item.kind == ItemChannelEnd) begin
+    if (item.kind == ItemChannelEnd) begin
       channel_ends++;
     end
   endtask
@@ -281,19 +279,19 @@ module tb_lrp_range;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n || resetting) begin
-      in_valid         <= 1'b0;
-      out_ready        <= 1'b0;
+      in_if.valid      <= 1'b0;
+      out_if.ready     <= 1'b0;
       item_index       <= 0;
       expected_index   <= 0;
       frame_ends       <= 0;
       channel_ends     <= 0;
       configured_frame <= -1;
     end else begin
-      if (!in_valid || in_ready) begin
+      if (!in_if.valid || in_if.ready) begin
         int next;
-        next = item_index + ((in_valid && in_ready) ? 1 : 0);
-        in_valid <= 1'b0;
-        in_item  <= 'x;
+        next = item_index + ((in_if.valid && in_if.ready) ? 1 : 0);
+        in_if.valid <= 1'b0;
+        in_if.data  <= 'x;
         if (next < num_items && $urandom_range(
                 99
             ) < valid_pct && frame_ends >= item_frame[next] - 1) begin
@@ -304,34 +302,35 @@ module tb_lrp_range;
           if (first_in_cycle < 0) begin
             first_in_cycle <= cycle;
           end
-          in_valid        <= 1'b1;
-          in_item.kind    <= item_e'(item_kind[next]);
-          in_item.buffer  <= buffer_t'(item_buffer[next]);
-          in_item.channel <= channel_t'(item_channel[next]);
-          in_item.echo    <= echo_t'(item_echo[next]);
-          in_item.bin     <= bin_t'(item_bin[next]);
+          in_if.valid        <= 1'b1;
+          in_if.data.kind    <= item_e'(item_kind[next]);
+          in_if.data.buffer  <= buffer_t'(item_buffer[next]);
+          in_if.data.channel <= channel_t'(item_channel[next]);
+          in_if.data.echo    <= echo_t'(item_echo[next]);
+          in_if.data.bin     <= bin_t'(item_bin[next]);
           for (int k = 0; k < 5; k++) begin
-            in_item.neighbourhood[k] <= item_hood[next][k];
+            in_if.data.neighbourhood[k] <= item_hood[next][k];
           end
-          in_item.background     <= item_background[next];
-          in_item.sigma          <= item_sigma[next];
-          in_item.windowed       <= item_windowed[next];
-          in_item.saturated      <= item_saturated[next];
-          in_item.pileup_clamped <= item_pileup[next];
-          in_item.echo_count     <= 3'(item_count[next]);
+          in_if.data.background     <= item_background[next];
+          in_if.data.sigma          <= item_sigma[next];
+          in_if.data.windowed       <= item_windowed[next];
+          in_if.data.saturated      <= item_saturated[next];
+          in_if.data.pileup_clamped <= item_pileup[next];
+          in_if.data.echo_count     <= 3'(item_count[next]);
         end
         item_index <= next;
       end
 
-      if (out_valid && out_ready) begin
-        check_item();
+      if (out_if.valid && out_if.ready) begin
+        check_item(out_if.data);
         last_out_cycle <= cycle;
       end
-      out_ready <= $urandom_range(99) < ready_pct;
+      out_if.ready <= $urandom_range(99) < ready_pct;
     end
   end
 
   initial begin
+    start_checks("tb_lrp_range");
     if (!$value$plusargs("vectors=%s", directory)) $fatal(1, "+vectors=DIR is required");
     void'($value$plusargs("valid_pct=%d", valid_pct));
     void'($value$plusargs("ready_pct=%d", ready_pct));
@@ -339,9 +338,9 @@ module tb_lrp_range;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     rate_check = $test$plusargs("rate_check");
     read_vectors();
-    snapshots = '0;
-    in_valid  = 1'b0;
-    out_ready = 1'b0;
+    snapshots    = '0;
+    in_if.valid  = 1'b0;
+    out_if.ready = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -353,9 +352,8 @@ module tb_lrp_range;
       #0.7 rst_n = 1'b0;
       resetting = 1'b1;
       repeat (3) @(posedge clk);
-      if (out_valid || in_ready) begin
-        $error("ports not idle during reset");
-        errors++;
+      if (out_if.valid || in_if.ready) begin
+        report_error("ports not idle during reset");
       end
       rst_n <= 1'b1;
       @(posedge clk);
@@ -367,9 +365,8 @@ module tb_lrp_range;
   always @(posedge clk) begin
     if (rst_n && !resetting && expected_index == num_expected && num_expected > 0) begin
       repeat (100) @(posedge clk);
-      if (out_valid) begin
-        $error("item after the last expected one");
-        errors++;
+      if (out_if.valid) begin
+        report_error("item after the last expected one");
       end
       if (rate_check) begin
         // Every channel of the vectors must fit in one readout period of a channel.
@@ -377,19 +374,10 @@ module tb_lrp_range;
         span = last_out_cycle - first_in_cycle;
         $display("range: %0d channels in %0d cycles, %0d cycles per channel", channel_ends, span,
                  span / channel_ends);
-        checks++;
-        if (span > int'(ChannelPeriod) * channel_ends) begin
-          $error("throughput below one channel per %0d cycles", ChannelPeriod);
-          errors++;
-        end
+        check(span <= int'(ChannelPeriod) * channel_ends, $sformatf(
+              "throughput below one channel per %0d cycles", ChannelPeriod));
       end
-      if (errors == 0 && checks >= num_expected) begin
-        $display("PASS tb_lrp_range %0d checks", checks);
-      end else begin
-        $display("FAIL tb_lrp_range %0d errors in %0d checks", errors, checks);
-        $error("test failed");
-      end
-      $finish;
+      finish_checks(num_expected);
     end
     if (cycle > max_cycles) begin
       $display("FAIL tb_lrp_range watchdog after %0d cycles at item %0d of %0d", cycle,

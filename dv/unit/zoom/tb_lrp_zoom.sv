@@ -1,6 +1,7 @@
 // Testbench of the zoom tracks against a step script from the Python model.
 module tb_lrp_zoom;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -32,8 +33,6 @@ module tb_lrp_zoom;
   int pair_pct = 50;
   int max_cycles = 2_000_000;
   int cycle = 0;
-  int checks = 0;
-  int errors = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -46,8 +45,7 @@ module tb_lrp_zoom;
   task automatic read_steps();
     int fd;
     string line;
-    fd = $fopen({directory, "/steps.txt"}, "r");
-    if (fd == 0) $fatal(1, "cannot open %s/steps.txt", directory);
+    fd = open_vector(directory, "steps.txt", "tb_lrp_zoom");
     while ($fgets(
         line, fd
     ) > 0) begin
@@ -81,9 +79,16 @@ module tb_lrp_zoom;
         if (count != 1) $fatal(1, "bad check line at step %0d", index);
         if (auto_windows[c][w].valid != value[14]
             || (value[14] && auto_windows[c][w].start != value[13:0])) begin
-          errors++;
-          $error("step %0d: channel %0d window %0d is %b %0d, expected %b %0d", index, c, w,
-                 auto_windows[c][w].valid, auto_windows[c][w].start, value[14], value[13:0]);
+          report_error($sformatf(
+                       "step %0d: channel %0d window %0d is %b %0d, expected %b %0d",
+                       index,
+                       c,
+                       w,
+                       auto_windows[c][w].valid,
+                       auto_windows[c][w].start,
+                       value[14],
+                       value[13:0]
+                       ));
         end
       end
     end
@@ -134,6 +139,7 @@ module tb_lrp_zoom;
   // STEPS
   initial begin
     int index;
+    start_checks("tb_lrp_zoom");
     if (!$value$plusargs("vectors=%s", directory)) $fatal(1, "+vectors=DIR is required");
     void'($value$plusargs("idle_pct=%d", idle_pct));
     void'($value$plusargs("pair_pct=%d", pair_pct));
@@ -221,13 +227,7 @@ module tb_lrp_zoom;
     point_valid = 1'b0;
     frame_done  = '0;
     repeat (4) @(negedge clk);
-    if (errors == 0 && checks > 0) begin
-      $display("PASS tb_lrp_zoom %0d checks", checks);
-    end else begin
-      $display("FAIL tb_lrp_zoom %0d errors in %0d checks", errors, checks);
-      $error("test failed");
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule
