@@ -1,6 +1,7 @@
 // Unit testbench of the ingress against a cycle model of attribution, gating and binning.
 module tb_lrp_ingress;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam longint unsigned WatchdogCycles = 64'd3_000_000;
   localparam int unsigned MaxUpdateLatency = 8;
@@ -60,18 +61,8 @@ module tb_lrp_ingress;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // CHECK BOOKKEEPING
+  // CYCLE COUNT
   longint unsigned cycle;
-  int unsigned     checks;
-  int unsigned     errors;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 20) $error("cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   // MODEL STATE
   typedef struct {
@@ -383,6 +374,7 @@ module tb_lrp_ingress;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    check_cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $error("watchdog: %0d cycles", cycle);
       $display("FAIL tb_lrp_ingress watchdog");
@@ -654,8 +646,8 @@ module tb_lrp_ingress;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     cycle = 0;
-    checks = 0;
-    errors = 0;
+    start_checks("tb_lrp_ingress", 20);
+    report_cycle = 1'b1;
     cfg_id_next = 1;
     rst_n = 1'bx;
     start_valid = 1'b0;
@@ -729,13 +721,7 @@ module tb_lrp_ingress;
              cov_stray, cov_missed, cov_unattributed, cov_oow);
     $display("tb_lrp_ingress: %0d overlap, %0d fallback, %0d four on one bin, %0d last bin",
              cov_overlap, cov_fallback, cov_four_same, cov_last_bin);
-    if (errors == 0) begin
-      $display("PASS tb_lrp_ingress %0d checks", checks);
-    end else begin
-      $error("%0d of %0d checks failed", errors, checks);
-      $display("FAIL tb_lrp_ingress %0d of %0d checks failed", errors, checks);
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule

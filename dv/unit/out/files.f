@@ -13,4 +13,6 @@
 ../../../rtl/lrp_out_slots.sv
 ../../../rtl/lrp_out_stream.sv
 ../../../rtl/lrp_out.sv
+../../common/tb_lrp_stream_if.sv
+../../common/tb_lrp_pkg.sv
 tb_lrp_out.sv

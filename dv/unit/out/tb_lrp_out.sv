@@ -3,6 +3,7 @@
 
 module tb_lrp_out;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned HistElems = NumChannels * NumBins;
   localparam int unsigned PointElems = NumChannels * NumEchoes;
@@ -103,21 +104,13 @@ module tb_lrp_out;
   // BOOKKEEPING
   string test_name;
   int unsigned seed;
-  int checks = 0;
-  int failures = 0;
   longint unsigned cycle = 0;
   bit kill = 1'b0;
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      // Reported here and raised as an error at the end, so that every run prints its summary
-      $display("ERROR: check failed at cycle %0d: %s", cycle, what);
-    end
-  endfunction
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    check_cycle <= cycle + 1;
+  end
 
   // BACKPRESSURE SETTINGS, percent ready
   int tready_pct = 70;
@@ -1487,6 +1480,9 @@ module tb_lrp_out;
   endtask
 
   initial begin
+    start_checks("tb_lrp_out");
+    report_cycle   = 1'b1;
+    report_display = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "rotation";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1532,14 +1528,7 @@ module tb_lrp_out;
         "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old",
         test_name, bursts_checked, pass_count[0], pass_count[1], errors_returned,
         load_refusals_seen, activations_new, activations_old_race);
-    if (failures == 0) begin
-      $display("PASS tb_lrp_out %0d checks", checks);
-    end else begin
-      $display("FAIL tb_lrp_out %s: %0d of %0d checks failed", test_name, failures, checks);
-      $error("%0d checks failed", failures);
-      $fatal(1);
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule

@@ -3,6 +3,7 @@ module tb_lrp_regs;
   timeunit 1ns; timeprecision 100ps;
 
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   // ADDRESSES
   localparam int AId = 'h000;
@@ -165,18 +166,8 @@ module tb_lrp_regs;
 
   always #5 clk_i = ~clk_i;
 
-  // BOOKKEEPING
-  int unsigned checks = 0;
-  int unsigned errors = 0;
+  // CYCLE COUNT
   longint unsigned cycle = 0;
-
-  function automatic void check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 30) $display("MISMATCH at cycle %0d: %s", cycle, what);
-    end
-  endfunction
 
   // RANDOM SOURCES
   // Each process draws from its own xorshift state, so the streams do not depend on the order
@@ -999,6 +990,7 @@ module tb_lrp_regs;
 
   always @(posedge clk_i) begin
     cycle++;
+    check_cycle = cycle;
     if (cycle > WatchdogCycles) begin
       $display("FAIL tb_lrp_regs watchdog after %0d cycles", cycle);
       $fatal(1, "watchdog");
@@ -2010,6 +2002,9 @@ module tb_lrp_regs;
   string test_name;
 
   initial begin
+    start_checks("tb_lrp_regs", 30);
+    report_cycle   = 1'b1;
+    report_display = 1'b1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     rng_main  = 32'h9E37_79B9 ^ (seed * 32'h85EB_CA6B);
@@ -2064,13 +2059,7 @@ module tb_lrp_regs;
       check(seen_boundary > 50 && seen_frame_done > 50 && seen_beats > 100 && seen_beat_stalls > 10,
             "traffic exercised");
     end
-    if (errors == 0) begin
-      $display("PASS tb_lrp_regs %0d checks", checks);
-    end else begin
-      $display("FAIL tb_lrp_regs %0d of %0d checks failed", errors, checks);
-      $fatal(1, "tb_lrp_regs failed");
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule

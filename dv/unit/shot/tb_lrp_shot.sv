@@ -1,6 +1,7 @@
 // Unit testbench of the shot sequencer against a cycle model of the specification.
 module tb_lrp_shot;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned Window = SafetyWindowCycles;
   localparam int unsigned CapLatency = 3;
@@ -59,18 +60,8 @@ module tb_lrp_shot;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // CHECK BOOKKEEPING
+  // CYCLE COUNT
   longint unsigned cycle;
-  int unsigned     checks;
-  int unsigned     errors;
-
-  task automatic check(input bit ok, input string what);
-    checks++;
-    if (!ok) begin
-      errors++;
-      if (errors <= 20) $error("cycle %0d: %s", cycle, what);
-    end
-  endtask
 
   // MODEL STATE
   typedef struct {
@@ -551,6 +542,7 @@ module tb_lrp_shot;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    check_cycle <= cycle + 1;
     #2;
     if (rst_n) begin
       buffer_state = buffer_state_next;
@@ -698,8 +690,8 @@ module tb_lrp_shot;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
     cycle = 0;
-    checks = 0;
-    errors = 0;
+    start_checks("tb_lrp_shot", 20);
+    report_cycle = 1'b1;
     cfg_id_next = 1;
     fixed_profile = 1'b0;
     rst_n = 1'bx;
@@ -762,13 +754,7 @@ module tb_lrp_shot;
     $display("tb_lrp_shot: most fires in one window %0d, %0d cycles with a window across a reset",
              w_max_count, cov_spanning_windows);
     $display("tb_lrp_shot: %0d snapshot changes in the cycle before a boundary", cov_late_commits);
-    if (errors == 0) begin
-      $display("PASS tb_lrp_shot %0d checks", checks);
-    end else begin
-      $error("%0d of %0d checks failed", errors, checks);
-      $display("FAIL tb_lrp_shot %0d of %0d checks failed", errors, checks);
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule
