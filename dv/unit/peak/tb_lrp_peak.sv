@@ -33,6 +33,8 @@ module tb_lrp_peak;
       .rst_n(rst_n)
   );
 
+  hold_monitor #(echo_item_t) out_hold;
+
   lrp_peak u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -449,6 +451,10 @@ module tb_lrp_peak;
     void'($value$plusargs("reset_cycle=%d", reset_cycle));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     rate_check = $test$plusargs("rate_check");
+    out_hold   = new(out_if, "echo item");
+    fork
+      out_hold.run();
+    join_none
     read_vectors();
     snapshots     = '0;
     in_if.valid   = 1'b0;

@@ -26,6 +26,8 @@ module tb_lrp_range;
       .rst_n(rst_n)
   );
 
+  hold_monitor #(point_item_t) out_hold;
+
   lrp_range u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
@@ -337,6 +339,10 @@ module tb_lrp_range;
     void'($value$plusargs("reset_cycle=%d", reset_cycle));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     rate_check = $test$plusargs("rate_check");
+    out_hold   = new(out_if, "point item");
+    fork
+      out_hold.run();
+    join_none
     read_vectors();
     snapshots    = '0;
     in_if.valid  = 1'b0;
