@@ -166,19 +166,20 @@ Shared testbench package
 The unit testbenches take their common parts from one package, ``tb_lrp_pkg``, and connect
 each valid and ready port of a DUT through the interface ``tb_lrp_stream_if``. The interface
 holds the valid, ready and payload signals and a flag that the last rising edge took a beat. Both
-files are kept in ``dv/common`` and listed in the file list of every testbench that uses them.
+files are kept in ``dv/common`` and listed in the file list of every unit testbench.
 
 .. list-table:: Contents of the shared testbench package
    :header-rows: 1
 
    * - Name
      - Use
+   * - ``check``, ``report_error``, ``finish_checks``
+     - Count checks and errors, report a failure with its cycle where the testbench keeps one,
+       and print the PASS or FAIL line that the test runner reads. A run with fewer checks than
+       its stated minimum fails.
    * - ``xorshift``
      - Seeded xorshift64 generator of bulk stimulus. One seed gives the same stimulus in the
        simulator and in Verilator, which ``randomize()`` would not.
-   * - ``check``, ``report_error``, ``finish_checks``
-     - Count checks and errors, report a failure with ``$error`` and print the PASS or FAIL line
-       that the test runner reads. A run with fewer checks than its stated minimum fails.
    * - ``stall_profile``
      - Ready probabilities of two outputs and the gap probability of an input, redrawn every few
        hundred cycles so that long stalls and full rate both occur.
@@ -188,19 +189,42 @@ files are kept in ``dv/common`` and listed in the file list of every testbench t
      - Checks that a raised valid holds with an unchanged, fully known payload until it is taken.
    * - ``expect_queue``
      - Compares the items of an output in order against the list read from the vectors.
-   * - ``read_readout_beats``, ``read_value_beats``, ``read_filtered_beats``,
+   * - ``open_vector``, ``read_readout_beats``, ``read_value_beats``, ``read_filtered_beats``,
        ``read_channel_infos``
-     - Read the beat and channel information files of the Python models.
+     - Open a vector file of a Python model, and read its beat and channel information files.
 
-The check counts are package variables rather than an object, because the simulator seeds
-every new object from the random generator of the process that creates it. An object created
-in a testbench that draws on ``$urandom`` would change its stimulus.
+.. list-table:: Use of the package by the unit testbenches
+   :header-rows: 1
 
-Each testbench keeps its own reference model, stimulus sequence, seeds and cycle watchdog. A
-generator is created with the seed and word position that the testbench used before, and the
-draws are made in the same order, so a converted test runs the same stimulus and reports the same
-number of checks. The hold monitor is stricter than the checks it replaced in one respect: an
-unknown valid or payload of a stalled beat fails.
+   * - Testbench
+     - Shared parts
+   * - Pile-up correction, matched filter
+     - Check log, generator, stall profile, stream driver, hold monitors, expected-item queues
+       and vector readers. The stall profile sets the ready of both outputs and the gaps of the
+       value input.
+   * - Histogram
+     - Check log, two generators (stimulus and consumers), hold monitors on the readout and dump
+       outputs.
+   * - Log2 sweep
+     - Check log, generator and vector file opening.
+   * - Divider
+     - Check log and generator.
+   * - Peak search, ranging
+     - Check log, vector file opening, stream interfaces and a hold monitor on the output.
+   * - Zoom tracks
+     - Check log and vector file opening.
+   * - Shot sequencer, ingress, registers, output
+     - Check log. The register testbench keeps its own 32-bit generators.
 
-The testbenches of the pile-up correction (with its log2 sweep), the divider and the histogram
-use the package.
+Each testbench keeps its own reference model, stimulus, seeds and cycle watchdog. A generator is
+created with the seed and word position that the testbench used before, and its draws are made
+in the same order. Every converted test of the manifest reported the same number of checks
+before and after the change, except the peak search and ranging tests, whose hold monitors are
+new and add checks. The hold monitor is also stricter than the checks it replaced in one
+respect: an unknown valid or payload of a stalled beat fails.
+
+The check counts are package variables rather than an object, because the simulator seeds every
+new object from the random generator of the process that creates it. An object created in a
+testbench that draws on ``$urandom`` would change that testbench's stimulus. For the same reason
+the peak search, ranging, zoom, shot, ingress and output testbenches keep their ``$urandom``
+drivers in their own processes.
