@@ -88,6 +88,16 @@ package tb_lrp_pkg;
     $finish;
   endfunction
 
+  // $URANDOM HELPERS
+  // They draw on the generator of the calling process, as $urandom written in their place would.
+  function automatic int unsigned urange(int unsigned low, int unsigned high);
+    return (high <= low) ? low : low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit percent_chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
   // STALL PROFILE
   // Ready probabilities of up to two outputs and the gap probability of the input change every
   // few hundred cycles, so long stalls and full rate both occur. With enabled low every ready

@@ -393,10 +393,6 @@ module tb_lrp_ingress;
   int unsigned p_four_same;
   bit          zoom_heavy;
 
-  function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return (high <= low) ? low : low + ($urandom % (high - low + 1));
-  endfunction
-
   function automatic bit chance(int unsigned per_mille);
     return ($urandom % 1000) < per_mille;
   endfunction

@@ -120,10 +120,6 @@ module tb_lrp_out;
   int dump_gap_pct = 10;
   int point_gap_pct = 30;
 
-  function automatic bit chance(int pct);
-    return ($urandom_range(99) < pct);
-  endfunction
-
   // STREAM TABLE MODEL
   typedef struct {
     logic [31:0] offset;
@@ -424,7 +420,7 @@ module tb_lrp_out;
     frames[k].flags = frame_flags_t'($urandom_range(7));
     for (int c = 0; c < NumChannels; c++) begin
       automatic int n = 0;
-      if (max_echoes > 0 && chance(echo_pct)) n = $urandom_range(max_echoes, 1);
+      if (max_echoes > 0 && percent_chance(echo_pct)) n = $urandom_range(max_echoes, 1);
       frames[k].echo_count[c] = n;
       for (int e = 0; e < n; e++) begin
         point_item_t it;
@@ -451,7 +447,7 @@ module tb_lrp_out;
   task automatic load(int s, mtable_t t, int gap_pct);
     for (int i = 0; i < 4; i++) begin
       dma_desc_t d;
-      while (gap_pct > 0 && chance(gap_pct)) @(negedge clk);
+      while (gap_pct > 0 && percent_chance(gap_pct)) @(negedge clk);
       d = '0;
       d.stream = dma_stream_e'(s);
       d.index = 2'(i);
@@ -630,7 +626,7 @@ module tb_lrp_out;
       for (int c = 0; c < NumChannels && !kill; c++) begin
         for (int g = 0; g < GroupsPerChannel && !kill; g++) begin
           readout_beat_t beat;
-          while (chance(dump_gap_pct)) @(negedge clk);
+          while (percent_chance(dump_gap_pct)) @(negedge clk);
           beat = '0;
           beat.buffer = buffer_t'(k % 2);
           beat.channel = channel_t'(c);
@@ -660,7 +656,7 @@ module tb_lrp_out;
 
   // POINT DRIVER
   task automatic send_item(point_item_t it);
-    while (chance(point_gap_pct)) @(negedge clk);
+    while (percent_chance(point_gap_pct)) @(negedge clk);
     point_valid = 1'b1;
     point = it;
     #0.1;
@@ -712,7 +708,7 @@ module tb_lrp_out;
 
   always @(posedge clk) begin
     if (rst_n && !kill) begin
-      tready <= chance(tready_pct);
+      tready <= percent_chance(tready_pct);
       if (tvalid && tready) begin
         automatic int k = next_trailer_frame;
         if (k >= num_frames) begin
@@ -893,8 +889,8 @@ module tb_lrp_out;
         end
       end
       complete_bursts();
-      awready <= chance(awready_pct);
-      wready  <= chance(wready_pct);
+      awready <= percent_chance(awready_pct);
+      wready  <= percent_chance(wready_pct);
       if (b_q.size() > 0 && b_q[0].due <= cycle) begin
         bvalid <= 1'b1;
         bresp  <= b_q[0].resp;
@@ -1034,7 +1030,7 @@ module tb_lrp_out;
     t.num_mods = $urandom_range(4, 0);
     for (int d = 0; d < 4; d++) begin
       t.dims[d].offset = $urandom_range(64);
-      t.dims[d].stride = chance(50) ? 1 : $urandom_range(31);
+      t.dims[d].stride = percent_chance(50) ? 1 : $urandom_range(31);
       t.dims[d].size   = $urandom_range(d == 0 ? 40 : 6, 1);
       if (d >= t.num_dims) begin
         t.dims[d].offset = 0;
@@ -1053,8 +1049,8 @@ module tb_lrp_out;
       t.mods[m].target = (s == 0 && t.num_dims > 1) ? $urandom_range(t.num_dims - 1, 1) :
           $urandom_range(t.num_dims - 1);
       t.mods[m].param = $urandom_range(2);
-      if (s == 0 && t.mods[m].param == 1 && chance(50)) t.mods[m].param = 0;
-      t.mods[m].subtract = chance(30) && t.mods[m].param == 2;
+      if (s == 0 && t.mods[m].param == 1 && percent_chance(50)) t.mods[m].param = 0;
+      t.mods[m].subtract = percent_chance(30) && t.mods[m].param == 2;
       t.mods[m].displacement = $urandom_range(64);
       t.mods[m].count = $urandom_range(5);
     end
@@ -1334,15 +1330,15 @@ module tb_lrp_out;
   task automatic test_random();
     set_frames(12, 0, 1, 1, 4, 30);
     // One failing line near the start of either stream's region, hit when a pattern reaches it
-    bad_lo   = (chance(50) ? HistBase : PointsBase) + 32'($urandom_range(16'h3FF)) * 16;
+    bad_lo   = (percent_chance(50) ? HistBase : PointsBase) + 32'($urandom_range(16'h3FF)) * 16;
     bad_hi   = bad_lo + 16;
-    bad_resp = chance(50) ? 2'b10 : 2'b11;
+    bad_resp = percent_chance(50) ? 2'b10 : 2'b11;
     for (int k = 0; k < 12; k++) begin
-      frames[k].dump = chance(75);
-      frames[k].dma_hist = chance(90);
-      frames[k].dma_points = chance(80);
+      frames[k].dump = percent_chance(75);
+      frames[k].dma_hist = percent_chance(90);
+      frames[k].dma_points = percent_chance(80);
       for (int s = 0; s < 2; s++) begin
-        hook_load[k][s]  = chance(60);
+        hook_load[k][s]  = percent_chance(60);
         hook_table[k][s] = random_table(s);
       end
     end

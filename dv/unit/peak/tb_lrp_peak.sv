@@ -381,9 +381,9 @@ module tb_lrp_peak;
         int next;
         next = beat_index + ((in_if.valid && in_if.ready) ? 1 : 0);
         in_if.valid <= 1'b0;
-        if (next < num_beats && $urandom_range(
-                99
-            ) < valid_pct && frame_ends >= beat_frame[next] - 1) begin
+        if (next < num_beats && percent_chance(
+                valid_pct
+            ) && frame_ends >= beat_frame[next] - 1) begin
           if (configured_frame != beat_frame[next]) begin
             snapshots[beat_buffer[next]] <= make_snapshot(beat_frame[next]);
             configured_frame <= beat_frame[next];
@@ -412,9 +412,9 @@ module tb_lrp_peak;
         info_if.data  <= 'x;
         // At full rate each info follows its channel's last beat, 256 beats per channel.
         if (next < num_infos
-            && beats_accepted > (rate_check ? 256 * (next + 1) - 1 : info_release[next]) && $urandom_range(
-                99
-            ) < info_pct) begin
+            && beats_accepted > (rate_check ? 256 * (next + 1) - 1 : info_release[next]) && percent_chance(
+                info_pct
+            )) begin
           info_if.valid               <= 1'b1;
           info_if.data.buffer         <= buffer_t'(info_buffer[next]);
           info_if.data.channel        <= channel_t'(info_channel[next]);
@@ -435,7 +435,7 @@ module tb_lrp_peak;
       if (out_if.valid && out_if.ready) begin
         check_item(out_if.data);
       end
-      out_if.ready <= $urandom_range(99) < ready_pct;
+      out_if.ready <= percent_chance(ready_pct);
     end
   end
 

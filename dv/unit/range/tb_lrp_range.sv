@@ -294,9 +294,9 @@ module tb_lrp_range;
         next = item_index + ((in_if.valid && in_if.ready) ? 1 : 0);
         in_if.valid <= 1'b0;
         in_if.data  <= 'x;
-        if (next < num_items && $urandom_range(
-                99
-            ) < valid_pct && frame_ends >= item_frame[next] - 1) begin
+        if (next < num_items && percent_chance(
+                valid_pct
+            ) && frame_ends >= item_frame[next] - 1) begin
           if (configured_frame != item_frame[next]) begin
             snapshots[item_buffer[next]] <= make_snapshot(item_frame[next]);
             configured_frame <= item_frame[next];
@@ -327,7 +327,7 @@ module tb_lrp_range;
         check_item(out_if.data);
         last_out_cycle <= cycle;
       end
-      out_if.ready <= $urandom_range(99) < ready_pct;
+      out_if.ready <= percent_chance(ready_pct);
     end
   end
 

@@ -408,10 +408,6 @@ module tb_lrp_shot;
   bit                               fixed_profile;
   model_profile_t                   fixed;
 
-  function automatic int unsigned urange(int unsigned low, int unsigned high);
-    return (high <= low) ? low : low + ($urandom % (high - low + 1));
-  endfunction
-
   // A profile that passes commit validation
   task automatic random_snapshot();
     snapshot_t   s;

@@ -166,14 +166,14 @@ module tb_lrp_zoom;
         index++;
       end
       if (index >= steps.size()) break;
-      if ($urandom_range(99) < idle_pct) continue;
+      if (percent_chance(idle_pct)) continue;
       line = steps[index];
       index++;
       unique case (line[0])
         "P": begin
           drive_point(line);
           // A frame completion may meet an item of the other buffer in one cycle.
-          if (index < steps.size() && steps[index][0] == "D" && $urandom_range(99) < pair_pct) begin
+          if (index < steps.size() && steps[index][0] == "D" && percent_chance(pair_pct)) begin
             drive_done(steps[index]);
             if (frame_done.buffer == point.buffer) begin
               frame_done = '0;
@@ -184,7 +184,7 @@ module tb_lrp_zoom;
         end
         "D": begin
           drive_done(line);
-          if (index < steps.size() && steps[index][0] == "P" && $urandom_range(99) < pair_pct) begin
+          if (index < steps.size() && steps[index][0] == "P" && percent_chance(pair_pct)) begin
             drive_point(steps[index]);
             if (frame_done.buffer == point.buffer) begin
               point_valid = 1'b0;
