@@ -180,6 +180,9 @@ files are kept in ``dv/common`` and listed in the file list of every unit testbe
    * - ``xorshift``
      - Seeded xorshift64 generator of bulk stimulus. One seed gives the same stimulus in the
        simulator and in Verilator, which ``randomize()`` would not.
+   * - ``urange``, ``percent_chance``
+     - Draws of ``$urandom`` in a range and with a given percentage. They use the generator of
+       the calling process, as ``$urandom`` in their place would.
    * - ``stall_profile``
      - Ready probabilities of two outputs and the gap probability of an input, redrawn every few
        hundred cycles so that long stalls and full rate both occur.
@@ -210,11 +213,16 @@ files are kept in ``dv/common`` and listed in the file list of every unit testbe
    * - Divider
      - Check log and generator.
    * - Peak search, ranging
-     - Check log, vector file opening, stream interfaces and a hold monitor on the output.
+     - Check log, percent draws, vector file opening, stream interfaces and a hold monitor on
+       the output.
    * - Zoom tracks
-     - Check log and vector file opening.
-   * - Shot sequencer, ingress, registers, output
-     - Check log. The register testbench keeps its own 32-bit generators.
+     - Check log, percent draws and vector file opening.
+   * - Shot sequencer, ingress
+     - Check log and range draws.
+   * - Output
+     - Check log and percent draws.
+   * - Registers
+     - Check log. The testbench keeps its own 32-bit generators.
 
 Each testbench keeps its own reference model, stimulus, seeds and cycle watchdog. A generator is
 created with the seed and word position that the testbench used before, and its draws are made
@@ -226,5 +234,5 @@ respect: an unknown valid or payload of a stalled beat fails.
 The check counts are package variables rather than an object, because the simulator seeds every
 new object from the random generator of the process that creates it. An object created in a
 testbench that draws on ``$urandom`` would change that testbench's stimulus. For the same reason
-the peak search, ranging, zoom, shot, ingress and output testbenches keep their ``$urandom``
-drivers in their own processes.
+the peak search, ranging, zoom, shot, ingress and output testbenches keep their drivers in their
+own processes, where each ``$urandom`` draw is made by the process that made it before.
