@@ -1,5 +1,6 @@
 // Testbench of the divider at small exhaustive and full random widths.
 module tb_lrp_divider;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned NumHarnesses = 3;
@@ -10,8 +11,6 @@ module tb_lrp_divider;
   always #1.5 clk = ~clk;
 
   logic [NumHarnesses-1:0] finished;
-  int checks[NumHarnesses];
-  int errors[NumHarnesses];
 
   // Divisor narrower, then wider, than the dividend, both exhaustive.
   divider_harness #(
@@ -23,9 +22,7 @@ module tb_lrp_divider;
   ) u_narrow (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .finished_o(finished[0]),
-      .checks_o  (checks[0]),
-      .errors_o  (errors[0])
+      .finished_o(finished[0])
   );
 
   divider_harness #(
@@ -37,9 +34,7 @@ module tb_lrp_divider;
   ) u_wide (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .finished_o(finished[1]),
-      .checks_o  (checks[1]),
-      .errors_o  (errors[1])
+      .finished_o(finished[1])
   );
 
   // The widths of the ambient division
@@ -52,20 +47,17 @@ module tb_lrp_divider;
   ) u_full (
       .clk_i     (clk),
       .rst_ni    (rst_n),
-      .finished_o(finished[2]),
-      .checks_o  (checks[2]),
-      .errors_o  (errors[2])
+      .finished_o(finished[2])
   );
 
   // A reset in the middle of a division must leave the divider idle.
-  logic        mid_start;
-  logic        mid_busy;
-  logic        mid_done;
-  logic [15:0] mid_quotient;
-  logic [ 7:0] mid_remainder;
-  logic        mid_rst_n = 1'b0;
-  int          mid_checks = 0;
-  int          mid_errors = 0;
+  logic               mid_start;
+  logic               mid_busy;
+  logic               mid_done;
+  logic        [15:0] mid_quotient;
+  logic        [ 7:0] mid_remainder;
+  logic               mid_rst_n = 1'b0;
+  int unsigned        cuts_done = 0;
 
   lrp_divider #(
       .DividendWidth(16),
@@ -94,11 +86,7 @@ module tb_lrp_divider;
       repeat (cut) @(posedge clk);
       mid_rst_n <= 1'b0;
       @(posedge clk);
-      mid_checks++;
-      if (mid_busy || mid_done) begin
-        mid_errors++;
-        $error("divider not idle in reset after %0d cycles", cut);
-      end
+      check(!mid_busy && !mid_done, $sformatf("divider not idle in reset after %0d cycles", cut));
       mid_rst_n <= 1'b1;
       @(posedge clk);
       mid_start <= 1'b1;
@@ -106,18 +94,15 @@ module tb_lrp_divider;
       mid_start <= 1'b0;
       @(posedge mid_done);
       #0.1;
-      mid_checks++;
-      if (mid_quotient != 16'd7142 || mid_remainder != 8'd6) begin
-        mid_errors++;
-        $error("division after reset gave q %0d r %0d", mid_quotient, mid_remainder);
-      end
+      check(mid_quotient == 16'd7142 && mid_remainder == 8'd6, $sformatf(
+            "division after reset gave q %0d r %0d", mid_quotient, mid_remainder));
+      cuts_done++;
       @(posedge clk);
     end
   end
 
   initial begin
-    int total_checks;
-    int total_errors;
+    start_checks("tb_lrp_divider");
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     fork
@@ -131,18 +116,10 @@ module tb_lrp_divider;
       end
     join_any
     disable fork;
-    total_checks = mid_checks;
-    total_errors = mid_errors;
-    for (int h = 0; h < NumHarnesses; h++) begin
-      total_checks += checks[h];
-      total_errors += errors[h];
+    if (cuts_done != 18) begin
+      report_error($sformatf("%0d of 18 resets in a division done", cuts_done));
     end
-    if (total_errors != 0 || mid_checks != 36) begin
-      $display("FAIL tb_lrp_divider %0d errors in %0d checks", total_errors, total_checks);
-      $fatal(1, "FAIL tb_lrp_divider");
-    end
-    $display("PASS tb_lrp_divider %0d checks", total_checks);
-    $finish;
+    finish_checks();
   end
 
 endmodule
