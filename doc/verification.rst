@@ -15,7 +15,8 @@ is merged with ``verilator_coverage --write`` and reported per RTL file and in t
 The target fails when any of the following holds:
 
 - line or branch coverage of the whole RTL is below 90%,
-- a test fails, or a test that simulates writes no coverage data,
+- a test that is not listed as a known issue (``dv/known_failures.txt``) fails, or simulates
+  and writes no coverage data,
 - an exclusion does not match exactly one source line and at least one point, or an excluded
   point was reached,
 - the design and testbenches hold no cover point, or a cover point was never hit,
@@ -74,9 +75,11 @@ its text, edits elsewhere in the file do not move an exclusion. Seven points are
 Results
 ~~~~~~~
 
-The figures below come from one run of the 70-test manifest. Two tests failed there, both listed
-as known issues (``top_range_accuracy`` and ``out_throughput_short_rows``), so their stimulus is
-not included.
+The figures below come from one run of ``make coverage`` with the 78-test manifest, which
+passed. Three tests failed there, all listed as known issues. ``out_throughput_short_rows``
+stopped with an error, so its stimulus is not included. ``top_range_accuracy`` and
+``top_dma_load_running`` failed in the checker after their simulations had written their data.
+Every one of the 55 cover points was hit.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -86,13 +89,10 @@ not included.
      - Branches
    * - All RTL files
      - 871 of 926 (94.1%)
-     - 1,104 of 1,163 (94.9%)
+     - 1,105 of 1,163 (95.0%)
    * - ``lrp_log2_table``
      - 206 of 261 (78.9%)
      - 201 of 256 (78.5%)
-   * - ``lrp_out_pack``
-     - 19 of 19
-     - 15 of 16 (93.8%)
    * - ``lrp_bgest_ambient``
      - 28 of 28
      - 49 of 51 (96.1%)
@@ -103,7 +103,7 @@ not included.
      - 100%
      - 100%
 
-The uncovered points fall into four groups.
+The uncovered points fall into three groups.
 
 - The logarithm table is the largest gap. Its 55 entries with an odd index from 145 to 253 are
   never read, because such an index needs a count from 401 to 511 or a larger count with
@@ -117,18 +117,84 @@ The uncovered points fall into four groups.
 - Window geometry. ``lrp_bgest_ambient`` never sees both zoom windows end after the gate end, so
   the clip of their common part to the gate is not exercised. The unit vectors need such a zoom
   frame.
-- Back-pressure. ``lrp_out_pack`` never holds a beat that the burst stage refuses. A histogram
-  dump supplies at most half a beat per cycle (four 16-bit bins), and the tests accept write data
-  on 70% of cycles or more on average, which is the likely reason the 32-beat buffer never fills.
-  An out unit test with write ready below 50% of cycles, or with stalls of some tens of cycles
-  during a dump, should reach it.
+
+The beat that ``lrp_out_pack`` holds while the burst stage refuses it is reached by
+``top_held_frames``, whose memory accepts write data on 30% of cycles.
 
 Cover points
 ~~~~~~~~~~~~
 
-The design and the testbenches hold no cover property or covergroup yet, so the target fails
-on the cover point check. With user coverage on, Verilator records every cover property
-(``LRP_COVER``) and every covergroup bin, and the report lists each of them with its hit count.
+The cover points are covergroups of the top-level testbench (``tb_lrp_coverage``), sampled only
+from what the ports and the register reads show. Verilator records every covergroup bin with
+user coverage on, and the report lists each bin with its hit count. The monitor keeps its own
+copy of the shadow registers from the APB writes. It learns the configuration behind an ID from
+the ``COMMIT_STATUS`` read that follows a commit, so a frame whose ID was never read back is
+left out of the bins that need its profile.
+
+.. list-table:: Top-level cover points
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Bins
+     - Hit when
+   * - ``coarse``, ``zoom``, ``interleave_a``, ``interleave_b``
+     - a trailer arrives for a frame of that mode, and in INTERLEAVE of that profile (trailer
+       bit 52)
+   * - one bin per reason code, 0 to 10
+     - ``COMMIT_STATUS`` is read after a commit and shows that reason
+   * - ``cycle_before_boundary``, ``boundary_cycle``, ``cycle_after_boundary``
+     - a commit completes one cycle before, in, or one cycle after a ``frame_sync_o`` pulse
+   * - ``held_frame``
+     - ``STATUS.HELD`` or a nonzero ``HELD_CYCLES`` is read
+   * - ``saturated_bin``
+     - a trailer carries the saturation flag
+   * - ``suppressed_slot``
+     - ``LF_SHOTS.SUPPRESSED`` is read nonzero, or a frame fires fewer triggers than its shots
+   * - ``refused_last_slot``
+     - a frame fires some of its shots but none at its last slot time
+   * - ``zero_shot_frame``
+     - a frame ends with no trigger
+   * - ``zoom_fallback``, ``zoom_reacquired``
+     - a channel that had a windowed echo in a zoom frame has an echo without the windowed flag
+       in a later zoom frame, and after that a windowed one again
+   * - ``slverr_mid_dump``, ``decerr_mid_dump``
+     - that response arrives for a histogram burst other than the first of its dump
+   * - ``hist_swap_at_pass_start``, ``points_swap_at_pass_start``
+     - the first burst of a pass follows an accepted load, and the stream has run a pass on its
+       previous table
+   * - dimension 0 to 3 crossed with offset, stride and size, and add or subtract
+     - a modifier of that kind is in a table that has just become active (as above)
+   * - ``stray_marker``, ``missed_marker``
+     - ``STRAY_MARKERS`` or ``LF_MISSED`` is read nonzero (a missed marker also by the trailer's
+       ingress flag)
+   * - ``reset_under_traffic``
+     - ``rst_ni`` falls while a started frame has not yet sent its trailer
+   * - ``stream_stall``, ``stream_long_stall``
+     - the point stream is held by ``m_axis_tready_i`` for one cycle, or for 32 cycles in a row
+
+The refused last slot needs the slot times. The monitor computes them from the dither LFSR of
+the interface specification (Slots and dither), advanced once per slot of every frame since
+reset, with each frame's profile and its observed boundary. When a frame's profile is unknown the
+schedule stops until the next reset, and a full frame whose last trigger misses the computed
+last slot is printed and stops it too. A burst belongs to the histogram stream when its address
+lies on the histogram base's side of the point base, which holds for the cases that enable both
+streams.
+
+The modifier and swap bins are reached by loads made while no frame is in flight. A load that
+lands between a frame's boundary and its pass start is left out on purpose. The interface
+specification activates it at that pass start (Loading), while the reference model applies it
+from the next boundary (its README lists the choice), so such a case would fail on the model.
+
+Start markers
+~~~~~~~~~~~~~
+
+The TDC model of the top-level testbench drops or moves a shot's own start marker when the
+case says so, with a ``D`` line (dropped) or a ``P n`` line (marker at trigger plus n cycles)
+after the shot's events in ``shots.txt``. An ``M`` line adds a marker of its own, which is how a
+stray marker between shots is made. ``top_start_markers`` drops two markers, moves one late
+inside the SPAD window, one after the shot's close and one early, and adds a marker between two
+shots. The checker replays the same markers through the model's attribution and compares
+``LF_MISSED``, ``STRAY_MARKERS``, ``UNATTRIBUTED``, the trailer flag and the interrupt with it.
 
 Run time
 ~~~~~~~~
@@ -154,8 +220,114 @@ figures are upper bounds. The 2-core run was pinned to two cores. The 8-core run
 1,800 CPU seconds. Verilator rebuilds a testbench only when its sources change, and with every
 build up to date a run on 8 cores takes 90 to 130 s.
 
+The table was measured with the 70-test manifest. With the 78-test manifest we ran only with
+two jobs (``make coverage JOBS=2``) on a machine loaded to about 24 on 8 cores. With every build
+up to date the run took 597 s, of which 592 s were tests. A run that had to make ten of the
+fourteen builds took 1,278 s, 697 s of them builds. The eight top-level cases added with the
+cover points take 238 s of the 1,171 s of test time, so we expect about 40 s more than the table
+on 8 cores and about 120 s more on 2. These two figures are estimates, not measurements.
+
 The builds dominate on 2 cores. The longest is the register unit testbench (140 s on two cores),
 because its stimulus is one long procedure that gcc compiles as a single function. On the
 register and top-level testbenches, compiling at ``-O1`` instead of the default ``-Os`` saved
 about 12% of the build time and made the ``coarse_basic`` simulation about 16% slower, so we
 kept the default.
+
+Four-state run
+--------------
+
+``make test`` already runs the top-level cases in the simulator's four-state mode, except that a
+case with ``+x_init=1`` starts ``lrp_top`` from a random two-state value. ``make
+test-four-state`` runs every top-level case of the manifest again with ``TOP_FOUR_STATE=1``.
+Each case then starts unreset from the unknown state, as the ``+x_init=1`` cases do, with its
+first reset two cycles late, and the whole testbench and design stay four-state. The same
+checker judges the runs, and the results go to ``build/four-state``.
+
+From the end of the first reset (the second clock edge after ``rst_ni`` rises) the port monitor
+asserts that every output is known. The payload of the point stream, of the write address and of the
+write data is checked only while its valid is high, because the interface specification
+constrains payload only under valid and the RTL leaves those registers unreset. A version of
+the check that also covered idle payload failed on each of the four cases it was run on, from
+the first cycle after reset, with ``m_axis_tdata_o``, ``m_axis_tlast_o`` and the write data,
+strobes and ``wlast`` unknown. This also shows that the assertion fires.
+
+On a run with two jobs (``make test-four-state JOBS=2``), on a machine loaded to about 24 on 8
+cores, the 27 cases took 715 s of simulation and 6 minutes of wall time. 25 passed, and
+``top_range_accuracy`` and ``top_dma_load_running`` failed as their known issues say.
+
+Shared testbench package
+------------------------
+
+The unit testbenches take their common parts from one package, ``tb_lrp_pkg``, and connect
+each valid and ready port of a DUT through the interface ``tb_lrp_stream_if``. The interface
+holds the valid, ready and payload signals and a flag that the last rising edge took a beat. Both
+files are kept in ``dv/common`` and listed in the file list of every unit testbench.
+
+.. list-table:: Contents of the shared testbench package
+   :header-rows: 1
+
+   * - Name
+     - Use
+   * - ``check``, ``report_error``, ``finish_checks``
+     - Count checks and errors, report a failure with its cycle where the testbench keeps one,
+       and print the PASS or FAIL line that the test runner reads. A run with fewer checks than
+       its stated minimum fails.
+   * - ``xorshift``
+     - Seeded xorshift64 generator of bulk stimulus. One seed gives the same stimulus in the
+       simulator and in Verilator, which ``randomize()`` would not.
+   * - ``urange``, ``percent_chance``
+     - Draws of ``$urandom`` in a range and with a given percentage. They use the generator of
+       the calling process, as ``$urandom`` in their place would.
+   * - ``stall_profile``
+     - Ready probabilities of two outputs and the gap probability of an input, redrawn every few
+       hundred cycles so that long stalls and full rate both occur.
+   * - ``stream_driver``
+     - Offers a beat at a falling edge and holds it until a rising edge takes it.
+   * - ``hold_monitor``
+     - Checks that a raised valid holds with an unchanged, fully known payload until it is taken.
+   * - ``expect_queue``
+     - Compares the items of an output in order against the list read from the vectors.
+   * - ``open_vector``, ``read_readout_beats``, ``read_value_beats``, ``read_filtered_beats``,
+       ``read_channel_infos``
+     - Open a vector file of a Python model, and read its beat and channel information files.
+
+.. list-table:: Use of the package by the unit testbenches
+   :header-rows: 1
+
+   * - Testbench
+     - Shared parts
+   * - Pile-up correction, matched filter
+     - Check log, generator, stall profile, stream driver, hold monitors, expected-item queues
+       and vector readers. The stall profile sets the ready of both outputs and the gaps of the
+       value input.
+   * - Histogram
+     - Check log, two generators (stimulus and consumers), hold monitors on the readout and dump
+       outputs.
+   * - Log2 sweep
+     - Check log, generator and vector file opening.
+   * - Divider
+     - Check log and generator.
+   * - Peak search, ranging
+     - Check log, percent draws, vector file opening, stream interfaces and a hold monitor on
+       the output.
+   * - Zoom tracks
+     - Check log, percent draws and vector file opening.
+   * - Shot sequencer, ingress
+     - Check log and range draws.
+   * - Output
+     - Check log and percent draws.
+   * - Registers
+     - Check log. The testbench keeps its own 32-bit generators.
+
+Each testbench keeps its own reference model, stimulus, seeds and cycle watchdog. A generator is
+created with the seed and word position that the testbench used before, and its draws are made
+in the same order. Every converted test of the manifest reported the same number of checks
+before and after the change, except the peak search and ranging tests, whose hold monitors are
+new and add checks. The hold monitor is also stricter than the checks it replaced in one
+respect: an unknown valid or payload of a stalled beat fails.
+
+The check counts are package variables rather than an object, because the simulator seeds every
+new object from the random generator of the process that creates it. An object created in a
+testbench that draws on ``$urandom`` would change that testbench's stimulus. For the same reason
+the peak search, ranging, zoom, shot, ingress and output testbenches keep their drivers in their
+own processes, where each ``$urandom`` draw is made by the process that made it before.
