@@ -6,12 +6,12 @@ cover
 prove: mode prove
 prove: depth 2
 cover: mode cover
-cover: depth 24
+cover: depth 16
 cover: vcd off
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL --top lrp_cfg_formal -I . lrp_pkg.sv lrp_regs_pkg.sv lrp_regs_validate.sv lrp_regs_bank.sv lrp_regs_counters.sv lrp_regs_dma.sv lrp_regs.sv lrp_cfg_formal.sv

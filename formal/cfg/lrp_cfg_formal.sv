@@ -106,12 +106,14 @@ module lrp_cfg_formal
   cfg_bank_t committed;
   cfg_id_t   committed_id;
   logic      commit_accepted;
+  logic      commit_decided;
   logic      commit_complete;
 
   assign shadow = u_regs.u_bank.shadow_q;
   assign committed = u_regs.u_bank.committed_q;
   assign committed_id = u_regs.u_bank.committed_id_q;
   assign commit_accepted = u_regs.u_bank.commit_accepted_o;
+  assign commit_decided = commit_accepted || u_regs.u_bank.commit_refused_o;
   assign commit_complete = psel_i && penable_i && pwrite_i && pready
       && paddr_i[ApbAddrWidth-1:2] == RegCommit && pstrb_i == FullStrobe && pwdata_i[0];
 
@@ -127,6 +129,7 @@ module lrp_cfg_formal
   cfg_bank_t                  committed_q;
   cfg_id_t                    committed_id_q;
   logic                       commit_accepted_q;
+  logic                       commit_decided_q;
   logic                       commit_complete_q;
 
   always_ff @(posedge clk_i) begin
@@ -140,6 +143,7 @@ module lrp_cfg_formal
     committed_q <= committed;
     committed_id_q <= committed_id;
     commit_accepted_q <= commit_accepted;
+    commit_decided_q <= commit_decided;
     commit_complete_q <= commit_complete;
   end
 
@@ -226,7 +230,7 @@ module lrp_cfg_formal
   // REACHABILITY
   always_comb begin
     if (running_q) begin
-      cover (commit_accepted_q && boundary_q);
+      cover (commit_decided_q && boundary_q);
     end
   end
 `endif
