@@ -331,3 +331,188 @@ new object from the random generator of the process that creates it. An object c
 testbench that draws on ``$urandom`` would change that testbench's stimulus. For the same reason
 the peak search, ranging, zoom, shot, ingress and output testbenches keep their drivers in their
 own processes, where each ``$urandom`` draw is made by the process that made it before.
+
+Proofs
+------
+
+``make formal`` runs every SymbiYosys job under ``formal/`` through
+``dv/scripts/run_formal.py``, one job after the other and with at most two solver processes at a
+time. A job passes only when every one of its tasks ends in PASS. A failed task, an undecided
+induction, an unreached cover point, a crash or a job that runs past 15 minutes fails the target.
+Each harness states its properties twice: as immediate assertions for the proof, and as
+concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
+traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_small``).
+
+.. list-table:: Proofs run by ``make formal``
+   :header-rows: 1
+
+   * - proof
+     - top
+     - sizes
+     - kind
+     - engine
+     - time
+     - result
+   * - histogram conservation
+     - ``lrp_hist_formal`` around ``lrp_hist``
+     - 2 channels, 8 bins, 4 banks, queues of 2, skid of 2, 16-bit counts
+     - unbounded, k-induction at depth 1; covers to depth 32
+     - smtbmc with Bitwuzla; covers with Yices
+     - 113 s
+     - pass
+   * - one configuration per frame
+     - ``lrp_cfg_formal`` around ``lrp_regs``
+     - full size (the unit has no size parameters)
+     - unbounded, k-induction at depth 2; cover to depth 16
+     - smtbmc with Bitwuzla; cover with Yices
+     - 114 s
+     - pass
+   * - eye safety
+     - ``lrp_safety_formal`` around ``lrp_safety``
+     - window of 6 cycles, ring of 4
+     - unbounded; bounded at depth 48 for a window of 8
+     - abc pdr; smtbmc with Yices
+     - 100 s
+     - pass
+   * - DMA bursts
+     - ``lrp_out_dma_formal`` around two ``lrp_out_burst`` and ``lrp_out_axi``
+     - bursts of up to 4 beats, beat buffers of 8, burst queues of 2, 2 bursts outstanding,
+       16-bit data
+     - bounded, depth 13 from reset; covers to depth 16
+     - smtbmc with Bitwuzla
+     - 30 s
+     - pass
+
+The times are wall-clock times of one ``make formal`` run on the shared machine with two solver
+processes, 356 s in all.
+
+Histogram conservation
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness instantiates ``lrp_hist`` through its own parameters and leaves its RAMs, crossbar,
+banks, control and readout as they are. The unit cannot be built with two banks, because the
+readout reads the four bins of a group from four banks in one cycle, so four banks is its
+smallest size. Its inputs are free within the contract that the sequencer and the ingress keep:
+
+- a boundary only for a FREE buffer after the init sweep, with the buffers in turn,
+- updates only for an ACCUMULATING buffer before its close, with channel and bin in range,
+- one close per frame, for an ACCUMULATING buffer,
+- a frame done only for a PROCESSING buffer whose last beat both consumers have taken.
+
+Both consumers stall freely. The proof follows one word (buffer, channel and bin), chosen by
+the solver and held for the whole trace, so it holds for every word. It counts the word's
+events from its buffer's boundary and asserts the following.
+
+- When both consumers have taken the beat that holds the word, the word's events equal its
+  count in the beat plus its dropped events plus its saturation loss.
+- The drop count of each buffer on ``counts_o`` equals the increments of the lanes that the
+  crossbar refused in the cycle before.
+- The saturation loss of each buffer on ``counts_o`` equals the losses the banks reported in
+  the cycle before.
+
+Summed over the words, the three give the frame's conservation: accepted events equal the sum
+of the bins read out plus the counted losses and drops.
+
+The assertions are proved with five invariants, one for each stretch of the path: the combined
+lanes, the bank queues, the bank stages up to the read, the write stage and RAM word, and the
+readout with its skid buffer. Each relates the events that entered its stretch, the events
+that left it and the events inside. They come with lemmas on the queue pointers, the bank
+stages and their forwarding, the in-flight counts behind the drain flags, the buffer states
+and the close pipeline, the RAM words that the init sweep and the readout have cleared, and
+the skid buffer. The invariants and lemmas read the unit's internal state by hierarchical
+reference. Earlier forms of the proof, with Yices or with the balance as one sum over the whole
+path, were still open after four minutes. Split by stretch, Bitwuzla closes the induction in
+about two minutes.
+
+The covers reach, within 19 steps, a beat of the word with more than six events, one after
+drops of the word, a beat of buffer 1 after buffer 0 was read out, and a boundary on a buffer
+whose last frame was read out and cleared. A 16-bit count needs more than 16,000 cycles of four
+events to saturate, so no cover reaches saturation. The induction step starts from any state
+that meets the invariants, saturated words included, and ``hist_formal_sim`` saturates the
+word in every sixth frame.
+
+DMA bursts
+~~~~~~~~~~
+
+The harness connects two burst formers to the AXI master as ``lrp_out_dma`` does. Beats carry
+their stream, buffer and a sequence number. The slave stalls AW, W and B freely, gives a
+response only for a burst whose address and last beat have both arrived, and answers OKAY,
+SLVERR or DECERR at will. A buffer is cleared, as at frame completion, only once each stream's
+pass on it has ended and every burst of the pass is answered or discarded, and a stream sends
+no beat for a buffer between its pass end and the clear. The properties are:
+
+- write data of each stream leaves in sequence, so no beat is duplicated or reordered, and
+  every beat on W was written by its stream,
+- each burst has AWLEN + 1 beats and WLAST on the last,
+- no burst crosses 4 KB or exceeds the burst length,
+- at most the configured number of bursts are outstanding,
+- once an error response has returned for a pass, no further burst of that pass is issued,
+- a beat is dropped and a burst discarded only for a pass that has had an error response,
+- each skip in a beat buffer covers exactly the beats of the burst that was discarded, and no
+  beat buffer is read or skipped past the beats written into it,
+- at the clear, a pass without error has sent every beat it took.
+
+The run is bounded at 13 steps from reset. At 14 steps one step alone took more than four
+minutes. The covers reach a full burst, an error with two bursts unanswered, a clear of a pass
+with dropped beats after an error, and the first beat of the next pass on that buffer, by step
+12. A second complete pass after an error lies beyond the bound, and ``dma_formal_sim`` checks
+it (60,000 cycles with errors in 2% of the responses). The proof runs with two bursts
+outstanding. The limit of eight at full size is checked by the simulation of ``lrp_out``.
+
+Planted bugs
+~~~~~~~~~~~~
+
+To check that the proofs can fail, we applied the deliberate test bugs below to copies of the
+RTL, outside the repository, and ran the proof task and the harness's testbench on each. An
+undecided induction counts as a failure of the target.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - unit
+     - bug
+     - proof
+     - testbench
+   * - ``lrp_hist_bank``
+     - the read stage ignores the forwarded word
+     - induction fails on the write-stage lemma
+     - word balance fails
+   * - ``lrp_hist_xbar``
+     - a refused lane counts one drop, not its increment
+     - induction fails on the drop report
+     - drop report fails
+   * - ``lrp_hist``
+     - the readout no longer writes zero behind it
+     - induction fails on the cleared-word lemma
+     - word balance fails
+   * - ``lrp_hist_bank``
+     - the saturation loss is one short
+     - induction fails on the stretch balances
+     - word balance fails
+   * - ``lrp_out_axi``
+     - a clear no longer ends a pass's abort
+     - drop only after an error fails at step 10
+     - the same, and whole pass
+   * - ``lrp_out_burst``
+     - bursts close at 8 KB boundaries
+     - burst in page fails at step 5
+     - the same
+   * - ``lrp_out_axi``
+     - a skip covers one beat more than its burst
+     - skip matches discard fails at step 10
+     - the same, beat buffer in range and beat order
+
+The skip bug passed the DMA proof until the two skip checks were added. Beat order and the
+pass counts alone see it only after the bound.
+
+One configuration per frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proof on ``lrp_regs`` is described in Frame configuration proof. The sequencer and the
+ingress are not part of it.
+
+Eye safety
+~~~~~~~~~~
+
+The limiter proof is described in the sequencer's Verification section. The full-size limiter,
+with dither that pushes shots into the cap, is checked by the sequencer's unit testbench.
