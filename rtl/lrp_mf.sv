@@ -29,11 +29,12 @@ module lrp_mf
 
   localparam int unsigned HistoryBins = MaxTaps - 1;
   localparam int unsigned WindowBins = HistoryBins + BinsPerGroup;
-  localparam int unsigned ProductWidth = ValueWidth + 1 + TapWidth;
-  localparam int unsigned SumWidth = ProductWidth + TapIndexWidth;
-  localparam int unsigned Latency = 7;
   localparam int unsigned NumValueParts = 2;
   localparam int unsigned PartWidth = ValueWidth / NumValueParts;
+  localparam int unsigned ProductWidth = PartWidth + TapWidth;  // 8191 x -128 fits
+  localparam int unsigned PartSumWidth = ProductWidth + TapIndexWidth;
+  localparam int unsigned SumWidth = ValueWidth + 1 + TapWidth + TapIndexWidth;
+  localparam int unsigned Latency = 7;
   localparam int unsigned LowPart = 0;
   localparam int unsigned HighPart = 1;
   localparam int unsigned FifoDepth = 2;
@@ -42,6 +43,7 @@ module lrp_mf
   localparam group_t SecondSegmentGroup = group_t'(SegmentBins / BinsPerGroup);
 
   typedef logic signed [ProductWidth-1:0] product_t;
+  typedef logic signed [PartSumWidth-1:0] part_sum_t;
   typedef logic signed [SumWidth-1:0] sum_t;
 
   // What travels beside the values
@@ -125,55 +127,70 @@ module lrp_mf
   end
 
   // STAGE 2: PRODUCTS
-  product_t products_2_q[BinsPerGroup][MaxTaps];
+  // The two halves of each value keep separate products and adder trees up to stage 7, so
+  // that no stage adds more than 26 bits.
+  product_t products_2_q[BinsPerGroup][NumValueParts][MaxTaps];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        for (int tap = 0; tap < MaxTaps; tap++) begin
-          products_2_q[lane][tap] <=
-              ((signed'({1'b0, window_q[HistoryBins+lane-tap][ValueWidth-1:PartWidth]}) *
-               ProductWidth'(taps_q[lane][HighPart][tap])) <<< PartWidth) +
-              signed'({1'b0, window_q[HistoryBins+lane-tap][PartWidth-1:0]}) *
-              ProductWidth'(taps_q[lane][LowPart][tap]);
+        for (int part = 0; part < NumValueParts; part++) begin
+          for (int tap = 0; tap < MaxTaps; tap++) begin
+            products_2_q[lane][part][tap] <=
+                signed'({1'b0, window_q[HistoryBins+lane-tap][part*PartWidth+:PartWidth]}) *
+                ProductWidth'(taps_q[lane][part][tap]);
+          end
         end
       end
     end
   end
 
   // STAGES 3 TO 6: ADDER TREES
-  sum_t sums_3_q[BinsPerGroup] [MaxTaps/2];
-  sum_t sums_4_q[BinsPerGroup] [MaxTaps/4];
-  sum_t sums_5_q[BinsPerGroup] [MaxTaps/8];
-  sum_t sums_6_q[BinsPerGroup];
+  part_sum_t sums_3_q[BinsPerGroup][NumValueParts] [MaxTaps/2];
+  part_sum_t sums_4_q[BinsPerGroup][NumValueParts] [MaxTaps/4];
+  part_sum_t sums_5_q[BinsPerGroup][NumValueParts] [MaxTaps/8];
+  part_sum_t sums_6_q[BinsPerGroup][NumValueParts];
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        for (int pair = 0; pair < MaxTaps / 2; pair++) begin
-          sums_3_q[lane][pair] <= SumWidth'(products_2_q[lane][2*pair]) +
-              SumWidth'(products_2_q[lane][2*pair+1]);
+        for (int part = 0; part < NumValueParts; part++) begin
+          for (int pair = 0; pair < MaxTaps / 2; pair++) begin
+            sums_3_q[lane][part][pair] <= PartSumWidth'(products_2_q[lane][part][2*pair]) +
+                PartSumWidth'(products_2_q[lane][part][2*pair+1]);
+          end
+          for (int pair = 0; pair < MaxTaps / 4; pair++) begin
+            sums_4_q[lane][part][pair] <= sums_3_q[lane][part][2*pair] +
+                sums_3_q[lane][part][2*pair+1];
+          end
+          for (int pair = 0; pair < MaxTaps / 8; pair++) begin
+            sums_5_q[lane][part][pair] <= sums_4_q[lane][part][2*pair] +
+                sums_4_q[lane][part][2*pair+1];
+          end
+          sums_6_q[lane][part] <= sums_5_q[lane][part][0] + sums_5_q[lane][part][1];
         end
-        for (int pair = 0; pair < MaxTaps / 4; pair++) begin
-          sums_4_q[lane][pair] <= sums_3_q[lane][2*pair] + sums_3_q[lane][2*pair+1];
-        end
-        for (int pair = 0; pair < MaxTaps / 8; pair++) begin
-          sums_5_q[lane][pair] <= sums_4_q[lane][2*pair] + sums_4_q[lane][2*pair+1];
-        end
-        sums_6_q[lane] <= sums_5_q[lane][0] + sums_5_q[lane][1];
       end
     end
   end
 
-  // STAGE 7: SIGN EXTENSION
-  // Sixteen 8-bit taps on 26-bit values stay within -2**37 and 2**37, so the saturation to 40
-  // bits never acts and the sum is only sign-extended.
+  // STAGE 7: HALVES JOINED
+  // The low half's sum passes below bit 13 unchanged, so the carry chain spans 26 bits. Sixteen
+  // 8-bit taps on 26-bit values stay within -2**37 and 2**37, so the saturation to 40 bits never
+  // acts and the sum is only sign-extended.
+  sum_t                         joined       [BinsPerGroup];
   filtered_t [BinsPerGroup-1:0] filtered_7_q;
+
+  always_comb begin
+    for (int lane = 0; lane < BinsPerGroup; lane++) begin
+      joined[lane] = (SumWidth'(sums_6_q[lane][HighPart]) <<< PartWidth) +
+          SumWidth'(sums_6_q[lane][LowPart]);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        filtered_7_q[lane] <= FilteredWidth'(sums_6_q[lane]);
+        filtered_7_q[lane] <= FilteredWidth'(joined[lane]);
       end
     end
   end
@@ -285,6 +302,7 @@ module lrp_mf
 
   `LRP_ASSERT_INIT(HistoryCoversKernel, HistoryBins >= MaxTaps - 1)
   `LRP_ASSERT_INIT(SumFitsFiltered, SumWidth <= FilteredWidth)
+  `LRP_ASSERT_INIT(PartsCoverValue, PartWidth * NumValueParts == ValueWidth)
   logic next_group;
 
   assign next_group = in_i.group == last_group_q + 1'b1 && in_i.channel == last_channel_q;
