@@ -20,6 +20,8 @@ module lrp_range
 
   // WIDTHS
   localparam int unsigned DiffWidth = FilteredWidth + 1;  // difference of two filtered values
+  localparam int unsigned LowWidth = DiffWidth / 2;
+  localparam int unsigned HighWidth = DiffWidth - LowWidth;
   localparam int unsigned WeightWidth = FilteredWidth;  // max(y - Bc, 0) is below 2**40
   localparam int unsigned DeltaDividendWidth = WeightWidth + 2 + SubBinFracBits;
   localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;  // five weights
@@ -41,6 +43,7 @@ module lrp_range
   // STAGES
   typedef enum int unsigned {
     StageAccept,
+    StageLow,
     StageDifference,
     StageLimit,
     StagePartial,
@@ -86,6 +89,22 @@ module lrp_range
     filtered_t      background;
     sigma_t         sigma;
   } accept_stage_t;
+
+  // Low halves of the differences, each with its carry (set when no borrow)
+  typedef logic [LowWidth:0] low_difference_t;
+
+  typedef struct packed {
+    item_t                                item;
+    interp_e                              interp;
+    sigma_t                               sigma;
+    local_bin_t                           local_bin;
+    neighbourhood_t                       neighbourhood;
+    filtered_t                            background;
+    low_difference_t                      rise_low;
+    low_difference_t                      fall_low;
+    low_difference_t                      slope_low;
+    low_difference_t [NeighbourCount-1:0] above_low;
+  } low_stage_t;
 
   typedef struct packed {
     item_t                        item;
@@ -197,6 +216,8 @@ module lrp_range
   logic                                           divide_complete;
 
   accept_stage_t                                  accept_q;
+  low_stage_t                                     low_q;
+  low_stage_t                                     low_d;
   difference_stage_t                              difference_q;
   difference_stage_t                              difference_d;
   difference_stage_t                              limit_q;
@@ -290,6 +311,9 @@ module lrp_range
       accept_q.neighbourhood       <= in_i.neighbourhood;
       accept_q.background          <= in_i.background;
       accept_q.sigma               <= in_i.sigma;
+    end
+    if (load[StageLow]) begin
+      low_q <= low_d;
     end
     if (load[StageDifference]) begin
       difference_q <= difference_d;
@@ -478,47 +502,63 @@ module lrp_range
   assign output_snapshot = snapshots_i[base_q.item.buffer];
 
   // DIFFERENCES AND WEIGHTS
-  // Whether a neighbour is above Bc is found by a compare in four 10-bit parts, beside the
-  // subtract, so the zero select of each weight does not wait for the subtract's sign.
-  localparam int unsigned NumParts = 4;
-  localparam int unsigned PartBits = FilteredWidth / NumParts;
+  // Each 41-bit difference takes two stages, the low half with its carry and then the high half,
+  // so that the clamp of the weights fits behind it.
+  function automatic low_difference_t low_difference(logic [LowWidth-1:0] minuend,
+                                                     logic [LowWidth-1:0] subtrahend);
+    return {1'b0, minuend} + {1'b0, ~subtrahend} + (LowWidth + 1)'(1);
+  endfunction
 
-  function automatic logic exceeds(filtered_t value, filtered_t other);
-    logic [NumParts-1:0] part_above;
-    logic [NumParts-1:0] part_equal;
-    logic                above;
-    for (int part = 0; part < NumParts; part++) begin
-      part_above[part] = value[part*PartBits+:PartBits] > other[part*PartBits+:PartBits];
-      part_equal[part] = value[part*PartBits+:PartBits] == other[part*PartBits+:PartBits];
-    end
-    // The top part carries the sign
-    part_above[NumParts-1] = $signed(value[FilteredWidth-1-:PartBits]) >
-        $signed(other[FilteredWidth-1-:PartBits]);
-    above = 1'b0;
-    for (int part = 0; part < NumParts; part++) begin
-      above = part_above[part] || (part_equal[part] && above);
-    end
-    return above;
+  function automatic difference_t joined_difference(filtered_t minuend, filtered_t subtrahend,
+                                                    low_difference_t low);
+    logic [HighWidth-1:0] high;
+    high = HighWidth'(minuend >>> LowWidth) + ~HighWidth'(subtrahend >>> LowWidth) +
+        HighWidth'(low[LowWidth]);
+    return {high, low[LowWidth-1:0]};
   endfunction
 
   always_comb begin
-    weight_t above;  // modulo 2**40, exact whenever y[i+j] > Bc
-    difference_d.item = accept_q.item;
-    difference_d.interp = accept_snapshot.profile.interp;
-    difference_d.sigma = accept_q.sigma;
-    difference_d.local_bin = LocalBinWidth'($signed({1'b0, accept_q.bin})) -
+    low_d.item = accept_q.item;
+    low_d.interp = accept_snapshot.profile.interp;
+    low_d.sigma = accept_q.sigma;
+    low_d.local_bin = LocalBinWidth'($signed({1'b0, accept_q.bin})) -
         LocalBinWidth'($signed({1'b0, accept_snapshot.kernel_meta.centre})) -
         (accept_q.item.window ? LocalBinWidth'(SegmentBins) : '0);
-    difference_d.rise = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex])) -
-        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
-    difference_d.fall = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex])) -
-        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1]));
-    difference_d.slope = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1])) -
-        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
+    low_d.neighbourhood = accept_q.neighbourhood;
+    low_d.background = accept_q.background;
+    low_d.rise_low = low_difference(
+      accept_q.neighbourhood[PeakIndex][LowWidth-1:0],
+      accept_q.neighbourhood[PeakIndex-1][LowWidth-1:0]
+    );
+    low_d.fall_low = low_difference(
+      accept_q.neighbourhood[PeakIndex][LowWidth-1:0],
+      accept_q.neighbourhood[PeakIndex+1][LowWidth-1:0]
+    );
+    low_d.slope_low = low_difference(
+      accept_q.neighbourhood[PeakIndex+1][LowWidth-1:0],
+      accept_q.neighbourhood[PeakIndex-1][LowWidth-1:0]
+    );
     for (int n = 0; n < NeighbourCount; n++) begin
-      above = accept_q.neighbourhood[n] - accept_q.background;
-      difference_d.weight[n] = exceeds(accept_q.neighbourhood[n], accept_q.background) ?
-          WeightWidth'(above) : '0;
+      low_d.above_low[n] = low_difference(accept_q.neighbourhood[n][LowWidth-1:0],
+                                          accept_q.background[LowWidth-1:0]);
+    end
+  end
+
+  always_comb begin
+    difference_t above;
+    difference_d.item = low_q.item;
+    difference_d.interp = low_q.interp;
+    difference_d.sigma = low_q.sigma;
+    difference_d.local_bin = low_q.local_bin;
+    difference_d.rise = joined_difference(low_q.neighbourhood[PeakIndex],
+                                          low_q.neighbourhood[PeakIndex-1], low_q.rise_low);
+    difference_d.fall = joined_difference(low_q.neighbourhood[PeakIndex],
+                                          low_q.neighbourhood[PeakIndex+1], low_q.fall_low);
+    difference_d.slope = joined_difference(low_q.neighbourhood[PeakIndex+1],
+                                           low_q.neighbourhood[PeakIndex-1], low_q.slope_low);
+    for (int n = 0; n < NeighbourCount; n++) begin
+      above = joined_difference(low_q.neighbourhood[n], low_q.background, low_q.above_low[n]);
+      difference_d.weight[n] = above < 0 ? '0 : WeightWidth'(above);
     end
   end
 
