@@ -20,18 +20,53 @@ kernel.
    * - 1
      - window of the group and the 15 bins before it, masked taps
    * - 2
-     - 64 products of a signed 8-bit tap and a 26-bit value, each taken as two 13-bit halves
+     - 128 products of a signed 8-bit tap and a 13-bit half of a value, 21 bits each
    * - 3 to 6
-     - four adder trees of 16 products, one level per stage, 39 bits at the root
+     - eight adder trees of 16 products, one for each lane and half, one level per stage, 25
+       bits at the root
    * - 7
-     - sign extension to 40 bits
+     - the high half's sum shifted left by 13 and added to the low half's, 39 bits, sign
+       extension to 40 bits
 
 A segment starts at group 0, and at group 128 when the beat's ``windowed`` flag is set. The
 window then holds zeros before the group, which gives the zero history of ``lfilter``.
 
-The sum of sixteen 8-bit taps on 26-bit values lies within -2^37 and 2^37, so it never reaches
-the 40-bit saturation of the interface specification. Stage 7 only sign-extends the 39-bit sum,
-and an elaboration check fails if a change of widths ever makes the sum wider than the output.
+The two halves of a value stay apart until stage 7, so that no stage adds more than 26 bits.
+The low half's sum passes below bit 13 unchanged, and the carry chain of stage 7 spans the 26
+bits above it. The sum of sixteen 8-bit taps on 26-bit values lies within -2^37 and 2^37, so it
+never reaches the 40-bit saturation of the interface specification. Stage 7 only sign-extends
+the 39-bit sum, and an elaboration check fails if a change of widths ever makes the sum wider
+than the output.
+
+Timing
+------
+
+The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
+(``make synth SYNTH_TOP=lrp_mf``). The unbuffered figure is the worst slack with ideal clocks
+and fan-out wires, and the estimate adds wires, clock tree and port buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - registers
+     - worst slack, unbuffered
+     - worst slack, estimate
+   * - halves joined in each product of stage 2
+     - 49,008
+     - 6,637
+     - +86 ps
+     - +201 ps
+   * - halves apart up to stage 7
+     - 52,994
+     - 7,673
+     - +885 ps
+     - +746 ps
+
+The joined products missed the clock by up to 21 ps, unbuffered, in the synthesis of the whole
+block (``make synth``). With the halves apart no path of the unit is among the 20 worst of the
+whole block, which end at +230 ps.
 
 Flow control
 ------------

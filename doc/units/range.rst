@@ -2,9 +2,9 @@ lrp_range
 =========
 
 ``lrp_range`` turns each echo item into a point item with distance, track position, intensity
-and confidence, and passes channel and frame ends through in order. It is one in-order pipeline of thirteen
-stages. Every item takes every stage, and only the divide stage holds an echo for more than one
-cycle.
+and confidence, and passes channel and frame ends through in order. It is one in-order pipeline
+of fourteen stages. Every item takes every stage, and only the divide stage holds an echo for more
+than one cycle.
 
 Pipeline
 --------
@@ -16,10 +16,11 @@ Pipeline
      - work
    * - accept
      - input register
+   * - low half
+     - low 20 bits of ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]`` and
+       ``y[i+j] - Bc``, each with its carry, ``p = i - C - 512 w``
    * - difference
-     - ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]``, the weights
-       ``w[j] = max(y[i+j] - Bc, 0)`` with the zero select from a compare in four 10-bit
-       parts, ``p = i - C - 512 w``
+     - high 21 bits of the same differences, the weights ``w[j] = max(y[i+j] - Bc, 0)``
    * - limit
      - outer centroid weights held to 16 times the drop on the far side of the peak
    * - partial
@@ -83,11 +84,52 @@ Each start comes one cycle after the echo enters the divide stage, so the stage 
 already captured the previous echo's results. When sigma is 0 the confidence divider is not
 started and the confidence is 255. An echo takes 53 cycles in the divide stage, set by the
 51-bit confidence dividend. With the input and output always ready, 128 channels of four echoes
-took 25,201 cycles in the testbench (``range_rate``), which is 196 cycles per channel against the
+took 25,202 cycles in the testbench (``range_rate``), which is 196 cycles per channel against the
 256 cycles of a channel's readout.
 
 The track position is the distance before the zero offset, so a zoom track follows the raw tick
 time on which the ingress places windows (see the interface specification, Zoom tracks).
+
+Timing
+------
+
+Synthesis builds an adder as a ripple chain wherever the clock leaves room for one, so we keep
+the chains short in the RTL. The 41-bit differences take the low half and difference stages,
+and each step of the delta division takes two cycles with its 44-bit subtract split in halves.
+The limit stage still compares 44 bits, and the partial, centroid, select and magnitude stages
+still add 41 to 49 bits.
+
+The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
+(``make synth SYNTH_TOP=lrp_range``). The unbuffered figure is the worst slack with ideal clocks
+and fan-out wires, and the estimate adds wires, clock tree and port buffers. Our margin is
+150 ps on both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - registers
+     - worst slack, unbuffered
+     - worst slack, estimate
+   * - delta step of one cycle, differences in one stage
+     - 13,293
+     - 3,046
+     - -27 ps
+     - +16 ps
+   * - delta step of two cycles, differences in one stage
+     - 13,741
+     - 3,033
+     - +145 ps
+     - +195 ps
+   * - delta step of two cycles, differences in two stages
+     - 14,202
+     - 3,387
+     - +390 ps
+     - +415 ps
+
+In the synthesis of the whole block (``make synth``) no path of the unit is among the 20 worst,
+which end at +230 ps.
 
 Rules we fixed
 --------------
