@@ -76,10 +76,8 @@ its text, edits elsewhere in the file do not move an exclusion. Seven points are
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` with the 97-test manifest. The target
-failed there for one reason: the testbench of the configuration proof (``tb_lrp_cfg_formal``)
-does not build against the present ports of ``lrp_regs``, so ``cfg_formal_sim`` ran no
-stimulus. ``top_dma_load_running`` failed in the checker, as its known issue says, after its
+The figures below come from one run of ``make coverage`` with the 97-test manifest, which
+passed. ``top_dma_load_running`` failed there in the checker, as its known issue says, after its
 simulation had written its data. Every other test passed, and every one of the 55 cover points
 was hit.
 
@@ -90,8 +88,8 @@ was hit.
      - Lines
      - Branches
    * - All RTL files
-     - 1,237 of 1,239 (99.8%)
-     - 1,485 of 1,486 (99.9%)
+     - 1,244 of 1,246 (99.8%)
+     - 1,487 of 1,488 (99.9%)
    * - ``lrp_peak_threshold``
      - 22 of 24 (91.7%)
      - 51 of 51
@@ -210,11 +208,11 @@ figures are upper bounds. The 2-core run was pinned to two cores. The 8-core run
 build up to date a run on 8 cores takes 90 to 130 s.
 
 The table was measured with the 70-test manifest. The 97-test manifest, with its 35 top-level
-cases, we ran only with two jobs (``make coverage JOBS=2``) on a shared machine (a load average
-of about 8 on 8 cores). With every build up to date it took 743 s, and the tests took 1,452 s of
-simulation in all. Its fifteen builds took 763 s one after another, the longest being the out
-unit testbench (370 s). On 8 cores we therefore expect about 250 s of tests and a clean run of
-about 650 s. This is an estimate, not a measurement.
+cases, we ran only with two jobs (``make coverage JOBS=2``) on a shared machine. From a build
+folder in which every testbench had to be rebuilt, the run took 1,565 s: 818 s of builds, made
+one after another, and 745 s of tests, which took 1,476 s of simulation in all. The longest
+build is the out unit testbench (375 s). On 8 cores we therefore expect about 250 s of tests and
+about 650 s in all from a clean folder. This is an estimate, not a measurement.
 
 The builds dominate on 2 cores. The longest is the register unit testbench (140 s on two cores),
 because its stimulus is one long procedure that gcc compiles as a single function. On the
@@ -240,8 +238,8 @@ unreset. A version of the check that also covered idle payload failed on each ca
 on, from the first cycle after reset, with ``m_axis_tdata_o``, ``m_axis_tlast_o`` and the write
 data, strobes and ``wlast`` unknown. This also shows that the assertion fires.
 
-With two jobs (``make test-four-state JOBS=2``) on a shared machine, the 35 cases took 6 minutes
-of wall time (364 s). 34 passed, and ``top_dma_load_running`` failed as its known issue says.
+With two jobs (``make test-four-state JOBS=2``) on a shared machine, the 35 cases took 384 s
+of wall time. 34 passed, and ``top_dma_load_running`` failed as its known issue says.
 
 Shared testbench package
 ------------------------
