@@ -20,6 +20,8 @@ module lrp_regs_validate
   localparam int unsigned NumCodes = 10;
   localparam int unsigned SignedPeriodWidth = PeriodWidth + 1;
   localparam int unsigned ProductWidth = ShotCountWidth + PeriodWidth;
+  localparam int unsigned PeriodHalfWidth = PeriodWidth / 2;
+  localparam int unsigned PartialWidth = ShotCountWidth + PeriodHalfWidth;
   localparam int unsigned BinsLimitWidth = BinWidth + (1 << BinShiftWidth);
   localparam int unsigned SlotSpanWidth = CycleFieldWidth + 1;
   localparam int unsigned AmbientSumWidth = BinWidth + 2;
@@ -55,9 +57,25 @@ module lrp_regs_validate
     logic                              field_range;
     logic                              period_nonpositive;
     logic                              slot_short;
-    logic [ProductWidth-1:0]           product;
+    logic [PartialWidth-1:0]           partial_low;         // shots x low byte of the period
+    logic [PartialWidth-1:0]           partial_high;        // shots x high byte of the period
     logic [NumChannels*NumWindows-1:0] window_late;
   } second_t;
+
+  typedef struct packed {
+    logic                    checked;
+    logic                    gate_range;
+    logic                    bins_memory;
+    logic                    spad_late;
+    logic                    dead_time;
+    logic                    zero_shots;
+    logic                    kernel;
+    logic                    field_range;
+    logic                    period_nonpositive;
+    logic                    slot_short;
+    logic [ProductWidth-1:0] product;
+    logic                    zoom_window;
+  } third_t;
 
   profile_t [NumProfiles-1:0]             profile;
   logic     [NumProfiles-1:0]             runs_zoom;
@@ -67,6 +85,8 @@ module lrp_regs_validate
   first_t   [NumProfiles-1:0]             first_q;
   second_t  [NumProfiles-1:0]             second_d;
   second_t  [NumProfiles-1:0]             second_q;
+  third_t   [NumProfiles-1:0]             third_d;
+  third_t   [NumProfiles-1:0]             third_q;
   logic     [NumProfiles-1:0][NumCodes:1] failing_d;
   logic     [NumProfiles-1:0][NumCodes:1] failing_q;
   reason_e  [NumProfiles-1:0]             lowest;
@@ -121,7 +141,9 @@ module lrp_regs_validate
     end
   end
 
-  // STAGE 2: PRODUCT AND WINDOW COMPARES
+  // STAGE 2: PARTIAL PRODUCTS AND WINDOW COMPARES
+  // The 16 x 16 product is taken as two 16 x 8 products and joined in the next stage, because
+  // the full product left too little slack in one stage.
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
       second_d[p].checked = first_q[p].checked;
@@ -135,8 +157,10 @@ module lrp_regs_validate
       second_d[p].period_nonpositive = first_q[p].min_period <= 0;
       second_d[p].slot_short = first_q[p].min_period <= 0
           || signed_period_t'({1'b0, first_q[p].slot_span}) >= first_q[p].min_period;
-      second_d[p].product = ProductWidth'(first_q[p].shots)
-          * ProductWidth'(first_q[p].min_period[PeriodWidth-1:0]);
+      second_d[p].partial_low = PartialWidth'(first_q[p].shots)
+          * PartialWidth'(first_q[p].min_period[PeriodHalfWidth-1:0]);
+      second_d[p].partial_high = PartialWidth'(first_q[p].shots)
+          * PartialWidth'(first_q[p].min_period[PeriodWidth-1:PeriodHalfWidth]);
       for (int c = 0; c < NumChannels; c++) begin
         for (int w = 0; w < NumWindows; w++) begin
           second_d[p].window_late[c*NumWindows+w] = first_q[p].manual_zoom
@@ -147,28 +171,47 @@ module lrp_regs_validate
     end
   end
 
-  // STAGE 3: FAILING CODES
+  // STAGE 3: PRODUCT
+  always_comb begin
+    for (int p = 0; p < NumProfiles; p++) begin
+      third_d[p].checked = second_q[p].checked;
+      third_d[p].gate_range = second_q[p].gate_range;
+      third_d[p].bins_memory = second_q[p].bins_memory;
+      third_d[p].spad_late = second_q[p].spad_late;
+      third_d[p].dead_time = second_q[p].dead_time;
+      third_d[p].zero_shots = second_q[p].zero_shots;
+      third_d[p].kernel = second_q[p].kernel;
+      third_d[p].field_range = second_q[p].field_range;
+      third_d[p].period_nonpositive = second_q[p].period_nonpositive;
+      third_d[p].slot_short = second_q[p].slot_short;
+      third_d[p].product = ProductWidth'(second_q[p].partial_low)
+          + (ProductWidth'(second_q[p].partial_high) << PeriodHalfWidth);
+      third_d[p].zoom_window = |second_q[p].window_late;
+    end
+  end
+
+  // STAGE 4: FAILING CODES
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
       failing_d[p] = '0;
-      if (second_q[p].checked) begin
-        failing_d[p][ReasonGateRange] = second_q[p].gate_range;
-        failing_d[p][ReasonBinsMemory] = second_q[p].bins_memory;
-        failing_d[p][ReasonFrameShort] = !second_q[p].zero_shots
-            && (second_q[p].period_nonpositive
-                || second_q[p].product < ProductWidth'(MinFrameCycles));
-        failing_d[p][ReasonSpadLate] = second_q[p].spad_late;
-        failing_d[p][ReasonSlotShort] = second_q[p].slot_short;
-        failing_d[p][ReasonDeadTime] = second_q[p].dead_time;
-        failing_d[p][ReasonZeroShots] = second_q[p].zero_shots;
-        failing_d[p][ReasonKernel] = second_q[p].kernel;
-        failing_d[p][ReasonZoomWindow] = |second_q[p].window_late;
-        failing_d[p][ReasonFieldRange] = second_q[p].field_range;
+      if (third_q[p].checked) begin
+        failing_d[p][ReasonGateRange] = third_q[p].gate_range;
+        failing_d[p][ReasonBinsMemory] = third_q[p].bins_memory;
+        failing_d[p][ReasonFrameShort] = !third_q[p].zero_shots
+            && (third_q[p].period_nonpositive
+                || third_q[p].product < ProductWidth'(MinFrameCycles));
+        failing_d[p][ReasonSpadLate] = third_q[p].spad_late;
+        failing_d[p][ReasonSlotShort] = third_q[p].slot_short;
+        failing_d[p][ReasonDeadTime] = third_q[p].dead_time;
+        failing_d[p][ReasonZeroShots] = third_q[p].zero_shots;
+        failing_d[p][ReasonKernel] = third_q[p].kernel;
+        failing_d[p][ReasonZoomWindow] = third_q[p].zoom_window;
+        failing_d[p][ReasonFieldRange] = third_q[p].field_range;
       end
     end
   end
 
-  // STAGE 4: LOWEST CODE, PROFILE A FIRST
+  // STAGE 5: LOWEST CODE, PROFILE A FIRST
   always_comb begin
     for (int p = 0; p < NumProfiles; p++) begin
       lowest[p] = ReasonNone;
@@ -191,12 +234,14 @@ module lrp_regs_validate
     if (!rst_ni) begin
       first_q <= '0;
       second_q <= '0;
+      third_q <= '0;
       failing_q <= '0;
       reason_q <= ReasonNone;
       profile_b_q <= 1'b0;
     end else begin
       first_q <= first_d;
       second_q <= second_d;
+      third_q <= third_d;
       failing_q <= failing_d;
       reason_q <= reason_d;
       profile_b_q <= profile_b_d;

@@ -19,7 +19,7 @@ Structure
    * - ``lrp_regs_bank``
      - shadow and committed banks, calibration access, ID allocation, snapshots, next snapshot
    * - ``lrp_regs_validate``
-     - the commit checks of both profiles, four stages
+     - the commit checks of both profiles, five stages
    * - ``lrp_regs_counters``
      - per-buffer frame counters and flags, last-frame latch and hold set, global counters
    * - ``lrp_regs_dma``
@@ -63,15 +63,19 @@ commit restarts the INTERLEAVE alternation, so the first frame after it always r
 Commit
 ------
 
-``lrp_regs_validate`` runs freely on the shadow bank and has its result four cycles after the
-shadow last changed, well inside the wait. The stages are:
+``lrp_regs_validate`` runs freely on the shadow bank and has its result five cycles after the
+shadow last changed, well inside the eight wait states. The stages are:
 
 1. single compares per profile, the minimum period and the window limit
    ``range_end - (512 << zoom_shift)``;
-2. the 16 x 16 product ``shots * minimum period``, the slot check and 128 window compares per
-   profile;
-3. the failing-code vector per profile;
-4. the lowest code of profile A, else of profile B, registered.
+2. two 16 x 8 products of ``shots`` with the bytes of the minimum period, the slot check and
+   128 window compares per profile;
+3. the sum of the two products and the OR of the window compares;
+4. the failing-code vector per profile;
+5. the lowest code of profile A, else of profile B, registered.
+
+We split the product because a whole 16 x 16 product in one stage was the slowest path of the
+block in the unbuffered report of ``make synth``.
 
 The new ID is taken in the completion cycle from four candidates, ``last + 1`` to ``last + 4``.
 At most three IDs are excluded (the committed bank and two snapshots), so one of the four is
