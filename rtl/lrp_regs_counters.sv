@@ -34,6 +34,13 @@ module lrp_regs_counters
 
   localparam int unsigned InFlightWidth = $clog2(NumBuffers + 1);
 
+  // REGISTERED INCREMENTS
+  logic                                boundary_q;
+  buffer_t                             boundary_buffer_q;
+  shot_counts_t                        shot_counts_q;
+  ingress_counts_t                     ingress_counts_q;
+  hist_counts_t    [   NumBuffers-1:0] hist_counts_q;
+
   // PER-BUFFER STATE
   frame_counters_t [   NumBuffers-1:0] frame_d;
   frame_counters_t [   NumBuffers-1:0] frame_q;
@@ -60,6 +67,27 @@ module lrp_regs_counters
   assign clear = write_i && word_i == RegCounterClear && clear_bit_i;
   assign hold_load = read_i && read_word_i == RegLfNumber;
 
+  // INCREMENT REGISTERS
+  // The increments come from the far side of the block, so they are registered before the
+  // adders. The boundary is delayed with them, which keeps every increment in its frame. Frame
+  // completion comes thousands of cycles after the last increment of its frame, so the latch
+  // still sees every count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boundary_q <= 1'b0;
+      boundary_buffer_q <= '0;
+      shot_counts_q <= '0;
+      ingress_counts_q <= '0;
+      hist_counts_q <= '0;
+    end else begin
+      boundary_q <= boundary_i;
+      boundary_buffer_q <= boundary_buffer_i;
+      shot_counts_q <= shot_counts_i;
+      ingress_counts_q <= ingress_counts_i;
+      hist_counts_q <= hist_counts_i;
+    end
+  end
+
   // PER-BUFFER COUNTERS
   // A boundary restarts the buffer's counts, and an increment in that cycle already belongs to
   // the new frame (slot 0 fires in the boundary cycle). The restart selects after the adders to
@@ -71,18 +99,18 @@ module lrp_regs_counters
       logic start;
       logic shot_here;
       logic ingress_here;
-      start = boundary_i && boundary_buffer_i == buffer_t'(b);
-      shot_here = shot_counts_i.buffer == buffer_t'(b);
-      ingress_here = ingress_counts_i.buffer == buffer_t'(b);
+      start = boundary_q && boundary_buffer_q == buffer_t'(b);
+      shot_here = shot_counts_q.buffer == buffer_t'(b);
+      ingress_here = ingress_counts_q.buffer == buffer_t'(b);
 
-      increment.fired = shot_count_t'(shot_here && shot_counts_i.fired);
-      increment.suppressed = shot_count_t'(shot_here && shot_counts_i.suppressed);
-      increment.accepted = ingress_here ? counter_t'(ingress_counts_i.accepted) : '0;
-      increment.gated = ingress_here ? counter_t'(ingress_counts_i.gated) : '0;
-      increment.out_of_window = ingress_here ? counter_t'(ingress_counts_i.out_of_window) : '0;
-      increment.missed = counter_t'(ingress_here && ingress_counts_i.missed_marker);
-      increment.dropped = counter_t'(hist_counts_i[b].dropped);
-      increment.saturation_lost = counter_t'(hist_counts_i[b].saturation_lost);
+      increment.fired = shot_count_t'(shot_here && shot_counts_q.fired);
+      increment.suppressed = shot_count_t'(shot_here && shot_counts_q.suppressed);
+      increment.accepted = ingress_here ? counter_t'(ingress_counts_q.accepted) : '0;
+      increment.gated = ingress_here ? counter_t'(ingress_counts_q.gated) : '0;
+      increment.out_of_window = ingress_here ? counter_t'(ingress_counts_q.out_of_window) : '0;
+      increment.missed = counter_t'(ingress_here && ingress_counts_q.missed_marker);
+      increment.dropped = counter_t'(hist_counts_q[b].dropped);
+      increment.saturation_lost = counter_t'(hist_counts_q[b].saturation_lost);
 
       sum.fired = add_saturating_shots(frame_q[b].fired, increment.fired[0]);
       sum.suppressed = add_saturating_shots(frame_q[b].suppressed, increment.suppressed[0]);
@@ -94,11 +122,11 @@ module lrp_regs_counters
       sum.saturation_lost = add_saturating(frame_q[b].saturation_lost, increment.saturation_lost);
       frame_d[b] = start ? increment : sum;
 
-      flags_d[b].dropped = (flags_q[b].dropped && !start) || hist_counts_i[b].dropped != '0;
+      flags_d[b].dropped = (flags_q[b].dropped && !start) || hist_counts_q[b].dropped != '0;
       flags_d[b].saturated = (flags_q[b].saturated && !start)
-          || hist_counts_i[b].saturation_lost != '0;
+          || hist_counts_q[b].saturation_lost != '0;
       flags_d[b].ingress_error = (flags_q[b].ingress_error && !start)
-          || (ingress_here && ingress_counts_i.missed_marker);
+          || (ingress_here && ingress_counts_q.missed_marker);
     end
   end
 

@@ -96,6 +96,12 @@ commit clears both counters and the phase.
 Counters
 --------
 
+The per-frame increments from the sequencer, the ingress and the histogram are registered on
+entry, together with the boundary and its buffer, so the long wires from those units end at a
+flop rather than in front of the adders. Every per-frame count therefore lands one cycle later
+than the event. A frame completes thousands of cycles after its last increment, so the latch is
+unaffected.
+
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
 to keep the boundary off the carry chains. At ``frame_done_i`` the registered counts of that
 buffer and the frame's ID, profile, dump flag and number from its snapshot are latched. A read
