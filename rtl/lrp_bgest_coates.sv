@@ -36,6 +36,8 @@ module lrp_bgest_coates
   localparam int unsigned LowHalf = 0;
   localparam int unsigned HighHalf = 1;
   localparam int unsigned LogHighWidth = LogWidth - HalfWidth;
+  localparam int unsigned ByteWidth = HalfWidth / 2;
+  localparam int unsigned ByteProductWidth = HalfWidth + ByteWidth;
   localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
   localparam int unsigned RoundShift = 12;  // 28 minus the 16 bits dropped below the sum
   localparam int unsigned RoundedWidth = HalfWidth + 1;
@@ -343,8 +345,10 @@ module lrp_bgest_coates
   end
 
   // STAGE 12: PARTIAL PRODUCTS
+  // The middle product is taken as two 16 x 8 products on the bytes of the log, and the cross
+  // sum joins them. A whole 16 x 16 product here left less slack than any other of the unit.
   logic [2*HalfWidth-1:0] product_low_12_q[BinsPerGroup];  // scale low x log low
-  logic [2*HalfWidth-1:0] product_mid_12_q[BinsPerGroup];  // scale high x log low
+  logic [ByteProductWidth-1:0] product_mid_12_q[BinsPerGroup][NumHalves];  // scale high x log low
   logic [HalfWidth+LogHighWidth-1:0] product_side_12_q[BinsPerGroup];  // scale low x log high
   logic [HalfWidth+LogHighWidth-1:0] product_high_12_q[BinsPerGroup];  // scale high x log high
   logic [BinsPerGroup-1:0] clamped_12_q;
@@ -355,8 +359,10 @@ module lrp_bgest_coates
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         product_low_12_q[lane] <= scale_11_q[lane][LowHalf][HalfWidth-1:0] *
             difference_11_q[lane][LowHalf][HalfWidth-1:0];
-        product_mid_12_q[lane] <= scale_11_q[lane][LowHalf][ScaleWidth-1:HalfWidth] *
-            difference_11_q[lane][HighHalf][HalfWidth-1:0];
+        product_mid_12_q[lane][LowHalf] <= scale_11_q[lane][LowHalf][ScaleWidth-1:HalfWidth] *
+            difference_11_q[lane][HighHalf][ByteWidth-1:0];
+        product_mid_12_q[lane][HighHalf] <= scale_11_q[lane][LowHalf][ScaleWidth-1:HalfWidth] *
+            difference_11_q[lane][HighHalf][HalfWidth-1:ByteWidth];
         product_side_12_q[lane] <= scale_11_q[lane][HighHalf][HalfWidth-1:0] *
             difference_11_q[lane][LowHalf][LogWidth-1:HalfWidth];
         product_high_12_q[lane] <= scale_11_q[lane][HighHalf][ScaleWidth-1:HalfWidth] *
@@ -377,7 +383,8 @@ module lrp_bgest_coates
     if (advance_i) begin
       clamped_13_q <= clamped_12_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        cross_13_q[lane] <= CrossWidth'(product_mid_12_q[lane]) +
+        cross_13_q[lane] <= CrossWidth'(product_mid_12_q[lane][LowHalf]) +
+            (CrossWidth'(product_mid_12_q[lane][HighHalf]) << ByteWidth) +
             CrossWidth'(product_side_12_q[lane]);
         rounded_13_q[lane] <= RoundedWidth'(product_low_12_q[lane][2*HalfWidth-1:HalfWidth]) +
             RoundedWidth'(RoundBit);
