@@ -37,6 +37,8 @@ module lrp_out_modseq
   // MODIFIER STATE
   logic [NumDmaMods-1:0][DmaCountWidth-1:0] applied_q;
   word_t [NumDmaMods-1:0] displacement_q;
+  word_t [NumDmaMods-1:0] increment_q;  // signed step of each displacement
+  logic restart_q;
   logic [NumDmaDims-1:0] step;
 
   // SUM PIPELINE
@@ -59,10 +61,26 @@ module lrp_out_modseq
   logic [NumDmaDims-1:0] head_unit;  // constant zero above dimension 0
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // SIGNED INCREMENTS
+  // The sign is applied a cycle ahead, so the running sums below are plain adds. The table
+  // changes only with a restart, and no modifier steps in the cycle after one, while the
+  // increments still hold the old table.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      increment_q <= '0;
+      restart_q   <= 1'b0;
+    end else begin
+      for (int m = 0; m < NumDmaMods; m++) begin
+        increment_q[m] <= mod_i[m].subtract ? -mod_i[m].displacement : mod_i[m].displacement;
+      end
+      restart_q <= restart_i;
+    end
+  end
+
   // STEP
   always_comb begin
     for (int d = 0; d < NumDmaDims; d++) begin
-      step[d] = !restart_i && ((32'(fifo_count[d]) + 32'(valid_a_q[d]) + 32'(valid_b_q[d]) +
+      step[d] = !restart_i && !restart_q && ((32'(fifo_count[d]) + 32'(valid_a_q[d]) + 32'(valid_b_q[d]) +
                                 32'(valid_c_q[d])) < FifoDepth);
     end
   end
@@ -84,11 +102,7 @@ module lrp_out_modseq
             displacement_q[m] <= '0;
           end else begin
             applied_q[m] <= applied_q[m] + 1'b1;
-            if (mod_i[m].subtract) begin
-              displacement_q[m] <= displacement_q[m] - mod_i[m].displacement;
-            end else begin
-              displacement_q[m] <= displacement_q[m] + mod_i[m].displacement;
-            end
+            displacement_q[m] <= displacement_q[m] + increment_q[m];
           end
         end
       end
