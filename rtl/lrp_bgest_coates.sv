@@ -36,8 +36,6 @@ module lrp_bgest_coates
   localparam int unsigned LowHalf = 0;
   localparam int unsigned HighHalf = 1;
   localparam int unsigned LogHighWidth = LogWidth - HalfWidth;
-  localparam int unsigned ByteWidth = HalfWidth / 2;
-  localparam int unsigned ByteProductWidth = HalfWidth + ByteWidth;
   localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
   localparam int unsigned RoundShift = 12;  // 28 minus the 16 bits dropped below the sum
   localparam int unsigned RoundedWidth = HalfWidth + 1;
@@ -347,6 +345,9 @@ module lrp_bgest_coates
   // STAGE 12: PARTIAL PRODUCTS
   // The middle product is taken as two 16 x 8 products on the bytes of the log, and the cross
   // sum joins them. A whole 16 x 16 product here left less slack than any other of the unit.
+  localparam int unsigned ByteWidth = HalfWidth / 2;
+  localparam int unsigned ByteProductWidth = HalfWidth + ByteWidth;
+
   logic [2*HalfWidth-1:0] product_low_12_q[BinsPerGroup];  // scale low x log low
   logic [ByteProductWidth-1:0] product_mid_12_q[BinsPerGroup][NumHalves];  // scale high x log low
   logic [HalfWidth+LogHighWidth-1:0] product_side_12_q[BinsPerGroup];  // scale low x log high
