@@ -69,9 +69,7 @@ module lrp_regs_counters
 
   // INCREMENT REGISTERS
   // The increments come from the far side of the block, so they are registered before the
-  // adders. The boundary is delayed with them, which keeps every increment in its frame. Frame
-  // completion comes thousands of cycles after the last increment of its frame, so the latch
-  // still sees every count.
+  // adders. The boundary is delayed with them, which keeps every increment in its frame.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boundary_q <= 1'b0;
@@ -122,16 +120,29 @@ module lrp_regs_counters
       sum.saturation_lost = add_saturating(frame_q[b].saturation_lost, increment.saturation_lost);
       frame_d[b] = start ? increment : sum;
 
-      flags_d[b].dropped = (flags_q[b].dropped && !start) || hist_counts_q[b].dropped != '0;
+    end
+  end
+
+  // FRAME FLAGS
+  // The flags take the increments as they arrive, because they are one gate deep.
+  always_comb begin
+    for (int b = 0; b < NumBuffers; b++) begin
+      logic start;
+      logic ingress_here;
+      start = boundary_i && boundary_buffer_i == buffer_t'(b);
+      ingress_here = ingress_counts_i.buffer == buffer_t'(b);
+
+      flags_d[b].dropped = (flags_q[b].dropped && !start) || hist_counts_i[b].dropped != '0;
       flags_d[b].saturated = (flags_q[b].saturated && !start)
-          || hist_counts_q[b].saturation_lost != '0;
+          || hist_counts_i[b].saturation_lost != '0;
       flags_d[b].ingress_error = (flags_q[b].ingress_error && !start)
-          || (ingress_here && ingress_counts_q.missed_marker);
+          || (ingress_here && ingress_counts_i.missed_marker);
     end
   end
 
   // LAST FRAME LATCH AND HOLD
-  // The latch takes the registered counts. Every increment of a frame lands before its
+  // The latch takes the counts as they stand after the registered increments, which are the
+  // counts of the increments before this cycle. Every increment of a frame lands before its
   // completion, and the next boundary on that buffer comes a cycle after it at the earliest.
   always_comb begin
     latched_d = latched_q;
@@ -142,7 +153,7 @@ module lrp_regs_counters
       latched_d.buffer = frame_done_i.buffer;
       latched_d.dump = snapshots_i[frame_done_i.buffer].dump;
       latched_d.point_count = frame_done_i.point_count;
-      latched_d.counters = frame_q[frame_done_i.buffer];
+      latched_d.counters = frame_d[frame_done_i.buffer];
     end
     hold_d = hold_load ? latched_q : hold_q;
   end
