@@ -231,8 +231,18 @@ module lrp_regs_bank
   end
 
   // NEXT SNAPSHOT
-  assign next_is_b = committed_q.mode == ModeInterleave && profile_b_next_q;
-  assign next_profile = next_is_b ? committed_q.profile_b : committed_q.profile_a;
+  // The profile select and the selected profile are registered from the next-state values.
+  // The select fans out to every profile bit, and in front of the snapshots and the sequencer's
+  // dither it left too little slack.
+  logic     next_is_b_d;
+  logic     next_is_b_q;
+  profile_t next_profile_d;
+  profile_t next_profile_q;
+
+  assign next_is_b_d = committed_d.mode == ModeInterleave && profile_b_next_d;
+  assign next_profile_d = next_is_b_d ? committed_d.profile_b : committed_d.profile_a;
+  assign next_is_b = next_is_b_q;
+  assign next_profile = next_profile_q;
 
   always_comb begin
     unique case (committed_q.mode)
@@ -273,6 +283,13 @@ module lrp_regs_bank
   assign first_gates_next_o = (gate_profile.spad_on_cyc == '0) ? gate_profile.channel_mask : '0;
 
   // BOUNDARY
+  // The next frame number is kept as its own net, so synthesis cannot fold the boundary into
+  // the incrementer as a carry in. The boundary has a wide fan-out and should only select.
+  (* keep *)
+  frame_number_t frame_number_next;
+
+  assign frame_number_next = frame_number_q + 1'b1;
+
   // An accepted commit restarts the alternation and the dump counts. It overrides the advance
   // of a boundary in the same cycle, whose frame still ran under the old bank.
   always_comb begin
@@ -284,7 +301,7 @@ module lrp_regs_bank
     if (boundary_i) begin
       snapshots_d[boundary_buffer_i] = next_snapshot;
       active_buffer_d = boundary_buffer_i;
-      frame_number_d = frame_number_q + 1'b1;
+      frame_number_d = frame_number_next;
       profile_b_next_d = committed_q.mode == ModeInterleave && !profile_b_next_q;
       if (next_profile.dump_interval == '0) begin
         dump_remaining_d[next_is_b] = '0;
@@ -318,6 +335,8 @@ module lrp_regs_bank
       snapshots_q <= '0;
       active_buffer_q <= '0;
       frame_number_q <= '0;
+      next_is_b_q <= 1'b0;
+      next_profile_q <= '0;
       profile_b_next_q <= 1'b0;
       dump_remaining_q <= '0;
     end else begin
@@ -334,6 +353,8 @@ module lrp_regs_bank
       snapshots_q <= snapshots_d;
       active_buffer_q <= active_buffer_d;
       frame_number_q <= frame_number_d;
+      next_is_b_q <= next_is_b_d;
+      next_profile_q <= next_profile_d;
       profile_b_next_q <= profile_b_next_d;
       dump_remaining_q <= dump_remaining_d;
     end
@@ -395,6 +416,12 @@ module lrp_regs_bank
               commit_accepted && snapshots_q[1].valid |-> new_id != snapshots_q[1].cfg_id, clk_i,
               rst_ni)
   `LRP_ASSERT(BoundaryNeedsConfig, boundary_i |-> cfg_valid_q, clk_i, rst_ni)
+  `LRP_ASSERT(NextProfileSelect,
+              next_is_b_q == (committed_q.mode == ModeInterleave && profile_b_next_q), clk_i,
+              rst_ni)
+  `LRP_ASSERT(NextProfileCopy,
+              next_profile_q == (next_is_b_q ? committed_q.profile_b : committed_q.profile_a),
+              clk_i, rst_ni)
   `LRP_ASSERT(ShadowStableInCommit, commit_i |-> $stable(shadow_q), clk_i, rst_ni)
   `LRP_ASSERT(CommittedModeRuns, cfg_valid_q |-> committed_q.mode != mode_e'(2'd3), clk_i, rst_ni)
   `LRP_ASSERT(SnapshotKeepsValid, boundary_i |=> snapshots_q[$past(boundary_buffer_i)].valid,

@@ -87,6 +87,11 @@ Snapshots
 ``next_snapshot_o`` is formed from registers and from ``auto_windows_i`` only. The profile
 select comes from the INTERLEAVE phase, and the kernel meta and taps are indexed by the selected
 profile's kernel. ``next_profile_o`` and ``next_binning_o`` do not depend on ``auto_windows_i``.
+The profile select and the selected profile are registers, loaded from the next committed bank
+and the next phase, so no select with a fan-out of hundreds sits in front of the snapshots or the
+sequencer's dither.
+The incremented frame number is kept as a net of its own, so the boundary only selects it and
+never enters the carry chain.
 
 At a boundary the snapshot of ``boundary_buffer_i`` is written, the frame number advances, the
 INTERLEAVE phase toggles and the selected profile's dump count advances. Each profile has a
@@ -98,9 +103,10 @@ Counters
 
 The per-frame increments from the sequencer, the ingress and the histogram are registered on
 entry, together with the boundary and its buffer, so the long wires from those units end at a
-flop rather than in front of the adders. Every per-frame count therefore lands one cycle later
-than the event. A frame completes thousands of cycles after its last increment, so the latch is
-unaffected.
+flop rather than in front of the adders. The counter registers therefore trail the events by one
+cycle. The latch takes the adders' outputs rather than the counter registers, so the latched set
+is the same as without the entry stage. The frame flags still take the increments as they
+arrive.
 
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
 to keep the boundary off the carry chains. At ``frame_done_i`` the registered counts of that
