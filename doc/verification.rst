@@ -378,7 +378,7 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
      - ``lrp_out_dma_formal`` around two ``lrp_out_burst`` and ``lrp_out_axi``
      - bursts of up to 4 beats, beat buffers of 8, burst queues of 2, 2 bursts outstanding,
        16-bit data
-     - bounded, depth 13 from reset; covers to depth 16
+     - bounded, depth 14 from reset; covers to depth 16
      - smtbmc with Bitwuzla
      - 30 s
      - pass
@@ -452,8 +452,8 @@ no beat for a buffer between its pass end and the clear. The properties are:
   beat buffer is read or skipped past the beats written into it,
 - at the clear, a pass without error has sent every beat it took.
 
-The run is bounded at 13 steps from reset. At 14 steps one step alone took more than four
-minutes. The covers reach a full burst, an error with two bursts unanswered, a clear of a pass
+The run is bounded at 14 steps from reset. At a depth of 15 the last step alone had not
+finished after four minutes. The covers reach a full burst, an error with two bursts unanswered, a clear of a pass
 with dropped beats after an error, and the first beat of the next pass on that buffer, by step
 12. A second complete pass after an error lies beyond the bound, and ``dma_formal_sim`` checks
 it (60,000 cycles with errors in 2% of the responses). The proof runs with two bursts
