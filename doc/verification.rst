@@ -358,21 +358,21 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
      - 2 channels, 8 bins, 4 banks, queues of 2, skid of 2, 16-bit counts
      - unbounded, k-induction at depth 1; covers to depth 32
      - smtbmc with Bitwuzla; covers with Yices
-     - 113 s
+     - 101 s
      - pass
    * - one configuration per frame
      - ``lrp_cfg_formal`` around ``lrp_regs``
      - full size (the unit has no size parameters)
      - unbounded, k-induction at depth 2; cover to depth 16
      - smtbmc with Bitwuzla; cover with Yices
-     - 114 s
+     - 97 s
      - pass
    * - eye safety
      - ``lrp_safety_formal`` around ``lrp_safety``
      - window of 6 cycles, ring of 4
      - unbounded; bounded at depth 48 for a window of 8
      - abc pdr; smtbmc with Yices
-     - 100 s
+     - 41 s
      - pass
    * - DMA bursts
      - ``lrp_out_dma_formal`` around two ``lrp_out_burst`` and ``lrp_out_axi``
@@ -380,11 +380,11 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
        16-bit data
      - bounded, depth 14 from reset; covers to depth 16
      - smtbmc with Bitwuzla
-     - 30 s
+     - 76 s
      - pass
 
 The times are wall-clock times of one ``make formal`` run on the shared machine with two solver
-processes, 356 s in all.
+processes, 315 s in all. An earlier run under more load took 356 s.
 
 Histogram conservation
 ~~~~~~~~~~~~~~~~~~~~~~
