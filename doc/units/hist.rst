@@ -161,8 +161,9 @@ Parameters
      - 4
      - readout beats in the skid buffer
 
-The formal harness builds the update path with 2 channels, 8 bins, 2 banks, queues of 2 entries
-and 4-bit counts, so that drops and saturation are reachable within a short trace.
+The formal harness builds the whole unit through these parameters at 2 channels, 8 bins, 4 banks
+and queues of 2 entries. Four banks is the smallest size, because the readout reads the four bins
+of a group from four banks in one cycle.
 
 Verification
 ------------
@@ -204,32 +205,5 @@ RAM sum tracked through the write ports.
 
 The first three print the measured drop count against the target of zero.
 
-The formal harness follows one word chosen freely by the solver, which covers every word. It
-balances the word's accepted events against the word, its saturation loss and its drops once the
-harness has been quiet for four cycles and every bank reports both buffers idle. Summed over the
-words this is the conservation of the totals. A separate check states that every lane the
-crossbar refuses is reported on ``dropped``. A stronger balance holds in every cycle, with each
-event still on its way counted where it sits (a lane, a queue entry, a bank stage, or a
-saturation report). Lemmas on the queues and bank stages go with it.
-
-.. list-table:: Proof tasks
-   :header-rows: 1
-
-   * - task
-     - checks
-     - depth
-   * - ``bmc``
-     - the quiet conservation and the drop report
-     - 12
-   * - ``balance``
-     - the per-cycle balance, the lemmas and the checks of ``bmc``
-     - 9
-   * - ``cover``
-     - quiet states with saturation loss, with drops, and with more than 12 events of the word
-     - 12
-
-The proofs are bounded. The covers are reached at steps 10 and 11, so the ``bmc`` depth takes in
-both drops and saturation. The induction (``prove`` mode) did not close in the time we gave it,
-so the proofs stay bounded. The simulation testbench of the harness drives 200,000 cycles of
-random traffic with resets and checks the quiet conservation and the per-cycle balance as
-concurrent assertions.
+The conservation proof and its simulation are described in the verification notes, section
+Proofs.

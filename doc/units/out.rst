@@ -275,30 +275,6 @@ branch of the ``lrp_out`` files apart from the three arms of ``lrp_out_agu`` and
 ``lrp_out_modseq`` that ``dv/coverage_exclusions.txt`` lists. ``slow_writes`` is the test that fills the packer's
 second register, and it checks by itself that this happened.
 
-``formal/dma`` checks the burst formers and the AXI master together in a small instance:
-bursts of up to four beats, an eight-beat buffer, two queued bursts per stream, two bursts
-outstanding and 16-bit data. Every response is OKAY, and input lines stay within eight lines
-either side of a 4 KB boundary. Each beat carries its stream and sequence number, and the
-harness asserts that write data leaves in sequence per stream, that each burst's beat count
-equals AWLEN + 1, that no burst is longer than four beats or crosses 4 KB, and that no stream
-sends more beats than it wrote.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - engine
-     - depth
-     - result
-   * - ``bmc``
-     - ``abc bmc3``
-     - 16 cycles from reset, bounded
-     - PASS in about 5 minutes
-   * - ``cover``
-     - ``smtbmc yices``
-     - 14
-     - every cover point reached by step 12
-
-An unbounded ``abc pdr`` run did not decide within 25 minutes, so the proof stays bounded.
-``tb_lrp_out_dma_formal.sv`` runs the same properties as concurrent assertions under random
-traffic for 40,000 cycles with a reset in the middle.
+``formal/dma`` checks the burst formers and the AXI master together in a small instance, with
+error responses and stalls on every channel. The proof and its simulation are described in the
+verification notes, section Proofs.
