@@ -109,7 +109,7 @@ is the same as without the entry stage. The frame flags still take the increment
 arrive.
 
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
-to keep the boundary off the carry chains. At ``frame_done_i`` the registered counts of that
+to keep the boundary off the carry chains. At ``frame_done_i`` the counts of that
 buffer and the frame's ID, profile, dump flag and number from its snapshot are latched. A read
 of LF_NUMBER copies the latched set into the hold set in its setup cycle, the same cycle whose
 latched number it returns.
