@@ -19,7 +19,7 @@ Structure
    * - ``lrp_regs_bank``
      - shadow and committed banks, calibration access, ID allocation, snapshots, next snapshot
    * - ``lrp_regs_validate``
-     - the commit checks of both profiles, four stages
+     - the commit checks of both profiles, five stages
    * - ``lrp_regs_counters``
      - per-buffer frame counters and flags, last-frame latch and hold set, global counters
    * - ``lrp_regs_dma``
@@ -63,15 +63,19 @@ commit restarts the INTERLEAVE alternation, so the first frame after it always r
 Commit
 ------
 
-``lrp_regs_validate`` runs freely on the shadow bank and has its result four cycles after the
-shadow last changed, well inside the wait. The stages are:
+``lrp_regs_validate`` runs freely on the shadow bank and has its result five cycles after the
+shadow last changed, well inside the eight wait states. The stages are:
 
 1. single compares per profile, the minimum period and the window limit
    ``range_end - (512 << zoom_shift)``;
-2. the 16 x 16 product ``shots * minimum period``, the slot check and 128 window compares per
-   profile;
-3. the failing-code vector per profile;
-4. the lowest code of profile A, else of profile B, registered.
+2. two 16 x 8 products of ``shots`` with the bytes of the minimum period, the slot check and
+   128 window compares per profile;
+3. the sum of the two products and the OR of the window compares;
+4. the failing-code vector per profile;
+5. the lowest code of profile A, else of profile B, registered.
+
+We split the product because a whole 16 x 16 product in one stage was the slowest path of the
+block in the unbuffered report of ``make synth``.
 
 The new ID is taken in the completion cycle from four candidates, ``last + 1`` to ``last + 4``.
 At most three IDs are excluded (the committed bank and two snapshots), so one of the four is
@@ -83,6 +87,11 @@ Snapshots
 ``next_snapshot_o`` is formed from registers and from ``auto_windows_i`` only. The profile
 select comes from the INTERLEAVE phase, and the kernel meta and taps are indexed by the selected
 profile's kernel. ``next_profile_o`` and ``next_binning_o`` do not depend on ``auto_windows_i``.
+The profile select and the selected profile are registers, loaded from the next committed bank
+and the next phase, so no select with a fan-out of hundreds sits in front of the snapshots or the
+sequencer's dither.
+The incremented frame number is kept as a net of its own, so the boundary only selects it and
+never enters the carry chain.
 
 At a boundary the snapshot of ``boundary_buffer_i`` is written, the frame number advances, the
 INTERLEAVE phase toggles and the selected profile's dump count advances. Each profile has a
@@ -92,8 +101,15 @@ commit clears both counters and the phase.
 Counters
 --------
 
+The per-frame increments from the sequencer, the ingress and the histogram are registered on
+entry, together with the boundary and its buffer, so the long wires from those units end at a
+flop rather than in front of the adders. The counter registers therefore trail the events by one
+cycle. The latch takes the adders' outputs rather than the counter registers, so the latched set
+is the same as without the entry stage. The frame flags still take the increments as they
+arrive.
+
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
-to keep the boundary off the carry chains. At ``frame_done_i`` the registered counts of that
+to keep the boundary off the carry chains. At ``frame_done_i`` the counts of that
 buffer and the frame's ID, profile, dump flag and number from its snapshot are latched. A read
 of LF_NUMBER copies the latched set into the hold set in its setup cycle, the same cycle whose
 latched number it returns.
