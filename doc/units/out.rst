@@ -101,7 +101,10 @@ line are compared in their low bits only.
 
 Modifiers are applied by ``lrp_out_modseq``. Per dimension it keeps a five-entry queue of
 the offset, stride and size that follow the next applications. Each entry comes from the
-modifiers' running displacements through a three-stage adder tree. A rollover takes the head
+modifiers' running displacements through a three-stage adder tree. Each modifier's signed
+increment is registered from the active table, so a running displacement is a plain add of two
+local registers. The increments take one cycle to follow a new table, so no modifier steps in
+the cycle after a table swap, and the first queue entry of such a pass comes one cycle later. A rollover takes the head
 of its dimension's queue in the same cycle, so back-to-back rollovers of one dimension run at
 one iteration per cycle. ``AGE_HIGHER`` counts cycles in which the loop had room but an
 empty queue held it. The tests read it back as zero, including a pattern whose two inner
@@ -275,30 +278,6 @@ branch of the ``lrp_out`` files apart from the three arms of ``lrp_out_agu`` and
 ``lrp_out_modseq`` that ``dv/coverage_exclusions.txt`` lists. ``slow_writes`` is the test that fills the packer's
 second register, and it checks by itself that this happened.
 
-``formal/dma`` checks the burst formers and the AXI master together in a small instance:
-bursts of up to four beats, an eight-beat buffer, two queued bursts per stream, two bursts
-outstanding and 16-bit data. Every response is OKAY, and input lines stay within eight lines
-either side of a 4 KB boundary. Each beat carries its stream and sequence number, and the
-harness asserts that write data leaves in sequence per stream, that each burst's beat count
-equals AWLEN + 1, that no burst is longer than four beats or crosses 4 KB, and that no stream
-sends more beats than it wrote.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - engine
-     - depth
-     - result
-   * - ``bmc``
-     - ``abc bmc3``
-     - 16 cycles from reset, bounded
-     - PASS in about 5 minutes
-   * - ``cover``
-     - ``smtbmc yices``
-     - 14
-     - every cover point reached by step 12
-
-An unbounded ``abc pdr`` run did not decide within 25 minutes, so the proof stays bounded.
-``tb_lrp_out_dma_formal.sv`` runs the same properties as concurrent assertions under random
-traffic for 40,000 cycles with a reset in the middle.
+``formal/dma`` checks the burst formers and the AXI master together in a small instance, with
+error responses and stalls on every channel. The proof and its simulation are described in the
+verification notes, section Proofs.
