@@ -183,8 +183,8 @@ an input.
        clock edge, so a glitch between edges is never seen.
    * - ``m_axis_tdata_o``, ``m_axis_tlast_o``, ``m_axi_wdata_o``, ``m_axi_wstrb_o``,
        ``m_axi_wlast_o``
-     - the read multiplexer of an output queue. The payload is sampled at the clock edge only
-       together with its valid.
+     - the read multiplexer of an output queue, and a gate that holds the payload at zero while
+       its valid is low. The payload is sampled at the clock edge only together with its valid.
    * - ``m_axi_awsize_o``, ``m_axi_awburst_o``
      - constants
 

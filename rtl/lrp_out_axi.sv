@@ -219,7 +219,8 @@ module lrp_out_axi
   );
 
   assign m_axi_wvalid_o = !data_empty;
-  assign {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o} = data_head;
+  // Idle write data reads zero, so the unreset FIFO storage never reaches the pins
+  assign {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o} = data_empty ? '0 : data_head;
 
   // RESPONSES
   lrp_out_fifo #(

@@ -58,6 +58,7 @@ module lrp_out_stream
 
   logic fifo_full;
   logic fifo_empty;
+  logic [StreamDataWidth-1:0] out_data;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(FifoDepth+1)-1:0] fifo_count;  // full and empty suffice here
   /* verilator lint_on UNUSEDSIGNAL */
@@ -179,9 +180,12 @@ module lrp_out_stream
       .count_o(fifo_count)
   );
 
-  assign {m_axis_tdata_o, out_last, out_buffer, out_count, out_dma_error} = fifo_out;
+  assign {out_data, out_last, out_buffer, out_count, out_dma_error} = fifo_out;
   assign m_axis_tvalid_o = !fifo_empty;
-  assign m_axis_tlast_o = out_last;
+
+  // Idle payload reads zero, so the unreset FIFO storage never reaches the pins
+  assign m_axis_tdata_o = fifo_empty ? '0 : out_data;
+  assign m_axis_tlast_o = !fifo_empty && out_last;
   assign pop = m_axis_tvalid_o && m_axis_tready_i;
 
   // COMPLETION

@@ -46,9 +46,7 @@ module tb_lrp_port_monitor
   else score::fail($sformatf("an output is active at %0d while the design is in reset", cycle_i));
 
   // KNOWN OUTPUTS
-  // Every output must be known from the end of reset. The payload of a valid/ready channel is
-  // checked only while its valid is high, because the stream and write data registers are not
-  // reset and the protocols leave idle payload free.
+  // Every output, idle payload included, must be known from the end of reset
   function automatic string unknown_outputs();
     string names;
     names = "";
@@ -58,14 +56,10 @@ module tb_lrp_port_monitor
     if ($isunknown(spad_gate_i)) names = {names, " spad_gate"};
     if ($isunknown({m_axis_tvalid_i, m_axi_awvalid_i, m_axi_wvalid_i, m_axi_bready_i}))
       names = {names, " valid/ready"};
-    if (m_axis_tvalid_i && $isunknown({m_axis_tdata_i, m_axis_tlast_i}))
-      names = {names, " tdata/tlast"};
-    if (m_axi_awvalid_i && $isunknown(
-            {m_axi_awaddr_i, m_axi_awlen_i, m_axi_awsize_i, m_axi_awburst_i}
-        ))
+    if ($isunknown({m_axis_tdata_i, m_axis_tlast_i})) names = {names, " tdata/tlast"};
+    if ($isunknown({m_axi_awaddr_i, m_axi_awlen_i, m_axi_awsize_i, m_axi_awburst_i}))
       names = {names, " aw payload"};
-    if (m_axi_wvalid_i && $isunknown({m_axi_wdata_i, m_axi_wstrb_i, m_axi_wlast_i}))
-      names = {names, " w payload"};
+    if ($isunknown({m_axi_wdata_i, m_axi_wstrb_i, m_axi_wlast_i})) names = {names, " w payload"};
     return names;
   endfunction
 
