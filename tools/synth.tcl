@@ -5,6 +5,11 @@ set defines [lrange $argv 4 end]
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform_dir/lib/NLDM
 set macros {fakeregfile_128x64}
+set units {lrp_regs lrp_shot lrp_ingress lrp_hist lrp_bgest lrp_mf lrp_peak lrp_range lrp_zoom lrp_out}
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMETERS)]} {
+  set parameters $::env(SYNTH_PARAMETERS)
+}
 file mkdir $out_dir
 
 if {[info exists ::env(SYNTH_THREADS)]} {
@@ -70,23 +75,35 @@ foreach folder $includes {
 foreach define $defines {
   lappend rtl_args -define $define
 }
+foreach parameter $parameters {
+  lappend rtl_args -parameter $parameter
+}
 set_design_rules -same_polarity
+
+# Units stay as modules of the netlist, built in place with the times of the whole block, so that
+# each can be laid out and proved by itself.
+set kept [lsearch -all -inline -not -exact $units $top]
+if {$top eq "lrp_top"} {
+  set_keep_hierarchy -in_place $kept
+}
 read_rtl -top $top {*}$rtl_args $sources
 link_design $top
 read_sdc $sdc
 
 # The goal stays balanced: the speed goal frees the period, and the build then aims past the clock.
-synthesize -effort medium -removed $out_dir/$top.removed.tsv
+file delete -force $out_dir/$top.stages
+synthesize -effort medium -removed $out_dir/$top.removed.tsv -stages $out_dir/$top.stages
 
 # REPORTS
 report_results > $out_dir/$top.results.rpt
 report_worst_slack -as_given > $out_dir/$top.wns.rpt
 report_tns -as_given > $out_dir/$top.tns.rpt
 report_checks -path_count 20 -format full -as_given > $out_dir/$top.timing.rpt
-report_checks -path_count 1000000 -slack_max 0 -format end -as_given > $out_dir/$top.endpoints.rpt
+report_checks -path_count 1000000 -format end -as_given > $out_dir/$top.endpoints.rpt
 report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
 report_design_area > $out_dir/$top.area.rpt
-report_cell_usage -flat > $out_dir/$top.cells.rpt
+report_cell_usage > $out_dir/$top.cells.rpt
 report_memories > $out_dir/$top.memories.rpt
 report_check_types > $out_dir/$top.drv.rpt
+write_register_record -declared $out_dir/$top.registers.tsv
 write_netlist $out_dir/$top.v

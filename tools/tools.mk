@@ -13,6 +13,7 @@ export SYNTH_THREADS
 
 PNR_EXE ?= /usr/local/bin/laypnr
 EQUIV ?= eqcheck
+EQUIV_SCRIPT = tools/equiv.sh
 
 export SIM
 
