@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top elab formal mutants mutants-equiv \
-	coverage synth pnr clean
+	coverage synth pnr equiv gls clean
 
 all: lint elab test
 
@@ -45,6 +45,52 @@ SYNTH_LISTS := $(RTL_LIST) rtl/asap7/asap7.f
 synth:
 	$(SYNTH) $(SYNTH_SCRIPT) $(SYNTH_TOP) "$(SYNTH_LISTS)" syn/lrp_top.sdc $(BUILD)/synth \
 		LRP_ASAP7_MACROS
+	$(PYTHON) syn/read_reports.py synth $(BUILD)/synth $(SYNTH_TOP)
+
+# LAYOUT
+# PNR_TOP is the block or one unit of the synthesized netlist PNR_NETLIST.
+PNR_TOP ?= $(SYNTH_TOP)
+PNR_NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
+PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+PNR_CORES ?= 3
+
+pnr:
+	mkdir -p $(PNR_DIR)
+	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+		PNR_SYN_DIR=$(abspath syn) PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(abspath $(PNR_NETLIST)) \
+		WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+	$(PYTHON) syn/read_reports.py pnr $(PNR_DIR) $(PNR_TOP)
+
+# EQUIVALENCE
+# EQUIV_TOPS lists the block or the units of EQUIV_NETLIST, each proved against its own RTL.
+EQUIV_TOPS ?= $(SYNTH_TOP)
+EQUIV_NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
+EQUIV_STAGES ?= $(BUILD)/synth/$(SYNTH_TOP).stages
+
+equiv:
+	status=0; for top in $(EQUIV_TOPS); do \
+		$(EQUIV_SCRIPT) $$top $(EQUIV_NETLIST) $(EQUIV_STAGES) $(BUILD)/equiv/$$top $(SYNTH_LISTS) \
+			|| status=1; \
+	done; exit $$status
+
+# GATE-LEVEL SIMULATION
+# Top-level cases on the synthesized netlist with the platform's cell models, from unknown state.
+GLS_NETLIST ?= $(BUILD)/synth/lrp_top.v
+GLS_CASES ?= coarse_basic dma_slverr
+GLS_DIR = $(abspath $(BUILD)/gls)
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gls:
+	mkdir -p $(GLS_DIR)
+	{ printf '%s\n' $(abspath rtl/lrp_pkg.sv rtl/lrp_regs_pkg.sv $(GLS_NETLIST)) \
+		$(abspath syn/models/fakeregfile_128x64.sv syn/outputs_known.sv) $(GLS_CELLS); \
+		grep -v '^-F' dv/top/files.f | sed 's|^|$(abspath dv/top)/|'; } > $(GLS_DIR)/files.f
+	status=0; for case in $(GLS_CASES); do \
+		PYTHONPATH=dv/model $(PYTHON) -m lrp_model.gen $$case $(GLS_DIR)/$$case || exit 1; \
+		SIM_CMD="$(SIM) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
+			$(SIM_NETLIST_OPTS) --seed {seed}" bash dv/top/run_case.sh $(GLS_DIR)/$$case 1 || status=1; \
+	done; exit $$status
 
 # FORMAL
 formal:

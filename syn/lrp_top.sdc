@@ -6,13 +6,20 @@ set output_max 900
 set output_min 100
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 100 [get_clocks clk]
+# Setup keeps 100 ps for jitter and the tree before it is built. Hold compares one edge with
+# itself, so it keeps only a small margin over the skew that the built tree reports.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# The reset is synchronized inside, so its input is a false path to the synchronizer.
-set_false_path -from [get_ports rst_ni]
+# The block's reset is synchronized inside, so its input is a false path to the synchronizer. A unit
+# laid out by itself takes its reset from that synchronizer, and the reset is timed there.
+set design [current_design]
+catch {set design [get_name $design]}
+if {$design eq "lrp_top"} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 set data_inputs [lsearch -all -inline -not -exact [all_inputs] [get_ports clk_i]]
-set data_inputs [lsearch -all -inline -not -exact $data_inputs [get_ports rst_ni]]
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]

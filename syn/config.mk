@@ -1,0 +1,50 @@
+# Layout of the block or of one unit on ASAP7. PNR_TOP names the module and PNR_NETLIST the
+# synthesized netlist that holds it.
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SYN_DIR)/lrp_top.sdc
+
+# MACROS
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# The units carry the configuration snapshot on wide ports, so their die is sized by the pins that
+# its edge must hold rather than by cell area.
+UTILIZATION_lrp_bgest = 50
+UTILIZATION_lrp_hist = 40
+UTILIZATION_lrp_ingress = 30
+UTILIZATION_lrp_mf = 45
+UTILIZATION_lrp_out = 50
+UTILIZATION_lrp_peak = 18
+UTILIZATION_lrp_range = 16
+UTILIZATION_lrp_regs = 28
+UTILIZATION_lrp_shot = 45
+UTILIZATION_lrp_zoom = 25
+export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_TOP)),45)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Resets reach every register through one net that is buffered only at placement, so recovery
+# and removal checks are left out until then and only data pins are timed.
+export PRE_FLOORPLAN_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
+export PRE_IO_PLACEMENT_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
+export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
+
+export HOLD_SLACK_MARGIN ?= 20
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/corner_report.tcl

@@ -1,0 +1,230 @@
+"""Summarize the synthesis reports per unit, or the layout reports after route.
+
+A missing report, a missing section or a line that does not parse ends the run with an error.
+"""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+UNITS = ["lrp_regs", "lrp_shot", "lrp_ingress", "lrp_hist", "lrp_bgest", "lrp_mf", "lrp_peak",
+         "lrp_range", "lrp_zoom", "lrp_out"]
+MACRO_PREFIX = "fakeregfile"
+REGISTER_CELL = re.compile(r"^(DFF|SDF|DHL|DLL)")
+SLACK_TARGET = 150.0
+MEMORY_LIMIT = 4096
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def unit_of(name):
+    head = re.split(r"[./]", name, maxsplit=1)[0]
+    return "lrp_" + head[2:] if head.startswith("u_") else "lrp_top"
+
+
+# SYNTHESIS
+def parse_cells(text):
+    modules = {}
+    module = None
+    for line in text.splitlines():
+        line = line.strip()
+        if not line or line.startswith("Chip area") or line.startswith("of which"):
+            continue
+        header = re.fullmatch(r"=== (.+) ===", line)
+        if header:
+            module = header.group(1)
+            modules[module] = {"cells": None, "area": None, "registers": 0, "macros": 0}
+            continue
+        if module is None:
+            raise ReportError(f"cell report line outside a module: {line}")
+        entry = modules[module]
+        fields = line.split()
+        if re.fullmatch(r"\d+ +- +(ports|port bits|submodules)", line):
+            continue
+        if len(fields) == 3 and fields[1] == "-":
+            continue
+        if len(fields) != 3 or not fields[0].isdigit():
+            raise ReportError(f"cell report line not understood: {line}")
+        count, area, name = int(fields[0]), float(fields[1]), fields[2]
+        if name == "cells":
+            entry["cells"], entry["area"] = count, area
+        elif name.startswith(MACRO_PREFIX):
+            entry["macros"] += count
+        elif REGISTER_CELL.match(name):
+            entry["registers"] += count
+    for name, entry in modules.items():
+        if entry["cells"] is None:
+            raise ReportError(f"no cell total for module {name}")
+    return modules
+
+
+def parse_endpoints(text):
+    worst = {}
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"Endpoint (\S+), slack (\S+), from (\S+)", line.strip())
+        if not match:
+            raise ReportError(f"endpoint line not understood: {line}")
+        end, slack, start = match.group(1), float(match.group(2)), match.group(3)
+        unit = unit_of(end)
+        record = worst.setdefault(unit, {"slack": slack, "end": end, "start": start, "under": 0})
+        if slack < record["slack"]:
+            record.update(slack=slack, end=end, start=start)
+        if slack < SLACK_TARGET:
+            record["under"] += 1
+    if not worst:
+        raise ReportError("the endpoint report lists no endpoint")
+    return worst
+
+
+def parse_estimate(text):
+    slacks = [float(value) for value in re.findall(r"^Path from .*, slack (-?[\d.]+)$", text, re.M)]
+    if not slacks:
+        raise ReportError("the estimate lists no path")
+    return min(slacks)
+
+
+def parse_arrays(text):
+    bits = {}
+    for line in text.splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if len(fields) != 6:
+            raise ReportError(f"register record line not understood: {line}")
+        if fields[1] not in ("kept", "copied", "merged"):
+            continue
+        variable = re.sub(r"(\[[^\]]*\])+$", "", fields[0])
+        bits[variable] = bits.get(variable, 0) + 1
+    return {name: count for name, count in bits.items() if count > MEMORY_LIMIT}
+
+
+def synth(folder, top):
+    modules = parse_cells(read(folder / f"{top}.cells.rpt"))
+    worst = parse_endpoints(read(folder / f"{top}.endpoints.rpt"))
+    estimate = parse_estimate(read(folder / f"{top}.estimate.rpt"))
+    arrays = parse_arrays(read(folder / f"{top}.registers.tsv"))
+    if "design hierarchy" in modules:
+        total = modules["design hierarchy"]
+        total["registers"] = sum(m["registers"] for n, m in modules.items() if n != "design hierarchy")
+        total["macros"] = sum(m["macros"] for n, m in modules.items() if n != "design hierarchy")
+    else:
+        total = modules[top]
+    rows = [unit for unit in UNITS if unit in modules and unit != top] or [top]
+
+    print("| unit | cells | area (um2) | registers | macros | worst slack (ps) | ends under 150 ps |")
+    print("|---|---|---|---|---|---|---|")
+    for unit in rows:
+        entry = modules[unit]
+        record = worst.get(unit)
+        slack = f"{record['slack']:.0f}" if record else "no timed end"
+        under = record["under"] if record else 0
+        print(f"| {unit} | {entry['cells']:,} | {entry['area']:,.0f} | {entry['registers']:,} | "
+              f"{entry['macros']} | {slack} | {under} |")
+    all_under = sum(record["under"] for record in worst.values())
+    block_worst = min(record["slack"] for record in worst.values())
+    print(f"| {top} (whole) | {total['cells']:,} | {total['area']:,.0f} | {total['registers']:,} | "
+          f"{total['macros']} | {block_worst:.0f} | {all_under} |")
+    print()
+    print(f"worst slack by the layout estimate: {estimate:.0f} ps")
+    print(f"worst slack by ideal clocks and fan-out wires: {block_worst:.0f} ps")
+    print()
+    print("worst path per unit (ideal clocks):")
+    for unit in sorted(worst, key=lambda name: worst[name]["slack"]):
+        record = worst[unit]
+        print(f"  {unit}: {record['slack']:.0f} ps from {record['start']} to {record['end']}")
+    print()
+    if arrays:
+        print(f"register arrays over {MEMORY_LIMIT} bits outside the RAM wrapper:")
+        for name, count in sorted(arrays.items()):
+            print(f"  {name}: {count} bits")
+    else:
+        print(f"no register array over {MEMORY_LIMIT} bits outside the RAM wrapper")
+
+
+# LAYOUT
+def metric(metrics, key):
+    if key not in metrics:
+        raise ReportError(f"missing metric {key}")
+    value = metrics[key]
+    if not isinstance(value, (int, float)):
+        raise ReportError(f"metric {key} is not a number: {value}")
+    return value
+
+
+def parse_corners(text):
+    figures = {}
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(setup|hold) (worst slack|total negative slack) (WC|BC) (-?[\d.e+-]+)",
+                             line.strip())
+        if not match:
+            raise ReportError(f"corner report line not understood: {line}")
+        figures[match.group(1, 2, 3)] = float(match.group(4))
+    return figures
+
+
+def corner_figure(figures, check, kind, corner):
+    key = (check, kind, corner)
+    if key not in figures:
+        raise ReportError(f"the corner report lacks {check} {kind} at {corner}")
+    return figures[key]
+
+
+def pnr(folder, top):
+    logs = folder / "logs" / "asap7" / top / "base"
+    reports = folder / "reports" / "asap7" / top / "base"
+    try:
+        final = json.loads(read(logs / "6_report.json"))
+        route = json.loads(read(logs / "5_2_route.json"))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"a metrics file does not parse: {error}")
+    corners = parse_corners(read(reports / "6_corners.rpt"))
+    drc_text = read(reports / "5_route_drc.rpt")
+    drc_count = len(re.findall(r"^\s*violation type:", drc_text, re.M))
+
+    figures = [
+        ("setup WNS at WC (ps)", corner_figure(corners, "setup", "worst slack", "WC")),
+        ("setup TNS at WC (ps)", corner_figure(corners, "setup", "total negative slack", "WC")),
+        ("hold WNS at BC (ps)", corner_figure(corners, "hold", "worst slack", "BC")),
+        ("hold WNS at WC (ps)", corner_figure(corners, "hold", "worst slack", "WC")),
+        ("core area (um2)", metric(final, "finish__design__core__area")),
+        ("utilization", metric(final, "finish__design__instance__utilization")),
+        ("cells", metric(final, "finish__design__instance__count__stdcell")),
+        ("macros", metric(final, "finish__design__instance__count__macros")),
+        ("clock skew, setup (ps)", metric(final, "finish__clock__skew__setup")),
+        ("DRC after route", metric(route, "detailedroute__route__drc_errors")),
+    ]
+    if drc_count != figures[-1][1]:
+        raise ReportError(f"the DRC report lists {drc_count} faults, the metrics "
+                          f"{figures[-1][1]}")
+    print(f"| {top} | value |")
+    print("|---|---|")
+    for name, value in figures:
+        text = f"{value:,.3f}" if isinstance(value, float) else f"{value:,}"
+        print(f"| {name} | {text} |")
+
+
+def main():
+    if len(sys.argv) != 4 or sys.argv[1] not in ("synth", "pnr"):
+        sys.exit("usage: read_reports.py synth|pnr FOLDER TOP")
+    kind, folder, top = sys.argv[1], Path(sys.argv[2]), sys.argv[3]
+    try:
+        (synth if kind == "synth" else pnr)(folder, top)
+    except ReportError as error:
+        sys.exit(f"read_reports.py: {error}")
+
+
+if __name__ == "__main__":
+    main()
