@@ -100,6 +100,7 @@ report_worst_slack -as_given > $out_dir/$top.wns.rpt
 report_tns -as_given > $out_dir/$top.tns.rpt
 report_checks -path_count 20 -format full -as_given > $out_dir/$top.timing.rpt
 report_checks -path_count 1000000 -format end -as_given > $out_dir/$top.endpoints.rpt
+report_checks -to [all_outputs] -path_count 100000 -format full -as_given > $out_dir/$top.outputs.rpt
 report_estimate -path_count 4 > $out_dir/$top.estimate.rpt
 report_design_area > $out_dir/$top.area.rpt
 report_cell_usage > $out_dir/$top.cells.rpt
