@@ -74,7 +74,9 @@ equiv:
 	done; exit $$status
 
 # GATE-LEVEL SIMULATION
-# Top-level cases on the synthesized netlist with the platform's cell models, from unknown state.
+# Top-level cases on the synthesized netlist with the platform's cell models. Every register
+# starts unknown (x) and the reset is held from the first cycle. A case's random start is dropped,
+# because the testbench expects known outputs before the first reset in that mode.
 GLS_NETLIST ?= $(BUILD)/synth/lrp_top.v
 GLS_CASES ?= coarse_basic dma_slverr
 GLS_DIR = $(abspath $(BUILD)/gls)
@@ -88,8 +90,11 @@ gls:
 		grep -v '^-F' dv/top/files.f | sed 's|^|$(abspath dv/top)/|'; } > $(GLS_DIR)/files.f
 	status=0; for case in $(GLS_CASES); do \
 		PYTHONPATH=dv/model $(PYTHON) -m lrp_model.gen $$case $(GLS_DIR)/$$case || exit 1; \
+		sed -i '/^+x_init=1$$/d' $(GLS_DIR)/$$case/plusargs.txt; \
 		SIM_CMD="$(SIM) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
 			$(SIM_NETLIST_OPTS) --seed {seed}" bash dv/top/run_case.sh $(GLS_DIR)/$$case 1 || status=1; \
+		grep -a 'outputs_known: ' $(GLS_DIR)/$$case/obs/sim.log; \
+		grep -aq '^outputs_known: 0 cycles' $(GLS_DIR)/$$case/obs/sim.log || status=1; \
 	done; exit $$status
 
 # FORMAL

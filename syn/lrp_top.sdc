@@ -11,10 +11,14 @@ create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
+# Synthesis answers current_design with an object and the router with the name.
+set design [current_design]
+if {![regexp {^\w+$} $design]} {
+  set design [get_name $design]
+}
+
 # The block's reset is synchronized inside, so its input is a false path to the synchronizer. A unit
 # laid out by itself takes its reset from that synchronizer, and the reset is timed there.
-set design [current_design]
-catch {set design [get_name $design]}
 if {$design eq "lrp_top"} {
   set_false_path -from [get_ports rst_ni]
 }

@@ -58,6 +58,8 @@ module outputs_known
     unknown_cycles = 0;
   end
 
+  // Findings are printed rather than raised as errors, so that the testbench and the checker still
+  // judge the run. The gate-level target reads the count printed at the end.
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (rst_ni !== 1'b1) begin
@@ -69,7 +71,7 @@ module outputs_known
       for (int index = 0; index < NumOutputs; index++) begin
         if (unknown[NumOutputs-1-index] && !reported_q[index]) begin
           reported_q[index] <= 1'b1;
-          $error("outputs_known: %s is unknown at cycle %0d after the reset", names[index], cycle);
+          $display("outputs_known: %s is unknown at cycle %0d after the reset", names[index], cycle);
         end
       end
     end

@@ -67,7 +67,7 @@ def parse_cells(text):
     return modules
 
 
-def parse_endpoints(text):
+def parse_endpoints(text, top):
     worst = {}
     for line in text.splitlines():
         if not line.strip():
@@ -76,7 +76,7 @@ def parse_endpoints(text):
         if not match:
             raise ReportError(f"endpoint line not understood: {line}")
         end, slack, start = match.group(1), float(match.group(2)), match.group(3)
-        unit = unit_of(end)
+        unit = unit_of(end) if top == "lrp_top" else top
         record = worst.setdefault(unit, {"slack": slack, "end": end, "start": start, "under": 0})
         if slack < record["slack"]:
             record.update(slack=slack, end=end, start=start)
@@ -109,9 +109,70 @@ def parse_arrays(text):
     return {name: count for name, count in bits.items() if count > MEMORY_LIMIT}
 
 
+def parse_output_ports(netlist, top):
+    ports = []
+    inside = False
+    for line in netlist.splitlines():
+        if line.startswith(f"module {top}("):
+            inside = True
+        elif inside and line.startswith("endmodule"):
+            break
+        elif inside:
+            match = re.fullmatch(r"\s*output (?:\[(\d+):(\d+)\] )?(\w+);", line)
+            if match and match.group(1):
+                high, low = int(match.group(1)), int(match.group(2))
+                ports += [f"{match.group(3)}[{bit}]" for bit in range(low, high + 1)]
+            elif match:
+                ports.append(match.group(3))
+    if not ports:
+        raise ReportError(f"no output port of {top} found in the netlist")
+    return ports
+
+
+def parse_output_paths(text):
+    paths = {}
+    for block in re.split(r"\n(?=Endpoint )", text.strip()):
+        if not block.strip():
+            continue
+        lines = block.splitlines()
+        head = re.fullmatch(r"Endpoint (\S+), slack (\S+)", lines[0].strip())
+        start = re.fullmatch(r"Startpoint (\S+), .*", lines[1].strip()) if len(lines) > 1 else None
+        if not head or not start:
+            raise ReportError(f"output path not understood: {lines[0]}")
+        cells = re.findall(r"-> \S+ \((\S+)\)", block)
+        from_port = bool(re.search(r"\(port\)", lines[4] if len(lines) > 4 else ""))
+        paths[head.group(1)] = {"slack": float(head.group(2)), "start": start.group(1),
+                                "cells": cells, "from_port": from_port}
+    return paths
+
+
+def summarize_outputs(ports, paths):
+    plain, inverters, exceptions = 0, 0, []
+    for port in ports:
+        path = paths.get(port)
+        if path is None:
+            exceptions.append(f"{port}: no timed path (driven by a constant)")
+            continue
+        cells = path["cells"]
+        starts_at_register = bool(cells) and REGISTER_CELL.match(cells[0]) and not path["from_port"]
+        between = cells[1:] if starts_at_register else cells
+        others = [cell for cell in between if not re.match(r"^(BUF|INV)", cell)]
+        if starts_at_register and not others:
+            plain += 1
+            inverters += any(cell.startswith("INV") for cell in between)
+        else:
+            exceptions.append(f"{port}: from {path['start']} through {' '.join(between) or 'nothing'}")
+    worst = min(path["slack"] for path in paths.values())
+    print(f"output bits: {len(ports)}, from a register through buffers and inverters only: {plain} "
+          f"({inverters} with an inverter behind the inverted register output), worst slack "
+          f"{worst:.0f} ps")
+    for line in exceptions:
+        print(f"  exception {line}")
+
+
 def synth(folder, top):
     modules = parse_cells(read(folder / f"{top}.cells.rpt"))
-    worst = parse_endpoints(read(folder / f"{top}.endpoints.rpt"))
+    worst = parse_endpoints(read(folder / f"{top}.endpoints.rpt"), top)
     estimate = parse_estimate(read(folder / f"{top}.estimate.rpt"))
     arrays = parse_arrays(read(folder / f"{top}.registers.tsv"))
     if "design hierarchy" in modules:
@@ -133,8 +194,9 @@ def synth(folder, top):
               f"{entry['macros']} | {slack} | {under} |")
     all_under = sum(record["under"] for record in worst.values())
     block_worst = min(record["slack"] for record in worst.values())
-    print(f"| {top} (whole) | {total['cells']:,} | {total['area']:,.0f} | {total['registers']:,} | "
-          f"{total['macros']} | {block_worst:.0f} | {all_under} |")
+    if rows != [top]:
+        print(f"| {top} (whole) | {total['cells']:,} | {total['area']:,.0f} | "
+              f"{total['registers']:,} | {total['macros']} | {block_worst:.0f} | {all_under} |")
     print()
     print(f"worst slack by the layout estimate: {estimate:.0f} ps")
     print(f"worst slack by ideal clocks and fan-out wires: {block_worst:.0f} ps")
@@ -143,6 +205,9 @@ def synth(folder, top):
     for unit in sorted(worst, key=lambda name: worst[name]["slack"]):
         record = worst[unit]
         print(f"  {unit}: {record['slack']:.0f} ps from {record['start']} to {record['end']}")
+    print()
+    ports = parse_output_ports(read(folder / f"{top}.v"), top)
+    summarize_outputs(ports, parse_output_paths(read(folder / f"{top}.outputs.rpt")))
     print()
     if arrays:
         print(f"register arrays over {MEMORY_LIMIT} bits outside the RAM wrapper:")
