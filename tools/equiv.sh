@@ -11,11 +11,7 @@ netlist=$(realpath "$2")
 stages=$3
 work=$4
 shift 4
-lists=()
-for list in "$@"; do
-  lists+=(-F "$(realpath "$list")")
-done
-# The macro is a box of the reference, so its own Liberty is left out of the job.
+lists=("$@")
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro=fakeregfile_128x64
 threads=${EQUIV_THREADS:-2}
@@ -38,10 +34,26 @@ for group in AO INVBUF OA SIMPLE SEQ; do
     libs+=("$lib")
   done
 done
+libs+=("$lib_dir/$macro.lib")
 lib_list=$(printf "'%s', " "${libs[@]}")
 
+# SOURCES
+# The macro's simulation model is left out, so that its Liberty cell stands for it in the
+# reference, as in synthesis and in the stages.
+: > "$work/sources.f"
+for list in "${lists[@]}"; do
+  list_dir=$(dirname "$(realpath "$list")")
+  grep -v '^\s*\(//\|#\|$\)' "$list" | while read -r line; do
+    case $line in
+      +incdir+*) echo "+incdir+$list_dir/${line#+incdir+}" ;;
+      */$macro.*|$macro.*) ;;
+      *) echo "$list_dir/$line" ;;
+    esac
+  done >> "$work/sources.f"
+done
+
 # REFERENCE
-gatesyn ref --top "$top" -D LRP_ASAP7_MACROS --blackbox "$macro" "${lists[@]}" \
+gatesyn ref --top "$top" -D LRP_ASAP7_MACROS --lib "$lib_dir/$macro.lib" -f "$work/sources.f" \
   -o "$work/in/ref.v" --findings "$work/in/ref.findings" > "$work/ref.log" 2>&1
 
 # JOB
@@ -52,8 +64,8 @@ if grep -q '^x' "$work/in/ref.findings"; then
 fi
 cat > "$work/job.yaml" <<EOF
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - ['in/ref.v']
+  - ['in/net.v']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${lib_list%, }]
