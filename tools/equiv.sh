@@ -73,6 +73,8 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 4
 $hints
 budget_wall_s: $budget
 threads: $threads
