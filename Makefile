@@ -93,7 +93,7 @@ gls:
 		sed -i '/^+x_init=1$$/d' $(GLS_DIR)/$$case/plusargs.txt; \
 		SIM_CMD="$(SIM) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
 			$(SIM_NETLIST_OPTS) --seed {seed}" bash dv/top/run_case.sh $(GLS_DIR)/$$case 1 || status=1; \
-		grep -a 'outputs_known: ' $(GLS_DIR)/$$case/obs/sim.log; \
+		grep -a 'outputs_known: .*unknown' $(GLS_DIR)/$$case/obs/sim.log; \
 		grep -aq '^outputs_known: 0 cycles' $(GLS_DIR)/$$case/obs/sim.log || status=1; \
 	done; exit $$status
 

@@ -46,5 +46,9 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 
 export HOLD_SLACK_MARGIN ?= 20
 
+# The router stops after 20 passes. Units without macros end clean within ten, and the spacing
+# faults at the register-file pins do not clear with more.
+export DETAILED_ROUTE_END_ITERATION = 20
+
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/corner_report.tcl

@@ -28,6 +28,7 @@ module outputs_known
   // The synchronizer holds the reset two cycles longer inside.
   localparam int unsigned SettleCycles = 4;
   localparam int unsigned NumOutputs = 20;
+  localparam int unsigned ProgressCycles = 1000;
 
   logic [NumOutputs-1:0] unknown;
   logic [NumOutputs-1:0] reported_q;
@@ -62,6 +63,9 @@ module outputs_known
   // judge the run. The gate-level target reads the count printed at the end.
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
+    if (cycle % ProgressCycles == 0) begin
+      $display("outputs_known: cycle %0d", cycle);
+    end
     if (rst_ni !== 1'b1) begin
       released_cycles <= 0;
     end else if (released_cycles < SettleCycles) begin
