@@ -8,8 +8,8 @@ TOP := lrp_top
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top elab formal mutants mutants-equiv \
-	coverage synth pnr equiv gls clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal mutants \
+	mutants-equiv coverage synth pnr equiv gls clean
 
 all: lint elab test
 
@@ -32,6 +32,14 @@ test:
 test-unit:
 	$(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/tests \
 		--only $(TESTS)
+
+# FOUR-STATE TOP LEVEL
+# Every top-level case again, started unreset from the unknown state
+TOP_TESTS = $(shell awk '/^top_/ {print $$1}' dv/tests.txt)
+
+test-four-state:
+	TOP_FOUR_STATE=1 $(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) \
+		--build $(BUILD)/four-state --only $(TOP_TESTS)
 
 # ELABORATION CHECK
 elab:
@@ -74,9 +82,9 @@ equiv:
 	done; exit $$status
 
 # GATE-LEVEL SIMULATION
-# Top-level cases on the synthesized netlist with the platform's cell models. Every register
-# starts unknown (x) and the reset is held from the first cycle. A case's random start is dropped,
-# because the testbench expects known outputs before the first reset in that mode.
+# Top-level cases on the synthesized netlist with the platform's cell models, started from the
+# unknown state with the first reset late, as in the four-state top-level run. Every output must
+# be known once the reset is released, idle payload included.
 GLS_NETLIST ?= $(BUILD)/synth/lrp_top.v
 GLS_CASES ?= coarse_basic dma_slverr
 GLS_DIR = $(abspath $(BUILD)/gls)
@@ -90,8 +98,7 @@ gls:
 		grep -v '^-F' dv/top/files.f | sed 's|^|$(abspath dv/top)/|'; } > $(GLS_DIR)/files.f
 	status=0; for case in $(GLS_CASES); do \
 		PYTHONPATH=dv/model $(PYTHON) -m lrp_model.gen $$case $(GLS_DIR)/$$case || exit 1; \
-		sed -i '/^+x_init=1$$/d' $(GLS_DIR)/$$case/plusargs.txt; \
-		SIM_CMD="$(SIM) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
+		TOP_FOUR_STATE=1 SIM_CMD="$(SIM) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
 			$(SIM_NETLIST_OPTS) --seed {seed}" bash dv/top/run_case.sh $(GLS_DIR)/$$case 1 || status=1; \
 		grep -a 'outputs_known: .*unknown' $(GLS_DIR)/$$case/obs/sim.log; \
 		grep -aq '^outputs_known: 0 cycles' $(GLS_DIR)/$$case/obs/sim.log || status=1; \

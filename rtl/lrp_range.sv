@@ -20,11 +20,13 @@ module lrp_range
 
   // WIDTHS
   localparam int unsigned DiffWidth = FilteredWidth + 1;  // difference of two filtered values
-  localparam int unsigned WeightWidth = FilteredWidth;  // max(y - B, 0) is below 2**32
+  localparam int unsigned LowWidth = DiffWidth / 2;
+  localparam int unsigned HighWidth = DiffWidth - LowWidth;
+  localparam int unsigned WeightWidth = FilteredWidth;  // max(y - Bc, 0) is below 2**40
   localparam int unsigned DeltaDividendWidth = WeightWidth + 2 + SubBinFracBits;
   localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;  // five weights
   localparam int unsigned NumeratorWidth = DeltaDividendWidth + 1;  // signed
-  localparam int unsigned ConfidenceFracBits = 3;
+  localparam int unsigned ConfidenceFracBits = 11;  // 1/8 sigma on a sigma with 16 fraction bits
   localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits;
   localparam int unsigned ConfidenceDivisorWidth = SqrtWidth;
   localparam int unsigned DeltaWidth = SubBinFracBits + 4;  // signed, -128 to 128 plus offset
@@ -34,13 +36,16 @@ module lrp_range
   localparam int unsigned ScaledWidth = BaseWidth + MaxShift;
   localparam int unsigned TotalWidth = ScaledWidth + 2;
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
+  localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
   localparam int unsigned PeakIndex = NeighbourCount / 2;
 
   // STAGES
   typedef enum int unsigned {
     StageAccept,
+    StageLow,
     StageDifference,
+    StageLimit,
     StagePartial,
     StageCentroid,
     StageSelect,
@@ -84,6 +89,22 @@ module lrp_range
     filtered_t      background;
     sigma_t         sigma;
   } accept_stage_t;
+
+  // Low halves of the differences, each with its carry (set when no borrow)
+  typedef logic [LowWidth:0] low_difference_t;
+
+  typedef struct packed {
+    item_t                                item;
+    interp_e                              interp;
+    sigma_t                               sigma;
+    local_bin_t                           local_bin;
+    neighbourhood_t                       neighbourhood;
+    filtered_t                            background;
+    low_difference_t                      rise_low;
+    low_difference_t                      fall_low;
+    low_difference_t                      slope_low;
+    low_difference_t [NeighbourCount-1:0] above_low;
+  } low_stage_t;
 
   typedef struct packed {
     item_t                        item;
@@ -185,6 +206,7 @@ module lrp_range
     item_t                        item;
     intensity_t                   intensity;
     confidence_t                  confidence;
+    logic signed [TotalWidth-1:0] raw;         // before the zero offset
     logic signed [TotalWidth-1:0] total;
   } distance_stage_t;
 
@@ -194,8 +216,12 @@ module lrp_range
   logic                                           divide_complete;
 
   accept_stage_t                                  accept_q;
+  low_stage_t                                     low_q;
+  low_stage_t                                     low_d;
   difference_stage_t                              difference_q;
   difference_stage_t                              difference_d;
+  difference_stage_t                              limit_q;
+  difference_stage_t                              limit_d;
   partial_stage_t                                 partial_q;
   partial_stage_t                                 partial_d;
   centroid_stage_t                                centroid_q;
@@ -286,8 +312,14 @@ module lrp_range
       accept_q.background          <= in_i.background;
       accept_q.sigma               <= in_i.sigma;
     end
+    if (load[StageLow]) begin
+      low_q <= low_d;
+    end
     if (load[StageDifference]) begin
       difference_q <= difference_d;
+    end
+    if (load[StageLimit]) begin
+      limit_q <= limit_d;
     end
     if (load[StagePartial]) begin
       partial_q <= partial_d;
@@ -366,20 +398,89 @@ module lrp_range
     end
   end
 
-  lrp_divider #(
-      .DividendWidth(DeltaDividendWidth),
-      .DivisorWidth (DeltaDivisorWidth)
-  ) u_delta_divider (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (delta_start),
-      .dividend_i (divide_q.magnitude),
-      .divisor_i  (divide_q.denominator),
-      .busy_o     (delta_busy),
-      .done_o     (delta_done),
-      .quotient_o (delta_quotient),
-      .remainder_o(delta_remainder)
-  );
+  // DELTA DIVISION
+  // The delta quotient is at most 128, so eight restoring steps from a preloaded remainder
+  // give it. Each step takes two cycles, with the 44-bit subtract split into halves and the
+  // borrow registered between them, to keep a subtract of that width out of one cycle.
+  localparam int unsigned DeltaQuotientBits = 8;
+  localparam int unsigned TrialWidth = DeltaDivisorWidth + 1;
+  localparam int unsigned TrialLowBits = TrialWidth / 2;
+  localparam int unsigned TrialHighBits = TrialWidth - TrialLowBits;
+  localparam int unsigned DeltaStepWidth = $clog2(DeltaQuotientBits + 1);
+
+  logic                                 delta_running_q;
+  logic                                 delta_finished_q;
+  logic                                 delta_high_half_q;  // low half done, high half next
+  logic         [   DeltaStepWidth-1:0] delta_steps_q;  // quotient bits still to retire
+  denominator_t                         delta_divisor_q;
+  denominator_t                         delta_remainder_q;
+  logic         [DeltaQuotientBits-1:0] delta_bits_q;  // dividend bits still to bring in
+  logic         [DeltaQuotientBits-1:0] delta_quotient_q;
+  logic         [     TrialLowBits-1:0] delta_low_q;
+  logic                                 delta_borrow_q;
+
+  logic         [       TrialWidth-1:0] delta_trial;
+  logic         [       TrialWidth-1:0] delta_divisor_wide;
+  logic         [       TrialLowBits:0] delta_low;
+  logic         [      TrialHighBits:0] delta_high;
+  logic                                 delta_fits;
+
+  assign delta_trial = {delta_remainder_q, delta_bits_q[DeltaQuotientBits-1]};
+  assign delta_divisor_wide = TrialWidth'(delta_divisor_q);
+  assign delta_low = {1'b0, delta_trial[TrialLowBits-1:0]}
+      - {1'b0, delta_divisor_wide[TrialLowBits-1:0]};
+  assign delta_high = {1'b0, delta_trial[TrialWidth-1-:TrialHighBits]}
+      - {1'b0, delta_divisor_wide[TrialWidth-1-:TrialHighBits]}
+      - (TrialHighBits + 1)'(delta_borrow_q);
+  assign delta_fits = !delta_high[TrialHighBits];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delta_running_q   <= 1'b0;
+      delta_finished_q  <= 1'b0;
+      delta_high_half_q <= 1'b0;
+      delta_steps_q     <= '0;
+    end else begin
+      delta_finished_q <= 1'b0;
+      if (delta_start && !delta_running_q) begin
+        delta_running_q   <= 1'b1;
+        delta_high_half_q <= 1'b0;
+        delta_steps_q     <= DeltaStepWidth'(DeltaQuotientBits);
+      end else if (delta_running_q) begin
+        delta_high_half_q <= !delta_high_half_q;
+        if (delta_high_half_q) begin
+          delta_steps_q <= delta_steps_q - 1'b1;
+          if (delta_steps_q == DeltaStepWidth'(1)) begin
+            delta_running_q  <= 1'b0;
+            delta_finished_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Datapath registers carry no reset because the busy and done flags qualify them.
+  always_ff @(posedge clk_i) begin
+    if (delta_start && !delta_running_q) begin
+      delta_divisor_q   <= divide_q.denominator;
+      delta_remainder_q <= DeltaDivisorWidth'(divide_q.magnitude >> DeltaQuotientBits);
+      delta_bits_q      <= divide_q.magnitude[DeltaQuotientBits-1:0];
+      delta_quotient_q  <= '0;
+    end else if (delta_running_q && !delta_high_half_q) begin
+      delta_low_q    <= delta_low[TrialLowBits-1:0];
+      delta_borrow_q <= delta_low[TrialLowBits];
+    end else if (delta_running_q) begin
+      delta_remainder_q <= delta_fits ? DeltaDivisorWidth'({delta_high[TrialHighBits-1:0], delta_low_q})
+          : DeltaDivisorWidth'(delta_trial);
+      delta_bits_q <= delta_bits_q << 1;
+      delta_quotient_q <= {delta_quotient_q[DeltaQuotientBits-2:0], delta_fits};
+    end
+  end
+
+  assign delta_busy      = delta_running_q;
+  assign delta_done      = delta_finished_q;
+  assign delta_quotient  = DeltaDividendWidth'(delta_quotient_q);
+  assign delta_remainder = delta_remainder_q;
 
   lrp_divider #(
       .DividendWidth(ConfidenceDividendWidth),
@@ -401,47 +502,101 @@ module lrp_range
   assign output_snapshot = snapshots_i[base_q.item.buffer];
 
   // DIFFERENCES AND WEIGHTS
+  // Each 41-bit difference takes two stages, the low half with its carry and then the high half,
+  // so that the clamp of the weights fits behind it.
+  function automatic low_difference_t low_difference(logic [LowWidth-1:0] minuend,
+                                                     logic [LowWidth-1:0] subtrahend);
+    return {1'b0, minuend} + {1'b0, ~subtrahend} + (LowWidth + 1)'(1);
+  endfunction
+
+  function automatic difference_t joined_difference(filtered_t minuend, filtered_t subtrahend,
+                                                    low_difference_t low);
+    logic [HighWidth-1:0] high;
+    high = HighWidth'(minuend >>> LowWidth) + ~HighWidth'(subtrahend >>> LowWidth) +
+        HighWidth'(low[LowWidth]);
+    return {high, low[LowWidth-1:0]};
+  endfunction
+
   always_comb begin
-    logic signed [DiffWidth-1:0] above;
-    difference_d.item = accept_q.item;
-    difference_d.interp = accept_snapshot.profile.interp;
-    difference_d.sigma = accept_q.sigma;
-    difference_d.local_bin = LocalBinWidth'($signed({1'b0, accept_q.bin})) -
+    low_d.item = accept_q.item;
+    low_d.interp = accept_snapshot.profile.interp;
+    low_d.sigma = accept_q.sigma;
+    low_d.local_bin = LocalBinWidth'($signed({1'b0, accept_q.bin})) -
         LocalBinWidth'($signed({1'b0, accept_snapshot.kernel_meta.centre})) -
         (accept_q.item.window ? LocalBinWidth'(SegmentBins) : '0);
-    difference_d.rise = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex])) -
-        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
-    difference_d.fall = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex])) -
-        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1]));
-    difference_d.slope = DiffWidth'($signed(accept_q.neighbourhood[PeakIndex+1])) -
-        DiffWidth'($signed(accept_q.neighbourhood[PeakIndex-1]));
+    low_d.neighbourhood = accept_q.neighbourhood;
+    low_d.background = accept_q.background;
+    low_d.rise_low = low_difference(
+      accept_q.neighbourhood[PeakIndex][LowWidth-1:0],
+      accept_q.neighbourhood[PeakIndex-1][LowWidth-1:0]
+    );
+    low_d.fall_low = low_difference(
+      accept_q.neighbourhood[PeakIndex][LowWidth-1:0],
+      accept_q.neighbourhood[PeakIndex+1][LowWidth-1:0]
+    );
+    low_d.slope_low = low_difference(
+      accept_q.neighbourhood[PeakIndex+1][LowWidth-1:0],
+      accept_q.neighbourhood[PeakIndex-1][LowWidth-1:0]
+    );
     for (int n = 0; n < NeighbourCount; n++) begin
-      above = DiffWidth'($signed(accept_q.neighbourhood[n])) -
-          DiffWidth'($signed(accept_q.background));
+      low_d.above_low[n] = low_difference(accept_q.neighbourhood[n][LowWidth-1:0],
+                                          accept_q.background[LowWidth-1:0]);
+    end
+  end
+
+  always_comb begin
+    difference_t above;
+    difference_d.item = low_q.item;
+    difference_d.interp = low_q.interp;
+    difference_d.sigma = low_q.sigma;
+    difference_d.local_bin = low_q.local_bin;
+    difference_d.rise = joined_difference(low_q.neighbourhood[PeakIndex],
+                                          low_q.neighbourhood[PeakIndex-1], low_q.rise_low);
+    difference_d.fall = joined_difference(low_q.neighbourhood[PeakIndex],
+                                          low_q.neighbourhood[PeakIndex+1], low_q.fall_low);
+    difference_d.slope = joined_difference(low_q.neighbourhood[PeakIndex+1],
+                                           low_q.neighbourhood[PeakIndex-1], low_q.slope_low);
+    for (int n = 0; n < NeighbourCount; n++) begin
+      above = joined_difference(low_q.neighbourhood[n], low_q.background, low_q.above_low[n]);
       difference_d.weight[n] = above < 0 ? '0 : WeightWidth'(above);
     end
+  end
+
+  // OUTER WEIGHT LIMITS
+  // w[-2] is held to 16 (y[i] - y[i+1]) and w[2] to 16 (y[i] - y[i-1]). At a tie of y[i] and
+  // y[i+1] either bin then sees the window y[i-1] .. y[i+2], so the centroid does not move when
+  // the tie is broken the other way.
+  function automatic weight_t limited(weight_t weight, difference_t drop);
+    logic [DiffWidth+LimitShift-1:0] scaled;
+    scaled = (DiffWidth + LimitShift)'($unsigned(drop)) << LimitShift;
+    return scaled < (DiffWidth + LimitShift)'(weight) ? WeightWidth'(scaled) : weight;
+  endfunction
+
+  always_comb begin
+    limit_d = difference_q;
+    limit_d.weight[PeakIndex-2] = limited(difference_q.weight[PeakIndex-2], difference_q.fall);
+    limit_d.weight[PeakIndex+2] = limited(difference_q.weight[PeakIndex+2], difference_q.rise);
   end
 
   // PARTIAL SUMS
   always_comb begin
     weight_t peak_weight;
-    peak_weight = difference_q.weight[PeakIndex];
-    partial_d.item = difference_q.item;
-    partial_d.interp = difference_q.interp;
-    partial_d.sigma = difference_q.sigma;
-    partial_d.local_bin = difference_q.local_bin;
+    peak_weight = limit_q.weight[PeakIndex];
+    partial_d.item = limit_q.item;
+    partial_d.interp = limit_q.interp;
+    partial_d.sigma = limit_q.sigma;
+    partial_d.local_bin = limit_q.local_bin;
     partial_d.peak_weight = peak_weight;
-    partial_d.numerator = NumeratorWidth'(difference_q.slope) <<< ParabolicScale;
-    partial_d.denominator = DeltaDivisorWidth'(difference_q.rise) +
-        DeltaDivisorWidth'(difference_q.fall);
-    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+1]})
-        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-1]});
-    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex+2]})
-        - (DiffWidth + 1)'({1'b0, difference_q.weight[PeakIndex-2]});
-    partial_d.weight_low = (WeightWidth + 1)'(difference_q.weight[PeakIndex-2])
-        + (WeightWidth + 1)'(difference_q.weight[PeakIndex-1]);
-    partial_d.weight_high = (WeightWidth + 1)'(difference_q.weight[PeakIndex+1])
-        + (WeightWidth + 1)'(difference_q.weight[PeakIndex+2]);
+    partial_d.numerator = NumeratorWidth'(limit_q.slope) <<< ParabolicScale;
+    partial_d.denominator = DeltaDivisorWidth'(limit_q.rise) + DeltaDivisorWidth'(limit_q.fall);
+    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+1]})
+        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-1]});
+    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+2]})
+        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-2]});
+    partial_d.weight_low = (WeightWidth + 1)'(limit_q.weight[PeakIndex-2])
+        + (WeightWidth + 1)'(limit_q.weight[PeakIndex-1]);
+    partial_d.weight_high = (WeightWidth + 1)'(limit_q.weight[PeakIndex+1])
+        + (WeightWidth + 1)'(limit_q.weight[PeakIndex+2]);
     partial_d.intensity = (peak_weight >> ValueFracBits) > WeightWidth'(CountMax)
         ? IntensityWidth'(CountMax) : IntensityWidth'(peak_weight >> ValueFracBits);
   end
@@ -559,6 +714,7 @@ module lrp_range
     distance_d.item = scale_q.item;
     distance_d.intensity = scale_q.intensity;
     distance_d.confidence = scale_q.confidence;
+    distance_d.raw = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin});
     distance_d.total = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
         TotalWidth'(scale_q.offset);
   end
@@ -587,6 +743,15 @@ module lrp_range
       end else begin
         point.distance = DistanceWidth'(distance_q.total);
       end
+
+      // Track position in whole ticks
+      if (distance_q.raw < 0) begin
+        point.position = '0;
+      end else if ((distance_q.raw >>> SubBinFracBits) > TotalWidth'((1 << TickWidth) - 1)) begin
+        point.position = '1;
+      end else begin
+        point.position = distance_q.raw[SubBinFracBits+:TickWidth];
+      end
     end
   end
 
@@ -598,7 +763,17 @@ module lrp_range
               clk_i, rst_ni)
   `LRP_ASSERT(OutStableUntilAccepted,
               out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i, rst_ni)
+  // A candidate is above its left neighbour and not below its right one, so neither drop is
+  // negative.
+  `LRP_ASSERT(
+      DropsNotNegative,
+      valid_q[StageDifference] && difference_q.item.kind == ItemEcho |-> difference_q.rise > 0 && difference_q.fall >= 0,
+      clk_i, rst_ni)
   `LRP_ASSERT(DivisorPositive, delta_start |-> divide_q.denominator != '0, clk_i, rst_ni)
+  `LRP_ASSERT(
+      DeltaQuotientFits,
+      delta_start |-> (divide_q.magnitude >> DeltaQuotientBits) < DeltaDividendWidth'(divide_q.denominator),
+      clk_i, rst_ni)
   `LRP_ASSERT(
       DeltaWithinRange,
       load[StageRound] && divide_echo && divide_complete |-> delta_quotient <= DeltaDividendWidth'(128),

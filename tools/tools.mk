@@ -4,7 +4,9 @@ SIM ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 SIM_NETLIST_OPTS = -nospecify
 
-ELAB ?= gatesyn lint --top lrp_top --rules chip --no-latches
+# SV-276 (a read that can pass the end of an array) fails the check, since lint only warns of it
+ELAB ?= sh -c 'log=$$(gatesyn lint --top lrp_top --rules chip --no-latches "$$@" 2>&1); \
+	code=$$?; echo "$$log"; test $$code -eq 0 && ! echo "$$log" | grep -q "SV-276"' elab
 
 SYNTH ?= gatesyn
 SYNTH_SCRIPT = tools/synth.tcl
@@ -20,4 +22,7 @@ export SIM
 # Top-level case runner; {seed} is replaced per run
 SIM_CMD = $(SIM) -F dv/top/files.f --top tb_lrp_top --timescale 1ns/1ps --seed {seed}
 SIM_XINIT_ARGS = $(call SIM_RANDOM_INIT,{seed},lrp_top)
-export SIM_CMD SIM_XINIT_ARGS
+# Four-state top-level run: the simulator starts every variable unknown by default, so a case
+# that starts unreset needs no option for it
+SIM_XSTART_ARGS =
+export SIM_CMD SIM_XINIT_ARGS SIM_XSTART_ARGS

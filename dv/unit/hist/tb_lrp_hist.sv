@@ -2,6 +2,7 @@ module tb_lrp_hist;
   timeunit 1ns; timeprecision 1ps;
 
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned Depth = BankDepth;
   localparam int unsigned WatchdogCycles = 4_000_000;
@@ -36,11 +37,23 @@ module tb_lrp_hist;
   logic                           init_done;
   shot_count_t   [NumBuffers-1:0] shots_fired;
   hist_counts_t  [NumBuffers-1:0] counts;
-  logic                           readout_valid;
-  logic                           readout_ready;
-  logic                           dump_valid;
-  logic                           dump_ready;
   readout_beat_t                  readout;
+
+  tb_lrp_stream_if #(
+      .T(readout_beat_t)
+  ) readout_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  tb_lrp_stream_if #(
+      .T(readout_beat_t)
+  ) dump_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  assign readout_if.data = readout;
+  assign dump_if.data    = readout;
 
   lrp_hist u_dut (
       .clk_i            (clk),
@@ -55,10 +68,10 @@ module tb_lrp_hist;
       .init_done_o      (init_done),
       .shots_fired_o    (shots_fired),
       .counts_o         (counts),
-      .readout_valid_o  (readout_valid),
-      .readout_ready_i  (readout_ready),
-      .dump_valid_o     (dump_valid),
-      .dump_ready_i     (dump_ready),
+      .readout_valid_o  (readout_if.valid),
+      .readout_ready_i  (readout_if.ready),
+      .dump_valid_o     (dump_if.valid),
+      .dump_ready_i     (dump_if.ready),
       .readout_o        (readout)
   );
 
@@ -66,37 +79,12 @@ module tb_lrp_hist;
   // Local xorshift generators give the same stimulus in every simulator for one seed. The
   // consumers draw from their own stream, so the order in which processes wake up does not
   // matter.
-  localparam int unsigned StimulusStream = 0;
-  localparam int unsigned ConsumerStream = 1;
-  longint unsigned rng_state[2] = '{64'h9E37_79B9_7F4A_7C15, 64'hD1B5_4A32_D192_ED03};
-
-  function automatic int unsigned random_word(int unsigned stream = StimulusStream);
-    rng_state[stream] = rng_state[stream] ^ (rng_state[stream] << 13);
-    rng_state[stream] = rng_state[stream] ^ (rng_state[stream] >> 7);
-    rng_state[stream] = rng_state[stream] ^ (rng_state[stream] << 17);
-    return rng_state[stream][47:16];
-  endfunction
-
-  function automatic int unsigned random_below(int unsigned limit,
-                                               int unsigned stream = StimulusStream);
-    return int'((longint'(random_word(stream)) * longint'(limit)) >> 32);
-  endfunction
+  xorshift stimulus = new(64'h9E37_79B9_7F4A_7C15, 16);
+  xorshift consumer = new(64'hD1B5_4A32_D192_ED03, 16);
 
   // SCOREBOARD STATE
-  int unsigned errors = 0;
-  int unsigned checks = 0;
-  int unsigned reports = 0;
-
-  function automatic void check(bit condition, string message);
-    checks++;
-    if (!condition) begin
-      errors++;
-      if (reports < MaxReports) begin
-        reports++;
-        $error("check failed at %0t: %s", $time, message);
-      end
-    end
-  endfunction
+  hold_monitor #(readout_beat_t) readout_hold;
+  hold_monitor #(readout_beat_t) dump_hold;
 
   // REFERENCE HISTOGRAM
   int unsigned model_bins[NumBuffers][NumChannels][NumBins];
@@ -141,7 +129,7 @@ module tb_lrp_hist;
         longint signed total;
         total = 0;
         for (int addr = 0; addr < Depth; addr++) begin
-          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr] = count_t'(random_word());
+          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr] = count_t'(stimulus.word());
           total += longint'(u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr]);
         end
         shadow_delta[buffer][bank] = total;
@@ -267,9 +255,6 @@ module tb_lrp_hist;
   buffer_t frame_done_buffer;
   int unsigned frames_started;
   int unsigned frames_completed;
-  readout_beat_t readout_held;
-  bit readout_was_stalled;
-  bit dump_was_stalled;
 
   function automatic void check_beat(int side, readout_beat_t beat);
     channel_t channel;
@@ -328,7 +313,7 @@ module tb_lrp_hist;
              accepted[buffer], readout_sum, lost_total[buffer], dropped_total[buffer]);
     frame_done_pending = 1'b1;
     frame_done_buffer = buffer;
-    frame_done_wait = random_below(40, ConsumerStream);
+    frame_done_wait = consumer.below(40);
     readout_sum = 0;
     beat_index[0] = 0;
     beat_index[1] = 0;
@@ -340,40 +325,27 @@ module tb_lrp_hist;
       stall_left[side]--;
       return 1'b0;
     end
-    if (random_below(1000, ConsumerStream) < stall_permille) begin
-      stall_left[side] = random_below(400, ConsumerStream);
+    if (consumer.below(1000) < stall_permille) begin
+      stall_left[side] = consumer.below(400);
     end
-    return random_below(100, ConsumerStream) < ready_percent;
+    return consumer.below(100) < ready_percent;
   endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      readout_ready <= 1'b0;
-      dump_ready <= 1'b0;
+      readout_if.ready <= 1'b0;
+      dump_if.ready <= 1'b0;
       frame_done <= '0;
       beat_index[0] = 0;
       beat_index[1] = 0;
       readout_sum = 0;
       readout_buffer_expected = '0;
       frame_done_pending = 1'b0;
-      readout_was_stalled = 1'b0;
-      dump_was_stalled = 1'b0;
     end else begin
-      // Protocol: a raised valid holds with its payload until taken.
-      if (readout_was_stalled) begin
-        check(readout_valid && readout == readout_held, "readout valid or payload moved");
-      end
-      if (dump_was_stalled) begin
-        check(dump_valid && readout == readout_held, "dump valid or payload moved");
-      end
-      readout_was_stalled = readout_valid && !readout_ready;
-      dump_was_stalled = dump_valid && !dump_ready;
-      readout_held = readout;
-
-      if (readout_valid && readout_ready) begin
+      if (readout_if.valid && readout_if.ready) begin
         check_beat(0, readout);
       end
-      if (dump_valid && dump_ready) begin
+      if (dump_if.valid && dump_if.ready) begin
         check_beat(1, readout);
       end
       if (beat_index[0] == NumChannels * NumBins / BinsPerGroup
@@ -397,8 +369,8 @@ module tb_lrp_hist;
           frame_done_wait--;
         end
       end
-      readout_ready <= next_ready(0);
-      dump_ready <= next_ready(1);
+      readout_if.ready <= next_ready(0);
+      dump_if.ready <= next_ready(1);
     end
   end
 
@@ -450,7 +422,7 @@ module tb_lrp_hist;
     for (int channel = NumChannels - 1; channel > 0; channel--) begin
       int unsigned other;
       channel_t swap;
-      other = random_below(channel + 1);
+      other = stimulus.below(channel + 1);
       swap = wall_order[channel];
       wall_order[channel] = wall_order[other];
       wall_order[other] = swap;
@@ -467,11 +439,11 @@ module tb_lrp_hist;
     // cycles and its queue never fills.
     burst_phase = burst_phase + 1;
     burst = burst_phase % 8 == 0;
-    pick = random_below(4);
+    pick = stimulus.below(4);
     for (int lane = 0; lane < NumLanes; lane++) begin
       valid[lane] = 1'b1;
-      channel[lane] = channel_t'(random_word());
-      bin[lane] = bin_t'(random_word());
+      channel[lane] = channel_t'(stimulus.word());
+      bin[lane] = bin_t'(stimulus.word());
       unique case (traffic)
         TrafficUniform: begin
         end
@@ -488,7 +460,7 @@ module tb_lrp_hist;
         TrafficHazard: begin
           // Up to one address a cycle out of four that share a bank, in random runs, which
           // exercises merging and forwarding. Further lanes repeat lane 0 and combine with it.
-          valid[lane] = (lane == 0) ? random_below(100) < 90 : random_below(100) < 30;
+          valid[lane] = (lane == 0) ? stimulus.below(100) < 90 : stimulus.below(100) < 30;
           channel[lane] = hazard_channel[pick];
           bin[lane] = hazard_bin[pick];
         end
@@ -496,7 +468,7 @@ module tb_lrp_hist;
           // Four bins of one channel that share a bank, in one cycle out of eight.
           valid[lane] = burst;
           channel[lane] = run_channel;
-          bin[lane] = bin_t'({6'(lane * 16 + random_below(16)), run_bin[3:0]});
+          bin[lane] = bin_t'({6'(lane * 16 + stimulus.below(16)), run_bin[3:0]});
         end
         TrafficWall: begin
           channel[lane] = wall_order[wall_position];
@@ -509,17 +481,17 @@ module tb_lrp_hist;
         end
         TrafficSaturate: begin
           // Two bins of one bank pass the maximum count with merged increments of 1 to 8.
-          valid[lane] = random_below(100) < 80;
+          valid[lane] = stimulus.below(100) < 80;
           channel[lane] = hazard_channel[0];
           bin[lane] = hazard_bin[pick&1];
         end
         TrafficOverflow: begin
           // Every lane hits one bank at a new address, four times the bank's service rate.
           channel[lane] = run_channel;
-          bin[lane] = bin_t'({6'(lane * 16 + random_below(16)), run_bin[3:0]});
+          bin[lane] = bin_t'({6'(lane * 16 + stimulus.below(16)), run_bin[3:0]});
         end
         TrafficSparse: begin
-          valid[lane] = random_below(100) < 10;
+          valid[lane] = stimulus.below(100) < 10;
         end
         default: begin
         end
@@ -572,7 +544,7 @@ module tb_lrp_hist;
 
   task automatic end_frame(buffer_t buffer);
     shot_count_t shots;
-    shots = shot_count_t'(random_word());
+    shots = shot_count_t'(stimulus.word());
     expected_shots[buffer] = shots;
     close_valid <= 1'b1;
     close <= '{buffer: buffer, shots_fired: shots};
@@ -609,12 +581,12 @@ module tb_lrp_hist;
   endtask
 
   function automatic void pick_hazard_set();
-    run_channel = channel_t'(random_word());
-    run_bin = bin_t'(random_word());
+    run_channel = channel_t'(stimulus.word());
+    run_bin = bin_t'(stimulus.word());
     // Same bank for every pair: keep bin[3:0] ^ channel[3:0] fixed.
     for (int index = 0; index < 4; index++) begin
-      hazard_channel[index] = channel_t'({2'(random_word()), run_channel[3:0]});
-      hazard_bin[index] = bin_t'({6'(random_word()), run_bin[3:0]});
+      hazard_channel[index] = channel_t'({2'(stimulus.word()), run_channel[3:0]});
+      hazard_bin[index] = bin_t'({6'(stimulus.word()), run_bin[3:0]});
     end
   endfunction
 
@@ -674,7 +646,7 @@ module tb_lrp_hist;
   task automatic test_overlap();
     // Frames back to back, so each close and drain overlaps the next buffer's accumulation.
     for (int frame = 0; frame < 4; frame++) begin
-      run_frame(TrafficUniform, 500 + random_below(3000), 1'b1);
+      run_frame(TrafficUniform, 500 + stimulus.below(3000), 1'b1);
     end
   endtask
 
@@ -709,18 +681,24 @@ module tb_lrp_hist;
   int unsigned seed;
 
   initial begin
+    start_checks("tb_lrp_hist", MaxReports);
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "all";
     end
     if ($value$plusargs("seed=%d", seed)) begin
-      rng_state[StimulusStream] ^= (longint'(seed) << 20) ^ longint'(seed);
-      rng_state[ConsumerStream] ^= (longint'(seed) << 24) ^ (longint'(seed) << 3);
-      void'(random_word(StimulusStream));
-      void'(random_word(ConsumerStream));
+      stimulus.state ^= (longint'(seed) << 20) ^ longint'(seed);
+      consumer.state ^= (longint'(seed) << 24) ^ (longint'(seed) << 3);
+      void'(stimulus.word());
+      void'(consumer.word());
     end
+    readout_hold = new(readout_if, "readout beat");
+    dump_hold = new(dump_if, "dump beat");
+    fork
+      readout_hold.run();
+      dump_hold.run();
+    join_none
     idle_inputs();
     frame_done_buffer = '0;
-    readout_held = '0;
     boundary_buffer = '0;
     close = '0;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
@@ -746,13 +724,7 @@ module tb_lrp_hist;
     repeat (10) @(posedge clk);
 
     check(frames_completed > 0, "no frame completed");
-    if (errors == 0) begin
-      $display("PASS tb_lrp_hist %0d checks", checks);
-    end else begin
-      $display("FAIL tb_lrp_hist %0d errors in %0d checks", errors, checks);
-      $fatal(1, "tb_lrp_hist failed");
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule

@@ -3,6 +3,7 @@
 
 module tb_lrp_out;
   import lrp_pkg::*;
+  import tb_lrp_pkg::*;
 
   localparam int unsigned HistElems = NumChannels * NumBins;
   localparam int unsigned PointElems = NumChannels * NumEchoes;
@@ -103,21 +104,13 @@ module tb_lrp_out;
   // BOOKKEEPING
   string test_name;
   int unsigned seed;
-  int checks = 0;
-  int failures = 0;
   longint unsigned cycle = 0;
   bit kill = 1'b0;
 
-  always @(posedge clk) cycle <= cycle + 1;
-
-  function automatic void check(bit ok, string what);
-    checks++;
-    if (!ok) begin
-      failures++;
-      // Reported here and raised as an error at the end, so that every run prints its summary
-      $display("ERROR: check failed at cycle %0d: %s", cycle, what);
-    end
-  endfunction
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    check_cycle <= cycle + 1;
+  end
 
   // BACKPRESSURE SETTINGS, percent ready
   int tready_pct = 70;
@@ -126,10 +119,6 @@ module tb_lrp_out;
   int b_latency_max = 40;
   int dump_gap_pct = 10;
   int point_gap_pct = 30;
-
-  function automatic bit chance(int pct);
-    return ($urandom_range(99) < pct);
-  endfunction
 
   // STREAM TABLE MODEL
   typedef struct {
@@ -267,6 +256,8 @@ module tb_lrp_out;
     automatic int row = 0;
     automatic int beat_row = -1;
     automatic bit beat_unit = 0;
+    automatic longint unsigned iterations = 0;
+    logic [31:0] previous_address;
     automatic int pass_id = pass_count[s]++;
     exp_burst burst;
 
@@ -288,15 +279,22 @@ module tb_lrp_out;
       unit = (effective(s, 0, 1) == 32'd1);
       lane = (address[3:0]) / esize;
 
+      // An iteration covers one element, or with unit stride the part of a row in one line
       if (!(beat_open && unit && beat_unit && beat_row == row && beat.line == address[31:4])) begin
+        iterations++;
+      end
+      beat_row  = row;
+      beat_unit = unit;
+
+      // A beat takes elements while each lands right after the previous one in the same line
+      if (!(beat_open && address == previous_address + esize && beat.line == address[31:4])) begin
         if (beat_open) beats.push_back(beat);
         beat_open = 1;
         beat.line = address[31:4];
         beat.data = '0;
         beat.strb = '0;
-        beat_row  = row;
-        beat_unit = unit;
       end
+      previous_address = address;
       for (int b = 0; b < esize; b++) begin
         beat.data[(lane*esize+b)*8+:8] = value[b*8+:8];
         beat.strb[lane*esize+b] = 1'b1;
@@ -322,7 +320,7 @@ module tb_lrp_out;
       end
     end
     if (beat_open) beats.push_back(beat);
-    model_iterations[s] += beats.size();
+    model_iterations[s] += iterations;
 
     // Greedy bursts of consecutive lines within one 4 KB page
     burst = null;
@@ -346,6 +344,11 @@ module tb_lrp_out;
   endfunction
 
   // LOAD CHECK MODEL
+  // Histogram rows need at least 8 elements, a size of 0 standing for 65,536
+  function automatic bit rows_keep_up(mtable_t t);
+    return count_of(t.dims[0].size) >= 8;
+  endfunction
+
   function automatic dma_reason_e expected_reason(int s, mtable_t t);
     automatic bit target_bad = (t.num_mods > 4);
     for (int m = 0; m < 4; m++) begin
@@ -356,7 +359,7 @@ module tb_lrp_out;
     end
     if (t.num_dims < 1 || t.num_dims > 4) return DmaReasonDims;
     if (s == 0 && t.dims[0].stride != 32'd1) return DmaReasonInnerStride;
-    if (s == 0 && t.dims[0].size < 8) return DmaReasonInnerSize;
+    if (s == 0 && !rows_keep_up(t)) return DmaReasonInnerSize;
     if (target_bad) return DmaReasonModTarget;
     return DmaReasonNone;
   endfunction
@@ -417,7 +420,7 @@ module tb_lrp_out;
     frames[k].flags = frame_flags_t'($urandom_range(7));
     for (int c = 0; c < NumChannels; c++) begin
       automatic int n = 0;
-      if (max_echoes > 0 && chance(echo_pct)) n = $urandom_range(max_echoes, 1);
+      if (max_echoes > 0 && percent_chance(echo_pct)) n = $urandom_range(max_echoes, 1);
       frames[k].echo_count[c] = n;
       for (int e = 0; e < n; e++) begin
         point_item_t it;
@@ -444,7 +447,7 @@ module tb_lrp_out;
   task automatic load(int s, mtable_t t, int gap_pct);
     for (int i = 0; i < 4; i++) begin
       dma_desc_t d;
-      while (gap_pct > 0 && chance(gap_pct)) @(negedge clk);
+      while (gap_pct > 0 && percent_chance(gap_pct)) @(negedge clk);
       d = '0;
       d.stream = dma_stream_e'(s);
       d.index = 2'(i);
@@ -623,7 +626,7 @@ module tb_lrp_out;
       for (int c = 0; c < NumChannels && !kill; c++) begin
         for (int g = 0; g < GroupsPerChannel && !kill; g++) begin
           readout_beat_t beat;
-          while (chance(dump_gap_pct)) @(negedge clk);
+          while (percent_chance(dump_gap_pct)) @(negedge clk);
           beat = '0;
           beat.buffer = buffer_t'(k % 2);
           beat.channel = channel_t'(c);
@@ -653,7 +656,7 @@ module tb_lrp_out;
 
   // POINT DRIVER
   task automatic send_item(point_item_t it);
-    while (chance(point_gap_pct)) @(negedge clk);
+    while (percent_chance(point_gap_pct)) @(negedge clk);
     point_valid = 1'b1;
     point = it;
     #0.1;
@@ -705,7 +708,7 @@ module tb_lrp_out;
 
   always @(posedge clk) begin
     if (rst_n && !kill) begin
-      tready <= chance(tready_pct);
+      tready <= percent_chance(tready_pct);
       if (tvalid && tready) begin
         automatic int k = next_trailer_frame;
         if (k >= num_frames) begin
@@ -886,8 +889,8 @@ module tb_lrp_out;
         end
       end
       complete_bursts();
-      awready <= chance(awready_pct);
-      wready  <= chance(wready_pct);
+      awready <= percent_chance(awready_pct);
+      wready  <= percent_chance(wready_pct);
       if (b_q.size() > 0 && b_q[0].due <= cycle) begin
         bvalid <= 1'b1;
         bresp  <= b_q[0].resp;
@@ -1027,7 +1030,7 @@ module tb_lrp_out;
     t.num_mods = $urandom_range(4, 0);
     for (int d = 0; d < 4; d++) begin
       t.dims[d].offset = $urandom_range(64);
-      t.dims[d].stride = chance(50) ? 1 : $urandom_range(31);
+      t.dims[d].stride = percent_chance(50) ? 1 : $urandom_range(31);
       t.dims[d].size   = $urandom_range(d == 0 ? 40 : 6, 1);
       if (d >= t.num_dims) begin
         t.dims[d].offset = 0;
@@ -1046,8 +1049,8 @@ module tb_lrp_out;
       t.mods[m].target = (s == 0 && t.num_dims > 1) ? $urandom_range(t.num_dims - 1, 1) :
           $urandom_range(t.num_dims - 1);
       t.mods[m].param = $urandom_range(2);
-      if (s == 0 && t.mods[m].param == 1 && chance(50)) t.mods[m].param = 0;
-      t.mods[m].subtract = chance(30) && t.mods[m].param == 2;
+      if (s == 0 && t.mods[m].param == 1 && percent_chance(50)) t.mods[m].param = 0;
+      t.mods[m].subtract = percent_chance(30) && t.mods[m].param == 2;
       t.mods[m].displacement = $urandom_range(64);
       t.mods[m].count = $urandom_range(5);
     end
@@ -1210,12 +1213,24 @@ module tb_lrp_out;
     mtable_t bad_size = rotation_table();
     mtable_t bad_target = rotation_table();
     mtable_t bad_dims = rotation_table();
+    mtable_t bad_short = rotation_table();
+    mtable_t quad_rows = rotation_table();
+    mtable_t full_frame = table_1d(0, 1, 0);
     bad_stride.dims[0].stride = 2;
-    bad_size.dims[0].size = 4;
+    // Rows of 6 starting at lane 4 cross a line; rows of 3 never keep up
+    bad_size.dims[0].size = 6;
+    bad_size.dims[0].offset = 4;
+    bad_short.dims[0].size = 3;
     bad_target.mods[0].target = 0;
     bad_dims.num_dims = 5;
+    // Rows of 4 are refused however they lie, and a size of 0 is 65,536 elements
+    quad_rows.dims[0].size = 4;
+    quad_rows.dims[0].offset = 4;
+    quad_rows.dims[1].stride = 12;
+    quad_rows.dims[1].size = 0;
+    quad_rows.num_mods = 0;
     load(0, rotation_table(), 10);
-    set_frames(6, 1, 1, 0, 2, 30);
+    set_frames(9, 1, 1, 0, 2, 30);
     hook_table[1][0] = bad_stride;
     hook_load[1][0]  = 1;
     hook_table[2][0] = bad_size;
@@ -1224,8 +1239,15 @@ module tb_lrp_out;
     hook_load[3][0]  = 1;
     hook_table[4][0] = bad_dims;
     hook_load[4][0]  = 1;
+    hook_table[5][0] = bad_short;
+    hook_load[5][0]  = 1;
+    hook_table[6][0] = quad_rows;
+    hook_load[6][0]  = 1;
+    hook_table[7][0] = full_frame;
+    hook_load[7][0]  = 1;
     run_frames();
-    check(load_refusals_seen == 4, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_refusals_seen == 6, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_results_seen == 8, $sformatf("%0d load results", load_results_seen));
   endtask
 
   task automatic test_slverr();
@@ -1308,15 +1330,15 @@ module tb_lrp_out;
   task automatic test_random();
     set_frames(12, 0, 1, 1, 4, 30);
     // One failing line near the start of either stream's region, hit when a pattern reaches it
-    bad_lo   = (chance(50) ? HistBase : PointsBase) + 32'($urandom_range(16'h3FF)) * 16;
+    bad_lo   = (percent_chance(50) ? HistBase : PointsBase) + 32'($urandom_range(16'h3FF)) * 16;
     bad_hi   = bad_lo + 16;
-    bad_resp = chance(50) ? 2'b10 : 2'b11;
+    bad_resp = percent_chance(50) ? 2'b10 : 2'b11;
     for (int k = 0; k < 12; k++) begin
-      frames[k].dump = chance(75);
-      frames[k].dma_hist = chance(90);
-      frames[k].dma_points = chance(80);
+      frames[k].dump = percent_chance(75);
+      frames[k].dma_hist = percent_chance(90);
+      frames[k].dma_points = percent_chance(80);
       for (int s = 0; s < 2; s++) begin
-        hook_load[k][s]  = chance(60);
+        hook_load[k][s]  = percent_chance(60);
         hook_table[k][s] = random_table(s);
       end
     end
@@ -1354,6 +1376,86 @@ module tb_lrp_out;
     end
   endtask
 
+  // Rows of 13 elements from an odd offset, 16 contiguous rows then a gap of 3 elements, with the
+  // dump offered every cycle and responses up to 60 cycles late
+  task automatic test_odd_rows();
+    mtable_t rows = default_table();
+    dump_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 60;
+    rows.dims[0].offset = 5;
+    rows.dims[0].stride = 1;
+    rows.dims[0].size = 13;
+    rows.dims[1].stride = 13;
+    rows.dims[1].size = 16;
+    rows.dims[2].stride = 211;
+    rows.dims[2].size = 0;
+    rows.num_dims = 3;
+    load(0, rows, 0);
+    set_frames(3, 1, 1, 1, 4, 30);
+    run_frames();
+    for (int k = 0; k < 3; k++) begin
+      bit ok = 1;
+      $display("tb_lrp_out %s: frame %0d dump of %0d beats took %0d cycles", test_name, k,
+               HistElems / BinsPerGroup, dump_cycles[k]);
+      check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
+            "frame %0d dump took %0d cycles", k, dump_cycles[k]));
+      // Every frame overwrites the same slots, so the image holds the last frame
+      if (k == 2) begin
+        for (int i = 0; i < HistElems; i += 37) begin
+          automatic int row = i / 13;
+          automatic int element = 5 + (row / 16) * 211 + (row % 16) * 13 + i % 13;
+          if (memory_half(HistBase + 32'(element * 2)) !== hist_values[k][i]) ok = 0;
+        end
+        check(ok, "odd rows: memory image does not hold the last frame");
+      end
+    end
+  endtask
+
+  // Write ready on under a third of cycles fills the beat buffer, so the burst stage refuses
+  // beats and the packer must hold them in its output and second registers
+  int pack_hold_cycles = 0;
+  int pack_skid_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_dma.u_hist.u_pack.out_valid_q && !dut.u_dma.u_hist.u_pack.out_ready_i) begin
+      pack_hold_cycles++;
+    end
+    if (rst_n && dut.u_dma.u_hist.u_pack.skid_valid_q) pack_skid_cycles++;
+  end
+
+  task automatic test_slow_writes();
+    mtable_t rows = rotation_table();
+    rows.dims[0].offset = 3;
+    rows.dims[0].size = 1021;
+    dump_gap_pct = 0;
+    awready_pct = 40;
+    wready_pct = 30;
+    b_latency_max = 50;
+    load(0, rows, 0);
+    load(1, table_1d(0, 1, 256), 0);
+    set_frames(4, 1, 1, 1, 4, 40);
+    run_frames();
+    $display("tb_lrp_out %s: beat held %0d cycles, second register full %0d cycles", test_name,
+             pack_hold_cycles, pack_skid_cycles);
+    check(pack_hold_cycles > 1000 && pack_skid_cycles > 100, $sformatf(
+          "packer held a refused beat in %0d cycles, second register full in %0d",
+          pack_hold_cycles,
+          pack_skid_cycles
+          ));
+    for (int k = 0; k < 4; k++) begin
+      bit ok = 1;
+      // The pattern covers 64 rows of 1,021 elements, and the rest of each frame is dropped
+      for (int i = 0; i < 64 * 1021; i += 331) begin
+        automatic int element = (k % 4) * 65536 + 3 + (i / 1021) * 1024 + i % 1021;
+        if (memory_half(HistBase + 32'(element * 2)) !== hist_values[k][i]) ok = 0;
+      end
+      check(ok, $sformatf("slow writes: slot %0d does not hold frame %0d", k % 4, k));
+    end
+  endtask
+
   task automatic test_reset();
     load(0, rotation_table(), 0);
     set_frames(3, 1, 1, 1, 3, 40);
@@ -1374,6 +1476,9 @@ module tb_lrp_out;
   endtask
 
   initial begin
+    start_checks("tb_lrp_out");
+    report_cycle   = 1'b1;
+    report_display = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "rotation";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1408,6 +1513,8 @@ module tb_lrp_out;
       "reset": test_reset();
       "throughput": throughput_frames(0);
       "throughput_short_rows": throughput_frames(1);
+      "odd_rows": test_odd_rows();
+      "slow_writes": test_slow_writes();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
@@ -1417,14 +1524,7 @@ module tb_lrp_out;
         "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old",
         test_name, bursts_checked, pass_count[0], pass_count[1], errors_returned,
         load_refusals_seen, activations_new, activations_old_race);
-    if (failures == 0) begin
-      $display("PASS tb_lrp_out %0d checks", checks);
-    end else begin
-      $display("FAIL tb_lrp_out %s: %0d of %0d checks failed", test_name, failures, checks);
-      $error("%0d checks failed", failures);
-      $fatal(1);
-    end
-    $finish;
+    finish_checks();
   end
 
 endmodule
