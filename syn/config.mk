@@ -22,7 +22,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The units carry the configuration snapshot on wide ports, so their die is sized by the pins that
 # its edge must hold rather than by cell area.
 UTILIZATION_lrp_bgest = 50
-UTILIZATION_lrp_hist = 40
+UTILIZATION_lrp_hist = 30
 UTILIZATION_lrp_ingress = 30
 UTILIZATION_lrp_mf = 45
 UTILIZATION_lrp_out = 35
