@@ -74,7 +74,8 @@ make gls              # two top-level cases on the synthesized netlist, from unk
 
 CI runs `.ci/run`, which installs the Python packages and calls `make lint`, `make elab`,
 `make test`, `make test-four-state`, `make mutants`, `make mutants-equiv`, `make formal` and
-`make coverage`. `make synth`, `make pnr`, `make equiv` and `make gls` run outside CI.
+`make coverage`. One run of `.ci/run` took 27 minutes on 8 cores. `make synth` (about 2 minutes),
+`make pnr`, `make equiv` and `make gls` run outside CI.
 
 ## Measured results
 
@@ -100,19 +101,21 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14) all pass | `make formal` |
-| line and branch coverage of the RTL | 90% | 99.8% of lines (1,251 of 1,253), 99.9% of branches (1,491 of 1,492), 55 of 55 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.8% of lines (1,251 of 1,253), 99.9% of branches (1,495 of 1,496), 55 of 55 cover points hit | `make coverage` |
 | mutants | 30, killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent (20 and 24), none waived | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +366 ps by the layout estimate; +109 ps by ideal clocks and fan-out wires, with 5 endpoints in the DMA modifier sums under 150 ps (missed) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_range`, `lrp_peak`, `lrp_mf`, `lrp_regs`, `lrp_bgest`, `lrp_zoom` and `lrp_ingress`; worst setup slack +128 ps (`lrp_zoom`), worst hold slack +17 ps (`lrp_bgest`) | `make pnr` |
 | clock after layout, units with register-file macros | the same | missed: `lrp_shot`, `lrp_out` and `lrp_hist` at 8 channels route with 263, 249 and 2,993 DRC faults at the macro pins; setup and hold were met after global route | `make pnr` |
 | netlist equivalence | synthesized and routed netlists equal to the RTL | all ten units' synthesized netlists proved equal; routed netlists of `lrp_range`, `lrp_peak`, `lrp_mf` and `lrp_regs` proved equal | `make equiv` |
+| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist from the unknown state, with no unknown output after reset | `make gls` |
 | area, whole block | | 373,983 cells (75,403 registers) and 266 register-file macros, 129,489 um2 | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. `lrp_hist` was laid out only
 at 8 channels (32 macros), and the whole block was not laid out. The layout and equivalence
 figures were taken on the RTL before the last timing fixes and the idle-payload gate of the
-output unit, and the macro units' layouts on the RTL before the registered pins. Each layout took
+output unit, and the macro units' layouts on the RTL before the registered pins. The gate-level
+run is of the final RTL. Each layout took
 2 to 10 minutes per unit, each unit's equivalence proof 4 s to 15 minutes, and each gate-level
 case about 16 minutes, on a loaded machine.
 
