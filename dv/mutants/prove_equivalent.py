@@ -11,6 +11,7 @@ import csv
 import glob
 import json
 import os
+import shutil
 import subprocess
 import sys
 
@@ -162,8 +163,8 @@ def main():
             continue
         folder = os.path.join(build, f"mutant_{mutant}")
         os.makedirs(folder, exist_ok=True)
-        for stale in glob.glob(os.path.join(folder, "sequential")):
-            subprocess.run(["rm", "-rf", stale])
+        # The sequential proof refuses to start over a previous run's folder
+        shutil.rmtree(os.path.join(folder, "sequential"), ignore_errors=True)
         verdict = prove(row, folder, sources, rtl)
         proved = verdict.startswith("proved")
         failed += not proved
