@@ -232,6 +232,20 @@ Otherwise it is accepted and mapped to a bin.
   out-of-window count for the frame and the frame's out-of-window counter.
 - Zoom binning, for a channel with no valid window: coarse binning as above.
 
+Pre-window counts
+~~~~~~~~~~~~~~~~~
+
+In a zoom frame the block also counts, per buffer, channel and valid window w, the detections
+just before the window. With ``tau_f`` the profile's FINE_DEAD_TIME, the span before window w is
+``[start_w - s_w, start_w)`` with ``s_w = min(tau_f << zoom_shift, start_w)``. Every event of the
+open shot whose channel is enabled in the profile's mask and whose delay d lies in that span
+increments the pre-window count ``P_w`` of its channel and window. The event gate and the other
+window do not matter here, because every detection makes the SPAD dead, so one event can also be
+accepted, gated or out of window as above. An event can fall in the spans of both windows and
+then increments both counts. ``P_w`` is 16 bits and saturates at 65,535. Four lanes that hit one
+count in one cycle all land. The counts of a buffer are zero at its boundary and are counted
+whatever FINE_PILEUP says. They are seen only through the correction below.
+
 Every accepted event that is mapped to a bin increments the frame's accepted counter and one bin
 of the frame's buffer, unless the histogram drops it (see Histogram). Out-of-window events are
 counted only as out of window. The accepted counter counts events before any histogram drop, so
@@ -441,6 +455,9 @@ dither enabled, else ``period_cyc``.
      - FIELD_RANGE
      - MODE is 3, NMS radius outside 1 to 4, ambient length 0, or
        ``ambient_start + ambient_length > 1024``
+   * - 11
+     - FINE_DEAD_TIME
+     - FINE_PILEUP set and ``fine_dead_time`` is 0 or above 127
 
 Configuration IDs
 ~~~~~~~~~~~~~~~~~
@@ -518,7 +535,7 @@ Pile-up correction
 ~~~~~~~~~~~~~~~~~~
 
 A value ``c[i]`` is a count with 8 fraction bits (UQ18.8, 26 bits). Without correction, and for
-every windowed channel, ``c[i] = h[i] << 8``.
+every windowed channel in a profile with FINE_PILEUP clear, ``c[i] = h[i] << 8``.
 
 A coarse channel in a profile with pile-up enabled is corrected with the dead-time form. With S
 fired shots of the frame and a dead time of tau bins:
@@ -538,6 +555,27 @@ leading one of x, ``f = (x << (15 - e)) mod 2^15`` (15 fraction bits below the l
 
 45,426 is ``round(2^16 * ln 2)``.
 
+Fine-window pile-up correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A windowed channel in a profile with FINE_PILEUP set is corrected segment by segment with the
+same form, with ``tau = tau_f`` (FINE_DEAD_TIME, 1 to 127 fine bins) and S the frame's fired
+shots. Here i is the bin's index within its segment (0 to 511) and w the segment's window. The
+PILEUP ENABLE bit and DEAD_TIME do not apply to windowed channels, and the first-photon form is
+not offered for them.
+
+- ``s_w = min(tau_f << zoom_shift, start_w)`` ticks, as for the pre-window count.
+- ``Q_w = ceil((P_w << 16) / s_w)`` (at most 32 bits) when ``s_w > 0``, else 0.
+- ``R_w[i] = (Q_w * min((tau_f - i) << zoom_shift, s_w)) >> 16`` for ``i < tau_f``, else 0.
+  The ceiling makes ``R_w[0] = P_w`` exactly.
+- ``W[i]`` is ``R_w[i]`` plus the sum of ``h[j]`` of the same segment for j from
+  ``max(0, i - tau_f)`` to i - 1.
+- ``D``, ``D'``, ``E``, the clamp flag and ``c[i]`` then follow the rules above.
+
+The pre-window detections are taken as spread evenly over the span. The segment of a window that
+is not valid holds zeros and comes out as zeros. The pass adds no cycle to a channel, so the
+frame length check is the same with FINE_PILEUP set.
+
 Ambient
 ~~~~~~~
 
@@ -548,9 +586,14 @@ the exact one for ambient levels down to 0.001 counts per bin.
 - Coarse channel: ``a = floor((sum(c[i] for i in the ambient window) << 8) / ambient_length)``.
   The window is bins ``ambient_start`` to ``ambient_start + ambient_length - 1``.
 - Windowed channel: the out-of-window span U is the number of ticks of ``[gate_start,
-  gate_end)`` that lie in no valid window of the channel. When ``U >= 256``,
+  gate_end)`` that lie in no valid window of the channel. When ``U >= 256`` and FINE_PILEUP
+  is clear,
   ``a = floor((N << (16 + zoom_shift)) / U)`` with N the channel's out-of-window count, capped
   at ``2^34 - 1``.
+- Windowed channel with ``U >= 256`` in a profile with FINE_PILEUP set: the out-of-window rate
+  is corrected for dead time, with ``Delta = tau_f << zoom_shift`` ticks and S the fired shots.
+  ``a = floor(((N * S) << (16 + zoom_shift)) / max(1, S * U - N * Delta))``, with the
+  difference signed, capped at ``2^34 - 1``. With ``S = 0`` this gives 0.
 - Windowed channel with ``U < 256``: the bins of each valid window form eight blocks of 64 bins.
   ``a = min over those blocks of (sum of c[i] in the block) << 2``.
 
@@ -1160,7 +1203,7 @@ named.
      - 9:0 AMBIENT_START, 26:16 AMBIENT_LENGTH, bins
    * - 0x24
      - PILEUP
-     - 0 ENABLE, 15:8 DEAD_TIME bins
+     - 0 ENABLE, 15:8 DEAD_TIME bins, 16 FINE_PILEUP, 31:24 FINE_DEAD_TIME fine bins
    * - 0x28
      - DETECT
      - 1:0 KERNEL, 15:8 K (UQ4.4), 18:16 NMS_RADIUS, 20 CENTROID

@@ -142,17 +142,18 @@ package lrp_pkg;
   } buffer_state_e;
 
   typedef enum logic [3:0] {
-    ReasonNone       = 4'd0,
-    ReasonGateRange  = 4'd1,
-    ReasonBinsMemory = 4'd2,
-    ReasonFrameShort = 4'd3,
-    ReasonSpadLate   = 4'd4,
-    ReasonSlotShort  = 4'd5,
-    ReasonDeadTime   = 4'd6,
-    ReasonZeroShots  = 4'd7,
-    ReasonKernel     = 4'd8,
-    ReasonZoomWindow = 4'd9,
-    ReasonFieldRange = 4'd10
+    ReasonNone         = 4'd0,
+    ReasonGateRange    = 4'd1,
+    ReasonBinsMemory   = 4'd2,
+    ReasonFrameShort   = 4'd3,
+    ReasonSpadLate     = 4'd4,
+    ReasonSlotShort    = 4'd5,
+    ReasonDeadTime     = 4'd6,
+    ReasonZeroShots    = 4'd7,
+    ReasonKernel       = 4'd8,
+    ReasonZoomWindow   = 4'd9,
+    ReasonFieldRange   = 4'd10,
+    ReasonFineDeadTime = 4'd11
   } reason_e;
 
   typedef enum logic [1:0] {
@@ -216,6 +217,8 @@ package lrp_pkg;
     logic [BinWidth:0]            ambient_length;
     logic                         pileup_enable;
     logic [DeadTimeWidth-1:0]     dead_time;
+    logic                         fine_pileup;
+    logic [DeadTimeWidth-1:0]     fine_dead_time;    // fine bins
     logic [KernelIndexWidth-1:0]  kernel_index;
     logic [ThresholdWidth-1:0]    threshold_k;
     logic [2:0]                   nms_radius;
@@ -451,6 +454,7 @@ package lrp_pkg;
   } frame_flags_t;
 
   localparam int unsigned OutOfWindowWidth = 24;
+  localparam int unsigned PreWindowWidth = 16;  // saturating pre-window count
   localparam int unsigned AgeCounterWidth = 32;
 
   // DMA DESCRIPTORS

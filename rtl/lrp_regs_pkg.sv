@@ -165,7 +165,7 @@ package lrp_regs_pkg;
         word[9]     = profile.window_source;
         word[15:12] = profile.miss_limit;
       end
-      ProfileShots: word[15:0] = profile.shots;
+      ProfileShots:    word[15:0] = profile.shots;
       ProfilePeriod: begin
         word[15:0]  = profile.period_cyc;
         word[23:16] = profile.dither_amplitude;
@@ -190,8 +190,10 @@ package lrp_regs_pkg;
         word[26:16] = profile.ambient_length;
       end
       ProfilePileup: begin
-        word[0]    = profile.pileup_enable;
-        word[15:8] = profile.dead_time;
+        word[0]     = profile.pileup_enable;
+        word[15:8]  = profile.dead_time;
+        word[16]    = profile.fine_pileup;
+        word[31:24] = profile.fine_dead_time;
       end
       ProfileDetect: begin
         word[1:0]   = profile.kernel_index;
@@ -199,8 +201,8 @@ package lrp_regs_pkg;
         word[18:16] = profile.nms_radius;
         word[20]    = profile.interp;
       end
-      ProfileDump: word[7:0] = profile.dump_interval;
-      default: word = '0;
+      ProfileDump:     word[7:0] = profile.dump_interval;
+      default:         word = '0;
     endcase
     return word;
   endfunction
@@ -241,8 +243,10 @@ package lrp_regs_pkg;
         result.ambient_length = data[26:16];
       end
       ProfilePileup: begin
-        result.pileup_enable = data[0];
-        result.dead_time     = data[15:8];
+        result.pileup_enable  = data[0];
+        result.dead_time      = data[15:8];
+        result.fine_pileup    = data[16];
+        result.fine_dead_time = data[31:24];
       end
       ProfileDetect: begin
         result.kernel_index = data[1:0];
