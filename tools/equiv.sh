@@ -1,6 +1,7 @@
 #!/bin/bash
 # Proves a netlist equal to the RTL of one top with eqcheck, macros compared at their pins:
 # equiv.sh TOP NETLIST STAGES WORK_DIR LIST..  (STAGES is a folder of gatesyn's -stages, or -)
+# EQUIV_PARAMETERS gives the top's parameters as NAME=VALUE words, as SYNTH_PARAMETERS did.
 set -euo pipefail
 if [ $# -lt 5 ]; then
   echo "usage: $0 TOP NETLIST STAGES WORK_DIR LIST.." >&2
@@ -16,6 +17,10 @@ lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 macro=fakeregfile_128x64
 threads=${EQUIV_THREADS:-2}
 budget=${EQUIV_BUDGET_S:-3000}
+parameters=()
+for parameter in ${EQUIV_PARAMETERS:-}; do
+  parameters+=(-G "$parameter")
+done
 
 # INPUTS
 # eqcheck refuses inputs in its working folder and paths through links, so they are copied below it.
@@ -53,8 +58,8 @@ for list in "${lists[@]}"; do
 done
 
 # REFERENCE
-gatesyn ref --top "$top" -D LRP_ASAP7_MACROS --lib "$lib_dir/$macro.lib" -f "$work/sources.f" \
-  -o "$work/in/ref.v" --findings "$work/in/ref.findings" > "$work/ref.log" 2>&1
+gatesyn ref --top "$top" -D LRP_ASAP7_MACROS "${parameters[@]}" --lib "$lib_dir/$macro.lib" \
+  -f "$work/sources.f" -o "$work/in/ref.v" --findings "$work/in/ref.findings" > "$work/ref.log" 2>&1
 
 # JOB
 # Where the RTL leaves a value open (x), the netlist may take any value there.
