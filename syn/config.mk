@@ -12,6 +12,13 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
+# Register files are placed by script on the track grid, with a channel free of cells on each pin
+# edge (MACRO_ROWS_HALO_X) and a gap between rows of macros (MACRO_ROWS_HALO_Y).
+export MACRO_PLACEMENT_TCL = $(PNR_SYN_DIR)/macro_place.tcl
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 2
+export PRE_DETAIL_ROUTE_TCL = $(PNR_SYN_DIR)/macro_pin_access.tcl
+
 # CORNERS
 export CORNER = WC
 export CORNERS = WC BC
