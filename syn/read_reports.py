@@ -247,6 +247,41 @@ def corner_figure(figures, check, kind, corner):
     return figures[key]
 
 
+def parse_drc(text):
+    faults = []
+    for block in re.split(r"^(?=violation type:)", text, flags=re.M):
+        if not block.strip():
+            continue
+        kind = re.match(r"violation type: (.+)", block)
+        sources = re.search(r"^\s*srcs: (.*)$", block, re.M)
+        box = re.search(r"bbox = \(([-\d.]+), ([-\d.]+)\) - \(([-\d.]+), ([-\d.]+)\) on Layer (\S+)",
+                        block)
+        if not kind or not sources or not box:
+            raise ReportError(f"DRC report entry not understood: {block.strip()[:120]}")
+        faults.append({"kind": kind.group(1).strip(), "sources": sources.group(1).split(),
+                       "box": tuple(float(box.group(index)) for index in range(1, 5)),
+                       "layer": box.group(5)})
+    return faults
+
+
+def summarize_drc(faults, shown=8):
+    counts = {}
+    for fault in faults:
+        key = (fault["kind"], fault["layer"])
+        counts[key] = counts.get(key, 0) + 1
+    print()
+    print("| DRC fault | layer | count |")
+    print("|---|---|---|")
+    for (kind, layer), count in sorted(counts.items(), key=lambda item: -item[1]):
+        print(f"| {kind} | {layer} | {count} |")
+    print()
+    print(f"first {min(shown, len(faults))} faults:")
+    for fault in faults[:shown]:
+        x1, y1, x2, y2 = fault["box"]
+        print(f"  {fault['kind']} on {fault['layer']} at ({x1:.3f}, {y1:.3f}) - ({x2:.3f}, {y2:.3f}) "
+              f"between {' and '.join(fault['sources'])}")
+
+
 def pnr(folder, top):
     logs = folder / "logs" / "asap7" / top / "base"
     reports = folder / "reports" / "asap7" / top / "base"
@@ -257,7 +292,8 @@ def pnr(folder, top):
         raise ReportError(f"a metrics file does not parse: {error}")
     corners = parse_corners(read(reports / "6_corners.rpt"))
     drc_text = read(reports / "5_route_drc.rpt")
-    drc_count = len(re.findall(r"^\s*violation type:", drc_text, re.M))
+    faults = parse_drc(drc_text)
+    drc_count = len(faults)
 
     figures = [
         ("setup WNS at WC (ps)", corner_figure(corners, "setup", "worst slack", "WC")),
@@ -279,6 +315,8 @@ def pnr(folder, top):
     for name, value in figures:
         text = f"{value:,.3f}" if isinstance(value, float) else f"{value:,}"
         print(f"| {name} | {text} |")
+    if faults:
+        summarize_drc(faults)
 
 
 def main():
