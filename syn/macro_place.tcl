@@ -101,10 +101,15 @@ foreach inst $macros {
 }
 
 # CHANNELS
-# Cells keep out of the channels and of the gaps between macro rows. Rows are also cut there by
-# tapcell (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y), so no short row is left without taps.
-set block_bottom [expr {$top - ($rows - 1) * ($height + $row_gap) - $row_gap}]
-set block_right [expr {$block_left + $used_pairs * $pair_pitch}]
-create_blockage -region [list [expr {$block_left / double($dbu)}] \
-  [expr {max($block_bottom, [$core yMin]) / double($dbu)}] \
-  [expr {min($block_right, $core_right) / double($dbu)}] [expr {[$core yMax] / double($dbu)}]]
+# Cells keep out of the channels and of the gaps between macro rows, one blockage per row so that
+# a short last row leaves the rest of its height to cells. Rows are also cut there by tapcell
+# (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y).
+for {set row 0} {$row < $rows} {incr row} {
+  set row_pairs [expr {min($pairs_per_row, $pair_count - $row * $pairs_per_row)}]
+  set row_bottom [expr {max($top - $row * ($height + $row_gap) - $row_gap, [$core yMin])}]
+  set row_top [expr {$row == 0 ? [$core yMax] : $top - ($row - 1) * ($height + $row_gap) - $row_gap}]
+  set row_right [expr {min($block_left + $row_pairs * $pair_pitch, $core_right)}]
+  create_blockage -region [list [expr {$block_left / double($dbu)}] \
+    [expr {$row_bottom / double($dbu)}] [expr {$row_right / double($dbu)}] \
+    [expr {$row_top / double($dbu)}]]
+}
