@@ -101,9 +101,11 @@ foreach inst $macros {
 }
 
 # CHANNELS
-# Cells keep out of the channels and of the gaps between macro rows, one blockage per row so that
-# a short last row leaves the rest of its height to cells. Rows are also cut there by tapcell
-# (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y).
+# Global placement keeps cells out of the channels and of the gaps between macro rows, one
+# blockage per row so that a short last row leaves the rest of its height to cells. tapcell cuts
+# the rows there (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y). The blockages are soft, because a gap
+# wider than two halos keeps rows with fixed taps, which a hard blockage fails in detailed
+# placement.
 for {set row 0} {$row < $rows} {incr row} {
   set row_pairs [expr {min($pairs_per_row, $pair_count - $row * $pairs_per_row)}]
   set row_bottom [expr {max($top - $row * ($height + $row_gap) - $row_gap, [$core yMin])}]
@@ -111,5 +113,5 @@ for {set row 0} {$row < $rows} {incr row} {
   set row_right [expr {min($block_left + $row_pairs * $pair_pitch, $core_right)}]
   create_blockage -region [list [expr {$block_left / double($dbu)}] \
     [expr {$row_bottom / double($dbu)}] [expr {$row_right / double($dbu)}] \
-    [expr {$row_top / double($dbu)}]]
+    [expr {$row_top / double($dbu)}]] -soft
 }
