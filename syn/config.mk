@@ -27,9 +27,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
 # The units carry the configuration snapshot on wide ports, so their die is sized by the pins that
-# its edge must hold rather than by cell area.
+# its edge must hold rather than by cell area. The reduced histogram unit is sized to hold its 32
+# register files in two rows of eight pairs.
 UTILIZATION_lrp_bgest = 50
-UTILIZATION_lrp_hist = 30
+UTILIZATION_lrp_hist = 25
 UTILIZATION_lrp_ingress = 30
 UTILIZATION_lrp_mf = 45
 UTILIZATION_lrp_out = 35

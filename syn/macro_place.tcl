@@ -66,13 +66,32 @@ if {$pairs_per_row < 1} {
 set pair_count [expr {([llength $macros] + 1) / 2}]
 set rows [expr {($pair_count + $pairs_per_row - 1) / $pairs_per_row}]
 set used_pairs [expr {min($pair_count, $pairs_per_row)}]
+if {$rows * ($height + $row_gap) > [$core dy]} {
+  error "$rows rows of macros do not fit the core height"
+}
 
 # The block of pairs is centred on the core, on a strap pitch.
 set spare [expr {$core_right - $first_strap - $used_pairs * $pair_pitch}]
 set block_left [expr {$first_strap + ($spare / 2 / $strap_pitch) * $strap_pitch}]
 
+# ROWS
+# Rows of macros alternate between the top and the bottom of the core, so that the cells between
+# them are near both, and each channel carries the wires of one row alone.
+set core_bottom [$core yMin]
+set core_top [$core yMax]
+set row_y {}
+for {set row 0} {$row < $rows} {incr row} {
+  set level [expr {$row / 2}]
+  if {$row % 2 == 0} {
+    set wanted [expr {$core_top - $height - $level * ($height + $row_gap)}]
+    lappend row_y [expr {[snap_down [expr {$wanted + $pin_offset}] $m4_origin $m4_step] - $pin_offset}]
+  } else {
+    set wanted [expr {$core_bottom + $level * ($height + $row_gap)}]
+    lappend row_y [expr {[snap_up [expr {$wanted + $pin_offset}] $m4_origin $m4_step] - $pin_offset}]
+  }
+}
+
 # PLACEMENT
-set top [expr {[$core yMax] - $height}]
 set index 0
 foreach inst $macros {
   set pair [expr {$index / 2}]
@@ -90,8 +109,7 @@ foreach inst $macros {
     set pin_edge [snap_up [expr {$pair_left + $pair_pitch - $channel}] $m5_origin $m5_step]
     set x [expr {$pin_edge - $width}]
   }
-  set y_wanted [expr {$top - $row * ($height + $row_gap)}]
-  set y [expr {[snap_down [expr {$y_wanted + $pin_offset}] $m4_origin $m4_step] - $pin_offset}]
+  set y [lindex $row_y $row]
 
   place_macro -macro_name [$inst getName] -location [list [expr {$x / double($dbu)}] \
     [expr {$y / double($dbu)}]] -orientation $orientation -exact
@@ -102,16 +120,15 @@ foreach inst $macros {
 
 # CHANNELS
 # Global placement keeps cells out of the channels and of the gaps between macro rows, one
-# blockage per row so that a short last row leaves the rest of its height to cells. tapcell cuts
-# the rows there (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y). The blockages are soft, because a gap
-# wider than two halos keeps rows with fixed taps, which a hard blockage fails in detailed
-# placement.
+# blockage per row so that a short row leaves the rest of its height to cells. tapcell cuts the
+# rows there (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y). The blockages are soft, because a gap wider
+# than two halos keeps rows with fixed taps, which a hard blockage fails in detailed placement.
 for {set row 0} {$row < $rows} {incr row} {
   set row_pairs [expr {min($pairs_per_row, $pair_count - $row * $pairs_per_row)}]
-  set row_bottom [expr {max($top - $row * ($height + $row_gap) - $row_gap, [$core yMin])}]
-  set row_top [expr {$row == 0 ? [$core yMax] : $top - ($row - 1) * ($height + $row_gap) - $row_gap}]
-  set row_right [expr {min($block_left + $row_pairs * $pair_pitch, $core_right)}]
-  create_blockage -region [list [expr {$block_left / double($dbu)}] \
-    [expr {$row_bottom / double($dbu)}] [expr {$row_right / double($dbu)}] \
-    [expr {$row_top / double($dbu)}]] -soft
+  set y [lindex $row_y $row]
+  set low [expr {$row == 1 ? $core_bottom : max($y - $row_gap, $core_bottom)}]
+  set high [expr {$row == 0 ? $core_top : min($y + $height + $row_gap, $core_top)}]
+  set right [expr {min($block_left + $row_pairs * $pair_pitch, $core_right)}]
+  create_blockage -region [list [expr {$block_left / double($dbu)}] [expr {$low / double($dbu)}] \
+    [expr {$right / double($dbu)}] [expr {$high / double($dbu)}]] -soft
 }
