@@ -1,6 +1,6 @@
 # MACRO PIN ACCESS
 # Access points are not kept in the database, so they are found again here before detailed route.
-# Every wired macro pin must have one, and the report tells how each can be entered.
+# A wired macro pin without one stops the run, and the report tells how each pin can be entered.
 set block [ord::get_db_block]
 set macros {}
 foreach inst [$block getInsts] {
@@ -43,4 +43,7 @@ foreach inst $macros {
 }
 puts $report "macro pins without access: $missing"
 close $report
-puts "macro pins without access: $missing"
+if {$missing > 0} {
+  error "$missing macro pins have no access point, see 5_macro_pin_access.rpt"
+}
+puts "every wired macro pin has an access point"
