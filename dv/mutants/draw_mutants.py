@@ -2,11 +2,14 @@
 """Draw the one-line RTL faults once and append them to the mutant table.
 
 Usage: draw_mutants.py [UNIT ..]; with units named, only those units are drawn.
+       draw_mutants.py --since REV --tag NAME --count N UNIT ..; a later draw over the lines
+       that the change since REV added to the named units, N rows a unit, tagged NAME.
 
 Lines are drawn with shuf from a fixed random source, half from control logic, and each
 line's fault is the first operator of a fixed list that applies to it, taken from a
 position also drawn with shuf. Rows already in the table are kept; a later draw only adds.
 """
+import argparse
 import csv
 import os
 import re
@@ -80,6 +83,17 @@ def candidate_lines(path):
     return rows
 
 
+def added_lines(path, since):
+    """Line numbers of the working tree's file that the change since REV added."""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def shuf(items, seed_name, count):
     if not items:
         return []
@@ -105,8 +119,57 @@ def mutate(code, seed_name):
     return head + sep + new_tail
 
 
+def unit_files(prefixes):
+    return sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
+                  if f.endswith(".sv") and any(f == p + ".sv" or f.startswith(p + "_")
+                                               for p in prefixes))
+
+
+def draw_since(rows, removed, units, since, tag, count):
+    """Add COUNT rows a unit from the lines added since SINCE, half control where it can."""
+    next_id = max([int(r["id"]) for r in rows + removed], default=0) + 1
+    taken = {(r["file"], int(r["line"])) for r in rows + removed}
+    for position, (unit, prefixes, test) in enumerate(u for u in UNITS if u[0] in units):
+        pool = {"control": [], "data": []}
+        for name in unit_files(prefixes):
+            fresh = added_lines(f"rtl/{name}", since)
+            for number, kind, code in candidate_lines(os.path.join(ROOT, "rtl", name)):
+                if number in fresh:
+                    pool[kind].append((name, number, code))
+        control = (count + 1 - position % 2) // 2
+        wanted = {"control": min(control, len(pool["control"])),
+                  "data": min(count - control, len(pool["data"]))}
+        # A class with too few new lines hands its share to the other one.
+        spare = count - wanted["control"] - wanted["data"]
+        for kind in ("control", "data"):
+            extra = min(spare, len(pool[kind]) - wanted[kind])
+            wanted[kind] += extra
+            spare -= extra
+        for kind in ("control", "data"):
+            for name, number, code in shuf(pool[kind], f"lrp-{tag}-{unit}-{kind}", len(pool[kind])):
+                if wanted[kind] <= 0:
+                    break
+                if (f"rtl/{name}", number) in taken:
+                    continue
+                new = mutate(code, f"lrp-{tag}-{unit}-{name}-{number}")
+                if new is None:
+                    continue
+                rows.append({"id": next_id, "unit": unit, "file": f"rtl/{name}", "line": number,
+                             "class": kind, "old": code.strip(), "new": new.strip(), "test": test})
+                taken.add((f"rtl/{name}", number))
+                next_id += 1
+                wanted[kind] -= 1
+        print(f"{unit}: {len(pool['control'])} control and {len(pool['data'])} data lines added")
+
+
 def main():
-    only = set(sys.argv[1:])
+    parser = argparse.ArgumentParser()
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--since")
+    parser.add_argument("--tag")
+    parser.add_argument("--count", type=int, default=PER_UNIT)
+    args = parser.parse_args()
+    only = set(args.units)
     rows = []
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
@@ -115,6 +178,12 @@ def main():
     if os.path.exists(REMOVED):
         with open(REMOVED) as handle:
             removed = list(csv.DictReader(handle))
+    if args.since:
+        if not (args.tag and only):
+            parser.error("--since needs --tag and the units to draw")
+        draw_since(rows, removed, only, args.since, args.tag, args.count)
+        write_table(rows)
+        return 0
     drawn_units = {row["unit"] for row in rows}
     next_id = max([int(r["id"]) for r in rows + removed], default=0) + 1
     control_first = True
@@ -126,9 +195,7 @@ def main():
         if unit in drawn_units and len(kept) >= PER_UNIT:
             control_first = not control_first
             continue
-        files = sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
-                       if f.endswith(".sv") and any(f == p + ".sv" or f.startswith(p + "_")
-                                                    for p in prefixes))
+        files = unit_files(prefixes)
         if not files:
             print(f"{unit}: no RTL yet, not drawn")
             control_first = not control_first
@@ -157,6 +224,11 @@ def main():
                              "class": kind, "old": code.strip(), "new": new.strip(), "test": test})
                 next_id += 1
                 wanted[kind] -= 1
+    write_table(rows)
+    return 0
+
+
+def write_table(rows):
     with open(TABLE, "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS)
         writer.writeheader()
