@@ -17,7 +17,7 @@ module lrp_regs_validate
   `include "lrp_assert.svh"
 
   localparam int unsigned NumProfiles = 2;
-  localparam int unsigned NumCodes = 10;
+  localparam int unsigned NumCodes = 11;
   localparam int unsigned SignedPeriodWidth = PeriodWidth + 1;
   localparam int unsigned ProductWidth = ShotCountWidth + PeriodWidth;
   localparam int unsigned PeriodHalfWidth = PeriodWidth / 2;
@@ -36,6 +36,7 @@ module lrp_regs_validate
     logic                     bins_memory;
     logic                     spad_late;
     logic                     dead_time;
+    logic                     fine_dead_time;
     logic                     zero_shots;
     logic                     kernel;
     logic                     field_range;
@@ -52,6 +53,7 @@ module lrp_regs_validate
     logic                              bins_memory;
     logic                              spad_late;
     logic                              dead_time;
+    logic                              fine_dead_time;
     logic                              zero_shots;
     logic                              kernel;
     logic                              field_range;
@@ -68,6 +70,7 @@ module lrp_regs_validate
     logic                    bins_memory;
     logic                    spad_late;
     logic                    dead_time;
+    logic                    fine_dead_time;
     logic                    zero_shots;
     logic                    kernel;
     logic                    field_range;
@@ -121,6 +124,9 @@ module lrp_regs_validate
           || profile[p].spad_on_cyc >= profile[p].spad_off_cyc;
       first_d[p].dead_time = profile[p].pileup_enable
           && profile[p].dead_time > DeadTimeWidth'(DeadTimeMax);
+      first_d[p].fine_dead_time = profile[p].fine_pileup
+          && (profile[p].fine_dead_time == '0
+              || profile[p].fine_dead_time > DeadTimeWidth'(DeadTimeMax));
       first_d[p].zero_shots = profile[p].shots == '0;
       first_d[p].kernel = meta.length == '0 || meta.length > 5'(MaxTaps)
           || 5'(meta.centre) >= meta.length;
@@ -151,6 +157,7 @@ module lrp_regs_validate
       second_d[p].bins_memory = first_q[p].bins_memory;
       second_d[p].spad_late = first_q[p].spad_late;
       second_d[p].dead_time = first_q[p].dead_time;
+      second_d[p].fine_dead_time = first_q[p].fine_dead_time;
       second_d[p].zero_shots = first_q[p].zero_shots;
       second_d[p].kernel = first_q[p].kernel;
       second_d[p].field_range = first_q[p].field_range;
@@ -179,6 +186,7 @@ module lrp_regs_validate
       third_d[p].bins_memory = second_q[p].bins_memory;
       third_d[p].spad_late = second_q[p].spad_late;
       third_d[p].dead_time = second_q[p].dead_time;
+      third_d[p].fine_dead_time = second_q[p].fine_dead_time;
       third_d[p].zero_shots = second_q[p].zero_shots;
       third_d[p].kernel = second_q[p].kernel;
       third_d[p].field_range = second_q[p].field_range;
@@ -207,6 +215,7 @@ module lrp_regs_validate
         failing_d[p][ReasonKernel] = third_q[p].kernel;
         failing_d[p][ReasonZoomWindow] = third_q[p].zoom_window;
         failing_d[p][ReasonFieldRange] = third_q[p].field_range;
+        failing_d[p][ReasonFineDeadTime] = third_q[p].fine_dead_time;
       end
     end
   end
@@ -253,7 +262,7 @@ module lrp_regs_validate
 
   // ASSERTIONS
   `LRP_ASSERT(ProfileBOnlyWhenFailing, profile_b_q |-> reason_q != ReasonNone, clk_i, rst_ni)
-  `LRP_ASSERT(ReasonInRange, reason_q <= ReasonFieldRange, clk_i, rst_ni)
+  `LRP_ASSERT(ReasonInRange, reason_q <= ReasonFineDeadTime, clk_i, rst_ni)
   `LRP_ASSERT_INIT(FrameCyclesFitProduct, 64'(MinFrameCycles) < (64'd1 << ProductWidth))
 
 endmodule

@@ -60,7 +60,7 @@ module tb_lrp_regs;
       'h7FFF_3FFF,
       'h0FFF_7FFF,
       'h07FF_03FF,
-      'h0000_FF01,
+      'hFF01_FF01,
       'h0017_FF03,
       'h0000_00FF
   };
@@ -274,7 +274,7 @@ module tb_lrp_regs;
   // Statistics that show the directed cases really happened
   int unsigned seen_commit_accepted = 0;
   int unsigned seen_commit_refused = 0;
-  int unsigned seen_reason                 [ 11];
+  int unsigned seen_reason                 [ 12];
   int unsigned seen_boundary = 0;
   int unsigned seen_frame_done = 0;
   int unsigned seen_beats = 0;
@@ -329,6 +329,8 @@ module tb_lrp_regs;
     p.ambient_length = w[8][26:16];
     p.pileup_enable = w[9][0];
     p.dead_time = w[9][15:8];
+    p.fine_pileup = w[9][16];
+    p.fine_dead_time = w[9][31:24];
     p.kernel_index = w[10][1:0];
     p.threshold_k = w[10][15:8];
     p.nms_radius = w[10][18:16];
@@ -342,7 +344,7 @@ module tb_lrp_regs;
                                         int unsigned kmeta[4], int unsigned windows[128]);
     int bin_shift, zoom_shift, zoom, manual, shots, period, amplitude, dither, spad_on, spad_off;
     int gate_start, gate_end, range_end, tdc_bound, ambient_start, ambient_length, pileup;
-    int dead_time, kernel, nms, min_period, length, centre;
+    int dead_time, fine_pileup, fine_dead_time, kernel, nms, min_period, length, centre;
     bit runs_zoom, late;
     bin_shift = w[0] & 7;
     zoom_shift = (w[0] >> 4) & 3;
@@ -362,6 +364,8 @@ module tb_lrp_regs;
     ambient_length = (w[8] >> 16) & 'h7FF;
     pileup = w[9] & 1;
     dead_time = (w[9] >> 8) & 'hFF;
+    fine_pileup = (w[9] >> 16) & 1;
+    fine_dead_time = (w[9] >> 24) & 'hFF;
     kernel = w[10] & 3;
     nms = (w[10] >> 16) & 7;
     min_period = dither ? period - amplitude : period;
@@ -386,6 +390,7 @@ module tb_lrp_regs;
     if (mode == 3 || nms < 1 || nms > 4 || ambient_length == 0
         || ambient_start + ambient_length > 1024)
       return 10;
+    if (fine_pileup == 1 && (fine_dead_time == 0 || fine_dead_time > 127)) return 11;
     return 0;
   endfunction
 
@@ -1274,7 +1279,8 @@ module tb_lrp_regs;
     write_reg(base + 'h18, gate_start | (gate_end << 16));
     write_reg(base + 'h1C, range_end | (tdc << 16));
     write_reg(base + 'h20, ambient_start | (ambient_length << 16));
-    write_reg(base + 'h24, (vary ? rnd(2) : 1) | ((vary ? rnd(128) : 40) << 8));
+    write_reg(base + 'h24, (vary ? rnd(2) : 1) | ((vary ? rnd(128) : 40) << 8) | ((vary ? rnd(2
+              ) : 0) << 16) | ((vary ? 1 + rnd(127) : 0) << 24));
     write_reg(base + 'h28, (vary ? rnd(4) : 0) | ((vary ? rnd(256
               ) : 'h30) << 8) | ((1 + (vary ? rnd(4) : 1)) << 16) | ((vary ? rnd(2) : 0) << 20));
     write_reg(base + 'h2C, vary ? rnd(5) : 0);
@@ -1397,7 +1403,7 @@ module tb_lrp_regs;
     read_reg(ACommitStatus, status_before);
     kept_next = next_snapshot_o;
     kept_snapshots = snapshots_o;
-    for (int code = 1; code <= 10; code++) begin
+    for (int code = 1; code <= 11; code++) begin
       for (int variant = 0; variant < 3; variant++) begin
         int unsigned profile, base, mode;
         profile = (variant == 2) ? 1 : 0;
@@ -1429,6 +1435,7 @@ module tb_lrp_regs;
             if (variant == 1) write_reg(base + 'h20, 1000 | (25 << 16));
             else write_reg(base + 'h28, 0 | (5 << 16));
           end
+          11: write_reg(base + 'h24, 1 | (40 << 8) | (1 << 16) | ((variant == 1 ? 128 : 0) << 24));
           default: ;
         endcase
         commit_expect(code, profile, $sformatf("reason %0d variant %0d", code, variant));
@@ -1487,6 +1494,113 @@ module tb_lrp_regs;
     commit_expect(5, 0, "slot exactly full");
     write_reg(AProfileA + 'h18, 16383 | (16383 << 16));
     commit_expect(1, 0, "empty gate");
+  endtask
+
+  // FINE_PILEUP and FINE_DEAD_TIME: read-back, refusal limits, code order and snapshot copies
+  task automatic test_fine_pileup();
+    localparam int unsigned Coarse = 1 | (40 << 8);  // coarse pile-up on, dead time 40
+    int unsigned refused_taus [4] = '{0, 128, 200, 255};
+    int unsigned accepted_taus[3] = '{1, 64, 127};
+    int unsigned word;
+    $display("test fine_pileup");
+    do_reset(3);
+
+    // READ-BACK
+    write_reg(AProfileA + 'h24, 'hFFFF_FFFF);
+    expect_read(AProfileA + 'h24, 'hFF01_FF01, "PILEUP A reserved bits");
+    write_reg(AProfileB + 'h24, 'h8700_0000);
+    expect_read(AProfileB + 'h24, 'h8700_0000, "PILEUP B fine dead time alone");
+    word = Coarse | (1 << 16) | (99 << 24);
+    write_reg(AProfileA + 'h24, word);
+    expect_read(AProfileA + 'h24, word, "PILEUP A all fields");
+    expect_read(AProfileB + 'h24, 'h8700_0000, "PILEUP B untouched by A");
+
+    // LIMITS OF FINE_DEAD_TIME
+    foreach (refused_taus[i]) begin
+      int unsigned tau;
+      tau = refused_taus[i];
+      write_valid_config(0, 0);
+      write_reg(AProfileA + 'h24, Coarse | (1 << 16) | (tau << 24));
+      commit_expect(11, 0, $sformatf("FINE_PILEUP with tau_f %0d", tau));
+      write_reg(AProfileA + 'h24, Coarse | (tau << 24));
+      commit_expect(0, 0, $sformatf("FINE_PILEUP clear with tau_f %0d", tau));
+    end
+    foreach (accepted_taus[i]) begin
+      int unsigned tau;
+      tau = accepted_taus[i];
+      write_valid_config(1, 0);
+      write_reg(AProfileA + 'h24, Coarse | (1 << 16) | (tau << 24));
+      commit_expect(0, 0, $sformatf("FINE_PILEUP with tau_f %0d in ZOOM", tau));
+    end
+
+    // ENABLE AND DEAD_TIME ARE INDEPENDENT
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h24, (200 << 8) | (1 << 16));
+    commit_expect(11, 0, "coarse pile-up off, DEAD_TIME 200 ignored, tau_f 0");
+    write_reg(AProfileA + 'h24, (200 << 8) | (1 << 16) | (1 << 24));
+    commit_expect(0, 0, "coarse pile-up off, DEAD_TIME 200 ignored, tau_f 1");
+    write_reg(AProfileA + 'h24, (1 << 16) | (127 << 24));
+    commit_expect(0, 0, "classic form on coarse channels with the fine pass on");
+
+    // CODE ORDER
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h24, 1 | (128 << 8) | (1 << 16));
+    commit_expect(6, 0, "DEAD_TIME before FINE_DEAD_TIME");
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h24, Coarse | (1 << 16) | (128 << 24));
+    write_reg(AProfileA + 'h28, 0 | (5 << 16));
+    commit_expect(10, 0, "FIELD_RANGE before FINE_DEAD_TIME");
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h24, Coarse | (1 << 16));
+    write_reg(AProfileB + 'h18, 9000 | (9000 << 16));
+    commit_expect(11, 0, "profile A code 11 before profile B code 1");
+    write_valid_config(2, 0);
+    write_reg(AProfileB + 'h24, Coarse | (1 << 16) | (255 << 24));
+    write_reg(AProfileB + 'h04, 0);
+    commit_expect(7, 1, "profile B lowest code before its code 11");
+    write_valid_config(2, 0);
+    write_reg(AProfileB + 'h24, Coarse | (1 << 16) | (128 << 24));
+    commit_expect(11, 1, "profile B code 11");
+    write_valid_config(0, 0);
+    write_reg(AProfileB + 'h24, Coarse | (1 << 16));
+    commit_expect(0, 0, "profile B code 11 ignored outside INTERLEAVE");
+    write_valid_config(1, 0);
+    write_reg(AProfileB + 'h24, Coarse | (1 << 16));
+    commit_expect(0, 0, "profile B code 11 ignored in ZOOM");
+
+    // COMMITTED BANK, SNAPSHOTS AND RUN_PROFILE
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h24, Coarse | (1 << 16) | (99 << 24));
+    write_reg(AProfileB + 'h24, (1 << 16) | (5 << 24));
+    commit_expect(0, 0, "both profiles with the fine pass");
+    for (int f = 0; f < 4; f++) begin
+      int unsigned expected_word;
+      bit profile_b;
+      profile_b = f % 2;
+      expected_word = profile_b ? ((1 << 16) | (5 << 24)) : (Coarse | (1 << 16) | (99 << 24));
+      @(negedge clk_i);
+      check(next_profile_o.fine_pileup && next_profile_o.fine_dead_time == (profile_b ? 5 : 99),
+            $sformatf("frame %0d next profile fine fields", f));
+      @(posedge clk_i);
+      request_boundary(f % 2);
+      idle(2);
+      @(negedge clk_i);
+      check(
+          snapshots_o[f%2].profile.fine_pileup
+              && snapshots_o[f%2].profile.fine_dead_time == (profile_b ? 5 : 99),
+          $sformatf("frame %0d snapshot fine fields", f));
+      @(posedge clk_i);
+      expect_read(ARunProfile + 'h24, expected_word, $sformatf("frame %0d RUN_PROFILE PILEUP", f));
+      request_done(f % 2, 0);
+    end
+
+    // A refused commit leaves the running fields
+    write_reg(AProfileA + 'h24, Coarse | (1 << 16) | (128 << 24));
+    commit_expect(11, 0, "refused change of tau_f");
+    request_boundary(0);
+    idle(2);
+    expect_read(ARunProfile + 'h24, Coarse | (1 << 16) | (99 << 24), "RUN_PROFILE after refusal");
+    request_done(0, 0);
   endtask
 
   task automatic test_irq();
@@ -2013,11 +2127,12 @@ module tb_lrp_regs;
     if (rng_main == 0) rng_main = 1;
     if (rng_drive == 0) rng_drive = 1;
     if (rng_dma == 0) rng_dma = 1;
-    for (int i = 0; i < 11; i++) seen_reason[i] = 0;
+    for (int i = 0; i < 12; i++) seen_reason[i] = 0;
     model_reset();
     if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
                             "reset_access", "calibration", "dma", "id_skip",
-                            "commit_at_boundary", "interleave", "lf_tear", "saturation", "random"})) begin
+                            "commit_at_boundary", "interleave", "lf_tear", "saturation", "fine_pileup",
+                            "random"})) begin
       $display("FAIL tb_lrp_regs unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
@@ -2040,6 +2155,7 @@ module tb_lrp_regs;
     if (test_name == "all" || test_name == "interleave") test_interleave();
     if (test_name == "all" || test_name == "lf_tear") test_lf_tear();
     if (test_name == "all" || test_name == "saturation") test_saturation();
+    if (test_name == "all" || test_name == "fine_pileup") test_fine_pileup();
     if (test_name == "all" || test_name == "random") test_random(4000);
     idle(20);
 
@@ -2047,7 +2163,7 @@ module tb_lrp_regs;
         "coverage: accepted %0d refused %0d boundaries %0d done %0d beats %0d stalls %0d apb errors %0d id skips %0d",
         seen_commit_accepted, seen_commit_refused, seen_boundary, seen_frame_done, seen_beats,
         seen_beat_stalls, seen_errors_apb, seen_id_skips);
-    for (int i = 1; i <= 10; i++)
+    for (int i = 1; i <= 11; i++)
     $display("coverage: reason %0d refused %0d times", i, seen_reason[i]);
     $display(
         "coverage: %0d transfers sampled in setup, %0d in access after a reset, %0d commits with first gates",
@@ -2055,7 +2171,7 @@ module tb_lrp_regs;
     if (test_name == "all") begin
       check(seen_late_samples > 0, "no access set up in reset");
       check(seen_first_gates > 0, "no accepted commit with gates in the trigger cycle");
-      for (int i = 1; i <= 10; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
+      for (int i = 1; i <= 11; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
       check(seen_boundary > 50 && seen_frame_done > 50 && seen_beats > 100 && seen_beat_stalls > 10,
             "traffic exercised");
     end
