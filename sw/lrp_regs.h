@@ -111,17 +111,17 @@
 #define LRP_COMMIT_STATUS_CFG_VALID_MASK      0x00010000u
 
 /* Commit refusal reasons */
-#define LRP_REASON_NONE         0u
-#define LRP_REASON_GATE_RANGE   1u
-#define LRP_REASON_BINS_MEMORY  2u
-#define LRP_REASON_FRAME_SHORT  3u
-#define LRP_REASON_SPAD_LATE    4u
-#define LRP_REASON_SLOT_SHORT   5u
-#define LRP_REASON_DEAD_TIME    6u
-#define LRP_REASON_ZERO_SHOTS   7u
-#define LRP_REASON_KERNEL       8u
-#define LRP_REASON_ZOOM_WINDOW  9u
-#define LRP_REASON_FIELD_RANGE  10u
+#define LRP_REASON_NONE           0u
+#define LRP_REASON_GATE_RANGE     1u
+#define LRP_REASON_BINS_MEMORY    2u
+#define LRP_REASON_FRAME_SHORT    3u
+#define LRP_REASON_SPAD_LATE      4u
+#define LRP_REASON_SLOT_SHORT     5u
+#define LRP_REASON_DEAD_TIME      6u
+#define LRP_REASON_ZERO_SHOTS     7u
+#define LRP_REASON_KERNEL         8u
+#define LRP_REASON_ZOOM_WINDOW    9u
+#define LRP_REASON_FIELD_RANGE    10u
 #define LRP_REASON_FINE_DEAD_TIME 11u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */

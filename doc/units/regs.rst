@@ -66,12 +66,12 @@ Commit
 ``lrp_regs_validate`` runs freely on the shadow bank and has its result five cycles after the
 shadow last changed, well inside the eight wait states. The stages are:
 
-1. single compares per profile, the minimum period and the window limit
-   ``range_end - (512 << zoom_shift)``;
+1. single compares per profile (the two dead times among them), the minimum period and the
+   window limit ``range_end - (512 << zoom_shift)``;
 2. two 16 x 8 products of ``shots`` with the bytes of the minimum period, the slot check and
    128 window compares per profile;
 3. the sum of the two products and the OR of the window compares;
-4. the failing-code vector per profile;
+4. the failing-code vector per profile, codes 1 to 11;
 5. the lowest code of profile A, else of profile B, registered.
 
 We split the product because a whole 16 x 16 product in one stage was the slowest path of the
@@ -101,8 +101,9 @@ commit clears both counters and the phase.
 Counters
 --------
 
-The per-frame increments from the sequencer, the ingress and the histogram are registered on
-entry, together with the boundary and its buffer, so the long wires from those units end at a
+The cycles at which counters and status bits appear at the APB port are given in the interface
+specification (APB4 register interface, Update cycles). Inside the unit, the per-frame
+increments from the sequencer, the ingress and the histogram are registered on entry, together with the boundary and its buffer, so the long wires from those units end at a
 flop rather than in front of the adders. The counter registers therefore trail the events by one
 cycle. The latch takes the adders' outputs rather than the counter registers, so the latched set
 is the same as without the entry stage. The frame flags still take the increments as they
@@ -125,6 +126,9 @@ The interface specification leaves these cases open. We chose the following rule
 - When profile A fails, its lowest code is reported with PROFILE 0, even if profile B has a
   lower code. Profile B is reported only when profile A passes.
 - MODE 3 is stored and read back. A commit with it is refused with FIELD_RANGE.
+- FINE_DEAD_TIME is checked whenever FINE_PILEUP is set in a checked profile, also when that
+  profile runs coarse binning. PILEUP ENABLE and DEAD_TIME play no part in code 11, and
+  FINE_DEAD_TIME plays none in code 6.
 - A CAL_ADDR index past the table size addresses the entry modulo the size, and the increment
   wraps inside the table. TABLE 3 reads zero, ignores CAL_DATA writes and keeps the index.
 - CAL_DATA returns a zero offset in bits 15:0 without sign extension.
@@ -205,5 +209,10 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
        saturation
    * - ``saturation``
      - saturation of the global counters (preloaded near their limit) and of the shot counts
+   * - ``fine_pileup``
+     - PILEUP read-back with its reserved bits, FINE_DEAD_TIME 0, 128, 200 and 255 refused and 1,
+       64 and 127 accepted, any value accepted with FINE_PILEUP clear, code 11 against codes 6, 7
+       and 10 and between the profiles, the fields in the next profile, the snapshots and
+       RUN_PROFILE
    * - ``random``
      - random transfers, commits, frames, counter traffic and resets
