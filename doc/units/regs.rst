@@ -103,11 +103,11 @@ Counters
 
 The cycles at which counters and status bits appear at the APB port are given in the interface
 specification (APB4 register interface, Update cycles). Inside the unit, the per-frame
-increments from the sequencer, the ingress and the histogram are registered on entry, together with the boundary and its buffer, so the long wires from those units end at a
-flop rather than in front of the adders. The counter registers therefore trail the events by one
-cycle. The latch takes the adders' outputs rather than the counter registers, so the latched set
-is the same as without the entry stage. The frame flags still take the increments as they
-arrive.
+increments from the sequencer, the ingress and the histogram are registered on entry, together
+with the boundary and its buffer, so the long wires from those units end at a flop rather than
+in front of the adders. The counter registers therefore trail the events by one cycle. The latch
+takes the adders' outputs rather than the counter registers, so the latched set is the same as
+without the entry stage. The frame flags still take the increments as they arrive.
 
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
 to keep the boundary off the carry chains. At ``frame_done_i`` the counts of that
