@@ -1,34 +1,35 @@
-// TDC ingress: shot attribution, four binning lanes and out-of-window counts.
+// TDC ingress: shot attribution, four binning lanes, out-of-window and pre-window counts.
 module lrp_ingress
   import lrp_pkg::*;
 #(
     parameter int unsigned ShotQueueDepth = 2
 ) (
-    input  logic                                                            clk_i,
-    input  logic                                                            rst_ni,
-    input  logic                                                            tdc_start_valid_i,
-    input  logic                   [       TickWidth-1:0]                   tdc_start_time_i,
-    input  logic                   [        NumLanes-1:0]                   tdc_ev_valid_i,
-    input  logic                   [        NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel_i,
-    input  logic                   [        NumLanes-1:0][   TickWidth-1:0] tdc_ev_time_i,
-    input  snapshot_t              [      NumBuffers-1:0]                   snapshots_i,
-    input  logic                                                            boundary_i,
-    input  buffer_t                                                         boundary_buffer_i,
-    input  logic                                                            shot_push_i,
+    input  logic                                                              clk_i,
+    input  logic                                                              rst_ni,
+    input  logic                                                              tdc_start_valid_i,
+    input  logic                   [       TickWidth-1:0]                     tdc_start_time_i,
+    input  logic                   [        NumLanes-1:0]                     tdc_ev_valid_i,
+    input  logic                   [        NumLanes-1:0][  ChannelWidth-1:0] tdc_ev_channel_i,
+    input  logic                   [        NumLanes-1:0][     TickWidth-1:0] tdc_ev_time_i,
+    input  snapshot_t              [      NumBuffers-1:0]                     snapshots_i,
+    input  logic                                                              boundary_i,
+    input  buffer_t                                                           boundary_buffer_i,
+    input  logic                                                              shot_push_i,
     /* verilator lint_off UNUSEDSIGNAL */  // attribution needs no shot index
-    input  shot_ctx_t                                                       shot_ctx_i,
+    input  shot_ctx_t                                                         shot_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                                            shot_close_i,
-    input  logic                                                            frame_close_valid_i,
-    input  frame_close_t                                                    frame_close_i,
-    output hist_update_t           [        NumLanes-1:0]                   updates_o,
-    output logic                                                            close_valid_o,
-    output frame_close_t                                                    close_o,
-    input  buffer_t                                                         oow_read_buffer_i,
-    input  channel_t                                                        oow_read_channel_i,
-    output logic                   [OutOfWindowWidth-1:0]                   oow_read_count_o,
-    output ingress_counts_t                                                 counts_o,
-    output ingress_global_counts_t                                          global_counts_o
+    input  logic                                                              shot_close_i,
+    input  logic                                                              frame_close_valid_i,
+    input  frame_close_t                                                      frame_close_i,
+    output hist_update_t           [        NumLanes-1:0]                     updates_o,
+    output logic                                                              close_valid_o,
+    output frame_close_t                                                      close_o,
+    input  buffer_t                                                           oow_read_buffer_i,
+    input  channel_t                                                          oow_read_channel_i,
+    output logic                   [OutOfWindowWidth-1:0]                     oow_read_count_o,
+    output logic                   [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts_o,
+    output ingress_counts_t                                                   counts_o,
+    output ingress_global_counts_t                                            global_counts_o
 );
   `include "lrp_assert.svh"
 
@@ -37,10 +38,14 @@ module lrp_ingress
   // Port register, lane entry and three lane stages, then the close one cycle later
   localparam int unsigned LaneStages = 3;
   localparam int unsigned CloseDelay = LaneStages + 2;
+  localparam int unsigned PreWindowMax = (1 << PreWindowWidth) - 1;
 
   typedef logic [QueueCountWidth-1:0] queue_count_t;
   typedef logic [LaneCountWidth-1:0] lane_count_t;
   typedef logic [OutOfWindowWidth-1:0] oow_count_t;
+  typedef logic [NumWindows-1:0][PreWindowWidth-1:0] prewin_counts_t;
+  typedef logic [NumWindows-1:0][PreWindowWidth:0] prewin_sums_t;
+  typedef lane_count_t [NumWindows-1:0] prewin_increments_t;
 
   // What the ingress keeps of a shot
   typedef struct packed {
@@ -100,17 +105,21 @@ module lrp_ingress
   logic                   [      NumLanes-1:0]                     lane_accepted;
   logic                   [      NumLanes-1:0]                     lane_gated;
   logic                   [      NumLanes-1:0]                     lane_out_of_window;
+  logic                   [      NumLanes-1:0][    NumWindows-1:0] lane_prewin;
   channel_t               [      NumLanes-1:0]                     lane_channel_out;
 
   // CLOSE DELAY
   logic                   [    CloseDelay-1:0]                     close_valid_pipe_q;
   frame_close_t           [    CloseDelay-1:0]                     close_pipe_q;
 
-  // OUT-OF-WINDOW COUNTERS
+  // OUT-OF-WINDOW AND PRE-WINDOW COUNTERS
+  buffer_t                                                         count_buffer;
   oow_count_t             [    NumBuffers-1:0][   NumChannels-1:0] oow_q;
-  buffer_t                                                         oow_buffer;
   lane_count_t            [   NumChannels-1:0]                     oow_increment;
   logic                   [   NumChannels-1:0][OutOfWindowWidth:0] oow_sum;
+  prewin_counts_t         [    NumBuffers-1:0][   NumChannels-1:0] prewin_q;
+  prewin_increments_t     [   NumChannels-1:0]                     prewin_increment;
+  prewin_sums_t           [   NumChannels-1:0]                     prewin_sum;
 
   // PORT REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,6 +232,7 @@ module lrp_ingress
         .accepted_o     (lane_accepted[l]),
         .gated_o        (lane_gated[l]),
         .out_of_window_o(lane_out_of_window[l]),
+        .prewin_o       (lane_prewin[l]),
         .channel_o      (lane_channel_out[l])
     );
   end
@@ -264,11 +274,11 @@ module lrp_ingress
 
   // OUT-OF-WINDOW COUNTERS
   // Every lane of a cycle carries the same buffer. Up to four lanes may add to one channel.
-  assign oow_buffer = side_q[LaneStages-1].buffer;
+  assign count_buffer = side_q[LaneStages-1].buffer;
 
   // The carry of the sum saturates the counter, so no compare follows the add
   for (genvar c = 0; c < NumChannels; c++) begin : gen_oow_sum
-    assign oow_sum[c] = {1'b0, oow_q[oow_buffer][c]} + (OutOfWindowWidth + 1)'(oow_increment[c]);
+    assign oow_sum[c] = {1'b0, oow_q[count_buffer][c]} + (OutOfWindowWidth + 1)'(oow_increment[c]);
   end
 
   always_comb begin
@@ -289,7 +299,7 @@ module lrp_ingress
         for (int c = 0; c < NumChannels; c++) begin
           if (boundary_i && (boundary_buffer_i == buffer_t'(b))) begin
             oow_q[b][c] <= '0;
-          end else if ((oow_buffer == buffer_t'(b)) && (oow_increment[c] != '0)) begin
+          end else if ((count_buffer == buffer_t'(b)) && (oow_increment[c] != '0)) begin
             oow_q[b][c] <= oow_sum[c][OutOfWindowWidth] ? '1 : oow_sum[c][OutOfWindowWidth-1:0];
           end
         end
@@ -299,6 +309,49 @@ module lrp_ingress
 
   assign oow_read_count_o = oow_q[oow_read_buffer_i][oow_read_channel_i];
 
+  // PRE-WINDOW COUNTERS
+  // Same scheme as the out-of-window counters, one counter per window. An event may hit the
+  // spans of both windows, so each window has its own increment.
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_prewin_sum
+    for (genvar w = 0; w < NumWindows; w++) begin : gen_window
+      assign prewin_sum[c][w] = {1'b0, prewin_q[count_buffer][c][w]} +
+          (PreWindowWidth + 1)'(prewin_increment[c][w]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int w = 0; w < NumWindows; w++) begin
+        prewin_increment[c][w] = '0;
+        for (int l = 0; l < NumLanes; l++) begin
+          prewin_increment[c][w] += lane_count_t'(lane_prewin[l][w] &&
+                                                  (lane_channel_out[l] == channel_t'(c)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prewin_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBuffers; b++) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          for (int w = 0; w < NumWindows; w++) begin
+            if (boundary_i && (boundary_buffer_i == buffer_t'(b))) begin
+              prewin_q[b][c][w] <= '0;
+            end else if ((count_buffer == buffer_t'(b)) && (prewin_increment[c][w] != '0)) begin
+              prewin_q[b][c][w] <= prewin_sum[c][w][PreWindowWidth] ?
+                  '1 : prewin_sum[c][w][PreWindowWidth-1:0];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign prewin_read_counts_o = prewin_q[oow_read_buffer_i][oow_read_channel_i];
+
   // ASSERTIONS
   `LRP_ASSERT(QueueNoOverflow, push_q |-> queue_count_popped < queue_count_t'(ShotQueueDepth),
               clk_i, rst_ni)
@@ -306,12 +359,59 @@ module lrp_ingress
   `LRP_ASSERT(CloseHasShot, close_q |-> open_now || waiting, clk_i, rst_ni)
   `LRP_ASSERT(OneShotOpen, match |-> !open_q, clk_i, rst_ni)
   `LRP_ASSERT(LanesShareBuffer,
-              (|lane_accepted || |lane_out_of_window) |-> lane_update[0].buffer == oow_buffer,
+              (|lane_accepted || |lane_out_of_window) |-> lane_update[0].buffer == count_buffer,
               clk_i, rst_ni)
+  `LRP_ASSERT(PreWindowSharesBuffer, |lane_prewin |-> lane_update[0].buffer == count_buffer, clk_i,
+              rst_ni)
   `LRP_ASSERT(CloseAfterUpdates,
               close_valid_o |-> !(|lane_accepted) || (lane_update[0].buffer != close_o.buffer),
               clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(CloseValidKnown, close_valid_o, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The pre-window counters are checked against a plain saturating sum of their lane hits.
+  logic [NumWindows-1:0][LaneCountWidth+ChannelWidth-1:0] prewin_increment_total;
+  logic [NumWindows-1:0][LaneCountWidth+ChannelWidth-1:0] prewin_hit_total;
+  always_comb begin
+    for (int w = 0; w < NumWindows; w++) begin
+      prewin_increment_total[w] = '0;
+      prewin_hit_total[w] = '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        prewin_increment_total[w] += (LaneCountWidth + ChannelWidth)'(prewin_increment[c][w]);
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        prewin_hit_total[w] += (LaneCountWidth + ChannelWidth)'(lane_prewin[l][w]);
+      end
+    end
+  end
+
+  `LRP_ASSERT(PreWindowHitsDecoded, prewin_increment_total == prewin_hit_total, clk_i, rst_ni)
+
+  for (genvar b = 0; b < NumBuffers; b++) begin : gen_prewin_buffer_checks
+    logic cleared;
+    logic open_buffer;
+    assign cleared = boundary_i && (boundary_buffer_i == buffer_t'(b));
+    assign open_buffer = count_buffer == buffer_t'(b);
+
+    `LRP_ASSERT(PreWindowClearedAtBoundary, cleared |=> prewin_q[b] == '0, clk_i, rst_ni)
+    `LRP_ASSERT(PreWindowOpenBufferOnly, !cleared && !open_buffer |=> $stable(prewin_q[b]), clk_i,
+                rst_ni)
+
+    for (genvar c = 0; c < NumChannels; c++) begin : gen_channel
+      for (genvar w = 0; w < NumWindows; w++) begin : gen_window
+        int unsigned next_sum;
+        int unsigned next_count;
+        assign next_sum   = int'(prewin_q[b][c][w]) + int'(prewin_increment[c][w]);
+        assign next_count = (next_sum > PreWindowMax) ? PreWindowMax : next_sum;
+
+        `LRP_ASSERT(PreWindowNoLostIncrement,
+                    !cleared && open_buffer |=> int'(prewin_q[b][c][w]) == $past(next_count), clk_i,
+                    rst_ni)
+      end
+    end
+  end
+`endif
+
   `LRP_ASSERT_INIT(QueueDeepEnough, ShotQueueDepth >= 2)
 
 endmodule

@@ -1,30 +1,33 @@
-// One event lane of the ingress: delay, gate and bin mapping in three stages.
+// One event lane of the ingress: delay, gate, bin mapping and pre-window hits in three stages.
 module lrp_ingress_lane
   import lrp_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         in_valid_i,
-    input  channel_t     in_channel_i,
-    input  tick_t        in_time_i,
-    input  tick_t        in_start_i,
-    input  buffer_t      in_buffer_i,
-    input  cfg_id_t      in_cfg_id_i,
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          in_valid_i,
+    input  channel_t                      in_channel_i,
+    input  tick_t                         in_time_i,
+    input  tick_t                         in_start_i,
+    input  buffer_t                       in_buffer_i,
+    input  cfg_id_t                       in_cfg_id_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the lane reads its gate, binning and windows
-    input  snapshot_t    snapshot_i,
+    input  snapshot_t                     snapshot_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output hist_update_t update_o,
-    output logic         accepted_o,
-    output logic         gated_o,
-    output logic         out_of_window_o,
-    output channel_t     channel_o
+    output hist_update_t                  update_o,
+    output logic                          accepted_o,
+    output logic                          gated_o,
+    output logic                          out_of_window_o,
+    output logic         [NumWindows-1:0] prewin_o,
+    output channel_t                      channel_o
 );
   `include "lrp_assert.svh"
 
   localparam int unsigned WindowBinWidth = $clog2(SegmentBins);
   localparam int unsigned ZoomShiftMax = (1 << ZoomShiftWidth) - 1;
+  localparam int unsigned DeadSpanWidth = DeadTimeWidth + ZoomShiftMax;
 
   typedef logic [WindowBinWidth-1:0] window_bin_t;
+  typedef logic [DeadSpanWidth-1:0] dead_span_t;
 
   // Settings of the event's frame, taken with the event in the first stage
   typedef struct packed {
@@ -35,6 +38,7 @@ module lrp_ingress_lane
     logic [ZoomShiftWidth-1:0] zoom_shift;
     logic                      windowed;
     channel_windows_t          windows;
+    logic [DeadTimeWidth-1:0]  fine_dead_time;
   } lane_cfg_t;
 
   // DELAY STAGE
@@ -57,9 +61,13 @@ module lrp_ingress_lane
   logic                              compare_valid_window_q[NumWindows];
   logic                              compare_windowed_q;
   logic         [ZoomShiftWidth-1:0] compare_zoom_shift_q;
+  logic                              compare_live_q;
+  dead_span_t                        compare_dead_span_q;
   logic                              below_start;
   logic                              past_end;
   logic                              delay_gated;
+  logic                              delay_live;
+  dead_span_t                        dead_span;
   delay_t                            window_offset         [NumWindows];
   logic         [    DelayWidth-1:0] coarse_full;
 
@@ -74,6 +82,9 @@ module lrp_ingress_lane
   logic                              accepted_q;
   logic                              gated_q;
   logic                              out_of_window_q;
+  delay_t                            span_offset           [NumWindows];
+  logic         [    NumWindows-1:0] prewin;
+  logic         [    NumWindows-1:0] prewin_q;
 
   // DELAY STAGE
   always_comb begin
@@ -83,6 +94,7 @@ module lrp_ingress_lane
     in_cfg.bin_shift = snapshot_i.profile.bin_shift;
     in_cfg.zoom_shift = snapshot_i.profile.zoom_shift;
     in_cfg.windows = snapshot_i.windows[in_channel_i];
+    in_cfg.fine_dead_time = snapshot_i.profile.fine_dead_time;
     in_cfg.windowed   = (snapshot_i.binning == BinningZoom) &&
         (in_cfg.windows[0].valid || in_cfg.windows[1].valid);
   end
@@ -111,6 +123,9 @@ module lrp_ingress_lane
   assign past_end = $unsigned(delay_q) >= delay_cfg_q.gate_end;
   assign coarse_full = $unsigned(delay_q) >> delay_cfg_q.bin_shift;
   assign delay_gated = delay_q[DelayWidth-1] || !delay_cfg_q.enabled || below_start || past_end;
+  assign delay_live = delay_valid_q && !delay_q[DelayWidth-1] && delay_cfg_q.enabled &&
+      delay_cfg_q.windowed;
+  assign dead_span = dead_span_t'(delay_cfg_q.fine_dead_time) << delay_cfg_q.zoom_shift;
 
   for (genvar w = 0; w < NumWindows; w++) begin : gen_offset
     assign window_offset[w] = delay_q - delay_t'({1'b0, delay_cfg_q.windows[w].start});
@@ -126,6 +141,8 @@ module lrp_ingress_lane
       compare_coarse_q     <= '0;
       compare_windowed_q   <= 1'b0;
       compare_zoom_shift_q <= '0;
+      compare_live_q       <= 1'b0;
+      compare_dead_span_q  <= '0;
       for (int w = 0; w < NumWindows; w++) begin
         compare_offset_q[w]       <= '0;
         compare_valid_window_q[w] <= 1'b0;
@@ -139,6 +156,8 @@ module lrp_ingress_lane
       compare_coarse_q     <= bin_t'(coarse_full);
       compare_windowed_q   <= delay_cfg_q.windowed;
       compare_zoom_shift_q <= delay_cfg_q.zoom_shift;
+      compare_live_q       <= delay_live;
+      compare_dead_span_q  <= dead_span;
       for (int w = 0; w < NumWindows; w++) begin
         compare_offset_q[w]       <= window_offset[w];
         compare_valid_window_q[w] <= delay_cfg_q.windows[w].valid;
@@ -162,12 +181,25 @@ module lrp_ingress_lane
   assign accepted = compare_valid_q && !compare_gated_q;
   assign mapped = !compare_windowed_q || hit[0] || hit[1];
 
+  // PRE-WINDOW HITS
+  // A hit has start_w - span <= d < start_w. Negative delays are not live, which clips the span
+  // at delay 0. For a live event neither the offset nor its sum with the span can wrap, because
+  // d and start_w stay below 2^14 and the span below 2^11.
+  always_comb begin
+    for (int w = 0; w < NumWindows; w++) begin
+      span_offset[w] = compare_offset_q[w] + delay_t'({1'b0, compare_dead_span_q});
+      prewin[w] = compare_live_q && compare_valid_window_q[w] &&
+          compare_offset_q[w][DelayWidth-1] && !span_offset[w][DelayWidth-1];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_q        <= '0;
       accepted_q      <= 1'b0;
       gated_q         <= 1'b0;
       out_of_window_q <= 1'b0;
+      prewin_q        <= '0;
     end else begin
       update_q <= '{
           valid: accepted && mapped,
@@ -179,6 +211,7 @@ module lrp_ingress_lane
       accepted_q <= accepted && mapped;
       gated_q <= compare_valid_q && compare_gated_q;
       out_of_window_q <= accepted && !mapped;
+      prewin_q <= prewin;
     end
   end
 
@@ -186,6 +219,7 @@ module lrp_ingress_lane
   assign accepted_o      = accepted_q;
   assign gated_o         = gated_q;
   assign out_of_window_o = out_of_window_q;
+  assign prewin_o        = prewin_q;
   assign channel_o       = update_q.channel;
 
   // ASSERTIONS
@@ -195,6 +229,9 @@ module lrp_ingress_lane
       clk_i, rst_ni)
   `LRP_ASSERT(OneOutcome, $onehot0({accepted_o, gated_o, out_of_window_o}), clk_i, rst_ni)
   `LRP_ASSERT(UpdateIsAccepted, update_o.valid == accepted_o, clk_i, rst_ni)
+  `LRP_ASSERT(PreWindowOutsideWindow, !(prewin[0] && hit[0]) && !(prewin[1] && hit[1]), clk_i,
+              rst_ni)
   `LRP_ASSERT_INIT(ZoomFitsDelay, WindowBinWidth + ZoomShiftMax < DelayWidth)
+  `LRP_ASSERT_INIT(DeadSpanFitsDelay, DeadSpanWidth < DelayWidth - 1)
 
 endmodule

@@ -6,56 +6,59 @@ module tb_lrp_ingress;
   localparam longint unsigned WatchdogCycles = 64'd3_000_000;
   localparam int unsigned MaxUpdateLatency = 8;
   localparam int unsigned TickMax = (1 << TickWidth) - 1;
+  localparam int unsigned PreWindowMax = (1 << PreWindowWidth) - 1;
 
   // DUT PORTS
-  logic                                                            clk;
-  logic                                                            rst_n;
-  logic                                                            start_valid;
-  tick_t                                                           start_time;
-  logic                   [        NumLanes-1:0]                   ev_valid;
-  logic                   [        NumLanes-1:0][ChannelWidth-1:0] ev_channel;
-  logic                   [        NumLanes-1:0][   TickWidth-1:0] ev_time;
-  snapshot_t              [      NumBuffers-1:0]                   snapshots;
-  logic                                                            boundary;
-  buffer_t                                                         boundary_buffer;
-  logic                                                            shot_push;
-  shot_ctx_t                                                       shot_ctx;
-  logic                                                            shot_close;
-  logic                                                            frame_close_valid;
-  frame_close_t                                                    frame_close;
-  hist_update_t           [        NumLanes-1:0]                   updates;
-  logic                                                            close_valid;
-  frame_close_t                                                    close;
-  buffer_t                                                         oow_read_buffer;
-  channel_t                                                        oow_read_channel;
-  logic                   [OutOfWindowWidth-1:0]                   oow_read_count;
-  ingress_counts_t                                                 counts;
-  ingress_global_counts_t                                          global_counts;
+  logic                                                              clk;
+  logic                                                              rst_n;
+  logic                                                              start_valid;
+  tick_t                                                             start_time;
+  logic                   [        NumLanes-1:0]                     ev_valid;
+  logic                   [        NumLanes-1:0][  ChannelWidth-1:0] ev_channel;
+  logic                   [        NumLanes-1:0][     TickWidth-1:0] ev_time;
+  snapshot_t              [      NumBuffers-1:0]                     snapshots;
+  logic                                                              boundary;
+  buffer_t                                                           boundary_buffer;
+  logic                                                              shot_push;
+  shot_ctx_t                                                         shot_ctx;
+  logic                                                              shot_close;
+  logic                                                              frame_close_valid;
+  frame_close_t                                                      frame_close;
+  hist_update_t           [        NumLanes-1:0]                     updates;
+  logic                                                              close_valid;
+  frame_close_t                                                      close;
+  buffer_t                                                           oow_read_buffer;
+  channel_t                                                          oow_read_channel;
+  logic                   [OutOfWindowWidth-1:0]                     oow_read_count;
+  logic                   [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts;
+  ingress_counts_t                                                   counts;
+  ingress_global_counts_t                                            global_counts;
 
   lrp_ingress u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .tdc_start_valid_i  (start_valid),
-      .tdc_start_time_i   (start_time),
-      .tdc_ev_valid_i     (ev_valid),
-      .tdc_ev_channel_i   (ev_channel),
-      .tdc_ev_time_i      (ev_time),
-      .snapshots_i        (snapshots),
-      .boundary_i         (boundary),
-      .boundary_buffer_i  (boundary_buffer),
-      .shot_push_i        (shot_push),
-      .shot_ctx_i         (shot_ctx),
-      .shot_close_i       (shot_close),
-      .frame_close_valid_i(frame_close_valid),
-      .frame_close_i      (frame_close),
-      .updates_o          (updates),
-      .close_valid_o      (close_valid),
-      .close_o            (close),
-      .oow_read_buffer_i  (oow_read_buffer),
-      .oow_read_channel_i (oow_read_channel),
-      .oow_read_count_o   (oow_read_count),
-      .counts_o           (counts),
-      .global_counts_o    (global_counts)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .tdc_start_valid_i   (start_valid),
+      .tdc_start_time_i    (start_time),
+      .tdc_ev_valid_i      (ev_valid),
+      .tdc_ev_channel_i    (ev_channel),
+      .tdc_ev_time_i       (ev_time),
+      .snapshots_i         (snapshots),
+      .boundary_i          (boundary),
+      .boundary_buffer_i   (boundary_buffer),
+      .shot_push_i         (shot_push),
+      .shot_ctx_i          (shot_ctx),
+      .shot_close_i        (shot_close),
+      .frame_close_valid_i (frame_close_valid),
+      .frame_close_i       (frame_close),
+      .updates_o           (updates),
+      .close_valid_o       (close_valid),
+      .close_o             (close),
+      .oow_read_buffer_i   (oow_read_buffer),
+      .oow_read_channel_i  (oow_read_channel),
+      .oow_read_count_o    (oow_read_count),
+      .prewin_read_counts_o(prewin_read_counts),
+      .counts_o            (counts),
+      .global_counts_o     (global_counts)
   );
 
   initial clk = 1'b0;
@@ -91,12 +94,21 @@ module tb_lrp_ingress;
   bit frame_closed[NumBuffers];  // DUT close seen, no update may follow
   int unsigned exp_close_fired[NumBuffers][$];
   int unsigned final_oow[NumBuffers][NumChannels];
+  int unsigned exp_prewin[NumBuffers][NumChannels][NumWindows];
+  int unsigned final_prewin[NumBuffers][NumChannels][NumWindows];
 
   bit sweep_pending[NumBuffers];
   bit sweep_done[NumBuffers];
   bit sweep_active;
   int unsigned sweep_buffer;
   int unsigned sweep_channel;
+
+  // read in the cycle after a boundary, which must see the buffer's counts cleared
+  bit probe_pending;
+  bit probe_active;
+  bit probe_nonzero;
+  int unsigned probe_buffer;
+  int unsigned probe_channel;
 
   // global counters
   longint unsigned exp_unattributed;
@@ -129,6 +141,26 @@ module tb_lrp_ingress;
   int unsigned cov_frames;
   int unsigned cov_updates;
   int unsigned cov_resets;
+  int unsigned cov_prewin;
+  int unsigned cov_prewin_low_edge;
+  int unsigned cov_prewin_below;
+  int unsigned cov_prewin_top_edge;
+  int unsigned cov_prewin_at_start;
+  int unsigned cov_prewin_clipped;
+  int unsigned cov_prewin_no_span;
+  int unsigned cov_prewin_both;
+  int unsigned cov_prewin_gated;
+  int unsigned cov_prewin_accepted;
+  int unsigned cov_prewin_oow;
+  int unsigned cov_prewin_masked;
+  int unsigned cov_prewin_coarse;
+  int unsigned cov_prewin_four;
+  int unsigned cov_prewin_abutting;
+  int unsigned cov_prewin_saturated;
+  int unsigned cov_prewin_dead_min;
+  int unsigned cov_prewin_dead_max;
+  int unsigned cov_prewin_cleared;
+  int unsigned cov_prewin_reset;
 
   function automatic int unsigned key_of(int unsigned channel, int unsigned bin);
     return channel * NumBins + bin;
@@ -145,11 +177,72 @@ module tb_lrp_ingress;
     dut_gated[b] = 0;
     dut_oow[b] = 0;
     dut_missed[b] = 0;
-    for (int c = 0; c < NumChannels; c++) exp_oow_channel[b][c] = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      exp_oow_channel[b][c] = 0;
+      for (int w = 0; w < NumWindows; w++) exp_prewin[b][c][w] = 0;
+    end
   endtask
 
+  // Length in ticks of the span before window w, clipped at delay 0
+  function automatic int prewin_span(snapshot_t s, int unsigned channel, int unsigned w);
+    int dead_span;
+    dead_span = int'(s.profile.fine_dead_time) << s.profile.zoom_shift;
+    return (dead_span < int'(s.windows[channel][w].start)) ?
+        dead_span : int'(s.windows[channel][w].start);
+  endfunction
+
+  // Pre-window counts of one attributed event, from the specification, with the gate ignored
+  function automatic bit [NumWindows-1:0] model_prewin(int unsigned b, int unsigned channel, int d);
+    snapshot_t s;
+    int start;
+    int span;
+    bit [NumWindows-1:0] counted;
+    s = snapshots[b];
+    counted = '0;
+    for (int w = 0; w < NumWindows; w++) begin
+      if (!s.windows[channel][w].valid) continue;
+      start = int'(s.windows[channel][w].start);
+      span  = prewin_span(s, channel, w);
+      if (s.binning != BinningZoom || !s.profile.channel_mask[channel]) begin
+        if (d >= start - span && d < start) begin
+          if (s.binning != BinningZoom) cov_prewin_coarse++;
+          else cov_prewin_masked++;
+        end
+        continue;
+      end
+      if (span > 0 && d == start - span) cov_prewin_low_edge++;
+      if (span > 0 && d == start - span - 1 && d >= 0) cov_prewin_below++;
+      if (span > 0 && d == start) cov_prewin_at_start++;
+      if (start == 0 && d < 0 && d >= -(int'(s.profile.fine_dead_time) << s.profile.zoom_shift))
+        cov_prewin_no_span++;
+      if (d >= start - span && d < start) begin
+        counted[w] = 1'b1;
+        if (d == start - 1) cov_prewin_top_edge++;
+        if (span < (int'(s.profile.fine_dead_time) << s.profile.zoom_shift)) cov_prewin_clipped++;
+        if (s.profile.fine_dead_time == 1) cov_prewin_dead_min++;
+        if (s.profile.fine_dead_time == DeadTimeMax) cov_prewin_dead_max++;
+        if (s.windows[channel][1-w].valid && int'(s.windows[channel][1-w].start) +
+            (SegmentBins << s.profile.zoom_shift) == start) begin
+          cov_prewin_abutting++;
+        end
+        if (exp_prewin[b][channel][w] == PreWindowMax) cov_prewin_saturated++;
+        else exp_prewin[b][channel][w]++;
+        cov_prewin++;
+      end
+    end
+    if (counted == '1) cov_prewin_both++;
+    return counted;
+  endfunction
+
   // Gating and binning of one attributed event, from the specification
-  task automatic model_event(int unsigned b, int unsigned channel, int time_value, int start);
+  typedef enum {
+    OutcomeGated,
+    OutcomeAccepted,
+    OutcomeOutOfWindow
+  } outcome_e;
+
+  task automatic model_event(input int unsigned b, input int unsigned channel, input int time_value,
+                             input int start, output outcome_e outcome);
     snapshot_t s;
     int d;
     int span;
@@ -164,6 +257,7 @@ module tb_lrp_ingress;
       if (d < 0) cov_negative++;
       if (d >= 0 && !s.profile.channel_mask[channel]) cov_masked++;
       if (d == int'(s.profile.gate_end)) cov_gate_end_edge++;
+      outcome = OutcomeGated;
       return;
     end
     if (d == int'(s.profile.gate_start)) cov_gate_start_edge++;
@@ -191,12 +285,14 @@ module tb_lrp_ingress;
         exp_oow[b]++;
         exp_oow_channel[b][channel]++;
         cov_oow++;
+        outcome = OutcomeOutOfWindow;
         return;
       end
     end
     exp_accepted[b]++;
     exp_hist[b][key_of(channel, bin)]++;
     last_event_cycle = cycle;
+    outcome = OutcomeAccepted;
   endtask
 
   // One cycle of attribution at the ports
@@ -204,6 +300,9 @@ module tb_lrp_ingress;
     model_tag_t popped;
     int unsigned attributed_lanes;
     bit all_same;
+    outcome_e outcome;
+    bit [NumWindows-1:0] counted;
+    int unsigned lane_hits[int unsigned];
     if (start_valid) begin
       if (m_waiting.size() > 0) begin
         m_open_tag = m_waiting.pop_front();
@@ -218,7 +317,16 @@ module tb_lrp_ingress;
     for (int l = 0; l < NumLanes; l++) begin
       if (ev_valid[l]) begin
         if (m_open) begin
-          model_event(m_open_tag.buffer, ev_channel[l], ev_time[l], m_open_start);
+          model_event(m_open_tag.buffer, ev_channel[l], ev_time[l], m_open_start, outcome);
+          counted = model_prewin(m_open_tag.buffer, ev_channel[l], int'(ev_time[l]) - m_open_start);
+          for (int w = 0; w < NumWindows; w++) begin
+            if (counted[w]) lane_hits[ev_channel[l]*NumWindows+w]++;
+          end
+          if (counted != '0) begin
+            if (outcome == OutcomeGated) cov_prewin_gated++;
+            if (outcome == OutcomeAccepted) cov_prewin_accepted++;
+            if (outcome == OutcomeOutOfWindow) cov_prewin_oow++;
+          end
           attributed_lanes++;
           if (start_valid) cov_marker_cycle_events++;
           if (shot_close) cov_close_cycle_events++;
@@ -233,6 +341,7 @@ module tb_lrp_ingress;
       if (ev_channel[l] != ev_channel[0] || ev_time[l] != ev_time[0]) all_same = 1'b0;
     end
     if (all_same && m_open) cov_four_same++;
+    foreach (lane_hits[k]) if (lane_hits[k] == NumLanes) cov_prewin_four++;
     if (shot_close) begin
       if (m_open) begin
         m_open = 1'b0;
@@ -249,6 +358,16 @@ module tb_lrp_ingress;
     if (boundary) begin
       clear_frame(boundary_buffer);
       frame_closed[boundary_buffer] = 1'b0;
+      probe_pending = 1'b1;
+      probe_buffer = boundary_buffer;
+      probe_channel = 0;
+      probe_nonzero = 1'b0;
+      for (int c = 0; c < NumChannels; c++) begin
+        if (final_prewin[boundary_buffer][c][0] + final_prewin[boundary_buffer][c][1] != 0) begin
+          probe_channel = c;
+          probe_nonzero = 1'b1;
+        end
+      end
     end
     exp_unattributed_at.push_back(exp_unattributed);
     exp_stray_at.push_back(exp_stray);
@@ -318,14 +437,22 @@ module tb_lrp_ingress;
           "out of window %0d, expected %0d", dut_oow[b], exp_oow[b]));
     check(dut_missed[b] == exp_missed[b], $sformatf(
           "missed %0d, expected %0d", dut_missed[b], exp_missed[b]));
-    for (int c = 0; c < NumChannels; c++) final_oow[b][c] = exp_oow_channel[b][c];
+    for (int c = 0; c < NumChannels; c++) begin
+      final_oow[b][c] = exp_oow_channel[b][c];
+      for (int w = 0; w < NumWindows; w++) final_prewin[b][c][w] = exp_prewin[b][c][w];
+    end
     sweep_pending[b] = 1'b1;
     cov_frames++;
   endtask
 
-  // OUT-OF-WINDOW READ SWEEP, one channel a cycle after each close
+  // READ SWEEP, one channel a cycle after each close
   task automatic sweep_sample();
-    if (sweep_active) begin
+    if (probe_active) begin
+      check(prewin_read_counts == '0 && oow_read_count == '0, $sformatf(
+            "buffer %0d channel %0d not cleared after its boundary", probe_buffer, probe_channel));
+      if (probe_nonzero) cov_prewin_cleared++;
+      probe_active = 1'b0;
+    end else if (sweep_active) begin
       check(oow_read_count == final_oow[sweep_buffer][sweep_channel], $sformatf(
             "out-of-window count of buffer %0d channel %0d is %0d, expected %0d",
             sweep_buffer,
@@ -333,10 +460,28 @@ module tb_lrp_ingress;
             oow_read_count,
             final_oow[sweep_buffer][sweep_channel]
             ));
+      for (int w = 0; w < NumWindows; w++) begin
+        check(prewin_read_counts[w] == final_prewin[sweep_buffer][sweep_channel][w], $sformatf(
+              "pre-window count %0d of buffer %0d channel %0d is %0d, expected %0d",
+              w,
+              sweep_buffer,
+              sweep_channel,
+              prewin_read_counts[w],
+              final_prewin[sweep_buffer][sweep_channel][w]
+              ));
+      end
     end
   endtask
 
   task automatic sweep_drive();
+    // a probe takes the read port for one cycle, and a sweep in progress waits for it
+    if (probe_pending) begin
+      probe_pending = 1'b0;
+      probe_active = 1'b1;
+      oow_read_buffer = buffer_t'(probe_buffer);
+      oow_read_channel = channel_t'(probe_channel);
+      return;
+    end
     if (sweep_active) begin
       if (sweep_channel == NumChannels - 1) begin
         sweep_active = 1'b0;
@@ -397,11 +542,21 @@ module tb_lrp_ingress;
     return ($urandom % 1000) < per_mille;
   endfunction
 
+  function automatic tick_t clamp_tick(int value);
+    if (value < 0) return '0;
+    if (value > TickMax) return tick_t'(TickMax);
+    return tick_t'(value);
+  endfunction
+
   // A snapshot that passes commit validation
   function automatic snapshot_t random_snapshot();
     snapshot_t   s;
     int unsigned range_limit;
     int unsigned span;
+    int unsigned pick;
+    int unsigned dead_span;
+    bit          coarse_windows;
+    int          first;
     s = '0;
     s.valid = 1'b1;
     s.cfg_id = cfg_id_t'(cfg_id_next);
@@ -417,15 +572,39 @@ module tb_lrp_ingress;
     s.profile.gate_end = chance(300) ? s.profile.range_end :
         range_t'(urange(s.profile.gate_start + 1, s.profile.range_end));
     s.profile.channel_mask = chance(300) ? '1 : {$urandom, $urandom};
+    // the pre-window span follows the field whatever FINE_PILEUP says, even out of its range
+    pick = urange(0, 19);
+    s.profile.fine_dead_time = (pick < 3) ? 8'd1 : (pick < 6) ? 8'(DeadTimeMax) :
+        (pick == 6) ? 8'd0 : (pick == 7) ? 8'(urange(DeadTimeMax + 1, 255)) :
+        8'(urange(1, DeadTimeMax));
+    s.profile.fine_pileup = s.profile.fine_dead_time inside {[1 : DeadTimeMax]} && chance(500);
+    dead_span = int'(s.profile.fine_dead_time) << s.profile.zoom_shift;
+    // some coarse frames keep valid windows in their table, which must count nothing
+    coarse_windows = chance(200);
     span = SegmentBins << s.profile.zoom_shift;
     for (int c = 0; c < NumChannels; c++) begin
       for (int w = 0; w < NumWindows; w++) begin
-        s.windows[c][w].valid = s.binning == BinningZoom && chance(650);
-        s.windows[c][w].start =
-            tick_t'(urange(0, (s.profile.range_end > span) ? s.profile.range_end - span : 0));
+        s.windows[c][w].valid = (s.binning == BinningZoom || coarse_windows) && chance(650);
+        pick = urange(0, 9);
+        if (pick == 0) begin
+          s.windows[c][w].start = '0;
+        end else if (pick == 1 && dead_span > 1) begin
+          s.windows[c][w].start = tick_t'(urange(1, dead_span - 1));
+        end else begin
+          s.windows[c][w].start =
+              tick_t'(urange(0, (s.profile.range_end > span) ? s.profile.range_end - span : 0));
+        end
       end
-      // overlapping windows on some channels
-      if (chance(150)) s.windows[c][1].start = s.windows[c][0].start + tick_t'(urange(0, span));
+      // overlapping, abutting and close windows on some channels
+      first = int'(s.windows[c][0].start);
+      pick  = urange(0, 19);
+      case (pick)
+        0, 1, 2: s.windows[c][1].start = clamp_tick(first + int'(urange(0, span)));
+        3: s.windows[c][1].start = clamp_tick(first + int'(span));
+        4: s.windows[c][0].start = clamp_tick(int'(s.windows[c][1].start) + int'(span));
+        5: s.windows[c][1].start = clamp_tick(first + int'(urange(1, dead_span + 1)));
+        default: ;
+      endcase
     end
     return s;
   endfunction
@@ -434,8 +613,10 @@ module tb_lrp_ingress;
   function automatic int event_delay(snapshot_t s, int unsigned channel);
     int unsigned pick;
     int w;
-    pick = urange(0, 15);
+    int span;
+    pick = urange(0, 19);
     w = urange(0, 1);
+    span = prewin_span(s, channel, w);
     case (pick)
       0: return int'(s.profile.gate_start);
       1: return int'(s.profile.gate_start) - 1;
@@ -447,14 +628,12 @@ module tb_lrp_ingress;
       7: return int'(s.windows[channel][w].start);
       8: return int'(s.windows[channel][w].start) + (SegmentBins << s.profile.zoom_shift) - 1;
       9: return int'(s.windows[channel][w].start) + (SegmentBins << s.profile.zoom_shift);
+      11: return int'(s.windows[channel][w].start) - span;
+      12: return int'(s.windows[channel][w].start) - span - 1;
+      13: return int'(s.windows[channel][w].start) - 1;
+      14, 15: return int'(s.windows[channel][w].start) - int'(urange(1, span + 1));
       default: return int'(urange(0, s.profile.range_end + 100));
     endcase
-  endfunction
-
-  function automatic tick_t clamp_tick(int value);
-    if (value < 0) return '0;
-    if (value > TickMax) return tick_t'(TickMax);
-    return tick_t'(value);
   endfunction
 
   // Inputs of one cycle, set just after the rising edge
@@ -568,6 +747,70 @@ module tb_lrp_ingress;
     end
   endtask
 
+  // Four lanes on one channel in every cycle of long shots, all one tick before a window start.
+  // Both windows share that start, so both counts pass 65,535 and must hold there.
+  task automatic run_saturation_frame();
+    snapshot_t   s;
+    int unsigned b;
+    int unsigned channel;
+    int unsigned window_start;
+    int          start;
+    localparam int unsigned Slots = 90;
+    localparam int unsigned CloseDelay = 200;
+    localparam int unsigned Period = CloseDelay + 2;
+    b = next_buffer;
+    while (!sweep_done[b]) next_cycle();
+    s = random_snapshot();
+    s.binning = BinningZoom;
+    s.profile.binning = BinningZoom;
+    s.profile.zoom_shift = '0;
+    s.profile.fine_dead_time = 8'd1;
+    s.profile.gate_start = '0;
+    s.profile.gate_end = s.profile.range_end;
+    channel = urange(0, NumChannels - 1);
+    window_start = urange(1, 500);
+    s.profile.channel_mask[channel] = 1'b1;
+    for (int w = 0; w < NumWindows; w++) begin
+      s.windows[channel][w] = '{valid: 1'b1, start: tick_t'(window_start)};
+    end
+    for (int slot = 0; slot < Slots; slot++) begin
+      start = urange(0, 3000);
+      for (int k = 0; k < Period; k++) begin
+        next_cycle();
+        if (slot == 0 && k == 0) begin
+          boundary = 1'b1;
+          boundary_buffer = buffer_t'(b);
+          sweep_done[b] = 1'b0;
+          exp_cfg_id[b] = s.cfg_id;
+          next_buffer = 1 - b;
+        end
+        if (slot == 0 && k == 1) snapshots[b] = s;
+        if (k == 0) begin
+          shot_push = 1'b1;
+          shot_ctx  = '{buffer: buffer_t'(b), cfg_id: s.cfg_id, shot_index: shot_count_t'(slot)};
+        end
+        if (k == 1) begin
+          start_valid = 1'b1;
+          start_time  = tick_t'(start);
+        end
+        if (k >= 1 && k <= CloseDelay) begin
+          for (int l = 0; l < NumLanes; l++) begin
+            ev_valid[l] = 1'b1;
+            ev_channel[l] = channel_t'(channel);
+            ev_time[l] = tick_t'(start + window_start - 1);
+          end
+        end
+        if (k == CloseDelay) begin
+          shot_close = 1'b1;
+          if (slot == Slots - 1) begin
+            frame_close_valid = 1'b1;
+            frame_close = '{buffer: buffer_t'(b), shots_fired: shot_count_t'(Slots)};
+          end
+        end
+      end
+    end
+  endtask
+
   task automatic apply_reset(int unsigned length);
     @(posedge clk);
     #1;
@@ -610,14 +853,24 @@ module tb_lrp_ingress;
     exp_stray_at.delete();
     m_waiting.delete();
     m_open = 1'b0;
+    // both buffers are read back after the reset, and every count must read zero
     for (int b = 0; b < NumBuffers; b++) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        for (int w = 0; w < NumWindows; w++) begin
+          if (final_prewin[b][c][w] != 0) cov_prewin_reset++;
+          final_prewin[b][c][w] = 0;
+        end
+        final_oow[b][c] = 0;
+      end
       clear_frame(b);
       exp_close_fired[b].delete();
       frame_closed[b] = 1'b0;
-      sweep_pending[b] = 1'b0;
-      sweep_done[b] = 1'b1;
+      sweep_pending[b] = 1'b1;
+      sweep_done[b] = 1'b0;
     end
     sweep_active = 1'b0;
+    probe_pending = 1'b0;
+    probe_active = 1'b0;
     next_buffer = 0;
     last_event_cycle = 0;
     cov_resets++;
@@ -677,6 +930,8 @@ module tb_lrp_ingress;
       p_four_same = 150;
       zoom_heavy = 1'b1;
       run_frames(300, 1'b0);
+      run_saturation_frame();
+      run_frames(4, 1'b0);
     end
     if (test_name == "all" || test_name == "random") begin
       // random traffic with random snapshots and resets in the middle of frames
@@ -710,6 +965,27 @@ module tb_lrp_ingress;
     check(cov_close_cycle_events > 0, "no event in a close cycle");
     check(cov_masked > 0, "no event on a disabled channel");
     check(test_name == "directed" || cov_resets > 0, "no reset in traffic");
+    check(cov_prewin > 0, "no pre-window event");
+    check(cov_prewin_low_edge > 0, "no event on the first tick of a span");
+    check(cov_prewin_below > 0, "no event one tick before a span");
+    check(cov_prewin_top_edge > 0, "no event one tick before a window");
+    check(cov_prewin_at_start > 0, "no event on a window start after a span");
+    check(cov_prewin_clipped > 0, "no event in a clipped span");
+    check(cov_prewin_no_span > 0, "no event before a window at delay 0");
+    check(cov_prewin_both > 0, "no event in both spans");
+    check(cov_prewin_gated > 0, "no gated event in a span");
+    check(cov_prewin_accepted > 0, "no accepted event in a span");
+    check(cov_prewin_oow > 0, "no out-of-window event in a span");
+    check(cov_prewin_masked > 0, "no event of a disabled channel in a span");
+    check(cov_prewin_coarse > 0, "no event in a span of a coarse frame");
+    check(cov_prewin_four > 0, "no four lanes on one pre-window count");
+    check(cov_prewin_abutting > 0, "no event before a window that abuts the other");
+    check(test_name == "random" || cov_prewin_saturated > 0, "no saturated pre-window count");
+    check(cov_prewin_dead_min > 0, "no pre-window event at fine dead time 1");
+    check(cov_prewin_dead_max > 0, "no pre-window event at fine dead time 127");
+    check(cov_prewin_cleared > 0, "no boundary read of a buffer that had pre-window counts");
+    check(test_name == "directed" || cov_prewin_reset > 0,
+          "no reset with pre-window counts standing");
 
     $display("tb_lrp_ingress: %0d frames, %0d updates, %0d resets", cov_frames, cov_updates,
              cov_resets);
@@ -717,6 +993,10 @@ module tb_lrp_ingress;
              cov_stray, cov_missed, cov_unattributed, cov_oow);
     $display("tb_lrp_ingress: %0d overlap, %0d fallback, %0d four on one bin, %0d last bin",
              cov_overlap, cov_fallback, cov_four_same, cov_last_bin);
+    $display("tb_lrp_ingress: %0d pre-window, %0d in both spans, %0d clipped, %0d saturated",
+             cov_prewin, cov_prewin_both, cov_prewin_clipped, cov_prewin_saturated);
+    $display("tb_lrp_ingress: %0d boundary reads after counts, %0d counts standing at reset",
+             cov_prewin_cleared, cov_prewin_reset);
     finish_checks();
   end
 
