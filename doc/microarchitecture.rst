@@ -40,7 +40,7 @@ in the next cycle. In cycle B:
   the frame number, the INTERLEAVE alternation and the dump counters, and clears the buffer's
   per-frame counters;
 - ``lrp_hist`` moves the buffer from FREE to ACCUMULATING;
-- ``lrp_ingress`` clears the buffer's out-of-window counts.
+- ``lrp_ingress`` clears the buffer's out-of-window and pre-window counts.
 
 The trigger flop is also the limiter's fire input, so the limiter counts exactly the pulses on
 ``laser_trig_o``.
@@ -69,6 +69,11 @@ Four lanes of ``hist_update_t`` per cycle, no backpressure. ``close_valid_o`` ca
 frame's close (buffer and fired count) in a cycle after the frame's last update. The histogram
 keeps the close in order behind the frame's updates. The out-of-window counts are read
 combinationally through ``oow_read_buffer``, ``oow_read_channel`` and ``oow_read_count``.
+
+The pre-window counts ``P_0`` and ``P_1`` of each buffer and channel are kept in flops beside the
+out-of-window count N. They come out on ``prewin_read_counts`` at the same read address and in
+the same cycle, so ``lrp_bgest`` reads N and both P_w of a channel together. Like N they clear in
+the boundary cycle of their buffer and are final once the frame's close has left the ingress.
 
 Histogram to processing
 -----------------------

@@ -2,8 +2,9 @@ Ingress
 =======
 
 ``lrp_ingress`` matches start markers to fired shots, attributes events to the open shot, and
-turns each attributed event into a histogram update, a gated count or an out-of-window count. It
-takes four events and one marker every cycle and never stalls.
+turns each attributed event into a histogram update, a gated count or an out-of-window count. In
+zoom frames it also counts the events that fall just before each window. It takes four events and
+one marker every cycle and never stalls.
 
 Structure
 ---------
@@ -14,9 +15,11 @@ Structure
    * - module
      - role
    * - ``lrp_ingress``
-     - port registers, shot queue, attribution, counters, close delay, out-of-window counts
+     - port registers, shot queue, attribution, counters, close delay, out-of-window and
+       pre-window counts
    * - ``lrp_ingress_lane``
-     - one lane, four instances: delay, gate compares and window offsets, bin select
+     - one lane, four instances: delay, gate compares and window offsets, bin select, pre-window
+       hits
 
 Every TDC input and every input from the sequencer is registered at the port. They keep their
 relative timing, so attribution works on the port cycles of the interface specification one
@@ -47,13 +50,21 @@ Lanes
        channel from ``snapshots_i[buffer]``
    * - compare
      - sign, ``d < gate_start``, ``d >= gate_end``, ``d - start_w`` for both windows, ``d >>
-       bin_shift``
+       bin_shift``, the dead span ``tau_f << zoom_shift``
    * - bin
-     - window hits from the high bits of each offset, window 0 first, bin select, outcome
+     - window hits from the high bits of each offset, window 0 first, bin select, outcome,
+       pre-window hits
 
 Each stage has one 15-bit add or compare chain at most. A window hit needs no compare, because
 an offset lies in ``[0, 512 << zoom_shift)`` exactly when its bits from ``9 + zoom_shift`` up
 are zero.
+
+A pre-window hit for window w is an event whose offset ``d - start_w`` is negative while the
+offset plus the dead span is not. Only events with a non-negative delay on an enabled, windowed
+channel can hit. This clips the span at delay 0, so ``s_w`` is never formed. The add of the span
+is the one chain of the bin stage. Neither sum can wrap for such an event, because d and
+``start_w`` stay below 2^14 and the span below 2^11. The span is taken from FINE_DEAD_TIME as
+written, whatever FINE_PILEUP says.
 
 Latency
 -------
@@ -69,9 +80,12 @@ Latency
      - 2
    * - ``close_valid_o``, ``close_o``
      - 6 after ``frame_close_valid_i``
+   * - out-of-window and pre-window counts on the read port
+     - 6
 
 The frame close therefore leaves one cycle after the updates of its own cycle, which are the
-last of the frame.
+last of the frame. Every count of the frame can be read from the cycle in which its close
+leaves.
 
 Out-of-window counts
 --------------------
@@ -79,6 +93,35 @@ Out-of-window counts
 Each buffer has 64 counters of 24 bits in flops. Up to four lanes add to one channel in a cycle.
 A counter saturates at ``2^24 - 1`` and clears in the boundary cycle of its buffer. The read port
 is combinational.
+
+Pre-window counts
+-----------------
+
+Each buffer has one 16-bit counter per channel and window in flops, 4,096 flops for both buffers.
+They are built like the out-of-window counters. The increment of a counter is the number of
+lanes that flag its channel and window (0 to 4), and the carry of one add selects the saturated
+value 65,535. An event in both spans flags both windows. A counter clears in the boundary cycle
+of its buffer, and the clear wins over an increment in that cycle, as for the out-of-window
+counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - width
+     - meaning
+   * - ``oow_read_buffer_i``, ``oow_read_channel_i``
+     - in
+     - 1, 6
+     - read address, shared with the out-of-window count
+   * - ``prewin_read_counts_o``
+     - out
+     - 2 x 16
+     - ``P_0`` and ``P_1`` of the addressed buffer and channel, index w
+
+The port is combinational like ``oow_read_count_o``, so ``lrp_bgest`` reads N and both counts of
+a channel in one cycle.
 
 Decisions
 ---------
@@ -102,9 +145,25 @@ The unit testbench (``dv/unit/ingress``) drives frames as the sequencer would, w
 snapshots that pass validation, and a cycle model of attribution, gating and binning written
 from the specification. At each frame close it compares the frame's histogram, accepted, gated,
 out-of-window and missed counts, and the fired count of the close. It reads every out-of-window
-counter through the read port after each close, checks that no update of a frame follows its
-close, and compares the global counters at the end and around each reset. Directed counters
-cover events on both gate edges, before the start, in the last bin of the range, stray and missed
-markers, unattributed events, overlapping windows, coarse fallback, window 1, out-of-window
-events, four events on one channel and bin in one cycle, events in marker and close cycles and
-resets in the middle of frames.
+and pre-window counter through the read port after each close, checks that no update of a frame
+follows its close, and compares the global counters at the end and around each reset. Directed
+counters cover events on both gate edges, before the start, in the last bin of the range, stray
+and missed markers, unattributed events, overlapping windows, coarse fallback, window 1,
+out-of-window events, four events on one channel and bin in one cycle, events in marker and
+close cycles and resets in the middle of frames.
+
+For the pre-window counts the snapshots draw FINE_DEAD_TIME from 0 to 255 with extra weight on 1
+and 127, windows at delay 0 and inside the dead span, and overlapping, abutting and close window
+pairs. Some coarse frames keep valid windows in their table, and these must count nothing. The
+read port is also read in the cycle after every boundary, where the buffer's counts must be zero,
+and both buffers are read back as zero after every reset. One frame per run puts four lanes on
+one channel for 72,000 events one tick before a start that both windows share, so both counts
+must stop at 65,535. Directed counters cover events on the first and last tick of a span and one
+tick outside it, a window at delay 0, clipped spans, events in both spans, gated, accepted and
+out-of-window events in a span, disabled channels, coarse frames, abutting windows, four lanes
+on one count, saturation, FINE_DEAD_TIME of 1 and 127, boundaries and resets with counts
+standing.
+
+Assertions in the unit check that every lane hit reaches its counter, that each counter's next
+value is the saturating sum of its hits, that a boundary leaves its buffer's counts at zero, that
+only the open shot's buffer changes, and that no event counts before a window it also falls in.
