@@ -387,26 +387,52 @@ module lrp_ingress
 
   `LRP_ASSERT(PreWindowHitsDecoded, prewin_increment_total == prewin_hit_total, clk_i, rst_ni)
 
+  // The coverage build evaluated the continuous assignments of these blocks after the register
+  // updates of the clock edge, so the checks compare registered copies instead of using $past
+  // and $stable.
   for (genvar b = 0; b < NumBuffers; b++) begin : gen_prewin_buffer_checks
-    logic cleared;
-    logic open_buffer;
+    logic                             cleared;
+    logic                             open_buffer;
+    logic                             cleared_q;
+    logic                             held_q;
+    prewin_counts_t [NumChannels-1:0] counts_q;
     assign cleared = boundary_i && (boundary_buffer_i == buffer_t'(b));
     assign open_buffer = count_buffer == buffer_t'(b);
 
-    `LRP_ASSERT(PreWindowClearedAtBoundary, cleared |=> prewin_q[b] == '0, clk_i, rst_ni)
-    `LRP_ASSERT(PreWindowOpenBufferOnly, !cleared && !open_buffer |=> $stable(prewin_q[b]), clk_i,
-                rst_ni)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cleared_q <= 1'b0;
+        held_q    <= 1'b0;
+        counts_q  <= '0;
+      end else begin
+        cleared_q <= cleared;
+        held_q    <= !cleared && !open_buffer;
+        counts_q  <= prewin_q[b];
+      end
+    end
+
+    `LRP_ASSERT(PreWindowClearedAtBoundary, cleared_q |-> prewin_q[b] == '0, clk_i, rst_ni)
+    `LRP_ASSERT(PreWindowOpenBufferOnly, held_q |-> prewin_q[b] == counts_q, clk_i, rst_ni)
 
     for (genvar c = 0; c < NumChannels; c++) begin : gen_channel
       for (genvar w = 0; w < NumWindows; w++) begin : gen_window
         int unsigned next_sum;
-        int unsigned next_count;
-        assign next_sum   = int'(prewin_q[b][c][w]) + int'(prewin_increment[c][w]);
-        assign next_count = (next_sum > PreWindowMax) ? PreWindowMax : next_sum;
+        int unsigned expected_q;
+        logic        check_q;
+        assign next_sum = int'(prewin_q[b][c][w]) + int'(prewin_increment[c][w]);
 
-        `LRP_ASSERT(PreWindowNoLostIncrement,
-                    !cleared && open_buffer |=> int'(prewin_q[b][c][w]) == $past(next_count), clk_i,
-                    rst_ni)
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            check_q    <= 1'b0;
+            expected_q <= '0;
+          end else begin
+            check_q    <= !cleared && open_buffer;
+            expected_q <= (next_sum > PreWindowMax) ? PreWindowMax : next_sum;
+          end
+        end
+
+        `LRP_ASSERT(PreWindowNoLostIncrement, check_q |-> int'(prewin_q[b][c][w]) == expected_q,
+                    clk_i, rst_ni)
       end
     end
   end
