@@ -92,6 +92,7 @@ module tb_lrp_ingress;
   int unsigned dut_oow[NumBuffers];
   int unsigned dut_missed[NumBuffers];
   bit frame_closed[NumBuffers];  // DUT close seen, no update may follow
+  bit frame_started[NumBuffers];  // boundary seen since the last reset
   int unsigned exp_close_fired[NumBuffers][$];
   int unsigned final_oow[NumBuffers][NumChannels];
   int unsigned exp_prewin[NumBuffers][NumChannels][NumWindows];
@@ -358,6 +359,7 @@ module tb_lrp_ingress;
     if (boundary) begin
       clear_frame(boundary_buffer);
       frame_closed[boundary_buffer] = 1'b0;
+      frame_started[boundary_buffer] = 1'b1;
       probe_pending = 1'b1;
       probe_buffer = boundary_buffer;
       probe_channel = 0;
@@ -394,6 +396,11 @@ module tb_lrp_ingress;
       end
     end
     b = counts.buffer;
+    if (counts.accepted != 0 || counts.gated != 0 || counts.out_of_window != 0 ||
+        counts.missed_marker) begin
+      check(frame_started[b] && !frame_closed[b], $sformatf(
+            "count for buffer %0d outside its frame", b));
+    end
     dut_accepted[b] += counts.accepted;
     dut_gated[b] += counts.gated;
     dut_oow[b] += counts.out_of_window;
@@ -865,6 +872,7 @@ module tb_lrp_ingress;
       clear_frame(b);
       exp_close_fired[b].delete();
       frame_closed[b] = 1'b0;
+      frame_started[b] = 1'b0;
       sweep_pending[b] = 1'b1;
       sweep_done[b] = 1'b0;
     end
