@@ -146,7 +146,8 @@ snapshots that pass validation, and a cycle model of attribution, gating and bin
 from the specification. At each frame close it compares the frame's histogram, accepted, gated,
 out-of-window and missed counts, and the fired count of the close. It reads every out-of-window
 and pre-window counter through the read port after each close, checks that no update of a frame
-follows its close, and compares the global counters at the end and around each reset. Directed
+follows its close and that no count of a buffer comes before its boundary or after its close,
+and compares the global counters at the end and around each reset. Directed
 counters cover events on both gate edges, before the start, in the last bin of the range, stray
 and missed markers, unattributed events, overlapping windows, coarse fallback, window 1,
 out-of-window events, four events on one channel and bin in one cycle, events in marker and
