@@ -37,6 +37,7 @@ lrp_peak_detect.sv
 lrp_peak_list.sv
 lrp_peak_threshold.sv
 lrp_range.sv
+lrp_range_divide.sv
 lrp_regs.sv
 lrp_regs_bank.sv
 lrp_regs_counters.sv

@@ -28,7 +28,7 @@ module lrp_range
   localparam int unsigned NumeratorWidth = DeltaDividendWidth + 1;  // signed
   localparam int unsigned ConfidenceFracBits = 11;  // 1/8 sigma on a sigma with 16 fraction bits
   localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits;
-  localparam int unsigned ConfidenceDivisorWidth = SqrtWidth;
+  localparam int unsigned DeltaQuotientBits = 8;  // the delta quotient is at most 128
   localparam int unsigned DeltaWidth = SubBinFracBits + 4;  // signed, -128 to 128 plus offset
   localparam int unsigned LocalBinWidth = BinWidth + 2;  // signed bin less the kernel centre
   localparam int unsigned BaseWidth = LocalBinWidth + SubBinFracBits + 1;
@@ -210,47 +210,46 @@ module lrp_range
     logic signed [TotalWidth-1:0] total;
   } distance_stage_t;
 
-  logic              [             NumStages-1:0] valid_q;
-  logic              [             NumStages-1:0] ready;
-  logic              [             NumStages-1:0] load;
-  logic                                           divide_complete;
+  logic              [NumStages-1:0] valid_q;
+  logic              [NumStages-1:0] ready;
+  logic              [NumStages-1:0] load;
+  logic                              divide_complete;
 
-  accept_stage_t                                  accept_q;
-  low_stage_t                                     low_q;
-  low_stage_t                                     low_d;
-  difference_stage_t                              difference_q;
-  difference_stage_t                              difference_d;
-  difference_stage_t                              limit_q;
-  difference_stage_t                              limit_d;
-  partial_stage_t                                 partial_q;
-  partial_stage_t                                 partial_d;
-  centroid_stage_t                                centroid_q;
-  centroid_stage_t                                centroid_d;
-  select_stage_t                                  select_q;
-  select_stage_t                                  select_d;
-  magnitude_stage_t                               magnitude_q;
-  magnitude_stage_t                               magnitude_d;
-  magnitude_stage_t                               divide_q;
-  round_stage_t                                   round_q;
-  round_stage_t                                   round_d;
-  delta_stage_t                                   delta_q;
-  delta_stage_t                                   delta_d;
-  base_stage_t                                    base_q;
-  base_stage_t                                    base_d;
-  scale_stage_t                                   scale_q;
-  scale_stage_t                                   scale_d;
-  distance_stage_t                                distance_q;
-  distance_stage_t                                distance_d;
+  accept_stage_t                     accept_q;
+  low_stage_t                        low_q;
+  low_stage_t                        low_d;
+  difference_stage_t                 difference_q;
+  difference_stage_t                 difference_d;
+  difference_stage_t                 limit_q;
+  difference_stage_t                 limit_d;
+  partial_stage_t                    partial_q;
+  partial_stage_t                    partial_d;
+  centroid_stage_t                   centroid_q;
+  centroid_stage_t                   centroid_d;
+  select_stage_t                     select_q;
+  select_stage_t                     select_d;
+  magnitude_stage_t                  magnitude_q;
+  magnitude_stage_t                  magnitude_d;
+  magnitude_stage_t                  divide_q;
+  round_stage_t                      round_q;
+  round_stage_t                      round_d;
+  delta_stage_t                      delta_q;
+  delta_stage_t                      delta_d;
+  base_stage_t                       base_q;
+  base_stage_t                       base_d;
+  scale_stage_t                      scale_q;
+  scale_stage_t                      scale_d;
+  distance_stage_t                   distance_q;
+  distance_stage_t                   distance_d;
 
   // Each stage reads only some fields of the snapshot.
   /* verilator lint_off UNUSEDSIGNAL */
-  snapshot_t                                      accept_snapshot;
-  snapshot_t                                      output_snapshot;
-  logic              [ConfidenceDivisorWidth-1:0] confidence_remainder;  // quotient is saturated
+  snapshot_t                         accept_snapshot;
+  snapshot_t                         output_snapshot;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FLOW
-  logic                                           active_q;  // no item is taken while in reset
+  logic                              active_q;  // no item is taken while in reset
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -354,147 +353,31 @@ module lrp_range
   end
 
   // DIVIDERS
-  logic                               start_pending_q;
-  logic                               delta_done_q;
-  logic                               confidence_done_q;
-  logic                               delta_start;
-  logic                               confidence_start;
-  logic                               delta_busy;
-  logic                               delta_done;
-  logic [     DeltaDividendWidth-1:0] delta_quotient;
-  logic [      DeltaDivisorWidth-1:0] delta_remainder;
-  logic                               confidence_busy;
-  logic                               confidence_done;
+  logic [DeltaQuotientBits-1:0] delta_quotient;
+  denominator_t delta_remainder;
   logic [ConfidenceDividendWidth-1:0] confidence_quotient;
-  logic                               divide_echo;
-  logic                               sigma_zero;
 
-  assign divide_echo      = divide_q.item.kind == ItemEcho;
-  assign sigma_zero       = divide_q.sigma == '0;
-
-  // Each start waits one cycle after the load, so the stage behind has already captured the
-  // previous echo's results, which stay on the divider outputs only until the next start.
-  assign delta_start      = start_pending_q;
-  assign confidence_start = start_pending_q && !sigma_zero;
-  assign divide_complete  = !divide_echo || (!start_pending_q && delta_done_q && confidence_done_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      start_pending_q   <= 1'b0;
-      delta_done_q      <= 1'b0;
-      confidence_done_q <= 1'b0;
-    end else if (load[StageDivide]) begin
-      start_pending_q   <= magnitude_q.item.kind == ItemEcho;
-      delta_done_q      <= 1'b0;
-      confidence_done_q <= 1'b0;
-    end else begin
-      start_pending_q <= 1'b0;
-      if (delta_done) begin
-        delta_done_q <= 1'b1;
-      end
-      if (confidence_done || (start_pending_q && sigma_zero)) begin
-        confidence_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // DELTA DIVISION
-  // The delta quotient is at most 128, so eight restoring steps from a preloaded remainder
-  // give it. Each step takes two cycles, with the 44-bit subtract split into halves and the
-  // borrow registered between them, to keep a subtract of that width out of one cycle.
-  localparam int unsigned DeltaQuotientBits = 8;
-  localparam int unsigned TrialWidth = DeltaDivisorWidth + 1;
-  localparam int unsigned TrialLowBits = TrialWidth / 2;
-  localparam int unsigned TrialHighBits = TrialWidth - TrialLowBits;
-  localparam int unsigned DeltaStepWidth = $clog2(DeltaQuotientBits + 1);
-
-  logic                                 delta_running_q;
-  logic                                 delta_finished_q;
-  logic                                 delta_high_half_q;  // low half done, high half next
-  logic         [   DeltaStepWidth-1:0] delta_steps_q;  // quotient bits still to retire
-  denominator_t                         delta_divisor_q;
-  denominator_t                         delta_remainder_q;
-  logic         [DeltaQuotientBits-1:0] delta_bits_q;  // dividend bits still to bring in
-  logic         [DeltaQuotientBits-1:0] delta_quotient_q;
-  logic         [     TrialLowBits-1:0] delta_low_q;
-  logic                                 delta_borrow_q;
-
-  logic         [       TrialWidth-1:0] delta_trial;
-  logic         [       TrialWidth-1:0] delta_divisor_wide;
-  logic         [       TrialLowBits:0] delta_low;
-  logic         [      TrialHighBits:0] delta_high;
-  logic                                 delta_fits;
-
-  assign delta_trial = {delta_remainder_q, delta_bits_q[DeltaQuotientBits-1]};
-  assign delta_divisor_wide = TrialWidth'(delta_divisor_q);
-  assign delta_low = {1'b0, delta_trial[TrialLowBits-1:0]}
-      - {1'b0, delta_divisor_wide[TrialLowBits-1:0]};
-  assign delta_high = {1'b0, delta_trial[TrialWidth-1-:TrialHighBits]}
-      - {1'b0, delta_divisor_wide[TrialWidth-1-:TrialHighBits]}
-      - (TrialHighBits + 1)'(delta_borrow_q);
-  assign delta_fits = !delta_high[TrialHighBits];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      delta_running_q   <= 1'b0;
-      delta_finished_q  <= 1'b0;
-      delta_high_half_q <= 1'b0;
-      delta_steps_q     <= '0;
-    end else begin
-      delta_finished_q <= 1'b0;
-      if (delta_start && !delta_running_q) begin
-        delta_running_q   <= 1'b1;
-        delta_high_half_q <= 1'b0;
-        delta_steps_q     <= DeltaStepWidth'(DeltaQuotientBits);
-      end else if (delta_running_q) begin
-        delta_high_half_q <= !delta_high_half_q;
-        if (delta_high_half_q) begin
-          delta_steps_q <= delta_steps_q - 1'b1;
-          if (delta_steps_q == DeltaStepWidth'(1)) begin
-            delta_running_q  <= 1'b0;
-            delta_finished_q <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Datapath registers carry no reset because the busy and done flags qualify them.
-  always_ff @(posedge clk_i) begin
-    if (delta_start && !delta_running_q) begin
-      delta_divisor_q   <= divide_q.denominator;
-      delta_remainder_q <= DeltaDivisorWidth'(divide_q.magnitude >> DeltaQuotientBits);
-      delta_bits_q      <= divide_q.magnitude[DeltaQuotientBits-1:0];
-      delta_quotient_q  <= '0;
-    end else if (delta_running_q && !delta_high_half_q) begin
-      delta_low_q    <= delta_low[TrialLowBits-1:0];
-      delta_borrow_q <= delta_low[TrialLowBits];
-    end else if (delta_running_q) begin
-      delta_remainder_q <= delta_fits ? DeltaDivisorWidth'({delta_high[TrialHighBits-1:0], delta_low_q})
-          : DeltaDivisorWidth'(delta_trial);
-      delta_bits_q <= delta_bits_q << 1;
-      delta_quotient_q <= {delta_quotient_q[DeltaQuotientBits-2:0], delta_fits};
-    end
-  end
-
-  assign delta_busy      = delta_running_q;
-  assign delta_done      = delta_finished_q;
-  assign delta_quotient  = DeltaDividendWidth'(delta_quotient_q);
-  assign delta_remainder = delta_remainder_q;
-
-  lrp_divider #(
-      .DividendWidth(ConfidenceDividendWidth),
-      .DivisorWidth (ConfidenceDivisorWidth)
-  ) u_confidence_divider (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .start_i    (confidence_start),
-      .dividend_i ({divide_q.peak_weight, ConfidenceFracBits'(0)}),
-      .divisor_i  (divide_q.sigma),
-      .busy_o     (confidence_busy),
-      .done_o     (confidence_done),
-      .quotient_o (confidence_quotient),
-      .remainder_o(confidence_remainder)
+  lrp_range_divide #(
+      .DividendWidth     (DeltaDividendWidth),
+      .DivisorWidth      (DeltaDivisorWidth),
+      .WeightWidth       (WeightWidth),
+      .ConfidenceFracBits(ConfidenceFracBits),
+      .QuotientBits      (DeltaQuotientBits)
+  ) u_divide (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .load_i               (load[StageDivide]),
+      .load_echo_i          (magnitude_q.item.kind == ItemEcho),
+      .valid_i              (valid_q[StageDivide]),
+      .echo_i               (divide_q.item.kind == ItemEcho),
+      .complete_o           (divide_complete),
+      .magnitude_i          (divide_q.magnitude),
+      .denominator_i        (divide_q.denominator),
+      .peak_weight_i        (divide_q.peak_weight),
+      .sigma_i              (divide_q.sigma),
+      .delta_quotient_o     (delta_quotient),
+      .delta_remainder_o    (delta_remainder),
+      .confidence_quotient_o(confidence_quotient)
   );
 
   // STAGE LOGIC
@@ -650,7 +533,6 @@ module lrp_range
   end
 
   // ROUND
-  // The delta quotient is at most 128 (asserted below), so only its low bits move on.
   always_comb begin
     round_d.item = divide_q.item;
     round_d.local_bin = divide_q.local_bin;
@@ -769,17 +651,6 @@ module lrp_range
       DropsNotNegative,
       valid_q[StageDifference] && difference_q.item.kind == ItemEcho |-> difference_q.rise > 0 && difference_q.fall >= 0,
       clk_i, rst_ni)
-  `LRP_ASSERT(DivisorPositive, delta_start |-> divide_q.denominator != '0, clk_i, rst_ni)
-  `LRP_ASSERT(
-      DeltaQuotientFits,
-      delta_start |-> (divide_q.magnitude >> DeltaQuotientBits) < DeltaDividendWidth'(divide_q.denominator),
-      clk_i, rst_ni)
-  `LRP_ASSERT(
-      DeltaWithinRange,
-      load[StageRound] && divide_echo && divide_complete |-> delta_quotient <= DeltaDividendWidth'(128),
-      clk_i, rst_ni)
-  `LRP_ASSERT(DividersIdleAtStart, delta_start |-> !delta_busy && !confidence_busy, clk_i, rst_ni)
-  `LRP_ASSERT(NoEarlyDone, delta_done |-> !delta_done_q && valid_q[StageDivide], clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(InReadyKnown, in_ready_o, clk_i, rst_ni)
 

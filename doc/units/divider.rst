@@ -2,7 +2,8 @@ lrp_divider
 ===========
 
 ``lrp_divider`` is an unsigned restoring divider that retires one quotient bit per cycle.
-``lrp_bgest`` has one instance (44-bit dividend, 16-bit divisor) and ``lrp_range`` two.
+``lrp_bgest`` has one instance (44-bit dividend, 16-bit divisor), and ``lrp_range`` has one in
+``lrp_range_divide`` for the confidence (51-bit dividend, 35-bit divisor).
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,24 @@ and confidence, and passes channel and frame ends through in order. It is one in
 of fourteen stages. Every item takes every stage, and only the divide stage holds an echo for more
 than one cycle.
 
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``lrp_range``
+     - the stage registers and their handshake, the interpolation stages before the divide stage,
+       rounding, distance and the output record
+   * - ``lrp_range_divide``
+     - the divide stage's work: the start of both divisions, the delta division and the
+       confidence divider (``lrp_divider``)
+
+The divide stage register itself stays in ``lrp_range``, and ``lrp_range_divide`` reads the held
+echo's operands from it.
+
 Pipeline
 --------
 
@@ -75,10 +93,30 @@ Two divisions run side by side on each echo.
      - 51
 
 The delta quotient is at most 128, so the delta division is a restoring loop of eight steps
-inside the unit. Its remainder starts at the dividend shifted right by 8, which is below the
-divisor (asserted), and each step brings in one of the 8 low dividend bits. A step takes two
-cycles, because its 44-bit subtract is split into halves with the borrow registered between
-them. The confidence division uses an ``lrp_divider``.
+in ``lrp_range_divide`` rather than an ``lrp_divider``. Its remainder starts at the dividend
+shifted right by 8, which is below the divisor (asserted), and each step brings in one of the 8
+low dividend bits. A step takes two cycles, because its 44-bit subtract is split into halves with
+the borrow registered between them. The confidence division uses an ``lrp_divider``.
+
+.. list-table:: Ports of ``lrp_range_divide``
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``load_i``, ``load_echo_i``
+     - the divide stage takes an item, and that item is an echo
+   * - ``valid_i``, ``echo_i``
+     - the stage holds an item, and the held item is an echo
+   * - ``magnitude_i``, ``denominator_i``
+     - delta dividend and divisor of the held echo
+   * - ``peak_weight_i``, ``sigma_i``
+     - confidence dividend (before the shift by 11) and divisor
+   * - ``complete_o``
+     - the held item may leave, which is at once for a channel or frame end
+   * - ``delta_quotient_o``, ``delta_remainder_o``
+     - 8-bit delta quotient and its remainder, held until the next start
+   * - ``confidence_quotient_o``
+     - confidence quotient before saturation, held until the next start
 
 Each start comes one cycle after the echo enters the divide stage, so the stage behind has
 already captured the previous echo's results. When sigma is 0 the confidence divider is not
@@ -147,9 +185,10 @@ Rules we fixed
 Assertions
 ----------
 
-The unit checks both handshakes, a nonzero delta divisor at each start, a shifted delta dividend
-below the divisor, a delta quotient of at most 128, drops that are not negative at each echo,
-idle dividers at each start and no divider result without an echo waiting for it.
+``lrp_range`` checks both handshakes and that neither drop is negative at an echo.
+``lrp_range_divide`` checks a nonzero delta divisor at each start, a shifted delta dividend below
+the divisor, a delta quotient of at most 128 at the end of each division, idle dividers at each
+start and no divider result without an echo waiting for it.
 
 Tests
 -----
