@@ -38,6 +38,7 @@ module lrp_out_modseq
   logic [NumDmaMods-1:0][DmaCountWidth-1:0] applied_q;
   word_t [NumDmaMods-1:0] displacement_q;
   word_t [NumDmaMods-1:0] increment_q;  // signed step of each displacement
+  logic [NumDmaDims-1:0][NumParams-1:0][NumDmaMods-1:0] select_q;  // modifiers of each sum
   logic restart_q;
   logic [NumDmaDims-1:0] step;
 
@@ -61,17 +62,25 @@ module lrp_out_modseq
   logic [NumDmaDims-1:0] head_unit;  // constant zero above dimension 0
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // SIGNED INCREMENTS
-  // The sign is applied a cycle ahead, so the running sums below are plain adds. The table
-  // changes only with a restart, and no modifier steps in the cycle after one, while the
-  // increments still hold the old table.
+  // SIGNED INCREMENTS AND SELECTS
+  // The sign and the choice of sum are taken from the table a cycle ahead, so the running sums
+  // and the pair sums below are plain adds of registers. The table changes only with a restart,
+  // and no modifier steps in the cycle after one, while these registers still hold the old
+  // table. The displacements are zero in that cycle, so a stale select adds nothing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       increment_q <= '0;
+      select_q    <= '0;
       restart_q   <= 1'b0;
     end else begin
       for (int m = 0; m < NumDmaMods; m++) begin
         increment_q[m] <= mod_i[m].subtract ? -mod_i[m].displacement : mod_i[m].displacement;
+        for (int d = 0; d < NumDmaDims; d++) begin
+          for (int p = 0; p < NumParams; p++) begin
+            select_q[d][p][m] <= mod_valid_i[m] && mod_i[m].target == 2'(d)
+                && mod_i[m].param == dma_param_e'(p);
+          end
+        end
       end
       restart_q <= restart_i;
     end
@@ -110,11 +119,8 @@ module lrp_out_modseq
   end
 
   // SUMS
-  function automatic word_t term(int m, logic [1:0] d, dma_param_e p);
-    if (mod_valid_i[m] && mod_i[m].target == d && mod_i[m].param == p) begin
-      return displacement_q[m];
-    end
-    return '0;
+  function automatic word_t term(int m, int d, int p);
+    return displacement_q[m] & {AxiAddrWidth{select_q[d][p][m]}};
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -136,8 +142,8 @@ module lrp_out_modseq
   always_ff @(posedge clk_i) begin
     for (int d = 0; d < NumDmaDims; d++) begin
       for (int p = 0; p < NumParams; p++) begin
-        pair_low_q[d][p]  <= term(0, 2'(d), dma_param_e'(p)) + term(1, 2'(d), dma_param_e'(p));
-        pair_high_q[d][p] <= term(2, 2'(d), dma_param_e'(p)) + term(3, 2'(d), dma_param_e'(p));
+        pair_low_q[d][p]  <= term(0, d, p) + term(1, d, p);
+        pair_high_q[d][p] <= term(2, d, p) + term(3, d, p);
         sum_q[d][p]       <= pair_low_q[d][p] + pair_high_q[d][p];
       end
     end

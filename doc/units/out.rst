@@ -103,12 +103,15 @@ Modifiers are applied by ``lrp_out_modseq``. Per dimension it keeps a five-entry
 the offset, stride and size that follow the next applications. Each entry comes from the
 modifiers' running displacements through a three-stage adder tree. Each modifier's signed
 increment is registered from the active table, so a running displacement is a plain add of two
-local registers. The increments take one cycle to follow a new table, so no modifier steps in
-the cycle after a table swap, and the first queue entry of such a pass comes one cycle later. A rollover takes the head
-of its dimension's queue in the same cycle, so back-to-back rollovers of one dimension run at
-one iteration per cycle. ``AGE_HIGHER`` counts cycles in which the loop had room but an
-empty queue held it. The tests read it back as zero, including a pattern whose two inner
-dimensions wrap on every iteration.
+local registers. Which displacements enter which sum (target, parameter and valid bit) is
+registered from the table in the same way, so the first stage of the tree adds two masked
+registers and decodes nothing. The increments and selects take one cycle to follow a new table,
+so no modifier steps in the cycle after a table swap, and the first queue entry of such a pass
+comes one cycle later. The displacements are zero in that cycle, so the stale selects add
+nothing. A rollover takes the head of its dimension's queue in the same cycle, so back-to-back
+rollovers of one dimension run at one iteration per cycle. ``AGE_HIGHER`` counts cycles in which
+the loop had room but an empty queue held it. The tests read it back as zero, including a pattern
+whose two inner dimensions wrap on every iteration.
 
 We apply a modifier each time its dimension wraps. The outermost dimension's modifiers are
 applied exactly once per pass: when the pattern ends, or at the frame's end if the pattern is
