@@ -56,8 +56,9 @@ module lrp_out_pack
   logic move;
   logic emit;
   logic [LevelWidth-1:0] discard_count;
+  logic [Lanes:0] discard_hot;  // discard_count, one-hot
   logic discard_end;
-  logic [LevelWidth-1:0] remove_idle;
+  logic [Lanes:0] remove_idle_hot;  // elements an idle cycle removes, one-hot
   logic [LevelWidth-1:0] kept;
   logic [LevelWidth-1:0] kept_emit;
   logic [LevelWidth-1:0] kept_idle;
@@ -106,14 +107,28 @@ module lrp_out_pack
 
   // DISCARD
   // After a pass that ended before its frame, the frame's remaining elements are dropped up to
-  // and including the one marked last.
+  // and including the one marked last. An element goes when it is held and no element before it
+  // is marked last, so the elements that go form a prefix of the store.
   always_comb begin
-    discard_count = '0;
-    discard_end   = 1'b0;
+    logic [Lanes:0] take;
+    logic earlier_last;
+    take = '0;
+    earlier_last = 1'b0;
+    discard_end = 1'b0;
     for (int i = 0; i < Lanes && i < Capacity; i++) begin
-      if (!discard_end && LevelWidth'(i) < count_q) begin
-        discard_count = LevelWidth'(i + 1);
-        discard_end   = last_q[i];
+      take[i] = LevelWidth'(i) < count_q && !earlier_last;
+      discard_end = discard_end || (take[i] && last_q[i]);
+      earlier_last = earlier_last || last_q[i];
+    end
+
+    discard_hot[0] = !take[0];
+    for (int r = 1; r <= Lanes; r++) begin
+      discard_hot[r] = take[r-1] && !take[r];
+    end
+    discard_count = '0;
+    for (int r = 1; r <= Lanes; r++) begin
+      if (discard_hot[r]) begin
+        discard_count = LevelWidth'(r);
       end
     end
   end
@@ -124,17 +139,20 @@ module lrp_out_pack
   always_comb begin
     kept_emit = count_q - LevelWidth'(iter_count_i);
     if (discard_q) begin
-      remove_idle = discard_count;
-      kept_idle   = count_q - discard_count;
+      remove_idle_hot = discard_hot;
+      kept_idle       = count_q - discard_count;
     end else begin
-      remove_idle = '0;
-      kept_idle   = count_q;
+      remove_idle_hot = (Lanes + 1)'(1);
+      kept_idle       = count_q;
     end
     kept = emit ? kept_emit : kept_idle;
   end
 
   // ELEMENT STORE
   // Every shift and insert is written with constant indices, so no read can leave its array.
+  // An insert position is matched as a removed count and a held count, each against a
+  // constant, rather than through the subtract that forms the kept count, which would put that
+  // subtract in front of every select.
   always_comb begin
     for (int i = 0; i < Capacity; i++) begin
       elem_emit[i] = elem_q[i];
@@ -149,19 +167,29 @@ module lrp_out_pack
           last_emit[i] = last_q[i+r];
           tag_emit[i]  = tag_q[i+r];
         end
-        if (int'(remove_idle) == r && i + r < int'(count_q)) begin
+        if (remove_idle_hot[r] && i + r < int'(count_q)) begin
           elem_idle[i] = elem_q[i+r];
           last_idle[i] = last_q[i+r];
           tag_idle[i]  = tag_q[i+r];
         end
       end
       for (int k = 0; k < InElems && k <= i; k++) begin
-        if (push && int'(kept_emit) == i - k) begin
+        logic insert_emit;
+        logic insert_idle;
+        insert_emit = 1'b0;
+        for (int r = 0; r < 2 ** (LaneBits + 1); r++) begin
+          insert_emit = insert_emit || (int'(iter_count_i) == r && int'(count_q) == i - k + r);
+        end
+        insert_idle = 1'b0;
+        for (int r = 0; r <= Lanes; r++) begin
+          insert_idle = insert_idle || (remove_idle_hot[r] && int'(count_q) == i - k + r);
+        end
+        if (push && insert_emit) begin
           elem_emit[i] = in_data_i[k];
           last_emit[i] = in_last_i && (k == InElems - 1);
           tag_emit[i]  = in_buffer_i;
         end
-        if (push && int'(kept_idle) == i - k) begin
+        if (push && insert_idle) begin
           elem_idle[i] = in_data_i[k];
           last_idle[i] = in_last_i && (k == InElems - 1);
           tag_idle[i]  = in_buffer_i;

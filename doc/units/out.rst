@@ -139,7 +139,9 @@ register too, so the element shift starts its cycle without the queue's read mul
 
 Every element shift, insert and lane select uses constant indices, and the flop queues pick
 entries by comparing the pointer with each constant index. No read can pass the end of its
-array, whatever the pointer holds.
+array, whatever the pointer holds. The number of elements that leave the store in a cycle is
+also kept one-hot, and an insert position is found by matching that count and the held count
+against constants, so no subtract stands in front of the element selects.
 
 Bursts and responses
 ~~~~~~~~~~~~~~~~~~~~
