@@ -216,11 +216,26 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - 13,569
      - +388 ps (write address ready to response tracker)
      - +449 ps (modifier displacements)
+   * - release 1.0
+     - 52,185
+     - 13,827
+     - +460 ps (active table to modifier pair sums)
+     - +407 ps (active table to modifier pair sums)
+   * - modifier selects registered, packer removal count one-hot
+     - 52,863
+     - 13,923
+     - +448 ps (address loop)
+     - +475 ps (write address ready to burst count)
 
-The beat buffers are six 128 x 64 register files in both. In a synthesis of the whole block
-(``make synth``) with these changes, no path of ``lrp_out`` was among the 20 worst unbuffered
-paths, the 20th of which had +199 ps. Before them, the whole block's estimate placed the
-iteration queue to element store path of ``lrp_out`` at +93 ps.
+The beat buffers are six 128 x 64 register files in every row. In a synthesis of the whole block
+(``make synth``) with the unit as released, its worst paths by ideal clocks were the modifier pair
+sums (active table, select decode and a 32-bit ripple add), at +105 ps, with three endpoints under
+the margin. With the selects registered, those paths rose to +462 ps, but the same flow then
+gave the packer's element store +21 ps, with 27 endpoints under the margin. With the one-hot
+removal count the unit's worst path in the whole block was +207 ps (write address ready to burst
+count), and no endpoint of the unit was under the margin. The whole block's synthesis trades
+slack for area wherever a path meets the clock, so a path of an unchanged unit can move by
+100 ps or more between runs.
 
 Verification
 ------------

@@ -166,8 +166,11 @@ and fan-out wires, and the estimate adds wires, clock tree and port buffers. Our
      - +390 ps
      - +415 ps
 
-In the synthesis of the whole block (``make synth``) no path of the unit is among the 20 worst,
-which end at +230 ps.
+We synthesized the whole block (``make synth``) three times with the divide stage in its own
+module, and the runs differed only in the output unit's RTL. The unit's worst path by ideal
+clocks was always the select stage's 43-bit denominator add, at +183, +196 and +145 ps, so the
+spread comes from synthesis alone. In the last run the worst path of ``lrp_range_divide`` had
++325 ps.
 
 Rules we fixed
 --------------
