@@ -103,12 +103,15 @@ Modifiers are applied by ``lrp_out_modseq``. Per dimension it keeps a five-entry
 the offset, stride and size that follow the next applications. Each entry comes from the
 modifiers' running displacements through a three-stage adder tree. Each modifier's signed
 increment is registered from the active table, so a running displacement is a plain add of two
-local registers. The increments take one cycle to follow a new table, so no modifier steps in
-the cycle after a table swap, and the first queue entry of such a pass comes one cycle later. A rollover takes the head
-of its dimension's queue in the same cycle, so back-to-back rollovers of one dimension run at
-one iteration per cycle. ``AGE_HIGHER`` counts cycles in which the loop had room but an
-empty queue held it. The tests read it back as zero, including a pattern whose two inner
-dimensions wrap on every iteration.
+local registers. Which displacements enter which sum (target, parameter and valid bit) is
+registered from the table in the same way, so the first stage of the tree adds two masked
+registers and decodes nothing. The increments and selects take one cycle to follow a new table,
+so no modifier steps in the cycle after a table swap, and the first queue entry of such a pass
+comes one cycle later. The displacements are zero in that cycle, so the stale selects add
+nothing. A rollover takes the head of its dimension's queue in the same cycle, so back-to-back
+rollovers of one dimension run at one iteration per cycle. ``AGE_HIGHER`` counts cycles in which
+the loop had room but an empty queue held it. The tests read it back as zero, including a pattern
+whose two inner dimensions wrap on every iteration.
 
 We apply a modifier each time its dimension wraps. The outermost dimension's modifiers are
 applied exactly once per pass: when the pattern ends, or at the frame's end if the pattern is
@@ -136,7 +139,9 @@ register too, so the element shift starts its cycle without the queue's read mul
 
 Every element shift, insert and lane select uses constant indices, and the flop queues pick
 entries by comparing the pointer with each constant index. No read can pass the end of its
-array, whatever the pointer holds.
+array, whatever the pointer holds. The number of elements that leave the store in a cycle is
+also kept one-hot, and an insert position is found by matching that count and the held count
+against constants, so no subtract stands in front of the element selects.
 
 Bursts and responses
 ~~~~~~~~~~~~~~~~~~~~
@@ -211,11 +216,26 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - 13,569
      - +388 ps (write address ready to response tracker)
      - +449 ps (modifier displacements)
+   * - release 1.0
+     - 52,185
+     - 13,827
+     - +460 ps (active table to modifier pair sums)
+     - +407 ps (active table to modifier pair sums)
+   * - modifier selects registered, packer removal count one-hot
+     - 52,863
+     - 13,923
+     - +448 ps (address loop)
+     - +475 ps (write address ready to burst count)
 
-The beat buffers are six 128 x 64 register files in both. In a synthesis of the whole block
-(``make synth``) with these changes, no path of ``lrp_out`` was among the 20 worst unbuffered
-paths, the 20th of which had +199 ps. Before them, the whole block's estimate placed the
-iteration queue to element store path of ``lrp_out`` at +93 ps.
+The beat buffers are six 128 x 64 register files in every row. In a synthesis of the whole block
+(``make synth``) with the unit as released, its worst paths by ideal clocks were the modifier pair
+sums (active table, select decode and a 32-bit ripple add), at +105 ps, with three endpoints under
+the margin. With the selects registered, those paths rose to +462 ps, but the same flow then
+gave the packer's element store +21 ps, with 27 endpoints under the margin. With the one-hot
+removal count the unit's worst path in the whole block was +207 ps (write address ready to burst
+count), and no endpoint of the unit was under the margin. The whole block's synthesis trades
+slack for area wherever a path meets the clock, so a path of an unchanged unit can move by
+100 ps or more between runs.
 
 Verification
 ------------
