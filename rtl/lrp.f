@@ -4,6 +4,7 @@ lrp_regs_pkg.sv
 lrp_reset_sync.sv
 lrp_ram_1r1w.sv
 lrp_bgest.sv
+lrp_bgest_prewin.sv
 lrp_bgest_ambient.sv
 lrp_bgest_coates.sv
 lrp_divider.sv

@@ -8,10 +8,11 @@ module lrp_bgest
     input snapshot_t   [NumBuffers-1:0] snapshots_i,
     input shot_count_t [NumBuffers-1:0] shots_fired_i,
 
-    // OUT-OF-WINDOW COUNTS
-    output buffer_t                         oow_read_buffer_o,
-    output channel_t                        oow_read_channel_o,
-    input  logic     [OutOfWindowWidth-1:0] oow_read_count_i,
+    // OUT-OF-WINDOW AND PRE-WINDOW COUNTS
+    output buffer_t                                             oow_read_buffer_o,
+    output channel_t                                            oow_read_channel_o,
+    input  logic     [OutOfWindowWidth-1:0]                     oow_read_count_i,
+    input  logic     [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts_i,
 
     // READOUT
     input  logic          in_valid_i,
@@ -31,6 +32,10 @@ module lrp_bgest
   `include "lrp_assert.svh"
 
   localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
+  localparam int unsigned SpanWidth = TauWidth + (1 << ZoomShiftWidth) - 1;
+  localparam int unsigned SpreadWidth = PreWindowWidth + 16;
+  localparam int unsigned SegmentGroupWidth = $clog2(SegmentBins / BinsPerGroup);
+  localparam int unsigned NearGroupWidth = $clog2((DeadTimeMax >> 2) + 1);  // groups below tau_f
   localparam int unsigned LaneWidth = $clog2(BinsPerGroup);
   localparam int unsigned AmbientSumWidth = ValueWidth + BinWidth;  // 1,024 values
   localparam int unsigned AmbientLowWidth = 32;
@@ -48,6 +53,7 @@ module lrp_bgest
     group_t                    group;
     count_t [BinsPerGroup-1:0] counts;
     logic                      windowed;
+    logic                      fine;
     logic                      corrected;
     logic [BinsPerGroup-1:0]   in_ambient;
     logic                      block_valid;
@@ -62,6 +68,7 @@ module lrp_bgest
     channel_t channel;
     group_t   group;
     logic     windowed;
+    logic     fine;
     logic     block_valid;
     logic     saturated;
     logic     clamped;
@@ -84,24 +91,29 @@ module lrp_bgest
   end
 
   // INPUT STAGE
+  // A fine-window beat whose pre-window rate is not formed yet waits here, and the stages
+  // behind it take bubbles.
   logic          in_valid_q;
   readout_beat_t in_q;
+  logic          hold;
+  logic          pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q <= 1'b0;
-    end else if (advance) begin
+    end else if (advance && !hold) begin
       in_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
+    if (advance && !hold) begin
       in_q <= in_i;
     end
   end
 
-  assign in_ready_o = advance;
+  assign in_ready_o = advance && !hold;
+  assign pass       = in_valid_q && !hold;
 
   // CHANNEL SETTINGS
   // Only the binning, pile-up, ambient and window fields of the snapshot are used.
@@ -121,7 +133,8 @@ module lrp_bgest
     tag_in.group = in_q.group;
     tag_in.counts = in_q.counts;
     tag_in.windowed = snapshot.binning == BinningZoom && (windows[0].valid || windows[1].valid);
-    tag_in.corrected = !tag_in.windowed && snapshot.profile.pileup_enable;
+    tag_in.fine = tag_in.windowed && snapshot.profile.fine_pileup;
+    tag_in.corrected = tag_in.windowed ? tag_in.fine : snapshot.profile.pileup_enable;
     tag_in.block_valid = windows[in_q.group[GroupWidth-1]].valid;
     tag_in.saturated = in_q.saturated;
     tag_in.last_in_channel = in_q.last_in_channel;
@@ -134,6 +147,58 @@ module lrp_bgest
     end
   end
 
+  // PRE-WINDOW RATES
+  // The rates of channel c + 1 are formed while channel c streams. The first fine channel of a
+  // frame cannot be formed ahead, because its counts are final only once its buffer is read.
+  logic                       fine_frame;
+  logic                       spread_needed;
+  logic                       spread_known;
+  logic                       spread_ready;
+  logic     [SpreadWidth-1:0] spread;
+  logic     [  SpanWidth-1:0] span;
+  logic                       prefetch;
+  logic                       flush;
+  logic                       ambient_reading;
+  buffer_t                    prewin_read_buffer;
+  channel_t                   prewin_read_channel;
+  buffer_t                    ambient_read_buffer;
+  channel_t                   ambient_read_channel;
+
+  assign fine_frame = snapshot.binning == BinningZoom && snapshot.profile.fine_pileup;
+  assign spread_needed = in_valid_q && tag_in.fine &&
+      in_q.group[SegmentGroupWidth-1:NearGroupWidth] == '0;
+  assign hold = spread_needed && !spread_ready;
+  assign prefetch = advance && pass && fine_frame && in_q.group == '0 && in_q.channel != '1;
+  assign flush = advance && pass && in_q.last_in_frame;
+
+  lrp_bgest_prewin u_prewin (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .snapshots_i       (snapshots_i),
+      .demand_i          (hold && !spread_known),
+      .demand_buffer_i   (in_q.buffer),
+      .demand_channel_i  (in_q.channel),
+      .prefetch_i        (prefetch),
+      .prefetch_buffer_i (in_q.buffer),
+      .prefetch_channel_i(in_q.channel + 1'b1),
+      .flush_i           (flush),
+      .port_free_i       (!ambient_reading),
+      .read_buffer_o     (prewin_read_buffer),
+      .read_channel_o    (prewin_read_channel),
+      .read_counts_i     (prewin_read_counts_i),
+      .lookup_buffer_i   (in_q.buffer),
+      .lookup_channel_i  (in_q.channel),
+      .lookup_window_i   (in_q.group[GroupWidth-1]),
+      .lookup_known_o    (spread_known),
+      .lookup_ready_o    (spread_ready),
+      .lookup_spread_o   (spread),
+      .lookup_span_o     (span)
+  );
+
+  // The ambient unit reads N in one cycle of its job, and the rate unit waits for that cycle.
+  assign oow_read_buffer_o  = ambient_reading ? ambient_read_buffer : prewin_read_buffer;
+  assign oow_read_channel_o = ambient_reading ? ambient_read_channel : prewin_read_channel;
+
   // CORRECTION
   logic                      corrected_valid;
   value_t [BinsPerGroup-1:0] corrected_values;
@@ -143,19 +208,24 @@ module lrp_bgest
   lrp_bgest_coates #(
       .TagWidth($bits(tag_t))
   ) u_coates (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .advance_i  (advance),
-      .valid_i    (in_valid_q),
-      .group_i    (in_q.group),
-      .counts_i   (in_q.counts),
-      .shots_i    (shots_fired_i[in_q.buffer]),
-      .dead_time_i(TauWidth'(snapshot.profile.dead_time)),
-      .tag_i      (tag_in),
-      .valid_o    (corrected_valid),
-      .values_o   (corrected_values),
-      .clamped_o  (corrected_clamped),
-      .tag_o      (tag_out)
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .advance_i(advance),
+      .valid_i(pass),
+      .group_i(in_q.group),
+      .counts_i(in_q.counts),
+      .shots_i(shots_fired_i[in_q.buffer]),
+      .dead_time_i (TauWidth'(tag_in.fine ? snapshot.profile.fine_dead_time :
+          snapshot.profile.dead_time)),
+      .segmented_i(tag_in.fine),
+      .spread_i(spread_ready ? spread : '0),
+      .span_i(span),
+      .zoom_shift_i(snapshot.profile.zoom_shift),
+      .tag_i(tag_in),
+      .valid_o(corrected_valid),
+      .values_o(corrected_values),
+      .clamped_o(corrected_clamped),
+      .tag_o(tag_out)
   );
 
   // STAGE 1: VALUE SELECT
@@ -170,6 +240,7 @@ module lrp_bgest
       meta_1_q.channel <= tag_out.channel;
       meta_1_q.group <= tag_out.group;
       meta_1_q.windowed <= tag_out.windowed;
+      meta_1_q.fine <= tag_out.fine;
       meta_1_q.block_valid <= tag_out.block_valid;
       meta_1_q.saturated <= tag_out.saturated;
       meta_1_q.clamped <= tag_out.corrected && corrected_clamped;
@@ -322,14 +393,17 @@ module lrp_bgest
       .job_buffer_i       (meta_4_q.buffer),
       .job_channel_i      (meta_4_q.channel),
       .job_windowed_i     (meta_4_q.windowed),
+      .job_fine_i         (meta_4_q.fine),
+      .job_shots_i        (shots_fired_i[meta_4_q.buffer]),
       .job_sum_i          ({ambient_high_q, ambient_low_q}),
       .job_sum_carry_i    (ambient_carry_q),
       .job_block_min_i    (block_min_next),
       .job_saturated_i    (saturated_q),
       .job_clamped_i      (clamped_q),
       .job_last_in_frame_i(meta_4_q.last_in_frame),
-      .oow_read_buffer_o  (oow_read_buffer_o),
-      .oow_read_channel_o (oow_read_channel_o),
+      .oow_read_o         (ambient_reading),
+      .oow_read_buffer_o  (ambient_read_buffer),
+      .oow_read_channel_o (ambient_read_channel),
       .oow_read_count_i   (oow_read_count_i),
       .info_valid_o       (ambient_valid),
       .info_ready_i       (ambient_ready),
@@ -420,8 +494,74 @@ module lrp_bgest
   `LRP_ASSERT(PendingBounded, pending_q < PendingWidth'(OutDepth + 2), clk_i, rst_ni)
   `LRP_ASSERT(InfoMatchesChannel, info_accepted |-> pending_q != '0, clk_i, rst_ni)
   `LRP_ASSERT(JobTaken, job_valid |-> job_ready, clk_i, rst_ni)
-  `LRP_ASSERT(WindowedNotClamped, valid_3_q && meta_3_q.windowed |-> !meta_3_q.clamped, clk_i,
-              rst_ni)
+  `LRP_ASSERT(WindowedNotClamped,
+              valid_3_q && meta_3_q.windowed && !meta_3_q.fine |-> !meta_3_q.clamped, clk_i, rst_ni)
+  `LRP_ASSERT_INIT(NearGroupsCoverDeadTime, ((1 << NearGroupWidth) * BinsPerGroup) > DeadTimeMax)
+  `LRP_ASSERT(SpreadReadyWhenUsed, pass && spread_needed |-> spread_ready, clk_i, rst_ni)
+  `LRP_ASSERT(HeldBeatStays, in_valid_q && hold |=> in_valid_q && $stable(in_q), clk_i, rst_ni)
+  `LRP_ASSERT(SecondWindowInTime,
+              in_valid_q && tag_in.fine && in_q.group == group_t'(1 << SegmentGroupWidth) |-> !hold,
+              clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(HoldKnown, hold, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // A channel whose predecessor in the same frame started its prefetch never waits.
+  logic     prefetched_q;
+  buffer_t  prefetched_buffer_q;
+  channel_t prefetched_channel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetched_q <= 1'b0;
+    end else if (flush) begin
+      prefetched_q <= 1'b0;
+    end else if (prefetch) begin
+      prefetched_q         <= 1'b1;
+      prefetched_buffer_q  <= in_q.buffer;
+      prefetched_channel_q <= in_q.channel + 1'b1;
+    end
+  end
+
+  `LRP_ASSERT(
+      PrefetchInTime,
+      in_valid_q && in_q.group == '0 && prefetched_q && in_q.buffer == prefetched_buffer_q && in_q.channel == prefetched_channel_q |-> !hold,
+      clk_i, rst_ni)
+
+  // Every accepted beat enters the correction once, and the output keeps each channel's groups
+  // in order.
+  int unsigned accepted_beats;
+  int unsigned passed_beats;
+  logic        pushed_any;
+  buffer_t     pushed_buffer;
+  channel_t    pushed_channel;
+  group_t      pushed_group;
+  logic        pushed_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_beats <= 0;
+      passed_beats   <= 0;
+      pushed_any     <= 1'b0;
+    end else begin
+      accepted_beats <= accepted_beats + 32'(in_valid_i && in_ready_o);
+      passed_beats   <= passed_beats + 32'(advance && pass);
+      if (out_push) begin
+        pushed_any     <= 1'b1;
+        pushed_buffer  <= out_beat.buffer;
+        pushed_channel <= out_beat.channel;
+        pushed_group   <= out_beat.group;
+        pushed_last    <= out_beat.last_in_channel;
+      end
+    end
+  end
+
+  `LRP_ASSERT(BeatPassesOnce, accepted_beats - passed_beats == 32'(in_valid_q), clk_i, rst_ni)
+  `LRP_ASSERT(
+      BeatsInOrder,
+      out_push && pushed_any |-> pushed_last ? out_beat.group == '0 : out_beat.group == pushed_group + 1'b1 && out_beat.channel == pushed_channel && out_beat.buffer == pushed_buffer,
+      clk_i, rst_ni)
+`endif
+
   `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(OutKnown, out_valid_o ? out_o : '0, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(InfoValidKnown, info_valid_o, clk_i, rst_ni)

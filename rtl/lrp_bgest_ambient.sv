@@ -11,19 +11,22 @@ module lrp_bgest_ambient
     input snapshot_t [NumBuffers-1:0] snapshots_i,
 
     // JOB FROM THE LAST BIN OF A CHANNEL
-    input  logic                      job_valid_i,
-    output logic                      job_ready_o,
-    input  buffer_t                   job_buffer_i,
-    input  channel_t                  job_channel_i,
-    input  logic                      job_windowed_i,
-    input  logic     [  SumWidth-1:0] job_sum_i,           // ambient window of a coarse channel
-    input  logic                      job_sum_carry_i,     // still to add at bit 32 of the sum
-    input  logic     [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
-    input  logic                      job_saturated_i,
-    input  logic                      job_clamped_i,
-    input  logic                      job_last_in_frame_i,
+    input  logic                         job_valid_i,
+    output logic                         job_ready_o,
+    input  buffer_t                      job_buffer_i,
+    input  channel_t                     job_channel_i,
+    input  logic                         job_windowed_i,
+    input  logic                         job_fine_i,          // windowed with FINE_PILEUP
+    input  shot_count_t                  job_shots_i,
+    input  logic        [  SumWidth-1:0] job_sum_i,           // ambient window of a coarse channel
+    input  logic                         job_sum_carry_i,     // still to add at bit 32 of the sum
+    input  logic        [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
+    input  logic                         job_saturated_i,
+    input  logic                         job_clamped_i,
+    input  logic                         job_last_in_frame_i,
 
     // OUT-OF-WINDOW COUNTS
+    output logic                            oow_read_o,          // count taken this cycle
     output buffer_t                         oow_read_buffer_o,
     output channel_t                        oow_read_channel_o,
     input  logic     [OutOfWindowWidth-1:0] oow_read_count_i,
@@ -37,8 +40,15 @@ module lrp_bgest_ambient
 
   localparam int unsigned SpanWidth = TickWidth + 2;
   localparam int unsigned SumLowWidth = 32;
-  localparam int unsigned DividendWidth = SumWidth + ValueFracBits;
-  localparam int unsigned DivisorWidth = SpanWidth;
+  localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
+  localparam int unsigned DeltaWidth = TauWidth + (1 << ZoomShiftWidth) - 1;
+  localparam int unsigned HalfWidth = 16;
+  localparam int unsigned CountHighWidth = OutOfWindowWidth - HalfWidth;
+  localparam int unsigned RateWidth = OutOfWindowWidth + ShotCountWidth;  // N * S
+  localparam int unsigned DeadWidth = OutOfWindowWidth + DeltaWidth;  // N * Delta
+  localparam int unsigned ExposureWidth = ShotCountWidth + TickWidth;  // S * U, U up to 2^14
+  localparam int unsigned DividendWidth = RateWidth + AmbientFracBits + (1 << ZoomShiftWidth) - 1;
+  localparam int unsigned DivisorWidth = ExposureWidth;
   localparam int unsigned CountShift = AmbientFracBits;  // plus the zoom shift
   localparam int unsigned SumShift = AmbientFracBits - ValueFracBits;
   localparam int unsigned BlockShift = AmbientFracBits - ValueFracBits - 6;  // mean of 64 bins
@@ -52,6 +62,9 @@ module lrp_bgest_ambient
     StateCover,
     StateCovered,
     StateSpan,
+    StateProducts,
+    StateSums,
+    StateExcess,
     StateStart,
     StateDivide,
     StateHold
@@ -65,6 +78,9 @@ module lrp_bgest_ambient
   buffer_t buffer_q;
   channel_t channel_q;
   logic windowed_q;
+  logic fine_q;
+  shot_count_t shots_q;
+  logic [TauWidth-1:0] tau_q;
   logic [SumWidth-1:0] sum_q;
   logic sum_carry_q;
   logic [BlockWidth-1:0] block_min_q;
@@ -93,6 +109,17 @@ module lrp_bgest_ambient
   span_t both_q;
   span_t covered_q;
   span_t span_q;
+
+  // DEAD-TIME CORRECTED RATE
+  logic [DeltaWidth-1:0] delta_q;
+  logic [2*HalfWidth-1:0] rate_low_q;  // N low half * S
+  logic [CountHighWidth+ShotCountWidth-1:0] rate_high_q;
+  logic [HalfWidth+DeltaWidth-1:0] dead_low_q;  // N low half * Delta
+  logic [CountHighWidth+DeltaWidth-1:0] dead_high_q;
+  logic [ExposureWidth-1:0] exposure_q;  // S * U
+  logic [RateWidth-1:0] rate_q;
+  logic [DeadWidth-1:0] dead_q;
+  logic [DivisorWidth-1:0] excess_q;  // max(1, S * U - N * Delta)
 
   // Only the gate, ambient and window fields of the snapshot are used.
   logic job_accept;
@@ -123,9 +150,12 @@ module lrp_bgest_ambient
   assign divide_start = state_q == StateStart && (!windowed_q || span_wide);
 
   always_comb begin
-    if (windowed_q) begin
+    if (windowed_q && fine_q) begin
+      dividend = DividendWidth'(rate_q) << (CountShift + 32'(zoom_shift_q));
+      divisor  = excess_q;
+    end else if (windowed_q) begin
       dividend = DividendWidth'(count_q) << (CountShift + 32'(zoom_shift_q));
-      divisor  = span_q;
+      divisor  = DivisorWidth'(span_q);
     end else begin
       dividend = DividendWidth'(sum_q) << SumShift;
       divisor  = DivisorWidth'(length_q);
@@ -163,7 +193,10 @@ module lrp_bgest_ambient
         StateOverlap: state_q <= StateCover;
         StateCover: state_q <= StateCovered;
         StateCovered: state_q <= StateSpan;
-        StateSpan: state_q <= StateStart;
+        StateSpan: state_q <= StateProducts;
+        StateProducts: state_q <= StateSums;
+        StateSums: state_q <= StateExcess;
+        StateExcess: state_q <= StateStart;
         StateStart: state_q <= divide_start ? StateDivide : StateHold;
         StateDivide: begin
           if (divider_done) begin
@@ -186,6 +219,9 @@ module lrp_bgest_ambient
       buffer_q        <= job_buffer_i;
       channel_q       <= job_channel_i;
       windowed_q      <= job_windowed_i;
+      fine_q          <= job_fine_i;
+      shots_q         <= job_shots_i;
+      tau_q           <= TauWidth'(job_snapshot.profile.fine_dead_time);
       sum_q           <= job_sum_i;
       sum_carry_q     <= job_sum_carry_i;
       block_min_q     <= job_block_min_i;
@@ -247,7 +283,46 @@ module lrp_bgest_ambient
             both_clip_high_q - both_clip_low_q : '0;
       end
       StateCovered: covered_q <= single_q - both_q;
-      StateSpan: span_q <= gate_length_q - covered_q;
+      StateSpan: begin
+        span_q  <= gate_length_q - covered_q;
+        delta_q <= DeltaWidth'(tau_q) << zoom_shift_q;
+      end
+      default: ;
+    endcase
+  end
+
+  // N * S, S * U and N * Delta are taken from 16 x 16 partial products, and the difference is
+  // clamped at 1 before it reaches the divider. S * U stays below 2^30 because U is at most
+  // 2^14, so N * Delta at or above 2^30 already makes the difference negative.
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      StateProducts: begin
+        rate_low_q  <= count_q[HalfWidth-1:0] * shots_q;
+        rate_high_q <= count_q[OutOfWindowWidth-1:HalfWidth] * shots_q;
+        dead_low_q  <= count_q[HalfWidth-1:0] * delta_q;
+        dead_high_q <= count_q[OutOfWindowWidth-1:HalfWidth] * delta_q;
+        exposure_q  <= ExposureWidth'(shots_q * span_q[HalfWidth-1:0]);
+      end
+      StateSums: begin
+        rate_q <= {
+          (RateWidth - HalfWidth)'(rate_high_q) + (RateWidth - HalfWidth)'(rate_low_q[2*HalfWidth-1:HalfWidth]),
+          rate_low_q[HalfWidth-1:0]
+        };
+        dead_q <= {
+          (DeadWidth - HalfWidth)'(dead_high_q) + (DeadWidth - HalfWidth)'(dead_low_q[HalfWidth+DeltaWidth-1:HalfWidth]),
+          dead_low_q[HalfWidth-1:0]
+        };
+      end
+      StateExcess: begin
+        logic [ExposureWidth:0] excess;
+        excess = {1'b0, exposure_q} - {1'b0, dead_q[ExposureWidth-1:0]};
+        if (dead_q[DeadWidth-1:ExposureWidth] != '0 || excess[ExposureWidth] ||
+            excess[ExposureWidth-1:0] == '0) begin
+          excess_q <= DivisorWidth'(1);
+        end else begin
+          excess_q <= excess[ExposureWidth-1:0];
+        end
+      end
       default: ;
     endcase
   end
@@ -268,6 +343,7 @@ module lrp_bgest_ambient
   end
 
   assign job_ready_o        = state_q == StateIdle;
+  assign oow_read_o         = state_q == StateEnds;
   assign oow_read_buffer_o  = buffer_q;
   assign oow_read_channel_o = channel_q;
 
@@ -289,6 +365,9 @@ module lrp_bgest_ambient
   `LRP_ASSERT_INIT(BlockFitsAmbient, BlockWidth + BlockShift <= AmbientWidth)
   `LRP_ASSERT_INIT(DividendHoldsCount,
                    DividendWidth >= OutOfWindowWidth + CountShift + (1 << ZoomShiftWidth) - 1)
+  `LRP_ASSERT_INIT(DividendHoldsRate, DividendWidth >= SumWidth + SumShift)
+  `LRP_ASSERT(ExposureFits, state_q == StateProducts |-> span_q <= SpanWidth'(1 << TickWidth),
+              clk_i, rst_ni)
   `LRP_ASSERT(GateOrdered, state_q == StateSpan |-> gate_length_q >= covered_q, clk_i, rst_ni)
   `LRP_ASSERT(InfoHeldUntilTaken,
               info_valid_o && !info_ready_i |=> info_valid_o && $stable(info_o), clk_i, rst_ni)

@@ -2,23 +2,29 @@
 module lrp_bgest_coates
   import lrp_pkg::*;
 #(
-    parameter  int unsigned TagWidth = 1,
+    parameter int unsigned TagWidth = 1,
     localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1),
-    localparam int unsigned Latency  = 16
+    localparam int unsigned SpanWidth = TauWidth + (1 << ZoomShiftWidth) - 1,
+    localparam int unsigned SpreadWidth = PreWindowWidth + 16,
+    localparam int unsigned Latency = 16
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           advance_i,
-    input  logic                           valid_i,
-    input  group_t                         group_i,
-    input  count_t      [BinsPerGroup-1:0] counts_i,
-    input  shot_count_t                    shots_i,
-    input  logic        [    TauWidth-1:0] dead_time_i,
-    input  logic        [    TagWidth-1:0] tag_i,
-    output logic                           valid_o,
-    output value_t      [BinsPerGroup-1:0] values_o,
-    output logic                           clamped_o,
-    output logic        [    TagWidth-1:0] tag_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             advance_i,
+    input  logic                             valid_i,
+    input  group_t                           group_i,
+    input  count_t      [  BinsPerGroup-1:0] counts_i,
+    input  shot_count_t                      shots_i,
+    input  logic        [      TauWidth-1:0] dead_time_i,
+    input  logic                             segmented_i,   // fine window, two segments
+    input  logic        [   SpreadWidth-1:0] spread_i,      // Q_w of the beat's window
+    input  logic        [     SpanWidth-1:0] span_i,        // s_w of the beat's window
+    input  logic        [ZoomShiftWidth-1:0] zoom_shift_i,
+    input  logic        [      TagWidth-1:0] tag_i,
+    output logic                             valid_o,
+    output value_t      [  BinsPerGroup-1:0] values_o,
+    output logic                             clamped_o,
+    output logic        [      TagWidth-1:0] tag_o
 );
   `include "lrp_assert.svh"
 
@@ -27,7 +33,13 @@ module lrp_bgest_coates
   localparam int unsigned LaneSumWidth = CountWidth + 2;
   localparam int unsigned DelayDepth = 1 << $clog2((DeadTimeMax >> LaneWidth) + 1);
   localparam int unsigned DelayAddrWidth = $clog2(DelayDepth);
-  localparam int unsigned LiveWidth = RunningSumWidth + 1;  // signed S - W
+  localparam int unsigned LiveWidth = RunningSumWidth + 2;  // signed S - R - W
+  localparam int unsigned SegmentGroupWidth = $clog2(SegmentBins / BinsPerGroup);
+  localparam int unsigned SegmentGroups = SegmentBins / BinsPerGroup;
+  localparam int unsigned IndexWidth = SegmentGroupWidth + LaneWidth;
+  localparam int unsigned SpreadHalfWidth = SpreadWidth / 2;
+  localparam int unsigned SpreadProductWidth = SpreadHalfWidth + SpanWidth;
+  localparam int unsigned ShareWidth = SpreadProductWidth;  // R_w, at most P_w in range
   localparam int unsigned EscapeWidth = CountWidth + 1;  // signed D' - h
   localparam int unsigned LnTwoQ16 = 45426;  // round(2^16 * ln 2)
   localparam int unsigned ScaleWidth = 32;  // S * 45426
@@ -74,13 +86,82 @@ module lrp_bgest_coates
   count_t      [BinsPerGroup-1:0] counts_1_q;
   shot_count_t                    shots_1_q;
   logic        [    TauWidth-1:0] tau_1_q;
+  logic                           segmented_1_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      group_1_q  <= group_i;
-      counts_1_q <= counts_i;
-      shots_1_q  <= shots_i;
-      tau_1_q    <= dead_time_i;
+      group_1_q     <= group_i;
+      counts_1_q    <= counts_i;
+      shots_1_q     <= shots_i;
+      tau_1_q       <= dead_time_i;
+      segmented_1_q <= segmented_i;
+    end
+  end
+
+  // PRE-WINDOW SHARE R
+  // R_w[i] depends only on the bin's place in its segment, so it is formed beside the running
+  // sum and enters as S - R one stage before D.
+  logic [BinsPerGroup-1:0] near_1_q;  // fine bin below tau_f
+  logic [TauWidth-1:0] distance_1_q[BinsPerGroup];  // tau_f - i
+  logic [SpreadWidth-1:0] spread_1_q;
+  logic [SpanWidth-1:0] span_1_q;
+  logic [ZoomShiftWidth-1:0] zoom_shift_1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      spread_1_q     <= spread_i;
+      span_1_q       <= span_i;
+      zoom_shift_1_q <= zoom_shift_i;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        logic [IndexWidth-1:0] index;
+        index = {group_i[SegmentGroupWidth-1:0], LaneWidth'(lane)};
+        near_1_q[lane] <= segmented_i && index < IndexWidth'(dead_time_i);
+        distance_1_q[lane] <= dead_time_i - TauWidth'(index);
+      end
+    end
+  end
+
+  logic [  SpanWidth-1:0] reach_2_q  [BinsPerGroup];  // min((tau_f - i) << zoom_shift, s_w)
+  logic [SpreadWidth-1:0] spread_2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      spread_2_q <= spread_1_q;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        logic [SpanWidth-1:0] reach;
+        reach = SpanWidth'(distance_1_q[lane]) << zoom_shift_1_q;
+        if (!near_1_q[lane]) begin
+          reach_2_q[lane] <= '0;
+        end else if (reach < span_1_q) begin
+          reach_2_q[lane] <= reach;
+        end else begin
+          reach_2_q[lane] <= span_1_q;
+        end
+      end
+    end
+  end
+
+  // Q_w is split at bit 16, so each lane takes two 16 x 10-bit products.
+  logic [SpreadProductWidth-1:0] spread_low_3_q [BinsPerGroup];
+  logic [SpreadProductWidth-1:0] spread_high_3_q[BinsPerGroup];
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        spread_low_3_q[lane]  <= spread_2_q[SpreadHalfWidth-1:0] * reach_2_q[lane];
+        spread_high_3_q[lane] <= spread_2_q[SpreadWidth-1:SpreadHalfWidth] * reach_2_q[lane];
+      end
+    end
+  end
+
+  logic [ShareWidth-1:0] share_4_q[BinsPerGroup];
+
+  always_ff @(posedge clk_i) begin
+    if (advance_i) begin
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        share_4_q[lane] <= spread_high_3_q[lane] +
+            ShareWidth'(spread_low_3_q[lane][SpreadProductWidth-1:SpreadHalfWidth]);
+      end
     end
   end
 
@@ -89,6 +170,7 @@ module lrp_bgest_coates
   count_t      [BinsPerGroup-1:0] counts_2_q;
   shot_count_t                    shots_2_q;
   logic        [    TauWidth-1:0] tau_2_q;
+  logic                           segmented_2_q;
   logic        [   PairWidth-1:0] pair_low_2_q;
   logic        [   PairWidth-1:0] pair_high_2_q;
   logic        [  ScaleWidth-1:0] scale_2_q;
@@ -99,6 +181,7 @@ module lrp_bgest_coates
       counts_2_q    <= counts_1_q;
       shots_2_q     <= shots_1_q;
       tau_2_q       <= tau_1_q;
+      segmented_2_q <= segmented_1_q;
       pair_low_2_q  <= counts_1_q[0] + counts_1_q[1];
       pair_high_2_q <= counts_1_q[2] + counts_1_q[3];
       scale_2_q     <= shots_1_q * ScaleWidth'(LnTwoQ16);
@@ -110,7 +193,8 @@ module lrp_bgest_coates
   count_t      [BinsPerGroup-1:0] counts_3_q;
   shot_count_t                    shots_3_q;
   logic        [    TauWidth-1:0] tau_3_q;
-  logic        [LaneSumWidth-1:0] offset_3_q [BinsPerGroup];
+  logic                           segmented_3_q;
+  logic        [LaneSumWidth-1:0] offset_3_q    [BinsPerGroup];
   logic        [LaneSumWidth-1:0] total_3_q;
   logic        [  ScaleWidth-1:0] scale_3_q;
 
@@ -120,6 +204,7 @@ module lrp_bgest_coates
       counts_3_q    <= counts_2_q;
       shots_3_q     <= shots_2_q;
       tau_3_q       <= tau_2_q;
+      segmented_3_q <= segmented_2_q;
       scale_3_q     <= scale_2_q;
       offset_3_q[0] <= '0;
       offset_3_q[1] <= LaneSumWidth'(counts_2_q[0]);
@@ -130,15 +215,17 @@ module lrp_bgest_coates
   end
 
   // STAGE 4: RUNNING SUM
-  // The running sum is the only add in the loop. It holds the sum of every bin before the group
-  // in stage 3 and restarts at group 0.
+  // The running sum is the only add in the loop. It holds the sum of every bin of the segment
+  // before the group in stage 3 and restarts at each segment's first group.
   running_t  running_q;
   running_t  running_base;
   prefixes_t prefixes;
   logic      advance_3;
+  logic      segment_start_3;
 
-  assign advance_3    = advance_i && valid_q[3];
-  assign running_base = (group_3_q == '0) ? '0 : running_q;
+  assign advance_3 = advance_i && valid_q[3];
+  assign segment_start_3 = segmented_3_q ? group_3_q[SegmentGroupWidth-1:0] == '0 : group_3_q == '0;
+  assign running_base = segment_start_3 ? '0 : running_q;
 
   always_comb begin
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
@@ -158,17 +245,19 @@ module lrp_bgest_coates
   count_t      [BinsPerGroup-1:0] counts_4_q;
   shot_count_t                    shots_4_q;
   logic        [    TauWidth-1:0] tau_4_q;
+  logic                           segmented_4_q;
   prefixes_t                      prefixes_4_q;
   logic        [  ScaleWidth-1:0] scale_4_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      group_4_q    <= group_3_q;
-      counts_4_q   <= counts_3_q;
-      shots_4_q    <= shots_3_q;
-      tau_4_q      <= tau_3_q;
-      prefixes_4_q <= prefixes;
-      scale_4_q    <= scale_3_q;
+      group_4_q     <= group_3_q;
+      counts_4_q    <= counts_3_q;
+      shots_4_q     <= shots_3_q;
+      tau_4_q       <= tau_3_q;
+      segmented_4_q <= segmented_3_q;
+      prefixes_4_q  <= prefixes;
+      scale_4_q     <= scale_3_q;
     end
   end
 
@@ -195,6 +284,7 @@ module lrp_bgest_coates
 
   // STAGE 5: WINDOW SUM
   // A group less than four bins behind reads its own prefixes, which the RAM does not hold yet.
+  // The index is taken within the segment, so no subtrahend reaches back into window 0.
   prefixes_t                    upper;
   prefixes_t                    lower_q;
   running_t  [BinsPerGroup-1:0] subtrahend;
@@ -207,6 +297,9 @@ module lrp_bgest_coates
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
       logic [BinWidth-1:0] bin;
       bin = {group_4_q, LaneWidth'(lane)};
+      if (segmented_4_q) begin
+        bin[BinWidth-1:IndexWidth] = '0;
+      end
       if (tau_4_q == '0 || bin <= BinWidth'(tau_4_q)) begin
         subtrahend[lane] = '0;
       end else if (LaneWidth'(lane) >= tau_shift) begin
@@ -224,17 +317,17 @@ module lrp_bgest_coates
   end
 
   count_t      [BinsPerGroup-1:0] counts_5_q;
-  shot_count_t                    shots_5_q;
   running_t    [BinsPerGroup-1:0] window_5_q;
   logic        [  ScaleWidth-1:0] scale_5_q;
+  logic signed [   LiveWidth-1:0] unshared_5_q[BinsPerGroup];  // S - R
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       counts_5_q <= counts_4_q;
-      shots_5_q  <= shots_4_q;
       scale_5_q  <= scale_4_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         window_5_q[lane] <= prefixes_4_q[lane] - subtrahend[lane];
+        unshared_5_q[lane] <= signed'(LiveWidth'(shots_4_q)) - signed'(LiveWidth'(share_4_q[lane]));
       end
     end
   end
@@ -250,7 +343,7 @@ module lrp_bgest_coates
       scale_6_q  <= scale_5_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         logic signed [LiveWidth-1:0] live;
-        live = signed'(LiveWidth'(shots_5_q)) - signed'(LiveWidth'(window_5_q[lane]));
+        live = unshared_5_q[lane] - signed'(LiveWidth'(window_5_q[lane]));
         live_6_q[lane] <= (live < LiveWidth'(1)) ? CountWidth'(1) : CountWidth'(live);
       end
     end
@@ -460,8 +553,25 @@ module lrp_bgest_coates
       GroupsAscend,
       advance_i && valid_q[3] && valid_q[4] |-> group_3_q == '0 || group_3_q == group_4_q + 1'b1,
       clk_i, rst_ni)
+  `LRP_ASSERT_INIT(ShareHoldsCount, ShareWidth > PreWindowWidth)
+  `LRP_ASSERT_INIT(IndexCoversDeadTime, (1 << IndexWidth) > DeadTimeMax)
+  `LRP_ASSERT(
+      SegmentStartsEmpty,
+      valid_q[4] && (group_4_q == '0 || segmented_4_q && group_4_q == group_t'(SegmentGroups)) |-> prefixes_4_q[0] == '0,
+      clk_i, rst_ni)
   `LRP_ASSERT(LiveAtLeastEscape,
               valid_q[7] |-> live_7_q[0] >= escape_7_q[0] && escape_7_q[0] != '0, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
+
+  for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : g_share_checks
+    logic [IndexWidth-1:0] index_4;
+    assign index_4 = {group_4_q[SegmentGroupWidth-1:0], LaneWidth'(lane)};
+    `LRP_ASSERT(
+        ShareOnlyNearStart,
+        valid_q[4] && (!segmented_4_q || index_4 >= IndexWidth'(tau_4_q)) |-> share_4_q[lane] == '0,
+        clk_i, rst_ni)
+    `LRP_ASSERT(ShareBelowCount, valid_q[4] |-> share_4_q[lane] <= ShareWidth'(CountMax), clk_i,
+                rst_ni)
+  end
 
 endmodule

@@ -5,6 +5,7 @@
 ../../../rtl/lrp_log2_table.sv
 ../../../rtl/lrp_log2.sv
 ../../../rtl/lrp_bgest_coates.sv
+../../../rtl/lrp_bgest_prewin.sv
 ../../../rtl/lrp_bgest_ambient.sv
 ../../../rtl/lrp_bgest.sv
 ../../common/tb_lrp_stream_if.sv

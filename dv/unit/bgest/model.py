@@ -17,6 +17,8 @@ AMBIENT_MAX = (1 << 34) - 1
 OOW_MAX = (1 << 24) - 1
 LN2_Q16 = 45426
 MIN_OOW_SPAN = 256
+PREWIN_MAX = 0xFFFF
+SPREAD_FRAC_BITS = 16
 RATED_EVENTS_PER_SHOT = 16
 LOW_AMBIENT = 0.07  # counts per bin per frame
 
@@ -37,8 +39,10 @@ def log2_fixed(x):
     return (e << 20) + LOG_TABLE[k] + (((LOG_TABLE[k + 1] - LOG_TABLE[k]) * r) >> 6)
 
 
-def correct(hist, shots, tau):
-    """Returns corrected values, the clamp flag and the float64 errors of unclamped bins."""
+def correct(hist, shots, tau, shares=None):
+    """Returns corrected values, the clamp flag and the float64 errors of unclamped bins.
+
+    shares, when given, holds the pre-window share R[i] that adds to each window sum."""
     values = []
     clamped = False
     errors = []
@@ -46,6 +50,8 @@ def correct(hist, shots, tau):
     for i, h in enumerate(hist):
         low = 0 if tau == 0 else max(0, i - tau)
         window = int(prefix[i] - prefix[low])
+        if shares is not None:
+            window += shares[i]
         live = max(shots - window, 1)
         escape = live - int(h)
         bin_clamped = escape < 1
@@ -59,6 +65,39 @@ def correct(hist, shots, tau):
             exact = shots * (math.log(live) - math.log(escape))
             errors.append((c / (1 << VALUE_FRAC_BITS) - exact, exact))
     return values, clamped, errors
+
+
+def pre_window_span(tau_f, zoom_shift, start):
+    return min(tau_f << zoom_shift, start)
+
+
+def pre_window_shares(tau_f, zoom_shift, start, count):
+    """R_w[i] of one segment, from the pre-window count spread evenly over its span."""
+    span = pre_window_span(tau_f, zoom_shift, start)
+    spread = -(-(count << SPREAD_FRAC_BITS) // span) if span > 0 else 0
+    assert spread < (1 << 32)
+    shares = [0] * SEGMENT_BINS
+    for i in range(min(tau_f, SEGMENT_BINS)):
+        shares[i] = (spread * min((tau_f - i) << zoom_shift, span)) >> SPREAD_FRAC_BITS
+    if span > 0:
+        assert shares[0] == count
+    return shares
+
+
+def correct_fine(frame, channel, hist):
+    """Fine-window correction, segment by segment with tau_f."""
+    values = []
+    clamped = False
+    for window in range(2):
+        valid, start = frame["windows"][channel][window]
+        count = frame["prewin"][channel][window]
+        assert valid or count == 0
+        shares = pre_window_shares(frame["tau_f"], frame["zoom_shift"], start, count)
+        segment = hist[window * SEGMENT_BINS:(window + 1) * SEGMENT_BINS]
+        segment_values, segment_clamped, _ = correct(segment, frame["shots"], frame["tau_f"], shares)
+        values += segment_values
+        clamped = clamped or segment_clamped
+    return values, clamped
 
 
 # HISTOGRAMS
@@ -107,6 +146,11 @@ def ambient_level(frame, channel, values):
                               frame["zoom_shift"])
     if span >= MIN_OOW_SPAN:
         count = frame["oow"][channel]
+        if frame["fine"]:
+            delta = frame["tau_f"] << frame["zoom_shift"]
+            shots = frame["shots"]
+            divisor = max(1, shots * span - count * delta)
+            return min(AMBIENT_MAX, ((count * shots) << (16 + frame["zoom_shift"])) // divisor)
         return min(AMBIENT_MAX, (count << (16 + frame["zoom_shift"])) // span)
     blocks = []
     for window, (valid, _) in enumerate(windows):
@@ -120,8 +164,11 @@ def ambient_level(frame, channel, values):
 # FRAMES
 
 def new_frame(buffer, shots, pileup, tau, zoom=False, zoom_shift=0, gate=(0, 1 << 14),
-              ambient=(0, NUM_BINS)):
+              ambient=(0, NUM_BINS), fine=False, tau_f=0):
     return {
+        "fine": int(fine),
+        "tau_f": tau_f,
+        "prewin": [[0, 0] for _ in range(NUM_CHANNELS)],
         "buffer": buffer,
         "shots": shots,
         "pileup": int(pileup),
@@ -274,9 +321,176 @@ def build_frames(rng):
     return frames
 
 
+# FINE-WINDOW FRAMES
+
+def fine_histogram(rng, shots, tau_f, windows):
+    if rng.random() < 0.2:
+        hist = rng.poisson(rng.uniform(0.0, 3.0), NUM_BINS)
+    elif shots <= 1023:
+        rates = echo_rates(rng, rng.uniform(0.001, 0.02))
+        hist = dead_time_histogram(rng, rates, shots, tau_f, False)
+    else:
+        rates = echo_rates(rng, rng.uniform(0.001, 0.02))
+        hist = rng.poisson(rates * shots)
+    hist = np.minimum(hist, COUNT_MAX)
+    for window, (valid, _) in enumerate(windows):
+        if not valid and any(v for v, _ in windows):
+            hist[window * SEGMENT_BINS:(window + 1) * SEGMENT_BINS] = 0
+    return hist
+
+
+def pre_window_count(rng, shots):
+    kind = rng.integers(0, 5)
+    if kind == 0:
+        return 0
+    if kind == 1:
+        return PREWIN_MAX
+    if kind == 2:
+        return min(PREWIN_MAX, shots + int(rng.integers(1, 3000)))
+    if kind == 3:
+        return int(rng.integers(0, shots + 1))
+    return int(rng.integers(0, PREWIN_MAX + 1))
+
+
+def window_start(rng, reach):
+    kind = rng.integers(0, 3)
+    if kind == 0:
+        return 0
+    if kind == 1 and reach > 1:
+        return int(rng.integers(1, reach))  # span clipped at delay 0
+    return int(rng.integers(reach, 1 << 14))
+
+
+def fine_windows(rng, reach):
+    kind = rng.integers(0, 4)
+    if kind == 0:
+        return [(1, window_start(rng, reach)), (0, 0)]
+    if kind == 1:
+        return [(0, 0), (1, window_start(rng, reach))]
+    return [(1, window_start(rng, reach)), (1, window_start(rng, reach))]
+
+
+def out_of_window_count(rng):
+    kind = rng.integers(0, 4)
+    if kind == 0:
+        return int(rng.integers(0, 20))
+    if kind == 1:
+        return OOW_MAX
+    return int(rng.integers(0, 200000))
+
+
+def build_fine_frames(rng):
+    frames = []
+    # (shots, tau_f, zoom_shift, gate, coarse pile-up, channels)
+    plans = [
+        (400, 1, 0, (0, 1 << 14), True, list(range(0, 8)) + [8]),
+        (1, 127, 3, (0, 1 << 14), True, list(range(20, 28)) + [40, 45]),
+        (4, 127, 0, (100, 9000), False, list(range(30, 36)) + [37, 63]),
+        (2, int(rng.integers(2, 127)), 1, (0, 12000), True, list(range(50, 58))),
+        (3, 127, 2, (500, 1 << 14), True, [1, 2, 3, 10, 11]),
+        (COUNT_MAX, 64, 3, (0, 1 << 14), True, [5, 6, 7, 8]),
+        (1000, 100, 1, (0, 1 << 14), True, list(range(NUM_CHANNELS))),
+        (0, 5, 0, (0, 1 << 14), True, [12, 13, 14]),
+    ]
+    for index, (shots, tau_f, zoom_shift, gate, pileup, channels) in enumerate(plans):
+        frame = new_frame(index % 2, shots, pileup, int(rng.integers(0, 128)), zoom=True,
+                          zoom_shift=zoom_shift, gate=gate, ambient=(0, 64), fine=True,
+                          tau_f=tau_f)
+        reach = tau_f << zoom_shift
+        for position, channel in enumerate(channels):
+            if position == len(channels) // 2 and index != 6:
+                windows = [(0, 0), (0, 0)]  # coarse channel in a fine frame
+            else:
+                windows = fine_windows(rng, reach)
+            frame["windows"][channel] = windows
+            frame["oow"][channel] = out_of_window_count(rng)
+            frame["prewin"][channel] = [pre_window_count(rng, shots) if valid else 0
+                                        for valid, _ in windows]
+            hist = fine_histogram(rng, shots, tau_f, windows)
+            saturated_beat = int(rng.integers(0, 256)) if rng.random() < 0.1 else -1
+            frame["channels"].append((channel, hist, saturated_beat))
+        frames.append(frame)
+
+    # Out-of-window spans below 256, so the level is the least block of corrected values
+    frame = new_frame(len(frames) % 2, 400, True, 8, zoom=True, zoom_shift=2, gate=(2000, 2600),
+                      ambient=(0, 64), fine=True, tau_f=127)
+    layouts = {
+        16: [(1, 1000), (0, 0)],  # U = 0
+        17: [(1, 2200), (0, 0)],  # U = 200
+        18: [(0, 0), (1, 2345)],  # U = 345
+        19: [(1, 1800), (1, 2300)],  # U = 0 across two windows
+    }
+    for channel, windows in layouts.items():
+        frame["windows"][channel] = windows
+        frame["oow"][channel] = out_of_window_count(rng)
+        frame["prewin"][channel] = [pre_window_count(rng, 400) if valid else 0
+                                    for valid, _ in windows]
+        frame["channels"].append((channel, fine_histogram(rng, 400, 127, windows), -1))
+    frames.append(frame)
+    return frames
+
+
 def windowed_flags(frame):
     return [bool(frame["zoom"]) and any(valid for valid, _ in frame["windows"][channel])
             for channel in range(NUM_CHANNELS)]
+
+
+class FineStats:
+    """Corners that the fine-window frames must reach."""
+
+    def __init__(self):
+        self.seen = set()
+        self.channels = 0
+        self.clamped = 0
+
+    def record(self, frame, channel, hist, clamped):
+        self.channels += 1
+        self.clamped += int(clamped)
+        shots = frame["shots"]
+        reach = frame["tau_f"] << frame["zoom_shift"]
+        self.seen.add(("tau_f", frame["tau_f"]))
+        self.seen.add(("zoom_shift", frame["zoom_shift"]))
+        if 1 <= shots <= 4:
+            self.seen.add(("few shots", shots))
+        if shots >= 400:
+            self.seen.add(("many shots",))
+        for (valid, start), count in zip(frame["windows"][channel], frame["prewin"][channel]):
+            if not valid:
+                continue
+            if count == 0:
+                self.seen.add(("count zero",))
+            if count == PREWIN_MAX:
+                self.seen.add(("count saturated",))
+            if count > shots:
+                self.seen.add(("count above shots",))
+            if start == 0:
+                self.seen.add(("start zero",))
+            elif start < reach:
+                self.seen.add(("start inside span",))
+            else:
+                self.seen.add(("start far",))
+        span = out_of_window_span(frame["gate_start"], frame["gate_end"],
+                                  frame["windows"][channel], frame["zoom_shift"])
+        if span >= MIN_OOW_SPAN:
+            count = frame["oow"][channel]
+            if shots * span - count * reach <= 0:
+                self.seen.add(("difference clamped at 1",))
+            else:
+                self.seen.add(("difference positive",))
+        else:
+            self.seen.add(("least block",))
+
+    def check(self):
+        wanted = {("tau_f", 1), ("tau_f", 127), ("count zero",), ("count saturated",),
+                  ("count above shots",), ("start zero",), ("start inside span",),
+                  ("start far",), ("many shots",), ("difference clamped at 1",),
+                  ("difference positive",), ("least block",)}
+        wanted |= {("zoom_shift", z) for z in range(4)}
+        wanted |= {("few shots", s) for s in range(1, 5)}
+        missing = wanted - self.seen
+        assert not missing, f"fine-window corners not reached: {sorted(missing)}"
+        print(f"model: {self.channels} fine-window channels, {self.clamped} clamped, "
+              f"{len(self.seen)} corners reached")
 
 
 def main():
@@ -284,6 +498,8 @@ def main():
     parser.add_argument("outdir")
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--log2", action="store_true", help="write only L(x) for every x")
+    parser.add_argument("--fine", action="store_true",
+                        help="fine-window pile-up correction frames instead of the release set")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     if args.log2:
@@ -294,9 +510,19 @@ def main():
         print(f"model: L(x) for x from 1 to {COUNT_MAX}")
         return
     rng = np.random.default_rng(args.seed)
-    frames = build_frames(rng)
+    if args.fine:
+        frames = build_fine_frames(rng)
+    else:
+        frames = build_frames(rng)
+        # Pre-window counts are drawn apart, so the release frames stay as they were. With
+        # FINE_PILEUP clear they must not change any result.
+        noise = np.random.default_rng(args.seed + 1)
+        for frame in frames:
+            frame["prewin"] = [[int(v) for v in noise.integers(0, PREWIN_MAX + 1, 2)]
+                               for _ in range(NUM_CHANNELS)]
 
     errors_by_key = {}
+    fine_stats = FineStats()
     config_lines = [f"{len(frames)}"]
     beat_lines = []
     value_lines = []
@@ -311,16 +537,21 @@ def main():
         config_lines.append(" ".join(str(v) for v in (
             frame["buffer"], frame["shots"], frame["pileup"], frame["tau"],
             frame["ambient_start"], frame["ambient_length"], frame["gate_start"],
-            frame["gate_end"], frame["zoom_shift"], frame["zoom"], len(channels))))
+            frame["gate_end"], frame["zoom_shift"], frame["zoom"], len(channels), frame["fine"],
+            frame["tau_f"])))
         for channel in range(NUM_CHANNELS):
             (v0, s0), (v1, s1) = frame["windows"][channel]
-            config_lines.append(f"{v0} {s0} {v1} {s1} {frame['oow'][channel]}")
+            p0, p1 = frame["prewin"][channel]
+            config_lines.append(f"{v0} {s0} {v1} {s1} {frame['oow'][channel]} {p0} {p1}")
         for position, (channel, hist, saturated_beat) in enumerate(channels):
             hist = [int(h) for h in hist]
             assert all(0 <= h <= COUNT_MAX for h in hist)
             windowed = frame["windowed"][channel]
             corrected = frame["pileup"] and not windowed
-            if corrected:
+            if windowed and frame["fine"]:
+                values, clamped = correct_fine(frame, channel, hist)
+                fine_stats.record(frame, channel, hist, clamped)
+            elif corrected:
                 values, clamped, errors = correct(hist, frame["shots"], frame["tau"])
                 key = frame.get("stats_key")
                 if key:
@@ -366,9 +597,12 @@ def main():
         print(f"model: {key}: {len(errors)} bins, max error {absolute:.4f} counts, "
               f"max relative error {relative:.2e} where the value is at least 16 counts")
     assert min(spans) < MIN_OOW_SPAN <= max(spans)
-    assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"
     assert AMBIENT_MAX in ambients, "no capped out-of-window level"
-    assert both_past_gate, "no pair of windows that both end after the gate end"
+    if args.fine:
+        fine_stats.check()
+    else:
+        assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"
+        assert both_past_gate, "no pair of windows that both end after the gate end"
     print(f"model: windowed levels below 1/16 count per bin {sorted(a for a in low_levels if a)}")
     print(f"model: out-of-window spans {sorted(spans)}")
     print(f"model: {len(frames)} frames, {len(beat_lines)} beats, {len(info_lines)} channels")

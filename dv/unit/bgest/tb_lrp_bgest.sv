@@ -4,7 +4,9 @@ module tb_lrp_bgest;
   import tb_lrp_pkg::*;
 
   localparam int unsigned WatchdogCycles = 3_000_000;
-  localparam int unsigned ResetBeats = 700;
+  localparam int unsigned DefaultResetBeats = 700;
+  // Input stall allowed at full rate for a fine channel whose rates were not formed ahead
+  localparam int unsigned MaxHoldCycles = 48;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -12,12 +14,14 @@ module tb_lrp_bgest;
   always #1.5 clk = ~clk;
 
   // DUT
-  snapshot_t   [      NumBuffers-1:0] snapshots;
-  shot_count_t [      NumBuffers-1:0] shots_fired;
-  logic        [OutOfWindowWidth-1:0] oow_table        [NumBuffers][NumChannels];
-  buffer_t                            oow_read_buffer;
-  channel_t                           oow_read_channel;
-  logic        [OutOfWindowWidth-1:0] oow_read_count;
+  snapshot_t [NumBuffers-1:0] snapshots;
+  shot_count_t [NumBuffers-1:0] shots_fired;
+  logic [OutOfWindowWidth-1:0] oow_table[NumBuffers][NumChannels];
+  buffer_t oow_read_buffer;
+  channel_t oow_read_channel;
+  logic [OutOfWindowWidth-1:0] oow_read_count;
+  logic [PreWindowWidth-1:0] prewin_table[NumBuffers][NumChannels][NumWindows];
+  logic [NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts;
 
   tb_lrp_stream_if #(
       .T(readout_beat_t)
@@ -39,24 +43,28 @@ module tb_lrp_bgest;
   );
 
   assign oow_read_count = oow_table[oow_read_buffer][oow_read_channel];
+  for (genvar w = 0; w < NumWindows; w++) begin : g_prewin
+    assign prewin_read_counts[w] = prewin_table[oow_read_buffer][oow_read_channel][w];
+  end
 
   lrp_bgest u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .snapshots_i       (snapshots),
-      .shots_fired_i     (shots_fired),
-      .oow_read_buffer_o (oow_read_buffer),
-      .oow_read_channel_o(oow_read_channel),
-      .oow_read_count_i  (oow_read_count),
-      .in_valid_i        (in_if.valid),
-      .in_ready_o        (in_if.ready),
-      .in_i              (in_if.data),
-      .out_valid_o       (out_if.valid),
-      .out_ready_i       (out_if.ready),
-      .out_o             (out_if.data),
-      .info_valid_o      (info_if.valid),
-      .info_ready_i      (info_if.ready),
-      .info_o            (info_if.data)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .snapshots_i         (snapshots),
+      .shots_fired_i       (shots_fired),
+      .oow_read_buffer_o   (oow_read_buffer),
+      .oow_read_channel_o  (oow_read_channel),
+      .oow_read_count_i    (oow_read_count),
+      .prewin_read_counts_i(prewin_read_counts),
+      .in_valid_i          (in_if.valid),
+      .in_ready_o          (in_if.ready),
+      .in_i                (in_if.data),
+      .out_valid_o         (out_if.valid),
+      .out_ready_i         (out_if.ready),
+      .out_o               (out_if.data),
+      .info_valid_o        (info_if.valid),
+      .info_ready_i        (info_if.ready),
+      .info_o              (info_if.data)
   );
 
   // STIMULUS AND CHECKS
@@ -81,9 +89,12 @@ module tb_lrp_bgest;
     int unsigned zoom_shift;
     int unsigned zoom;
     int unsigned channels;
+    int unsigned fine;
+    int unsigned fine_dead_time;
     int unsigned window_valid[NumChannels][NumWindows];
     int unsigned window_start[NumChannels][NumWindows];
     int unsigned oow[NumChannels];
+    int unsigned prewin[NumChannels][NumWindows];
   } frame_t;
 
   frame_t        frames     [$];
@@ -103,7 +114,7 @@ module tb_lrp_bgest;
       frame_t frame;
       fields = $fscanf(
           handle,
-          "%d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.buffer,
           frame.shots,
           frame.pileup,
@@ -114,20 +125,24 @@ module tb_lrp_bgest;
           frame.gate_end,
           frame.zoom_shift,
           frame.zoom,
-          frame.channels
+          frame.channels,
+          frame.fine,
+          frame.fine_dead_time
       );
-      if (fields != 11) $fatal(1, "FAIL tb_lrp_bgest config.txt frame %0d", f);
+      if (fields != 13) $fatal(1, "FAIL tb_lrp_bgest config.txt frame %0d", f);
       for (int c = 0; c < NumChannels; c++) begin
         fields = $fscanf(
             handle,
-            "%d %d %d %d %d",
+            "%d %d %d %d %d %d %d",
             frame.window_valid[c][0],
             frame.window_start[c][0],
             frame.window_valid[c][1],
             frame.window_start[c][1],
-            frame.oow[c]
+            frame.oow[c],
+            frame.prewin[c][0],
+            frame.prewin[c][1]
         );
-        if (fields != 5) $fatal(1, "FAIL tb_lrp_bgest config.txt channel %0d", c);
+        if (fields != 7) $fatal(1, "FAIL tb_lrp_bgest config.txt channel %0d", c);
       end
       frames.push_back(frame);
     end
@@ -159,6 +174,8 @@ module tb_lrp_bgest;
     snapshot.profile.shots          = shot_count_t'(frame.shots);
     snapshot.profile.pileup_enable  = frame.pileup[0];
     snapshot.profile.dead_time      = DeadTimeWidth'(frame.dead_time);
+    snapshot.profile.fine_pileup    = frame.fine[0];
+    snapshot.profile.fine_dead_time = DeadTimeWidth'(frame.fine_dead_time);
     snapshot.profile.ambient_start  = bin_t'(frame.ambient_start);
     snapshot.profile.ambient_length = (BinWidth + 1)'(frame.ambient_length);
     snapshot.profile.gate_start     = tick_t'(frame.gate_start);
@@ -171,6 +188,9 @@ module tb_lrp_bgest;
         snapshot.windows[c][w].start = tick_t'(frame.window_start[c][w]);
       end
       oow_table[frame.buffer][c] = OutOfWindowWidth'(frame.oow[c]);
+      for (int w = 0; w < NumWindows; w++) begin
+        prewin_table[frame.buffer][c][w] = PreWindowWidth'(frame.prewin[c][w]);
+      end
     end
     snapshots[frame.buffer]   = snapshot;
     shots_fired[frame.buffer] = shot_count_t'(frame.shots);
@@ -196,6 +216,37 @@ module tb_lrp_bgest;
     end
   end
 
+  // INPUT STALLS AT FULL RATE
+  // Only a fine channel that does not follow its predecessor in the same frame may stall the
+  // input, and only for one rate division.
+  int unsigned stall_cycles = 0;
+  int unsigned stall_allowed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && checking && in_if.valid && !in_if.ready) begin
+      stall_cycles++;
+    end
+  end
+
+  function automatic int unsigned allowed_stalls();
+    int unsigned allowed = 0;
+    for (int f = 0; f < frames.size(); f++) begin
+      int previous = -1;
+      for (
+          int b = 0; b < frames[f].channels * (NumBins / BinsPerGroup); b += NumBins / BinsPerGroup
+      ) begin
+        int channel = beats[frame_first[f]+b].channel;
+        bit fine = frames[f].fine != 0 && frames[f].zoom != 0 &&
+            (frames[f].window_valid[channel][0] != 0 || frames[f].window_valid[channel][1] != 0);
+        if (fine && previous != channel - 1) begin
+          allowed += MaxHoldCycles;
+        end
+        previous = channel;
+      end
+    end
+    return allowed;
+  endfunction
+
   // BACKPRESSURE
   always @(posedge clk) begin
     profile.step();
@@ -219,6 +270,7 @@ module tb_lrp_bgest;
 
   initial begin
     int unsigned seed;
+    int unsigned reset_beats;
     string test;
     start_checks("tb_lrp_bgest");
     if (!$value$plusargs("vectors=%s", vector_dir)) begin
@@ -232,6 +284,9 @@ module tb_lrp_bgest;
     driver = new(in_if, profile);
     out_hold = new(out_if, "value beat");
     info_hold = new(info_if, "channel info");
+    if (!$value$plusargs("reset_beats=%d", reset_beats)) begin
+      reset_beats = DefaultResetBeats;
+    end
     if (!$value$plusargs("test=%s", test)) begin
       test = "all";
     end
@@ -252,7 +307,7 @@ module tb_lrp_bgest;
     if (test != "fullrate") begin
       configure(frames[0]);
       @(negedge clk);
-      for (int b = 0; b < ResetBeats; b++) begin
+      for (int b = 0; b < reset_beats; b++) begin
         driver.drive(beats[b]);
       end
       #0.7 rst_n = 1'b0;
@@ -273,6 +328,12 @@ module tb_lrp_bgest;
     while (!values.done() || !infos.done()) @(posedge clk);
     repeat (200) @(posedge clk);
     check(!out_if.valid && !info_if.valid, "output after the last expected item");
+    if (test == "fullrate") begin
+      stall_allowed = allowed_stalls();
+      $display("tb_lrp_bgest: %0d input stall cycles at full rate, %0d allowed", stall_cycles,
+               stall_allowed);
+      check(stall_cycles <= stall_allowed, "input stalled longer than the rate divisions allow");
+    end
     finish_checks();
   end
 
