@@ -90,6 +90,22 @@ module lrp_bgest
     end
   end
 
+  // PER-BUFFER FINE CHANNELS
+  // Registered from the snapshot like the ambient end, so the input stage's hold, and with it
+  // in_ready_o, depends on no input port.
+  logic [NumChannels-1:0] fine_channels_q[NumBuffers];
+
+  always_ff @(posedge clk_i) begin
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        fine_channels_q[buffer][channel] <= snapshots_i[buffer].binning == BinningZoom &&
+            snapshots_i[buffer].profile.fine_pileup &&
+            (snapshots_i[buffer].windows[channel][0].valid ||
+             snapshots_i[buffer].windows[channel][1].valid);
+      end
+    end
+  end
+
   // INPUT STAGE
   // A fine-window beat whose pre-window rate is not formed yet waits here, and the stages
   // behind it take bubbles.
@@ -133,7 +149,7 @@ module lrp_bgest
     tag_in.group = in_q.group;
     tag_in.counts = in_q.counts;
     tag_in.windowed = snapshot.binning == BinningZoom && (windows[0].valid || windows[1].valid);
-    tag_in.fine = tag_in.windowed && snapshot.profile.fine_pileup;
+    tag_in.fine = fine_channels_q[in_q.buffer][in_q.channel];
     tag_in.corrected = tag_in.windowed ? tag_in.fine : snapshot.profile.pileup_enable;
     tag_in.block_valid = windows[in_q.group[GroupWidth-1]].valid;
     tag_in.saturated = in_q.saturated;
@@ -502,6 +518,9 @@ module lrp_bgest
   `LRP_ASSERT(SecondWindowInTime,
               in_valid_q && tag_in.fine && in_q.group == group_t'(1 << SegmentGroupWidth) |-> !hold,
               clk_i, rst_ni)
+  `LRP_ASSERT(FineIsWindowed,
+              in_valid_q && tag_in.fine |-> tag_in.windowed && snapshot.profile.fine_pileup, clk_i,
+              rst_ni)
   `LRP_ASSERT_KNOWN(HoldKnown, hold, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

@@ -42,8 +42,9 @@ module lrp_bgest_ambient
   localparam int unsigned SumLowWidth = 32;
   localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
   localparam int unsigned DeltaWidth = TauWidth + (1 << ZoomShiftWidth) - 1;
-  localparam int unsigned HalfWidth = 16;
-  localparam int unsigned CountHighWidth = OutOfWindowWidth - HalfWidth;
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned CountBytes = OutOfWindowWidth / ByteWidth;
+  localparam int unsigned SpanBytes = 2;  // U below 2^16
   localparam int unsigned RateWidth = OutOfWindowWidth + ShotCountWidth;  // N * S
   localparam int unsigned DeadWidth = OutOfWindowWidth + DeltaWidth;  // N * Delta
   localparam int unsigned ExposureWidth = ShotCountWidth + TickWidth;  // S * U, U up to 2^14
@@ -64,6 +65,7 @@ module lrp_bgest_ambient
     StateSpan,
     StateProducts,
     StateSums,
+    StateCarries,
     StateExcess,
     StateStart,
     StateDivide,
@@ -112,10 +114,11 @@ module lrp_bgest_ambient
 
   // DEAD-TIME CORRECTED RATE
   logic [DeltaWidth-1:0] delta_q;
-  logic [2*HalfWidth-1:0] rate_low_q;  // N low half * S
-  logic [CountHighWidth+ShotCountWidth-1:0] rate_high_q;
-  logic [HalfWidth+DeltaWidth-1:0] dead_low_q;  // N low half * Delta
-  logic [CountHighWidth+DeltaWidth-1:0] dead_high_q;
+  logic [ByteWidth+ShotCountWidth-1:0] rate_part_q[CountBytes];  // byte k of N * S
+  logic [ByteWidth+DeltaWidth-1:0] dead_part_q[CountBytes];  // byte k of N * Delta
+  logic [ByteWidth+ShotCountWidth-1:0] exposure_part_q[SpanBytes];  // S * byte k of U
+  logic [2*ByteWidth+ShotCountWidth:0] rate_low_q;  // bytes 0 and 1
+  logic [2*ByteWidth+DeltaWidth:0] dead_low_q;
   logic [ExposureWidth-1:0] exposure_q;  // S * U
   logic [RateWidth-1:0] rate_q;
   logic [DeadWidth-1:0] dead_q;
@@ -195,7 +198,8 @@ module lrp_bgest_ambient
         StateCovered: state_q <= StateSpan;
         StateSpan: state_q <= StateProducts;
         StateProducts: state_q <= StateSums;
-        StateSums: state_q <= StateExcess;
+        StateSums: state_q <= StateCarries;
+        StateCarries: state_q <= StateExcess;
         StateExcess: state_q <= StateStart;
         StateStart: state_q <= divide_start ? StateDivide : StateHold;
         StateDivide: begin
@@ -291,26 +295,38 @@ module lrp_bgest_ambient
     endcase
   end
 
-  // N * S, S * U and N * Delta are taken from 16 x 16 partial products, and the difference is
-  // clamped at 1 before it reaches the divider. S * U stays below 2^30 because U is at most
-  // 2^14, so N * Delta at or above 2^30 already makes the difference negative.
+  // N * S, S * U and N * Delta are summed from 16 x 8-bit products over two steps, and the
+  // difference is clamped at 1 before it reaches the divider. S * U stays below 2^30 because U
+  // is at most 2^14, so N * Delta at or above 2^30 already makes the difference negative.
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       StateProducts: begin
-        rate_low_q  <= count_q[HalfWidth-1:0] * shots_q;
-        rate_high_q <= count_q[OutOfWindowWidth-1:HalfWidth] * shots_q;
-        dead_low_q  <= count_q[HalfWidth-1:0] * delta_q;
-        dead_high_q <= count_q[OutOfWindowWidth-1:HalfWidth] * delta_q;
-        exposure_q  <= ExposureWidth'(shots_q * span_q[HalfWidth-1:0]);
+        for (int part = 0; part < CountBytes; part++) begin
+          rate_part_q[part] <= count_q[part*ByteWidth+:ByteWidth] * shots_q;
+          dead_part_q[part] <= count_q[part*ByteWidth+:ByteWidth] * delta_q;
+        end
+        for (int part = 0; part < SpanBytes; part++) begin
+          exposure_part_q[part] <= shots_q * span_q[part*ByteWidth+:ByteWidth];
+        end
       end
       StateSums: begin
+        rate_low_q <= (2 * ByteWidth + ShotCountWidth + 1)'(rate_part_q[0]) +
+            ((2 * ByteWidth + ShotCountWidth + 1)'(rate_part_q[1]) << ByteWidth);
+        dead_low_q <= (2 * ByteWidth + DeltaWidth + 1)'(dead_part_q[0]) +
+            ((2 * ByteWidth + DeltaWidth + 1)'(dead_part_q[1]) << ByteWidth);
+        exposure_q <= ExposureWidth'(exposure_part_q[0]) +
+            (ExposureWidth'(exposure_part_q[1]) << ByteWidth);
+      end
+      StateCarries: begin
         rate_q <= {
-          (RateWidth - HalfWidth)'(rate_high_q) + (RateWidth - HalfWidth)'(rate_low_q[2*HalfWidth-1:HalfWidth]),
-          rate_low_q[HalfWidth-1:0]
+          (RateWidth - 2 * ByteWidth)'(rate_low_q[2*ByteWidth+:ShotCountWidth+1]) +
+              (RateWidth - 2 * ByteWidth)'(rate_part_q[2]),
+          rate_low_q[2*ByteWidth-1:0]
         };
         dead_q <= {
-          (DeadWidth - HalfWidth)'(dead_high_q) + (DeadWidth - HalfWidth)'(dead_low_q[HalfWidth+DeltaWidth-1:HalfWidth]),
-          dead_low_q[HalfWidth-1:0]
+          (DeadWidth - 2 * ByteWidth)'(dead_low_q[2*ByteWidth+:DeltaWidth+1]) +
+              (DeadWidth - 2 * ByteWidth)'(dead_part_q[2]),
+          dead_low_q[2*ByteWidth-1:0]
         };
       end
       StateExcess: begin
@@ -366,6 +382,11 @@ module lrp_bgest_ambient
   `LRP_ASSERT_INIT(DividendHoldsCount,
                    DividendWidth >= OutOfWindowWidth + CountShift + (1 << ZoomShiftWidth) - 1)
   `LRP_ASSERT_INIT(DividendHoldsRate, DividendWidth >= SumWidth + SumShift)
+  `LRP_ASSERT_INIT(BytesCoverCount, CountBytes * ByteWidth == OutOfWindowWidth && CountBytes == 3)
+  `LRP_ASSERT(
+      RateExact,
+      state_q == StateExcess |-> rate_q == RateWidth'(count_q) * shots_q && dead_q == DeadWidth'(count_q) * delta_q && exposure_q == ExposureWidth'(shots_q) * span_q,
+      clk_i, rst_ni)
   `LRP_ASSERT(ExposureFits, state_q == StateProducts |-> span_q <= SpanWidth'(1 << TickWidth),
               clk_i, rst_ni)
   `LRP_ASSERT(GateOrdered, state_q == StateSpan |-> gate_length_q >= covered_q, clk_i, rst_ni)
