@@ -248,7 +248,12 @@ module lrp_bgest_coates
   logic                           segmented_4_q;
   prefixes_t                      prefixes_4_q;
   logic        [  ScaleWidth-1:0] scale_4_q;
+  logic                           own_4_q;  // tau below 4, the group's own prefixes
+  logic        [BinsPerGroup-1:0] head_4_q;  // i <= tau, nothing to subtract
+  logic        [BinsPerGroup-1:0] from_upper_4_q;
 
+  // The subtrahend selects are formed one stage early, because in stage 5 they sat ahead of
+  // the 26-bit subtraction on the unit's longest path by the layout estimate.
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       group_4_q     <= group_3_q;
@@ -258,6 +263,16 @@ module lrp_bgest_coates
       segmented_4_q <= segmented_3_q;
       prefixes_4_q  <= prefixes;
       scale_4_q     <= scale_3_q;
+      own_4_q       <= (tau_3_q >> LaneWidth) == '0;
+      for (int lane = 0; lane < BinsPerGroup; lane++) begin
+        logic [BinWidth-1:0] bin;
+        bin = {group_3_q, LaneWidth'(lane)};
+        if (segmented_3_q) begin
+          bin[BinWidth-1:IndexWidth] = '0;
+        end
+        head_4_q[lane]       <= tau_3_q == '0 || bin <= BinWidth'(tau_3_q);
+        from_upper_4_q[lane] <= LaneWidth'(lane) >= tau_3_q[LaneWidth-1:0];
+      end
     end
   end
 
@@ -290,19 +305,14 @@ module lrp_bgest_coates
   running_t  [BinsPerGroup-1:0] subtrahend;
   logic      [   LaneWidth-1:0] tau_shift;
 
-  assign upper     = ((tau_4_q >> LaneWidth) == '0) ? prefixes_4_q : delayed;
+  assign upper     = own_4_q ? prefixes_4_q : delayed;
   assign tau_shift = tau_4_q[LaneWidth-1:0];
 
   always_comb begin
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
-      logic [BinWidth-1:0] bin;
-      bin = {group_4_q, LaneWidth'(lane)};
-      if (segmented_4_q) begin
-        bin[BinWidth-1:IndexWidth] = '0;
-      end
-      if (tau_4_q == '0 || bin <= BinWidth'(tau_4_q)) begin
+      if (head_4_q[lane]) begin
         subtrahend[lane] = '0;
-      end else if (LaneWidth'(lane) >= tau_shift) begin
+      end else if (from_upper_4_q[lane]) begin
         subtrahend[lane] = upper[LaneWidth'(lane)-tau_shift];
       end else begin
         subtrahend[lane] = lower_q[LaneWidth'(lane)-tau_shift];
