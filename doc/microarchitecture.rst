@@ -70,6 +70,13 @@ frame's close (buffer and fired count) in a cycle after the frame's last update.
 keeps the close in order behind the frame's updates. The out-of-window counts are read
 combinationally through ``oow_read_buffer``, ``oow_read_channel`` and ``oow_read_count``.
 
+The pre-window counts of both windows come back on ``prewin_read_counts`` from the same address
+and in the same cycle, with no register between the address and the counts. ``lrp_bgest``
+takes N in one cycle of its ambient job and both ``P_w`` in one cycle of its rate job. The
+address belongs to the ambient job in its cycle and to the rate job otherwise. A buffer's
+counts change only between its boundary and its close, so every read during processing sees
+final counts.
+
 Histogram to processing
 -----------------------
 
@@ -98,8 +105,8 @@ Processing stream
 - ``lrp_out`` sends the records, a trailer per frame end, and reports ``frame_done`` once the
   trailer is accepted and every DMA response of the frame is back.
 
-The multi-cycle divider ``lrp_divider`` serves ``lrp_bgest`` and ``lrp_range``, one instance
-each.
+The multi-cycle divider ``lrp_divider`` serves ``lrp_range`` and ``lrp_bgest``, which has two
+instances, one for the ambient level and one for the pre-window rates.
 
 DMA descriptors
 ---------------

@@ -2,7 +2,26 @@ lrp_divider
 ===========
 
 ``lrp_divider`` is an unsigned restoring divider that retires one quotient bit per cycle.
-``lrp_bgest`` has one instance (44-bit dividend, 16-bit divisor) and ``lrp_range`` two.
+``lrp_range`` uses it, and ``lrp_bgest`` has two instances.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - dividend, divisor
+     - cycles per division
+     - divisions per channel
+   * - ``lrp_bgest_ambient``
+     - 59, 30 bits
+     - 60
+     - one, the ambient level
+   * - ``lrp_bgest_prewin``
+     - 32, 10 bits
+     - 33
+     - two, ``Q_w`` of both windows of the next channel
+
+Both ``lrp_bgest`` instances finish their work of a channel within the channel's 256 cycles.
+The schedule is given in the ``lrp_bgest`` note.
 
 .. list-table::
    :header-rows: 1
