@@ -64,9 +64,9 @@ Exclusions
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one line each, giving the file, the kind
 of point, text found on exactly one line of the file and the reason. Because the line is found by
-its text, edits elsewhere in the file do not move an exclusion. Seven points are excluded:
+its text, edits elsewhere in the file do not move an exclusion. Eight points are excluded:
 
-- four ``default`` arms of state machines, which no state reached from reset enters,
+- five ``default`` arms of state machines, which no state reached from reset enters,
 - the failing arm of the simulation-only order check in ``lrp_peak_list``,
 - the ``AGE_HIGHER`` increment in ``lrp_out_agu``, which the interface specification rules out
   (Address generation efficiency) and the out unit tests check to stay at zero,
