@@ -164,6 +164,13 @@ module lrp_bgest_prewin
   end
 
   // PENDING PREFETCH
+  // A demand for the channel that waits as a prefetch also serves the prefetch, which must not
+  // run again and clear the rates behind it.
+  logic pending_same;
+
+  assign pending_same = pending_q && pending_buffer_q == demand_buffer_i &&
+      pending_channel_q == demand_channel_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
@@ -171,7 +178,7 @@ module lrp_bgest_prewin
       pending_q <= 1'b0;
     end else if (prefetch_i) begin
       pending_q <= 1'b1;
-    end else if (take && !take_demand) begin
+    end else if (take && (!take_demand || pending_same)) begin
       pending_q <= 1'b0;
     end
   end
@@ -273,6 +280,10 @@ module lrp_bgest_prewin
   // ASSERTIONS
   `LRP_ASSERT_INIT(SpanHoldsReach, SpanWidth >= TauWidth + (1 << ZoomShiftWidth) - 1)
   `LRP_ASSERT(DividerIdleOnStart, divide_start |-> !divider_busy, clk_i, rst_ni)
+  `LRP_ASSERT(
+      NoRetake,
+      take |-> !(slot_valid_q[take_channel[0]] && slot_buffer_q[take_channel[0]] == take_buffer && slot_channel_q[take_channel[0]] == take_channel),
+      clk_i, rst_ni)
   `LRP_ASSERT(DoneOnlyWhileDividing, divider_done |-> state_q == StateDivide, clk_i, rst_ni)
   `LRP_ASSERT(CeilingFits, divider_done |-> quotient != '1, clk_i, rst_ni)
   // The ceiling gives back the count exactly at the span's full length, so R_w[0] = P_w.
