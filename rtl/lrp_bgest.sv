@@ -33,10 +33,11 @@ module lrp_bgest
 
   localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
   localparam int unsigned SpanWidth = TauWidth + (1 << ZoomShiftWidth) - 1;
-  localparam int unsigned SpreadWidth = PreWindowWidth + 16;
-  localparam int unsigned SegmentGroupWidth = $clog2(SegmentBins / BinsPerGroup);
-  localparam int unsigned NearGroupWidth = $clog2((DeadTimeMax >> 2) + 1);  // groups below tau_f
+  localparam int unsigned SpreadFracBits = 16;
+  localparam int unsigned SpreadWidth = PreWindowWidth + SpreadFracBits;
   localparam int unsigned LaneWidth = $clog2(BinsPerGroup);
+  localparam int unsigned SegmentGroupWidth = $clog2(SegmentBins / BinsPerGroup);
+  localparam int unsigned NearGroupWidth = $clog2((DeadTimeMax >> LaneWidth) + 1);  // below tau_f
   localparam int unsigned AmbientSumWidth = ValueWidth + BinWidth;  // 1,024 values
   localparam int unsigned AmbientLowWidth = 32;
   localparam int unsigned AmbientHighWidth = AmbientSumWidth - AmbientLowWidth;
@@ -221,27 +222,31 @@ module lrp_bgest
   logic                      corrected_clamped;
   tag_t                      tag_out;
 
+  logic   [    TauWidth-1:0] dead_time;
+
+  assign dead_time = TauWidth'(tag_in.fine ? snapshot.profile.fine_dead_time :
+      snapshot.profile.dead_time);
+
   lrp_bgest_coates #(
       .TagWidth($bits(tag_t))
   ) u_coates (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .advance_i(advance),
-      .valid_i(pass),
-      .group_i(in_q.group),
-      .counts_i(in_q.counts),
-      .shots_i(shots_fired_i[in_q.buffer]),
-      .dead_time_i (TauWidth'(tag_in.fine ? snapshot.profile.fine_dead_time :
-          snapshot.profile.dead_time)),
-      .segmented_i(tag_in.fine),
-      .spread_i(spread_ready ? spread : '0),
-      .span_i(span),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .advance_i   (advance),
+      .valid_i     (pass),
+      .group_i     (in_q.group),
+      .counts_i    (in_q.counts),
+      .shots_i     (shots_fired_i[in_q.buffer]),
+      .dead_time_i (dead_time),
+      .segmented_i (tag_in.fine),
+      .spread_i    (spread_ready ? spread : '0),
+      .span_i      (span),
       .zoom_shift_i(snapshot.profile.zoom_shift),
-      .tag_i(tag_in),
-      .valid_o(corrected_valid),
-      .values_o(corrected_values),
-      .clamped_o(corrected_clamped),
-      .tag_o(tag_out)
+      .tag_i       (tag_in),
+      .valid_o     (corrected_valid),
+      .values_o    (corrected_values),
+      .clamped_o   (corrected_clamped),
+      .tag_o       (tag_out)
   );
 
   // STAGE 1: VALUE SELECT

@@ -5,7 +5,8 @@ module lrp_bgest_coates
     parameter int unsigned TagWidth = 1,
     localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1),
     localparam int unsigned SpanWidth = TauWidth + (1 << ZoomShiftWidth) - 1,
-    localparam int unsigned SpreadWidth = PreWindowWidth + 16,
+    localparam int unsigned SpreadFracBits = 16,
+    localparam int unsigned SpreadWidth = PreWindowWidth + SpreadFracBits,
     localparam int unsigned Latency = 16
 ) (
     input  logic                             clk_i,
@@ -564,6 +565,7 @@ module lrp_bgest_coates
       advance_i && valid_q[3] && valid_q[4] |-> group_3_q == '0 || group_3_q == group_4_q + 1'b1,
       clk_i, rst_ni)
   `LRP_ASSERT_INIT(ShareHoldsCount, ShareWidth > PreWindowWidth)
+  `LRP_ASSERT_INIT(SpreadSplitAtPoint, SpreadHalfWidth == SpreadFracBits)
   `LRP_ASSERT_INIT(IndexCoversDeadTime, (1 << IndexWidth) > DeadTimeMax)
   `LRP_ASSERT(
       SegmentStartsEmpty,
