@@ -378,14 +378,12 @@ def check_reads(replay, log):
 
 
 # DMA MEMORY IMAGE
-def check_memory(replay, obs, log, case):
-    if not replay.dma_passes:
-        log.expect(not obs.memory, f"memory written ({len(obs.memory)} bytes) with no DMA pass in the model")
-        return
+def memory_faults(replay, obs, passes):
+    """Expected bytes of one order of passes, and the addresses whose observed byte differs."""
     expected = {}
     loose = {}
     frames = {(f.epoch, f.number): f for e in replay.epochs for f in e.frames}
-    for dma_pass in replay.dma_passes:
+    for dma_pass in passes:
         frame = frames[(dma_pass["epoch"], dma_pass["frame"])]
         aborted = frame.dma_error and dma_pass["stream"] == 0
         esize = dma_pass["esize"]
@@ -401,23 +399,37 @@ def check_memory(replay, obs, log, case):
                 else:
                     loose.pop(target, None)
                 expected[target] = new
-    bad = 0
+    bad = []
     for address, value in expected.items():
         seen = obs.memory.get(address)
-        if address in loose:
-            ok = seen in loose[address]
-        else:
-            ok = seen == value
-        if not ok:
-            if bad < 5:
-                log.fail(f"memory {address:08x}: seen {seen if seen is None else f'{seen:02x}'}, "
-                         f"expected {value:02x}")
-            bad += 1
+        if not (seen in loose[address] if address in loose else seen == value):
+            bad.append((address, seen, value))
+    return expected, bad
+
+
+def check_memory(replay, obs, log, case):
+    if not replay.dma_passes:
+        log.expect(not obs.memory, f"memory written ({len(obs.memory)} bytes) with no DMA pass in the model")
+        return
+    # the first order that explains the image wins, else the one closest to it is reported
+    best = None
+    for passes in replay.dma_orders:
+        expected, bad = memory_faults(replay, obs, passes)
+        if best is None or len(bad) < len(best[1]):
+            best = (expected, bad)
+        if not bad:
+            break
+    expected, bad = best
+    if len(replay.dma_orders) > 1:
+        log.note(f"{len(replay.dma_orders)} orders of DMA loads and pass starts fit the port timing, "
+                 f"judged by the memory image")
+    for address, seen, value in bad[:5]:
+        log.fail(f"memory {address:08x}: seen {seen if seen is None else f'{seen:02x}'}, expected {value:02x}")
     extra = [a for a in obs.memory if a not in expected]
     log.expect(not extra, f"memory written outside every DMA pattern, first at {extra[:1]}")
     log.checks += len(expected)
     if bad:
-        log.fail(f"{bad} memory bytes differ in all")
+        log.fail(f"{len(bad)} memory bytes differ in all")
 
 
 def check_dma_errors(replay, obs, log, case):

@@ -30,13 +30,14 @@ def check_load(stream, staging):
         mods = staging["mods"][:min(num_mods, 4)]
         if num_mods > 4 or any((ctrl & 3) == 0 or (ctrl & 3) >= num_dims for ctrl, _ in mods):
             return REASON_MOD_TARGET
-    elif num_mods > 4:
-        return REASON_MOD_TARGET
-    elif any((ctrl & 3) >= num_dims for ctrl, _ in staging["mods"][:num_mods]):
-        # the specification refuses a point-stream load only for its counts and leaves a modifier
-        # of an unused dimension open, so the model refuses it rather than guess its timing
+    elif num_mods > 4 or any((ctrl & 3) >= num_dims for ctrl, _ in staging["mods"][:num_mods]):
         return REASON_MOD_TARGET
     return REASON_NONE
+
+
+def default_staging(stream):
+    """Table in force before any load: the whole frame from the base, one dimension of stride 1."""
+    return {"count": 1, "dims": [[0, 1, FRAME_ELEMENTS[stream] & 0xFFFF]], "mods": []}
 
 
 class StreamTable:

@@ -1,9 +1,11 @@
 import bisect
 import copy
+import itertools
 from dataclasses import dataclass, field
 
 from . import regmap as rm
-from .dma import ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, hist_elements, point_elements
+from .dma import (ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, default_staging, hist_elements,
+                  point_elements)
 from .ingress import FrameCounts, Ingress, accumulate
 from .markers import own_marker_cycle
 from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
@@ -17,6 +19,8 @@ CAP_TOLERANCE = 2  # slots this close to a SAFETY_CAP write or to the release wi
 FIRST_BOUNDARY_LIMIT = 16
 HOLD_SLACK = 20  # trailer to buffer free to boundary
 DMA_HOLD_SLACK = 4096  # write responses still outstanding after the trailer
+LOAD_RESULT_LIMIT = 8  # cycles from a DMA_LOAD write to its result
+DMA_ORDERS_LIMIT = 256
 
 
 @dataclass
@@ -74,6 +78,8 @@ class Epoch:
     write_log: list = field(default_factory=list)  # (cycle, addr, data, shadow copy) for reads
     counter_clears: list = field(default_factory=list)
     dma_loads: list = field(default_factory=list)  # (cycle, stream, staging, reason)
+    dma_bases: list = field(default_factory=list)  # (cycle, stream, base)
+    dma_work: list = field(default_factory=list)  # (frame, stream, values) in frame order
     ingress: object = None
     observed_frames: list = field(default_factory=list)
     tail_records: list = field(default_factory=list)
@@ -125,6 +131,7 @@ class Replay:
         self.memory = {}
         self.memory_loose = {}
         self.dma_passes = []
+        self.dma_orders = []
 
     def run(self):
         for epoch in self.epochs:
@@ -133,6 +140,7 @@ class Replay:
             self.sequence(epoch)
             self.attribute(epoch)
             self.process(epoch)
+        self.plan_dma()
         return self
 
     # CONFIGURATION TIMELINE
@@ -216,6 +224,8 @@ class Replay:
                 epoch.enable_changes.append((cycle, data & 1))
             elif addr == rm.DMA_CTRL:
                 dma_ctrl = data & 3
+            elif addr in (rm.DMA_HIST_BASE, rm.DMA_POINTS_BASE):
+                epoch.dma_bases.append((cycle, int(addr == rm.DMA_POINTS_BASE), data & 0xFFFFFFF0))
             elif addr == rm.COUNTER_CLEAR and data & 1:
                 epoch.counter_clears.append(cycle)
             elif addr == rm.DMA_LOAD:
@@ -344,8 +354,6 @@ class Replay:
     def process(self, epoch):
         tracks = Tracks()
         applied = 0
-        tables = {0: None, 1: None}
-        pending_loads = list(epoch.dma_loads)
         for frame in epoch.frames:
             while applied < len(epoch.frames) and epoch.frames[applied].done is not None \
                     and epoch.frames[applied].done < frame.boundary and applied < frame.number:
@@ -371,41 +379,86 @@ class Replay:
             frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
                                            saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,
                                            profile_b=frame.profile_b, dump=frame.dump, dma_error=False)
-            # DMA tables become active at the first pass start after the load
-            while pending_loads and pending_loads[0][0] < frame.boundary:
-                _, stream, staging, reason = pending_loads.pop(0)
-                if reason == 0:
-                    tables[stream] = StreamTable(staging)
-            self.dma_frame(epoch, frame, tables)
+            self.collect_dma(epoch, frame)
 
-    def dma_frame(self, epoch, frame, tables):
-        streams = []
+    # DMA PASSES
+    def collect_dma(self, epoch, frame):
         if frame.dma_points:
             slots = {echo.channel * 4 + echo.rank: word for echo, word in zip(frame.echoes, frame.records)}
-            streams.append((1, point_elements(slots)))
+            epoch.dma_work.append((frame, 1, point_elements(slots)))
         if frame.dma_hist and frame.dump:
-            streams.append((0, hist_elements(frame.hist)))
-        for stream, values in streams:
-            table = tables[stream]
-            if table is None:
-                self.log.fail(f"frame {frame.number}: DMA stream {stream} enabled with no accepted table")
-                continue
-            base = self.bank_base(epoch, frame, stream)
-            esize = ELEMENT_SIZE[stream]
-            addresses = table.run_pass(base, esize, FRAME_ELEMENTS[stream])
-            self.dma_passes.append({"epoch": epoch.index, "frame": frame.number, "stream": stream,
-                                    "addresses": addresses, "values": values, "esize": esize})
+            epoch.dma_work.append((frame, 0, hist_elements(frame.hist)))
 
-    def bank_base(self, epoch, frame, stream):
-        register = rm.DMA_HIST_BASE if stream == 0 else rm.DMA_POINTS_BASE
-        value = 0
-        for cycle, addr, data, _ in epoch.write_log:
-            if addr == register and cycle < frame.boundary:
-                value = data & 0xFFFFFFF0
-        return value
+    def plan_dma(self):
+        """Every order of table loads and base writes against pass starts that the port timing allows.
+
+        A pass starts after its frame closes and before its trailer, but the exact cycle is not seen at
+        the ports, so a load or base write inside that span gives one order per side."""
+        groups = []
+        for epoch in self.epochs:
+            for stream in (0, 1):
+                work = [item for item in epoch.dma_work if item[1] == stream]
+                if not work:
+                    continue
+                windows = [(frame.close, frame.done if frame.done is not None else epoch.end)
+                           for frame, _, _ in work]
+                tables = [(cycle + 1, cycle + LOAD_RESULT_LIMIT, staging)
+                          for cycle, which, staging, reason in epoch.dma_loads if which == stream and reason == 0]
+                bases = [(cycle + 1, cycle + 1, base) for cycle, which, base in epoch.dma_bases if which == stream]
+                options = []
+                for table_counts in in_place_choices(tables, windows):
+                    for base_counts in in_place_choices(bases, windows):
+                        options.append(self.run_stream(epoch, stream, work, tables, table_counts, bases,
+                                                       base_counts))
+                groups.append(options)
+        total = 1
+        for options in groups:
+            total *= len(options)
+        if total > DMA_ORDERS_LIMIT:
+            self.log.fail(f"{total} orders of DMA loads and pass starts are possible, more than the checker "
+                          f"tries ({DMA_ORDERS_LIMIT})")
+            groups = [options[:1] for options in groups]
+        self.dma_orders = [[item for passes in choice for item in passes] for choice in itertools.product(*groups)]
+        self.dma_passes = self.dma_orders[0] if self.dma_orders else []
+
+    def run_stream(self, epoch, stream, work, tables, table_counts, bases, base_counts):
+        esize = ELEMENT_SIZE[stream]
+        table = StreamTable(default_staging(stream))
+        loaded = 0
+        passes = []
+        for (frame, _, values), table_count, base_count in zip(work, table_counts, base_counts):
+            # a newer load replaces one that has not become active
+            if table_count > loaded:
+                table = StreamTable(tables[table_count - 1][2])
+                loaded = table_count
+            base = bases[base_count - 1][2] if base_count else 0
+            addresses = table.run_pass(base, esize, FRAME_ELEMENTS[stream])
+            passes.append({"epoch": epoch.index, "frame": frame.number, "stream": stream,
+                           "addresses": addresses, "values": values, "esize": esize})
+        return passes
 
     # READ-BACK HELPERS
     def shadow_at(self, epoch, cycle):
         keys = [entry[0] for entry in epoch.write_log]
         position = bisect.bisect_left(keys, cycle) - 1
         return epoch.write_log[max(position, 0)][3]
+
+
+def in_place_choices(changes, windows):
+    """For each pass, how many of the time-ordered changes are in place at its start, over every
+    assignment the spans allow. A change (first, last, item) is in place for a start at or after
+    `last`, and for none before `first`. A pass starts within its window (earliest, latest)."""
+    choices = []
+
+    def walk(index, floor, chosen):
+        if index == len(windows):
+            choices.append(tuple(chosen))
+            return
+        earliest, latest = windows[index]
+        least = sum(1 for change in changes if change[1] <= earliest)
+        most = sum(1 for change in changes if change[0] <= latest)
+        for count in range(max(least, floor), most + 1):
+            walk(index + 1, count, chosen + [count])
+
+    walk(0, 0, [])
+    return choices

@@ -6,13 +6,14 @@ import numpy as np
 import pytest
 
 from lrp_model import regmap as rm
-from lrp_model.dma import StreamTable, check_load
+from lrp_model.dma import StreamTable, check_load, default_staging
 from lrp_model.fixed import log2_fixed, round_half_away
 from lrp_model.gen import base_profile, seed_of
 from lrp_model.ingress import Ingress, classify
 from lrp_model.process import (Snapshot, ambient_level, candidates, distance_of, interpolate, pileup_correct,
                                process_channel, threshold)
 from lrp_model.records import decode_trailer, point_record, trailer_record
+from lrp_model.replay import in_place_choices
 from lrp_model.sequencer import Limiter, dither, frame_slots, lfsr_advance
 
 
@@ -382,6 +383,39 @@ def test_load_refusal_order_and_full_sizes():
     assert check_load(1, staging) == 4
     staging["count"] = 1
     assert check_load(1, staging) == 0
+
+
+def test_point_modifier_of_an_unused_dimension_is_refused():
+    staging = {"dims": [[0, 1, 4], [0, 4, 64], [0, 0, 0], [0, 0, 0]],
+               "mods": [[2, 512], [0, 0], [0, 0], [0, 0]], "count": 2 | 1 << 4}
+    assert check_load(1, staging) == 4
+    staging["mods"][0] = [1, 512]
+    assert check_load(1, staging) == 0
+    # entries past NUM_MODS are not modifiers
+    staging["mods"][1] = [3, 1]
+    assert check_load(1, staging) == 0
+    staging["count"] = 2 | 2 << 4
+    assert check_load(1, staging) == 4
+
+
+def test_streams_before_any_load_write_each_frame_from_the_base():
+    for stream, esize, elements in ((0, 2, 65536), (1, 8, 256)):
+        table = StreamTable(default_staging(stream))
+        for _ in range(2):
+            addresses = table.run_pass(0x4000, esize, elements)
+            assert addresses == [0x4000 + esize * i for i in range(elements)]
+
+
+def test_changes_fall_before_or_after_a_pass_start_only_within_its_span():
+    windows = [(100, 200), (300, 400)]
+    # well before the first pass, inside the first pass's span, between the passes
+    assert in_place_choices([(10, 17, None)], windows) == [(1, 1)]
+    assert in_place_choices([(150, 157, None)], windows) == [(0, 1), (1, 1)]
+    assert in_place_choices([(250, 257, None)], windows) == [(0, 1)]
+    # a change can never be undone by a later pass
+    assert in_place_choices([(150, 157, None), (350, 357, None)], windows) == [
+        (0, 1), (0, 2), (1, 1), (1, 2)]
+    assert in_place_choices([], windows) == [(0, 0)]
 
 
 def test_size_and_count_of_zero_mean_65536():
