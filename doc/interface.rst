@@ -818,16 +818,40 @@ free, and within a stream bursts are issued in address-generation order.
 The histogram stream must keep up with the readout, which delivers four elements per cycle.
 The address generator forms one iteration per cycle, and with stride 1 an iteration covers the
 part of one row of dimension 0 that lies in one line. A histogram load is therefore refused
-when its rows could need more than one iteration per four elements. The checks run in this
-order, and the first that fails gives the reason:
+when its rows could need more than one iteration per four elements. A point-stream load is
+checked only for its counts and its modifier targets, and unlike a histogram load it may modify
+dimension 0. The checks run in the order of the table, and the first that fails gives the
+reason.
 
-- NUM_DIMS is not 1 to 4 (reason 3);
-- dimension 0 does not have stride 1 (reason 1);
-- the size of dimension 0 is below 8, where a size of 0 means 65,536 (reason 2);
-- a modifier targets dimension 0 or a dimension at or above NUM_DIMS, or NUM_MODS is above 4
-  (reason 4).
+.. list-table:: Load refusal reasons
+   :header-rows: 1
+   :widths: 6 16 58 20
 
-A point-stream load is refused only for the dimension and modifier counts.
+   * - code
+     - name
+     - refused when
+     - streams
+   * - 0
+     - NONE
+     - accepted
+     - both
+   * - 3
+     - DIMS
+     - NUM_DIMS is not 1 to 4
+     - both
+   * - 1
+     - INNER_STRIDE
+     - dimension 0 does not have stride 1
+     - histogram
+   * - 2
+     - INNER_SIZE
+     - the size of dimension 0 is below 8, where a size of 0 means 65,536
+     - histogram
+   * - 4
+     - MOD_TARGET
+     - NUM_MODS is above 4, or one of the first NUM_MODS modifiers targets a dimension at or
+       above NUM_DIMS, or, on the histogram stream, dimension 0
+     - both
 
 A dump that passes the check needs at most one beat per cycle. Where rows do not meet in
 consecutive lines, every row of n elements ends a burst, and eight outstanding bursts then keep
@@ -1333,5 +1357,5 @@ Errors and limits
      - processing stalls, frames held if needed, nothing dropped
    * - SLVERR or DECERR
      - rest of that pass discarded, address captured, IrqDmaError, next pass in its slot
-   * - histogram descriptors that cannot keep up
+   * - descriptors that fail the load check, histogram descriptors that cannot keep up among them
      - load refused with a reason, old descriptors kept, IrqDmaRefused

@@ -167,10 +167,9 @@ last slot is printed and stops it too. A burst belongs to the histogram stream w
 lies on the histogram base's side of the point base, which holds for the cases that enable both
 streams.
 
-The modifier and swap bins are reached by loads made while no frame is in flight. A load that
-lands between a frame's boundary and its pass start is left out on purpose. The interface
-specification activates it at that pass start (Loading), while the reference model applies it
-from the next boundary (its README lists the choice), so such a case would fail on the model.
+The modifier and swap bins are reached by loads made while no frame is in flight.
+``top_dma_load_running`` also loads between a frame's boundary and its pass start, and
+``top_dma_points_mod_target`` makes point-stream loads that are refused while frames run.
 
 Start markers
 ~~~~~~~~~~~~~
