@@ -240,6 +240,36 @@ data, strobes and ``wlast`` unknown. This also shows that the assertion fires.
 With two jobs (``make test-four-state JOBS=2``) on a shared machine, the 35 cases took 384 s
 of wall time. 34 passed, and ``top_dma_load_running`` failed as its known issue says.
 
+Unit test vectors
+-----------------
+
+A unit testbench that reads a file as stimulus must not read the same file as its expected
+output, because a wrong value in it would then pass. The matched filter test was built that way
+for its channel infos. The model now writes the expected infos as a file of their own, from its
+list of filtered channels (see the unit's Tests section).
+
+To show that the test can fail, we applied a deliberate test bug to a copy of the vectors in a
+scratch folder under ``build/``: the ambient of the fifth info in ``infos.txt`` of seed
+20261221, raised by one. The vectors came from ``python3 dv/unit/mf/model.py
+build/scratch/mf_bug/v --seed 20261221``, and each testbench ran as ``$SIM -F
+dv/unit/mf/files.f --top tb_lrp_mf --seed 1 +vectors=<folder> +bp_seed=1``.
+
+.. list-table:: Deliberate test bug of the matched filter vectors
+   :header-rows: 1
+
+   * - testbench
+     - vectors
+     - result
+   * - earlier, infos checked against ``infos.txt``
+     - changed copy
+     - PASS, 38,389 checks
+   * - infos checked against ``infos_expected.txt``
+     - changed copy
+     - FAIL, channel info 4 differs in its ambient, 1 error in 38,479 checks
+   * - infos checked against ``infos_expected.txt``
+     - unchanged
+     - PASS, 38,479 checks
+
 Shared testbench package
 ------------------------
 

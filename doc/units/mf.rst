@@ -91,3 +91,9 @@ all-minus-128 taps, steps at the segment edge and the channel ends, and full-sca
 full-scale frames must reach both ends of the sum, 16 x 127 x (2^26 - 1) and
 -16 x 128 x (2^26 - 1), which checks the width of every adder level. The testbench drives beats,
 infos and the output ready at random rates.
+
+The model writes the infos it drives (``infos.txt``) and the infos the unit must forward
+(``infos_expected.txt``) as two files. The expected infos take buffer, channel, segmenting and
+frame end from the model's own list of filtered channels, so a wrong value in the stimulus fails
+the test. The testbench also checks every forwarded info against the last filtered beat of its
+channel.

@@ -84,6 +84,25 @@ def build_frames(rng):
     return frames
 
 
+def info_line(info):
+    return " ".join(str(info[key]) for key in ("buffer", "channel", "ambient", "windowed", "saturated",
+                                                "clamped", "last_in_frame"))
+
+
+def forwarded_infos(frames, infos):
+    """Infos the unit must emit: one per filtered channel, in channel order, with the channel's own
+    buffer, number and segmenting and the frame's end on its last channel."""
+    out = []
+    drawn = iter(infos)
+    for frame in frames:
+        for position, (channel, windowed, _) in enumerate(frame["channels"]):
+            info = next(drawn)
+            out.append({"buffer": frame["buffer"], "channel": channel, "ambient": info["ambient"],
+                        "windowed": int(windowed), "saturated": info["saturated"], "clamped": info["clamped"],
+                        "last_in_frame": int(position == len(frame["channels"]) - 1)})
+    return out
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir")
@@ -96,7 +115,7 @@ def main():
     config_lines = [f"{len(frames)}"]
     value_lines = []
     filtered_lines = []
-    info_lines = []
+    infos = []
     extremes = [0, 0]
     for frame in frames:
         buffer = frame["buffer"]
@@ -118,19 +137,22 @@ def main():
                     buffer, channel, group, *values[bins], *tail)))
                 filtered_lines.append(" ".join(str(int(v)) for v in (
                     buffer, channel, group, *filtered[bins], *tail)))
-            info_lines.append(" ".join(str(int(v)) for v in (
-                buffer, channel, rng.integers(0, AMBIENT_MAX + 1), int(windowed),
-                rng.integers(0, 2), rng.integers(0, 2), int(last_frame))))
+            infos.append({"buffer": buffer, "channel": channel, "ambient": int(rng.integers(0, AMBIENT_MAX + 1)),
+                          "windowed": int(windowed), "saturated": int(rng.integers(0, 2)),
+                          "clamped": int(rng.integers(0, 2)), "last_in_frame": int(last_frame)})
 
+    info_lines = [info_line(info) for info in infos]
+    expected_lines = [info_line(info) for info in forwarded_infos(frames, infos)]
     for name, lines in (("config.txt", config_lines), ("values.txt", value_lines),
-                        ("filtered.txt", filtered_lines), ("infos.txt", info_lines)):
+                        ("filtered.txt", filtered_lines), ("infos.txt", info_lines),
+                        ("infos_expected.txt", expected_lines)):
         with open(os.path.join(args.outdir, name), "w", encoding="ascii") as handle:
             handle.write("\n".join(lines) + "\n")
     # The 40-bit range holds every sum of sixteen taps, so the full-scale frames must reach
     # both ends of the sum exactly and never the clamp.
     assert extremes == [16 * 127 * VALUE_MAX, -16 * 128 * VALUE_MAX], extremes
     assert FILTERED_MIN < extremes[1] and extremes[0] < FILTERED_MAX
-    print(f"model: {len(frames)} frames, {len(value_lines)} beats, {len(info_lines)} channels, "
+    print(f"model: {len(frames)} frames, {len(value_lines)} beats, {len(infos)} channels, "
           f"filtered range {extremes[1]} to {extremes[0]}, lfilter agrees")
 
 

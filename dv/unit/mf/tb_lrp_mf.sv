@@ -66,6 +66,8 @@ module tb_lrp_mf;
   stream_driver #(channel_info_t) info_driver;
   expect_queue #(filtered_beat_t) expected = new("filtered beat");
   expect_queue #(channel_info_t) infos = new("channel info");
+  channel_info_t info_stimulus[$];
+  filtered_beat_t channel_ends[$];
   hold_monitor #(filtered_beat_t) out_hold;
   hold_monitor #(channel_info_t) info_hold;
 
@@ -105,7 +107,8 @@ module tb_lrp_mf;
 
     read_value_beats(vector_dir, "values.txt", "tb_lrp_mf", beats);
     read_filtered_beats(vector_dir, "filtered.txt", "tb_lrp_mf", expected.items);
-    read_channel_infos(vector_dir, "infos.txt", "tb_lrp_mf", infos.items);
+    read_channel_infos(vector_dir, "infos.txt", "tb_lrp_mf", info_stimulus);
+    read_channel_infos(vector_dir, "infos_expected.txt", "tb_lrp_mf", infos.items);
 
     count = 0;
     for (int f = 0; f < frames.size(); f++) begin
@@ -114,7 +117,7 @@ module tb_lrp_mf;
       info_last.push_back((f == 0 ? 0 : info_last[f-1]) + frames[f].channels);
     end
     if (count != beats.size() || count != expected.items.size()
-        || info_last[$] != infos.items.size()) begin
+        || info_last[$] != infos.items.size() || info_stimulus.size() != infos.items.size()) begin
       $fatal(1, "FAIL tb_lrp_mf vector counts disagree");
     end
   endtask
@@ -141,12 +144,29 @@ module tb_lrp_mf;
         expected.check_next(out_if.data);
         if (out_if.data.last_in_channel) begin
           lasts_seen++;
+          channel_ends.push_back(out_if.data);
         end
       end
       if (info_if.valid && info_if.ready) begin
         infos.check_next(info_if.data);
         check(lasts_seen > infos.seen - 1, $sformatf(
               "channel info %0d before the channel's last filtered beat", infos.seen - 1));
+        if (channel_ends.size() > 0) begin
+          filtered_beat_t last_beat;
+          last_beat = channel_ends.pop_front();
+          check(
+              info_if.data.buffer == last_beat.buffer && info_if.data.channel == last_beat.channel
+                && info_if.data.windowed == last_beat.windowed
+                && info_if.data.last_in_frame == last_beat.last_in_frame,
+              $sformatf(
+              "channel info %0d names buffer %0d channel %0d, its filtered channel is buffer %0d channel %0d",
+              infos.seen - 1,
+              info_if.data.buffer,
+              info_if.data.channel,
+              last_beat.buffer,
+              last_beat.channel
+              ));
+        end
       end
     end
   end
@@ -174,7 +194,7 @@ module tb_lrp_mf;
     for (int unsigned n = 0; n < count; n++) begin
       while (lasts_sent <= n) @(negedge clk);
       repeat (source.word() % MaxInfoDelay) @(negedge clk);
-      info_driver.drive(infos.items[n], 1'b1);
+      info_driver.drive(info_stimulus[n], 1'b1);
     end
   endtask
 
