@@ -270,7 +270,8 @@ boundary after these hold comes within 16 cycles, and none comes if ENABLE is cl
 A later boundary comes at the next frame's first slot time, which is the last
 slot time of the previous frame plus one dithered interval. If the next buffer is not FREE then,
 the sequencer holds with triggers and gates off, counts each held cycle, sets ``STATUS.HELD``
-and raises ``IrqFrameHeld``, and starts the frame in the first cycle the buffer is FREE.
+and raises ``IrqFrameHeld``, and starts the frame in the first cycle the buffer is FREE (see
+Update cycles).
 
 The sequencer decides every boundary and every slot in the cycle before it and registers
 ``frame_sync_o``, ``laser_trig_o`` and ``spad_gate_o``, so each pin follows its decision by
@@ -1238,46 +1239,75 @@ named.
 Interrupts
 ~~~~~~~~~~
 
-A status bit is set by its event and cleared by writing 1 to it. An event in the same cycle as
-the clearing write leaves the bit set. ``irq_o`` is the OR of status bits whose enable is set,
-registered.
+A status bit is set by its event and cleared by writing 1 to it. ``irq_o`` is the OR of status
+bits whose enable is set, registered. Each event below has a first read, the earliest setup
+cycle of an APB read of ``IRQ_STATUS`` that returns the bit set because of it. Reads set up
+before that cycle do not see the event. The cycles are named in Update cycles below.
 
 .. list-table::
    :header-rows: 1
+   :widths: 6 16 44 34
 
    * - bit
      - name
      - event
+     - first read
    * - 0
      - FRAME_DONE
-     - a frame completed
+     - a frame completed, with its trailer accepted in cycle A
+     - A + 2
    * - 1
      - COMMIT_DONE
-     - a commit was accepted
+     - a commit was accepted by the COMMIT write that completes in cycle W
+     - W + 1
    * - 2
      - COMMIT_REFUSED
-     - a commit was refused
+     - a commit was refused by the COMMIT write that completes in cycle W
+     - W + 1
    * - 3
      - QUEUE_DROP
-     - a histogram update was dropped
+     - a histogram update was dropped, for an event on the lanes in cycle t
+     - t + 8
    * - 4
      - SATURATION
-     - a bin saturated
+     - a bin saturated, through the event on the lanes in cycle t that first takes its count
+       past 0xFFFF
+     - from t + 13 to t + 29
    * - 5
      - SAFETY_CAP
-     - the limiter suppressed a trigger
+     - the limiter refused the slot at cycle T
+     - T + 2
    * - 6
      - FRAME_HELD
-     - the sequencer held at a boundary
+     - the sequencer held, with H its first held cycle
+     - H + 1
    * - 7
      - INGRESS_ERROR
-     - a stray marker, a missed marker or an unattributed event
+     - a stray marker or an unattributed event on the lanes in cycle t
+     - t + 3
+   * -
+     -
+     - a missed marker, for the shot that closes in cycle C
+     - C + 6
    * - 8
      - DMA_ERROR
-     - a SLVERR or DECERR response
+     - a SLVERR or DECERR response accepted in cycle E
+     - E + 2
    * - 9
      - DMA_REFUSED
-     - a descriptor load was refused
+     - a descriptor load was refused, for the ``DMA_LOAD`` write that completes in cycle W
+     - W + 7, or later (see Update cycles)
+
+The delay of SATURATION depends on the bank queue that the update waits in and on in-flight
+combining with an earlier update of the same bin, so the first read is free within the stated
+range. DMA_REFUSED can come later than W + 7 only in the case described under Update cycles.
+Every other first read is exact.
+
+A W1C write that completes in cycle W clears the events whose first read is W or earlier. An
+event whose first read is W + 1 or later leaves its bit set. ``irq_o`` is high in cycle s + 1
+exactly when reads of ``IRQ_STATUS`` and ``IRQ_ENABLE`` set up in cycle s would show a bit set in
+both. A write of ``IRQ_ENABLE`` that completes in cycle W therefore acts on ``irq_o`` from cycle
+W + 2.
 
 Counters
 ~~~~~~~~
@@ -1287,6 +1317,161 @@ Per-frame counters accumulate under the frame's buffer tag, start from zero at t
 boundary, and are latched as one set into the LF registers when the frame completes. A read of
 ``LF_NUMBER`` copies the latched set into a hold set, and the other LF registers read the hold
 set, so a read of LF_NUMBER followed by the others never mixes two frames.
+
+A per-frame count belongs to the frame of the shot or slot that caused it, never to the frame
+running in the cycle it is counted:
+
+- fired and suppressed slots count for the frame whose slot it is, so slot 0 at cycle B counts
+  for the frame that starts at B;
+- accepted, gated and out-of-window events count for the frame of the shot that is open when
+  they arrive, and a missed marker for the frame of the missed shot;
+- dropped updates and saturation loss count for the frame of their events.
+
+Every event of a frame is counted before the frame completes, so the latched set holds the
+whole frame. The first reads of the counters and of the LF set are listed in Update cycles.
+
+Update cycles
+~~~~~~~~~~~~~
+
+Every timing rule for counters and status is given at the ports, in these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - cycle
+     - meaning
+   * - R
+     - the first cycle after the internal reset is released
+   * - W
+     - the completion cycle of an APB write, in which ``pready`` is high
+   * - t
+     - a lane cycle, in which a marker or an event is present on the TDC inputs
+   * - T
+     - a slot, the cycle in which ``laser_trig_o`` pulses, or would pulse if the limiter had
+       permitted it
+   * - C
+     - the close of a shot, ``T + spad_off + tdc_bound``, and C_f the close of the frame's last
+       slot
+   * - B
+     - a frame boundary, the cycle in which ``frame_sync_o`` pulses
+   * - H, h
+     - held cycles, in which the sequencer holds at a boundary (H is the first)
+   * - A
+     - the cycle in which a frame's trailer is accepted (``m_axis_tvalid``, ``m_axis_tready`` and
+       ``m_axis_tlast`` high)
+   * - E
+     - the cycle in which a write response is accepted (``m_axi_bvalid`` and ``m_axi_bready``
+       high)
+
+A register's first read for an event is the earliest setup cycle of an APB read that returns
+the register with the event applied. Reads set up earlier return it without the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - register
+     - event
+     - first read
+   * - FRAMES_STARTED
+     - boundary B
+     - B + 1
+   * - FRAMES_DONE
+     - trailer accepted in A
+     - A + 2
+   * - HELD_CYCLES
+     - held cycle h
+     - h + 1
+   * - UNATTRIBUTED
+     - unattributed event in lane cycle t
+     - t + 3
+   * - STRAY_MARKERS
+     - stray marker in lane cycle t
+     - t + 3
+   * - LF_NUMBER and the LF set
+     - trailer accepted in A
+     - A + 2
+   * - AGE_LOWER and AGE_HIGHER, both streams
+     - an iteration of a frame's pass
+     - no later than A of that frame
+   * - STATUS.CFG_VALID
+     - the first accepted COMMIT write, completing in W
+     - W + 1
+   * - COMMIT_STATUS
+     - a COMMIT write of 1, completing in W
+     - W + 1
+   * - STATUS.RUNNING
+     - set for reads set up from B + 1 to A + 1 of any frame, clear otherwise
+     -
+   * - STATUS.HELD
+     - set for reads set up in a held cycle, clear otherwise
+     -
+   * - STATUS.INIT_DONE
+     - end of the init sweep
+     - R + 4,096
+   * - ACTIVE_ID and RUN_PROFILE
+     - boundary B
+     - B + 1
+   * - DMA_STATUS.ERROR
+     - SLVERR or DECERR response accepted in E
+     - E + 2
+   * - DMA_STATUS.LOAD_BUSY set, LOADED and reason of the stream cleared
+     - ``DMA_LOAD`` write completing in W
+     - W + 1
+   * - DMA_STATUS.LOAD_BUSY clear, LOADED or reason set
+     - the result of that load
+     - W + 7, or later (see below)
+
+A COUNTER_CLEAR write that completes in cycle W clears the events whose first read is W or
+earlier and keeps those whose first read is W + 1 or later, like a W1C write. The per-frame
+counters and the LF set are never cleared.
+
+A read of LF_NUMBER set up in cycle A + 1 or earlier returns, and copies into the hold set, the
+set latched before the frame whose trailer is accepted in A. One set up in A + 2 or later takes
+that frame's set.
+
+The sequencer holds from the cycle in which a boundary is due up to the cycle before
+``frame_sync_o`` pulses. A hold that ends because the buffer became FREE ends with
+``frame_sync_o`` in cycle A + 2, where A is the trailer cycle of the frame that last used the
+buffer, so HELD_CYCLES grows by A + 2 - H. A CTRL write that clears ENABLE and completes in cycle
+W during a hold makes W the last held cycle, and no boundary follows.
+
+The buffer states in ``STATUS`` change as follows. The move to PROCESSING waits for the frame's
+last update to pass the bank queues and for the other buffer's readout, so its first read is
+free within the stated range. Every other change is exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - change
+     - first read
+   * - both buffers PROCESSING to FREE after reset
+     - R + 4,096
+   * - FREE to ACCUMULATING
+     - B + 1 of the frame that takes the buffer
+   * - ACCUMULATING to DRAINING
+     - C_f + 10
+   * - DRAINING to PROCESSING
+     - from C_f + 11 to the later of C_f + 30 and A' + 1, where A' is the trailer cycle of the
+       frame on the other buffer
+   * - PROCESSING to FREE
+     - A + 2
+
+A SLVERR or DECERR response accepted in cycle E sets ``DMA_STATUS.ERROR`` for reads set up in
+E + 2 or later, and a W1C write of ERROR follows the rule of ``IRQ_STATUS``. The response's
+address, stream and code are taken into ``DMA_ERR_ADDR``, ERROR_STREAM and ERROR_RESP only when
+a read set up in E + 1 would return ERROR clear, so those fields keep the first failure after
+the last clear.
+
+The result of a descriptor load lands at W + 7 when none of its descriptor beats waits. The
+beats wait only while the same stream has a pass start that is about to make an earlier accepted
+load active, that is when a ``DMA_LOAD`` follows an accepted load of that stream before the
+earlier load became active. They then wait until the stream's current pass has produced its last
+address, so the result lands no later than the later of W + 7 and A'' + 8, where A'' is the
+trailer cycle of the frame whose pass was running. The same result sets DMA_REFUSED in
+``IRQ_STATUS``.
 
 Where requests meet
 -------------------
@@ -1301,14 +1486,17 @@ Where requests meet
      - the boundary takes the old committed bank; the commit applies at the next boundary
    * - two accepted commits before a boundary
      - the second replaces the first, whose ID never becomes active
-   * - a W1C write and a new event on one status bit in one cycle
+   * - a W1C write completing in cycle W and an event on that bit whose first read is W + 1 or
+       later
      - the bit stays set
-   * - a counter increment in the cycle of COUNTER_CLEAR or of its buffer's boundary
-     - the increment is kept
+   * - a COUNTER_CLEAR completing in cycle W and an event whose first read is W + 1 or later
+     - the event is counted after the clear
+   * - a slot in the boundary cycle B
+     - counts for the frame that starts at B
    * - a register changes between the setup and the access phase of a read
      - the read returns the value of the setup cycle
-   * - a counter increment or a frame completion in the setup cycle of an LF_NUMBER read
-     - the read returns, and the hold set takes, the set latched before that cycle
+   * - a trailer accepted in cycle A and an LF_NUMBER read set up in A + 1 or earlier
+     - the read returns, and the hold set takes, the set latched before that frame
    * - a load finishes between the setup and the access phase of a ``DMA_LOAD`` write
      - the write still gets ``pslverr`` and has no effect
    * - commit completes in the cycle before a boundary
