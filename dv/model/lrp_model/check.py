@@ -8,11 +8,10 @@ from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes
 from .estimator import compare_channels, crosscheck_frame
 from .records import decode_point, decode_trailer, describe
 from .process import NUM_CHANNELS, is_windowed
+from .readback import ReadModel, error_responses, irq_events, irq_status_at
 from .replay import Replay
 from .sequencer import SAFETY_WINDOW
 
-READ_TOLERANCE = 8  # cycles a status or counter read may lag its event
-DMA_COMPLETION_SLACK = 4096  # a frame with DMA completes only when its write responses are back
 LATENCY_LIMIT = 20000
 RANGE_LIMIT = 1 / 64
 AGREEMENT_LIMIT = 0.99
@@ -135,245 +134,10 @@ def check_safety(replay, log):
 
 
 # REGISTER READ-BACK
-def last_before(items, cycle):
-    result = None
-    for item in items:
-        if item[0] < cycle:
-            result = item
-    return result
-
-
-class ReadModel:
-    def __init__(self, replay, epoch):
-        self.replay = replay
-        self.epoch = epoch
-        self.hold_options = [None]
-        self.hold_loaded = False
-        uses_dma = any(f.dma_hist or f.dma_points for f in epoch.frames)
-        self.done_lag = READ_TOLERANCE + (DMA_COMPLETION_SLACK if uses_dma else 0)
-
-    def done_candidates(self, cycle):
-        """Frames that may be the last completed one at `cycle`, given trailer cycles."""
-        done = self.done_frames(cycle)
-        options = [done[-1] if done else None]
-        for frame in reversed(done):
-            if frame.done < cycle - self.done_lag:
-                break
-            options.append(epoch_previous(self.epoch, frame))
-        return options
-
-    def done_frames(self, cycle):
-        return [f for f in self.epoch.frames if f.done is not None and f.done < cycle]
-
-    def started(self, cycle):
-        return [f for f in self.epoch.frames if f.boundary < cycle]
-
-    def lf_set(self, frame):
-        if frame is None:
-            return {a: 0 for a in range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)}
-        counts = frame.counts
-        return {
-            rm.LF_NUMBER: frame.number & 0xFFFFFFFF,
-            rm.LF_INFO: frame.cfg_id | frame.profile_b << 8 | frame.buffer << 9 | frame.dump << 10
-            | len(frame.records) << 16,
-            rm.LF_SHOTS: min(len(frame.fired), 0xFFFF) | min(frame.suppressed, 0xFFFF) << 16,
-            rm.LF_ACCEPTED: counts.accepted,
-            rm.LF_GATED: counts.gated,
-            rm.LF_OUT_OF_WINDOW: counts.out_of_window,
-            rm.LF_MISSED: counts.missed,
-            rm.LF_DROPPED: 0,
-            rm.LF_SAT_LOST: frame.sat_lost,
-        }
-
-    def global_count(self, cycles, cycle):
-        clears = [c for c in self.epoch.counter_clears if c < cycle]
-        since = clears[-1] if clears else -1
-        return min(0xFFFFFFFF, sum(1 for c in cycles if since <= c < cycle))
-
-    def value_at(self, addr, cycle):
-        epoch = self.epoch
-        if addr == rm.FRAMES_STARTED:
-            return len(self.started(cycle))
-        if addr == rm.FRAMES_DONE:
-            return len(self.done_frames(cycle))
-        if addr == rm.ACTIVE_ID:
-            started = self.started(cycle)
-            if not started:
-                return 0
-            frame = started[-1]
-            return frame.cfg_id | frame.profile_b << 8 | frame.buffer << 9
-        if addr == rm.COMMIT_STATUS:
-            accepted = [c for c in epoch.commits if c[1] and c[0] < cycle]
-            last = last_before(epoch.commits, cycle)
-            if last is None:
-                return 0
-            committed_id = accepted[-1][4] if accepted else 0
-            return (last[2] | (not last[1]) << 4 | last[3] << 5 | committed_id << 8 | bool(accepted) << 16)
-        if addr == rm.UNATTRIBUTED:
-            return self.global_count(epoch.ingress.unattributed, cycle)
-        if addr == rm.STRAY_MARKERS:
-            return self.global_count(epoch.ingress.stray, cycle)
-        if rm.RUN_PROFILE <= addr < rm.RUN_PROFILE + 0x30:
-            started = self.started(cycle)
-            if not started:
-                return 0
-            return started[-1].profile.words()[addr - rm.RUN_PROFILE]
-        if addr == rm.LF_NUMBER:
-            done = self.done_frames(cycle)
-            return self.lf_set(done[-1] if done else None)[rm.LF_NUMBER]
-        return None
-
-    def check(self, log, cycle, addr, data, err):
-        where = f"read {addr:03x} at {cycle}"
-        if addr not in rm.ALL_REGS:
-            log.expect(err == 1 and data == 0, f"{where}: no register there, expected pslverr and zero data")
-            return
-        if not log.expect(err == 0, f"{where}: unexpected pslverr"):
-            return
-        if addr == rm.ID:
-            log.expect(data == rm.ID_VALUE, f"{where}: {data:08x}, expected {rm.ID_VALUE:08x}")
-            return
-        if rm.LF_INFO <= addr <= rm.LF_SAT_LOST:
-            options = self.hold_options if self.hold_loaded else [None]
-            values = {self.lf_set(frame)[addr]: frame for frame in options}
-            names = ", ".join("none" if f is None else str(f.number) for f in options)
-            if log.expect(data in values, f"{where}: {data:08x}, expected one of "
-                                          f"{', '.join(f'{v:08x}' for v in sorted(values))} from the hold set "
-                                          f"of frame {names}"):
-                self.hold_options = [f for f in options if self.lf_set(f)[addr] == data]
-            return
-        if addr == rm.LF_NUMBER:
-            options = self.done_candidates(cycle)
-            matching = [f for f in options if self.lf_set(f)[rm.LF_NUMBER] == data]
-            numbers = sorted({self.lf_set(f)[rm.LF_NUMBER] for f in options})
-            if log.expect(bool(matching), f"{where}: LF_NUMBER {data}, expected one of {numbers}"):
-                self.hold_options = matching
-            else:
-                self.hold_options = options[:1]
-            self.hold_loaded = True
-            return
-        if addr == rm.STATUS:
-            accepted = any(c[1] and c[0] < cycle for c in self.epoch.commits)
-            init_edge = self.epoch.release + rm.INIT_SWEEP_CYCLES
-            mask = 0x1 | (0x8 if abs(cycle - init_edge) > READ_TOLERANCE else 0)
-            expected = int(accepted) | (0x8 if cycle > init_edge else 0)
-            log.expect(data & mask == expected & mask, f"{where}: STATUS {data:08x}, expected {expected:08x} "
-                                                       f"under mask {mask:x}")
-            return
-        if addr in (rm.AGE_HIGHER_HIST, rm.AGE_HIGHER_POINTS):
-            log.expect(data == 0, f"{where}: AGE_HIGHER {data}, expected 0")
-            return
-        if addr == rm.HELD_CYCLES:
-            clears = [c for c in self.epoch.counter_clears if c < cycle]
-            since = clears[-1] if clears else -1
-            holds = []
-            for frame in self.epoch.frames[1:]:
-                previous = self.epoch.frames[frame.number - 1]
-                if since < frame.boundary < cycle - READ_TOLERANCE and frame.boundary > previous.next_boundary:
-                    holds.append(frame.boundary - max(previous.next_boundary, since + 1))
-            pending = [f for f in self.epoch.frames if cycle - READ_TOLERANCE <= f.boundary]
-            if pending and any(f.number > 0 and f.boundary > self.epoch.frames[f.number - 1].next_boundary
-                               for f in pending):
-                log.note(f"{where}: HELD_CYCLES not judged while a hold ends")
-                return
-            enable_gaps = any(when > 0 for when, value in self.epoch.enable_changes if not value and when < cycle)
-            if enable_gaps and holds:
-                log.note(f"{where}: HELD_CYCLES not judged after ENABLE was cleared")
-                return
-            total = sum(holds)
-            log.expect(total - 2 * len(holds) <= data <= total + 2 * len(holds),
-                       f"{where}: HELD_CYCLES {data}, expected {total} from {len(holds)} held boundaries")
-            return
-        if addr == rm.DMA_STATUS:
-            loads = [entry for entry in self.epoch.dma_loads if entry[0] < cycle]
-            if loads and cycle - loads[-1][0] <= READ_TOLERANCE:
-                log.note(f"{where}: DMA_STATUS not judged while a load moves")
-                return
-            expected = 0
-            for stream, shift in ((0, 8), (1, 12)):
-                mine = [entry for entry in loads if entry[1] == stream]
-                if mine:
-                    expected |= mine[-1][3] << shift
-            log.expect(data & 0x7700 == expected, f"{where}: DMA_STATUS load reasons {data & 0x7700:04x}, "
-                                                  f"expected {expected:04x}")
-            return
-        if addr == rm.DMA_ERR_ADDR:
-            return  # judged against the write responses in check_dma_errors
-        if addr == rm.FRAMES_DONE:
-            options = self.done_candidates(cycle)
-            counts = {0 if f is None else f.number + 1 for f in options}
-            log.expect(data in counts, f"{where}: FRAMES_DONE {data}, expected one of {sorted(counts)}")
-            return
-        timed = {self.value_at(addr, cycle - lag) for lag in range(READ_TOLERANCE + 1)}
-        if timed != {None}:
-            log.expect(data in timed, f"{where}: {data:08x}, expected one of "
-                                      f"{', '.join(f'{v:08x}' for v in sorted(timed))}")
-            return
-        static = self.replay.shadow_at(self.epoch, cycle).read_static(addr)
-        if static is not None:
-            log.expect(data == static, f"{where}: {data:08x}, expected {static:08x}")
-            return
-        log.note(f"read {addr:03x} not judged (interrupt or DMA status timing)")
-
-
-def epoch_previous(epoch, frame):
-    return epoch.frames[frame.number - 1] if frame.number > 0 else None
-
-
-def irq_events(replay, obs, epoch):
-    """Intervals in which each interrupt event happened, per status bit."""
-    lag = READ_TOLERANCE + (DMA_COMPLETION_SLACK if any(f.dma_hist or f.dma_points for f in epoch.frames) else 0)
-    events = {bit: [] for bit in range(rm.IRQ_DMA_REFUSED + 1)}
-    for frame in epoch.frames:
-        if frame.done is not None:
-            events[rm.IRQ_FRAME_DONE].append((frame.done, frame.done + lag))
-        if frame.sat_lost:
-            events[rm.IRQ_SATURATION].append((frame.boundary, frame.close + 64))
-        for slot in frame.slots:
-            if slot not in frame.fired and slot < epoch.end:
-                events[rm.IRQ_SAFETY_CAP].append((slot, slot + 2))
-        if frame.number > 0:
-            scheduled = epoch.frames[frame.number - 1].next_boundary
-            if frame.boundary > scheduled:
-                events[rm.IRQ_FRAME_HELD].append((scheduled, frame.boundary))
-        for shot in frame.shots:
-            if shot["missed"]:
-                events[rm.IRQ_INGRESS_ERROR].append((shot["close"], shot["close"] + READ_TOLERANCE))
-    for cycle, accepted, *_ in epoch.commits:
-        events[rm.IRQ_COMMIT_DONE if accepted else rm.IRQ_COMMIT_REFUSED].append((cycle, cycle + 1))
-    for cycle in epoch.ingress.stray + epoch.ingress.unattributed:
-        events[rm.IRQ_INGRESS_ERROR].append((cycle, cycle + READ_TOLERANCE))
-    for cycle, _, _, reason in epoch.dma_loads:
-        if reason:
-            events[rm.IRQ_DMA_REFUSED].append((cycle, cycle + READ_TOLERANCE))
-    for fields in obs.axi:
-        if fields and fields[0] == "B" and int(fields[2]) >= 2 and epoch.high <= int(fields[1]) < epoch.end:
-            events[rm.IRQ_DMA_ERROR].append((int(fields[1]), int(fields[1]) + 4))
-    return events
-
-
-def check_irq_status(log, epoch, events, cycle, data):
-    for bit, intervals in events.items():
-        clears = [c for c, a, d, err in epoch.writes if a == rm.IRQ_STATUS and d >> bit & 1 and not err and c < cycle]
-        since = clears[-1] if clears else epoch.high
-        surely = any(lo >= since and hi <= cycle - READ_TOLERANCE for lo, hi in intervals)
-        maybe = any(hi >= since - READ_TOLERANCE and lo < cycle for lo, hi in intervals)
-        seen = data >> bit & 1
-        if surely:
-            log.expect(seen == 1, f"IRQ_STATUS bit {bit} clear at {cycle} after its event")
-        elif not maybe:
-            log.expect(seen == 0, f"IRQ_STATUS bit {bit} set at {cycle} with no event since {since}")
-    log.expect(data >> 10 == 0, f"IRQ_STATUS reserved bits set at {cycle}: {data:08x}")
-
-
 def check_reads(replay, log):
     for epoch in replay.epochs:
         model = ReadModel(replay, epoch)
-        events = irq_events(replay, replay.obs, epoch)
         for cycle, addr, data, err in epoch.reads:
-            if addr == rm.IRQ_STATUS and not err:
-                check_irq_status(log, epoch, events, cycle, data)
-                continue
             model.check(log, cycle, addr, data, err)
 
 
@@ -434,42 +198,56 @@ def check_memory(replay, obs, log, case):
 
 def check_dma_errors(replay, obs, log, case):
     injected = "bresp_err_beat" in case.get("plusargs", {})
-    writes = [f for f in obs.axi if f and f[0] == "AW"]
-    responses = [f for f in obs.axi if f and f[0] == "B"]
-    failing = [(int(aw[1]), int(aw[2], 16), int(b[1]), int(b[2])) for aw, b in zip(writes, responses)
-               if int(b[2]) >= 2]
+    failing = [r for epoch in replay.epochs for r in error_responses(obs, epoch)]
     flagged = [f for e in replay.epochs for f in e.frames if f.observed and decode_trailer(f.observed[-1][1])["dma_error"]]
     if not injected:
         log.expect(not failing and not flagged, "DMA error response or trailer flag in a case without injection")
-        for epoch in replay.epochs:
-            for cycle, addr, data, err in epoch.reads:
-                if addr == rm.DMA_ERR_ADDR:
-                    log.expect(data == 0, f"DMA_ERR_ADDR {data:08x} at {cycle} with no error response")
         return
-    if not log.expect(bool(failing), "no SLVERR or DECERR response seen although the case injects one"):
-        return
-    log.expect(bool(flagged), "no trailer carries the DMA error flag")
-    first_address = failing[0][1]
-    first_cycle = failing[0][2]
-    for epoch in replay.epochs:
-        for cycle, addr, data, err in epoch.reads:
-            if addr == rm.DMA_ERR_ADDR and cycle > first_cycle + READ_TOLERANCE:
-                log.expect(data == first_address, f"DMA_ERR_ADDR {data:08x}, first failing burst {first_address:08x}")
-            if addr == rm.DMA_STATUS and cycle > first_cycle + READ_TOLERANCE:
-                clears = [c for c, a, d, _ in epoch.writes if a == rm.DMA_STATUS and d & 1 and c < cycle]
-                if not clears:
-                    log.expect(data & 1 == 1, f"DMA_STATUS.ERROR clear at {cycle} after the error response")
+    if log.expect(bool(failing), "no SLVERR or DECERR response seen although the case injects one"):
+        log.expect(bool(flagged), "no trailer carries the DMA error flag")
+
+
+def irq_line(replay, epoch, events, cycle):
+    """Expected irq_o in `cycle`: True, False or None where an event's first read is free."""
+    setup = cycle - 1
+    enables = [d for c, a, d, err in epoch.writes if a == rm.IRQ_ENABLE and not err and c < setup]
+    enable = enables[-1] & 0x3FF if enables else 0
+    value, unknown = irq_status_at(epoch, events, setup)
+    if value & enable:
+        return True
+    return None if unknown & enable else False
 
 
 def check_irq(replay, obs, log):
-    """With no interrupt ever enabled, irq_o must stay low."""
+    """irq_o against IRQ_STATUS and IRQ_ENABLE as reads set up one cycle earlier would show them."""
     for epoch in replay.epochs:
-        enabled = [c for c, a, d, err in epoch.writes if a == rm.IRQ_ENABLE and d & 0x3FF and not err]
-        if enabled:
-            log.note(f"epoch {epoch.index}: irq_o timing not judged once IRQ_ENABLE is set")
-            continue
-        high = [c for c, level in obs.irqs if level and epoch.release <= c < epoch.end]
-        log.expect(not high, f"epoch {epoch.index}: irq_o high at {high[:3]} with every interrupt disabled")
+        enabled = 0
+        for c, a, d, err in epoch.writes:
+            if a == rm.IRQ_ENABLE and not err:
+                enabled |= d & 0x3FF
+        events = {bit: spans for bit, spans in irq_events(replay, obs, epoch).items() if enabled >> bit & 1}
+        changes = [(c, level) for c, level in obs.irqs if epoch.high <= c < epoch.end]
+        # both lines are steady between these cycles
+        points = {epoch.release, *(c for c, _ in changes)}
+        for spans in events.values():
+            for earliest, latest in spans:
+                points.update(range(earliest + 1, min(latest, earliest + 64) + 2))
+                points.add(latest + 1)
+        for c, a, d, err in epoch.writes:
+            if a in (rm.IRQ_STATUS, rm.IRQ_ENABLE) and not err:
+                points.update((c + 1, c + 2))
+        bad = 0
+        for cycle in sorted(p for p in points if epoch.release <= p < epoch.end):
+            seen = [level for c, level in changes if c <= cycle]
+            level = bool(seen[-1]) if seen else False
+            want = irq_line(replay, epoch, events, cycle)
+            if want is not None and level != want:
+                if bad < 5:
+                    log.fail(f"epoch {epoch.index}: irq_o {int(level)} in cycle {cycle}, expected {int(want)}")
+                bad += 1
+            log.checks += 1
+        if bad:
+            log.fail(f"epoch {epoch.index}: irq_o differs in {bad} cycles checked")
 
 
 # TARGETS

@@ -17,9 +17,9 @@ RELEASE_DELAY = 2  # first cycle after release is cycle_high + 2
 INIT_SWEEP = 4096
 CAP_TOLERANCE = 2  # slots this close to a SAFETY_CAP write or to the release window are not judged
 FIRST_BOUNDARY_LIMIT = 16
-HOLD_SLACK = 20  # trailer to buffer free to boundary
-DMA_HOLD_SLACK = 4096  # write responses still outstanding after the trailer
-LOAD_RESULT_LIMIT = 8  # cycles from a DMA_LOAD write to its result
+BUFFER_FREE_DELAY = 2  # trailer to the boundary that the freed buffer allows
+LOAD_RESULT_DELAY = 7
+LOAD_WAIT_EXTRA = 8  # after the trailer of the pass a waiting load follows
 DMA_ORDERS_LIMIT = 256
 
 
@@ -79,6 +79,9 @@ class Epoch:
     counter_clears: list = field(default_factory=list)
     dma_loads: list = field(default_factory=list)  # (cycle, stream, staging, reason)
     dma_bases: list = field(default_factory=list)  # (cycle, stream, base)
+    dma_load_writes: list = field(default_factory=list)  # (cycle, pslverr)
+    load_results: list = field(default_factory=list)  # (earliest, latest) per entry of dma_loads
+    holds: list = field(default_factory=list)  # (first, last) held cycle
     dma_work: list = field(default_factory=list)  # (frame, stream, values) in frame order
     ingress: object = None
     observed_frames: list = field(default_factory=list)
@@ -190,8 +193,9 @@ class Replay:
                 continue
             _, addr, data, err, strobe = item
             expected_err = shadow.access_error(addr, data, strobe)
-            if addr == rm.DMA_LOAD and epoch.dma_loads and cycle - epoch.dma_loads[-1][0] < 5:
-                expected_err = None  # load still moving: both outcomes are plausible
+            if addr == rm.DMA_LOAD and expected_err is False:
+                epoch.dma_load_writes.append((cycle, err))
+                expected_err = None  # judged against the load results in plan_dma
             if expected_err is not None:
                 self.log.expect(bool(err) == expected_err,
                                 f"write {addr:03x}={data:08x} at {cycle}: pslverr {err}, expected {int(expected_err)}")
@@ -276,31 +280,37 @@ class Replay:
                     limiter.fire(slot)
                     frame.fired.append(slot)
                     on_slot.add(slot)
-            # next boundary
-            if index + 1 < len(epoch.frames):
-                following = epoch.frames[index + 1].boundary
-                self.check_boundary(epoch, index, frame, following)
+            following = epoch.frames[index + 1].boundary if index + 1 < len(epoch.frames) else None
+            self.check_boundary(epoch, index, frame, following)
         stray = [t for t in epoch.triggers if t not in on_slot]
         self.log.expect(not stray, f"epoch {epoch.index}: triggers off any slot at {stray[:5]}")
         if epoch.frames:
             self.check_first_boundary(epoch)
 
     def check_boundary(self, epoch, index, frame, following):
-        predicted = frame.next_boundary
-        toggled = any(predicted - 20 <= when <= following for when, _ in epoch.enable_changes)
-        if toggled or not self.enable_at(epoch, predicted):
+        """Next boundary after `frame`, and the hold before it. A hold runs from the due boundary up to
+        the cycle before the buffer's return (its last trailer plus 2), or up to a write that clears
+        ENABLE."""
+        due = frame.next_boundary
+        if not self.enable_at(epoch, due):
             return
         previous = epoch.frames[index - 1] if index > 0 else None
-        freed = previous.done if previous is not None else None
-        if previous is None or (freed is not None and freed < predicted - 4):
-            self.log.expect(following == predicted,
-                            f"epoch {epoch.index} frame {frame.number + 1}: boundary at {following}, "
-                            f"sequencer model {predicted}")
-        elif freed is not None:
-            slack = HOLD_SLACK + (DMA_HOLD_SLACK if previous.dma_hist or previous.dma_points else 0)
-            self.log.expect(predicted <= following <= max(predicted, freed) + slack,
-                            f"epoch {epoch.index} frame {frame.number + 1}: held boundary at {following}, "
-                            f"expected within {slack} cycles of the trailer at {freed} (scheduled {predicted})")
+        if previous is None:
+            free = due
+        else:
+            free = previous.done + BUFFER_FREE_DELAY if previous.done is not None else float("inf")
+        expected = max(due, free)
+        disables = [when for when, value in epoch.enable_changes if not value and due <= when < expected]
+        if disables:
+            epoch.holds.append((due, disables[0]))
+            return
+        if expected > due:
+            epoch.holds.append((due, min(expected, epoch.end) - 1))
+        if following is None:
+            return
+        self.log.expect(following == expected,
+                        f"epoch {epoch.index} frame {frame.number + 1}: boundary at {following}, expected "
+                        f"{expected} (due {due}, buffer free {free})")
 
     def check_first_boundary(self, epoch):
         first = epoch.frames[0].boundary
@@ -389,6 +399,41 @@ class Replay:
         if frame.dma_hist and frame.dump:
             epoch.dma_work.append((frame, 0, hist_elements(frame.hist)))
 
+    def time_loads(self, epoch):
+        """Result cycles of the loads, and the pslverr of every DMA_LOAD write against them. A result
+        lands 7 cycles after its write, or later when the load follows an accepted load of its stream
+        that may not be active yet and so waits for the running pass."""
+        windows = {stream: [(frame.close, frame.done if frame.done is not None else epoch.end)
+                            for frame, which, _ in epoch.dma_work if which == stream] for stream in (0, 1)}
+        epoch.load_results = []
+        for index, (cycle, stream, _, _) in enumerate(epoch.dma_loads):
+            earliest = latest = cycle + LOAD_RESULT_DELAY
+            pending = [result for (_, which, _, reason), result in zip(epoch.dma_loads[:index], epoch.load_results)
+                       if which == stream and reason == 0]
+            if pending:
+                active = any(start >= pending[-1][1] and end < cycle for start, end in windows[stream])
+                running = [end for start, end in windows[stream] if end >= cycle]
+                if not active and running:
+                    latest = max(latest, running[0] + LOAD_WAIT_EXTRA)
+            epoch.load_results.append((earliest, latest))
+        for cycle, err in epoch.dma_load_writes:
+            # a write set up while a load moves gets pslverr
+            setup = cycle - 1
+            moving = [(load[0], result) for load, result in zip(epoch.dma_loads, epoch.load_results)
+                      if load[0] < cycle]
+            if not moving:
+                expected = False
+            else:
+                earliest, latest = moving[-1][1]
+                if setup < earliest:
+                    expected = True
+                elif setup >= latest:
+                    expected = False
+                else:
+                    continue
+            self.log.expect(bool(err) == expected, f"DMA_LOAD write at {cycle}: pslverr {err}, expected "
+                                                   f"{int(expected)}")
+
     def plan_dma(self):
         """Every order of table loads and base writes against pass starts that the port timing allows.
 
@@ -396,14 +441,15 @@ class Replay:
         the ports, so a load or base write inside that span gives one order per side."""
         groups = []
         for epoch in self.epochs:
+            self.time_loads(epoch)
             for stream in (0, 1):
                 work = [item for item in epoch.dma_work if item[1] == stream]
                 if not work:
                     continue
                 windows = [(frame.close, frame.done if frame.done is not None else epoch.end)
                            for frame, _, _ in work]
-                tables = [(cycle + 1, cycle + LOAD_RESULT_LIMIT, staging)
-                          for cycle, which, staging, reason in epoch.dma_loads if which == stream and reason == 0]
+                tables = [(earliest, latest, staging) for (_, which, staging, reason), (earliest, latest)
+                          in zip(epoch.dma_loads, epoch.load_results) if which == stream and reason == 0]
                 bases = [(cycle + 1, cycle + 1, base) for cycle, which, base in epoch.dma_bases if which == stream]
                 options = []
                 for table_counts in in_place_choices(tables, windows):

@@ -2,7 +2,8 @@ import os
 
 from lrp_model import regmap as rm
 from lrp_model.casefiles import Observations, load_case_json, parse_shots, read_lines
-from lrp_model.check import Log, ReadModel, irq_events
+from lrp_model.check import Log
+from lrp_model.readback import ReadModel, irq_status_at, setup_of
 from lrp_model.replay import Replay
 from lrp_model.sequencer import LFSR_SEED, Limiter, frame_slots
 
@@ -197,6 +198,7 @@ class Bench:
             replay.sequence(epoch)
             replay.attribute(epoch)
             replay.process(epoch)
+        replay.plan_dma()
         records = []
         gates = []
         for epoch in replay.epochs:
@@ -234,30 +236,21 @@ class Bench:
                 if addr not in rm.ALL_REGS:
                     reads.append((cycle, addr, 0, 1))
                     continue
+                setup = setup_of(cycle)
                 value = model.value_at(addr, cycle)
                 if addr == rm.LF_NUMBER:
-                    done = model.done_frames(cycle)
+                    done = model.done_frames(setup)
                     hold = done[-1] if done else None
-                    value = model.lf_set(hold)[addr]
                 if rm.LF_INFO <= addr <= rm.LF_SAT_LOST:
                     value = model.lf_set(hold)[addr]
                 if value is None:
                     value = replay.shadow_at(epoch, cycle).read_static(addr)
                 if addr == rm.STATUS:
-                    value = int(any(c[1] and c[0] < cycle for c in epoch.commits)) | \
-                        (8 if cycle > epoch.release + rm.INIT_SWEEP_CYCLES else 0)
+                    value = model.status_at(setup)[0]
                 if addr == rm.IRQ_STATUS:
-                    value = 0
-                    for bit, intervals in irq_events(replay, replay.obs, epoch).items():
-                        clears = [c for c, a, d, _ in epoch.writes if a == rm.IRQ_STATUS and d >> bit & 1 and c < cycle]
-                        since = clears[-1] if clears else epoch.high
-                        if any(since <= lo < cycle - 2 for lo, _ in intervals):
-                            value |= 1 << bit
+                    value = irq_status_at(epoch, model.events, setup)[0]
                 if addr == rm.DMA_STATUS:
-                    value = 0
-                    for load_cycle, stream, _, reason in epoch.dma_loads:
-                        if load_cycle < cycle:
-                            value = value & ~(0x7 << (8 + 4 * stream)) | reason << (8 + 4 * stream)
+                    value = model.dma_status_at(setup)[0]
                 if value is None:
                     value = 0
                 reads.append((cycle, addr, value, 0))

@@ -108,3 +108,24 @@ def test_channel_modes_follow_binning_and_label():
     assert check.channel_modes(frame, 1, labels) == ["pileup_centroid", "coarse", "ambient_0.01",
                                                      "ambient_0.01_coarse"]
     assert check.channel_modes(frame, 1, {}) == ["pileup_centroid", "coarse"]
+
+
+def frames_done_read_at(ideal_case, tmp_path, offset):
+    """The ideal case with one FRAMES_DONE read moved to `offset` cycles after the trailer it counts."""
+    with open(os.path.join(ideal_case, "obs", "records.txt")) as handle:
+        trailers = [int(line.split()[0]) for line in handle if line.rstrip().endswith("L")]
+
+    def edit(lines):
+        for index, line in enumerate(lines):
+            cycle, addr, data, err = line.split()
+            if addr == "104" and int(data, 16) >= 1:
+                lines[index] = f"{trailers[int(data, 16) - 1] + offset} {addr} {data} {err}"
+                return
+        raise AssertionError("no FRAMES_DONE read of a completed frame")
+    return mutate(ideal_case, str(tmp_path / f"c{offset}"), "reads.txt", edit)
+
+
+def test_frames_done_is_judged_at_its_first_read(ideal_case, tmp_path):
+    # completion cycle A + 3 is setup A + 2, the first read that counts the frame
+    assert run_check(frames_done_read_at(ideal_case, tmp_path, 3)) == 0
+    assert run_check(frames_done_read_at(ideal_case, tmp_path, 2)) == 1
