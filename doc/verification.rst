@@ -240,6 +240,53 @@ data, strobes and ``wlast`` unknown. This also shows that the assertion fires.
 With two jobs (``make test-four-state JOBS=2``) on a shared machine, the 35 cases took 384 s
 of wall time. 34 passed, and ``top_dma_load_running`` failed as its known issue says.
 
+Register and interrupt timing
+-----------------------------
+
+The checker judges every register read at the first reads that the interface specification
+gives (Interrupts, Update cycles), from the read's setup cycle, and ``irq_o`` in every cycle in
+which a status bit, a clear or an enable can change it. It keeps no latency of its own. Where the
+specification gives a range (SATURATION, the move to PROCESSING, a load that waits for a running
+pass), a read in the range is judged only on the bits that do not depend on it.
+
+Most cases read only some cycles after an event, which shows a late update but not an early one.
+``top_update_cycles`` therefore aligns reads on frame boundaries and on a frame's close with
+``WAITSYNC``, enables every interrupt and clears them every 253 cycles while marker faults,
+refused slots, commits and a refused load occur, so that each event raises ``irq_o`` on its own.
+``top_dma_error_irq`` does the same for a write error with the DMA error interrupt.
+
+To see which rules the cases can fail on, we moved each first read of the checker by one cycle,
+earlier and later in turn, and ran the checker again on the stored observations of the cases
+below. A rule counts as reached when the moved checker failed.
+
+.. list-table:: First reads reached by the cases
+   :header-rows: 1
+   :widths: 40 60
+
+   * - rule
+     - cases that fail with the rule one cycle earlier and one cycle later
+   * - trailer A + 2 (FRAMES_DONE, LF set, FRAME_DONE)
+     - ``top_update_cycles``
+   * - boundary B + 1 (FRAMES_STARTED, ACTIVE_ID)
+     - ``top_update_cycles``
+   * - APB write W + 1 (COMMIT_STATUS, commit interrupts)
+     - ``top_update_cycles``
+   * - held cycle h + 1 and the held boundary at A + 2
+     - ``top_held_frames``
+   * - stray marker and unattributed event t + 3
+     - ``top_start_markers``, ``top_update_cycles``
+   * - missed marker C + 6, refused slot T + 2, load result W + 7
+     - ``top_update_cycles``
+   * - write response E + 2
+     - ``top_dma_error_irq``
+   * - DRAINING from C_f + 10
+     - ``top_update_cycles``
+
+No case reaches the SATURATION and QUEUE_DROP first reads with the interrupt enabled, the end
+of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves, a load that
+waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
+reads happen to fall.
+
 Unit test vectors
 -----------------
 
