@@ -9,7 +9,7 @@ from lrp_model.gen import Scene, base_profile  # noqa: E402
 
 SEED = "dma_points_mod_target_unused_dimension"
 OFFSET, STRIDE, SIZE = 0, 1, 2
-FRAMES = 6
+FRAMES = 8
 REASON_MOD_TARGET = 4
 REFUSED_BIT = 1 << rm.IRQ_DMA_REFUSED
 
@@ -21,6 +21,22 @@ REFUSED_LOADS = [
     ([(0, 1, 8), (0, 8, 32)], [(2, OFFSET, 0, 256, 2), (2, STRIDE, 0, 1, 2), (3, OFFSET, 1, 8, 2),
                                (2, SIZE, 0, 1, 2)]),
 ]
+
+
+def load_with_stale_entry(case):
+    """Point table of one modifier whose unused second staging entry targets dimension 3."""
+    entries = [((0, 1, 256), (0, OFFSET, 0, 256, 2)), ((0, 0, 0), (3, OFFSET, 0, 8, 2))]
+    for index, ((offset, stride, size), (target, param, subtract, displacement, count)) in enumerate(entries):
+        case.write(rm.DESC_SEL, 1 | index << 1)
+        case.write(rm.DIM_OFFSET, offset)
+        case.write(rm.DIM_STRIDE, stride)
+        case.write(rm.DIM_SIZE, size)
+        case.write(rm.MOD_CTRL, target | param << 4 | subtract << 8 | count << 16)
+        case.write(rm.MOD_DISP, displacement)
+    case.write(rm.DESC_SEL, 1)
+    case.write(rm.DESC_COUNT, 1 | 1 << 4)
+    case.write(rm.DMA_LOAD, 1)
+    case.idle(16)
 
 
 def build(case):
@@ -50,6 +66,10 @@ def build(case):
         case.read(rm.IRQ_STATUS, REFUSED_BIT, REFUSED_BIT)
         case.write(rm.IRQ_STATUS, REFUSED_BIT)
         case.read(rm.IRQ_STATUS, 0, REFUSED_BIT)
+    # staging entries past NUM_MODS are no modifiers, so this load is accepted
+    case.wait_frames(len(REFUSED_LOADS) + 1)
+    load_with_stale_entry(case)
+    case.read(rm.DMA_STATUS, 0x30, 0x7730)
     case.wait_frames(FRAMES)
     case.read_last_frame()
     case.finish()
