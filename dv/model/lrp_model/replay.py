@@ -1,9 +1,11 @@
 import bisect
 import copy
+import itertools
 from dataclasses import dataclass, field
 
 from . import regmap as rm
-from .dma import ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, hist_elements, point_elements
+from .dma import (ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, default_staging, hist_elements,
+                  point_elements)
 from .ingress import FrameCounts, Ingress, accumulate
 from .markers import own_marker_cycle
 from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
@@ -15,8 +17,10 @@ RELEASE_DELAY = 2  # first cycle after release is cycle_high + 2
 INIT_SWEEP = 4096
 CAP_TOLERANCE = 2  # slots this close to a SAFETY_CAP write or to the release window are not judged
 FIRST_BOUNDARY_LIMIT = 16
-HOLD_SLACK = 20  # trailer to buffer free to boundary
-DMA_HOLD_SLACK = 4096  # write responses still outstanding after the trailer
+BUFFER_FREE_DELAY = 2  # trailer to the boundary that the freed buffer allows
+LOAD_RESULT_DELAY = 7
+LOAD_WAIT_EXTRA = 8  # after the trailer of the pass a waiting load follows
+DMA_ORDERS_LIMIT = 256
 
 
 @dataclass
@@ -74,6 +78,11 @@ class Epoch:
     write_log: list = field(default_factory=list)  # (cycle, addr, data, shadow copy) for reads
     counter_clears: list = field(default_factory=list)
     dma_loads: list = field(default_factory=list)  # (cycle, stream, staging, reason)
+    dma_bases: list = field(default_factory=list)  # (cycle, stream, base)
+    dma_load_writes: list = field(default_factory=list)  # (cycle, pslverr)
+    load_results: list = field(default_factory=list)  # (earliest, latest) per entry of dma_loads
+    holds: list = field(default_factory=list)  # (first, last) held cycle
+    dma_work: list = field(default_factory=list)  # (frame, stream, values) in frame order
     ingress: object = None
     observed_frames: list = field(default_factory=list)
     tail_records: list = field(default_factory=list)
@@ -125,6 +134,7 @@ class Replay:
         self.memory = {}
         self.memory_loose = {}
         self.dma_passes = []
+        self.dma_orders = []
 
     def run(self):
         for epoch in self.epochs:
@@ -133,6 +143,7 @@ class Replay:
             self.sequence(epoch)
             self.attribute(epoch)
             self.process(epoch)
+        self.plan_dma()
         return self
 
     # CONFIGURATION TIMELINE
@@ -182,8 +193,9 @@ class Replay:
                 continue
             _, addr, data, err, strobe = item
             expected_err = shadow.access_error(addr, data, strobe)
-            if addr == rm.DMA_LOAD and epoch.dma_loads and cycle - epoch.dma_loads[-1][0] < 5:
-                expected_err = None  # load still moving: both outcomes are plausible
+            if addr == rm.DMA_LOAD and expected_err is False:
+                epoch.dma_load_writes.append((cycle, err))
+                expected_err = None  # judged against the load results in plan_dma
             if expected_err is not None:
                 self.log.expect(bool(err) == expected_err,
                                 f"write {addr:03x}={data:08x} at {cycle}: pslverr {err}, expected {int(expected_err)}")
@@ -216,6 +228,8 @@ class Replay:
                 epoch.enable_changes.append((cycle, data & 1))
             elif addr == rm.DMA_CTRL:
                 dma_ctrl = data & 3
+            elif addr in (rm.DMA_HIST_BASE, rm.DMA_POINTS_BASE):
+                epoch.dma_bases.append((cycle, int(addr == rm.DMA_POINTS_BASE), data & 0xFFFFFFF0))
             elif addr == rm.COUNTER_CLEAR and data & 1:
                 epoch.counter_clears.append(cycle)
             elif addr == rm.DMA_LOAD:
@@ -266,31 +280,37 @@ class Replay:
                     limiter.fire(slot)
                     frame.fired.append(slot)
                     on_slot.add(slot)
-            # next boundary
-            if index + 1 < len(epoch.frames):
-                following = epoch.frames[index + 1].boundary
-                self.check_boundary(epoch, index, frame, following)
+            following = epoch.frames[index + 1].boundary if index + 1 < len(epoch.frames) else None
+            self.check_boundary(epoch, index, frame, following)
         stray = [t for t in epoch.triggers if t not in on_slot]
         self.log.expect(not stray, f"epoch {epoch.index}: triggers off any slot at {stray[:5]}")
         if epoch.frames:
             self.check_first_boundary(epoch)
 
     def check_boundary(self, epoch, index, frame, following):
-        predicted = frame.next_boundary
-        toggled = any(predicted - 20 <= when <= following for when, _ in epoch.enable_changes)
-        if toggled or not self.enable_at(epoch, predicted):
+        """Next boundary after `frame`, and the hold before it. A hold runs from the due boundary up to
+        the cycle before the buffer's return (its last trailer plus 2), or up to a write that clears
+        ENABLE."""
+        due = frame.next_boundary
+        if not self.enable_at(epoch, due):
             return
         previous = epoch.frames[index - 1] if index > 0 else None
-        freed = previous.done if previous is not None else None
-        if previous is None or (freed is not None and freed < predicted - 4):
-            self.log.expect(following == predicted,
-                            f"epoch {epoch.index} frame {frame.number + 1}: boundary at {following}, "
-                            f"sequencer model {predicted}")
-        elif freed is not None:
-            slack = HOLD_SLACK + (DMA_HOLD_SLACK if previous.dma_hist or previous.dma_points else 0)
-            self.log.expect(predicted <= following <= max(predicted, freed) + slack,
-                            f"epoch {epoch.index} frame {frame.number + 1}: held boundary at {following}, "
-                            f"expected within {slack} cycles of the trailer at {freed} (scheduled {predicted})")
+        if previous is None:
+            free = due
+        else:
+            free = previous.done + BUFFER_FREE_DELAY if previous.done is not None else float("inf")
+        expected = max(due, free)
+        disables = [when for when, value in epoch.enable_changes if not value and due <= when < expected]
+        if disables:
+            epoch.holds.append((due, disables[0]))
+            return
+        if expected > due:
+            epoch.holds.append((due, min(expected, epoch.end) - 1))
+        if following is None:
+            return
+        self.log.expect(following == expected,
+                        f"epoch {epoch.index} frame {frame.number + 1}: boundary at {following}, expected "
+                        f"{expected} (due {due}, buffer free {free})")
 
     def check_first_boundary(self, epoch):
         first = epoch.frames[0].boundary
@@ -344,8 +364,6 @@ class Replay:
     def process(self, epoch):
         tracks = Tracks()
         applied = 0
-        tables = {0: None, 1: None}
-        pending_loads = list(epoch.dma_loads)
         for frame in epoch.frames:
             while applied < len(epoch.frames) and epoch.frames[applied].done is not None \
                     and epoch.frames[applied].done < frame.boundary and applied < frame.number:
@@ -371,41 +389,122 @@ class Replay:
             frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
                                            saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,
                                            profile_b=frame.profile_b, dump=frame.dump, dma_error=False)
-            # DMA tables become active at the first pass start after the load
-            while pending_loads and pending_loads[0][0] < frame.boundary:
-                _, stream, staging, reason = pending_loads.pop(0)
-                if reason == 0:
-                    tables[stream] = StreamTable(staging)
-            self.dma_frame(epoch, frame, tables)
+            self.collect_dma(epoch, frame)
 
-    def dma_frame(self, epoch, frame, tables):
-        streams = []
+    # DMA PASSES
+    def collect_dma(self, epoch, frame):
         if frame.dma_points:
             slots = {echo.channel * 4 + echo.rank: word for echo, word in zip(frame.echoes, frame.records)}
-            streams.append((1, point_elements(slots)))
+            epoch.dma_work.append((frame, 1, point_elements(slots)))
         if frame.dma_hist and frame.dump:
-            streams.append((0, hist_elements(frame.hist)))
-        for stream, values in streams:
-            table = tables[stream]
-            if table is None:
-                self.log.fail(f"frame {frame.number}: DMA stream {stream} enabled with no accepted table")
-                continue
-            base = self.bank_base(epoch, frame, stream)
-            esize = ELEMENT_SIZE[stream]
-            addresses = table.run_pass(base, esize, FRAME_ELEMENTS[stream])
-            self.dma_passes.append({"epoch": epoch.index, "frame": frame.number, "stream": stream,
-                                    "addresses": addresses, "values": values, "esize": esize})
+            epoch.dma_work.append((frame, 0, hist_elements(frame.hist)))
 
-    def bank_base(self, epoch, frame, stream):
-        register = rm.DMA_HIST_BASE if stream == 0 else rm.DMA_POINTS_BASE
-        value = 0
-        for cycle, addr, data, _ in epoch.write_log:
-            if addr == register and cycle < frame.boundary:
-                value = data & 0xFFFFFFF0
-        return value
+    def time_loads(self, epoch):
+        """Result cycles of the loads, and the pslverr of every DMA_LOAD write against them. A result
+        lands 7 cycles after its write, or later when the load follows an accepted load of its stream
+        that may not be active yet and so waits for the running pass."""
+        windows = {stream: [(frame.close, frame.done if frame.done is not None else epoch.end)
+                            for frame, which, _ in epoch.dma_work if which == stream] for stream in (0, 1)}
+        epoch.load_results = []
+        for index, (cycle, stream, _, _) in enumerate(epoch.dma_loads):
+            earliest = latest = cycle + LOAD_RESULT_DELAY
+            pending = [result for (_, which, _, reason), result in zip(epoch.dma_loads[:index], epoch.load_results)
+                       if which == stream and reason == 0]
+            if pending:
+                active = any(start >= pending[-1][1] and end < cycle for start, end in windows[stream])
+                running = [end for start, end in windows[stream] if end >= cycle]
+                if not active and running:
+                    latest = max(latest, running[0] + LOAD_WAIT_EXTRA)
+            epoch.load_results.append((earliest, latest))
+        for cycle, err in epoch.dma_load_writes:
+            # a write set up while a load moves gets pslverr
+            setup = cycle - 1
+            moving = [(load[0], result) for load, result in zip(epoch.dma_loads, epoch.load_results)
+                      if load[0] < cycle]
+            if not moving:
+                expected = False
+            else:
+                earliest, latest = moving[-1][1]
+                if setup < earliest:
+                    expected = True
+                elif setup >= latest:
+                    expected = False
+                else:
+                    continue
+            self.log.expect(bool(err) == expected, f"DMA_LOAD write at {cycle}: pslverr {err}, expected "
+                                                   f"{int(expected)}")
+
+    def plan_dma(self):
+        """Every order of table loads and base writes against pass starts that the port timing allows.
+
+        A pass starts after its frame closes and before its trailer, but the exact cycle is not seen at
+        the ports, so a load or base write inside that span gives one order per side."""
+        groups = []
+        for epoch in self.epochs:
+            self.time_loads(epoch)
+            for stream in (0, 1):
+                work = [item for item in epoch.dma_work if item[1] == stream]
+                if not work:
+                    continue
+                windows = [(frame.close, frame.done if frame.done is not None else epoch.end)
+                           for frame, _, _ in work]
+                tables = [(earliest, latest, staging) for (_, which, staging, reason), (earliest, latest)
+                          in zip(epoch.dma_loads, epoch.load_results) if which == stream and reason == 0]
+                bases = [(cycle + 1, cycle + 1, base) for cycle, which, base in epoch.dma_bases if which == stream]
+                options = []
+                for table_counts in in_place_choices(tables, windows):
+                    for base_counts in in_place_choices(bases, windows):
+                        options.append(self.run_stream(epoch, stream, work, tables, table_counts, bases,
+                                                       base_counts))
+                groups.append(options)
+        total = 1
+        for options in groups:
+            total *= len(options)
+        if total > DMA_ORDERS_LIMIT:
+            self.log.fail(f"{total} orders of DMA loads and pass starts are possible, more than the checker "
+                          f"tries ({DMA_ORDERS_LIMIT})")
+            groups = [options[:1] for options in groups]
+        self.dma_orders = [[item for passes in choice for item in passes] for choice in itertools.product(*groups)]
+        self.dma_passes = self.dma_orders[0] if self.dma_orders else []
+
+    def run_stream(self, epoch, stream, work, tables, table_counts, bases, base_counts):
+        esize = ELEMENT_SIZE[stream]
+        table = StreamTable(default_staging(stream))
+        loaded = 0
+        passes = []
+        for (frame, _, values), table_count, base_count in zip(work, table_counts, base_counts):
+            # a newer load replaces one that has not become active
+            if table_count > loaded:
+                table = StreamTable(tables[table_count - 1][2])
+                loaded = table_count
+            base = bases[base_count - 1][2] if base_count else 0
+            addresses = table.run_pass(base, esize, FRAME_ELEMENTS[stream])
+            passes.append({"epoch": epoch.index, "frame": frame.number, "stream": stream,
+                           "addresses": addresses, "values": values, "esize": esize})
+        return passes
 
     # READ-BACK HELPERS
     def shadow_at(self, epoch, cycle):
         keys = [entry[0] for entry in epoch.write_log]
         position = bisect.bisect_left(keys, cycle) - 1
         return epoch.write_log[max(position, 0)][3]
+
+
+def in_place_choices(changes, windows):
+    """For each pass, how many of the time-ordered changes are in place at its start, over every
+    assignment the spans allow. A change (first, last, item) is in place for a start at or after
+    `last`, and for none before `first`. A pass starts within its window (earliest, latest)."""
+    choices = []
+
+    def walk(index, floor, chosen):
+        if index == len(windows):
+            choices.append(tuple(chosen))
+            return
+        earliest, latest = windows[index]
+        least = sum(1 for change in changes if change[1] <= earliest)
+        most = sum(1 for change in changes if change[0] <= latest)
+        for count in range(max(least, floor), most + 1):
+            walk(index + 1, count, chosen + [count])
+
+    walk(0, 0, [])
+    return choices
