@@ -60,10 +60,21 @@ CONTROL_WORDS = ("if (", "valid", "ready", "state", "enable", "done", "full", "e
 def candidate_lines(path):
     rows = []
     depth = 0  # open parentheses of an assertion macro
+    checker = 0  # nesting inside a simulation-only block
     with open(path) as handle:
         for number, text in enumerate(handle, 1):
             code = text.split("//", 1)[0].rstrip()
             stripped = code.strip()
+            # Simulation-only checkers are not part of the product, so no fault is drawn there.
+            if stripped.startswith("`ifndef SYNTHESIS") or (checker and stripped.startswith("`if")):
+                checker += 1
+                continue
+            if checker:
+                if checker == 1 and stripped.startswith("`else"):
+                    checker = 0
+                else:
+                    checker -= stripped.startswith("`endif")
+                continue
             if depth or stripped.startswith("`LRP_"):
                 depth += stripped.count("(") - stripped.count(")")
                 depth = max(depth, 0)
