@@ -574,8 +574,10 @@ not offered for them.
 - ``D``, ``D'``, ``E``, the clamp flag and ``c[i]`` then follow the rules above.
 
 The pre-window detections are taken as spread evenly over the span. The segment of a window that
-is not valid holds zeros and comes out as zeros. The pass adds no cycle to a channel, so the
-frame length check is the same with FINE_PILEUP set.
+is not valid holds zeros and comes out as zeros. The pass adds no cycle to a channel. Only the
+first windowed channel of a frame can hold the readout, for at most 38 cycles, because its counts
+are read once its buffer is processed. The frame length check is therefore the same with
+FINE_PILEUP set.
 
 Ambient
 ~~~~~~~
