@@ -72,8 +72,11 @@ combinationally through ``oow_read_buffer``, ``oow_read_channel`` and ``oow_read
 
 The pre-window counts ``P_0`` and ``P_1`` of each buffer and channel are kept in flops beside the
 out-of-window count N. They come out on ``prewin_read_counts`` at the same read address and in
-the same cycle, so ``lrp_bgest`` reads N and both P_w of a channel together. Like N they clear in
-the boundary cycle of their buffer and are final once the frame's close has left the ingress.
+the same cycle, with no register between the address and the counts. Like N they clear in the
+boundary cycle of their buffer and are final once the frame's close has left the ingress, so
+every read during processing sees final counts. ``lrp_bgest`` takes N in one cycle of its
+ambient job and both ``P_w`` in one cycle of its rate job. The address belongs to the ambient
+job in its cycle and to the rate job otherwise.
 
 Histogram to processing
 -----------------------
@@ -103,8 +106,8 @@ Processing stream
 - ``lrp_out`` sends the records, a trailer per frame end, and reports ``frame_done`` once the
   trailer is accepted and every DMA response of the frame is back.
 
-The multi-cycle divider ``lrp_divider`` serves ``lrp_bgest`` and ``lrp_range``, one instance
-each.
+The multi-cycle divider ``lrp_divider`` serves ``lrp_range`` and ``lrp_bgest``, which has two
+instances, one for the ambient level and one for the pre-window rates.
 
 DMA descriptors
 ---------------
