@@ -1,0 +1,145 @@
+#!/usr/bin/env python3
+"""Apply each deliberate test bug to a copy of the RTL, then run the proof and the testbench on it."""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+SIM = os.environ.get("SIM", "poppy sim").split()
+
+# Each bug is a list of (file, text, replacement); every text must occur exactly once.
+BUGS = {
+    "committed_id": [
+        ("lrp_shot.sv",
+         "          cfg_id: frame_now.cfg_id,\n",
+         "          cfg_id: next_snapshot_i.cfg_id,\n"),
+    ],
+    "late_snapshot": [
+        ("lrp_regs_bank.sv",
+         "      snapshots_d[boundary_buffer_i] = next_snapshot;\n",
+         ""),
+        ("lrp_regs_bank.sv",
+         "    dump_remaining_d = dump_remaining_q;\n    if (boundary_i) begin\n",
+         "    dump_remaining_d = dump_remaining_q;\n"
+         "    if (late_boundary_q) begin\n"
+         "      snapshots_d[late_buffer_q] = next_snapshot;\n"
+         "    end\n"
+         "    if (boundary_i) begin\n"),
+        ("lrp_regs_bank.sv",
+         "  // REGISTERS\n",
+         "  logic late_boundary_q;\n"
+         "  buffer_t late_buffer_q;\n"
+         "  always_ff @(posedge clk_i or negedge rst_ni) begin\n"
+         "    if (!rst_ni) begin\n"
+         "      late_boundary_q <= 1'b0;\n"
+         "      late_buffer_q <= '0;\n"
+         "    end else begin\n"
+         "      late_boundary_q <= boundary_i;\n"
+         "      late_buffer_q <= boundary_buffer_i;\n"
+         "    end\n"
+         "  end\n\n"
+         "  // REGISTERS\n"),
+    ],
+    "first_gates": [
+        ("lrp_regs_bank.sv",
+         "  assign gate_profile = commit_accepted ? shadow_q.profile_a : next_profile;\n",
+         "  assign gate_profile = next_profile;\n"),
+    ],
+    "lane_snapshot": [
+        ("lrp_ingress.sv",
+         "  assign lane_snapshot = snapshots_i[lane_buffer_q];\n",
+         "  assign lane_snapshot = snapshots_i[boundary_buffer_i];\n"),
+    ],
+}
+
+
+def plant(name, folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
+    shutil.copytree(os.path.join(ROOT, "formal", "cfgchain"),
+                    os.path.join(folder, "formal", "cfgchain"))
+    for file, text, replacement in BUGS[name]:
+        path = os.path.join(folder, "rtl", file)
+        with open(path) as handle:
+            source = handle.read()
+        if source.count(text) != 1:
+            raise SystemExit(f"{name}: the text to replace in {file} occurs "
+                             f"{source.count(text)} times")
+        with open(path, "w") as handle:
+            handle.write(source.replace(text, replacement))
+
+
+def prove(folder, timeout):
+    job = os.path.join(folder, "formal", "cfgchain")
+    workdir = os.path.join(folder, "proof")
+    try:
+        result = subprocess.run(
+            ["sby", "-f", "--prefix", workdir, "lrp_cfgchain.sby", "prove"], cwd=job,
+            capture_output=True, text=True, timeout=timeout)
+        log = result.stdout
+    except subprocess.TimeoutExpired:
+        return "timed out"
+    status = "no status"
+    status_file = workdir + "_prove/status"
+    if os.path.exists(status_file):
+        with open(status_file) as handle:
+            status = handle.read().split()[0]
+    failed = re.search(r"(basecase|induction): .*Assert failed in \S+ (\S+):(\d+)", log)
+    step = re.search(r"basecase: .*BMC failed!|induction: .*Temporal induction failed!", log)
+    where = ""
+    if failed:
+        where = f"{failed.group(1)} fails at {failed.group(2)}:{failed.group(3)}"
+        steps = re.findall(r"(?:Checking assertions in step|Trying induction in step) (\d+)",
+                           log[:log.find(failed.group(0))])
+        if steps:
+            where += f", step {steps[-1]}"
+    return f"{status} {where}".strip() if step or failed else status
+
+
+def simulate(folder, seed, timeout):
+    build = os.path.join(folder, "sim")
+    os.makedirs(build, exist_ok=True)
+    files = os.path.join(folder, "formal", "cfgchain", "sim.f")
+    try:
+        result = subprocess.run(SIM + ["-F", files, "--top", "tb_lrp_cfgchain", "--seed",
+                                       str(seed)], cwd=build, capture_output=True, text=True,
+                                timeout=timeout)
+        log = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        return "timed out"
+    first = re.search(r"\[tb_lrp_cfgchain\.u_check\.(\S+)\][^\n]*\n\s*Time: (\d+)", log)
+    verdict = "PASS" if "PASS tb_lrp_cfgchain" in log else "FAIL"
+    if first:
+        # The clock period is 3 ns and the time unit 1 ps
+        return f"{verdict}, first {first.group(1)} at cycle {int(first.group(2)) // 3000}"
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build")
+    parser.add_argument("bugs", nargs="*", default=list(BUGS))
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    caught = 0
+    for name in args.bugs:
+        folder = os.path.abspath(os.path.join(args.build, name))
+        plant(name, folder)
+        start = time.time()
+        proof = prove(folder, args.timeout)
+        simulation = simulate(folder, args.seed, args.timeout)
+        print(f"{name}: proof {proof} ({time.time() - start:.0f} s); testbench {simulation}",
+              flush=True)
+        if not proof.startswith("PASS") and simulation.startswith("FAIL"):
+            caught += 1
+    print(f"{caught} of {len(args.bugs)} caught by both")
+    return 0 if caught == len(args.bugs) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,439 @@
+module tb_lrp_cfgchain;
+  timeunit 1ns; timeprecision 1ps;
+
+  import lrp_pkg::*;
+  import lrp_regs_pkg::*;
+
+  localparam int unsigned Cycles = 200_000;
+  localparam int unsigned WatchdogCycles = 2 * Cycles;
+  localparam int unsigned MinFrameCycles = 4;
+  localparam int unsigned WindowCycles = 8;
+  localparam int unsigned RingDepth = 4;
+  localparam logic [3:0] FullStrobe = 4'hF;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.5 clk = ~clk;
+
+  defparam u_regs.u_bank.u_validate.MinFrameCycles = MinFrameCycles;
+
+  // UNITS
+  logic                   [    ApbAddrWidth-1:0]                   paddr;
+  logic                                                            psel;
+  logic                                                            penable;
+  logic                                                            pwrite;
+  logic                   [    ApbDataWidth-1:0]                   pwdata;
+  logic                   [                 3:0]                   pstrb;
+  logic                                                            pready;
+  logic                   [    ApbDataWidth-1:0]                   prdata;
+  logic                                                            pslverr;
+  logic                                                            irq;
+  logic                                                            enable_next;
+  channel_mask_t                                                   first_gates_next;
+  logic                                                            cfg_valid;
+  logic                   [  SafetyCapWidth-1:0]                   safety_cap;
+  profile_t                                                        next_profile;
+  snapshot_t                                                       next_snapshot;
+  snapshot_t              [      NumBuffers-1:0]                   snapshots;
+  frame_flags_t           [      NumBuffers-1:0]                   frame_flags;
+  dma_ctrl_t                                                       dma_ctrl;
+  logic                                                            desc_valid;
+  dma_desc_t                                                       desc;
+  logic                                                            boundary;
+  buffer_t                                                         boundary_buffer;
+  logic                                                            held;
+  buffer_state_e          [      NumBuffers-1:0]                   buffer_state;
+  logic                                                            init_done;
+  frame_done_t                                                     frame_done;
+  logic                                                            laser_trig;
+  channel_mask_t                                                   spad_gate;
+  logic                                                            frame_sync;
+  logic                                                            shot_push;
+  shot_ctx_t                                                       shot_ctx;
+  logic                                                            shot_close;
+  logic                                                            frame_close_valid;
+  frame_close_t                                                    frame_close;
+  shot_counts_t                                                    shot_counts;
+  logic                                                            tdc_start_valid;
+  tick_t                                                           tdc_start_time;
+  logic                   [        NumLanes-1:0]                   tdc_ev_valid;
+  logic                   [        NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel;
+  logic                   [        NumLanes-1:0][   TickWidth-1:0] tdc_ev_time;
+  hist_update_t           [        NumLanes-1:0]                   updates;
+  logic                                                            close_valid;
+  frame_close_t                                                    close;
+  logic                   [OutOfWindowWidth-1:0]                   oow_read_count;
+  ingress_counts_t                                                 ingress_counts;
+  ingress_global_counts_t                                          ingress_global_counts;
+
+  lrp_regs u_regs (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_n),
+      .paddr_i                (paddr),
+      .psel_i                 (psel),
+      .penable_i              (penable),
+      .pwrite_i               (pwrite),
+      .pwdata_i               (pwdata),
+      .pstrb_i                (pstrb),
+      .pprot_i                (3'b000),
+      .pready_o               (pready),
+      .prdata_o               (prdata),
+      .pslverr_o              (pslverr),
+      .irq_o                  (irq),
+      .enable_next_o          (enable_next),
+      .first_gates_next_o     (first_gates_next),
+      .cfg_valid_o            (cfg_valid),
+      .safety_cap_o           (safety_cap),
+      .next_profile_o         (next_profile),
+      .auto_windows_i         ('0),
+      .next_snapshot_o        (next_snapshot),
+      .snapshots_o            (snapshots),
+      .boundary_i             (boundary),
+      .boundary_buffer_i      (boundary_buffer),
+      .held_i                 (held),
+      .buffer_state_i         (buffer_state),
+      .init_done_i            (init_done),
+      .frame_done_i           (frame_done),
+      .shot_counts_i          (shot_counts),
+      .ingress_counts_i       (ingress_counts),
+      .ingress_global_counts_i(ingress_global_counts),
+      .hist_counts_i          ('0),
+      .frame_flags_o          (frame_flags),
+      .dma_ctrl_o             (dma_ctrl),
+      .desc_valid_o           (desc_valid),
+      .desc_ready_i           (1'b1),
+      .desc_o                 (desc),
+      .load_result_valid_i    (1'b0),
+      .load_result_i          ('0),
+      .dma_error_i            ('0),
+      .age_lower_hist_i       ('0),
+      .age_higher_hist_i      ('0),
+      .age_lower_points_i     ('0),
+      .age_higher_points_i    ('0)
+  );
+
+  lrp_shot #(
+      .WindowCycles(WindowCycles),
+      .RingDepth   (RingDepth)
+  ) u_shot (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .enable_next_i      (enable_next),
+      .cfg_valid_i        (cfg_valid),
+      .init_done_i        (init_done),
+      .buffer_state_i     (buffer_state),
+      .frame_done_i       (frame_done),
+      .first_gates_next_i (first_gates_next),
+      .next_snapshot_i    (next_snapshot),
+      .safety_cap_i       (safety_cap),
+      .laser_trig_o       (laser_trig),
+      .spad_gate_o        (spad_gate),
+      .frame_sync_o       (frame_sync),
+      .boundary_o         (boundary),
+      .boundary_buffer_o  (boundary_buffer),
+      .held_o             (held),
+      .shot_push_o        (shot_push),
+      .shot_ctx_o         (shot_ctx),
+      .shot_close_o       (shot_close),
+      .frame_close_valid_o(frame_close_valid),
+      .frame_close_o      (frame_close),
+      .shot_counts_o      (shot_counts)
+  );
+
+  lrp_ingress u_ingress (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .tdc_start_valid_i  (tdc_start_valid),
+      .tdc_start_time_i   (tdc_start_time),
+      .tdc_ev_valid_i     (tdc_ev_valid),
+      .tdc_ev_channel_i   (tdc_ev_channel),
+      .tdc_ev_time_i      (tdc_ev_time),
+      .snapshots_i        (snapshots),
+      .boundary_i         (boundary),
+      .boundary_buffer_i  (boundary_buffer),
+      .shot_push_i        (shot_push),
+      .shot_ctx_i         (shot_ctx),
+      .shot_close_i       (shot_close),
+      .frame_close_valid_i(frame_close_valid),
+      .frame_close_i      (frame_close),
+      .updates_o          (updates),
+      .close_valid_o      (close_valid),
+      .close_o            (close),
+      .oow_read_buffer_i  ('0),
+      .oow_read_channel_i ('0),
+      .oow_read_count_o   (oow_read_count),
+      .counts_o           (ingress_counts),
+      .global_counts_o    (ingress_global_counts)
+  );
+
+  lrp_cfgchain_check u_check (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .boundary_i         (boundary),
+      .boundary_buffer_i  (boundary_buffer),
+      .next_snapshot_i    (next_snapshot),
+      .snapshots_i        (snapshots),
+      .buffer_state_i     (buffer_state),
+      .laser_trig_i       (laser_trig),
+      .spad_gate_i        (spad_gate),
+      .shot_ctx_i         (shot_ctx),
+      .shot_counts_i      (shot_counts),
+      .frame_close_valid_i(frame_close_valid),
+      .frame_close_i      (frame_close),
+      .updates_i          (updates),
+      .close_valid_i      (close_valid),
+      .close_i            (close)
+  );
+
+  // RANDOM SOURCE
+  longint unsigned rng_state = 64'h2545_F491_4F6C_DD1D;
+
+  function automatic int unsigned random_word();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[47:16];
+  endfunction
+
+  function automatic int unsigned below(int unsigned limit);
+    return random_word() % limit;
+  endfunction
+
+  // HISTOGRAM BUFFERS
+  // The same buffer states as in the proof, with random drain and processing times
+  buffer_state_e [NumBuffers-1:0] state;
+  int unsigned init_count = 0;
+
+  assign buffer_state = state;
+  assign init_done = init_count >= 20;
+
+  always @(posedge clk) begin
+    buffer_t done_buffer;
+    logic done;
+    if (!rst_n) begin
+      state <= {NumBuffers{BufferFree}};
+      frame_done <= '0;
+      init_count = 0;
+    end else begin
+      if (init_count < 20) begin
+        init_count++;
+      end
+      done_buffer = buffer_t'(random_word());
+      done = state[done_buffer] == BufferProcessing && below(6) == 0 &&
+          !(frame_done.valid && frame_done.buffer == done_buffer);
+      frame_done <= '{valid: done, buffer: done_buffer, point_count: '0, dma_error: 1'b0};
+      for (int b = 0; b < NumBuffers; b++) begin
+        if (boundary && boundary_buffer == buffer_t'(b)) begin
+          state[b] <= BufferAccumulating;
+        end else if (close_valid && close.buffer == buffer_t'(b)) begin
+          state[b] <= BufferDraining;
+        end else if (state[b] == BufferDraining && below(4) == 0) begin
+          state[b] <= BufferProcessing;
+        end else if (frame_done.valid && frame_done.buffer == buffer_t'(b)) begin
+          state[b] <= BufferFree;
+        end
+      end
+    end
+  end
+
+  // TDC
+  // Most fired shots get a marker in the next few cycles and events around their gate. Stray
+  // markers and events outside any shot come now and then.
+  int unsigned marker_wait = 0;
+  always @(posedge clk) begin
+    logic  marker;
+    tick_t start;
+    if (!rst_n) begin
+      marker_wait = 0;
+    end else if (laser_trig && below(10) < 8) begin
+      marker_wait = 1 + below(3);
+    end
+    marker = marker_wait == 1 || below(64) == 0;
+    if (marker_wait != 0) begin
+      marker_wait--;
+    end
+    start = tick_t'(below(32));
+    tdc_start_valid <= rst_n && marker;
+    tdc_start_time  <= start;
+    for (int l = 0; l < NumLanes; l++) begin
+      tdc_ev_valid[l] <= rst_n && below(3) == 0;
+      tdc_ev_channel[l] <= below(4) == 0 ? ChannelWidth'(random_word()) : ChannelWidth'(below(2));
+      tdc_ev_time[l] <= tick_t'(below(1200));
+    end
+  end
+
+  // APB MASTER
+  // Signals change one time unit after the rising edge, and PREADY is sampled at the falling edge.
+  task automatic apb(input int unsigned address, input bit write, input int unsigned data,
+                     input logic [3:0] strobe);
+    #1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = ApbAddrWidth'(address);
+    pwdata = write ? data : random_word();
+    pstrb = write ? strobe : 4'h0;
+    @(posedge clk);
+    #1;
+    penable = 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+      @(posedge clk);
+    end
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_word(input word_addr_t word, input int unsigned data);
+    apb(32'({word, 2'b00}), 1'b1, data, FullStrobe);
+  endtask
+
+  // A word of a short profile that passes validation, with the sequencing fields drawn
+  function automatic int unsigned good_word(profile_index_t index);
+    unique case (index)
+      ProfileBinning: return (below(2) << 8) | (below(2) << 9);
+      ProfileShots: return 4 + below(5);
+      ProfilePeriod: return (12 + below(10)) | (below(3) << 16) | (below(2) << 31);
+      ProfileChmaskLo, ProfileChmaskHi: return below(4) == 0 ? 32'hFFFF_FFFF : random_word();
+      ProfileSpad: return below(3) | ((3 + below(3)) << 16);
+      ProfileGate: return below(40) | ((200 + below(800)) << 16);
+      ProfileRange: return 1000 | (below(4) << 16);
+      ProfileAmbient: return 64 << 16;
+      ProfilePileup: return below(2) | (40 << 8);
+      ProfileDetect: return (32'h30 << 8) | (2 << 16);
+      ProfileDump: return below(4);
+      default: return random_word();
+    endcase
+  endfunction
+
+  task automatic write_profile(input word_addr_t base);
+    for (int unsigned index = 0; index < ProfileWords; index++) begin
+      write_word(base + word_addr_t'(index), good_word(profile_index_t'(index)));
+    end
+  endtask
+
+  // One transfer drawn from the mix: profile, mode, window and control writes, commits, reads
+  // and erroneous accesses.
+  int unsigned commits = 0;
+  task automatic random_transfer();
+    int unsigned kind;
+    word_addr_t  base;
+    kind = below(100);
+    base = below(2) == 0 ? RegProfileA : RegProfileB;
+    if (kind < 30) begin
+      int unsigned index;
+      index = below(ProfileWords);
+      // A random word in a sequencing field is mostly refused, or makes a frame far too long
+      write_word(
+          base + word_addr_t'(index), below(16
+          ) == 0 && !(index inside {ProfileShots, ProfilePeriod}) ? random_word() : good_word(
+          profile_index_t'(index)));
+    end else if (kind < 36) begin
+      write_word(RegMode, below(10) == 0 ? 3 : below(3));
+    end else if (kind < 40) begin
+      write_word(RegCalAddr, (2 << 8) | below(4));
+    end else if (kind < 46) begin
+      write_word(RegCalData, (below(2) << 31) | below(600));
+    end else if (kind < 68) begin
+      commits++;
+      write_word(RegCommit, below(8) == 0 ? 0 : 1);
+    end else if (kind < 72) begin
+      write_word(RegCtrl, below(8) != 0);
+    end else if (kind < 90) begin
+      apb(below(1 << ApbAddrWidth), 1'b0, 0, 4'h0);
+    end else begin
+      apb(below(1 << ApbAddrWidth), 1'b1, random_word(), 4'(random_word()));
+    end
+  endtask
+
+  // STATISTICS
+  int unsigned boundaries = 0;
+  int unsigned boundary_commits = 0;
+  int unsigned accepted = 0;
+  int unsigned triggers = 0;
+  int unsigned update_count = 0;
+  int unsigned closes = 0;
+  int unsigned checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      checks += NumBuffers + 3 + 2 * NumLanes;
+      if (u_regs.u_bank.commit_accepted_o) begin
+        accepted++;
+      end
+      if (boundary) begin
+        boundaries++;
+        if (u_regs.u_bank.commit_accepted_o) begin
+          boundary_commits++;
+        end
+      end
+      if (laser_trig) begin
+        triggers++;
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (updates[l].valid) begin
+          update_count++;
+        end
+      end
+      if (close_valid) begin
+        closes++;
+      end
+    end
+  end
+
+  // WATCHDOG
+  int unsigned cycle_count = 0;
+  always @(posedge clk) begin
+    cycle_count++;
+    if (cycle_count > WatchdogCycles) begin
+      $display("FAIL tb_lrp_cfgchain watchdog after %0d cycles", cycle_count);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // STIMULUS
+  int unsigned seed;
+  initial begin
+    // The simulator's seed feeds the generator unless a seed is given as a plusarg.
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = $urandom();
+    end
+    rng_state = rng_state ^ (longint'(seed) << 21) ^ longint'(seed);
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    @(posedge clk);
+    write_word(RegMode, 2);
+    write_profile(RegProfileA);
+    write_profile(RegProfileB);
+    write_word(RegCommit, 1);
+    write_word(RegCtrl, 1);
+    while (cycle_count < Cycles) begin
+      random_transfer();
+      if (below(4) == 0) begin
+        repeat (below(4)) @(posedge clk);
+      end
+    end
+    repeat (16) @(posedge clk);
+    $display("boundaries %0d, with an accepted commit %0d, accepted commits %0d of %0d",
+             boundaries, boundary_commits, accepted, commits);
+    $display("triggers %0d, updates %0d, ingress closes %0d", triggers, update_count, closes);
+    if (u_check.errors != 0 || boundaries < 100 || boundary_commits == 0 || accepted < 100
+        || update_count == 0 || closes < 100) begin
+      $display("FAIL tb_lrp_cfgchain %0d errors", u_check.errors);
+      $fatal(1, "configuration chain properties");
+    end
+    $display("PASS tb_lrp_cfgchain %0d checks", checks);
+    $finish;
+  end
+
+endmodule
