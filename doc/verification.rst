@@ -327,7 +327,8 @@ time. A job passes only when every one of its tasks ends in PASS. A failed task,
 induction, an unreached cover point, a crash or a job that runs past 15 minutes fails the target.
 Each harness states its properties twice: as immediate assertions for the proof, and as
 concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
-traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_small``).
+traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain_sim_seed1``,
+``cfgchain_sim_seed2``, ``safety_small``).
 
 .. list-table:: Proofs run by ``make formal``
    :header-rows: 1
@@ -353,6 +354,13 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
      - smtbmc with Bitwuzla; cover with Yices
      - 97 s
      - pass
+   * - one configuration per frame across units
+     - ``lrp_cfgchain_formal`` around ``lrp_regs``, ``lrp_shot`` and ``lrp_ingress``
+     - shortest frame of 4 cycles, safety window of 8 cycles and ring of 4, otherwise full size
+     - unbounded, k-induction at depth 2
+     - smtbmc with Bitwuzla
+     - 76 s
+     - pass
    * - eye safety
      - ``lrp_safety_formal`` around ``lrp_safety``
      - window of 6 cycles, ring of 4
@@ -370,7 +378,8 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
      - pass
 
 The times are wall-clock times of one ``make formal`` run on the shared machine with two solver
-processes, 315 s in all. An earlier run under more load took 356 s.
+processes, 315 s in all. An earlier run under more load took 356 s. The proof across units was
+added later, and its time is that of its own run through the proof runner.
 
 Histogram conservation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -487,15 +496,36 @@ undecided induction counts as a failure of the target.
      - a skip covers one beat more than its burst
      - skip matches discard fails at step 10
      - the same, beat buffer in range and beat order
+   * - ``lrp_shot``
+     - shots are tagged with the committed ID instead of the frame's
+     - induction fails on shot tag
+     - shot tag fails at cycle 87
+   * - ``lrp_regs_bank``
+     - the snapshot is written one cycle after the boundary
+     - induction fails on snapshot ID
+     - slots fails at cycle 68
+   * - ``lrp_regs_bank``
+     - the first gates of a boundary ignore a commit accepted in the cycle before it
+     - induction fails on gates
+     - gates fails at cycle 54,279
+   * - ``lrp_ingress``
+     - the lanes read the snapshot of the next boundary's buffer
+     - induction fails on the lanes' channel mask lemma
+     - histogram update fails at cycle 290
 
 The skip bug passed the DMA proof until the two skip checks were added. Beat order and the
 pass counts alone see it only after the bound.
 
+The last four bugs are applied by ``formal/cfgchain/plant.py`` in the build folder, which runs
+the proof across the three units and its testbench on each copy. Their proof fails in the
+induction step, because the base case at a depth of 2 does not reach a boundary.
+
 One configuration per frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The proof on ``lrp_regs`` is described in Frame configuration proof. The sequencer and the
-ingress are not part of it.
+The proof on ``lrp_regs`` and the proof across ``lrp_regs``, ``lrp_shot`` and ``lrp_ingress``
+are described in Frame configuration proof. The second checks every shot, gate, slot, close and
+histogram update of a frame against its snapshot, under commits in any cycle.
 
 Eye safety
 ~~~~~~~~~~

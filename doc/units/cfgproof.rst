@@ -113,11 +113,203 @@ from the file list ``formal/cfg/sim.f`` with seed 1 and ends with
 Limits
 ------
 
-- The proof is on the register file alone. A proof over ``lrp_regs``, ``lrp_shot`` and
-  ``lrp_ingress`` together, with every shot, tagged event and close token checked against its
-  frame's snapshot, has not been built. That the sequencer, the histogram and the processing
-  units read only their buffer's snapshot is a property of their wiring at the top level and is
-  not proved here.
+- The proof is on the register file alone. The sequencer and the ingress are covered by the
+  proof across the three units below. That the histogram and the processing units read only
+  their buffer's snapshot is a property of their wiring at the top level and is not proved.
 - Free inputs include sequences that the rest of the chip never produces (a boundary without a
   committed configuration, a frame completion for an idle buffer). The properties hold for
   those as well. APB transfers follow the bus protocol.
+
+Proof across the register file, sequencer and ingress
+-----------------------------------------------------
+
+The harness ``lrp_cfgchain_formal`` connects ``lrp_regs``, ``lrp_shot`` and ``lrp_ingress`` as
+``lrp_top`` does, and checks on the pins between them that every shot, gate, slot, histogram
+update and close of a frame follows the snapshot that the register file wrote at the frame's
+boundary. The APB signals are free within the bus protocol, as in the proof above, so commits
+complete in any cycle, the boundary cycle included. The TDC marker and the four event lanes are
+free without the TDC contract, because the ingress counts and drops input that breaks it. The
+histogram is replaced by a model of its buffer states: a buffer accumulates from its boundary,
+drains from its ingress close, moves to processing at a free input, and is free in the cycle
+after a frame done, which comes only for a buffer in processing. The zoom windows, the histogram
+counts and the DMA inputs of the register file are free. Reset is asserted in the first cycle
+only.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - setting
+     - proof
+     - design
+   * - shortest frame accepted by validation (shots times the shortest interval)
+     - 4 cycles
+     - 17,000 cycles
+   * - eye-safety window and ring of fire times
+     - 8 cycles, 4 entries
+     - 333,333 cycles, 1,024 entries
+   * - channels, lanes, bins, configuration ID, buffers
+     - full size
+     - 64, 4, 1,024, 8 bits, 2
+
+The register file has no size parameters, so the harness sets the frame-length limit of its
+validation stage with a ``defparam``. No property depends on that limit or on the limiter's
+answer, and a lower limit only lets more commits through. The proof runs at the full channel
+count, since the properties cost no more with it.
+
+Properties
+~~~~~~~~~~
+
+The checker ``lrp_cfgchain_check`` keeps its own record of the frames from the boundary pins:
+the buffer of the running frame, the ID committed at the start of each buffer's latest boundary
+cycle (``next_snapshot_o.cfg_id``), each buffer's phase (running, closing in the ingress,
+closed), the slots seen on the sequencer's counter port, and the latest trigger with the gate
+fields of its frame. A trigger in a boundary cycle takes its profile from ``next_snapshot_o``,
+which the register file writes in that cycle, and every later cycle reads the snapshot of the
+buffer. A shot is in the ingress from two cycles after its trigger up to one cycle after its
+sequencer close, and its events leave the lanes four cycles after they are attributed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - property
+     - statement
+   * - snapshot ID
+     - from a buffer's first boundary, its snapshot carries the ID of that buffer's latest frame
+   * - boundary
+     - only on a FREE buffer, alternating from buffer 0, and only after the sequencer close of
+       the previous frame
+   * - shot tag
+     - every trigger carries the buffer and ID of the running frame and the index of its slot,
+       which is below the frame's ``shots``
+   * - slots
+     - every slot is counted for the running frame's buffer, no frame has more slots than its
+       snapshot's ``shots``, and consecutive slots are ``period_cyc`` apart, within plus or
+       minus ``dither_amplitude`` when dither is on
+   * - gates
+     - in every cycle ``spad_gate_o`` is the frame's channel mask from T + ``spad_on_cyc`` to
+       T + ``spad_off_cyc`` - 1 after each trigger T, and zero otherwise
+   * - sequencer close
+     - comes ``spad_off_cyc + tdc_bound_cyc`` cycles after the frame's last slot, after exactly
+       ``shots`` slots, with the frame's buffer and the number of triggers of the frame
+   * - ingress close
+     - comes six cycles after the sequencer close with the same contents, and exactly then,
+       while the buffer's snapshot still carries the frame's ID
+   * - histogram update
+     - carries the buffer and ID of the shot that was open when its event was attributed, that
+       ID is its buffer's frame ID, its frame has not closed in the ingress, and its channel is
+       enabled in the snapshot's mask
+
+Lemmas
+~~~~~~
+
+The properties are proved by k-induction with lemmas that read the units' state by
+hierarchical reference.
+
+- Register file: the sampled APB transfer (as in the proof above), the validation stages that
+  agree with the held shadow while a commit waits, the committed bank and every snapshot in use
+  holding a profile that can run (nonzero ``shots``, ``spad_on_cyc`` below ``spad_off_cyc``,
+  and ``spad_off_cyc + tdc_bound_cyc`` below the shortest interval), and the registered profile
+  select. Only the validation fields that decide those three conditions and the field range are
+  tied to the shadow. With the whole stages tied to it, partial products included, the
+  induction step was still open after five minutes at a depth of 3 and after four minutes at a
+  depth of 2.
+- Sequencer: the frame copy equals the snapshot of its buffer, and the slot index, fired
+  count, last flag, base interval, dither, down counter, age counter, close flag and fired flag
+  agree with the checker's counts since the latest slot.
+- Ingress: at most one shot waits or is open, and it is the latest trigger. The pushed shot and
+  the shot close follow the trigger's age, every lane stage carries the tag of its attribution
+  cycle, the close pipeline equals the checker's copy, and no tag of a frame is in flight once
+  its close has passed the lanes.
+- Checker and buffer model: the phases, the buffer states and the latest trigger agree.
+
+Results
+~~~~~~~
+
+.. list-table:: Proof tasks
+   :header-rows: 1
+
+   * - task
+     - method
+     - depth
+     - result
+   * - ``prove``
+     - k-induction, Bitwuzla
+     - 2
+     - pass, unbounded
+
+The induction holds for traces of any length, so no depth has to cover a frame. The base case
+at a depth of 2 checks the first cycles after reset, and the induction step starts from any
+state that meets the properties and lemmas. Every assumption of the harness can be met in every
+state (an idle bus, a held transfer and no frame done are always allowed), so no trace is cut
+short by the environment and the proof cannot pass by excluding traces. ``make formal`` runs
+the ``prove`` task, which took 76 s through the proof runner on its own.
+
+The ``cover`` task is not part of ``make formal``, because it needs more than 30 steps from
+reset. An accepted commit alone needs seven profile writes and the eight wait states of the
+commit. It runs with ``sby -f lrp_cfgchain.sby cover`` and limits the APB master to full-strobe
+writes of profile A, MODE, CTRL and COMMIT, which shortens the search but not the traces. Its
+covers are a boundary of a second frame, a boundary in the cycle of an accepted commit, a
+histogram update and an ingress close.
+
+Planted bugs
+~~~~~~~~~~~~
+
+``formal/cfgchain/plant.py`` applies each deliberate test bug below to a copy of the RTL in the
+build folder, runs the ``prove`` task and the testbench with seed 1 on it, and reports the
+first failure of each. These are deliberate test bugs, never part of the product. An induction
+step that fails is undecided for the proof runner and fails the target. The base case at a
+depth of 2 is too short to reach a boundary, so for every bug the failure is in the induction
+step, two cycles after a state that meets the properties and lemmas. The testbench gives the
+cycle after reset.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - bug
+     - proof
+     - testbench
+   * - ``lrp_shot`` tags shots with the committed ID (``next_snapshot_i.cfg_id``) instead of
+       the frame's copy
+     - induction fails on shot tag
+     - shot tag fails at cycle 87
+   * - ``lrp_regs_bank`` writes the snapshot one cycle after the boundary
+     - induction fails on snapshot ID
+     - slots fails at cycle 68, since the stale snapshot of the first frame has no shots
+   * - ``lrp_regs_bank`` derives the first gates of a boundary from the old profile when a
+       commit is accepted in the cycle before it
+     - induction fails on gates
+     - gates fails at cycle 54,279
+   * - ``lrp_ingress`` gives the lanes the snapshot of the next boundary's buffer instead of
+       the event's
+     - induction fails on the lemma for the lanes' channel mask
+     - histogram update fails at cycle 290
+
+Simulation testbench
+~~~~~~~~~~~~~~~~~~~~
+
+``tb_lrp_cfgchain`` binds the same checker to the three units with the same sizes, where every
+property is a concurrent assertion, and drives 200,000 cycles of random traffic. The APB master
+writes short profiles (4 to 8 shots, periods of 12 to 21 cycles with dither up to 2), mode,
+window and control words, and commits in 22% of its transfers, some refused, along with reads
+and erroneous accesses. Most fired shots get a marker one to three cycles later. Each lane
+carries an event in a third of the cycles, mostly on channels 0 and 1, and stray markers come
+now and then. The buffer model is the proof's with random drain and processing times.
+A cycle watchdog stops the run at 400,000 cycles. The test fails on any assertion, and unless
+it sees at least 100 boundaries, 100 accepted commits, 100 ingress closes, a histogram update
+and a commit accepted in a boundary cycle. ``cfgchain_sim_seed1`` and ``cfgchain_sim_seed2``
+run it from ``formal/cfgchain/sim.f``. With seeds 1 and 2, each run saw about 2,000
+boundaries (43 and 48 of them in the cycle of an accepted commit), about 4,800 accepted commits,
+11,000 triggers and 15,000 to 19,000 histogram updates, and took about 2 s.
+
+Limits
+~~~~~~
+
+- Only the channel mask of an update is checked against the profile. Whether its bin follows
+  the event's delay, the event gate and the zoom windows is left to the ingress unit tests.
+- The histogram is a model of its buffer states. The readout and the processing units are not
+  part of the proof.
+- The pre-window counts of the ingress are not checked.
+- The lemmas read internal state by name, so renaming a register of the three units breaks the
+  harness.

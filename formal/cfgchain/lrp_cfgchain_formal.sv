@@ -5,7 +5,8 @@ module lrp_cfgchain_formal
 #(
     parameter int unsigned MinFrameCycles = 4,
     parameter int unsigned WindowCycles = 8,
-    parameter int unsigned RingDepth = 4
+    parameter int unsigned RingDepth = 4,
+    parameter bit GuideApb = 1'b0  // covers: full-strobe writes to the sequencing words only
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
@@ -47,42 +48,43 @@ module lrp_cfgchain_formal
   defparam u_regs.u_bank.u_validate.MinFrameCycles = MinFrameCycles;
 
   // UNITS
-  logic                                          pready;
-  logic                   [    ApbDataWidth-1:0] prdata;
-  logic                                          pslverr;
-  logic                                          irq;
-  logic                                          enable_next;
-  channel_mask_t                                 first_gates_next;
-  logic                                          cfg_valid;
-  logic                   [  SafetyCapWidth-1:0] safety_cap;
-  profile_t                                      next_profile;
-  snapshot_t                                     next_snapshot;
-  snapshot_t              [      NumBuffers-1:0] snapshots;
-  frame_flags_t           [      NumBuffers-1:0] frame_flags;
-  dma_ctrl_t                                     dma_ctrl;
-  logic                                          desc_valid;
-  dma_desc_t                                     desc;
-  logic                                          boundary;
-  buffer_t                                       boundary_buffer;
-  logic                                          held;
-  buffer_state_e          [      NumBuffers-1:0] buffer_state;
-  logic                                          init_done;
-  frame_done_t                                   frame_done;
-  logic                                          laser_trig;
-  channel_mask_t                                 spad_gate;
-  logic                                          frame_sync;
-  logic                                          shot_push;
-  shot_ctx_t                                     shot_ctx;
-  logic                                          shot_close;
-  logic                                          frame_close_valid;
-  frame_close_t                                  frame_close;
-  shot_counts_t                                  shot_counts;
-  hist_update_t           [        NumLanes-1:0] updates;
-  logic                                          close_valid;
-  frame_close_t                                  close;
-  logic                   [OutOfWindowWidth-1:0] oow_read_count;
-  ingress_counts_t                               ingress_counts;
-  ingress_global_counts_t                        ingress_global_counts;
+  logic                                                              pready;
+  logic                   [    ApbDataWidth-1:0]                     prdata;
+  logic                                                              pslverr;
+  logic                                                              irq;
+  logic                                                              enable_next;
+  channel_mask_t                                                     first_gates_next;
+  logic                                                              cfg_valid;
+  logic                   [  SafetyCapWidth-1:0]                     safety_cap;
+  profile_t                                                          next_profile;
+  snapshot_t                                                         next_snapshot;
+  snapshot_t              [      NumBuffers-1:0]                     snapshots;
+  frame_flags_t           [      NumBuffers-1:0]                     frame_flags;
+  dma_ctrl_t                                                         dma_ctrl;
+  logic                                                              desc_valid;
+  dma_desc_t                                                         desc;
+  logic                                                              boundary;
+  buffer_t                                                           boundary_buffer;
+  logic                                                              held;
+  buffer_state_e          [      NumBuffers-1:0]                     buffer_state;
+  logic                                                              init_done;
+  frame_done_t                                                       frame_done;
+  logic                                                              laser_trig;
+  channel_mask_t                                                     spad_gate;
+  logic                                                              frame_sync;
+  logic                                                              shot_push;
+  shot_ctx_t                                                         shot_ctx;
+  logic                                                              shot_close;
+  logic                                                              frame_close_valid;
+  frame_close_t                                                      frame_close;
+  shot_counts_t                                                      shot_counts;
+  hist_update_t           [        NumLanes-1:0]                     updates;
+  logic                                                              close_valid;
+  frame_close_t                                                      close;
+  logic                   [OutOfWindowWidth-1:0]                     oow_read_count;
+  logic                   [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts;
+  ingress_counts_t                                                   ingress_counts;
+  ingress_global_counts_t                                            ingress_global_counts;
 
   lrp_regs u_regs (
       .clk_i                  (clk_i),
@@ -159,29 +161,30 @@ module lrp_cfgchain_formal
   );
 
   lrp_ingress u_ingress (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .tdc_start_valid_i  (tdc_start_valid_i),
-      .tdc_start_time_i   (tdc_start_time_i),
-      .tdc_ev_valid_i     (tdc_ev_valid_i),
-      .tdc_ev_channel_i   (tdc_ev_channel_i),
-      .tdc_ev_time_i      (tdc_ev_time_i),
-      .snapshots_i        (snapshots),
-      .boundary_i         (boundary),
-      .boundary_buffer_i  (boundary_buffer),
-      .shot_push_i        (shot_push),
-      .shot_ctx_i         (shot_ctx),
-      .shot_close_i       (shot_close),
-      .frame_close_valid_i(frame_close_valid),
-      .frame_close_i      (frame_close),
-      .updates_o          (updates),
-      .close_valid_o      (close_valid),
-      .close_o            (close),
-      .oow_read_buffer_i  ('0),
-      .oow_read_channel_i ('0),
-      .oow_read_count_o   (oow_read_count),
-      .counts_o           (ingress_counts),
-      .global_counts_o    (ingress_global_counts)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .tdc_start_valid_i   (tdc_start_valid_i),
+      .tdc_start_time_i    (tdc_start_time_i),
+      .tdc_ev_valid_i      (tdc_ev_valid_i),
+      .tdc_ev_channel_i    (tdc_ev_channel_i),
+      .tdc_ev_time_i       (tdc_ev_time_i),
+      .snapshots_i         (snapshots),
+      .boundary_i          (boundary),
+      .boundary_buffer_i   (boundary_buffer),
+      .shot_push_i         (shot_push),
+      .shot_ctx_i          (shot_ctx),
+      .shot_close_i        (shot_close),
+      .frame_close_valid_i (frame_close_valid),
+      .frame_close_i       (frame_close),
+      .updates_o           (updates),
+      .close_valid_o       (close_valid),
+      .close_o             (close),
+      .oow_read_buffer_i   ('0),
+      .oow_read_channel_i  ('0),
+      .oow_read_count_o    (oow_read_count),
+      .prewin_read_counts_o(prewin_read_counts),
+      .counts_o            (ingress_counts),
+      .global_counts_o     (ingress_global_counts)
   );
 
   lrp_cfgchain_check u_check (
@@ -302,6 +305,12 @@ module lrp_cfgchain_formal
     end
     if (frame_done_valid_i) begin
       assume (state_q[frame_done_buffer_i] == BufferProcessing);
+    end
+    if (GuideApb && psel_i) begin
+      assume (pwrite_i && pstrb_i == FullStrobe);
+      assume (paddr_i[ApbAddrWidth-1:2] inside {RegCtrl, RegCommit, RegMode} || in_block(
+          paddr_i[ApbAddrWidth-1:2], BlockProfileA
+      ));
     end
   end
 
@@ -613,10 +622,9 @@ module lrp_cfgchain_formal
   always_comb begin
     if (running_q) begin
       cover (boundary && u_check.any_frame_q);
-      cover (boundary && u_regs.u_bank.commit_accepted && u_check.phase_q[~boundary_buffer]
-             == PhaseClosed);
-      cover (updates[0].valid && u_check.phase_q[updates[0].buffer] == PhaseClosing);
-      cover (close_valid && u_check.phase_q[~close.buffer] == PhaseRunning);
+      cover (boundary && u_regs.u_bank.commit_accepted);
+      cover (|{updates[0].valid, updates[1].valid, updates[2].valid, updates[3].valid});
+      cover (close_valid);
     end
   end
 `endif

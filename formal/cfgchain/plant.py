@@ -30,7 +30,7 @@ BUGS = {
          "    end\n"
          "    if (boundary_i) begin\n"),
         ("lrp_regs_bank.sv",
-         "  // REGISTERS\n",
+         "  // An accepted commit restarts the alternation and the dump counts",
          "  logic late_boundary_q;\n"
          "  buffer_t late_buffer_q;\n"
          "  always_ff @(posedge clk_i or negedge rst_ni) begin\n"
@@ -42,7 +42,7 @@ BUGS = {
          "      late_buffer_q <= boundary_buffer_i;\n"
          "    end\n"
          "  end\n\n"
-         "  // REGISTERS\n"),
+         "  // An accepted commit restarts the alternation and the dump counts"),
     ],
     "first_gates": [
         ("lrp_regs_bank.sv",
@@ -93,10 +93,10 @@ def prove(folder, timeout):
     where = ""
     if failed:
         where = f"{failed.group(1)} fails at {failed.group(2)}:{failed.group(3)}"
-        steps = re.findall(r"(?:Checking assertions in step|Trying induction in step) (\d+)",
-                           log[:log.find(failed.group(0))])
-        if steps:
-            where += f", step {steps[-1]}"
+        if failed.group(1) == "basecase":
+            steps = re.findall(r"Checking assertions in step (\d+)", log[:log.find(failed.group(0))])
+            if steps:
+                where += f", step {steps[-1]}"
     return f"{status} {where}".strip() if step or failed else status
 
 

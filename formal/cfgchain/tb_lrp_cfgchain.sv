@@ -18,53 +18,54 @@ module tb_lrp_cfgchain;
   defparam u_regs.u_bank.u_validate.MinFrameCycles = MinFrameCycles;
 
   // UNITS
-  logic                   [    ApbAddrWidth-1:0]                   paddr;
-  logic                                                            psel;
-  logic                                                            penable;
-  logic                                                            pwrite;
-  logic                   [    ApbDataWidth-1:0]                   pwdata;
-  logic                   [                 3:0]                   pstrb;
-  logic                                                            pready;
-  logic                   [    ApbDataWidth-1:0]                   prdata;
-  logic                                                            pslverr;
-  logic                                                            irq;
-  logic                                                            enable_next;
-  channel_mask_t                                                   first_gates_next;
-  logic                                                            cfg_valid;
-  logic                   [  SafetyCapWidth-1:0]                   safety_cap;
-  profile_t                                                        next_profile;
-  snapshot_t                                                       next_snapshot;
-  snapshot_t              [      NumBuffers-1:0]                   snapshots;
-  frame_flags_t           [      NumBuffers-1:0]                   frame_flags;
-  dma_ctrl_t                                                       dma_ctrl;
-  logic                                                            desc_valid;
-  dma_desc_t                                                       desc;
-  logic                                                            boundary;
-  buffer_t                                                         boundary_buffer;
-  logic                                                            held;
-  buffer_state_e          [      NumBuffers-1:0]                   buffer_state;
-  logic                                                            init_done;
-  frame_done_t                                                     frame_done;
-  logic                                                            laser_trig;
-  channel_mask_t                                                   spad_gate;
-  logic                                                            frame_sync;
-  logic                                                            shot_push;
-  shot_ctx_t                                                       shot_ctx;
-  logic                                                            shot_close;
-  logic                                                            frame_close_valid;
-  frame_close_t                                                    frame_close;
-  shot_counts_t                                                    shot_counts;
-  logic                                                            tdc_start_valid;
-  tick_t                                                           tdc_start_time;
-  logic                   [        NumLanes-1:0]                   tdc_ev_valid;
-  logic                   [        NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel;
-  logic                   [        NumLanes-1:0][   TickWidth-1:0] tdc_ev_time;
-  hist_update_t           [        NumLanes-1:0]                   updates;
-  logic                                                            close_valid;
-  frame_close_t                                                    close;
-  logic                   [OutOfWindowWidth-1:0]                   oow_read_count;
-  ingress_counts_t                                                 ingress_counts;
-  ingress_global_counts_t                                          ingress_global_counts;
+  logic                   [    ApbAddrWidth-1:0]                     paddr;
+  logic                                                              psel;
+  logic                                                              penable;
+  logic                                                              pwrite;
+  logic                   [    ApbDataWidth-1:0]                     pwdata;
+  logic                   [                 3:0]                     pstrb;
+  logic                                                              pready;
+  logic                   [    ApbDataWidth-1:0]                     prdata;
+  logic                                                              pslverr;
+  logic                                                              irq;
+  logic                                                              enable_next;
+  channel_mask_t                                                     first_gates_next;
+  logic                                                              cfg_valid;
+  logic                   [  SafetyCapWidth-1:0]                     safety_cap;
+  profile_t                                                          next_profile;
+  snapshot_t                                                         next_snapshot;
+  snapshot_t              [      NumBuffers-1:0]                     snapshots;
+  frame_flags_t           [      NumBuffers-1:0]                     frame_flags;
+  dma_ctrl_t                                                         dma_ctrl;
+  logic                                                              desc_valid;
+  dma_desc_t                                                         desc;
+  logic                                                              boundary;
+  buffer_t                                                           boundary_buffer;
+  logic                                                              held;
+  buffer_state_e          [      NumBuffers-1:0]                     buffer_state;
+  logic                                                              init_done;
+  frame_done_t                                                       frame_done;
+  logic                                                              laser_trig;
+  channel_mask_t                                                     spad_gate;
+  logic                                                              frame_sync;
+  logic                                                              shot_push;
+  shot_ctx_t                                                         shot_ctx;
+  logic                                                              shot_close;
+  logic                                                              frame_close_valid;
+  frame_close_t                                                      frame_close;
+  shot_counts_t                                                      shot_counts;
+  logic                                                              tdc_start_valid;
+  tick_t                                                             tdc_start_time;
+  logic                   [        NumLanes-1:0]                     tdc_ev_valid;
+  logic                   [        NumLanes-1:0][  ChannelWidth-1:0] tdc_ev_channel;
+  logic                   [        NumLanes-1:0][     TickWidth-1:0] tdc_ev_time;
+  hist_update_t           [        NumLanes-1:0]                     updates;
+  logic                                                              close_valid;
+  frame_close_t                                                      close;
+  logic                   [OutOfWindowWidth-1:0]                     oow_read_count;
+  logic                   [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts;
+  ingress_counts_t                                                   ingress_counts;
+  ingress_global_counts_t                                            ingress_global_counts;
 
   lrp_regs u_regs (
       .clk_i                  (clk),
@@ -141,29 +142,30 @@ module tb_lrp_cfgchain;
   );
 
   lrp_ingress u_ingress (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .tdc_start_valid_i  (tdc_start_valid),
-      .tdc_start_time_i   (tdc_start_time),
-      .tdc_ev_valid_i     (tdc_ev_valid),
-      .tdc_ev_channel_i   (tdc_ev_channel),
-      .tdc_ev_time_i      (tdc_ev_time),
-      .snapshots_i        (snapshots),
-      .boundary_i         (boundary),
-      .boundary_buffer_i  (boundary_buffer),
-      .shot_push_i        (shot_push),
-      .shot_ctx_i         (shot_ctx),
-      .shot_close_i       (shot_close),
-      .frame_close_valid_i(frame_close_valid),
-      .frame_close_i      (frame_close),
-      .updates_o          (updates),
-      .close_valid_o      (close_valid),
-      .close_o            (close),
-      .oow_read_buffer_i  ('0),
-      .oow_read_channel_i ('0),
-      .oow_read_count_o   (oow_read_count),
-      .counts_o           (ingress_counts),
-      .global_counts_o    (ingress_global_counts)
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .tdc_start_valid_i   (tdc_start_valid),
+      .tdc_start_time_i    (tdc_start_time),
+      .tdc_ev_valid_i      (tdc_ev_valid),
+      .tdc_ev_channel_i    (tdc_ev_channel),
+      .tdc_ev_time_i       (tdc_ev_time),
+      .snapshots_i         (snapshots),
+      .boundary_i          (boundary),
+      .boundary_buffer_i   (boundary_buffer),
+      .shot_push_i         (shot_push),
+      .shot_ctx_i          (shot_ctx),
+      .shot_close_i        (shot_close),
+      .frame_close_valid_i (frame_close_valid),
+      .frame_close_i       (frame_close),
+      .updates_o           (updates),
+      .close_valid_o       (close_valid),
+      .close_o             (close),
+      .oow_read_buffer_i   ('0),
+      .oow_read_channel_i  ('0),
+      .oow_read_count_o    (oow_read_count),
+      .prewin_read_counts_o(prewin_read_counts),
+      .counts_o            (ingress_counts),
+      .global_counts_o     (ingress_global_counts)
   );
 
   lrp_cfgchain_check u_check (
