@@ -6,7 +6,6 @@ module tb_lrp_cfgchain;
 
   localparam int unsigned Cycles = 200_000;
   localparam int unsigned WatchdogCycles = 2 * Cycles;
-  localparam int unsigned MinFrameCycles = 4;
   localparam int unsigned WindowCycles = 8;
   localparam int unsigned RingDepth = 4;
   localparam logic [3:0] FullStrobe = 4'hF;
@@ -15,7 +14,8 @@ module tb_lrp_cfgchain;
   logic rst_n = 1'b0;
   always #1.5 clk = ~clk;
 
-  defparam u_regs.u_bank.u_validate.MinFrameCycles = MinFrameCycles;
+  // Frames as short as in the proof
+  defparam u_regs.u_bank.u_validate.MinFrameCycles = 4;
 
   // UNITS
   logic                   [    ApbAddrWidth-1:0]                     paddr;
