@@ -8,8 +8,8 @@ TOP := lrp_top
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal mutants \
-	mutants-equiv coverage synth pnr equiv gls clean
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal \
+	formal-bugs mutants mutants-equiv coverage synth pnr equiv gls clean
 
 all: lint elab test
 
@@ -109,6 +109,10 @@ gls:
 # FORMAL
 formal:
 	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal
+
+# Deliberate test bugs on copies of the RTL, against the proof across units and its testbench
+formal-bugs:
+	$(PYTHON) formal/cfgchain/plant.py $(BUILD)/formal-bugs
 
 # MUTANTS
 mutants:

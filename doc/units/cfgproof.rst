@@ -257,7 +257,8 @@ Planted bugs
 
 ``formal/cfgchain/plant.py`` applies each deliberate test bug below to a copy of the RTL in the
 build folder, runs the ``prove`` task and the testbench with seed 1 on it, and reports the
-first failure of each. These are deliberate test bugs, never part of the product. An induction
+first failure of each (``make formal-bugs``). The testbench counts cycles from the start of
+reset. These are deliberate test bugs, never part of the product. An induction
 step that fails is undecided for the proof runner and fails the target. The base case at a
 depth of 2 is too short to reach a boundary, so for every bug the failure is in the induction
 step, two cycles after a state that meets the properties and lemmas. The testbench gives the
@@ -273,18 +274,18 @@ cycle after reset.
    * - ``lrp_shot`` tags shots with the committed ID (``next_snapshot_i.cfg_id``) instead of
        the frame's copy
      - induction fails on shot tag
-     - shot tag fails at cycle 87
+     - shot tag fails at cycle 100
    * - ``lrp_regs_bank`` writes the snapshot one cycle after the boundary
      - induction fails on snapshot ID
-     - slots fails at cycle 68, since the stale snapshot of the first frame has no shots
+     - slots fails at cycle 69, since the stale snapshot of the first frame has no shots
    * - ``lrp_regs_bank`` derives the first gates of a boundary from the old profile when a
        commit is accepted in the cycle before it
      - induction fails on gates
-     - gates fails at cycle 54,279
+     - gates fails at cycle 27,805
    * - ``lrp_ingress`` gives the lanes the snapshot of the next boundary's buffer instead of
        the event's
      - induction fails on the lemma for the lanes' channel mask
-     - histogram update fails at cycle 290
+     - histogram update fails at cycle 502
 
 Simulation testbench
 ~~~~~~~~~~~~~~~~~~~~

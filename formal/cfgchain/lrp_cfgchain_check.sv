@@ -266,13 +266,26 @@ module lrp_cfgchain_check
   end
 `else
   int unsigned errors = 0;
+  int unsigned cycle = 0;
+  string first_failure = "";
+
+  always_ff @(posedge clk_i) begin
+    cycle <= cycle + 1;
+  end
+
+  task automatic note(string name);
+    if (errors == 0) begin
+      first_failure = $sformatf("%s at cycle %0d", name, cycle);
+    end
+    errors++;
+  endtask
 
   for (genvar b = 0; b < NumBuffers; b++) begin : gen_buffer
     SnapshotId :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         phase_q[b] != PhaseIdle |-> snapshots_i[b].cfg_id == frame_id_q[b])
     else begin
-      errors++;
+      note("SnapshotId");
       $error("[%m] snapshot %0d holds ID %0d, its frame runs %0d", b, snapshots_i[b].cfg_id,
              frame_id_q[b]);
     end
@@ -282,7 +295,7 @@ module lrp_cfgchain_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       boundary_i |-> buffer_state_i[boundary_buffer_i] == BufferFree)
   else begin
-    errors++;
+    note("BoundaryOnFree");
     $error("[%m] boundary on a buffer that is not free");
   end
 
@@ -290,7 +303,7 @@ module lrp_cfgchain_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       boundary_i |-> boundary_buffer_i == (any_frame_q ? ~current_q : '0))
   else begin
-    errors++;
+    note("BoundaryAlternates");
     $error("[%m] boundary out of buffer order");
   end
 
@@ -298,7 +311,7 @@ module lrp_cfgchain_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       boundary_i && any_frame_q |-> phase_q[current_q] >= PhaseClosing)
   else begin
-    errors++;
+    note("BoundaryAfterClose");
     $error("[%m] boundary before the previous frame closed");
   end
 
@@ -306,7 +319,7 @@ module lrp_cfgchain_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       laser_trig_i |-> shot_ctx_i.buffer == current_now && shot_ctx_i.cfg_id == id_now)
   else begin
-    errors++;
+    note("ShotTag");
     $error("[%m] shot tagged buffer %0d ID %0d, frame is buffer %0d ID %0d", shot_ctx_i.buffer,
            shot_ctx_i.cfg_id, current_now, id_now);
   end
@@ -316,7 +329,7 @@ module lrp_cfgchain_check
       laser_trig_i |-> shot_ctx_i.shot_index == (boundary_i ? '0 : slots_q)
       && shot_ctx_i.shot_index < profile_now.shots)
   else begin
-    errors++;
+    note("ShotIndex");
     $error("[%m] shot index %0d out of order", shot_ctx_i.shot_index);
   end
 
@@ -325,7 +338,7 @@ module lrp_cfgchain_check
       slot_seen |-> shot_counts_i.buffer == current_q && phase_q[current_q] == PhaseRunning
       && slots_now <= frame_profile.shots)
   else begin
-    errors++;
+    note("SlotInFrame");
     $error("[%m] slot outside its frame or beyond the frame's shots");
   end
 
@@ -333,14 +346,14 @@ module lrp_cfgchain_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_seen && !first_seen |-> since_q >= period_low && since_q <= period_high)
   else begin
-    errors++;
+    note("SlotPeriod");
     $error("[%m] slot interval %0d outside %0d to %0d", since_q, period_low, period_high);
   end
 
   Gates :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spad_gate_i == gates_expected)
   else begin
-    errors++;
+    note("Gates");
     $error("[%m] gates %h, expected %h", spad_gate_i, gates_expected);
   end
 
@@ -350,7 +363,7 @@ module lrp_cfgchain_check
       && frame_close_i.buffer == current_q && frame_close_i.shots_fired == fired_now
       && slots_now == frame_profile.shots && since_now + 1'b1 == since_t'(frame_close_cycles))
   else begin
-    errors++;
+    note("FrameClose");
     $error("[%m] sequencer close of buffer %0d after %0d slots, %0d fired", frame_close_i.buffer,
            slots_now, fired_now);
   end
@@ -359,7 +372,7 @@ module lrp_cfgchain_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       close_valid_i == close_q[CloseStages-1].valid)
   else begin
-    errors++;
+    note("IngressCloseTime");
     $error("[%m] ingress close out of time");
   end
 
@@ -369,7 +382,7 @@ module lrp_cfgchain_check
       && phase_q[close_i.buffer] == PhaseClosing
       && snapshots_i[close_i.buffer].cfg_id == frame_id_q[close_i.buffer])
   else begin
-    errors++;
+    note("IngressClose");
     $error("[%m] ingress close of buffer %0d does not match its frame", close_i.buffer);
   end
 
@@ -381,7 +394,7 @@ module lrp_cfgchain_check
         && updates_i[l].cfg_id == tag_q[TagStages].cfg_id
         && frame_id_q[updates_i[l].buffer] == updates_i[l].cfg_id)
     else begin
-      errors++;
+      note("UpdateTag");
       $error("[%m] update tagged buffer %0d ID %0d, its shot was buffer %0d ID %0d",
              updates_i[l].buffer, updates_i[l].cfg_id, tag_q[TagStages].buffer,
              tag_q[TagStages].cfg_id);
@@ -392,7 +405,7 @@ module lrp_cfgchain_check
         updates_i[l].valid |-> phase_q[updates_i[l].buffer] inside {PhaseRunning, PhaseClosing}
         && snapshots_i[updates_i[l].buffer].profile.channel_mask[updates_i[l].channel])
     else begin
-      errors++;
+      note("UpdateInFrame");
       $error("[%m] update of buffer %0d channel %0d outside its frame or mask",
              updates_i[l].buffer, updates_i[l].channel);
     end

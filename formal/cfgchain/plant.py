@@ -9,7 +9,6 @@ import sys
 import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
-SIM = os.environ.get("SIM", "poppy sim").split()
 
 # Each bug is a list of (file, text, replacement); every text must occur exactly once.
 BUGS = {
@@ -105,17 +104,17 @@ def simulate(folder, seed, timeout):
     os.makedirs(build, exist_ok=True)
     files = os.path.join(folder, "formal", "cfgchain", "sim.f")
     try:
-        result = subprocess.run(SIM + ["-F", files, "--top", "tb_lrp_cfgchain", "--seed",
-                                       str(seed)], cwd=build, capture_output=True, text=True,
+        command = os.environ["SIM"].split() + ["-F", files, "--top", "tb_lrp_cfgchain",
+                                               "--seed", str(seed), f"+seed={seed}"]
+        result = subprocess.run(command, cwd=build, capture_output=True, text=True,
                                 timeout=timeout)
         log = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         return "timed out"
-    first = re.search(r"\[tb_lrp_cfgchain\.u_check\.(\S+)\][^\n]*\n\s*Time: (\d+)", log)
+    first = re.search(r"FAIL tb_lrp_cfgchain .*first (.*)", log)
     verdict = "PASS" if "PASS tb_lrp_cfgchain" in log else "FAIL"
     if first:
-        # The clock period is 3 ns and the time unit 1 ps
-        return f"{verdict}, first {first.group(1)} at cycle {int(first.group(2)) // 3000}"
+        return f"{verdict}, first {first.group(1)}"
     return verdict
 
 
@@ -126,6 +125,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--seed", type=int, default=1)
     args = parser.parse_args()
+    if not os.environ.get("SIM"):
+        raise SystemExit("SIM, the simulator command, is not set")
     caught = 0
     for name in args.bugs:
         folder = os.path.abspath(os.path.join(args.build, name))

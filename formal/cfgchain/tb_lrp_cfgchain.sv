@@ -431,7 +431,7 @@ module tb_lrp_cfgchain;
     $display("triggers %0d, updates %0d, ingress closes %0d", triggers, update_count, closes);
     if (u_check.errors != 0 || boundaries < 100 || boundary_commits == 0 || accepted < 100
         || update_count == 0 || closes < 100) begin
-      $display("FAIL tb_lrp_cfgchain %0d errors", u_check.errors);
+      $display("FAIL tb_lrp_cfgchain %0d errors, first %s", u_check.errors, u_check.first_failure);
       $fatal(1, "configuration chain properties");
     end
     $display("PASS tb_lrp_cfgchain %0d checks", checks);
