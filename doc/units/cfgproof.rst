@@ -257,12 +257,11 @@ Planted bugs
 
 ``formal/cfgchain/plant.py`` applies each deliberate test bug below to a copy of the RTL in the
 build folder, runs the ``prove`` task and the testbench with seed 1 on it, and reports the
-first failure of each (``make formal-bugs``). The testbench counts cycles from the start of
-reset. These are deliberate test bugs, never part of the product. An induction
-step that fails is undecided for the proof runner and fails the target. The base case at a
-depth of 2 is too short to reach a boundary, so for every bug the failure is in the induction
-step, two cycles after a state that meets the properties and lemmas. The testbench gives the
-cycle after reset.
+first failure of each (``make formal-bugs``). These are deliberate test bugs, never part of
+the product. An induction step that fails is undecided for the proof runner and fails the
+target. The base case at a depth of 2 is too short to reach a boundary, so for every bug the
+failure is in the induction step, two cycles after a state that meets the properties and
+lemmas. The testbench counts cycles from the start of reset.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -290,7 +289,7 @@ cycle after reset.
 Simulation testbench
 ~~~~~~~~~~~~~~~~~~~~
 
-``tb_lrp_cfgchain`` binds the same checker to the three units with the same sizes, where every
+``tb_lrp_cfgchain`` connects the same checker to the three units with the same sizes, where every
 property is a concurrent assertion, and drives 200,000 cycles of random traffic. The APB master
 writes short profiles (4 to 8 shots, periods of 12 to 21 cycles with dither up to 2), mode,
 window and control words, and commits in 22% of its transfers, some refused, along with reads
