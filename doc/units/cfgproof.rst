@@ -165,8 +165,9 @@ cycle (``next_snapshot_o.cfg_id``), each buffer's phase (running, closing in the
 closed), the slots seen on the sequencer's counter port, and the latest trigger with the gate
 fields of its frame. A trigger in a boundary cycle takes its profile from ``next_snapshot_o``,
 which the register file writes in that cycle, and every later cycle reads the snapshot of the
-buffer. A shot is in the ingress from two cycles after its trigger up to one cycle after its
-sequencer close, and its events leave the lanes four cycles after they are attributed.
+buffer. A fired shot is in the ingress from two cycles after its trigger up to the cycle after
+its shot close leaves the sequencer, and its events leave the lanes four cycles after they are
+attributed.
 
 .. list-table::
    :header-rows: 1
