@@ -238,6 +238,10 @@ Results
      - k-induction, Bitwuzla
      - 2
      - pass, unbounded
+   * - ``cover``
+     - bounded cover, Bitwuzla, APB limited as below
+     - 44
+     - all four reached, by step 36
 
 The induction holds for traces of any length, so no depth has to cover a frame. The base case
 at a depth of 2 checks the first cycles after reset, and the induction step starts from any
@@ -249,9 +253,11 @@ the ``prove`` task, which took 76 s through the proof runner on its own.
 The ``cover`` task is not part of ``make formal``, because it needs more than 30 steps from
 reset. An accepted commit alone needs seven profile writes and the eight wait states of the
 commit. It runs with ``sby -f lrp_cfgchain.sby cover`` and limits the APB master to full-strobe
-writes of profile A, MODE, CTRL and COMMIT, which shortens the search but not the traces. Its
-covers are a boundary of a second frame, a boundary in the cycle of an accepted commit, a
-histogram update and an ingress close.
+writes of profile A, MODE, CTRL and COMMIT, which shortens the search but not the traces. It
+reached a boundary of a second frame at step 31, an ingress close at step 34, a histogram update
+at step 35 and a boundary in the cycle of an accepted commit at step 36, in 26 minutes. The
+traces show that frames, updates and commits in the boundary cycle all occur under the
+harness's assumptions.
 
 Planted bugs
 ~~~~~~~~~~~~
@@ -262,7 +268,9 @@ first failure of each (``make formal-bugs``). These are deliberate test bugs, ne
 the product. An induction step that fails is undecided for the proof runner and fails the
 target. The base case at a depth of 2 is too short to reach a boundary, so for every bug the
 failure is in the induction step, two cycles after a state that meets the properties and
-lemmas. The testbench counts cycles from the start of reset.
+lemmas. The testbench counts cycles from the start of reset. For the late snapshot, a bounded
+run from reset in bmc mode with the cover task's APB limits fails at step 28 on snapshot ID,
+after 9 minutes.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
