@@ -73,6 +73,7 @@ def plant(name, folder):
 
 
 def prove(folder, timeout):
+    """Return whether an assertion failed, and a note of where."""
     job = os.path.join(folder, "formal", "cfgchain")
     workdir = os.path.join(folder, "proof")
     try:
@@ -81,25 +82,25 @@ def prove(folder, timeout):
             capture_output=True, text=True, timeout=timeout)
         log = result.stdout
     except subprocess.TimeoutExpired:
-        return "timed out"
+        return False, "timed out"
     status = "no status"
     status_file = workdir + "_prove/status"
     if os.path.exists(status_file):
         with open(status_file) as handle:
             status = handle.read().split()[0]
     failed = re.search(r"(basecase|induction): .*Assert failed in \S+ (\S+):(\d+)", log)
-    step = re.search(r"basecase: .*BMC failed!|induction: .*Temporal induction failed!", log)
-    where = ""
-    if failed:
-        where = f"{failed.group(1)} fails at {failed.group(2)}:{failed.group(3)}"
-        if failed.group(1) == "basecase":
-            steps = re.findall(r"Checking assertions in step (\d+)", log[:log.find(failed.group(0))])
-            if steps:
-                where += f", step {steps[-1]}"
-    return f"{status} {where}".strip() if step or failed else status
+    if not failed:
+        return False, status
+    where = f"{status}, {failed.group(1)} fails at {failed.group(2)}:{failed.group(3)}"
+    if failed.group(1) == "basecase":
+        steps = re.findall(r"Checking assertions in step (\d+)", log[:log.find(failed.group(0))])
+        if steps:
+            where += f", step {steps[-1]}"
+    return True, where
 
 
 def simulate(folder, seed, timeout):
+    """Return whether the testbench failed by its own check or watchdog, and its first failure."""
     build = os.path.join(folder, "sim")
     os.makedirs(build, exist_ok=True)
     files = os.path.join(folder, "formal", "cfgchain", "sim.f")
@@ -110,12 +111,11 @@ def simulate(folder, seed, timeout):
                                 timeout=timeout)
         log = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
-        return "timed out"
-    first = re.search(r"FAIL tb_lrp_cfgchain .*first (.*)", log)
-    verdict = "PASS" if "PASS tb_lrp_cfgchain" in log else "FAIL"
-    if first:
-        return f"{verdict}, first {first.group(1)}"
-    return verdict
+        return False, "timed out"
+    failed = re.search(r"FAIL tb_lrp_cfgchain (.*)", log)
+    if failed:
+        return True, f"FAIL {failed.group(1)}"
+    return False, "PASS" if "PASS tb_lrp_cfgchain" in log else "no verdict"
 
 
 def main():
@@ -132,11 +132,11 @@ def main():
         folder = os.path.abspath(os.path.join(args.build, name))
         plant(name, folder)
         start = time.time()
-        proof = prove(folder, args.timeout)
-        simulation = simulate(folder, args.seed, args.timeout)
+        proof_caught, proof = prove(folder, args.timeout)
+        simulation_caught, simulation = simulate(folder, args.seed, args.timeout)
         print(f"{name}: proof {proof} ({time.time() - start:.0f} s); testbench {simulation}",
               flush=True)
-        if not proof.startswith("PASS") and simulation.startswith("FAIL"):
+        if proof_caught and simulation_caught:
             caught += 1
     print(f"{caught} of {len(args.bugs)} caught by both")
     return 0 if caught == len(args.bugs) else 1
