@@ -248,7 +248,8 @@ at a depth of 2 checks the first cycles after reset, and the induction step star
 state that meets the properties and lemmas. Every assumption of the harness can be met in every
 state (an idle bus, a held transfer and no frame done are always allowed), so no trace is cut
 short by the environment and the proof cannot pass by excluding traces. ``make formal`` runs
-the ``prove`` task, which took 76 s through the proof runner on its own.
+the ``prove`` task, which took 76 s through the proof runner on its own and 101 s beside
+another solver run.
 
 The ``cover`` task is not part of ``make formal``, because it needs more than 30 steps from
 reset. An accepted commit alone needs seven profile writes and the eight wait states of the
