@@ -520,6 +520,8 @@ def channel_modes(frame, channel, labels):
     profile = frame.profile
     windowed = is_windowed(frame.snapshot, channel)
     method = "pileup" if profile.pileup_enable and not windowed else "plain"
+    if windowed and profile.fine_pileup:
+        method = "fine_pileup"
     binning = "zoom" if windowed else "coarse"
     modes = [method + ("_centroid" if profile.centroid else "_parabolic"), binning]
     label = labels.get(str(frame.number))
@@ -542,12 +544,14 @@ def measure_range(frames, log, case):
             echo = next((e for e in frame.echoes if e.channel == point["channel"] and e.rank == point["echo"]), None)
             if echo is not None:
                 fixed.append((point["channel"], echo.bin, point["distance"]))
-        results = compare_channels(frame.hist, frame.snapshot, len(frame.fired), frame.counts.oow_channel, fixed)
+        results = compare_channels(frame.hist, frame.snapshot, len(frame.fired), frame.counts.oow_channel, fixed,
+                                   frame.counts.pre_window)
         for channel in range(NUM_CHANNELS):
             total.add(*results[channel])
             for mode in channel_modes(frame, channel, labels):
                 by_mode.setdefault(mode, RangeTally()).add(*results[channel])
-        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired))
+        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired),
+                                                  frame.counts.pre_window)
         xfilter += fd
         xagree += agree
         for key in rules:

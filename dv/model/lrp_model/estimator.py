@@ -2,8 +2,8 @@ import numpy as np
 from scipy.signal import find_peaks, lfilter
 
 from .fixed import FILTERED_MAX, FILTERED_MIN
-from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, VALUE_FRACTION, candidates, channel_windows,
-                      is_windowed, matched_filter, out_of_window_span, pileup_correct, segments)
+from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, candidates, channel_windows, corrected_values,
+                      is_windowed, matched_filter, out_of_window_span, pre_window_span, segments)
 
 
 def pileup_float(h, shots, dead_time):
@@ -16,12 +16,36 @@ def pileup_float(h, shots, dead_time):
     return shots * np.log(d_prime / e)
 
 
-def ambient_float(c, profile, windowed, windows, out_of_window):
+def fine_pileup_float(h, shots, profile, windows, pre_window):
+    """Continuous dead-time form per window segment, the pre-window count spread evenly over its span."""
+    tau = profile.fine_dead_time
+    c = np.zeros(NUM_BINS)
+    index = np.arange(SEGMENT_BINS)
+    for w, (valid, start) in enumerate(windows):
+        low = SEGMENT_BINS * w
+        segment = h[low:low + SEGMENT_BINS].astype(np.float64)
+        prefix = np.concatenate(([0.0], np.cumsum(segment)))[:-1]
+        window = prefix - prefix[np.maximum(0, index - tau)]
+        span = pre_window_span(profile, start)
+        if valid and span:
+            ahead = np.minimum((tau - index[:tau]) * float(1 << profile.zoom_shift), span)
+            window[:tau] += pre_window[w] * ahead / span
+        d_prime = np.maximum(shots - window, 1.0)
+        e = np.maximum(d_prime - segment, 1.0)
+        c[low:low + SEGMENT_BINS] = shots * np.log(d_prime / e)
+    return c
+
+
+def ambient_float(c, profile, windowed, windows, out_of_window, shots=0):
     if not windowed:
         start = profile.ambient_start
         return float(np.mean(c[start:start + profile.ambient_length]))
     span = out_of_window_span(profile, windows)
     if span >= 256:
+        if profile.fine_pileup:
+            dead = profile.fine_dead_time * float(1 << profile.zoom_shift)
+            live = max(1.0, float(shots) * span - float(out_of_window) * dead)
+            return float(out_of_window) * shots * (1 << profile.zoom_shift) / live
         return out_of_window * (1 << profile.zoom_shift) / span
     means = []
     for w, (valid, _) in enumerate(windows):
@@ -30,16 +54,24 @@ def ambient_float(c, profile, windowed, windows, out_of_window):
     return float(min(means))
 
 
-def estimate_channel(channel, h, snapshot, shots, out_of_window):
+def corrected_float(channel, h, snapshot, shots, pre_window):
+    profile = snapshot.profile
+    windows = channel_windows(snapshot, channel)
+    if is_windowed(snapshot, channel):
+        if profile.fine_pileup:
+            return fine_pileup_float(h, shots, profile, windows, pre_window)
+    elif profile.pileup_enable:
+        return pileup_float(h, shots, profile.dead_time)
+    return h.astype(np.float64)
+
+
+def estimate_channel(channel, h, snapshot, shots, out_of_window, pre_window=(0, 0)):
     """Float64 echoes of one channel: list of (bin, distance in 1/64 tick)."""
     profile = snapshot.profile
     windows = channel_windows(snapshot, channel)
     windowed = is_windowed(snapshot, channel)
-    if profile.pileup_enable and not windowed:
-        c = pileup_float(h, shots, profile.dead_time)
-    else:
-        c = h.astype(np.float64)
-    ambient = ambient_float(c, profile, windowed, windows, out_of_window)
+    c = corrected_float(channel, h, snapshot, shots, pre_window)
+    ambient = ambient_float(c, profile, windowed, windows, out_of_window, shots)
     taps = np.array(snapshot.taps, dtype=np.float64)
     y = np.zeros(NUM_BINS)
     for low, high in segments(windowed):
@@ -76,7 +108,7 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window):
     return echoes
 
 
-def compare_channels(hist, snapshot, shots, out_of_window, fixed_echoes):
+def compare_channels(hist, snapshot, shots, out_of_window, fixed_echoes, pre_window=None):
     """Matches fixed-point echoes (channel, bin, distance) against float64 ones within one bin.
     Returns per channel (errors in bins of matched peaks, matched, fixed only, float only)."""
     by_channel = [[] for _ in range(NUM_CHANNELS)]
@@ -84,7 +116,8 @@ def compare_channels(hist, snapshot, shots, out_of_window, fixed_echoes):
         by_channel[channel].append((bin_index, distance))
     results = []
     for channel in range(NUM_CHANNELS):
-        reference = estimate_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]))
+        pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
+        reference = estimate_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]), pre)
         unused = list(reference)
         errors = []
         fixed_only = 0
@@ -143,17 +176,14 @@ def plateau_member(y, index, low, high):
     return right > left
 
 
-def crosscheck_frame(hist, snapshot, shots):
+def crosscheck_frame(hist, snapshot, shots, pre_window=None):
     filter_diffs = 0
     agree = 0
     rules = {"plateau": 0, "edge": 0, "unexplained": 0}
-    profile = snapshot.profile
     for channel in range(NUM_CHANNELS):
         windowed = is_windowed(snapshot, channel)
-        if profile.pileup_enable and not windowed:
-            c, _ = pileup_correct(hist[channel], shots, profile.dead_time)
-        else:
-            c = hist[channel].astype(np.int64) << VALUE_FRACTION
+        pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
+        c, _ = corrected_values(channel, hist[channel], snapshot, shots, pre)
         filter_diffs += check_filter(c, snapshot.taps, windowed)
         y = matched_filter(c, snapshot.taps, windowed)
         same, channel_rules = check_peaks(y, windowed)

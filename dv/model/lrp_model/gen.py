@@ -33,12 +33,22 @@ def base_profile(**fields):
 class Scene:
     """Per-shot photon statistics of one frame: ambient rate per tick and Poisson returns."""
 
-    def __init__(self, ambient=0.0005, targets=None, sigma_ticks=8.0, channels=range(64), start_max=40):
+    def __init__(self, ambient=0.0005, targets=None, sigma_ticks=8.0, channels=range(64), start_max=40,
+                 dead_ticks=0):
         self.ambient = ambient
         self.targets = targets or {}  # channel -> [(delay_ticks, photons_per_shot)]
         self.sigma_ticks = sigma_ticks
         self.channels = list(channels)
         self.start_max = start_max
+        self.dead_ticks = dead_ticks  # SPAD dead time after each detection, 0 for none
+
+    def detected(self, delays):
+        """Photons that find the SPAD live: each detection hides the next dead_ticks ticks."""
+        kept = []
+        for delay in sorted(delays):
+            if not kept or delay > kept[-1] + self.dead_ticks:
+                kept.append(delay)
+        return kept
 
     def shot(self, rng, profile):
         start = int(rng.integers(0, self.start_max + 1))
@@ -53,6 +63,8 @@ class Scene:
                     delays += list(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
                 else:
                     delays += [int(delay)] * hits
+            if self.dead_ticks:
+                delays = self.detected(delays)
             for delay in delays:
                 time = start + int(delay)
                 if 0 <= time < (1 << 14):

@@ -2,7 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .process import NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, channel_windows
+from .process import NUM_BINS, NUM_CHANNELS, NUM_WINDOWS, SEGMENT_BINS, channel_windows, pre_window_span
 
 COUNT_MAX = 0xFFFF
 
@@ -19,6 +19,7 @@ class FrameCounts:
     out_of_window: int = 0
     missed: int = 0
     oow_channel: np.ndarray = field(default_factory=lambda: np.zeros(NUM_CHANNELS, dtype=np.int64))
+    pre_window: np.ndarray = field(default_factory=lambda: np.zeros((NUM_CHANNELS, NUM_WINDOWS), dtype=np.int64))
     accepted_cycles: list = field(default_factory=list)
 
     def histogram(self):
@@ -106,14 +107,37 @@ class Ingress:
             shot["missed"] = True
 
 
+def pre_window_spans(snapshot):
+    """Per channel, (window, low, high) delay spans of the pre-window counts."""
+    spans = []
+    for channel in range(NUM_CHANNELS):
+        row = []
+        if (snapshot.profile.channel_mask >> channel) & 1:
+            for w, (valid, start) in enumerate(channel_windows(snapshot, channel)):
+                span = pre_window_span(snapshot.profile, start)
+                if valid and span:
+                    row.append((w, start - span, start))
+        spans.append(row)
+    return spans
+
+
+def count_pre_window(counts, spans, channel, delay):
+    # the gate and the other window do not matter, since every detection leaves the SPAD dead
+    for w, low, high in spans[channel]:
+        if low <= delay < high:
+            counts.pre_window[channel, w] = min(COUNT_MAX, counts.pre_window[channel, w] + 1)
+
+
 def accumulate(shots, snapshot, counts=None):
     """Gating and binning of the attributed events of one frame's shots."""
     counts = counts or FrameCounts()
+    spans = pre_window_spans(snapshot)
     for shot in shots:
         if shot["missed"]:
             counts.missed += 1
             continue
         for cycle, channel, time in shot["events"]:
+            count_pre_window(counts, spans, channel, time - shot["start_time"])
             outcome = classify(time, shot["start_time"], channel, snapshot)
             if outcome == "gated":
                 counts.gated += 1

@@ -9,6 +9,7 @@ from .fixed import (AMBIENT_MAX, LN2_Q16, VALUE_MAX, isqrt, log2_fixed, round_ha
 NUM_CHANNELS = 64
 NUM_BINS = 1024
 SEGMENT_BINS = 512
+NUM_WINDOWS = 2
 DISTANCE_MAX = (1 << 20) - 1
 TRACK_MAX = 16383
 VALUE_FRACTION = 8
@@ -63,15 +64,8 @@ def segments(windowed):
     return [(0, NUM_BINS)]
 
 
-def pileup_correct(h, shots, dead_time):
-    """Dead-time pile-up correction of one channel; returns (c, clamped)."""
-    h = h.astype(np.int64)
-    prefix = np.concatenate(([0], np.cumsum(h)))[:-1]
-    index = np.arange(NUM_BINS)
-    if dead_time == 0:
-        window = prefix
-    else:
-        window = prefix - prefix[np.maximum(0, index - dead_time)]
+def coates(h, shots, window):
+    """Dead-time form on the window sums W[i]; returns (c, clamped)."""
     d_prime = np.maximum(shots - window, 1)
     e = d_prime - h
     clamped = bool(np.any(e < 1))
@@ -79,6 +73,65 @@ def pileup_correct(h, shots, dead_time):
     logs = log2_fixed(d_prime) - log2_fixed(e)
     c = (shots * logs * LN2_Q16 + (1 << 27)) >> 28
     return np.minimum(c, VALUE_MAX), clamped
+
+
+def pileup_correct(h, shots, dead_time):
+    """Dead-time pile-up correction of one coarse channel; returns (c, clamped)."""
+    h = h.astype(np.int64)
+    prefix = np.concatenate(([0], np.cumsum(h)))[:-1]
+    index = np.arange(NUM_BINS)
+    if dead_time == 0:
+        window = prefix
+    else:
+        window = prefix - prefix[np.maximum(0, index - dead_time)]
+    return coates(h, shots, window)
+
+
+def pre_window_span(profile, start):
+    """s_w in ticks: the fine dead time, clipped at delay 0."""
+    return min(profile.fine_dead_time << profile.zoom_shift, start)
+
+
+def pre_window_share(profile, start, pre_window):
+    """R_w[i] of one segment: the pre-window count spread evenly over its span."""
+    share = np.zeros(SEGMENT_BINS, dtype=np.int64)
+    span = pre_window_span(profile, start)
+    if span == 0:
+        return share
+    tau = profile.fine_dead_time
+    q = -(-(int(pre_window) << 16) // span)
+    ahead = np.minimum((tau - np.arange(tau)) << profile.zoom_shift, span)
+    share[:tau] = (q * ahead) >> 16
+    return share
+
+
+def fine_pileup_correct(h, shots, profile, windows, pre_window):
+    """Second pass over both window segments of a windowed channel; returns (c, clamped)."""
+    tau = profile.fine_dead_time
+    c = np.zeros(NUM_BINS, dtype=np.int64)
+    clamped = False
+    index = np.arange(SEGMENT_BINS)
+    for w, (valid, start) in enumerate(windows):
+        low = SEGMENT_BINS * w
+        segment = h[low:low + SEGMENT_BINS].astype(np.int64)
+        prefix = np.concatenate(([0], np.cumsum(segment)))[:-1]
+        window = prefix - prefix[np.maximum(0, index - tau)]
+        if valid:
+            window = window + pre_window_share(profile, start, pre_window[w])
+        c[low:low + SEGMENT_BINS], segment_clamped = coates(segment, shots, window)
+        clamped = clamped or segment_clamped
+    return c, clamped
+
+
+def corrected_values(channel, h, snapshot, shots, pre_window):
+    """c[i] of one channel by its binning and the profile's pile-up settings; returns (c, clamped)."""
+    profile = snapshot.profile
+    if is_windowed(snapshot, channel):
+        if profile.fine_pileup:
+            return fine_pileup_correct(h, shots, profile, channel_windows(snapshot, channel), pre_window)
+    elif profile.pileup_enable:
+        return pileup_correct(h, shots, profile.dead_time)
+    return h.astype(np.int64) << VALUE_FRACTION, False
 
 
 def out_of_window_span(profile, windows):
@@ -91,13 +144,19 @@ def out_of_window_span(profile, windows):
     return int(np.count_nonzero(~gate))
 
 
-def ambient_level(c, profile, windowed, windows, out_of_window):
+def ambient_level(c, profile, windowed, windows, out_of_window, shots=0):
     if not windowed:
         start = profile.ambient_start
         total = int(np.sum(c[start:start + profile.ambient_length]))
         return (total << (AMBIENT_FRACTION - VALUE_FRACTION)) // profile.ambient_length
     span = out_of_window_span(profile, windows)
     if span >= 256:
+        out_of_window = int(out_of_window)
+        if profile.fine_pileup:
+            # out-of-window rate corrected for the dead time after each of its detections
+            dead = profile.fine_dead_time << profile.zoom_shift
+            live = max(1, shots * span - out_of_window * dead)
+            return min(AMBIENT_MAX, ((out_of_window * shots) << (AMBIENT_FRACTION + profile.zoom_shift)) // live)
         return min(AMBIENT_MAX, (out_of_window << (AMBIENT_FRACTION + profile.zoom_shift)) // span)
     sums = []
     for w, (valid, _) in enumerate(windows):
@@ -178,16 +237,12 @@ def track_position(i, delta, centre, profile, windowed, windows):
     return min(max(raw_distance(i, delta, centre, profile, windowed, windows) >> 6, 0), TRACK_MAX)
 
 
-def process_channel(channel, h, snapshot, shots, out_of_window, saturated):
+def process_channel(channel, h, snapshot, shots, out_of_window, saturated, pre_window=(0, 0)):
     profile = snapshot.profile
     windows = channel_windows(snapshot, channel)
     windowed = is_windowed(snapshot, channel)
-    clamped = False
-    if profile.pileup_enable and not windowed:
-        c, clamped = pileup_correct(h, shots, profile.dead_time)
-    else:
-        c = h.astype(np.int64) << VALUE_FRACTION
-    ambient = ambient_level(c, profile, windowed, windows, out_of_window)
+    c, clamped = corrected_values(channel, h, snapshot, shots, pre_window)
+    ambient = ambient_level(c, profile, windowed, windows, out_of_window, shots)
     y = matched_filter(c, snapshot.taps, windowed)
     background, sigma, limit = threshold(ambient, snapshot.taps, profile.threshold_k)
     carried = saturate_background(background >> (AMBIENT_FRACTION - VALUE_FRACTION))
@@ -211,9 +266,10 @@ def process_channel(channel, h, snapshot, shots, out_of_window, saturated):
     return echoes
 
 
-def process_frame(hist, snapshot, shots, out_of_window, saturated):
+def process_frame(hist, snapshot, shots, out_of_window, saturated, pre_window=None):
     echoes = []
     for channel in range(NUM_CHANNELS):
+        pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
         echoes.extend(process_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]),
-                                      saturated[channel]))
+                                      saturated[channel], pre))
     return echoes

@@ -69,7 +69,7 @@ PROFILE_MASKS = {
     GATE: 0x7FFF3FFF,
     RANGE: 0x0FFF7FFF,
     AMBIENT: 0x07FF03FF,
-    PILEUP: 0x0000FF01,
+    PILEUP: 0xFF01FF01,
     DETECT: 0x0017FF03,
     DUMP: 0x000000FF,
 }
@@ -120,6 +120,7 @@ ZERO_SHOTS = 7
 KERNEL = 8
 ZOOM_WINDOW = 9
 FIELD_RANGE = 10
+FINE_DEAD_TIME = 11
 
 # INTERRUPTS
 IRQ_FRAME_DONE = 0
@@ -161,6 +162,8 @@ class Profile:
     ambient_length: int = 0
     pileup_enable: int = 0
     dead_time: int = 0
+    fine_pileup: int = 0
+    fine_dead_time: int = 0  # fine bins
     kernel: int = 0
     threshold_k: int = 0
     nms_radius: int = 0
@@ -183,7 +186,8 @@ class Profile:
             GATE: self.gate_start | self.gate_end << 16,
             RANGE: self.range_end | self.tdc_bound << 16,
             AMBIENT: self.ambient_start | self.ambient_length << 16,
-            PILEUP: self.pileup_enable | self.dead_time << 8,
+            PILEUP: self.pileup_enable | self.dead_time << 8 | self.fine_pileup << 16
+            | self.fine_dead_time << 24,
             DETECT: self.kernel | self.threshold_k << 8 | self.nms_radius << 16 | self.centroid << 20,
             DUMP: self.dump_interval,
         }
@@ -203,6 +207,7 @@ class Profile:
             range_end=w[RANGE] & 0x7FFF, tdc_bound=w[RANGE] >> 16 & 0xFFF,
             ambient_start=w[AMBIENT] & 0x3FF, ambient_length=w[AMBIENT] >> 16 & 0x7FF,
             pileup_enable=w[PILEUP] & 1, dead_time=w[PILEUP] >> 8 & 0xFF,
+            fine_pileup=w[PILEUP] >> 16 & 1, fine_dead_time=w[PILEUP] >> 24 & 0xFF,
             kernel=w[DETECT] & 3, threshold_k=w[DETECT] >> 8 & 0xFF, nms_radius=w[DETECT] >> 16 & 7,
             centroid=w[DETECT] >> 20 & 1,
             dump_interval=w[DUMP] & 0xFF,
@@ -267,6 +272,8 @@ def validate_profile(bank, profile, is_b):
     if (bank.mode == 3 or not 1 <= p.nms_radius <= 4 or p.ambient_length == 0
             or p.ambient_start + p.ambient_length > 1024):
         codes.append(FIELD_RANGE)
+    if p.fine_pileup and not 1 <= p.fine_dead_time <= 127:
+        codes.append(FINE_DEAD_TIME)
     return min(codes) if codes else REASON_NONE
 
 

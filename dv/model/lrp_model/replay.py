@@ -366,7 +366,7 @@ class Replay:
             frame.counts = accumulate(frame.shots, frame.snapshot, FrameCounts())
             frame.hist, frame.sat_lost, saturated = frame.counts.histogram()
             frame.echoes = process_frame(frame.hist, frame.snapshot, len(frame.fired),
-                                         frame.counts.oow_channel, saturated)
+                                         frame.counts.oow_channel, saturated, frame.counts.pre_window)
             frame.records = [point_record(echo, frame.cfg_id) for echo in frame.echoes]
             frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
                                            saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,

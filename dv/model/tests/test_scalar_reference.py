@@ -7,7 +7,7 @@ import pytest
 
 from lrp_model.fixed import round_half_away
 from lrp_model.gen import base_profile
-from lrp_model.process import Snapshot, process_channel
+from lrp_model.process import Snapshot, out_of_window_span, process_channel
 
 
 # SPEC FORMULAS ONE BIN AT A TIME
@@ -21,7 +21,25 @@ def log2_scalar(x):
     return e * 2 ** 20 + TABLE[k] + (((TABLE[k + 1] - TABLE[k]) * r) >> 6)
 
 
-def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_window):
+def coates_scalar(shots, w, count):
+    """(c, clamped) of one bin from its window sum."""
+    d = max(shots - w, 1)
+    e = d - count
+    clamped = e < 1
+    e = max(e, 1)
+    return min((1 << 26) - 1, (shots * (log2_scalar(d) - log2_scalar(e)) * 45426 + (1 << 27)) >> 28), clamped
+
+
+def fine_share_scalar(profile, start, pre, i):
+    tau = profile.fine_dead_time
+    span = min(tau << profile.zoom_shift, start)
+    if span == 0 or i >= tau:
+        return 0
+    q = (pre * 65536 + span - 1) // span
+    return (q * min((tau - i) << profile.zoom_shift, span)) >> 16
+
+
+def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_window, pre_window=(0, 0)):
     h = [int(v) for v in h]
     windowed = any(valid for valid, _ in windows)
     segments = [(0, 512), (512, 1024)] if windowed else [(0, 1024)]
@@ -30,13 +48,19 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
         c = []
         for i in range(1024):
             low = 0 if profile.dead_time == 0 else max(0, i - profile.dead_time)
-            w = sum(h[low:i])
-            d = max(shots - w, 1)
-            e = d - h[i]
-            if e < 1:
-                e = 1
-                clamped = True
-            c.append(min((1 << 26) - 1, (shots * (log2_scalar(d) - log2_scalar(e)) * 45426 + (1 << 27)) >> 28))
+            value, flag = coates_scalar(shots, sum(h[low:i]), h[i])
+            c.append(value)
+            clamped = clamped or flag
+    elif profile.fine_pileup and windowed:
+        c = []
+        tau = profile.fine_dead_time
+        for i in range(1024):
+            w, j = divmod(i, 512)
+            valid, start = windows[w]
+            share = fine_share_scalar(profile, start, pre_window[w], j) if valid else 0
+            value, flag = coates_scalar(shots, share + sum(h[512 * w + max(0, j - tau):i]), h[i])
+            c.append(value)
+            clamped = clamped or flag
     else:
         c = [v << 8 for v in h]
     if not windowed:
@@ -45,7 +69,10 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
         span = 512 << profile.zoom_shift
         u = sum(1 for t in range(profile.gate_start, profile.gate_end)
                 if not any(valid and start <= t < start + span for valid, start in windows))
-        if u >= 256:
+        if u >= 256 and profile.fine_pileup:
+            live = max(1, shots * u - out_of_window * (profile.fine_dead_time << profile.zoom_shift))
+            a = min((1 << 34) - 1, ((out_of_window * shots) << (16 + profile.zoom_shift)) // live)
+        elif u >= 256:
             a = min((1 << 34) - 1, (out_of_window << (16 + profile.zoom_shift)) // u)
         else:
             a = min(sum(c[low:low + 64]) << 2 for w, (valid, _) in enumerate(windows) if valid
@@ -126,3 +153,47 @@ def test_vectorized_chain_matches_scalar_formulas(seed):
     assert expected, "the random histogram gave no echo, so the comparison would be empty"
     seen = [(e.bin, e.delta, e.distance, e.track, e.intensity, e.confidence, e.clamped) for e in echoes]
     assert seen == expected
+
+
+@pytest.mark.parametrize("seed", range(16))
+def test_fine_pass_matches_scalar_formulas(seed):
+    rng = np.random.default_rng(1000 + seed)
+    zoom_shift = int(rng.integers(0, 4))
+    tau = int((1, 127, 40, 8)[seed % 4])
+    profile = base_profile(zoom=1, manual=1, zoom_shift=zoom_shift, fine_pileup=1, fine_dead_time=tau,
+                           pileup_enable=int(rng.integers(0, 2)), dead_time=int(rng.integers(0, 128)),
+                           threshold_k=int(rng.integers(0, 120)), nms_radius=int(rng.integers(1, 5)),
+                           centroid=int(rng.integers(0, 2)))
+    span = 512 << zoom_shift
+    # window at delay 0, inside the dead time, far out, and invalid in turn
+    inside = int(rng.integers(1, tau << zoom_shift)) if tau > 1 else 1
+    first = (0, inside, int(rng.integers(1000, 3000)), 500)[seed // 4]
+    # abutting, or overlapping by 312 bins
+    overlap = int(rng.integers(0, 2)) * 312 << zoom_shift
+    windows = ((1, first), (int(seed % 3 != 2), first + span - overlap))
+    if seed % 5 == 4:
+        profile = replace(profile, gate_start=first, gate_end=min(first + 2 * span + 100, 16383))
+    shots = int((1, 3, 40, 400, 2000)[seed % 5])
+    # mostly below one count per shot within the dead time, with clamps at few shots
+    h = rng.poisson(rng.uniform(0.05, 0.5) * shots / max(tau, 8), size=1024)
+    for _ in range(3):
+        spot = int(rng.integers(2, 1020))
+        h[spot - 1:spot + 2] += rng.binomial(max(shots, 2), 0.15, size=3)
+    pre_window = (int(rng.integers(0, 65536)) if seed % 7 == 3 else int(rng.integers(0, 3 * shots + 2)),
+                  int(rng.integers(0, 200)))
+    taps = [1, 2, 3, 4, 5, 4, 3, 2, 1]
+    snapshot = Snapshot(cfg_id=1, profile=profile, zoom=True, profile_b=False, frame_number=0, dump=False,
+                        taps=taps, centre=4, offsets=(0,) * 64, windows=(windows,) * 64)
+    # the histogram's own level outside the windows, and once more counts than live time allows
+    level = float(np.median(h)) * out_of_window_span(profile, windows) / (1 << zoom_shift)
+    out_of_window = int(level * rng.uniform(0.5, 1.5))
+    if seed == 11:
+        out_of_window = shots * 8192
+    echoes = process_channel(0, h, snapshot, shots, out_of_window, False, pre_window)
+    expected = reference_channel(h, profile, taps, 4, shots, 0, windows, out_of_window, pre_window)
+    seen = [(e.bin, e.delta, e.distance, e.track, e.intensity, e.confidence, e.clamped) for e in echoes]
+    assert seen == expected
+    if shots == 1:
+        assert not expected, "one shot leaves D' = 1, so every corrected value is zero"
+    elif shots >= 40:
+        assert expected, "the random histogram gave no echo, so the comparison would be empty"
