@@ -1,5 +1,6 @@
 import os
 import sys
+from dataclasses import replace
 
 import numpy as np
 
@@ -7,7 +8,7 @@ from . import regmap as rm
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
 from .records import decode_point, decode_trailer, describe
-from .process import NUM_CHANNELS, is_windowed
+from .process import NUM_CHANNELS, is_windowed, out_of_window_span, process_frame
 from .replay import Replay
 from .sequencer import SAFETY_WINDOW
 
@@ -17,6 +18,7 @@ LATENCY_LIMIT = 20000
 RANGE_LIMIT = 1 / 64
 AGREEMENT_LIMIT = 0.99
 RANGE_PEAKS_MIN = 2000
+FALSE_ECHO_TICKS = 32  # a point farther than this from every return of its channel is a false echo
 ZOOM_HOLD_FRAMES = 10  # AUTO frames whose windows must hold every return
 
 
@@ -484,6 +486,8 @@ def measure_targets(replay, obs, log, case):
             if frame.fired:
                 worst = max(worst, frame.observed[-1][0] - frame.fired[-1])
         target("last_shot_to_last_point_cycles", worst, LATENCY_LIMIT, bool(frames) and worst <= LATENCY_LIMIT)
+    if "false_echoes" in wanted:
+        lines += count_false_echoes(frames, case)
     if "ids" in wanted:
         wrong = 0
         for frame in frames:
@@ -495,6 +499,50 @@ def measure_targets(replay, obs, log, case):
         commits = sum(1 for e in replay.epochs for c in e.commits)
         lines.append(f"INFO commits {commits} accepted "
                      f"{sum(1 for e in replay.epochs for c in e.commits if c[1])} frames {started}")
+    return lines
+
+
+def count_false_echoes(frames, case):
+    """Points away from every return per labelled frame and channel, with the count that the same
+    histograms give with FINE_PILEUP clear, and the out-of-window level that the frames measured."""
+    returns = {int(channel): row for channel, row in case.get("zoom_targets", {}).items()}
+    labels = case.get("scene_labels", {})
+    tallies = {}
+
+    def false(channel, distance, offset):
+        return all(abs((distance - offset) / 64 - delay) > FALSE_ECHO_TICKS for delay in returns.get(channel, []))
+
+    for frame in frames:
+        label = labels.get(str(frame.number))
+        if label is None:
+            continue
+        tally = tallies.setdefault(label, {"channel_frames": 0, "seen": [0] * NUM_CHANNELS, "release": 0,
+                                           "level": []})
+        offsets = frame.snapshot.offsets
+        for _, word in frame.observed[:-1]:
+            point = decode_point(word)
+            if false(point["channel"], point["distance"], offsets[point["channel"]]):
+                tally["seen"][point["channel"]] += 1
+        _, _, saturated = frame.counts.histogram()
+        release = replace(frame.snapshot, profile=replace(frame.profile, fine_pileup=0))
+        echoes = process_frame(frame.hist, release, len(frame.fired), frame.counts.oow_channel, saturated,
+                               frame.counts.pre_window)
+        tally["release"] += sum(1 for e in echoes if false(e.channel, e.distance, offsets[e.channel]))
+        for channel in range(NUM_CHANNELS):
+            windows = frame.snapshot.windows[channel]
+            if is_windowed(frame.snapshot, channel):
+                tally["channel_frames"] += 1
+                span = out_of_window_span(frame.profile, windows)
+                if span:
+                    tally["level"].append(frame.counts.oow_channel[channel] * (1 << frame.profile.zoom_shift) / span)
+    lines = []
+    for label, tally in sorted(tallies.items()):
+        count = max(1, tally["channel_frames"])
+        lines.append(f"INFO false_echoes {label} per_channel_frame {sum(tally['seen']) / count:.4f} "
+                     f"total {sum(tally['seen'])} channel_frames {tally['channel_frames']} "
+                     f"worst_channel {max(tally['seen'])} fine_pileup_clear {tally['release'] / count:.4f}")
+        level = float(np.mean(tally["level"])) if tally["level"] else float("nan")
+        lines.append(f"INFO out_of_window_level {label} counts_per_bin {level:.4f}")
     return lines
 
 

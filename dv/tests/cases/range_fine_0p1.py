@@ -1,0 +1,12 @@
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from fine_scenes import fine_range  # noqa: E402
+
+SEED = "range_fine_pileup_ambient_0p1"
+
+
+def build(case):
+    fine_range(case, 0.1, "fine_ambient_0p1")
