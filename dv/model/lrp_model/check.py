@@ -486,8 +486,15 @@ def measure_targets(replay, obs, log, case):
             if frame.fired:
                 worst = max(worst, frame.observed[-1][0] - frame.fired[-1])
         target("last_shot_to_last_point_cycles", worst, LATENCY_LIMIT, bool(frames) and worst <= LATENCY_LIMIT)
-    if "false_echoes" in wanted:
-        lines += count_false_echoes(frames, case)
+    if "false_echoes" in wanted or "no_false_echoes" in wanted:
+        echo_lines, windowed_false = count_false_echoes(frames, case)
+        lines += echo_lines
+        if "no_false_echoes" in wanted:
+            target("windowed_false_echoes", windowed_false, 0, windowed_false == 0)
+    if "no_hold" in wanted:
+        held = sum(1 for e in replay.epochs for previous, frame in zip(e.frames, e.frames[1:])
+                   if frame.boundary > previous.next_boundary)
+        target("held_boundaries", held, 0, held == 0)
     if "ids" in wanted:
         wrong = 0
         for frame in frames:
@@ -503,19 +510,18 @@ def measure_targets(replay, obs, log, case):
 
 
 def count_false_echoes(frames, case):
-    """Points away from every return per labelled frame and channel, with the count that the same
+    """Points away from every return per scene label and channel, with the count that the same
     histograms give with FINE_PILEUP clear, and the out-of-window level that the frames measured."""
     returns = {int(channel): row for channel, row in case.get("zoom_targets", {}).items()}
     labels = case.get("scene_labels", {})
     tallies = {}
+    windowed_false = 0
 
     def false(channel, distance, offset):
         return all(abs((distance - offset) / 64 - delay) > FALSE_ECHO_TICKS for delay in returns.get(channel, []))
 
     for frame in frames:
-        label = labels.get(str(frame.number))
-        if label is None:
-            continue
+        label = labels.get(str(frame.number), "all_frames")
         tally = tallies.setdefault(label, {"channel_frames": 0, "seen": [0] * NUM_CHANNELS, "release": 0,
                                            "level": []})
         offsets = frame.snapshot.offsets
@@ -523,6 +529,7 @@ def count_false_echoes(frames, case):
             point = decode_point(word)
             if false(point["channel"], point["distance"], offsets[point["channel"]]):
                 tally["seen"][point["channel"]] += 1
+                windowed_false += point["windowed"]
         _, _, saturated = frame.counts.histogram()
         release = replace(frame.snapshot, profile=replace(frame.profile, fine_pileup=0))
         echoes = process_frame(frame.hist, release, len(frame.fired), frame.counts.oow_channel, saturated,
@@ -543,7 +550,7 @@ def count_false_echoes(frames, case):
                      f"worst_channel {max(tally['seen'])} fine_pileup_clear {tally['release'] / count:.4f}")
         level = float(np.mean(tally["level"])) if tally["level"] else float("nan")
         lines.append(f"INFO out_of_window_level {label} counts_per_bin {level:.4f}")
-    return lines
+    return lines, windowed_false
 
 
 class RangeTally:

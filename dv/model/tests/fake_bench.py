@@ -40,10 +40,11 @@ class Bench:
             return None
         if not self.epoch_frames:
             return max(self.enable_at, self.commit_at, self.release + rm.INIT_SWEEP_CYCLES) + 4
+        # a boundary scheduled while ENABLE was clear comes once it is set again
         if len(self.epoch_frames) >= 2:
             previous = self.epoch_frames[-2]
-            return max(self.scheduled, previous["done"] + 2)
-        return self.scheduled
+            return max(self.scheduled, previous["done"] + 2, self.enable_at + 4)
+        return max(self.scheduled, self.enable_at + 4)
 
     def start_frame(self, cycle):
         bank = self.committed

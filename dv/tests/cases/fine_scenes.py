@@ -40,6 +40,7 @@ def fine_layout(rng):
 def fine_range(case, counts_per_bin, label):
     """Parabolic and centroid zoom frames in turn with the second pass, at one ambient level."""
     case.targets = ["range", "drops", "false_echoes"]
+    case.plusargs["max_cycles"] = 6000000  # eleven frames of 400 shots after the safety window
     case.range_modes = [label]
     parabolic = fine_profile()
     centroid = replace(parabolic, centroid=1)
@@ -63,3 +64,52 @@ def fine_range(case, counts_per_bin, label):
     case.wait_frames(FINE_FRAMES)
     case.read_last_frame()
     case.finish()
+
+
+def boundary_delays(profile, windows):
+    """Delays at both ends of each span before a valid window, with the tick outside each end."""
+    delays = []
+    for valid, start in windows:
+        span = min(profile.fine_dead_time << profile.zoom_shift, start)
+        if valid and span:
+            delays += [start - span, start - 1, start]
+            if start - span > 0:
+                delays.append(start - span - 1)
+    return delays
+
+
+def shots_with_extras(case, frames, profile, scene, extras):
+    """Scene events of every shot of `frames`, with the events extras(frame, ordinal) (channel, delay)
+    added."""
+    close = profile.spad_off + profile.tdc_bound
+    for frame in frames:
+        for ordinal in range(profile.shots):
+            start, events = scene.shot(case.rng, profile)
+            events = events + [(channel, start + delay) for channel, delay in extras(frame, ordinal)]
+            events.sort(key=lambda item: item[1])
+            case.shot_events(frame, ordinal, start, events, close)
+
+
+def run_phase(case, first, frames, fill):
+    """Frames from `first` under the configuration just committed, then ENABLE cleared. fill(frames) makes
+    the shots. Returns the next frame number.
+
+    One frame is cut off at its own boundary. Longer runs clear ENABLE while the frame after the last
+    one waited for runs, which needs every frame to outlast the processing of the one before and the
+    processing to outlast a shot period."""
+    if frames == 1:
+        fill([first])
+        case.enable()
+        case.wait_sync(8)
+        case.enable(False)
+        case.wait_frames(first + 1)
+        case.read_last_frame()
+        return first + 1
+    last = first + frames
+    fill(range(first, last + 1))
+    case.enable()
+    case.wait_frames(last)
+    case.enable(False)
+    case.wait_frames(last + 1)
+    case.read_last_frame()
+    return last + 1
