@@ -127,8 +127,15 @@ left out of the bins that need its profile.
    * - ``coarse``, ``zoom``, ``interleave_a``, ``interleave_b``
      - a trailer arrives for a frame of that mode, and in INTERLEAVE of that profile (trailer
        bit 52)
-   * - one bin per reason code, 0 to 10
+   * - one bin per reason code, 0 to 11
      - ``COMMIT_STATUS`` is read after a commit and shows that reason
+   * - ``fine_pileup_commit``
+     - ``COMMIT_STATUS`` read after a commit shows it accepted, with FINE_PILEUP set in a profile it runs
+   * - ``fine_pileup_zoom_frame``
+     - a trailer arrives for a zoom frame whose profile has FINE_PILEUP set
+   * - ``fine_change_at_boundary``
+     - a commit that changes FINE_PILEUP or FINE_DEAD_TIME from the previous commit write completes one
+       cycle before, in, or one cycle after a ``frame_sync_o`` pulse
    * - ``cycle_before_boundary``, ``boundary_cycle``, ``cycle_after_boundary``
      - a commit completes one cycle before, in, or one cycle after a ``frame_sync_o`` pulse
    * - ``held_frame``

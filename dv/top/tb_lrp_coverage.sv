@@ -55,6 +55,9 @@ module tb_lrp_coverage
   localparam int ShotsWord = 1;
   localparam int PeriodWord = 2;
   localparam int ProfileWords = 3;
+  localparam int PileupOffset = 'h24;
+  localparam int FinePileupBit = 16;
+  localparam int FineFieldsLow = 16;  // FINE_PILEUP and FINE_DEAD_TIME
   localparam int LongStallCycles = 32;
   localparam int HistStream = 0;
   localparam int PointsStream = 1;
@@ -85,12 +88,16 @@ module tb_lrp_coverage
     CornerMissedMarker,
     CornerResetUnderTraffic,
     CornerStreamStall,
-    CornerStreamLongStall
+    CornerStreamLongStall,
+    CornerFinePileupCommit,
+    CornerFinePileupZoomFrame,
+    CornerFineChangeAtBoundary
   } corner_e;
 
   typedef struct packed {
     logic [1:0]                         mode;
     logic [1:0][ProfileWords-1:0][31:0] profile;
+    logic [1:0][31:0]                   pileup;
   } config_t;
 
   typedef struct packed {
@@ -129,6 +136,7 @@ module tb_lrp_coverage
       bins kernel = {8};
       bins zoom_window = {9};
       bins field_range = {10};
+      bins fine_dead_time = {11};
     }
   endgroup
 
@@ -165,6 +173,9 @@ module tb_lrp_coverage
       bins reset_under_traffic = {CornerResetUnderTraffic};
       bins stream_stall = {CornerStreamStall};
       bins stream_long_stall = {CornerStreamLongStall};
+      bins fine_pileup_commit = {CornerFinePileupCommit};
+      bins fine_pileup_zoom_frame = {CornerFinePileupZoomFrame};
+      bins fine_change_at_boundary = {CornerFineChangeAtBoundary};
     }
   endgroup
 
@@ -188,6 +199,8 @@ module tb_lrp_coverage
   longint frame_last_trigger[int];
   longint last_sync;
   longint last_commit;
+  longint fine_change_commit;  // last commit that changed a fine pile-up field
+  logic [1:0][31:0] commit_pileup;  // pile-up words at the last commit write
   bit in_reset;
 
   // ZOOM STATE PER CHANNEL
@@ -220,19 +233,21 @@ module tb_lrp_coverage
     frame_fired.delete();
     frame_last_trigger.delete();
     committed_by_id.delete();
-    shadow         = '0;
-    pending        = '0;
-    commit_pending = 1'b0;
-    last_sync      = -10;
-    last_commit    = -10;
-    hist_base      = '0;
-    points_base    = '0;
-    desc_stream    = 1'b0;
-    desc_index     = 0;
-    hist_bursts    = 0;
-    stall_cycles   = 0;
-    lfsr           = LfsrSeed;
-    lfsr_known     = 1'b1;
+    shadow             = '0;
+    pending            = '0;
+    commit_pending     = 1'b0;
+    last_sync          = -10;
+    last_commit        = -10;
+    fine_change_commit = -10;
+    commit_pileup      = '0;
+    hist_base          = '0;
+    points_base        = '0;
+    desc_stream        = 1'b0;
+    desc_index         = 0;
+    hist_bursts        = 0;
+    stall_cycles       = 0;
+    lfsr               = LfsrSeed;
+    lfsr_known         = 1'b1;
     bursts.delete();
     foreach (staging[s]) begin
       staging[s]    = '0;
@@ -277,6 +292,7 @@ module tb_lrp_coverage
       index = int'(addr) - int'((p == 0) ? ProfileAAddr : ProfileBAddr);
       if (index >= 0 && index < 4 * ProfileWords && index % 4 == 0)
         shadow.profile[p][index/4] = data;
+      if (index == PileupOffset) shadow.pileup[p] = data;
     end
     if (addr == CommitAddr && data[0]) begin
       pending        = shadow;
@@ -284,6 +300,15 @@ module tb_lrp_coverage
       last_commit    = cycle_i;
       if (last_sync == cycle_i) commit_timing.sample(0);
       else if (last_sync == cycle_i - 1) commit_timing.sample(1);
+
+      // A commit that changes FINE_PILEUP or FINE_DEAD_TIME next to a boundary
+      if (shadow.pileup[0][31:FineFieldsLow] != commit_pileup[0][31:FineFieldsLow] ||
+          shadow.pileup[1][31:FineFieldsLow] != commit_pileup[1][31:FineFieldsLow]) begin
+        fine_change_commit = cycle_i;
+        if (last_sync == cycle_i || last_sync == cycle_i - 1)
+          corners.sample(CornerFineChangeAtBoundary);
+      end
+      commit_pileup = shadow.pileup;
     end
 
     case (addr)
@@ -317,6 +342,9 @@ module tb_lrp_coverage
         if (commit_pending) begin
           commit_reasons.sample(int'(data[3:0]));
           if (!data[4]) committed_by_id[int'(data[15:8])] = pending;
+          if (!data[4] && (pending.pileup[0][FinePileupBit] ||
+                           (pending.mode == 2'd2 && pending.pileup[1][FinePileupBit])))
+            corners.sample(CornerFinePileupCommit);
           commit_pending = 1'b0;
         end
       end
@@ -383,6 +411,8 @@ module tb_lrp_coverage
       endcase
       zoom = frame_config.mode == 2'd1 ||
           (frame_config.mode == 2'd2 && frame_config.profile[profile][BinningWord][8]);
+      if (zoom && frame_config.pileup[profile][FinePileupBit])
+        corners.sample(CornerFinePileupZoomFrame);
 
       // Slots of the frame, from its profile and the triggers seen
       shots = int'(frame_config.profile[profile][ShotsWord][15:0]);
@@ -466,6 +496,7 @@ module tb_lrp_coverage
         frames_seen++;
         last_sync = cycle_i;
         if (last_commit == cycle_i - 1) commit_timing.sample(-1);
+        if (fine_change_commit == cycle_i - 1) corners.sample(CornerFineChangeAtBoundary);
       end
       if (laser_trig_i && frames_seen > 0) begin
         frame_fired[frames_seen-1]++;

@@ -288,3 +288,63 @@ def test_pass_removes_the_range_bias(capsys):
     assert without < -2.0
     assert abs(with_pass) < 0.2 * abs(without)
     assert abs(with_pass) < 0.5
+
+
+# CHECKER TARGETS
+def test_held_boundary_target_fails_on_a_hold():
+    from types import SimpleNamespace
+
+    from lrp_model import check
+    frames = [SimpleNamespace(boundary=1000 + 17000 * n, next_boundary=1000 + 17000 * (n + 1), observed=None)
+              for n in range(3)]
+    replay = SimpleNamespace(epochs=[SimpleNamespace(frames=frames)])
+    log = check.Log("held")
+    assert "TARGET held_boundaries 0 0 ok" in check.measure_targets(replay, None, log, {"targets": ["no_hold"]})
+    frames[2].boundary += 1
+    log = check.Log("held")
+    assert "TARGET held_boundaries 1 0 MISS" in check.measure_targets(replay, None, log, {"targets": ["no_hold"]})
+    assert log.failures
+
+
+@pytest.fixture(scope="module")
+def latency_replay(tmp_path_factory):
+    import os
+
+    import fake_bench
+    from lrp_model import gen
+    from lrp_model.casefiles import Observations, load_case_json, parse_apb_writes, parse_shots
+    from lrp_model.check import Log
+    from lrp_model.replay import Replay
+    folder = str(tmp_path_factory.mktemp("cases") / "fine_latency")
+    gen.generate("fine_latency", folder)
+    fake_bench.run(folder)
+    case = load_case_json(folder)
+    replay = Replay(Observations(folder), parse_shots(os.path.join(folder, "shots.txt")), case, Log("x"),
+                    parse_apb_writes(os.path.join(folder, "apb.txt"))).run()
+    for epoch in replay.epochs:
+        for frame, beats in zip(epoch.frames, epoch.observed_frames):
+            frame.observed = beats
+    frames = [f for e in replay.epochs for f in e.frames if f.observed]
+    return frames, replay.epochs[0].frames[0].snapshot.windows
+
+
+def test_false_echo_count_sees_points_off_every_return(latency_replay):
+    from lrp_model import check
+    frames, windows = latency_replay
+    returns = {str(channel): [start + 200 + 250 * n for _, start in windows[channel] for n in range(3)]
+               for channel in range(64)}
+    case = {"zoom_targets": returns}
+    _, before = check.count_false_echoes(frames, case)
+
+    def near(echo):
+        return any(abs(echo.distance / 64 - delay) <= check.FALSE_ECHO_TICKS for delay in returns[str(echo.channel)])
+
+    # every point of a channel whose returns are unknown counts as false
+    quiet = next(channel for channel in range(64)
+                 if all(near(e) for f in frames for e in f.echoes if e.channel == channel))
+    points = sum(1 for f in frames for e in f.echoes if e.channel == quiet)
+    del returns[str(quiet)]
+    lines, after = check.count_false_echoes(frames, case)
+    assert len(frames) >= 3 and points >= 3 * len(frames)
+    assert after == before + points
+    assert any(line.startswith("INFO false_echoes all_frames") for line in lines)
