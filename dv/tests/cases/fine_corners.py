@@ -35,6 +35,12 @@ SATURATING_COUNT = 65540
 SATURATION_WINDOWS = ((1, 4100), (1, 6200))
 SATURATION_GATE_START = 3900  # the flood before it is gated and stays out of the ambient count
 
+# eight events on one delay in every fourth shot, so that four lanes hit one pre-window count in a
+# cycle, and a return where the share of that count leaves a few live shots and moves with each count
+LANE_CHANNEL = 14
+LANE_DELAY = 3850  # gated, so it stays out of the ambient count
+LANE_RETURN = 4260
+
 
 def corner_profile(**fields):
     return base_profile(**{**LONG_SHOT, "shots": 40, "dither_enable": 0, "dither_amplitude": 0, "zoom": 1,
@@ -104,15 +110,19 @@ def build(case):
     start = SATURATION_WINDOWS[0][1]
     span = flooded.fine_dead_time << ZOOM_SHIFT
     lit = [channel for channel in range(64) if channel != SATURATING_CHANNEL]
-    scene = Scene(ambient=0.0005, targets={channel: returns(SATURATION_WINDOWS) for channel in lit}, channels=lit)
+    flood_targets = {channel: returns(SATURATION_WINDOWS) for channel in lit}
+    flood_targets[LANE_CHANNEL] = returns(SATURATION_WINDOWS[1:])
+    scene = Scene(ambient=0.0005, targets=flood_targets, channels=lit)
     flood_delays = list(range(start - span, SATURATION_GATE_START))
 
     def flood(frame, ordinal):
         count = SATURATING_COUNT // flooded.shots + (ordinal < SATURATING_COUNT % flooded.shots)
         events = [(SATURATING_CHANNEL, flood_delays[n % len(flood_delays)]) for n in range(count)]
         # a weak return at the start of each window, which only a live shot count lets through
-        return events + [(SATURATING_CHANNEL, valid_start + 10 + ordinal % 5) for _, valid_start in
-                         SATURATION_WINDOWS]
+        events += [(SATURATING_CHANNEL, valid_start + 10 + ordinal % 5) for _, valid_start in SATURATION_WINDOWS]
+        if ordinal % 4 == 0:
+            events += [(LANE_CHANNEL, LANE_DELAY)] * 8
+        return events + [(LANE_CHANNEL, LANE_RETURN + ordinal % 3)]
 
     run_phase(case, following, 1, lambda frames: shots_with_extras(case, frames, flooded, scene, flood))
     case.finish()
