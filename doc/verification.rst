@@ -64,9 +64,9 @@ Exclusions
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one line each, giving the file, the kind
 of point, text found on exactly one line of the file and the reason. Because the line is found by
-its text, edits elsewhere in the file do not move an exclusion. Six points are excluded:
+its text, edits elsewhere in the file do not move an exclusion. Seven points are excluded:
 
-- four ``default`` arms of state machines, which no state reached from reset enters,
+- five ``default`` arms of state machines, which no state reached from reset enters,
 - the failing arm of the simulation-only order check in ``lrp_peak_list``,
 - the ``AGE_HIGHER`` increment in ``lrp_out_agu``, which the interface specification rules out
   (Address generation efficiency) and the out unit tests check to stay at zero.
@@ -172,10 +172,9 @@ last slot is printed and stops it too. A burst belongs to the histogram stream w
 lies on the histogram base's side of the point base, which holds for the cases that enable both
 streams.
 
-The modifier and swap bins are reached by loads made while no frame is in flight. A load that
-lands between a frame's boundary and its pass start is left out on purpose. The interface
-specification activates it at that pass start (Loading), while the reference model applies it
-from the next boundary (its README lists the choice), so such a case would fail on the model.
+The modifier and swap bins are reached by loads made while no frame is in flight.
+``top_dma_load_running`` also loads between a frame's boundary and its pass start, and
+``top_dma_points_mod_target`` makes point-stream loads that are refused while frames run.
 
 Start markers
 ~~~~~~~~~~~~~
@@ -245,6 +244,83 @@ data, strobes and ``wlast`` unknown. This also shows that the assertion fires.
 
 With two jobs (``make test-four-state JOBS=2``) on a shared machine, the 35 cases took 384 s
 of wall time. 34 passed, and ``top_dma_load_running`` failed as its known issue says.
+
+Register and interrupt timing
+-----------------------------
+
+The checker judges every register read at the first reads that the interface specification
+gives (Interrupts, Update cycles), from the read's setup cycle, and ``irq_o`` in every cycle in
+which a status bit, a clear or an enable can change it. It keeps no latency of its own. Where the
+specification gives a range (SATURATION, the move to PROCESSING, a load that waits for a running
+pass), a read in the range is judged only on the bits that do not depend on it.
+
+Most cases read only some cycles after an event, which shows a late update but not an early one.
+``top_update_cycles`` therefore aligns reads on frame boundaries and on a frame's close with
+``WAITSYNC``, enables every interrupt and clears them every 253 cycles while marker faults,
+refused slots, commits and a refused load occur, so that each event raises ``irq_o`` on its own.
+``top_dma_error_irq`` does the same for a write error with the DMA error interrupt.
+
+To see which rules the cases can fail on, we moved each first read of the checker by one cycle,
+earlier and later in turn, and ran the checker again on the stored observations of the cases
+below. A rule counts as reached when the moved checker failed.
+
+.. list-table:: First reads reached by the cases
+   :header-rows: 1
+   :widths: 40 60
+
+   * - rule
+     - cases that fail with the rule one cycle earlier and one cycle later
+   * - trailer A + 2 (FRAMES_DONE, LF set, FRAME_DONE)
+     - ``top_update_cycles``
+   * - boundary B + 1 (FRAMES_STARTED, ACTIVE_ID)
+     - ``top_update_cycles``
+   * - APB write W + 1 (COMMIT_STATUS, commit interrupts)
+     - ``top_update_cycles``
+   * - held cycle h + 1 and the held boundary at A + 2
+     - ``top_held_frames``
+   * - stray marker and unattributed event t + 3
+     - ``top_start_markers``, ``top_update_cycles``
+   * - missed marker C + 6, refused slot T + 2, load result W + 7
+     - ``top_update_cycles``
+   * - write response E + 2
+     - ``top_dma_error_irq``
+   * - DRAINING from C_f + 10
+     - ``top_update_cycles``
+
+No case reaches the SATURATION and QUEUE_DROP first reads with the interrupt enabled, the end
+of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves, a load that
+waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
+reads happen to fall.
+
+Unit test vectors
+-----------------
+
+A unit testbench that reads a file as stimulus must not read the same file as its expected
+output, because a wrong value in it would then pass. The matched filter test was built that way
+for its channel infos. The model now writes the expected infos as a file of their own, from its
+list of filtered channels (see the unit's Tests section).
+
+To show that the test can fail, we applied a deliberate test bug to a copy of the vectors in a
+scratch folder under ``build/``: the ambient of the fifth info in ``infos.txt`` of seed
+20261221, raised by one. The vectors came from ``python3 dv/unit/mf/model.py
+build/scratch/mf_bug/v --seed 20261221``, and each testbench ran as ``$SIM -F
+dv/unit/mf/files.f --top tb_lrp_mf --seed 1 +vectors=<folder> +bp_seed=1``.
+
+.. list-table:: Deliberate test bug of the matched filter vectors
+   :header-rows: 1
+
+   * - testbench
+     - vectors
+     - result
+   * - earlier, infos checked against ``infos.txt``
+     - changed copy
+     - PASS, 38,389 checks
+   * - infos checked against ``infos_expected.txt``
+     - changed copy
+     - FAIL, channel info 4 differs in its ambient, 1 error in 38,479 checks
+   * - infos checked against ``infos_expected.txt``
+     - unchanged
+     - PASS, 38,479 checks
 
 Shared testbench package
 ------------------------

@@ -11,19 +11,22 @@ module lrp_bgest_ambient
     input snapshot_t [NumBuffers-1:0] snapshots_i,
 
     // JOB FROM THE LAST BIN OF A CHANNEL
-    input  logic                      job_valid_i,
-    output logic                      job_ready_o,
-    input  buffer_t                   job_buffer_i,
-    input  channel_t                  job_channel_i,
-    input  logic                      job_windowed_i,
-    input  logic     [  SumWidth-1:0] job_sum_i,           // ambient window of a coarse channel
-    input  logic                      job_sum_carry_i,     // still to add at bit 32 of the sum
-    input  logic     [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
-    input  logic                      job_saturated_i,
-    input  logic                      job_clamped_i,
-    input  logic                      job_last_in_frame_i,
+    input  logic                         job_valid_i,
+    output logic                         job_ready_o,
+    input  buffer_t                      job_buffer_i,
+    input  channel_t                     job_channel_i,
+    input  logic                         job_windowed_i,
+    input  logic                         job_fine_i,          // windowed with FINE_PILEUP
+    input  shot_count_t                  job_shots_i,
+    input  logic        [  SumWidth-1:0] job_sum_i,           // ambient window of a coarse channel
+    input  logic                         job_sum_carry_i,     // still to add at bit 32 of the sum
+    input  logic        [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
+    input  logic                         job_saturated_i,
+    input  logic                         job_clamped_i,
+    input  logic                         job_last_in_frame_i,
 
     // OUT-OF-WINDOW COUNTS
+    output logic                            oow_read_o,          // count taken this cycle
     output buffer_t                         oow_read_buffer_o,
     output channel_t                        oow_read_channel_o,
     input  logic     [OutOfWindowWidth-1:0] oow_read_count_i,
@@ -37,8 +40,16 @@ module lrp_bgest_ambient
 
   localparam int unsigned SpanWidth = TickWidth + 2;
   localparam int unsigned SumLowWidth = 32;
-  localparam int unsigned DividendWidth = SumWidth + ValueFracBits;
-  localparam int unsigned DivisorWidth = SpanWidth;
+  localparam int unsigned TauWidth = $clog2(DeadTimeMax + 1);
+  localparam int unsigned DeltaWidth = TauWidth + (1 << ZoomShiftWidth) - 1;
+  localparam int unsigned ByteWidth = 8;
+  localparam int unsigned CountBytes = OutOfWindowWidth / ByteWidth;
+  localparam int unsigned SpanBytes = 2;  // U below 2^16
+  localparam int unsigned RateWidth = OutOfWindowWidth + ShotCountWidth;  // N * S
+  localparam int unsigned DeadWidth = OutOfWindowWidth + DeltaWidth;  // N * Delta
+  localparam int unsigned ExposureWidth = ShotCountWidth + TickWidth;  // S * U, U up to 2^14
+  localparam int unsigned DividendWidth = RateWidth + AmbientFracBits + (1 << ZoomShiftWidth) - 1;
+  localparam int unsigned DivisorWidth = ExposureWidth;
   localparam int unsigned CountShift = AmbientFracBits;  // plus the zoom shift
   localparam int unsigned SumShift = AmbientFracBits - ValueFracBits;
   localparam int unsigned BlockShift = AmbientFracBits - ValueFracBits - 6;  // mean of 64 bins
@@ -52,6 +63,10 @@ module lrp_bgest_ambient
     StateCover,
     StateCovered,
     StateSpan,
+    StateProducts,
+    StateSums,
+    StateCarries,
+    StateExcess,
     StateStart,
     StateDivide,
     StateHold
@@ -65,6 +80,9 @@ module lrp_bgest_ambient
   buffer_t buffer_q;
   channel_t channel_q;
   logic windowed_q;
+  logic fine_q;
+  shot_count_t shots_q;
+  logic [TauWidth-1:0] tau_q;
   logic [SumWidth-1:0] sum_q;
   logic sum_carry_q;
   logic [BlockWidth-1:0] block_min_q;
@@ -93,6 +111,18 @@ module lrp_bgest_ambient
   span_t both_q;
   span_t covered_q;
   span_t span_q;
+
+  // DEAD-TIME CORRECTED RATE
+  logic [DeltaWidth-1:0] delta_q;
+  logic [ByteWidth+ShotCountWidth-1:0] rate_part_q[CountBytes];  // byte k of N * S
+  logic [ByteWidth+DeltaWidth-1:0] dead_part_q[CountBytes];  // byte k of N * Delta
+  logic [ByteWidth+ShotCountWidth-1:0] exposure_part_q[SpanBytes];  // S * byte k of U
+  logic [2*ByteWidth+ShotCountWidth:0] rate_low_q;  // bytes 0 and 1
+  logic [2*ByteWidth+DeltaWidth:0] dead_low_q;
+  logic [ExposureWidth-1:0] exposure_q;  // S * U
+  logic [RateWidth-1:0] rate_q;
+  logic [DeadWidth-1:0] dead_q;
+  logic [DivisorWidth-1:0] excess_q;  // max(1, S * U - N * Delta)
 
   // Only the gate, ambient and window fields of the snapshot are used.
   logic job_accept;
@@ -123,9 +153,12 @@ module lrp_bgest_ambient
   assign divide_start = state_q == StateStart && (!windowed_q || span_wide);
 
   always_comb begin
-    if (windowed_q) begin
+    if (windowed_q && fine_q) begin
+      dividend = DividendWidth'(rate_q) << (CountShift + 32'(zoom_shift_q));
+      divisor  = excess_q;
+    end else if (windowed_q) begin
       dividend = DividendWidth'(count_q) << (CountShift + 32'(zoom_shift_q));
-      divisor  = span_q;
+      divisor  = DivisorWidth'(span_q);
     end else begin
       dividend = DividendWidth'(sum_q) << SumShift;
       divisor  = DivisorWidth'(length_q);
@@ -163,7 +196,11 @@ module lrp_bgest_ambient
         StateOverlap: state_q <= StateCover;
         StateCover: state_q <= StateCovered;
         StateCovered: state_q <= StateSpan;
-        StateSpan: state_q <= StateStart;
+        StateSpan: state_q <= StateProducts;
+        StateProducts: state_q <= StateSums;
+        StateSums: state_q <= StateCarries;
+        StateCarries: state_q <= StateExcess;
+        StateExcess: state_q <= StateStart;
         StateStart: state_q <= divide_start ? StateDivide : StateHold;
         StateDivide: begin
           if (divider_done) begin
@@ -186,6 +223,9 @@ module lrp_bgest_ambient
       buffer_q        <= job_buffer_i;
       channel_q       <= job_channel_i;
       windowed_q      <= job_windowed_i;
+      fine_q          <= job_fine_i;
+      shots_q         <= job_shots_i;
+      tau_q           <= TauWidth'(job_snapshot.profile.fine_dead_time);
       sum_q           <= job_sum_i;
       sum_carry_q     <= job_sum_carry_i;
       block_min_q     <= job_block_min_i;
@@ -247,7 +287,58 @@ module lrp_bgest_ambient
             both_clip_high_q - both_clip_low_q : '0;
       end
       StateCovered: covered_q <= single_q - both_q;
-      StateSpan: span_q <= gate_length_q - covered_q;
+      StateSpan: begin
+        span_q  <= gate_length_q - covered_q;
+        delta_q <= DeltaWidth'(tau_q) << zoom_shift_q;
+      end
+      default: ;
+    endcase
+  end
+
+  // N * S, S * U and N * Delta are summed from 16 x 8-bit products over two steps, and the
+  // difference is clamped at 1 before it reaches the divider. S * U stays below 2^30 because U
+  // is at most 2^14, so N * Delta at or above 2^30 already makes the difference negative.
+  always_ff @(posedge clk_i) begin
+    unique case (state_q)
+      StateProducts: begin
+        for (int part = 0; part < CountBytes; part++) begin
+          rate_part_q[part] <= count_q[part*ByteWidth+:ByteWidth] * shots_q;
+          dead_part_q[part] <= count_q[part*ByteWidth+:ByteWidth] * delta_q;
+        end
+        for (int part = 0; part < SpanBytes; part++) begin
+          exposure_part_q[part] <= shots_q * span_q[part*ByteWidth+:ByteWidth];
+        end
+      end
+      StateSums: begin
+        rate_low_q <= (2 * ByteWidth + ShotCountWidth + 1)'(rate_part_q[0]) +
+            ((2 * ByteWidth + ShotCountWidth + 1)'(rate_part_q[1]) << ByteWidth);
+        dead_low_q <= (2 * ByteWidth + DeltaWidth + 1)'(dead_part_q[0]) +
+            ((2 * ByteWidth + DeltaWidth + 1)'(dead_part_q[1]) << ByteWidth);
+        exposure_q <= ExposureWidth'(exposure_part_q[0]) +
+            (ExposureWidth'(exposure_part_q[1]) << ByteWidth);
+      end
+      StateCarries: begin
+        rate_q <= {
+          (RateWidth - 2 * ByteWidth)'(rate_low_q[2*ByteWidth+:ShotCountWidth+1]) +
+              (RateWidth - 2 * ByteWidth)'(rate_part_q[2]),
+          rate_low_q[2*ByteWidth-1:0]
+        };
+        dead_q <= {
+          (DeadWidth - 2 * ByteWidth)'(dead_low_q[2*ByteWidth+:DeltaWidth+1]) +
+              (DeadWidth - 2 * ByteWidth)'(dead_part_q[2]),
+          dead_low_q[2*ByteWidth-1:0]
+        };
+      end
+      StateExcess: begin
+        logic [ExposureWidth:0] excess;
+        excess = {1'b0, exposure_q} - {1'b0, dead_q[ExposureWidth-1:0]};
+        if (dead_q[DeadWidth-1:ExposureWidth] != '0 || excess[ExposureWidth] ||
+            excess[ExposureWidth-1:0] == '0) begin
+          excess_q <= DivisorWidth'(1);
+        end else begin
+          excess_q <= excess[ExposureWidth-1:0];
+        end
+      end
       default: ;
     endcase
   end
@@ -268,6 +359,7 @@ module lrp_bgest_ambient
   end
 
   assign job_ready_o        = state_q == StateIdle;
+  assign oow_read_o         = state_q == StateEnds;
   assign oow_read_buffer_o  = buffer_q;
   assign oow_read_channel_o = channel_q;
 
@@ -289,6 +381,14 @@ module lrp_bgest_ambient
   `LRP_ASSERT_INIT(BlockFitsAmbient, BlockWidth + BlockShift <= AmbientWidth)
   `LRP_ASSERT_INIT(DividendHoldsCount,
                    DividendWidth >= OutOfWindowWidth + CountShift + (1 << ZoomShiftWidth) - 1)
+  `LRP_ASSERT_INIT(DividendHoldsRate, DividendWidth >= SumWidth + SumShift)
+  `LRP_ASSERT_INIT(BytesCoverCount, CountBytes * ByteWidth == OutOfWindowWidth && CountBytes == 3)
+  `LRP_ASSERT(
+      RateExact,
+      state_q == StateExcess |-> rate_q == RateWidth'(count_q) * shots_q && dead_q == DeadWidth'(count_q) * delta_q && exposure_q == ExposureWidth'(shots_q) * span_q,
+      clk_i, rst_ni)
+  `LRP_ASSERT(ExposureFits, state_q == StateProducts |-> span_q <= SpanWidth'(1 << TickWidth),
+              clk_i, rst_ni)
   `LRP_ASSERT(GateOrdered, state_q == StateSpan |-> gate_length_q >= covered_q, clk_i, rst_ni)
   `LRP_ASSERT(InfoHeldUntilTaken,
               info_valid_o && !info_ready_i |=> info_valid_o && $stable(info_o), clk_i, rst_ni)
