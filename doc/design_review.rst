@@ -216,3 +216,68 @@ RTL review
        so both tied bins see the same window.
      - ``range`` (tie and near-tie echoes), ``range_accuracy_model``, ``top_range_accuracy``,
        ``top_range_pileup``
+
+Fine-window pile-up correction
+------------------------------
+
+The plan of the fine-window pass was reviewed by an engineer who saw the requirements, the plan
+with the new section and the processing sections of the specification. Every finding below was
+fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - FR-1
+     - Release 1.0 firmware runs ZOOM with pile-up enabled for its coarse fallback channels and
+       leaves a new dead-time field at its reset value 0, the first-photon form. With several
+       events per shot about 1,150 events precede a window at 112 m against 400 shots, so every
+       bin clamped, no point came out and the AUTO loop dropped and reacquired the track for good.
+     - critical
+     - Windows are corrected only with their own enable bit FINE_PILEUP, reset 0, so release 1.0
+       settings leave them uncorrected. Validation refuses FINE_PILEUP with FINE_DEAD_TIME of 0
+       or above 127 (reason 11).
+     - ``regs_seed1`` to ``regs_seed4`` (tau_f 0, 128 and 255 refused, 1 and 127 accepted),
+       ``top_fine_reasons``, ``top_range_zoom``, ``top_zoom_auto``, ``top_zoom_offsets`` and
+       ``top_zoom_reacquire`` unchanged, ``bgest_a_bp1`` to ``bgest_c_bp4`` (random pre-window
+       counts with FINE_PILEUP clear)
+   * - FR-2
+     - The block-minimum ambient of corrected windows is 0 whenever one block is empty. Two AUTO
+       windows overlapping by 312 bins left window 1's first blocks empty, the threshold fell to
+       0 and the channel reported three noise echoes.
+     - major
+     - From 256 ticks of out-of-window span on, the ambient is the dead-time corrected
+       out-of-window rate, which is the release 1.0 rule when the span before the window is 0.
+       The block minimum stays only below 256 ticks.
+     - ``top_fine_overlap`` (no noise echo in 576 channel frames), ``bgest_fine_bp1``,
+       ``bgest_fine_bp2`` (both ambient rules)
+   * - FR-3
+     - The block minimum of 15 Poisson blocks is biased low (0.80 of the true level at 1 count
+       per bin), which raised noise crossings about 17 times.
+     - major
+     - Same fix as FR-2.
+     - ``top_range_fine_0p1``, ``top_range_fine_1``, ``top_range_fine_4`` (detection agreement
+       and false echoes per channel)
+   * - FR-4
+     - A window starting inside the dead time spread its pre-window count over the whole span
+       rather than the clipped one, so corrected values came out up to 14% low. Flooring the
+       spread rate made the first bin's share one count short.
+     - minor
+     - The span is clipped at delay 0, and the rate is rounded up, so the share of the first bin
+       equals the pre-window count exactly.
+     - ``ingress_seed1`` to ``ingress_seed5`` (windows at delay 0 and inside the span, span edges),
+       ``bgest_fine_bp1`` (the unit model checks the first share), ``top_fine_corners``
+   * - FR-5
+     - Dividing the rates at each channel's start added about 36 cycles per channel, so frames of
+       17,000 to 18,781 cycles passed validation and were then held at every boundary.
+     - minor
+     - The rates of channel c + 1 are divided while channel c streams, so no channel waits but
+       the first windowed channel of a frame (at most 38 cycles once), and the frame length
+       check stays valid.
+     - ``top_fine_short_frame`` (17,000-cycle frames, no held boundary), ``top_fine_latency``,
+       ``bgest_fine_fullrate``
