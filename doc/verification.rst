@@ -438,7 +438,7 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain
    * - one configuration per frame across units
      - ``lrp_cfgchain_formal`` around ``lrp_regs``, ``lrp_shot`` and ``lrp_ingress``
      - shortest frame of 4 cycles, safety window of 8 cycles and ring of 4, otherwise full size
-     - unbounded, k-induction at depth 2
+     - unbounded, k-induction at depth 2; cover to depth 44 outside ``make formal``
      - smtbmc with Bitwuzla
      - 76 s
      - pass
