@@ -2,8 +2,9 @@
 """Draw the one-line RTL faults once and append them to the mutant table.
 
 Usage: draw_mutants.py [UNIT ..]; with units named, only those units are drawn.
-       draw_mutants.py --since REV --tag NAME --count N UNIT ..; a later draw over the lines
-       that the change since REV added to the named units, N rows a unit, tagged NAME.
+       draw_mutants.py --since REV --tag NAME --count N [--kind CLASS] UNIT ..; a later draw
+       over the lines that the change since REV added to the named units, N rows a unit, tagged
+       NAME, and with --kind only of that class, as for the replacement of a removed row.
 
 Lines are drawn with shuf from a fixed random source, half from control logic, and each
 line's fault is the first operator of a fixed list that applies to it, taken from a
@@ -136,8 +137,9 @@ def unit_files(prefixes):
                                                for p in prefixes))
 
 
-def draw_since(rows, removed, units, since, tag, count):
-    """Add COUNT rows a unit from the lines added since SINCE, half control where it can."""
+def draw_since(rows, removed, units, since, tag, count, fixed=None):
+    """Add COUNT rows a unit from the lines added since SINCE, half control where it can, or
+    all of class FIXED when it is given."""
     next_id = max([int(r["id"]) for r in rows + removed], default=0) + 1
     taken = {(r["file"], int(r["line"])) for r in rows + removed}
     for position, (unit, prefixes, test) in enumerate(u for u in UNITS if u[0] in units):
@@ -148,13 +150,16 @@ def draw_since(rows, removed, units, since, tag, count):
                 if number in fresh:
                     pool[kind].append((name, number, code))
         control = (count + 1 - position % 2) // 2
+        if fixed:
+            control = count if fixed == "control" else 0
         wanted = {"control": min(control, len(pool["control"])),
                   "data": min(count - control, len(pool["data"]))}
-        # A class with too few new lines hands its share to the other one.
-        spare = count - wanted["control"] - wanted["data"]
-        for kind in ("control", "data"):
-            extra = min(spare, len(pool[kind]) - wanted[kind])
-            wanted[kind] += extra
+        # A class with too few new lines hands its share to the other one, unless the class is
+        # fixed.
+        spare = 0 if fixed else count - wanted["control"] - wanted["data"]
+        for share in ("control", "data"):
+            extra = min(spare, len(pool[share]) - wanted[share])
+            wanted[share] += extra
             spare -= extra
         for kind in ("control", "data"):
             for name, number, code in shuf(pool[kind], f"lrp-{tag}-{unit}-{kind}", len(pool[kind])):
@@ -179,6 +184,7 @@ def main():
     parser.add_argument("--since")
     parser.add_argument("--tag")
     parser.add_argument("--count", type=int, default=PER_UNIT)
+    parser.add_argument("--kind", choices=("control", "data"))
     args = parser.parse_args()
     only = set(args.units)
     rows = []
@@ -192,7 +198,7 @@ def main():
     if args.since:
         if not (args.tag and only):
             parser.error("--since needs --tag and the units to draw")
-        draw_since(rows, removed, only, args.since, args.tag, args.count)
+        draw_since(rows, removed, only, args.since, args.tag, args.count, args.kind)
         write_table(rows)
         return 0
     drawn_units = {row["unit"] for row in rows}
