@@ -430,6 +430,40 @@ def build_fine_frames(rng):
     return frames
 
 
+def build_mixed_frames(rng):
+    # FINE_PILEUP acts only on the windowed channels of a zoom frame, so the coarse frames that
+    # set it and the zoom frames that clear it give the results of release 1.0 between fine
+    # frames. Their snapshots still hold valid windows and pre-window counts.
+    frames = []
+    for index, fine in enumerate(build_fine_frames(rng)):
+        frames.append(fine)
+        zoom = index % 2 == 1
+        tau = int(rng.integers(1, 128))
+        frame = new_frame(0, 400, True, tau, zoom=zoom, zoom_shift=int(rng.integers(0, 4)),
+                          ambient=(int(rng.integers(0, 512)), 256), fine=not zoom,
+                          tau_f=int(rng.integers(1, 128)))
+        first = int(rng.integers(0, NUM_CHANNELS - 6))
+        channels = list(range(first, first + 5)) + ([NUM_CHANNELS - 1] if index % 3 == 0 else [])
+        for position, channel in enumerate(channels):
+            windows = fine_windows(rng, frame["tau_f"] << frame["zoom_shift"])
+            if zoom and position == 2:
+                windows = [(0, 0), (0, 0)]
+            frame["windows"][channel] = windows
+            frame["oow"][channel] = out_of_window_count(rng)
+            frame["prewin"][channel] = [pre_window_count(rng, 400) if valid else 0
+                                        for valid, _ in windows]
+            if zoom and any(valid for valid, _ in windows):
+                hist = rng.poisson(rng.uniform(1, 40), NUM_BINS)
+            else:
+                hist = dead_time_histogram(rng, echo_rates(rng, 0.015), 400, tau, False)
+            frame["channels"].append((channel, hist, -1))
+        frames.append(frame)
+    # The testbench reuses a buffer's snapshot two frames later, so buffers alternate.
+    for index, frame in enumerate(frames):
+        frame["buffer"] = index % 2
+    return frames
+
+
 def windowed_flags(frame):
     return [bool(frame["zoom"]) and any(valid for valid, _ in frame["windows"][channel])
             for channel in range(NUM_CHANNELS)]
@@ -500,6 +534,9 @@ def main():
     parser.add_argument("--log2", action="store_true", help="write only L(x) for every x")
     parser.add_argument("--fine", action="store_true",
                         help="fine-window pile-up correction frames instead of the release set")
+    parser.add_argument("--mixed", action="store_true",
+                        help="the fine-window frames with frames between them that FINE_PILEUP "
+                        "does not act on")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     if args.log2:
@@ -512,6 +549,8 @@ def main():
     rng = np.random.default_rng(args.seed)
     if args.fine:
         frames = build_fine_frames(rng)
+    elif args.mixed:
+        frames = build_mixed_frames(rng)
     else:
         frames = build_frames(rng)
         # Pre-window counts are drawn apart, so the release frames stay as they were. With
@@ -598,7 +637,7 @@ def main():
               f"max relative error {relative:.2e} where the value is at least 16 counts")
     assert min(spans) < MIN_OOW_SPAN <= max(spans)
     assert AMBIENT_MAX in ambients, "no capped out-of-window level"
-    if args.fine:
+    if args.fine or args.mixed:
         fine_stats.check()
     else:
         assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"

@@ -5,8 +5,7 @@ module tb_lrp_bgest;
 
   localparam int unsigned WatchdogCycles = 3_000_000;
   localparam int unsigned DefaultResetBeats = 700;
-  // Input stall allowed at full rate for a fine channel whose rates were not formed ahead
-  localparam int unsigned MaxHoldCycles = 48;
+  localparam int unsigned MaxHoldCycles = 38;  // one rate job, read port taken once
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -217,34 +216,52 @@ module tb_lrp_bgest;
   end
 
   // INPUT STALLS AT FULL RATE
-  // Only a fine channel that does not follow its predecessor in the same frame may stall the
-  // input, and only for one rate division.
+  // Only group 0 of a fine channel that does not follow its predecessor in the same frame may
+  // hold the input, and only while its window 0 rate is formed.
+  bit          full_rate = 1'b0;
+  bit          may_hold         [$];  // per beat of the vectors
+  int unsigned accepted = 0;
   int unsigned stall_cycles = 0;
-  int unsigned stall_allowed = 0;
+  int unsigned stall_run = 0;
+  int unsigned holds = 0;
+  int unsigned longest_hold = 0;
 
   always @(posedge clk) begin
-    if (rst_n && checking && in_if.valid && !in_if.ready) begin
-      stall_cycles++;
+    if (rst_n && checking && full_rate) begin
+      if (in_if.valid && !in_if.ready) begin
+        stall_cycles++;
+        stall_run++;
+        if (stall_run == 1) begin
+          holds++;
+          check(accepted > 0 && may_hold[accepted-1], $sformatf(
+                "input stalled behind beat %0d, which may not wait", accepted - 1));
+        end
+        longest_hold = stall_run > longest_hold ? stall_run : longest_hold;
+        check(stall_run <= MaxHoldCycles, $sformatf(
+              "input stalled too long behind beat %0d", accepted - 1));
+      end else if (in_if.ready) begin
+        stall_run = 0;
+      end
+      if (in_if.valid && in_if.ready) begin
+        accepted++;
+      end
     end
   end
 
-  function automatic int unsigned allowed_stalls();
-    int unsigned allowed = 0;
+  function automatic void mark_holds();
     for (int f = 0; f < frames.size(); f++) begin
       int previous = -1;
-      for (
-          int b = 0; b < frames[f].channels * (NumBins / BinsPerGroup); b += NumBins / BinsPerGroup
-      ) begin
-        int channel = beats[frame_first[f]+b].channel;
+      for (int c = 0; c < frames[f].channels; c++) begin
+        int first = frame_first[f] + c * (NumBins / BinsPerGroup);
+        int channel = beats[first].channel;
         bit fine = frames[f].fine != 0 && frames[f].zoom != 0 &&
             (frames[f].window_valid[channel][0] != 0 || frames[f].window_valid[channel][1] != 0);
-        if (fine && previous != channel - 1) begin
-          allowed += MaxHoldCycles;
+        for (int g = 0; g < NumBins / BinsPerGroup; g++) begin
+          may_hold.push_back(g == 0 && fine && (c == 0 || previous != channel - 1));
         end
         previous = channel;
       end
     end
-    return allowed;
   endfunction
 
   // BACKPRESSURE
@@ -291,7 +308,9 @@ module tb_lrp_bgest;
       test = "all";
     end
     profile.enabled = test != "fullrate";
+    full_rate = test == "fullrate";
     read_vectors();
+    mark_holds();
     snapshots   = '0;
     shots_fired = '0;
     driver.idle();
@@ -328,11 +347,10 @@ module tb_lrp_bgest;
     while (!values.done() || !infos.done()) @(posedge clk);
     repeat (200) @(posedge clk);
     check(!out_if.valid && !info_if.valid, "output after the last expected item");
-    if (test == "fullrate") begin
-      stall_allowed = allowed_stalls();
-      $display("tb_lrp_bgest: %0d input stall cycles at full rate, %0d allowed", stall_cycles,
-               stall_allowed);
-      check(stall_cycles <= stall_allowed, "input stalled longer than the rate divisions allow");
+    if (full_rate) begin
+      $display("tb_lrp_bgest: %0d input stall cycles at full rate in %0d holds, longest %0d",
+               stall_cycles, holds, longest_hold);
+      check(accepted == beats.size(), "input beats not all taken at full rate");
     end
     finish_checks();
   end
