@@ -125,8 +125,15 @@ left out of the bins that need its profile.
    * - ``coarse``, ``zoom``, ``interleave_a``, ``interleave_b``
      - a trailer arrives for a frame of that mode, and in INTERLEAVE of that profile (trailer
        bit 52)
-   * - one bin per reason code, 0 to 10
+   * - one bin per reason code, 0 to 11
      - ``COMMIT_STATUS`` is read after a commit and shows that reason
+   * - ``fine_pileup_commit``
+     - ``COMMIT_STATUS`` read after a commit shows it accepted, with FINE_PILEUP set in a profile it runs
+   * - ``fine_pileup_zoom_frame``
+     - a trailer arrives for a zoom frame whose profile has FINE_PILEUP set
+   * - ``fine_change_at_boundary``
+     - a commit that changes FINE_PILEUP or FINE_DEAD_TIME from the previous commit write completes one
+       cycle before, in, or one cycle after a ``frame_sync_o`` pulse
    * - ``cycle_before_boundary``, ``boundary_cycle``, ``cycle_after_boundary``
      - a commit completes one cycle before, in, or one cycle after a ``frame_sync_o`` pulse
    * - ``held_frame``
@@ -401,7 +408,8 @@ time. A job passes only when every one of its tasks ends in PASS. A failed task,
 induction, an unreached cover point, a crash or a job that runs past 15 minutes fails the target.
 Each harness states its properties twice: as immediate assertions for the proof, and as
 concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
-traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_small``).
+traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain_sim_seed1``,
+``cfgchain_sim_seed2``, ``safety_small``).
 
 .. list-table:: Proofs run by ``make formal``
    :header-rows: 1
@@ -427,6 +435,13 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
      - smtbmc with Bitwuzla; cover with Yices
      - 97 s
      - pass
+   * - one configuration per frame across units
+     - ``lrp_cfgchain_formal`` around ``lrp_regs``, ``lrp_shot`` and ``lrp_ingress``
+     - shortest frame of 4 cycles, safety window of 8 cycles and ring of 4, otherwise full size
+     - unbounded, k-induction at depth 2; cover to depth 44 outside ``make formal``
+     - smtbmc with Bitwuzla
+     - 76 s
+     - pass
    * - eye safety
      - ``lrp_safety_formal`` around ``lrp_safety``
      - window of 6 cycles, ring of 4
@@ -444,7 +459,8 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``safety_s
      - pass
 
 The times are wall-clock times of one ``make formal`` run on the shared machine with two solver
-processes, 315 s in all. An earlier run under more load took 356 s.
+processes, 315 s in all. An earlier run under more load took 356 s. The proof across units was
+added later, and its time is that of its own run through the proof runner.
 
 Histogram conservation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -561,15 +577,36 @@ undecided induction counts as a failure of the target.
      - a skip covers one beat more than its burst
      - skip matches discard fails at step 10
      - the same, beat buffer in range and beat order
+   * - ``lrp_shot``
+     - shots are tagged with the committed ID instead of the frame's
+     - induction fails on shot tag
+     - shot tag fails at cycle 100
+   * - ``lrp_regs_bank``
+     - the snapshot is written one cycle after the boundary
+     - induction fails on snapshot ID
+     - slots fails at cycle 69
+   * - ``lrp_regs_bank``
+     - the first gates of a boundary ignore a commit accepted in the cycle before it
+     - induction fails on gates
+     - gates fails at cycle 27,805
+   * - ``lrp_ingress``
+     - the lanes read the snapshot of the next boundary's buffer
+     - induction fails on the lanes' channel mask lemma
+     - histogram update fails at cycle 502
 
 The skip bug passed the DMA proof until the two skip checks were added. Beat order and the
 pass counts alone see it only after the bound.
 
+The last four bugs are applied by ``formal/cfgchain/plant.py`` in the build folder, which runs
+the proof across the three units and its testbench on each copy. Their proof fails in the
+induction step, because the base case at a depth of 2 does not reach a boundary.
+
 One configuration per frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The proof on ``lrp_regs`` is described in Frame configuration proof. The sequencer and the
-ingress are not part of it.
+The proof on ``lrp_regs`` and the proof across ``lrp_regs``, ``lrp_shot`` and ``lrp_ingress``
+are described in Frame configuration proof. The second checks every shot, gate, slot, close and
+histogram update of a frame against its snapshot, under commits in any cycle.
 
 Eye safety
 ~~~~~~~~~~

@@ -1,5 +1,6 @@
 import os
 import sys
+from dataclasses import replace
 
 import numpy as np
 
@@ -7,7 +8,7 @@ from . import regmap as rm
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
 from .records import decode_point, decode_trailer, describe
-from .process import NUM_CHANNELS, is_windowed
+from .process import NUM_CHANNELS, is_windowed, out_of_window_span, process_frame
 from .readback import ReadModel, error_responses, irq_events, irq_status_at
 from .replay import Replay
 from .sequencer import SAFETY_WINDOW
@@ -16,6 +17,7 @@ LATENCY_LIMIT = 20000
 RANGE_LIMIT = 1 / 64
 AGREEMENT_LIMIT = 0.99
 RANGE_PEAKS_MIN = 2000
+FALSE_ECHO_TICKS = 32  # a point farther than this from every return of its channel is a false echo
 ZOOM_HOLD_FRAMES = 10  # AUTO frames whose windows must hold every return
 
 
@@ -274,6 +276,15 @@ def measure_targets(replay, obs, log, case):
             if frame.fired:
                 worst = max(worst, frame.observed[-1][0] - frame.fired[-1])
         target("last_shot_to_last_point_cycles", worst, LATENCY_LIMIT, bool(frames) and worst <= LATENCY_LIMIT)
+    if "false_echoes" in wanted or "no_false_echoes" in wanted:
+        echo_lines, windowed_false = count_false_echoes(frames, case)
+        lines += echo_lines
+        if "no_false_echoes" in wanted:
+            target("windowed_false_echoes", windowed_false, 0, windowed_false == 0)
+    if "no_hold" in wanted:
+        held = sum(1 for e in replay.epochs for previous, frame in zip(e.frames, e.frames[1:])
+                   if frame.boundary > previous.next_boundary)
+        target("held_boundaries", held, 0, held == 0)
     if "ids" in wanted:
         wrong = 0
         for frame in frames:
@@ -286,6 +297,50 @@ def measure_targets(replay, obs, log, case):
         lines.append(f"INFO commits {commits} accepted "
                      f"{sum(1 for e in replay.epochs for c in e.commits if c[1])} frames {started}")
     return lines
+
+
+def count_false_echoes(frames, case):
+    """Points away from every return per scene label and channel, with the count that the same
+    histograms give with FINE_PILEUP clear, and the out-of-window level that the frames measured."""
+    returns = {int(channel): row for channel, row in case.get("zoom_targets", {}).items()}
+    labels = case.get("scene_labels", {})
+    tallies = {}
+    windowed_false = 0
+
+    def false(channel, distance, offset):
+        return all(abs((distance - offset) / 64 - delay) > FALSE_ECHO_TICKS for delay in returns.get(channel, []))
+
+    for frame in frames:
+        label = labels.get(str(frame.number), "all_frames")
+        tally = tallies.setdefault(label, {"channel_frames": 0, "seen": [0] * NUM_CHANNELS, "release": 0,
+                                           "level": []})
+        offsets = frame.snapshot.offsets
+        for _, word in frame.observed[:-1]:
+            point = decode_point(word)
+            if false(point["channel"], point["distance"], offsets[point["channel"]]):
+                tally["seen"][point["channel"]] += 1
+                windowed_false += point["windowed"]
+        _, _, saturated = frame.counts.histogram()
+        release = replace(frame.snapshot, profile=replace(frame.profile, fine_pileup=0))
+        echoes = process_frame(frame.hist, release, len(frame.fired), frame.counts.oow_channel, saturated,
+                               frame.counts.pre_window)
+        tally["release"] += sum(1 for e in echoes if false(e.channel, e.distance, offsets[e.channel]))
+        for channel in range(NUM_CHANNELS):
+            windows = frame.snapshot.windows[channel]
+            if is_windowed(frame.snapshot, channel):
+                tally["channel_frames"] += 1
+                span = out_of_window_span(frame.profile, windows)
+                if span:
+                    tally["level"].append(frame.counts.oow_channel[channel] * (1 << frame.profile.zoom_shift) / span)
+    lines = []
+    for label, tally in sorted(tallies.items()):
+        count = max(1, tally["channel_frames"])
+        lines.append(f"INFO false_echoes {label} per_channel_frame {sum(tally['seen']) / count:.4f} "
+                     f"total {sum(tally['seen'])} channel_frames {tally['channel_frames']} "
+                     f"worst_channel {max(tally['seen'])} fine_pileup_clear {tally['release'] / count:.4f}")
+        level = float(np.mean(tally["level"])) if tally["level"] else float("nan")
+        lines.append(f"INFO out_of_window_level {label} counts_per_bin {level:.4f}")
+    return lines, windowed_false
 
 
 class RangeTally:
@@ -310,6 +365,8 @@ def channel_modes(frame, channel, labels):
     profile = frame.profile
     windowed = is_windowed(frame.snapshot, channel)
     method = "pileup" if profile.pileup_enable and not windowed else "plain"
+    if windowed and profile.fine_pileup:
+        method = "fine_pileup"
     binning = "zoom" if windowed else "coarse"
     modes = [method + ("_centroid" if profile.centroid else "_parabolic"), binning]
     label = labels.get(str(frame.number))
@@ -332,12 +389,14 @@ def measure_range(frames, log, case):
             echo = next((e for e in frame.echoes if e.channel == point["channel"] and e.rank == point["echo"]), None)
             if echo is not None:
                 fixed.append((point["channel"], echo.bin, point["distance"]))
-        results = compare_channels(frame.hist, frame.snapshot, len(frame.fired), frame.counts.oow_channel, fixed)
+        results = compare_channels(frame.hist, frame.snapshot, len(frame.fired), frame.counts.oow_channel, fixed,
+                                   frame.counts.pre_window)
         for channel in range(NUM_CHANNELS):
             total.add(*results[channel])
             for mode in channel_modes(frame, channel, labels):
                 by_mode.setdefault(mode, RangeTally()).add(*results[channel])
-        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired))
+        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired),
+                                                  frame.counts.pre_window)
         xfilter += fd
         xagree += agree
         for key in rules:
