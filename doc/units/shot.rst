@@ -16,8 +16,8 @@ Structure
    * - ``lrp_shot``
      - boundary, slot schedule, dither, gates, closes and shot counts
    * - ``lrp_safety``
-     - sliding-window limiter over a ring of the last 1,024 fire times in one
-       ``lrp_ram_1r1w``
+     - sliding-window limiter over a ring of the last 1,024 fire times, held in two
+       ``lrp_ram_1r1w`` of 512 entries (even and odd entries)
 
 Boundary and slots
 ------------------
@@ -109,11 +109,18 @@ Eye-safety limiter
 
 A trigger at cycle t is permitted when the cap-th most recent fire lies at or before t - 333,333,
 or when fewer than cap fires are on record. The ring holds the fire time stamps (32-bit cycle
-count since the reset release), and the permit test reads one entry, at ``write_pointer - cap``.
-The read is issued two cycles ahead. ``permit_next_o`` is the permit for the next cycle, which
-the sequencer registers into the trigger, and ``permit_o`` is the same value registered, so the
-test for cycle t uses the fires up to t - 2. A fire in t - 1 refuses the trigger in t. Validation keeps slots at least
-two cycles apart, so this never refuses a slot.
+count since the reset release), and the permit test compares one entry, at ``write_pointer - cap``.
+``permit_next_o`` is the permit for the next cycle, which the sequencer registers into the
+trigger, and ``permit_o`` is the same value registered, so the test for cycle t uses the fires
+up to t - 2. A fire in t - 1 refuses the trigger in t. Validation keeps slots at least two cycles
+apart, so this never refuses a slot.
+
+The entry to compare depends on whether the cycle before the decision fires, and that is known
+only late in the cycle before. The ring is therefore split into an even and an odd bank, and one
+read three cycles ahead of the trigger fetches both candidates, the entry at
+``write_pointer - cap`` and the one after it. In the next cycle both are compared with the limit
+and the results are registered. The decision cycle only picks one of the two flags by the
+registered fire, so no adder lies between the RAM and the trigger and gate flops.
 
 - After the reset release every trigger is refused until cycle R + 333,333, where R is the first
   cycle after release.
@@ -122,8 +129,9 @@ two cycles apart, so this never refuses a slot.
 - The limiter counts the fires since the last quiet window (no fire for 333,333 cycles). Older
   fires are out of every later window, and dropping them keeps every compared time stamp younger
   than 2^31 cycles, so the wrapping time stamps never alias.
-- With a cap of 1, the fire written in one cycle is the entry read in the same cycle. Its time
-  stamp is forwarded, because the RAM returns the old word.
+- With a cap of 1, the entry to compare can be a fire of the last two cycles, which the early
+  read does not see yet, because the RAM returns the old word. Such a fire is always inside the
+  window, so the flag of that entry is cleared instead of forwarding the time stamp.
 
 ``WindowCycles``, ``RingDepth``, ``TimeBits`` and ``CapBits`` are parameters. The instance must
 satisfy ``(RingDepth + 2) * WindowCycles < 2^(TimeBits - 1)``.
@@ -138,6 +146,12 @@ reported about 1 ns to spare for a build tuned for speed. The unbuffered timing 
 79 ps on the same path. The latest path is the dither multiply of slot 0, from
 ``next_snapshot_i`` to the dither register, and it is unchanged by the registered pins. The trigger decision adds one AND after the
 limiter's age compare. This was not placed or routed.
+
+In the whole block (``make synth``) the worst path of the unit used to run from the limiter's
+forwarded time stamp through the 32-bit age subtract and the trigger decision to the 64 gate
+flops, at +142 to +301 ps by ideal clocks. With the compare registered a cycle ahead, the same
+run gave +925 ps for the age compare, +1,405 ps for the gate flops and +547 ps for the worst path
+of the unit, the dither multiply.
 
 Verification
 ------------
