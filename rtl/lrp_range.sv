@@ -25,6 +25,8 @@ module lrp_range
   localparam int unsigned WeightWidth = FilteredWidth;  // max(y - Bc, 0) is below 2**40
   localparam int unsigned DeltaDividendWidth = WeightWidth + 2 + SubBinFracBits;
   localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;  // five weights
+  localparam int unsigned DivisorLowWidth = DeltaDivisorWidth / 2;
+  localparam int unsigned DivisorHighWidth = DeltaDivisorWidth - DivisorLowWidth;
   localparam int unsigned NumeratorWidth = DeltaDividendWidth + 1;  // signed
   localparam int unsigned ConfidenceFracBits = 11;  // 1/8 sigma on a sigma with 16 fraction bits
   localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits;
@@ -144,13 +146,15 @@ module lrp_range
   } centroid_stage_t;
 
   typedef struct packed {
-    item_t        item;
-    sigma_t       sigma;
-    local_bin_t   local_bin;
-    intensity_t   intensity;
-    weight_t      peak_weight;
-    numerator_t   numerator;
-    denominator_t denominator;
+    item_t                       item;
+    sigma_t                      sigma;
+    local_bin_t                  local_bin;
+    intensity_t                  intensity;
+    weight_t                     peak_weight;
+    numerator_t                  numerator;
+    logic                        centroid;
+    logic [DivisorLowWidth:0]    denominator_low;   // low half of the sum with its carry
+    logic [DivisorHighWidth-1:0] denominator_high;  // high half before the peak weight
   } select_stage_t;
 
   // Magnitude and divide stages
@@ -504,29 +508,42 @@ module lrp_range
   end
 
   // SELECT
+  // The centroid divisor adds the peak weight in halves. The low half and its carry are
+  // registered here, and the magnitude stage adds the high half.
   always_comb begin
-    select_d.item        = centroid_q.item;
-    select_d.sigma       = centroid_q.sigma;
-    select_d.local_bin   = centroid_q.local_bin;
-    select_d.intensity   = centroid_q.intensity;
+    logic [DivisorLowWidth-1:0] addend_low;
+    select_d.item = centroid_q.item;
+    select_d.sigma = centroid_q.sigma;
+    select_d.local_bin = centroid_q.local_bin;
+    select_d.intensity = centroid_q.intensity;
     select_d.peak_weight = centroid_q.peak_weight;
+    select_d.centroid = centroid_q.interp == InterpCentroid;
     if (centroid_q.interp == InterpCentroid) begin
-      select_d.numerator   = centroid_q.numerator <<< SubBinFracBits;
-      select_d.denominator = centroid_q.denominator + DeltaDivisorWidth'(centroid_q.peak_weight);
+      select_d.numerator = centroid_q.numerator <<< SubBinFracBits;
+      addend_low = DivisorLowWidth'(centroid_q.peak_weight);
     end else begin
-      select_d.numerator   = centroid_q.numerator;
-      select_d.denominator = centroid_q.denominator;
+      select_d.numerator = centroid_q.numerator;
+      addend_low = '0;
     end
+    select_d.denominator_low = (DivisorLowWidth + 1)'(centroid_q.denominator[DivisorLowWidth-1:0])
+        + (DivisorLowWidth + 1)'(addend_low);
+    select_d.denominator_high = centroid_q.denominator[DeltaDivisorWidth-1:DivisorLowWidth];
   end
 
   // MAGNITUDE
   always_comb begin
+    logic [DivisorHighWidth-1:0] addend_high;
+    logic [DivisorHighWidth-1:0] high;
+    addend_high = select_q.centroid ? DivisorHighWidth'(select_q.peak_weight >> DivisorLowWidth) :
+        '0;
+    high = select_q.denominator_high + addend_high +
+        DivisorHighWidth'(select_q.denominator_low[DivisorLowWidth]);
     magnitude_d.item = select_q.item;
     magnitude_d.sigma = select_q.sigma;
     magnitude_d.local_bin = select_q.local_bin;
     magnitude_d.intensity = select_q.intensity;
     magnitude_d.peak_weight = select_q.peak_weight;
-    magnitude_d.denominator = select_q.denominator;
+    magnitude_d.denominator = {high, select_q.denominator_low[DivisorLowWidth-1:0]};
     magnitude_d.negative = select_q.numerator < 0;
     magnitude_d.magnitude = DeltaDividendWidth'(select_q.numerator < 0 ? -select_q.numerator :
         select_q.numerator);

@@ -46,9 +46,10 @@ Pipeline
    * - centroid
      - centroid moment ``sum(j * w[j])`` and four of the five weights
    * - select
-     - centroid scale by 64 and the fifth weight, choice by the profile's method
+     - centroid scale by 64, low half of the fifth weight's add with its carry, choice by the
+       profile's method
    * - magnitude
-     - sign and magnitude of the numerator
+     - sign and magnitude of the numerator, high half of the fifth weight's add
    * - divide
      - both divisions, 53 cycles
    * - round
@@ -134,8 +135,10 @@ Timing
 Synthesis builds an adder as a ripple chain wherever the clock leaves room for one, so we keep
 the chains short in the RTL. The 41-bit differences take the low half and difference stages,
 and each step of the delta division takes two cycles with its 44-bit subtract split in halves.
-The limit stage still compares 44 bits, and the partial, centroid, select and magnitude stages
-still add 41 to 49 bits.
+The 43-bit add of the fifth centroid weight is split the same way, with the low half and its
+carry in the select stage and the high half in the magnitude stage, so the pipeline keeps its
+fourteen stages. The limit stage still compares 44 bits, and the partial, centroid and magnitude
+stages still add 41 to 49 bits.
 
 The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
 (``make synth SYNTH_TOP=lrp_range``). The unbuffered figure is the worst slack with ideal clocks
@@ -170,7 +173,9 @@ We synthesized the whole block (``make synth``) three times with the divide stag
 module, and the runs differed only in the output unit's RTL. The unit's worst path by ideal
 clocks was always the select stage's 43-bit denominator add, at +183, +196 and +145 ps, so the
 spread comes from synthesis alone. In the last run the worst path of ``lrp_range_divide`` had
-+325 ps.
++325 ps. With the add split in halves, a whole-block run gave +840 ps for the high half in the
+magnitude stage, and the unit's worst path became the centroid stage's 49-bit numerator add at
++232 ps.
 
 Rules we fixed
 --------------
