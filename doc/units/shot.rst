@@ -134,7 +134,8 @@ registered fire, so no adder lies between the RAM and the trigger and gate flops
   window, so the flag of that entry is cleared instead of forwarding the time stamp.
 
 ``WindowCycles``, ``RingDepth``, ``TimeBits`` and ``CapBits`` are parameters. The instance must
-satisfy ``(RingDepth + 2) * WindowCycles < 2^(TimeBits - 1)``.
+satisfy ``(RingDepth + 2) * WindowCycles < 2^(TimeBits - 1)``, with a window of at least 4 cycles
+and a ring of at least 4 entries.
 
 Timing
 ------
@@ -144,14 +145,14 @@ constraints as the other units, gave 2,500 cells, 519 of them flops, and met the
 synthesis estimate with 1 ps to spare, because synthesis trades spare time for area. It
 reported about 1 ns to spare for a build tuned for speed. The unbuffered timing report misses by
 79 ps on the same path. The latest path is the dither multiply of slot 0, from
-``next_snapshot_i`` to the dither register, and it is unchanged by the registered pins. The trigger decision adds one AND after the
-limiter's age compare. This was not placed or routed.
+``next_snapshot_i`` to the dither register, and it is unchanged by the registered pins. This was
+not placed or routed, and it predates the split ring.
 
 In the whole block (``make synth``) the worst path of the unit used to run from the limiter's
 forwarded time stamp through the 32-bit age subtract and the trigger decision to the 64 gate
-flops, at +142 to +301 ps by ideal clocks. With the compare registered a cycle ahead, the same
-run gave +925 ps for the age compare, +1,405 ps for the gate flops and +547 ps for the worst path
-of the unit, the dither multiply.
+flops, at +142 to +301 ps by ideal clocks over several runs. With the compare registered a cycle
+ahead, a whole-block run gave +925 ps for the age compare, +1,405 ps for the gate flops and
++547 ps for the worst path of the unit, the dither multiply.
 
 Verification
 ------------
