@@ -6,7 +6,10 @@ the block's netlist with one configuration (``syn/config.mk``) and one SDC. ``lr
 out at 8 channels, from its own netlist (``make synth SYNTH_TOP=lrp_hist
 SYNTH_PARAMETERS=ChannelCount=8``). Every routed netlist is proved equal to its RTL by
 ``make equiv`` with ``EQUIV_TOPS`` and ``EQUIV_NETLIST`` set to the unit and its
-``6_final.v``, and with ``EQUIV_PARAMETERS=ChannelCount=8`` for the reduced histogram unit.
+``6_final.v``. The reduced histogram unit also needs ``EQUIV_PARAMETERS=ChannelCount=8`` and the
+stages of its synthesis as hints (``EQUIV_STAGES=build/synth/lrp_hist.stages``). Without the
+hints its routed netlist found no answer within the 3,000 s budget, with 11 compare points open,
+and with them it was proved in 13 s.
 
 Register files
 --------------
@@ -43,7 +46,7 @@ What the placement changed
 Each line is one ``make pnr`` run, with the setting named changed on the command line or in a
 copy of the placement script. The ``lrp_out`` lines are from its RTL before the timing changes to
 the DMA modifier sums and the packer. The DRC count is that of ``5_route_drc.rpt`` after the 20
-passes of one call of detailed route.
+passes of one call of detailed route, except in the last line.
 
 .. list-table::
    :header-rows: 1
@@ -85,6 +88,10 @@ passes of one call of detailed route.
      - script, rows at the top and the bottom, 25% utilization
      - 77
      - no, extraction stops on shorts
+   * - ``lrp_hist`` (8 channels)
+     - the same, with two further calls of detailed route (``syn/route_again.tcl``)
+     - 50
+     - no, extraction stops on shorts
 
 The automatic placer's faults all lie on M4 at macro pins. In ``lrp_shot`` they are at the one
 macro whose M5 track ran through its pins (Tools, Router faults at the register-file pins). In
@@ -94,8 +101,9 @@ pin edge, which the checker accepts. The faults left in ``lrp_hist`` lie within 
 edge, on V4 and M5, where the router reports more nets than tracks. Most are on the write data
 pins, where each data bit of a bank drives four pins of a macro 2.3 um apart (one per lane of the
 64-bit word), which the router has to join close to the pin edge. We take this to be the cause,
-but did not test it by a change. Further calls of detailed
-route on the second layout brought its 77 faults to 53 and then 50.
+but did not test it by a change. The further calls of detailed
+route took under a minute each in trials, against some 35 minutes for the first call on a loaded
+machine.
 
 Closing the M4 strip inside the macro outline between pins with routing obstructions left the
 faults of the passes in ``lrp_shot`` near 400, against near 500 without, and is not used.
