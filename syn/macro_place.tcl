@@ -37,7 +37,7 @@ foreach inst [$block getInsts] {
     lappend macros $inst
   }
 }
-set macros [lsort -dictionary -command {apply {{a b} {
+set macros [lsort -command {apply {{a b} {
   string compare -nocase [$a getName] [$b getName]
 }}} $macros]
 if {[llength $macros] == 0} {
@@ -51,8 +51,8 @@ set height [$master getHeight]
 set pin_offset [to_dbu 0.060]
 
 # PAIRS
-# Register files go in rows along the top of the core, in back-to-back pairs, so that each pin edge
-# faces a channel free of cells. Only R0 and MY are used, which keep the M4 pins horizontal.
+# Register files go in rows of back-to-back pairs, so that each pin edge faces a channel free of
+# cells. Only R0 and MY are used, which keep the M4 pins horizontal.
 set core [$block getCoreArea]
 set core_left [$core xMin]
 set core_right [$core xMax]
