@@ -4,8 +4,8 @@ Dalim-LRP is the receiver die of a long-range automotive lidar: a 64-channel dir
 histogramming and ranging processor. It takes four TDC events per cycle at 333 MHz, accumulates
 1,024 bins of 16 bits per channel in ping-pong SRAM, finds up to four echoes per channel with
 sub-bin range, intensity and confidence, and streams point records and histogram dumps over AXI.
-Firmware drives it through APB4 registers. This is release 1.0, and the ID register reads
-version 1.0.
+Firmware drives it through APB4 registers. This is release 1.0 with fine-window pile-up
+correction added, and the ID register reads version 1.1.
 
 ```
           APB4 ──► lrp_regs ◄──────────── counters, status, frame done ─────────────┐
@@ -37,6 +37,9 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
 - Shot sequencer with LFSR dither and an eye-safety limiter over a sliding 1 ms window that
   survives reset. The trigger, frame sync and SPAD gate pins and the APB response come from
   flops.
+- Pre-window counts per buffer, channel and zoom window, and with FINE_PILEUP a second pass of
+  dead-time correction over the fine windows that adds each window's pre-window share, with a
+  dead-time corrected ambient rate for windowed channels.
 - Dead-time Coates pile-up correction with a UQ4.20 logarithm, corrected and filtered values
   with 8 fraction bits, an ambient level and threshold with 16 fraction bits, a 16-tap matched
   filter, non-maximum suppression, the four strongest echoes, parabolic or centroid
@@ -49,8 +52,8 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
 
 The block is specified in [doc/interface.rst](doc/interface.rst), the units' boundaries in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), verification in
-[doc/verification.rst](doc/verification.rst) and the design review in
-[doc/design_review.rst](doc/design_review.rst). Firmware uses [sw/lrp_regs.h](sw/lrp_regs.h).
+[doc/verification.rst](doc/verification.rst), the layout in [doc/layout.rst](doc/layout.rst) and
+the design review in [doc/design_review.rst](doc/design_review.rst). Firmware uses [sw/lrp_regs.h](sw/lrp_regs.h).
 The tools that run each step, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -62,13 +65,14 @@ make elab             # synthesis front end: no latch, loop, undriven or multipl
                       # and no read past an array end
 make test             # unit and top-level tests on fixed seeds, with assertions on
 make test-four-state  # every top-level case again, started unreset from the unknown state
-make mutants          # the 30 planted one-line faults, each against its unit's tests
+make mutants          # the 39 planted one-line faults, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
+make formal-bugs      # deliberate test bugs against the proof across units and its testbench
 make coverage         # line, branch and cover-point coverage with Verilator
 make synth            # synthesis of the whole block or of one unit (SYNTH_TOP)
 make pnr              # layout of the units on the stock OpenROAD flow for ASAP7
-make equiv            # equivalence of the synthesized netlists to the RTL
+make equiv            # equivalence of synthesized or routed netlists to the RTL
 make gls              # two top-level cases on the synthesized netlist, from unknown state
 ```
 
@@ -94,30 +98,37 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | range error, 99.9th percentile, pile-up centroid | 1/64 bin | 0.0079 bin over 3,072 peaks | `make test` (top_range_pileup) |
 | range error, 99.9th percentile, coarse frames | 1/64 bin | 0.0078 bin (plain) and 0.0079 bin (pile-up), 6,399 peaks each | `make test` (top_range_plain, top_range_pileup) |
 | range error, 99.9th percentile, zoom frames | 1/64 bin | 0.0078 bin over 6,400 peaks | `make test` (top_range_zoom) |
-| range error, 99.9th percentile, ambient 0.001 / 0.01 / 0.07 counts per bin | 1/64 bin | 0.0075 / 0.0075 / 0.0075 bin, over 6,902 / 6,968 / 5,514 peaks, coarse and zoom each within 0.0076 | `make test` (top_range_night_0p001, top_range_night_0p01, top_range_night_0p07) |
+| range error, 99.9th percentile, ambient 0.001 / 0.01 / 0.07 counts per bin | 1/64 bin | 0.0076 / 0.0075 / 0.0075 bin, over 6,249 / 6,968 / 5,514 peaks, coarse and zoom each within 0.0076 | `make test` (top_range_night_0p001, top_range_night_0p01, top_range_night_0p07) |
 | range error, 99.9th percentile, normal and high ambient | 1/64 bin | 0.0078 bin (0.1 counts per bin), 0.0077 bin (1.0 counts per coarse bin) | `make test` (top_range_plain, top_range_ambient_high) |
 | detection agreement, every mode above | 99% | 99.94% or more in every mode (pile-up parabolic 99.94%, pile-up coarse 99.97%, every other mode 100%) | same tests |
-| last shot to last point | 20,000 cycles | 17,155 cycles | `make test` (top_latency, top_coarse_basic) |
+| range error, 99.9th percentile, zoom frames with fine-window correction, 0.1 / 1 / 4 counts per fine bin | 1/64 bin | 0.0078 / 0.0078 / 0.0078 bin, 2,816 peaks each | `make test` (top_range_fine_0p1, top_range_fine_1, top_range_fine_4) |
+| detection agreement, same fine-window modes | 99% | 100% in each | same tests |
+| false echoes per channel and frame, same fine-window modes | reported | 0 in 704 channel frames each, with and without the pass | same tests |
+| false echoes in AUTO windows overlapping by 312 bins, pass on | 0 | 0 in 576 channel frames | `make test` (top_fine_overlap) |
+| fine range bias of a strong return, 1 count per fine bin, model | smaller with the pass | -4.94 ticks without the pass, +0.06 ticks with it, over 128 returns | `make test` (model_selftest) |
+| last shot to last point | 20,000 cycles | 17,174 cycles, and 17,211 cycles with 64 windowed channels and the pass | `make test` (top_latency, top_coarse_basic, top_fine_latency) |
+| held boundaries, 17,000-cycle frames, 64 windowed channels and the pass | 0 | 0 in 10 frames | `make test` (top_fine_short_frame) |
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
-| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14) all pass | `make formal` |
+| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14) all pass | `make formal` |
+| deliberate test bugs against the proof across units | each caught | 4 of 4 caught by the proof and by its testbench | `make formal-bugs` |
 | line and branch coverage of the RTL | 90% | 99.8% of lines (1,251 of 1,253), 99.9% of branches (1,495 of 1,496), 55 of 55 cover points hit | `make coverage` |
-| mutants | 30, killed or proved equivalent, at most two waived | 28 killed, 2 proved equivalent (20 and 24), none waived | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +366 ps by the layout estimate; +109 ps by ideal clocks and fan-out wires, with 5 endpoints in the DMA modifier sums under 150 ps (missed) | `make synth` |
-| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_range`, `lrp_peak`, `lrp_mf`, `lrp_regs`, `lrp_bgest`, `lrp_zoom` and `lrp_ingress`; worst setup slack +128 ps (`lrp_zoom`), worst hold slack +17 ps (`lrp_bgest`) | `make pnr` |
-| clock after layout, units with register-file macros | the same | missed: `lrp_shot`, `lrp_out` and `lrp_hist` at 8 channels route with 263, 249 and 2,993 DRC faults at the macro pins; setup and hold were met after global route | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | all ten units' synthesized netlists proved equal; routed netlists of `lrp_range`, `lrp_peak`, `lrp_mf` and `lrp_regs` proved equal | `make equiv` |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 39 rows: 34 killed, 3 proved equivalent (20, 24 and 41), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +305 ps by the layout estimate; +148 ps by ideal clocks and fan-out wires, with 1 endpoint in the pre-window share product of `lrp_bgest` under 150 ps (missed by 2 ps) | `make synth` |
+| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_range`, `lrp_peak`, `lrp_mf`, `lrp_regs`, `lrp_bgest`, `lrp_zoom` and `lrp_ingress`; worst setup slack +115 ps (`lrp_zoom`), worst hold slack +17.7 ps (`lrp_range`) | `make pnr` |
+| clock after layout, units with register-file macros | the same | met for `lrp_shot` (+734 ps setup, +16.9 ps hold) and `lrp_out` (+601 ps, +16.1 ps) with zero DRC; missed for `lrp_hist` at 8 channels, 50 DRC faults at the macro pin edges and no timing after route | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | routed netlists of all ten units proved equal on the final RTL (`lrp_hist` at 8 channels with the synthesis stages as hints); synthesized netlists of `lrp_bgest`, `lrp_shot` and `lrp_range` proved on the final RTL, the other seven on release 1.0 RTL | `make equiv` |
 | gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist from the unknown state, with no unknown output after reset | `make gls` |
-| area, whole block | | 373,983 cells (75,403 registers) and 266 register-file macros, 129,489 um2 | `make synth` |
+| area, whole block | | 406,991 cells (81,140 registers) and 266 register-file macros, 134,647 um2 | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
-`syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. `lrp_hist` was laid out only
-at 8 channels (32 macros), and the whole block was not laid out. The layout and equivalence
-figures were taken on the RTL before the last timing fixes and the idle-payload gate of the
-output unit, and the macro units' layouts on the RTL before the registered pins. The gate-level
-run is of the final RTL. Each layout took
-2 to 10 minutes per unit, each unit's equivalence proof 4 s to 15 minutes, and each gate-level
-case about 16 minutes, on a loaded machine.
+`syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
+are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
+`lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
+The layout and routed-netlist equivalence figures were taken on 2026-12-20 on the final RTL.
+The gate-level run is of release 1.0 RTL and was not repeated. Each layout took 1 to 8 minutes
+per unit (`lrp_hist` at 8 channels 41 minutes), each routed netlist's equivalence proof 1 s to
+32 minutes, and each gate-level case about 16 minutes, on a loaded machine.
 
 ### Synthesis by unit
 
@@ -126,17 +137,20 @@ clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 70,541 | 11,884 | 18,708 | 0 | 336 |
-| lrp_shot | 2,542 | 1,500 | 520 | 4 | 358 |
-| lrp_ingress | 25,586 | 3,862 | 3,989 | 0 | 874 |
-| lrp_hist | 49,566 | 77,218 | 7,176 | 256 | 722 |
-| lrp_bgest | 55,412 | 7,647 | 9,795 | 0 | 208 |
-| lrp_mf | 51,637 | 7,232 | 7,673 | 0 | 759 |
-| lrp_peak | 16,772 | 2,747 | 3,540 | 0 | 256 |
-| lrp_range | 18,222 | 2,539 | 3,387 | 0 | 179 |
-| lrp_zoom | 30,685 | 4,776 | 6,786 | 0 | 719 |
-| lrp_out | 53,014 | 10,083 | 13,827 | 6 | 109 |
-| whole block | 373,983 | 129,489 | 75,403 | 266 | 109 |
+| lrp_regs | 70,585 | 11,912 | 18,779 | 0 | 498 |
+| lrp_shot | 2,544 | 1,492 | 493 | 4 | 433 |
+| lrp_ingress | 48,359 | 7,356 | 8,116 | 0 | 750 |
+| lrp_hist | 49,114 | 77,205 | 7,176 | 256 | 691 |
+| lrp_bgest | 67,056 | 9,290 | 11,263 | 0 | 148 |
+| lrp_mf | 51,509 | 7,219 | 7,673 | 0 | 757 |
+| lrp_peak | 16,685 | 2,738 | 3,540 | 0 | 200 |
+| lrp_range | 18,149 | 2,539 | 3,389 | 0 | 207 |
+| lrp_zoom | 29,465 | 4,740 | 6,786 | 0 | 716 |
+| lrp_out | 53,519 | 10,155 | 13,923 | 6 | 409 |
+| whole block | 406,991 | 134,647 | 81,140 | 266 | 148 |
+
+The pre-window counts double the ingress (4,096 more flops), and the fine-window pass adds about
+12,000 cells to `lrp_bgest`.
 
 ### Output pins
 
@@ -146,52 +160,78 @@ constants. The remaining 212 bits are the AXI-Stream valid, data and last and th
 valid, data, strobes and last, which pass through the output queues' read multiplexers and the
 idle-payload gate. The interface specification (Top-level ports) lists them with the reason.
 
-## Release 1.0
+## Release 1.0 and fine-window pile-up correction
 
 Release 1.0 contains every unit of the block in RTL with the features listed above, the
 interface specification, the firmware register header, the unit and top-level testbenches with
-the reference model, the four proofs, the mutant table, coverage, and the synthesis, layout,
-equivalence and gate-level targets. The targets of the requirements that the suite measures are
-met, apart from the synthesis margin in one group of DMA paths, and no test shows data
-corruption or a hang. The known issues below list the one failing test, whose fault is in the
-reference model, and what the layout and the proofs do not yet reach.
+the reference model, the proofs, the mutant table, coverage, and the synthesis, layout,
+equivalence and gate-level targets.
 
-Release 1.0 does not contain the later work of the requirements: a second pass of pile-up
-correction over the fine windows, spatial filtering across neighbouring channels, per-channel
-adaptive shot counts, compressed histogram dumps, ECC on the histogram SRAM and coded shot
-sequences.
+Fine-window pile-up correction is the first of the later work of the requirements. It is off at
+reset (FINE_PILEUP clear), so release 1.0 register settings give the release's points bit for
+bit, which the release's zoom cases show unchanged. The remaining later work is not built:
+spatial filtering across neighbouring channels, per-channel adaptive shot counts, compressed
+histogram dumps, ECC on the histogram SRAM and coded shot sequences.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason.
+review or a probe, with its reason. No test fails.
 
-- `top_dma_load_running` fails. The reference model makes a descriptor load active from the next
-  frame boundary, while the interface specification (DMA, Loading) makes it active at the next
-  pass start. The RTL follows the specification, so the model is at fault.
-- The reference model rejects a DMA stream that is enabled before any load, which the
-  specification says writes each frame contiguously from its base. The top-level cases load
-  tables before they enable a stream.
-- A point-stream modifier that targets a dimension at or above the stream's dimension count is
-  not specified. The model refuses such a load with reason 4.
-- Timing: five endpoints of the histogram DMA's modifier sums (`lrp_out_modseq`) have +109 to
-  +141 ps by ideal clocks, under the 150 ps margin, although the layout estimate gives +366 ps
-  for the whole block. Two rounds of RTL fixes closed every other path.
-- Layout: routing leaves spacing faults at the M4 pins of the register-file macros, so
-  `lrp_shot`, `lrp_out` and `lrp_hist` miss zero DRC and have no timing after route. Neither the
-  whole block nor `lrp_hist` at full size was laid out.
+- Timing: by ideal clocks one endpoint of the new pre-window share product in `lrp_bgest`
+  (`spread_high_3_q`, a 16 x 10-bit product in one stage) has +148 ps, 2 ps under the 150 ps
+  margin. The layout estimate gives +305 ps for the whole block, and the unit's layout meets
+  +891 ps. Paths this close move by 100 ps or more between synthesis runs, because synthesis
+  trades spare slack for area. The earlier misses in the DMA modifier sums, the limiter's permit
+  path and the ranging select stage were fixed in the RTL.
+- Layout: `lrp_hist` at 8 channels keeps 50 DRC faults (V4 cut spacing, M5 end-of-line and 10 M5
+  shorts) within 0.2 um of register-file pin edges, so extraction stops and it has no timing
+  after route. The cause seen is the write-data nets, each of which drives four pins of one macro
+  2.3 um apart, so more nets than tracks reach a pin edge. Its best layout had 24 faults, from an
+  earlier placement with three macro rows stacked from the top that the committed settings no
+  longer use. One of two `lrp_out` runs on the final RTL ended with 24 faults and the other with
+  none. Neither the whole block nor `lrp_hist` at full size was laid out.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
-  one by one. The top level's own logic (reset synchronizer and wiring) is not proved, nor are the
-  routed netlists of `lrp_bgest`, `lrp_zoom` and `lrp_ingress`. The layout and equivalence
-  figures predate the last timing fixes.
-- Formal: the configuration proof covers `lrp_regs` alone. The proof over `lrp_regs`, `lrp_shot`
-  and `lrp_ingress` together is not built.
+  one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The routed
+  `lrp_hist` at 8 channels is proved only with the synthesis stages as hints. The synthesized
+  netlists of `lrp_regs`, `lrp_ingress`, `lrp_out` and the unchanged units were not proved again
+  on the final RTL, whose routed netlists were.
+- The gate-level run (`make gls`) was not repeated on the final RTL.
+- Formal: the proof across `lrp_regs`, `lrp_shot` and `lrp_ingress` runs with a 4-cycle frame
+  length limit and an 8-cycle safety window and models the histogram by its buffer states. It
+  checks an update's channel mask but not its bin against the profile, and leaves out the
+  pre-window counts. Its cover task needs 36 steps and 26 minutes and runs outside
+  `make formal`. The planted bugs fail its induction step, and a counterexample from reset is
+  known only for the late snapshot.
 - Formal: the histogram proof runs at 4 banks, because the unit does not build at 2. No cover
   reaches saturation with 16-bit counts; the induction step and `hist_formal_sim` cover it.
 - Formal: the DMA burst proof is bounded at 14 steps with two bursts outstanding. The limit of
   eight outstanding bursts and a second whole pass after an error are checked only in
   simulation.
-- The two configuration snapshots (6,750 bits) are held in flops outside the RAM wrapper, because
+- With FINE_PILEUP the threshold still assumes a Poisson spread, but corrected values spread
+  wider. A model probe at a dead time of 40 fine bins, 400 shots, 2 photons per shot and 1 count
+  per fine bin gave 17 noise echoes in 64 channel frames just behind strong returns, against 0
+  without the pass. The overlap case runs at a threshold factor of 8 for this reason.
+- With FINE_PILEUP the first windowed channel of each frame holds the readout for up to 38
+  cycles while its rates are divided, because its counts are read only once its buffer is
+  processed.
+- Mutants 43 and 45 of the pre-window rate unit are waived. Neither changes a port in any input
+  that the readout can send, and the equivalence proof cannot constrain the input to whole
+  channels in order (reasons in `dv/mutants/waivers.txt`). Outside its read cycles `lrp_bgest`
+  drives the count read address from registers without reset, which is unknown in a frame
+  without windows, and nothing is taken from it then.
+- About two thirds of the fine-window channels in the `lrp_bgest` unit vectors are pile-up
+  clamped, because a pre-window count above the shot count is one of the corners they must reach.
+- The checker judges each counter and status bit at the first read that the interface
+  specification gives, but no top-level case reaches both sides of the SATURATION and QUEUE_DROP
+  first reads, the end of the move to PROCESSING, a DMA_LOAD write while a load moves, a load
+  waiting for a running pass, or a COUNTER_CLEAR meeting an event. AGE_LOWER is not judged at the
+  top level.
+- A DMA pass start is not visible at the ports, so a load or base write between a frame's close
+  and its trailer is judged by trying each order against the memory image.
+- The checker's memory image treats only histogram passes as cut short by a write error. A
+  point-stream error is checked by the output unit test (`out_decerr_points`) only.
+- The two configuration snapshots (6,768 bits) are held in flops outside the RAM wrapper, because
   acquisition and processing read every field of them in every cycle.
 - The AXI-Stream and AXI write-data outputs pass through the output queues' read multiplexers
   and the idle-payload gate rather than coming straight from flops.
@@ -200,13 +240,11 @@ review or a probe, with its reason.
 - Coverage: three saturation arms are never reached, the out-of-window counter of `lrp_ingress`
   (2^24 events of one channel in one frame) and the two background clamps of
   `lrp_peak_threshold` (an ambient level far above any bin count).
-- The matched filter unit test reads its channel information file both as input and as expected
-  output, so a wrong value in that file cannot fail the test.
 - The centroid weight limits keep the window in place on a two-bin tie only while the far-side
   drops exceed 1/16 of the outer weights. A probe with a second seed (2,048 channels) found 1 of
   7,807 pile-up centroid echoes at 0.184 bin, above 1/64.
 - Several single stages in ranging and threshold add or compare 41 to 49 bits, against the rule
-  of one 32-bit add per stage. They meet timing with at least +179 ps.
+  of one 32-bit add per stage. They meet timing with at least +200 ps.
 - The frame number's incrementer relies on a keep attribute in synthesis, without which the
   boundary is folded into the carry chain.
 - The histogram load check refuses every row below 8 elements, although rows of 4 to 7 that each
@@ -217,8 +255,7 @@ review or a probe, with its reason.
 - The night case at 0.001 counts per bin runs a threshold factor of 15.94. The high-ambient case
   reaches 0.25 counts per zoom bin, because more events per shot do not fit the four TDC lanes.
   Zoom range figures come from MANUAL windows, and AUTO windows are checked against the model
-  only.
+  only. The fine-window case at 4 counts per fine bin reaches that level with a narrowed event
+  gate (ticks 300 to 3,200) for the same reason.
 - A descriptor load that lands exactly at a pass start is covered only by the output unit test
   (`out_load_race`), not at the top level.
-- The checker judges interrupt bits only where the event is clearly before or after the read,
-  and allows counters 8 cycles of latency.
