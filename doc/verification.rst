@@ -74,10 +74,8 @@ its text, edits elsewhere in the file do not move an exclusion. Seven points are
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` with the 97-test manifest, which
-passed. ``top_dma_load_running`` failed there in the checker, as its known issue says, after its
-simulation had written its data. Every other test passed, and every one of the 55 cover points
-was hit.
+The figures below come from one run of ``make coverage`` with the 121-test manifest, in which
+every test passed and every one of the 59 cover points was hit.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -86,19 +84,27 @@ was hit.
      - Lines
      - Branches
    * - All RTL files
-     - 1,244 of 1,246 (99.8%)
-     - 1,487 of 1,488 (99.9%)
+     - 1,348 of 1,350 (99.9%)
+     - 1,585 of 1,587 (99.9%)
    * - ``lrp_peak_threshold``
      - 22 of 24 (91.7%)
      - 51 of 51
    * - ``lrp_ingress``
-     - 15 of 15
-     - 29 of 30 (96.7%)
+     - 30 of 30
+     - 41 of 42 (97.6%)
+   * - ``lrp_bgest_prewin``
+     - 26 of 26
+     - 44 of 45 (97.8%)
    * - Every other file
      - 100%
      - 100%
 
-The three uncovered points are saturation arms.
+The rate unit of the fine-window correction never waits for the count read port in the suite,
+because no test starts its read in the one cycle in which the ambient job holds the port. That
+arm (``lrp_bgest_prewin``, ``else`` of ``if (port_free_i)``) is the one uncovered point that is
+not a saturation arm.
+
+The other three uncovered points are saturation arms.
 
 - The out-of-window counter of ``lrp_ingress`` saturates only after 2^24 events of one channel
   in one frame, more than four million cycles of events, and no test is that long.

@@ -112,7 +112,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14) all pass | `make formal` |
 | deliberate test bugs against the proof across units | each caught | 4 of 4 caught by the proof and by its testbench | `make formal-bugs` |
-| line and branch coverage of the RTL | 90% | 99.8% of lines (1,251 of 1,253), 99.9% of branches (1,495 of 1,496), 55 of 55 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines (1,348 of 1,350), 99.9% of branches (1,585 of 1,587), 59 of 59 cover points hit | `make coverage` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 39 rows: 34 killed, 3 proved equivalent (20, 24 and 41), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +305 ps by the layout estimate; +148 ps by ideal clocks and fan-out wires, with 1 endpoint in the pre-window share product of `lrp_bgest` under 150 ps (missed by 2 ps) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_range`, `lrp_peak`, `lrp_mf`, `lrp_regs`, `lrp_bgest`, `lrp_zoom` and `lrp_ingress`; worst setup slack +115 ps (`lrp_zoom`), worst hold slack +17.7 ps (`lrp_range`) | `make pnr` |
@@ -239,7 +239,9 @@ review or a probe, with its reason. No test fails.
   because its response must come from a flop that is still in reset at the release edge.
 - Coverage: three saturation arms are never reached, the out-of-window counter of `lrp_ingress`
   (2^24 events of one channel in one frame) and the two background clamps of
-  `lrp_peak_threshold` (an ambient level far above any bin count).
+  `lrp_peak_threshold` (an ambient level far above any bin count). The fine-window rate unit
+  never waits for the count read port, because no test starts its read in the one cycle in which
+  the ambient job holds the port.
 - The centroid weight limits keep the window in place on a two-bin tie only while the far-side
   drops exceed 1/16 of the outer weights. A probe with a second seed (2,048 channels) found 1 of
   7,807 pile-up centroid echoes at 0.184 bin, above 1/64.
