@@ -84,8 +84,8 @@ every test passed and every one of the 59 cover points was hit.
      - Lines
      - Branches
    * - All RTL files
-     - 1,348 of 1,350 (99.9%)
-     - 1,585 of 1,587 (99.9%)
+     - 1,352 of 1,354 (99.9%)
+     - 1,591 of 1,593 (99.9%)
    * - ``lrp_peak_threshold``
      - 22 of 24 (91.7%)
      - 51 of 51

@@ -78,7 +78,7 @@ make gls              # two top-level cases on the synthesized netlist, from unk
 
 CI runs `.ci/run`, which installs the Python packages and calls `make lint`, `make elab`,
 `make test`, `make test-four-state`, `make mutants`, `make mutants-equiv`, `make formal` and
-`make coverage`. One run of `.ci/run` took 27 minutes on 8 cores. `make synth` (about 2 minutes),
+`make coverage`. One run of `.ci/run` took 24 minutes on 8 cores. `make synth` (about 2 minutes),
 `make pnr`, `make equiv` and `make gls` run outside CI.
 
 ## Measured results
@@ -112,7 +112,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14) all pass | `make formal` |
 | deliberate test bugs against the proof across units | each caught | 4 of 4 caught by the proof and by its testbench | `make formal-bugs` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines (1,348 of 1,350), 99.9% of branches (1,585 of 1,587), 59 of 59 cover points hit | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines (1,352 of 1,354), 99.9% of branches (1,591 of 1,593), 59 of 59 cover points hit | `make coverage` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 39 rows: 34 killed, 3 proved equivalent (20, 24 and 41), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +305 ps by the layout estimate; +148 ps by ideal clocks and fan-out wires, with 1 endpoint in the pre-window share product of `lrp_bgest` under 150 ps (missed by 2 ps) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_range`, `lrp_peak`, `lrp_mf`, `lrp_regs`, `lrp_bgest`, `lrp_zoom` and `lrp_ingress`; worst setup slack +115 ps (`lrp_zoom`), worst hold slack +17.7 ps (`lrp_range`) | `make pnr` |
