@@ -1,4 +1,5 @@
 +incdir+../../rtl
++incdir+../common
 ../../rtl/lrp_pkg.sv
 ../../rtl/lrp_regs_pkg.sv
 ../../rtl/lrp_regs_validate.sv

@@ -183,16 +183,7 @@ module tb_lrp_cfg_formal;
   // RANDOM SOURCE
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 
-  function automatic int unsigned random_word();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 7);
-    rng_state = rng_state ^ (rng_state << 17);
-    return rng_state[47:16];
-  endfunction
-
-  function automatic int unsigned below(int unsigned limit);
-    return random_word() % limit;
-  endfunction
+  `include "tb_lrp_apb_master.svh"
 
   // FRAME AND COUNTER EVENTS
   // Frames follow the sequencer's contract, which the register file asserts: a boundary needs a
@@ -261,34 +252,6 @@ module tb_lrp_cfg_formal;
   assign load_result.stream = u_regs.u_dma.load_stream_q;
   assign auto_windows = window_table_t'(window_bits);
 
-  // APB MASTER
-  // Signals change one time unit after the rising edge, and PREADY is sampled at the falling edge.
-  task automatic apb(input int unsigned address, input bit write, input int unsigned data,
-                     input logic [3:0] strobe);
-    #1;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = ApbAddrWidth'(address);
-    pwdata = write ? data : random_word();
-    pstrb = write ? strobe : 4'h0;
-    @(posedge clk);
-    #1;
-    penable = 1'b1;
-    forever begin
-      @(negedge clk);
-      if (pready) break;
-      @(posedge clk);
-    end
-    @(posedge clk);
-    #1;
-    psel = 1'b0;
-    penable = 1'b0;
-  endtask
-
-  task automatic write_word(input word_addr_t word, input int unsigned data);
-    apb(32'({word, 2'b00}), 1'b1, data, FullStrobe);
-  endtask
 
   // A word of a profile that passes validation, with the free fields drawn
   function automatic int unsigned good_word(profile_index_t index);
@@ -309,11 +272,6 @@ module tb_lrp_cfg_formal;
     endcase
   endfunction
 
-  task automatic write_profile(input word_addr_t base);
-    for (int unsigned index = 0; index < ProfileWords; index++) begin
-      write_word(base + word_addr_t'(index), good_word(profile_index_t'(index)));
-    end
-  endtask
 
   // One transfer drawn from the mix: profile, mode, kernel, calibration, commit, DMA and
   // interrupt writes, reads, and erroneous accesses.
