@@ -232,6 +232,16 @@ Otherwise it is accepted and mapped to a bin.
   out-of-window count for the frame and the frame's out-of-window counter.
 - Zoom binning, for a channel with no valid window: coarse binning as above.
 
+In a frame whose profile sets SPATIAL, every coarse-binned channel (every channel of a coarse
+frame, and every channel of a zoom frame that has no valid window) is aligned before binning.
+With the channel's zero offset o (1/64 tick), its whole-tick part is ``o_t = (o + 32) >> 6``
+(rounded half up, -512 to 512) and the event's aligned delay is ``d' = d + o_t``. The gate tests
+above still use d. An event that passes them but whose aligned delay is negative or at or past
+``range_end`` is gated and counted as gated. Otherwise it is accepted with
+``bin = d' >> bin_shift``. Windowed
+channels and every channel of a frame without SPATIAL are not aligned. The histogram dump of
+such a frame holds the aligned bins. Pre-window counts always use d.
+
 Pre-window counts
 ~~~~~~~~~~~~~~~~~
 
@@ -358,8 +368,8 @@ The block holds four configuration copies.
      - the same, and the configuration ID
    * - snapshot 0 and 1
      - a boundary of a frame on that buffer, from the committed bank
-     - the frame's ID, the one profile it runs, its binning, its kernel, the zero offsets, its
-       window table, its frame number and dump flag
+     - the frame's ID, the one profile it runs, its binning, COLS, its kernel, the zero offsets,
+       its window table, its frame number and dump flag
 
 Acquisition and processing of a buffer read only that buffer's snapshot. A commit can therefore
 never change a frame that has started. Firmware may edit the shadow at any time, and nothing it
@@ -432,7 +442,8 @@ dither enabled, else ``period_cyc``.
      - ``range_end > (1024 << bin_shift)``, compared without truncation
    * - 3
      - FRAME_SHORT
-     - shots is nonzero and ``shots * minimum period < 17,000`` cycles
+     - shots is nonzero and ``shots * minimum period < P`` cycles, with the processing time P
+       below
    * - 4
      - SPAD_LATE
      - ``spad_off > 682`` or ``spad_on >= spad_off``
@@ -459,6 +470,14 @@ dither enabled, else ``period_cyc``.
    * - 11
      - FINE_DEAD_TIME
      - FINE_PILEUP set and ``fine_dead_time`` is 0 or above 127
+   * - 12
+     - SPATIAL_WEIGHTS
+     - SPATIAL set and W_CENTRE, W_EDGE and W_CORNER all zero
+
+The processing time P is 17,000 cycles. For a profile with SPATIAL set it is ``17,000 + (COLS +
+1) * 256`` cycles, with COLS of the shadow MODE. In INTERLEAVE both profiles are checked against
+``17,000 + (COLS + 1) * 256`` when either of them sets SPATIAL, because the frame after a filtered
+one waits for the filter to drain (see Spatial filter).
 
 Configuration IDs
 ~~~~~~~~~~~~~~~~~
@@ -600,6 +619,67 @@ the exact one for ambient levels down to 0.001 counts per bin.
 - Windowed channel with ``U < 256``: the bins of each valid window form eight blocks of 64 bins.
   ``a = min over those blocks of (sum of c[i] in the block) << 2``.
 
+Spatial filter
+~~~~~~~~~~~~~~
+
+A profile with SPATIAL set replaces each filtered channel's corrected values by a weighted sum
+of its own and its neighbours' corrected values, bin by bin, and gives the channel a matching
+ambient level and variance level. A profile with SPATIAL clear leaves every value and ambient
+level as above, and every channel's variance level is ``a_v = a``.
+
+The 64 channels form a grid of COLS columns and 64 / COLS rows. Channel c lies in row
+``c >> log2(COLS)`` and column ``c mod COLS``. COLS is 1, 2, 4 or 8 (the MODE field, whose 0
+means 8), is committed with the mode and is held in the frame's snapshot. The eight neighbours
+of c are the channels one row and/or one column away. The four edge neighbours share its row or
+its column, and the four corner neighbours share neither. With COLS = 1 the only neighbours that
+lie in the grid are c - 1 and c + 1.
+
+- A channel is filtered when the frame's profile sets SPATIAL, the channel is enabled in the
+  mask, and it is coarse-binned. Every other channel passes with its values, ambient level and
+  flags unchanged and ``a_v = a``, and is never a neighbour.
+- A neighbour is present when it lies in the grid, is enabled in the mask and is coarse-binned.
+  Presence is fixed for the channel and frame.
+- The weights ``w_c``, ``w_e`` and ``w_k`` are W_CENTRE, W_EDGE and W_CORNER in UQ4.4. A present
+  edge neighbour has weight ``w_e`` and a present corner neighbour ``w_k``. The channel-level
+  centre weight is ``W_c = w_c + w_e * (4 - present edges) + w_k * (4 - present corners)``.
+- The gate level is ``G = (g * s) >> 12`` with 8 fraction bits, where g is GATE (UQ4.4) and
+  ``s = floor(sqrt(max(a, 2^16) << 16))`` is the square root of the channel's own ambient level
+  a, at least 1, with 16 fraction bits.
+- When g is nonzero, a present neighbour n is gated at bin i when ``x_n[i] > 2 x[i] + G``, with x
+  the channel's own corrected values, compared at full width. A gated neighbour counts as absent
+  at that bin only. When g is 0 no neighbour is gated.
+
+Per bin, with ``e[i]`` and ``k[i]`` the numbers of ungated present edge and corner neighbours,
+``E[i]`` and ``K[i]`` the sums of their corrected values, and
+``w[i] = w_c + w_e * (4 - e[i]) + w_k * (4 - k[i])``:
+
+``y[i] = w[i] * x[i] + w_e * E[i] + w_k * K[i]`` (12 fraction bits)
+
+``x'[i] = min(2^26 - 1, (y[i] + 8) >> 4)``
+
+The clamp sets the channel's saturated flag. Absent and gated neighbours give their weight to
+the centre, so a flat field keeps its level at edges and corners, and identity weights (1, 0, 0)
+give ``x' = x``.
+
+The filtered channel's ambient and variance levels use the channel-level weights, over the
+channel itself with ``W_c`` and its present neighbours with their weights:
+
+- ``a' = min(2^34 - 1, (W_c * a + sum(w_n * a_n)) >> 4)``;
+- ``a_v = min(2^34 - 1, (W_c^2 * a + sum(w_n^2 * a_n)) >> 8)``;
+
+where ``a`` and ``a_n`` are the ambient levels from Ambient. The filtered channel's saturated and
+pile-up clamped flags are its own ORed with those of every present neighbour whose weight is
+nonzero, and its saturated flag also with the clamp above.
+
+The filter delays the channels of a SPATIAL frame by ``(COLS + 1) * 256`` cycles plus at most
+16 cycles of its own, because a channel's last neighbour is read COLS + 1 channels later. The
+filter holds one frame at a time. The channels of a frame without SPATIAL pass without delay,
+but a frame's first channel waits until the previous frame has left the filter. After a commit
+that clears SPATIAL, or after a SPATIAL frame in INTERLEAVE, the next frame's readout can
+therefore wait up to ``(COLS + 1) * 256 + 16`` cycles, and one boundary can be held for as long.
+That frame's last point still comes within 20,000 cycles of its last shot at the settings that
+validation accepts.
+
 Matched filter
 ~~~~~~~~~~~~~~
 
@@ -614,10 +694,11 @@ c)`` per segment.
 Threshold
 ~~~~~~~~~
 
-Per channel, with ``sum_k`` the sum of taps and ``sum_k2`` the sum of squared taps:
+Per channel, with ``sum_k`` the sum of taps, ``sum_k2`` the sum of squared taps, and a the
+ambient level after the spatial filter:
 
 - ``B = a * sum_k`` (signed, 16 fraction bits);
-- ``V = a * sum_k2`` (16 fraction bits);
+- ``V = a_v * sum_k2`` (16 fraction bits), with the variance level ``a_v`` of Spatial filter;
 - ``sigma = floor(sqrt(V << 16))``, which is sqrt(V) with 16 fraction bits (UQ19.16);
 - ``T = B + ((k * sigma) >> 4)`` with 16 fraction bits, where k is the profile's threshold factor
   in UQ4.4.
@@ -675,7 +756,9 @@ kernel centre, and the channel's zero offset ``o``:
 - windowed, echo in window w: ``distance = start_w * 64 + (((p - 512 w) * 64 + delta + 32) <<
   zoom_shift) + o``.
 
-The result is clamped to 0 to 2^20 - 1.
+The result is clamped to 0 to 2^20 - 1. For a channel that the ingress aligned (see Gating and
+binning), the coarse formula adds ``o - (o_t << 6)`` in place of o, because the bins already
+carry ``o_t``.
 
 - intensity: ``min(65535, max(0, y[i] - Bc) >> 8)`` counts.
 - confidence: ``min(255, floor(((y[i] - Bc) << 11) / sigma))`` in 1/8 sigma, 255 when sigma is
@@ -692,8 +775,9 @@ order, so frame k's windows reflect exactly the frames up to k - 2.
 
 A track lives in raw tick time, the time base on which the ingress places windows. An echo's
 track position is ``clamp(floor(r / 64), 0, 16,383)``, where r is its distance as computed under
-Distance, intensity and confidence but without the zero offset ``o`` and before the clamp. The
-zero offset calibrates the reported distance only and never moves a window.
+Distance, intensity and confidence but without the zero offset ``o`` and before the clamp. For
+an aligned channel the position is ``clamp(floor(r / 64) - o_t, 0, 16,383)``, so tracks stay in
+raw ticks. The zero offset calibrates the reported distance only and never moves a window.
 
 - A channel processed with coarse binning that has at least one echo replaces its tracks. Track
   w takes echo w (w = 0, 1) with centre at its track position and miss count 0. A track with no
@@ -1004,7 +1088,7 @@ Register map
      - MODE
      - RW
      - 0
-     - 1:0 MODE
+     - 1:0 MODE, 5:4 COLS (0 for 8 columns, 1 for 1, 2 for 2, 3 for 4), see Spatial filter
    * - 0x030 + 4 n
      - KERNEL_META n
      - RW
@@ -1237,6 +1321,12 @@ named.
    * - 0x2C
      - DUMP
      - 7:0 DUMP_INTERVAL, frames
+   * - 0x30
+     - SPATIAL
+     - 0 SPATIAL, 15:8 GATE (g, UQ4.4)
+   * - 0x34
+     - WEIGHTS
+     - 7:0 W_CENTRE, 15:8 W_EDGE, 23:16 W_CORNER (each UQ4.4)
 
 Interrupts
 ~~~~~~~~~~

@@ -55,6 +55,9 @@ package lrp_pkg;
   localparam int unsigned DumpIntervalWidth = 8;
   localparam int unsigned ZoomShiftWidth = 2;
   localparam int unsigned BinShiftWidth = 3;
+  localparam int unsigned SpatialWeightWidth = 8;  // spatial weights in UQ4.4
+  localparam int unsigned SpatialWeightFracBits = 4;
+  localparam int unsigned GateFactorWidth = 8;  // bright-neighbour gate factor g in UQ4.4
 
   // FIXED POINT
   localparam int unsigned ValueFracBits = 8;  // corrected and filtered values, counts
@@ -73,6 +76,12 @@ package lrp_pkg;
   localparam int unsigned IntensityWidth = 16;
   localparam int unsigned ConfidenceWidth = 8;
   localparam int unsigned MinOutOfWindowSpan = 256;  // ticks
+
+  // SPATIAL FILTER
+  localparam int unsigned MaxCols = 8;
+  localparam int unsigned RingSlots = 2 * MaxCols + 3;
+  localparam int unsigned GroupsPerChannel = NumBins / BinsPerGroup;
+  localparam int unsigned SpatialStagesMax = 16;  // own pipeline stages, cycles
 
   // APB
   localparam int unsigned ApbAddrWidth = 12;
@@ -141,6 +150,14 @@ package lrp_pkg;
     BufferProcessing   = 2'd3
   } buffer_state_e;
 
+  // Grid width, 0 encodes 8 so that a MODE write of release 1.1 firmware keeps the reset width
+  typedef enum logic [1:0] {
+    Cols8 = 2'd0,
+    Cols1 = 2'd1,
+    Cols2 = 2'd2,
+    Cols4 = 2'd3
+  } cols_e;
+
   typedef enum logic [3:0] {
     ReasonNone         = 4'd0,
     ReasonGateRange    = 4'd1,
@@ -153,7 +170,8 @@ package lrp_pkg;
     ReasonKernel       = 4'd8,
     ReasonZoomWindow   = 4'd9,
     ReasonFieldRange   = 4'd10,
-    ReasonFineDeadTime = 4'd11
+    ReasonFineDeadTime = 4'd11,
+    ReasonSpatialWeights = 4'd12
   } reason_e;
 
   typedef enum logic [1:0] {
@@ -224,6 +242,11 @@ package lrp_pkg;
     logic [2:0]                   nms_radius;
     interp_e                      interp;
     logic [DumpIntervalWidth-1:0] dump_interval;
+    logic                         spatial;
+    logic [GateFactorWidth-1:0]   spatial_gate;     // g, UQ4.4
+    logic [SpatialWeightWidth-1:0]       weight_centre;    // w_c, UQ4.4
+    logic [SpatialWeightWidth-1:0]       weight_edge;      // w_e
+    logic [SpatialWeightWidth-1:0]       weight_corner;    // w_k
   } profile_t;
 
   typedef struct packed {
@@ -244,6 +267,7 @@ package lrp_pkg;
 
   typedef struct packed {
     mode_e                         mode;
+    cols_e                         cols;
     profile_t                      profile_a;
     profile_t                      profile_b;
     kernel_meta_t [NumKernels-1:0] kernel_meta;
@@ -262,6 +286,7 @@ package lrp_pkg;
     logic          dma_hist;      // histogram stream enabled at the boundary
     logic          dma_points;    // point stream enabled at the boundary
     profile_t      profile;
+    cols_e         cols;
     binning_e      binning;       // effective binning after the mode
     kernel_meta_t  kernel_meta;
     kernel_taps_t  kernel_taps;
@@ -327,6 +352,7 @@ package lrp_pkg;
     buffer_t  buffer;
     channel_t channel;
     ambient_t ambient;         // counts per bin, UQ18.16
+    ambient_t ambient_var;     // variance level a_v, equal to ambient unless filtered
     logic     windowed;
     logic     saturated;
     logic     pileup_clamped;
@@ -495,6 +521,20 @@ package lrp_pkg;
   // use four banks, so a flat wall across all channels loads every bank equally.
   function automatic logic [$clog2(NumBanks)-1:0] bank_of(channel_t channel, bin_t bin);
     return {bin[1:0] ^ channel[1:0], bin[3:2] ^ channel[3:2]};
+  endfunction
+
+  // Columns of the channel grid
+  function automatic logic [3:0] cols_of(cols_e cols);
+    return (cols == Cols8) ? 4'd8 : 4'(1 << (cols - 1));
+  endfunction
+
+  // Whole-tick part of a zero offset, rounded half up, and its remainder in 1/64 tick
+  localparam int unsigned OffsetTickWidth = OffsetWidth + 1 - SubBinFracBits;  // -512 to 512
+
+  function automatic logic signed [OffsetTickWidth-1:0] offset_ticks(offset_t offset);
+    logic signed [OffsetWidth:0] biased;
+    biased = $signed({offset[OffsetWidth-1], offset}) + $signed((OffsetWidth + 1)'(32));
+    return biased[OffsetWidth-:OffsetTickWidth];
   endfunction
 
   function automatic logic [BankAddrWidth-1:0] addr_of(channel_t channel, bin_t bin);

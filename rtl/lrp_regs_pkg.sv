@@ -8,7 +8,7 @@ package lrp_regs_pkg;
   localparam int unsigned PointCountWidth = 9;
   localparam int unsigned CommitCountWidth = $clog2(CommitCycles + 1);
   localparam int unsigned ProfileIndexWidth = 4;
-  localparam int unsigned ProfileWords = 12;
+  localparam int unsigned ProfileWords = 14;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -82,6 +82,8 @@ package lrp_regs_pkg;
   localparam profile_index_t ProfilePileup = 4'd9;
   localparam profile_index_t ProfileDetect = 4'd10;
   localparam profile_index_t ProfileDump = 4'd11;
+  localparam profile_index_t ProfileSpatial = 4'd12;
+  localparam profile_index_t ProfileWeights = 4'd13;
 
   typedef struct packed {
     logic exists;
@@ -202,6 +204,15 @@ package lrp_regs_pkg;
         word[20]    = profile.interp;
       end
       ProfileDump:     word[7:0] = profile.dump_interval;
+      ProfileSpatial: begin
+        word[0]    = profile.spatial;
+        word[15:8] = profile.spatial_gate;
+      end
+      ProfileWeights: begin
+        word[7:0]   = profile.weight_centre;
+        word[15:8]  = profile.weight_edge;
+        word[23:16] = profile.weight_corner;
+      end
       default:         word = '0;
     endcase
     return word;
@@ -255,6 +266,15 @@ package lrp_regs_pkg;
         result.interp       = interp_e'(data[20]);
       end
       ProfileDump:     result.dump_interval = data[7:0];
+      ProfileSpatial: begin
+        result.spatial      = data[0];
+        result.spatial_gate = data[15:8];
+      end
+      ProfileWeights: begin
+        result.weight_centre = data[7:0];
+        result.weight_edge   = data[15:8];
+        result.weight_corner = data[23:16];
+      end
       default:         result = profile;
     endcase
     return result;
