@@ -534,7 +534,7 @@ package lrp_pkg;
   function automatic logic signed [OffsetTickWidth-1:0] offset_ticks(offset_t offset);
     logic signed [OffsetWidth:0] biased;
     biased = $signed({offset[OffsetWidth-1], offset}) + $signed((OffsetWidth + 1)'(32));
-    return biased[OffsetWidth-:OffsetTickWidth];
+    return OffsetTickWidth'(biased >>> SubBinFracBits);
   endfunction
 
   function automatic logic [BankAddrWidth-1:0] addr_of(channel_t channel, bin_t bin);

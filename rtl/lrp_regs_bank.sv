@@ -103,6 +103,7 @@ module lrp_regs_bank
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .mode_i       (shadow_q.mode),
+      .cols_i       (shadow_q.cols),
       .profile_a_i  (shadow_q.profile_a),
       .profile_b_i  (shadow_q.profile_b),
       .kernel_meta_i(shadow_q.kernel_meta),
@@ -140,6 +141,7 @@ module lrp_regs_bank
       end
       if (word_i == RegMode) begin
         shadow_d.mode = mode_e'(wdata_i[1:0]);
+        shadow_d.cols = cols_e'(wdata_i[5:4]);
       end
       if (word_i == RegCalAddr) begin
         cal_index_d = wdata_i[CalIndexWidth-1:0];
@@ -263,6 +265,7 @@ module lrp_regs_bank
     next_snapshot.dma_hist = dma_hist_i;
     next_snapshot.dma_points = dma_points_i;
     next_snapshot.profile = next_profile;
+    next_snapshot.cols = committed_q.cols;
     next_snapshot.binning = next_binning;
     next_snapshot.kernel_meta = committed_q.kernel_meta[next_profile.kernel_index];
     next_snapshot.kernel_taps = committed_q.kernel_taps[next_profile.kernel_index];
@@ -389,7 +392,10 @@ module lrp_regs_bank
           read_data_o[CalIndexWidth+CalTableWidth-1:CalIndexWidth] = cal_table_q;
         end
         RegCalData: read_data_o = cal_read;
-        RegMode: read_data_o[1:0] = shadow_q.mode;
+        RegMode: begin
+          read_data_o[1:0] = shadow_q.mode;
+          read_data_o[5:4] = shadow_q.cols;
+        end
         RegKernelMeta, RegKernelMeta + 10'd1, RegKernelMeta + 10'd2, RegKernelMeta + 10'd3: begin
           read_data_o[4:0]  = shadow_q.kernel_meta[read_word_i[KernelIndexWidth-1:0]].length;
           read_data_o[11:8] = shadow_q.kernel_meta[read_word_i[KernelIndexWidth-1:0]].centre;

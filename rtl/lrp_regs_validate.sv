@@ -7,6 +7,7 @@ module lrp_regs_validate
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  mode_e                          mode_i,
+    input  cols_e                          cols_i,
     input  profile_t                       profile_a_i,
     input  profile_t                       profile_b_i,
     input  kernel_meta_t  [NumKernels-1:0] kernel_meta_i,
@@ -17,7 +18,7 @@ module lrp_regs_validate
   `include "lrp_assert.svh"
 
   localparam int unsigned NumProfiles = 2;
-  localparam int unsigned NumCodes = 11;
+  localparam int unsigned NumCodes = 12;
   localparam int unsigned SignedPeriodWidth = PeriodWidth + 1;
   localparam int unsigned ProductWidth = ShotCountWidth + PeriodWidth;
   localparam int unsigned PeriodHalfWidth = PeriodWidth / 2;
@@ -26,8 +27,16 @@ module lrp_regs_validate
   localparam int unsigned SlotSpanWidth = CycleFieldWidth + 1;
   localparam int unsigned AmbientSumWidth = BinWidth + 2;
   localparam int unsigned MaxNmsRadius = 4;
+  localparam int unsigned MaxFrameLimit = MinFrameCycles + (MaxCols + 1) * GroupsPerChannel;
+  localparam int unsigned FrameLimitWidth = $clog2(MaxFrameLimit + 1);
 
   typedef logic signed [SignedPeriodWidth-1:0] signed_period_t;
+  typedef logic [FrameLimitWidth-1:0] frame_limit_t;
+
+  // The filter holds a frame's channels back by COLS + 1 channel times
+  function automatic frame_limit_t spatial_limit(cols_e cols);
+    return frame_limit_t'(MinFrameCycles + (int'(cols_of(cols)) + 1) * GroupsPerChannel);
+  endfunction
 
   // STAGE TYPES
   typedef struct packed {
@@ -41,6 +50,8 @@ module lrp_regs_validate
     logic                     kernel;
     logic                     field_range;
     logic                     manual_zoom;
+    logic                     spatial_weights;
+    frame_limit_t             frame_limit;
     shot_count_t              shots;
     signed_period_t           min_period;
     logic [SlotSpanWidth-1:0] slot_span;
@@ -59,6 +70,8 @@ module lrp_regs_validate
     logic                              field_range;
     logic                              period_nonpositive;
     logic                              slot_short;
+    logic                              spatial_weights;
+    frame_limit_t                      frame_limit;
     logic [PartialWidth-1:0]           partial_low;         // shots x low byte of the period
     logic [PartialWidth-1:0]           partial_high;        // shots x high byte of the period
     logic [NumChannels*NumWindows-1:0] window_late;
@@ -76,6 +89,8 @@ module lrp_regs_validate
     logic                    field_range;
     logic                    period_nonpositive;
     logic                    slot_short;
+    logic                    spatial_weights;
+    frame_limit_t            frame_limit;
     logic [ProductWidth-1:0] product;
     logic                    zoom_window;
   } third_t;
@@ -83,6 +98,7 @@ module lrp_regs_validate
   profile_t [NumProfiles-1:0]             profile;
   logic     [NumProfiles-1:0]             runs_zoom;
   logic     [NumProfiles-1:0]             checked;
+  logic                                   spatial_any;
 
   first_t   [NumProfiles-1:0]             first_d;
   first_t   [NumProfiles-1:0]             first_q;
@@ -105,6 +121,10 @@ module lrp_regs_validate
   assign runs_zoom[0] = mode_i == ModeZoom
       || (mode_i == ModeInterleave && profile[0].binning == BinningZoom);
   assign runs_zoom[1] = mode_i == ModeInterleave && profile[1].binning == BinningZoom;
+
+  // In INTERLEAVE the frame after a filtered one waits for the filter, so both profiles take the
+  // longer limit when either filters
+  assign spatial_any = mode_i == ModeInterleave && (profile[0].spatial || profile[1].spatial);
 
   // STAGE 1: SINGLE COMPARES
   always_comb begin
@@ -136,6 +156,10 @@ module lrp_regs_validate
           || profile[p].ambient_length == '0
           || ambient_end > AmbientSumWidth'(NumBins);
       first_d[p].manual_zoom = runs_zoom[p] && profile[p].window_source == WindowManual;
+      first_d[p].spatial_weights = profile[p].spatial && profile[p].weight_centre == '0
+          && profile[p].weight_edge == '0 && profile[p].weight_corner == '0;
+      first_d[p].frame_limit = (profile[p].spatial || spatial_any) ? spatial_limit(cols_i) :
+          frame_limit_t'(MinFrameCycles);
       first_d[p].shots = profile[p].shots;
       first_d[p].min_period = signed_period_t'({1'b0, profile[p].period_cyc})
           - (profile[p].dither_enable ? signed_period_t'({1'b0, profile[p].dither_amplitude})
@@ -161,6 +185,8 @@ module lrp_regs_validate
       second_d[p].zero_shots = first_q[p].zero_shots;
       second_d[p].kernel = first_q[p].kernel;
       second_d[p].field_range = first_q[p].field_range;
+      second_d[p].spatial_weights = first_q[p].spatial_weights;
+      second_d[p].frame_limit = first_q[p].frame_limit;
       second_d[p].period_nonpositive = first_q[p].min_period <= 0;
       second_d[p].slot_short = first_q[p].min_period <= 0
           || signed_period_t'({1'b0, first_q[p].slot_span}) >= first_q[p].min_period;
@@ -192,6 +218,8 @@ module lrp_regs_validate
       third_d[p].field_range = second_q[p].field_range;
       third_d[p].period_nonpositive = second_q[p].period_nonpositive;
       third_d[p].slot_short = second_q[p].slot_short;
+      third_d[p].spatial_weights = second_q[p].spatial_weights;
+      third_d[p].frame_limit = second_q[p].frame_limit;
       third_d[p].product = ProductWidth'(second_q[p].partial_low)
           + (ProductWidth'(second_q[p].partial_high) << PeriodHalfWidth);
       third_d[p].zoom_window = |second_q[p].window_late;
@@ -207,7 +235,7 @@ module lrp_regs_validate
         failing_d[p][ReasonBinsMemory] = third_q[p].bins_memory;
         failing_d[p][ReasonFrameShort] = !third_q[p].zero_shots
             && (third_q[p].period_nonpositive
-                || third_q[p].product < ProductWidth'(MinFrameCycles));
+                || third_q[p].product < ProductWidth'(third_q[p].frame_limit));
         failing_d[p][ReasonSpadLate] = third_q[p].spad_late;
         failing_d[p][ReasonSlotShort] = third_q[p].slot_short;
         failing_d[p][ReasonDeadTime] = third_q[p].dead_time;
@@ -216,6 +244,7 @@ module lrp_regs_validate
         failing_d[p][ReasonZoomWindow] = third_q[p].zoom_window;
         failing_d[p][ReasonFieldRange] = third_q[p].field_range;
         failing_d[p][ReasonFineDeadTime] = third_q[p].fine_dead_time;
+        failing_d[p][ReasonSpatialWeights] = third_q[p].spatial_weights;
       end
     end
   end
@@ -262,7 +291,10 @@ module lrp_regs_validate
 
   // ASSERTIONS
   `LRP_ASSERT(ProfileBOnlyWhenFailing, profile_b_q |-> reason_q != ReasonNone, clk_i, rst_ni)
-  `LRP_ASSERT(ReasonInRange, reason_q <= ReasonFineDeadTime, clk_i, rst_ni)
-  `LRP_ASSERT_INIT(FrameCyclesFitProduct, 64'(MinFrameCycles) < (64'd1 << ProductWidth))
+  `LRP_ASSERT(ReasonInRange, reason_q <= ReasonSpatialWeights, clk_i, rst_ni)
+  `LRP_ASSERT(InterleaveSharesLimit,
+              first_q[1].checked |-> first_q[0].frame_limit == first_q[1].frame_limit, clk_i,
+              rst_ni)
+  `LRP_ASSERT_INIT(FrameCyclesFitProduct, 64'(MaxFrameLimit) < (64'd1 << ProductWidth))
 
 endmodule

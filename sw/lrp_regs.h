@@ -123,6 +123,7 @@
 #define LRP_REASON_ZOOM_WINDOW    9u
 #define LRP_REASON_FIELD_RANGE    10u
 #define LRP_REASON_FINE_DEAD_TIME 11u
+#define LRP_REASON_SPATIAL_WEIGHTS 12u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define LRP_IRQ_FRAME_DONE      0
@@ -172,9 +173,18 @@
 /* MODE */
 #define LRP_MODE_MODE_SHIFT   0
 #define LRP_MODE_MODE_MASK    0x00000003u
+#define LRP_MODE_COLS_SHIFT   4
+#define LRP_MODE_COLS_MASK    0x00000030u
 #define LRP_MODE_COARSE       0u
 #define LRP_MODE_ZOOM         1u
 #define LRP_MODE_INTERLEAVE   2u
+
+/* COLS codes, 0 keeps the reset grid of 8 columns */
+#define LRP_COLS_8            0u
+#define LRP_COLS_1            1u
+#define LRP_COLS_2            2u
+#define LRP_COLS_4            3u
+#define LRP_COLS_COUNT(code)  ((code) == 0u ? 8u : 1u << ((uint32_t)(code) - 1u))
 
 /* KERNEL_META */
 #define LRP_KERNEL_META_LENGTH_SHIFT  0
@@ -198,7 +208,9 @@
 #define LRP_PROFILE_PILEUP    0x24u
 #define LRP_PROFILE_DETECT    0x28u
 #define LRP_PROFILE_DUMP      0x2Cu
-#define LRP_PROFILE_WORDS     12u
+#define LRP_PROFILE_SPATIAL   0x30u
+#define LRP_PROFILE_WEIGHTS   0x34u
+#define LRP_PROFILE_WORDS     14u
 
 #define LRP_BINNING_BIN_SHIFT_SHIFT   0
 #define LRP_BINNING_BIN_SHIFT_MASK    0x00000007u
@@ -261,6 +273,19 @@
 
 #define LRP_DUMP_DUMP_INTERVAL_SHIFT  0
 #define LRP_DUMP_DUMP_INTERVAL_MASK   0x000000FFu
+
+/* GATE and the weights are UQ4.4, so 0x10 is 1.0 */
+#define LRP_SPATIAL_SPATIAL_SHIFT  0
+#define LRP_SPATIAL_SPATIAL_MASK   0x00000001u
+#define LRP_SPATIAL_GATE_SHIFT     8
+#define LRP_SPATIAL_GATE_MASK      0x0000FF00u
+
+#define LRP_WEIGHTS_W_CENTRE_SHIFT  0
+#define LRP_WEIGHTS_W_CENTRE_MASK   0x000000FFu
+#define LRP_WEIGHTS_W_EDGE_SHIFT    8
+#define LRP_WEIGHTS_W_EDGE_MASK     0x0000FF00u
+#define LRP_WEIGHTS_W_CORNER_SHIFT  16
+#define LRP_WEIGHTS_W_CORNER_MASK   0x00FF0000u
 
 /* COUNTER_CLEAR */
 #define LRP_COUNTER_CLEAR_CLEAR_SHIFT  0

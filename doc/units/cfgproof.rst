@@ -142,8 +142,8 @@ only.
      - proof
      - design
    * - shortest frame accepted by validation (shots times the shortest interval)
-     - 4 cycles
-     - 17,000 cycles
+     - 4 cycles, or 4 + (COLS + 1) * 256 with SPATIAL
+     - 17,000 cycles, or 17,000 + (COLS + 1) * 256 with SPATIAL
    * - eye-safety window and ring of fire times
      - 8 cycles, 4 entries
      - 333,333 cycles, 1,024 entries
@@ -152,9 +152,10 @@ only.
      - 64, 4, 1,024, 8 bits, 2
 
 The register file has no size parameters, so the harness sets the frame-length limit of its
-validation stage with a ``defparam``. No property depends on that limit or on the limiter's
-answer, and a lower limit only lets more commits through. The proof runs at the full channel
-count, since the properties cost no more with it.
+validation stage with a ``defparam``. The spatial filter's term is added to that limit
+unchanged. No property depends on that limit or on the limiter's answer, and a lower limit only
+lets more commits through. The proof runs at the full channel count, since the properties cost
+no more with it.
 
 Properties
 ~~~~~~~~~~
@@ -310,8 +311,10 @@ A cycle watchdog stops the run at 400,000 cycles. The test fails on any assertio
 it sees at least 100 boundaries, 100 accepted commits, 100 ingress closes, a histogram update
 and a commit accepted in a boundary cycle. ``cfgchain_sim_seed1`` and ``cfgchain_sim_seed2``
 run it from ``formal/cfgchain/sim.f``. With seeds 1 and 2, each run saw about 2,000
-boundaries (43 and 48 of them in the cycle of an accepted commit), about 4,800 accepted commits,
-11,000 triggers and 15,000 to 19,000 histogram updates, and took about 2 s.
+boundaries (26 and 20 of them in the cycle of an accepted commit), 2,385 and 1,853 accepted
+commits, 11,000 triggers and 15,700 and 17,100 histogram updates, and took about 2 s. The SPATIAL
+word is drawn at random, so half the profiles filter, and a short profile that filters always
+fails FRAME_SHORT. That refuses about half of the commits that would otherwise pass.
 
 Limits
 ~~~~~~

@@ -66,16 +66,23 @@ Commit
 ``lrp_regs_validate`` runs freely on the shadow bank and has its result five cycles after the
 shadow last changed, well inside the eight wait states. The stages are:
 
-1. single compares per profile (the two dead times among them), the minimum period and the
-   window limit ``range_end - (512 << zoom_shift)``;
+1. single compares per profile (the two dead times and the zero weights of a SPATIAL profile
+   among them), the minimum period, the window limit ``range_end - (512 << zoom_shift)`` and the
+   processing time P;
 2. two 16 x 8 products of ``shots`` with the bytes of the minimum period, the slot check and
    128 window compares per profile;
 3. the sum of the two products and the OR of the window compares;
-4. the failing-code vector per profile, codes 1 to 11;
+4. the failing-code vector per profile, codes 1 to 12, with the compare of the product against P;
 5. the lowest code of profile A, else of profile B, registered.
 
 We split the product because a whole 16 x 16 product in one stage was the slowest path of the
 block in the unbuffered report of ``make synth``.
+
+Choosing P takes no arithmetic. It is 17,000 cycles, or for a profile that filters one of four constants
+picked by COLS of the shadow MODE (17,512, 17,768, 18,280 and 19,304 cycles for 1, 2, 4 and 8
+columns). In INTERLEAVE both profiles take the filter's value when either sets SPATIAL. The
+selected P travels with the stages and is compared with the whole 32-bit product, so no bit of
+either side is dropped.
 
 The new ID is taken in the completion cycle from four candidates, ``last + 1`` to ``last + 4``.
 At most three IDs are excluded (the committed bank and two snapshots), so one of the four is
@@ -126,6 +133,8 @@ The interface specification leaves these cases open. We chose the following rule
 - When profile A fails, its lowest code is reported with PROFILE 0, even if profile B has a
   lower code. Profile B is reported only when profile A passes.
 - MODE 3 is stored and read back. A commit with it is refused with FIELD_RANGE.
+- COLS is committed with the mode and copied into every snapshot, also for frames whose profile
+  does not filter. Any COLS value is accepted, and it acts on validation only through P.
 - FINE_DEAD_TIME is checked whenever FINE_PILEUP is set in a checked profile, also when that
   profile runs coarse binning. PILEUP ENABLE and DEAD_TIME play no part in code 11, and
   FINE_DEAD_TIME plays none in code 6.
@@ -160,10 +169,12 @@ Timing
 ------
 
 Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``) at the slow ASAP7 corner
-(RVT cells, 3.0 ns clock, 0.6 ns input and output delays) gave 68,812 cells, 18,287 of them
-flops, and met the clock by the synthesis estimate of the layout with 211 ps to spare. The
-latest path runs from the committed bank through the next-snapshot multiplexer to
-``next_snapshot_o``. The APB read path ends at the PRDATA flops. This was not placed or routed.
+(RVT cells, 3.0 ns clock, 0.6 ns input and output delays) gave 71,176 cells, 19,050 of them
+flops, and met the clock by the synthesis estimate of the layout with 128 ps to spare. The
+latest path runs from ``frame_done_i`` into the FRAMES_DONE counter, and with ideal clocks from
+``boundary_i`` into FRAMES_STARTED. Of the validation stages, the 16 x 8 partial products leave
+the least slack, 659 ps with ideal clocks. The APB read path ends at the PRDATA flops. This was
+not placed or routed.
 
 Verification
 ------------
@@ -214,5 +225,12 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
        64 and 127 accepted, any value accepted with FINE_PILEUP clear, code 11 against codes 6, 7
        and 10 and between the profiles, the fields in the next profile, the snapshots and
        RUN_PROFILE
+   * - ``spatial``
+     - MODE with COLS and the SPATIAL and WEIGHTS words read back with their reserved bits, code
+       12 in profile A, in profile B under INTERLEAVE and against codes 7, 11 and 1, zero weights
+       accepted with SPATIAL clear, FRAME_SHORT at P and P - 1 for every COLS (also with dither)
+       and in INTERLEAVE with either profile filtered, COLS from the shadow MODE, and COLS and
+       the new words in the next snapshot, the snapshots and RUN_PROFILE
    * - ``random``
-     - random transfers, commits, frames, counter traffic and resets
+     - random transfers, commits, frames, counter traffic and resets, with drawn COLS and
+       filtered profiles

@@ -270,6 +270,8 @@ module tb_lrp_cfgchain;
       ProfilePileup: return below(2) | (40 << 8);
       ProfileDetect: return (32'h30 << 8) | (2 << 16);
       ProfileDump: return below(4);
+      // SPATIAL in one profile write of four, so that FRAME_SHORT leaves most short frames valid
+      ProfileSpatial: return below(4) == 0 ? random_word() : random_word() & ~32'h1;
       default: return random_word();
     endcase
   endfunction

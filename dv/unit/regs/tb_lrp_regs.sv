@@ -50,7 +50,9 @@ module tb_lrp_regs;
   localparam int AAgeHigherPoints = 'h240;
 
   // Profile word masks, in block order
-  localparam int unsigned ProfileMask[12] = '{
+  localparam int NumProfileWords = 14;
+  localparam int ProfileBytes = 4 * NumProfileWords;
+  localparam int unsigned ProfileMask[NumProfileWords] = '{
       'h0000_F337,
       'h0000_FFFF,
       'h80FF_FFFF,
@@ -62,7 +64,9 @@ module tb_lrp_regs;
       'h07FF_03FF,
       'hFF01_FF01,
       'h0017_FF03,
-      'h0000_00FF
+      'h0000_00FF,
+      'h0000_FF01,
+      'h00FF_FFFF
   };
 
   localparam int KindNone = 0;
@@ -189,16 +193,18 @@ module tb_lrp_regs;
   endfunction
 
   // MODEL STATE
-  int unsigned m_prof                      [  2] [12];
+  int unsigned m_prof                      [  2] [14];
   int unsigned m_mode;
+  int unsigned m_cols;
   int unsigned m_kmeta                     [  4];
   int unsigned m_offsets                   [ 64];
   int unsigned m_taps                      [ 64];
   int unsigned m_windows                   [128];
   int unsigned m_cal_table;
   int unsigned m_cal_index;
-  int unsigned c_prof                      [  2] [12];
+  int unsigned c_prof                      [  2] [14];
   int unsigned c_mode;
+  int unsigned c_cols;
   int unsigned c_kmeta                     [  4];
   int unsigned c_offsets                   [ 64];
   int unsigned c_taps                      [ 64];
@@ -210,7 +216,7 @@ module tb_lrp_regs;
   int unsigned m_status_refused;
   int unsigned m_status_profile;
   snapshot_t   m_snap                      [  2];
-  int unsigned m_snap_words                [  2] [12];
+  int unsigned m_snap_words                [  2] [14];
   int unsigned m_active;
   int unsigned m_frame_number;
   bit          m_phase_b;
@@ -274,7 +280,7 @@ module tb_lrp_regs;
   // Statistics that show the directed cases really happened
   int unsigned seen_commit_accepted = 0;
   int unsigned seen_commit_refused = 0;
-  int unsigned seen_reason                 [ 12];
+  int unsigned seen_reason                 [ 13];
   int unsigned seen_boundary = 0;
   int unsigned seen_frame_done = 0;
   int unsigned seen_beats = 0;
@@ -290,9 +296,10 @@ module tb_lrp_regs;
   function automatic int kind_of(int address);
     int a;
     a = address & 'hFFC;
-    if ((a >= AProfileA && a < AProfileA + 48) || (a >= AProfileB && a < AProfileB + 48))
+    if ((a >= AProfileA && a < AProfileA + ProfileBytes)
+        || (a >= AProfileB && a < AProfileB + ProfileBytes))
       return KindRw;
-    if (a >= ARunProfile && a < ARunProfile + 48) return KindRo;
+    if (a >= ARunProfile && a < ARunProfile + ProfileBytes) return KindRo;
     case (a)
       ACtrl, AIrqStatus, AIrqEnable, ASafetyCap, ACalAddr, ACalData, AMode, 'h030, 'h034, 'h038,
       'h03C, ADmaCtrl, ADmaStatus, ADmaHistBase, ADmaPointsBase, ADescSel, ADimOffset,
@@ -307,7 +314,7 @@ module tb_lrp_regs;
     endcase
   endfunction
 
-  function automatic profile_t profile_of(int unsigned w[12]);
+  function automatic profile_t profile_of(int unsigned w[14]);
     profile_t p;
     p.bin_shift = w[0][2:0];
     p.zoom_shift = w[0][5:4];
@@ -336,16 +343,31 @@ module tb_lrp_regs;
     p.nms_radius = w[10][18:16];
     p.interp = interp_e'(w[10][20]);
     p.dump_interval = w[11][7:0];
+    p.spatial = w[12][0];
+    p.spatial_gate = w[12][15:8];
+    p.weight_centre = w[13][7:0];
+    p.weight_edge = w[13][15:8];
+    p.weight_corner = w[13][23:16];
     return p;
   endfunction
 
+  // Processing time P of a frame, with or without the spatial filter
+  function automatic longint frame_limit(bit filtered, int unsigned cols);
+    longint columns;
+    columns = (cols == 0) ? 8 : (1 << (cols - 1));
+    return filtered ? 17000 + (columns + 1) * 256 : 17000;
+  endfunction
+
   // Lowest failing reason of one profile, with integer arithmetic
-  function automatic int profile_reason(int unsigned w[12], int profile, int unsigned mode,
-                                        int unsigned kmeta[4], int unsigned windows[128]);
+  function automatic int profile_reason(int unsigned w[14], int profile, int unsigned mode,
+                                        int unsigned cols, bit filtered, int unsigned kmeta[4],
+                                        int unsigned windows[128]);
     int bin_shift, zoom_shift, zoom, manual, shots, period, amplitude, dither, spad_on, spad_off;
     int gate_start, gate_end, range_end, tdc_bound, ambient_start, ambient_length, pileup;
     int dead_time, fine_pileup, fine_dead_time, kernel, nms, min_period, length, centre;
-    bit runs_zoom, late;
+    bit runs_zoom, late, spatial;
+    int unsigned weights;
+    longint limit;
     bin_shift = w[0] & 7;
     zoom_shift = (w[0] >> 4) & 3;
     zoom = (w[0] >> 8) & 1;
@@ -368,6 +390,9 @@ module tb_lrp_regs;
     fine_dead_time = (w[9] >> 24) & 'hFF;
     kernel = w[10] & 3;
     nms = (w[10] >> 16) & 7;
+    spatial = w[12][0];
+    weights = w[13] & 'hFF_FFFF;
+    limit = frame_limit(spatial || filtered, cols);
     min_period = dither ? period - amplitude : period;
     runs_zoom = (profile == 0 && mode == 1) || (mode == 2 && zoom == 1);
     length = kmeta[kernel] & 'h1F;
@@ -380,7 +405,7 @@ module tb_lrp_regs;
     end
     if (gate_start >= gate_end || gate_end > range_end) return 1;
     if (longint'(range_end) > (longint'(1024) << bin_shift)) return 2;
-    if (shots != 0 && longint'(shots) * longint'(min_period) < 17000) return 3;
+    if (shots != 0 && longint'(shots) * longint'(min_period) < limit) return 3;
     if (spad_off > 682 || spad_on >= spad_off) return 4;
     if (spad_off + tdc_bound >= min_period || min_period <= 0) return 5;
     if (pileup == 1 && dead_time > 127) return 6;
@@ -391,13 +416,17 @@ module tb_lrp_regs;
         || ambient_start + ambient_length > 1024)
       return 10;
     if (fine_pileup == 1 && (fine_dead_time == 0 || fine_dead_time > 127)) return 11;
+    if (spatial && weights == 0) return 12;
     return 0;
   endfunction
 
   function automatic void model_validate(output int unsigned reason, output int unsigned profile);
     int a, b;
-    a = profile_reason(m_prof[0], 0, m_mode, m_kmeta, m_windows);
-    b = (m_mode == 2) ? profile_reason(m_prof[1], 1, m_mode, m_kmeta, m_windows) : 0;
+    bit filtered;
+    filtered = m_mode == 2 && (m_prof[0][12][0] || m_prof[1][12][0]);
+    a = profile_reason(m_prof[0], 0, m_mode, m_cols, filtered, m_kmeta, m_windows);
+    b = 0;
+    if (m_mode == 2) b = profile_reason(m_prof[1], 1, m_mode, m_cols, filtered, m_kmeta, m_windows);
     if (a != 0) begin
       reason  = a;
       profile = 0;
@@ -426,6 +455,7 @@ module tb_lrp_regs;
     s.dma_hist = m_dma_ctrl[0];
     s.dma_points = m_dma_ctrl[1];
     s.profile = profile_of(c_prof[p]);
+    s.cols = cols_e'(c_cols[1:0]);
     if (c_mode == 1) binning = BinningZoom;
     else if (c_mode == 2) binning = binning_e'(c_prof[p][0][8]);
     else binning = BinningCoarse;
@@ -462,9 +492,10 @@ module tb_lrp_regs;
   function automatic int unsigned model_read(int address);
     int a;
     a = address & 'hFFC;
-    if (a >= AProfileA && a < AProfileA + 48) return m_prof[0][(a-AProfileA)/4];
-    if (a >= AProfileB && a < AProfileB + 48) return m_prof[1][(a-AProfileB)/4];
-    if (a >= ARunProfile && a < ARunProfile + 48) return m_snap_words[m_active][(a-ARunProfile)/4];
+    if (a >= AProfileA && a < AProfileA + ProfileBytes) return m_prof[0][(a-AProfileA)/4];
+    if (a >= AProfileB && a < AProfileB + ProfileBytes) return m_prof[1][(a-AProfileB)/4];
+    if (a >= ARunProfile && a < ARunProfile + ProfileBytes)
+      return m_snap_words[m_active][(a-ARunProfile)/4];
     case (a)
       AId: return 'h4C52_5011;
       ACtrl: return m_enable;
@@ -481,7 +512,7 @@ module tb_lrp_regs;
       ASafetyCap: return m_cap | (m_lock << 31);
       ACalAddr: return m_cal_index | (m_cal_table << 8);
       ACalData: return cal_entry();
-      AMode: return m_mode;
+      AMode: return m_mode | (m_cols << 4);
       'h030, 'h034, 'h038, 'h03C: return m_kmeta[(a-'h030)/4];
       AFramesStarted: return m_frames_started;
       AFramesDone: return m_frames_done;
@@ -528,13 +559,15 @@ module tb_lrp_regs;
 
   function automatic void model_reset();
     for (int p = 0; p < 2; p++) begin
-      for (int i = 0; i < 12; i++) begin
+      for (int i = 0; i < NumProfileWords; i++) begin
         m_prof[p][i] = 0;
         c_prof[p][i] = 0;
       end
     end
     m_mode = 0;
     c_mode = 0;
+    m_cols = 0;
+    c_cols = 0;
     for (int k = 0; k < 4; k++) begin
       m_kmeta[k] = 1;
       c_kmeta[k] = 1;
@@ -559,7 +592,7 @@ module tb_lrp_regs;
     m_status_profile = 0;
     for (int b = 0; b < 2; b++) begin
       m_snap[b] = '0;
-      for (int i = 0; i < 12; i++) m_snap_words[b][i] = 0;
+      for (int i = 0; i < NumProfileWords; i++) m_snap_words[b][i] = 0;
       for (int i = 0; i < 8; i++) m_count[b][i] = 0;
       m_flag_dropped[b] = 0;
       m_flag_saturated[b] = 0;
@@ -626,9 +659,9 @@ module tb_lrp_regs;
   function automatic void model_write(int address, int unsigned data, int unsigned events);
     int a;
     a = address & 'hFFC;
-    if (a >= AProfileA && a < AProfileA + 48)
+    if (a >= AProfileA && a < AProfileA + ProfileBytes)
       m_prof[0][(a-AProfileA)/4] = data & ProfileMask[(a-AProfileA)/4];
-    if (a >= AProfileB && a < AProfileB + 48)
+    if (a >= AProfileB && a < AProfileB + ProfileBytes)
       m_prof[1][(a-AProfileB)/4] = data & ProfileMask[(a-AProfileB)/4];
     case (a)
       ACtrl: m_enable = data[0];
@@ -658,7 +691,10 @@ module tb_lrp_regs;
           default: ;
         endcase
       end
-      AMode: m_mode = data & 3;
+      AMode: begin
+        m_mode = data & 3;
+        m_cols = (data >> 4) & 3;
+      end
       'h030, 'h034, 'h038, 'h03C: m_kmeta[(a-'h030)/4] = data & 'h0F1F;
       ADmaCtrl: m_dma_ctrl = data & 3;
       ADmaHistBase: m_hist_base = data & 'hFFFF_FFF0;
@@ -918,6 +954,7 @@ module tb_lrp_regs;
     if (accepted) begin
       c_prof = m_prof;
       c_mode = m_mode;
+      c_cols = m_cols;
       c_kmeta = m_kmeta;
       c_offsets = m_offsets;
       c_taps = m_taps;
@@ -1266,7 +1303,8 @@ module tb_lrp_regs;
     tdc = vary ? rnd(80) : 50;
     amplitude = vary ? rnd(64) : 20;
     period = spad_off + tdc + amplitude + 1 + (vary ? rnd(400) : 263);
-    shots = 17000 / (period - amplitude) + 1 + (vary ? rnd(300) : 0);
+    // A drawn profile may filter, so it meets the longest processing time
+    shots = (vary ? 19304 : 17000) / (period - amplitude) + 1 + (vary ? rnd(300) : 0);
     ambient_start = vary ? rnd(900) : 0;
     ambient_length = vary ? 1 + rnd(1024 - ambient_start) : 64;
     write_reg(base + 'h00, bin_shift | ((vary ? rnd(4) : 1) << 4) | ((vary ? rnd(2
@@ -1284,6 +1322,8 @@ module tb_lrp_regs;
     write_reg(base + 'h28, (vary ? rnd(4) : 0) | ((vary ? rnd(256
               ) : 'h30) << 8) | ((1 + (vary ? rnd(4) : 1)) << 16) | ((vary ? rnd(2) : 0) << 20));
     write_reg(base + 'h2C, vary ? rnd(5) : 0);
+    write_reg(base + 'h30, vary ? rnd(2) | (rnd(256) << 8) : 0);
+    write_reg(base + 'h34, vary ? (1 + rnd('hFF_FFFF)) : 'h10);
   endtask
 
   task automatic write_valid_kernels();
@@ -1295,7 +1335,7 @@ module tb_lrp_regs;
   endtask
 
   task automatic write_valid_config(input int unsigned mode, input bit vary);
-    write_reg(AMode, mode);
+    write_reg(AMode, mode | ((vary ? rnd(4) : 0) << 4));
     write_valid_kernels();
     write_valid_profile(0, vary);
     write_valid_profile(1, vary);
@@ -1329,7 +1369,7 @@ module tb_lrp_regs;
     expect_read(ACalAddr, 0, "CAL_ADDR");
     expect_read(AMode, 0, "MODE");
     for (int k = 0; k < 4; k++) expect_read(AKernelMeta + 4 * k, 1, "KERNEL_META");
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < NumProfileWords; i++) begin
       expect_read(AProfileA + 4 * i, 0, "profile A");
       expect_read(AProfileB + 4 * i, 0, "profile B");
       expect_read(ARunProfile + 4 * i, 0, "RUN_PROFILE");
@@ -1349,7 +1389,7 @@ module tb_lrp_regs;
   task automatic test_pslverr();
     $display("test pslverr");
     expect_error('h3F0, 0, 0, 0, 1, "read of a hole");
-    expect_error('h070, 1, 0, 'hF, 1, "write in profile A gap");
+    expect_error('h078, 1, 0, 'hF, 1, "write in profile A gap");
     expect_error('h118, 0, 0, 0, 1, "read of a hole after COUNTER_CLEAR");
     expect_error(AId, 1, 0, 'hF, 1, "write to ID");
     expect_error(AStatus, 1, 0, 'hF, 1, "write to STATUS");
@@ -1403,7 +1443,7 @@ module tb_lrp_regs;
     read_reg(ACommitStatus, status_before);
     kept_next = next_snapshot_o;
     kept_snapshots = snapshots_o;
-    for (int code = 1; code <= 11; code++) begin
+    for (int code = 1; code <= 12; code++) begin
       for (int variant = 0; variant < 3; variant++) begin
         int unsigned profile, base, mode;
         profile = (variant == 2) ? 1 : 0;
@@ -1436,6 +1476,14 @@ module tb_lrp_regs;
             else write_reg(base + 'h28, 0 | (5 << 16));
           end
           11: write_reg(base + 'h24, 1 | (40 << 8) | (1 << 16) | ((variant == 1 ? 128 : 0) << 24));
+          12: begin
+            // Enough shots for the filter's processing time, in both profiles in INTERLEAVE
+            write_reg(AProfileA + 'h04, 30);
+            write_reg(AProfileB + 'h04, 30);
+            if (variant == 1) write_reg(AMode, 1 << 4);
+            write_reg(base + 'h30, 1 | ((variant == 1 ? 'h40 : 0) << 8));
+            write_reg(base + 'h34, variant == 1 ? 'hFF00_0000 : 0);
+          end
           default: ;
         endcase
         commit_expect(code, profile, $sformatf("reason %0d variant %0d", code, variant));
@@ -1601,6 +1649,208 @@ module tb_lrp_regs;
     idle(2);
     expect_read(ARunProfile + 'h24, Coarse | (1 << 16) | (99 << 24), "RUN_PROFILE after refusal");
     request_done(0, 0);
+  endtask
+
+  // SPATIAL, WEIGHTS and COLS: read-back, reason 12, the processing time with the filter, and
+  // the copies in the committed bank, the snapshots and RUN_PROFILE
+  task automatic test_spatial();
+    int unsigned columns[4] = '{8, 1, 2, 4};
+    int unsigned limit, other;
+    $display("test spatial");
+    do_reset(3);
+
+    // READ-BACK
+    expect_read(AMode, 0, "MODE reset");
+    write_reg(AMode, 'hFFFF_FFFF);
+    expect_read(AMode, 'h33, "MODE reserved bits");
+    for (int c = 0; c < 4; c++) begin
+      write_reg(AMode, 2 | (c << 4));
+      expect_read(AMode, 2 | (c << 4), $sformatf("MODE with COLS %0d", c));
+    end
+    write_reg(AProfileA + 'h30, 'hFFFF_FFFF);
+    write_reg(AProfileA + 'h34, 'hFFFF_FFFF);
+    expect_read(AProfileA + 'h30, 'h0000_FF01, "SPATIAL A reserved bits");
+    expect_read(AProfileA + 'h34, 'h00FF_FFFF, "WEIGHTS A reserved bits");
+    expect_read(AProfileB + 'h30, 0, "SPATIAL B untouched by A");
+    expect_read(AProfileB + 'h34, 0, "WEIGHTS B untouched by A");
+    write_reg(AProfileB + 'h30, 'h0000_5A01);
+    write_reg(AProfileB + 'h34, 'h0012_3456);
+    expect_read(AProfileB + 'h30, 'h0000_5A01, "SPATIAL B");
+    expect_read(AProfileB + 'h34, 'h0012_3456, "WEIGHTS B");
+    expect_read(AProfileA + 'h30, 'h0000_FF01, "SPATIAL A untouched by B");
+    expect_read(AProfileA + 'h34, 'h00FF_FFFF, "WEIGHTS A untouched by B");
+    expect_error(AProfileA + 'h38, 1, 0, 'hF, 1, "write past WEIGHTS");
+    expect_error(AProfileB + 'h3C, 0, 0, 0, 1, "read past WEIGHTS");
+    expect_error(ARunProfile + 'h30, 1, 0, 'hF, 1, "write to RUN_PROFILE SPATIAL");
+    expect_error(ARunProfile + 'h34, 0, 0, 0, 0, "read of RUN_PROFILE WEIGHTS");
+
+    // REASON 12
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h04, 30);
+    write_reg(AProfileA + 'h30, 1);
+    write_reg(AProfileA + 'h34, 0);
+    commit_expect(12, 0, "profile A filters with zero weights");
+    write_reg(AProfileA + 'h34, 'hFF00_0000);
+    commit_expect(12, 0, "profile A with only reserved weight bits");
+    for (int k = 0; k < 3; k++) begin
+      write_reg(AProfileA + 'h34, 1 << (8 * k));
+      commit_expect(0, 0, $sformatf("profile A with weight %0d alone at 1/16", k));
+    end
+    write_reg(AProfileA + 'h34, 0);
+    write_reg(AProfileA + 'h30, 'hFF00);
+    commit_expect(0, 0, "zero weights with SPATIAL clear and a gate");
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h04, 30);
+    write_reg(AProfileB + 'h04, 30);
+    write_reg(AProfileB + 'h30, 1);
+    write_reg(AProfileB + 'h34, 0);
+    commit_expect(12, 1, "profile B filters with zero weights in INTERLEAVE");
+    write_reg(AProfileB + 'h34, 'h10);
+    write_reg(AProfileA + 'h34, 0);
+    commit_expect(0, 0, "profile A zero weights with SPATIAL clear, profile B filters");
+    write_reg(AProfileA + 'h30, 1);
+    write_reg(AProfileB + 'h18, 9000 | (9000 << 16));
+    commit_expect(12, 0, "profile A code 12 before profile B code 1");
+    write_reg(AProfileB + 'h18, 100 | (9000 << 16));
+    write_reg(AProfileA + 'h24, 1 | (40 << 8) | (1 << 16));
+    commit_expect(11, 0, "code 11 before code 12");
+    write_reg(AProfileA + 'h24, 0);
+    write_reg(AProfileA + 'h34, 'h10);
+    write_reg(AProfileB + 'h34, 0);
+    write_reg(AProfileB + 'h04, 0);
+    commit_expect(7, 1, "profile B zero shots before its code 12");
+    write_reg(AMode, 0);
+    commit_expect(0, 0, "profile B code 12 ignored outside INTERLEAVE");
+
+    // PROCESSING TIME PER COLS
+    // One shot of exactly P cycles and of P - 1, then two dithered shots whose minimum period
+    // gives P and P - 2
+    for (int c = 0; c < 4; c++) begin
+      limit = 17000 + (columns[c] + 1) * 256;
+      write_valid_config(0, 0);
+      write_reg(AMode, c << 4);
+      write_reg(AProfileA + 'h30, 1);
+      write_reg(AProfileA + 'h04, 1);
+      write_reg(AProfileA + 'h08, limit);
+      commit_expect(0, 0, $sformatf("COLS %0d, one shot of P = %0d", c, limit));
+      write_reg(AProfileA + 'h08, limit - 1);
+      commit_expect(3, 0, $sformatf("COLS %0d, one shot of P - 1", c));
+      write_reg(AProfileA + 'h04, 2);
+      write_reg(AProfileA + 'h08, (limit / 2 + 1) | (1 << 16) | (1 << 31));
+      commit_expect(0, 0, $sformatf("COLS %0d, two dithered shots of P", c));
+      write_reg(AProfileA + 'h08, (limit / 2) | (1 << 16) | (1 << 31));
+      commit_expect(3, 0, $sformatf("COLS %0d, two dithered shots of P - 2", c));
+      write_reg(AProfileA + 'h04, 1);
+      write_reg(AProfileA + 'h08, limit - 1);
+      write_reg(AProfileA + 'h30, 'hFF00);
+      commit_expect(0, 0, $sformatf("COLS %0d, P - 1 without the filter", c));
+      write_reg(AProfileA + 'h08, 16999);
+      commit_expect(3, 0, $sformatf("COLS %0d, 16,999 without the filter", c));
+      write_reg(AProfileA + 'h08, 17000);
+      commit_expect(0, 0, $sformatf("COLS %0d, 17,000 without the filter", c));
+    end
+
+    // COLS is read from the shadow MODE
+    write_valid_config(1, 0);
+    write_reg(AMode, 1 | (1 << 4));
+    write_reg(AProfileA + 'h30, 1);
+    write_reg(AProfileA + 'h04, 1);
+    write_reg(AProfileA + 'h08, 17512);
+    commit_expect(0, 0, "ZOOM, one column, P met");
+    write_reg(AMode, 1 | (3 << 4));
+    commit_expect(3, 0, "ZOOM, four columns, one column's P");
+    write_reg(AMode, 1);
+    commit_expect(3, 0, "ZOOM, eight columns, one column's P");
+
+    // Profile B filtering outside INTERLEAVE leaves profile A at 17,000
+    write_valid_config(0, 0);
+    write_reg(AProfileB + 'h30, 1);
+    write_reg(AProfileA + 'h04, 1);
+    write_reg(AProfileA + 'h08, 17000);
+    commit_expect(0, 0, "COARSE, profile B filters, profile A at 17,000");
+
+    // INTERLEAVE WITH ONE PROFILE FILTERED
+    // Both profiles take P, the filtered one and the other, which runs after a filtered frame
+    for (int c = 0; c < 4; c++) begin
+      limit = 17000 + (columns[c] + 1) * 256;
+      for (int f = 0; f < 2; f++) begin
+        other = 1 - f;
+        write_valid_config(2, 0);
+        write_reg(AMode, 2 | (c << 4));
+        write_reg(AProfileA + 'h04, 1);
+        write_reg(AProfileB + 'h04, 1);
+        write_reg(AProfileA + 'h08, limit);
+        write_reg(AProfileB + 'h08, limit);
+        write_reg((f ? AProfileB : AProfileA) + 'h30, 1);
+        commit_expect(0, 0, $sformatf("INTERLEAVE COLS %0d, profile %0d filtered, both at P", c, f
+                      ));
+        write_reg((other ? AProfileB : AProfileA) + 'h08, limit - 1);
+        commit_expect(3, other, $sformatf(
+                      "INTERLEAVE COLS %0d, profile %0d filtered, the other at P - 1", c, f));
+        write_reg((other ? AProfileB : AProfileA) + 'h08, limit);
+        write_reg((f ? AProfileB : AProfileA) + 'h08, limit - 1);
+        commit_expect(3, f, $sformatf("INTERLEAVE COLS %0d, profile %0d filtered and at P - 1", c, f
+                      ));
+        write_reg((other ? AProfileB : AProfileA) + 'h08, limit - 1);
+        write_reg((f ? AProfileB : AProfileA) + 'h30, 0);
+        commit_expect(0, 0, $sformatf("INTERLEAVE COLS %0d, no filter, both at P - 1", c));
+      end
+    end
+
+    // COMMITTED BANK, SNAPSHOTS AND RUN_PROFILE
+    write_valid_config(2, 0);
+    write_reg(AMode, 2 | (2 << 4));
+    write_reg(AProfileA + 'h04, 30);
+    write_reg(AProfileB + 'h04, 30);
+    write_reg(AProfileA + 'h30, 1 | ('h18 << 8));
+    write_reg(AProfileA + 'h34, 'h10 | ('h04 << 8) | ('h02 << 16));
+    write_reg(AProfileB + 'h30, 'h30 << 8);
+    write_reg(AProfileB + 'h34, 'h0A_0B0C);
+    commit_expect(0, 0, "two columns, profile A filtered");
+    write_reg(AMode, 2 | (1 << 4));
+    write_reg(AProfileA + 'h34, 'h20);
+    for (int f = 0; f < 4; f++) begin
+      bit profile_b;
+      profile_b = f % 2;
+      @(negedge clk_i);
+      check(
+          next_snapshot_o.cols == Cols2 && next_profile_o.spatial == !profile_b
+            && next_profile_o.spatial_gate == (profile_b ? 'h30 : 'h18)
+            && next_profile_o.weight_centre == (profile_b ? 'h0C : 'h10)
+            && next_profile_o.weight_edge == (profile_b ? 'h0B : 'h04)
+            && next_profile_o.weight_corner == (profile_b ? 'h0A : 'h02),
+          $sformatf("frame %0d next snapshot spatial fields", f));
+      @(posedge clk_i);
+      request_boundary(f % 2);
+      idle(2);
+      @(negedge clk_i);
+      check(snapshots_o[f%2].cols == Cols2 && snapshots_o[f%2].profile.spatial == !profile_b,
+            $sformatf("frame %0d snapshot COLS and SPATIAL", f));
+      @(posedge clk_i);
+      expect_read(ARunProfile + 'h30, profile_b ? ('h30 << 8) : (1 | ('h18 << 8)), $sformatf(
+                  "frame %0d RUN_PROFILE SPATIAL", f));
+      expect_read(ARunProfile + 'h34, profile_b ? 'h0A_0B0C : 'h02_0410, $sformatf(
+                  "frame %0d RUN_PROFILE WEIGHTS", f));
+      request_done(f % 2, 0);
+    end
+    commit_expect(0, 0, "one column");
+    request_boundary(0);
+    idle(2);
+    @(negedge clk_i);
+    check(snapshots_o[0].cols == Cols1 && snapshots_o[0].profile.weight_centre == 'h20,
+          "snapshot after the commit of one column");
+    @(posedge clk_i);
+    request_done(0, 0);
+    write_reg(AMode, 2 | (3 << 4));
+    write_reg(AProfileA + 'h04, 1);
+    commit_expect(3, 0, "refused change to four columns");
+    request_boundary(1);
+    idle(2);
+    @(negedge clk_i);
+    check(snapshots_o[1].cols == Cols1, "refused commit leaves COLS");
+    @(posedge clk_i);
+    expect_read(AMode, 2 | (3 << 4), "shadow MODE after the refusal");
+    request_done(1, 0);
   endtask
 
   task automatic test_irq();
@@ -2127,12 +2377,12 @@ module tb_lrp_regs;
     if (rng_main == 0) rng_main = 1;
     if (rng_drive == 0) rng_drive = 1;
     if (rng_dma == 0) rng_dma = 1;
-    for (int i = 0; i < 12; i++) seen_reason[i] = 0;
+    for (int i = 0; i <= 12; i++) seen_reason[i] = 0;
     model_reset();
     if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
                             "reset_access", "calibration", "dma", "id_skip",
                             "commit_at_boundary", "interleave", "lf_tear", "saturation", "fine_pileup",
-                            "random"})) begin
+                            "spatial", "random"})) begin
       $display("FAIL tb_lrp_regs unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
@@ -2156,6 +2406,7 @@ module tb_lrp_regs;
     if (test_name == "all" || test_name == "lf_tear") test_lf_tear();
     if (test_name == "all" || test_name == "saturation") test_saturation();
     if (test_name == "all" || test_name == "fine_pileup") test_fine_pileup();
+    if (test_name == "all" || test_name == "spatial") test_spatial();
     if (test_name == "all" || test_name == "random") test_random(4000);
     idle(20);
 
@@ -2163,7 +2414,7 @@ module tb_lrp_regs;
         "coverage: accepted %0d refused %0d boundaries %0d done %0d beats %0d stalls %0d apb errors %0d id skips %0d",
         seen_commit_accepted, seen_commit_refused, seen_boundary, seen_frame_done, seen_beats,
         seen_beat_stalls, seen_errors_apb, seen_id_skips);
-    for (int i = 1; i <= 11; i++)
+    for (int i = 1; i <= 12; i++)
     $display("coverage: reason %0d refused %0d times", i, seen_reason[i]);
     $display(
         "coverage: %0d transfers sampled in setup, %0d in access after a reset, %0d commits with first gates",
@@ -2171,7 +2422,7 @@ module tb_lrp_regs;
     if (test_name == "all") begin
       check(seen_late_samples > 0, "no access set up in reset");
       check(seen_first_gates > 0, "no accepted commit with gates in the trigger cycle");
-      for (int i = 1; i <= 11; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
+      for (int i = 1; i <= 12; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
       check(seen_boundary > 50 && seen_frame_done > 50 && seen_beats > 100 && seen_beat_stalls > 10,
             "traffic exercised");
     end
