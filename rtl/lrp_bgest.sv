@@ -504,7 +504,12 @@ module lrp_bgest
 
   assign info_valid_o  = ambient_valid && pending_q != '0;
   assign ambient_ready = info_ready_i && pending_q != '0;
-  assign info_o        = ambient_info;
+
+  // Every channel leaves here unfiltered, so its variance level is its ambient level
+  always_comb begin
+    info_o             = ambient_info;
+    info_o.ambient_var = ambient_info.ambient;
+  end
 
   // ASSERTIONS
   `LRP_ASSERT(OutHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i, rst_ni)
@@ -515,6 +520,8 @@ module lrp_bgest
   `LRP_ASSERT(PendingBounded, pending_q < PendingWidth'(OutDepth + 2), clk_i, rst_ni)
   `LRP_ASSERT(InfoMatchesChannel, info_accepted |-> pending_q != '0, clk_i, rst_ni)
   `LRP_ASSERT(JobTaken, job_valid |-> job_ready, clk_i, rst_ni)
+  `LRP_ASSERT(VarianceIsAmbient, info_valid_o |-> info_o.ambient_var == info_o.ambient, clk_i,
+              rst_ni)
   `LRP_ASSERT(WindowedNotClamped,
               valid_3_q && meta_3_q.windowed && !meta_3_q.fine |-> !meta_3_q.clamped, clk_i, rst_ni)
   `LRP_ASSERT_INIT(NearGroupsCoverDeadTime, ((1 << NearGroupWidth) * BinsPerGroup) > DeadTimeMax)

@@ -1,4 +1,4 @@
-// One event lane of the ingress: delay, gate, bin mapping and pre-window hits in three stages.
+// One ingress lane: delay, gate, alignment, bin mapping and pre-window hits in three stages.
 module lrp_ingress_lane
   import lrp_pkg::*;
 (
@@ -28,6 +28,8 @@ module lrp_ingress_lane
 
   typedef logic [WindowBinWidth-1:0] window_bin_t;
   typedef logic [DeadSpanWidth-1:0] dead_span_t;
+  typedef logic signed [OffsetTickWidth-1:0] offset_tick_t;
+  typedef logic signed [DelayWidth:0] aligned_t;  // d + o_t, one bit wider than the delay
 
   // Settings of the event's frame, taken with the event in the first stage
   typedef struct packed {
@@ -39,6 +41,9 @@ module lrp_ingress_lane
     logic                      windowed;
     channel_windows_t          windows;
     logic [DeadTimeWidth-1:0]  fine_dead_time;
+    logic                      aligned;
+    offset_tick_t              offset_tick;
+    range_t                    range_end;
   } lane_cfg_t;
 
   // DELAY STAGE
@@ -57,34 +62,48 @@ module lrp_ingress_lane
   cfg_id_t                           compare_cfg_id_q;
   logic                              compare_gated_q;
   bin_t                              compare_coarse_q;
-  delay_t                            compare_offset_q      [NumWindows];
-  logic                              compare_valid_window_q[NumWindows];
+  delay_t                            compare_offset_q        [NumWindows];
+  logic                              compare_valid_window_q  [NumWindows];
   logic                              compare_windowed_q;
   logic         [ZoomShiftWidth-1:0] compare_zoom_shift_q;
   logic                              compare_live_q;
   dead_span_t                        compare_dead_span_q;
+  logic                              compare_aligned_q;
+  aligned_t                          compare_aligned_delay_q;
+  range_t                            compare_range_end_q;
+  logic         [ BinShiftWidth-1:0] compare_bin_shift_q;
   logic                              below_start;
   logic                              past_end;
   logic                              delay_gated;
   logic                              delay_live;
   dead_span_t                        dead_span;
-  delay_t                            window_offset         [NumWindows];
+  delay_t                            window_offset           [NumWindows];
   logic         [    DelayWidth-1:0] coarse_full;
+  aligned_t                          aligned_delay;
 
   // BIN STAGE
-  logic                              hit                   [NumWindows];
-  window_bin_t                       window_bin            [NumWindows];
+  logic                              hit                     [NumWindows];
+  window_bin_t                       window_bin              [NumWindows];
   logic                              window_select;
   bin_t                              bin;
+  logic                              outside_range;
+  logic         [    DelayWidth-1:0] aligned_full;
+  logic                              gated;
   logic                              accepted;
   logic                              mapped;
   hist_update_t                      update_q;
   logic                              accepted_q;
   logic                              gated_q;
   logic                              out_of_window_q;
-  delay_t                            span_offset           [NumWindows];
+  delay_t                            span_offset             [NumWindows];
   logic         [    NumWindows-1:0] prewin;
   logic         [    NumWindows-1:0] prewin_q;
+
+  // (o + 32) >>> 6 written as an increment of the whole ticks by bit 5. This equals offset_ticks
+  // of the package, which is not called because its unused low sum bits fail the lint.
+  function automatic offset_tick_t whole_ticks(offset_t offset);
+    return offset_tick_t'(offset >>> SubBinFracBits) + offset_tick_t'(offset[SubBinFracBits-1]);
+  endfunction
 
   // DELAY STAGE
   always_comb begin
@@ -97,6 +116,9 @@ module lrp_ingress_lane
     in_cfg.fine_dead_time = snapshot_i.profile.fine_dead_time;
     in_cfg.windowed   = (snapshot_i.binning == BinningZoom) &&
         (in_cfg.windows[0].valid || in_cfg.windows[1].valid);
+    in_cfg.aligned = snapshot_i.profile.spatial && !in_cfg.windowed;
+    in_cfg.offset_tick = whole_ticks(snapshot_i.offsets[in_channel_i]);
+    in_cfg.range_end = snapshot_i.profile.range_end;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -126,6 +148,7 @@ module lrp_ingress_lane
   assign delay_live = delay_valid_q && !delay_q[DelayWidth-1] && delay_cfg_q.enabled &&
       delay_cfg_q.windowed;
   assign dead_span = dead_span_t'(delay_cfg_q.fine_dead_time) << delay_cfg_q.zoom_shift;
+  assign aligned_delay = aligned_t'(delay_q) + aligned_t'(delay_cfg_q.offset_tick);
 
   for (genvar w = 0; w < NumWindows; w++) begin : gen_offset
     assign window_offset[w] = delay_q - delay_t'({1'b0, delay_cfg_q.windows[w].start});
@@ -133,31 +156,39 @@ module lrp_ingress_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      compare_valid_q      <= 1'b0;
-      compare_channel_q    <= '0;
-      compare_buffer_q     <= '0;
-      compare_cfg_id_q     <= '0;
-      compare_gated_q      <= 1'b0;
-      compare_coarse_q     <= '0;
-      compare_windowed_q   <= 1'b0;
-      compare_zoom_shift_q <= '0;
-      compare_live_q       <= 1'b0;
-      compare_dead_span_q  <= '0;
+      compare_valid_q         <= 1'b0;
+      compare_channel_q       <= '0;
+      compare_buffer_q        <= '0;
+      compare_cfg_id_q        <= '0;
+      compare_gated_q         <= 1'b0;
+      compare_coarse_q        <= '0;
+      compare_windowed_q      <= 1'b0;
+      compare_zoom_shift_q    <= '0;
+      compare_live_q          <= 1'b0;
+      compare_dead_span_q     <= '0;
+      compare_aligned_q       <= 1'b0;
+      compare_aligned_delay_q <= '0;
+      compare_range_end_q     <= '0;
+      compare_bin_shift_q     <= '0;
       for (int w = 0; w < NumWindows; w++) begin
         compare_offset_q[w]       <= '0;
         compare_valid_window_q[w] <= 1'b0;
       end
     end else begin
-      compare_valid_q      <= delay_valid_q;
-      compare_channel_q    <= delay_channel_q;
-      compare_buffer_q     <= delay_buffer_q;
-      compare_cfg_id_q     <= delay_cfg_id_q;
-      compare_gated_q      <= delay_gated;
-      compare_coarse_q     <= bin_t'(coarse_full);
-      compare_windowed_q   <= delay_cfg_q.windowed;
-      compare_zoom_shift_q <= delay_cfg_q.zoom_shift;
-      compare_live_q       <= delay_live;
-      compare_dead_span_q  <= dead_span;
+      compare_valid_q         <= delay_valid_q;
+      compare_channel_q       <= delay_channel_q;
+      compare_buffer_q        <= delay_buffer_q;
+      compare_cfg_id_q        <= delay_cfg_id_q;
+      compare_gated_q         <= delay_gated;
+      compare_coarse_q        <= bin_t'(coarse_full);
+      compare_windowed_q      <= delay_cfg_q.windowed;
+      compare_zoom_shift_q    <= delay_cfg_q.zoom_shift;
+      compare_live_q          <= delay_live;
+      compare_dead_span_q     <= dead_span;
+      compare_aligned_q       <= delay_cfg_q.aligned;
+      compare_aligned_delay_q <= aligned_delay;
+      compare_range_end_q     <= delay_cfg_q.range_end;
+      compare_bin_shift_q     <= delay_cfg_q.bin_shift;
       for (int w = 0; w < NumWindows; w++) begin
         compare_offset_q[w]       <= window_offset[w];
         compare_valid_window_q[w] <= delay_cfg_q.windows[w].valid;
@@ -176,9 +207,27 @@ module lrp_ingress_lane
     end
   end
 
+  // ALIGNMENT
+  // An aligned event that passed the gate on d is gated here when d + o_t leaves the range. The
+  // range end is at most 2^14, so a non-negative aligned delay fits the unsigned delay width.
+  assign outside_range = compare_aligned_delay_q[DelayWidth] ||
+      (DelayWidth'(compare_aligned_delay_q) >= DelayWidth'(compare_range_end_q));
+  assign aligned_full = DelayWidth'(compare_aligned_delay_q) >> compare_bin_shift_q;
+
+  // BIN SELECT
   assign window_select = !hit[0];
-  assign bin = compare_windowed_q ? {window_select, window_bin[window_select]} : compare_coarse_q;
-  assign accepted = compare_valid_q && !compare_gated_q;
+  always_comb begin
+    if (compare_windowed_q) begin
+      bin = {window_select, window_bin[window_select]};
+    end else if (compare_aligned_q) begin
+      bin = bin_t'(aligned_full);
+    end else begin
+      bin = compare_coarse_q;
+    end
+  end
+
+  assign gated = compare_gated_q || (compare_aligned_q && outside_range);
+  assign accepted = compare_valid_q && !gated;
   assign mapped = !compare_windowed_q || hit[0] || hit[1];
 
   // PRE-WINDOW HITS
@@ -209,7 +258,7 @@ module lrp_ingress_lane
           bin: bin
       };
       accepted_q <= accepted && mapped;
-      gated_q <= compare_valid_q && compare_gated_q;
+      gated_q <= compare_valid_q && gated;
       out_of_window_q <= accepted && !mapped;
       prewin_q <= prewin;
     end
@@ -227,11 +276,16 @@ module lrp_ingress_lane
       CoarseBinInRange,
       delay_valid_q && !delay_gated && !delay_cfg_q.windowed |-> (coarse_full >> BinWidth) == '0,
       clk_i, rst_ni)
+  `LRP_ASSERT(AlignedBinInRange,
+              accepted && compare_aligned_q |-> (aligned_full >> BinWidth) == '0, clk_i, rst_ni)
+  `LRP_ASSERT(AlignedOnlyCoarse, compare_aligned_q |-> !compare_windowed_q, clk_i, rst_ni)
   `LRP_ASSERT(OneOutcome, $onehot0({accepted_o, gated_o, out_of_window_o}), clk_i, rst_ni)
   `LRP_ASSERT(UpdateIsAccepted, update_o.valid == accepted_o, clk_i, rst_ni)
   `LRP_ASSERT(PreWindowOutsideWindow, !(prewin[0] && hit[0]) && !(prewin[1] && hit[1]), clk_i,
               rst_ni)
   `LRP_ASSERT_INIT(ZoomFitsDelay, WindowBinWidth + ZoomShiftMax < DelayWidth)
   `LRP_ASSERT_INIT(DeadSpanFitsDelay, DeadSpanWidth < DelayWidth - 1)
+  `LRP_ASSERT_INIT(AlignedFitsDelay,
+                   (1 << TickWidth) + (1 << (OffsetTickWidth - 2)) < (1 << DelayWidth))
 
 endmodule

@@ -105,8 +105,8 @@ module lrp_peak_threshold
   assign tap_used = {1'b0, tap_index_q} < snapshot.kernel_meta.length;
 
   // SERIAL MULTIPLY
-  // a * sum_k and a * sum_k2 retire one multiplier bit per cycle, so each step adds only the
-  // 34-bit ambient level into the top of a right-shifting product.
+  // a * sum_k and a_v * sum_k2 retire one multiplier bit per cycle, so each step adds only the
+  // 34-bit level into the top of a right-shifting product.
   logic [AmbientWidth:0] background_partial;
   logic [AmbientWidth:0] variance_partial;
 
@@ -114,7 +114,7 @@ module lrp_peak_threshold
     background_partial = {1'b0, background_product_q[ProductWidth-1-:AmbientWidth]}
         + (background_multiplier_q[0] ? {1'b0, info_q.ambient} : '0);
     variance_partial = {1'b0, variance_product_q[ProductWidth-1-:AmbientWidth]}
-        + (variance_multiplier_q[0] ? {1'b0, info_q.ambient} : '0);
+        + (variance_multiplier_q[0] ? {1'b0, info_q.ambient_var} : '0);
   end
 
   // SQUARE ROOT

@@ -37,6 +37,7 @@ module lrp_range
   localparam int unsigned MaxShift = 7;
   localparam int unsigned ScaledWidth = BaseWidth + MaxShift;
   localparam int unsigned TotalWidth = ScaledWidth + 2;
+  localparam int unsigned ShiftWidth = OffsetWidth + 1;  // whole ticks of an offset in 1/64 tick
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
   localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
@@ -204,13 +205,14 @@ module lrp_range
     logic signed [ScaledWidth-1:0] scaled;
     logic [DistanceWidth-1:0]      origin;      // window start in 1/64 tick
     offset_t                       offset;
+    logic signed [ShiftWidth-1:0]  raw_shift;   // -(o_t << 6) when aligned, else 0
   } scale_stage_t;
 
   typedef struct packed {
     item_t                        item;
     intensity_t                   intensity;
     confidence_t                  confidence;
-    logic signed [TotalWidth-1:0] raw;         // before the zero offset
+    logic signed [TotalWidth-1:0] raw;         // before the offset, less o_t << 6 if aligned
     logic signed [TotalWidth-1:0] total;
   } distance_stage_t;
 
@@ -590,10 +592,19 @@ module lrp_range
   end
 
   // BASE AND SCALE
+  // The ingress moved an aligned channel's events by o_t = (o + 32) >>> 6 whole ticks. Its
+  // distance therefore adds only the remainder o - (o_t << 6), which is o[5:0] taken as signed,
+  // and its track position takes o_t << 6 off the raw distance.
   always_comb begin
     logic signed [BaseWidth-1:0] base;
     logic [ZoomShiftWidth-1:0] zoom_shift;
     logic [BinShiftWidth-1:0] bin_shift;
+    logic aligned;
+    offset_t offset;
+    offset_t remainder;
+    aligned = output_snapshot.profile.spatial && !base_q.item.windowed;
+    offset = output_snapshot.offsets[base_q.item.channel];
+    remainder = offset_t'($signed(offset[SubBinFracBits-1:0]));
     zoom_shift = output_snapshot.profile.zoom_shift;
     bin_shift = output_snapshot.profile.bin_shift;
     base = (BaseWidth'(base_q.local_bin) <<< SubBinFracBits) + BaseWidth'(base_q.delta_offset);
@@ -605,7 +616,8 @@ module lrp_range
            SubBinFracBits'(0)} : '0;
     scale_d.scaled = base_q.item.windowed ? ScaledWidth'(base) <<< zoom_shift
         : ScaledWidth'(base) <<< bin_shift;
-    scale_d.offset = output_snapshot.offsets[base_q.item.channel];
+    scale_d.offset = aligned ? remainder : offset;
+    scale_d.raw_shift = aligned ? ShiftWidth'(remainder) - ShiftWidth'(offset) : '0;
   end
 
   // DISTANCE
@@ -613,7 +625,8 @@ module lrp_range
     distance_d.item = scale_q.item;
     distance_d.intensity = scale_q.intensity;
     distance_d.confidence = scale_q.confidence;
-    distance_d.raw = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin});
+    distance_d.raw = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
+        TotalWidth'(scale_q.raw_shift);
     distance_d.total = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
         TotalWidth'(scale_q.offset);
   end
@@ -668,6 +681,32 @@ module lrp_range
       DropsNotNegative,
       valid_q[StageDifference] && difference_q.item.kind == ItemEcho |-> difference_q.rise > 0 && difference_q.fall >= 0,
       clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // The distance stage sees the frame's offset exactly, unless the ingress aligned the channel.
+  /* verilator lint_off UNUSEDSIGNAL */
+  snapshot_t scale_snapshot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      scale_aligned;
+  offset_t   scale_offset;
+
+  assign scale_snapshot = snapshots_i[scale_q.item.buffer];
+  assign scale_aligned  = scale_snapshot.profile.spatial && !scale_q.item.windowed;
+  assign scale_offset   = scale_snapshot.offsets[scale_q.item.channel];
+
+  `LRP_ASSERT(UnalignedOffset,
+              valid_q[StageScale] && !scale_aligned |-> scale_q.offset == scale_offset, clk_i,
+              rst_ni)
+  `LRP_ASSERT(UnalignedRaw, valid_q[StageScale] && !scale_aligned |-> scale_q.raw_shift == '0,
+              clk_i, rst_ni)
+  `LRP_ASSERT(AlignedRemainder,
+              valid_q[StageScale] && scale_aligned |-> scale_q.offset >= -32 && scale_q.offset < 32,
+              clk_i, rst_ni)
+  `LRP_ASSERT(
+      AlignedSum,
+      valid_q[StageScale] && scale_aligned |-> ShiftWidth'(scale_q.offset) - scale_q.raw_shift == ShiftWidth'(scale_offset),
+      clk_i, rst_ni)
+`endif
   `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(InReadyKnown, in_ready_o, clk_i, rst_ni)
 

@@ -3,7 +3,8 @@ Ingress
 
 ``lrp_ingress`` matches start markers to fired shots, attributes events to the open shot, and
 turns each attributed event into a histogram update, a gated count or an out-of-window count. In
-zoom frames it also counts the events that fall just before each window. It takes four events and
+zoom frames it also counts the events that fall just before each window. In frames whose profile
+sets SPATIAL it aligns the coarse-binned channels by their zero offsets before binning. It takes four events and
 one marker every cycle and never stalls.
 
 Structure
@@ -47,15 +48,16 @@ Lanes
      - work
    * - delay
      - ``d = time - start`` as a signed 15-bit value, and the frame's settings for the event's
-       channel from ``snapshots_i[buffer]``
+       channel from ``snapshots_i[buffer]``, with the whole-tick offset o_t
    * - compare
      - sign, ``d < gate_start``, ``d >= gate_end``, ``d - start_w`` for both windows, ``d >>
-       bin_shift``, the dead span ``tau_f << zoom_shift``
+       bin_shift``, the dead span ``tau_f << zoom_shift``, the aligned delay ``d' = d + o_t``
    * - bin
-     - window hits from the high bits of each offset, window 0 first, bin select, outcome,
-       pre-window hits
+     - window hits from the high bits of each offset, window 0 first, ``d' < 0`` and ``d' >=
+       range_end``, ``d' >> bin_shift``, bin select, outcome, pre-window hits
 
-Each stage has one 15-bit add or compare chain at most. A window hit needs no compare, because
+Each path through a stage has one 15-bit add or compare chain at most. The adds and compares of
+a stage sit side by side, never one after another. A window hit needs no compare, because
 an offset lies in ``[0, 512 << zoom_shift)`` exactly when its bits from ``9 + zoom_shift`` up
 are zero.
 
@@ -65,6 +67,31 @@ channel can hit. This clips the span at delay 0, so ``s_w`` is never formed. The
 is the one chain of the bin stage. Neither sum can wrap for such an event, because d and
 ``start_w`` stay below 2^14 and the span below 2^11. The span is taken from FINE_DEAD_TIME as
 written, whatever FINE_PILEUP says.
+
+Alignment
+---------
+
+A channel is aligned when the frame's profile sets SPATIAL and the channel is coarse-binned,
+which is every channel of a coarse frame and every channel without a valid window in a zoom
+frame. Windowed channels, and every channel of a frame without SPATIAL, take the path of
+release 1.1 unchanged.
+
+- The delay stage reads the channel's zero offset o from the snapshot and forms
+  ``o_t = (o + 32) >>> 6`` as ``(o >>> 6) + o[5]``, an 11-bit increment behind the offset
+  select. This equals ``offset_ticks`` of the package, which the lane does not call because the
+  unused low bits of its sum fail the lint.
+- The compare stage forms ``d' = d + o_t`` in 16 bits next to the gate compares, which still
+  use d.
+- The bin stage gates an aligned event whose d' is negative or at or past ``range_end``, and it
+  counts as gated. Otherwise the bin is ``d' >> bin_shift``. The compare with ``range_end``
+  runs beside the pre-window span add.
+
+No stage was added, so every latency below and the first reads of UNATTRIBUTED and
+STRAY_MARKERS stay as they were. The unit alone (``make synth SYNTH_TOP=lrp_ingress``) met
+3.0 ns with +352 ps by ideal clocks and +193 ps by the layout estimate, on the combinational read
+port. The worst path that ends in a lane had +1,067 ps by ideal clocks, into the delay stage's
+settings behind the offset select. Pre-window counts always use d. Validation keeps ``range_end``
+at or below ``1024 << bin_shift``, so an aligned bin is below 1,024.
 
 Latency
 -------
@@ -165,6 +192,18 @@ out-of-window events in a span, disabled channels, coarse frames, abutting windo
 on one count, saturation, FINE_DEAD_TIME of 1 and 127, boundaries and resets with counts
 standing.
 
+With ``+spatial=N`` (tests ``ingress_spatial_seed1`` to ``ingress_spatial_seed3``) N per mille
+of the random snapshots set SPATIAL and draw a zero offset per channel: 0, -32,768 or 32,767,
+whole ticks within eight ticks plus 31 or 32, minus 32 or 33, random, or within ten ticks. The
+model aligns coarse-binned channels from the formulas of the interface specification. Directed
+events are placed so that d' is -1, 0, ``range_end - 1`` and ``range_end``, and next to the
+gate end. The run fails unless it has seen events moved by their alignment, aligned events on
+delay 0 and on the last tick of the range, events gated below 0 and past the range by
+alignment, and windowed events of a SPATIAL frame. Without the plusarg no snapshot sets SPATIAL
+and the random stream is that of the plain tests.
+
 Assertions in the unit check that every lane hit reaches its counter, that each counter's next
 value is the saturating sum of its hits, that a boundary leaves its buffer's counts at zero, that
 only the open shot's buffer changes, and that no event counts before a window it also falls in.
+Each lane also checks that an accepted aligned event has a bin below 1,024 and that only
+coarse-binned events are aligned.

@@ -73,7 +73,9 @@ Flow control
 
 Every stage advances together while the two-entry output FIFO is not full. The infos pass
 through a two-entry FIFO of their own. An info leaves only after the last filtered beat of its
-channel has been accepted at ``out_o``, which keeps the order that ``lrp_peak`` expects.
+channel has been accepted at ``out_o``, which keeps the order that ``lrp_peak`` expects. The
+FIFO holds the whole ``channel_info_t``, so the variance level ``ambient_var`` travels with the
+ambient level unchanged.
 
 Assertions
 ----------
@@ -96,4 +98,6 @@ The model writes the infos it drives (``infos.txt``) and the infos the unit must
 (``infos_expected.txt``) as two files. The expected infos take buffer, channel, segmenting and
 frame end from the model's own list of filtered channels, so a wrong value in the stimulus fails
 the test. The testbench also checks every forwarded info against the last filtered beat of its
-channel.
+channel. The variance levels are drawn apart from the ambient levels and written one a line in
+``variances.txt`` and ``variances_expected.txt``, which the testbench merges into the two lists,
+so a unit that dropped ``ambient_var`` or forwarded the ambient level in its place would fail.

@@ -79,7 +79,7 @@ Threshold and emission
      - waits for ``info_valid_i``, which may come before or after the channel's last beat
    * - products
      - 19
-     - ``a * |sum_k|`` and ``a * sum_k2``, one multiplier bit per cycle, 35-bit adds
+     - ``a * |sum_k|`` and ``a_v * sum_k2``, one multiplier bit per cycle, 35-bit adds
    * - sign
      - 1
      - exact B in 47 bits
@@ -98,6 +98,11 @@ Threshold and emission
    * - emission
      - 2 to 6
      - echoes strongest first, ``ItemChannelEnd``, and ``ItemFrameEnd`` when the info says so
+
+B takes the ambient level ``ambient`` of the info and V the variance level ``ambient_var``.
+The spatial filter gives each filtered channel its own a_v, and every other channel arrives with
+``a_v = a``, so a profile without SPATIAL gives the same threshold as before. With a_v at most ``2^34 - 1`` and
+``sum_k2`` at most 2^18, V stays below 2^52, as the unit asserts before the root.
 
 A channel takes about 90 cycles from its held copy to its last item when the info and the
 output are ready, against 256 cycles per channel of input. Because ``y << 8`` is a multiple of
@@ -168,6 +173,13 @@ random point before or after its channel's last beat, and lets the next frame's 
 the previous frame drains. A run with ``+reset_cycle`` resets the unit in the middle of traffic
 and then repeats the whole stimulus, which must match from the start. With ``+rate_check`` and
 full rates, each info follows its channel's last beat and the input must never stall.
+
+With ``--variance`` (tests ``peak_variance`` and ``peak_variance_rate``) the model draws a
+variance level for every channel apart from its ambient level: equal to it, 0, ``2^34 - 1``,
+one above it, a random level, or a random fraction of it. The model counts the channels whose
+sigma moves and those whose echoes change against ``a_v = a``, and prints both. The default
+vectors keep ``a_v = a``. The infos carry ``ambient_var`` as a field of their own, so an
+unassigned variance level fails the test.
 
 Two more ``lrp_isqrt`` instances in the testbench check the root by its bounds
 (``r * r <= x < (r + 1) * (r + 1)``), for every radicand at 12 bits and for 3,000 random, square

@@ -60,7 +60,8 @@ Pipeline
    * - signed delta
      - ``delta + 32`` with its sign
    * - base and scale
-     - ``(p * 64 + delta + 32) << shift``, window origin ``start_w * 64``, zero offset
+     - ``(p * 64 + delta + 32) << shift``, window origin ``start_w * 64``, zero offset or its
+       remainder, and the track shift of an aligned channel
    * - distance
      - the sum r before the zero offset and the sum with it, side by side, then the distance
        clamp to 0 to ``2^20 - 1`` and the track position ``floor(r / 64)`` clamped to 0 to
@@ -129,6 +130,28 @@ took 25,202 cycles in the testbench (``range_rate``), which is 196 cycles per ch
 The track position is the distance before the zero offset, so a zoom track follows the raw tick
 time on which the ingress places windows (see the interface specification, Zoom tracks).
 
+Aligned channels
+----------------
+
+In a frame whose profile sets SPATIAL the ingress moves every event of a coarse-binned channel
+by ``o_t = (o + 32) >> 6`` whole ticks, so the bins of such a channel already carry o_t. For an
+echo that is not windowed in such a frame, the base and scale stage therefore replaces the
+zero offset by its remainder ``o - (o_t << 6)`` and forms a track shift of ``-(o_t << 6)``.
+The remainder is bits 5 to 0 of o taken as a signed value (-32 to 31), because adding 32 to o
+only flips bit 5 below bit 6, so it needs no adder. The track shift is one 17-bit subtract, side
+by side with the base add.
+
+The distance stage adds the track shift into r, next to the sum with the offset, so it already
+held one three-input add. The position ``floor(r / 64) - o_t`` is then the shifted r taken in
+whole ticks, clamped to 0 to 16,383 as before. Windowed echoes and every echo of a frame without
+SPATIAL take the offset in full and a shift of 0, which keeps their results exactly as in
+release 1.1. ``lrp_zoom`` reads only the track position, so its tracks stay in raw ticks and it
+needs no change.
+
+With the alignment in place, the unit alone (``make synth SYNTH_TOP=lrp_range``) met 3.0 ns with
++379 ps by ideal clocks and +414 ps by the layout estimate, on the limit-to-partial path as
+before. The worst path into the scale or distance stage had +1,092 ps by ideal clocks.
+
 Timing
 ------
 
@@ -193,7 +216,10 @@ Rules we fixed
 Assertions
 ----------
 
-``lrp_range`` checks both handshakes and that neither drop is negative at an echo.
+``lrp_range`` checks both handshakes and that neither drop is negative at an echo. In the scale
+stage it checks against the frame's snapshot that an unaligned item carries the frame's offset
+with no track shift, and that an aligned item carries a remainder within -32 to 31 whose
+difference with the track shift is the offset.
 ``lrp_range_divide`` checks a nonzero delta divisor at each start, a shifted delta dividend below
 the divisor, a delta quotient of at most 128 at the end of each division, idle dividers at each
 start and no divider result without an echo waiting for it.
@@ -207,8 +233,15 @@ with their vertex at random sub-bin positions, Gaussian returns for the centroid
 at the 40-bit limits, echoes beside a segment end with neighbours at Bc, parabolic deltas that
 fall exactly on a half, confidences next to 255, sigma up to the 35-bit maximum, and zero
 offsets chosen so that distances land on -1, 0, 1 and on both sides of ``2^20 - 1``. Track
-positions are checked on every echo, including positions on both clamps. The model also checks that the parabolic delta of a
-sampled parabola is within 1.5/64 bin of its true vertex.
+positions are checked on every echo, including positions on both clamps. The model also checks
+that the parabolic delta of a sampled parabola is within 1.5/64 bin of its true vertex.
+
+With ``--spatial`` (tests ``range_spatial``, ``range_spatial_reset`` and
+``range_spatial_rate``) three in four frames set SPATIAL, and frames are added with offsets of
+up to ten ticks, offsets of -32,768 and 32,767, offsets of 31, 32, -32 and -33 around the half
+tick, and offsets whose o_t puts an aligned track position on -1, 0 and 1 and on both sides of
+16,383. The model prints the number of aligned echoes and of those with a position on a clamp.
+Windowed echoes of these frames keep the full offset.
 
 The testbench drives items and the output ready at random rates, changes each buffer's
 snapshot between frames, and resets the unit in traffic with ``+reset_cycle``. With

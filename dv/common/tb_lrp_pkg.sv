@@ -381,6 +381,7 @@ package tb_lrp_pkg;
         info.buffer         = buffer_t'(field[0]);
         info.channel        = channel_t'(field[1]);
         info.ambient        = ambient_t'(field[2]);
+        info.ambient_var    = info.ambient;  // unfiltered unless the bench reads its own levels
         info.windowed       = field[3][0];
         info.saturated      = field[4][0];
         info.pileup_clamped = field[5][0];

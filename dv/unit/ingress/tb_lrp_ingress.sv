@@ -162,6 +162,13 @@ module tb_lrp_ingress;
   int unsigned cov_prewin_dead_max;
   int unsigned cov_prewin_cleared;
   int unsigned cov_prewin_reset;
+  int unsigned cov_aligned;
+  int unsigned cov_aligned_moved;
+  int unsigned cov_aligned_first;
+  int unsigned cov_aligned_last;
+  int unsigned cov_aligned_below;
+  int unsigned cov_aligned_past;
+  int unsigned cov_aligned_windowed;
 
   function automatic int unsigned key_of(int unsigned channel, int unsigned bin);
     return channel * NumBins + bin;
@@ -235,6 +242,11 @@ module tb_lrp_ingress;
     return counted;
   endfunction
 
+  // Whole-tick part of a zero offset, rounded half up
+  function automatic int aligned_ticks(offset_t offset);
+    return (int'(offset) + 32) >>> 6;
+  endfunction
+
   // Gating and binning of one attributed event, from the specification
   typedef enum {
     OutcomeGated,
@@ -248,6 +260,7 @@ module tb_lrp_ingress;
     int d;
     int span;
     int unsigned bin;
+    int aligned;
     bit windowed;
     bit hit[NumWindows];
     s = snapshots[b];
@@ -265,7 +278,24 @@ module tb_lrp_ingress;
     if (d == int'(s.profile.gate_end) - 1) cov_gate_end_edge++;
     windowed = s.binning == BinningZoom &&
         (s.windows[channel][0].valid || s.windows[channel][1].valid);
-    if (!windowed) begin
+    if (s.profile.spatial && windowed) cov_aligned_windowed++;
+    if (s.profile.spatial && !windowed) begin
+      // alignment by the whole-tick part of the channel's zero offset
+      aligned = d + aligned_ticks(s.offsets[channel]);
+      if (aligned < 0 || aligned >= int'(s.profile.range_end)) begin
+        exp_gated[b]++;
+        if (aligned < 0) cov_aligned_below++;
+        else cov_aligned_past++;
+        outcome = OutcomeGated;
+        return;
+      end
+      bin = aligned >> s.profile.bin_shift;
+      check(bin < NumBins, "stimulus: aligned bin beyond memory");
+      cov_aligned++;
+      if (aligned != d) cov_aligned_moved++;
+      if (aligned == 0) cov_aligned_first++;
+      if (aligned == int'(s.profile.range_end) - 1) cov_aligned_last++;
+    end else if (!windowed) begin
       bin = d >> s.profile.bin_shift;
       check(bin < NumBins, "stimulus: coarse bin beyond memory");
       if (s.binning == BinningZoom) cov_fallback++;
@@ -543,6 +573,7 @@ module tb_lrp_ingress;
   int unsigned p_missing;
   int unsigned p_events;
   int unsigned p_four_same;
+  int unsigned p_spatial;  // per mille of random snapshots with SPATIAL set
   bit          zoom_heavy;
 
   function automatic bit chance(int unsigned per_mille);
@@ -564,6 +595,7 @@ module tb_lrp_ingress;
     int unsigned dead_span;
     bit          coarse_windows;
     int          first;
+    int          whole;
     s = '0;
     s.valid = 1'b1;
     s.cfg_id = cfg_id_t'(cfg_id_next);
@@ -613,6 +645,22 @@ module tb_lrp_ingress;
         default: ;
       endcase
     end
+    // zero offsets of several ticks, the extremes of o_t and remainders next to half a tick
+    if (p_spatial != 0 && chance(p_spatial)) begin
+      s.profile.spatial = 1'b1;
+      for (int c = 0; c < NumChannels; c++) begin
+        pick  = urange(0, 9);
+        whole = 64 * (int'(urange(0, 16)) - 8);
+        case (pick)
+          0: s.offsets[c] = '0;
+          1: s.offsets[c] = offset_t'(urange(0, 1) != 0 ? 32767 : -32768);
+          2: s.offsets[c] = offset_t'(whole + (urange(0, 1) != 0 ? 31 : 32));
+          3: s.offsets[c] = offset_t'(whole - (urange(0, 1) != 0 ? 32 : 33));
+          4: s.offsets[c] = offset_t'($urandom);
+          default: s.offsets[c] = offset_t'(int'(urange(0, 1280)) - 640);
+        endcase
+      end
+    end
     return s;
   endfunction
 
@@ -621,6 +669,19 @@ module tb_lrp_ingress;
     int unsigned pick;
     int w;
     int span;
+    int ticks;
+    if (s.profile.spatial && chance(300)) begin
+      // events that the alignment puts on or just beyond either end of the range
+      ticks = aligned_ticks(s.offsets[channel]);
+      pick  = urange(0, 4);
+      case (pick)
+        0: return -ticks;
+        1: return -ticks - 1;
+        2: return int'(s.profile.range_end) - 1 - ticks;
+        3: return int'(s.profile.range_end) - ticks;
+        default: return int'(s.profile.gate_end) - 1 - int'(urange(0, 3));
+      endcase
+    end
     pick = urange(0, 19);
     w = urange(0, 1);
     span = prewin_span(s, channel, w);
@@ -902,6 +963,7 @@ module tb_lrp_ingress;
     // the simulator's seed drives the stimulus unless +seed gives one
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("test=%s", test_name)) test_name = "all";
+    if (!$value$plusargs("spatial=%d", p_spatial)) p_spatial = 0;
     cycle = 0;
     start_checks("tb_lrp_ingress", 20);
     report_cycle = 1'b1;
@@ -994,6 +1056,14 @@ module tb_lrp_ingress;
     check(cov_prewin_cleared > 0, "no boundary read of a buffer that had pre-window counts");
     check(test_name == "directed" || cov_prewin_reset > 0,
           "no reset with pre-window counts standing");
+    if (p_spatial != 0) begin
+      check(cov_aligned_moved > 0, "no event moved by its alignment");
+      check(cov_aligned_first > 0, "no aligned event on delay 0");
+      check(cov_aligned_last > 0, "no aligned event on the last tick of the range");
+      check(cov_aligned_below > 0, "no event aligned below delay 0");
+      check(cov_aligned_past > 0, "no event aligned past the range end");
+      check(cov_aligned_windowed > 0, "no windowed event in a SPATIAL frame");
+    end
 
     $display("tb_lrp_ingress: %0d frames, %0d updates, %0d resets", cov_frames, cov_updates,
              cov_resets);
@@ -1005,6 +1075,10 @@ module tb_lrp_ingress;
              cov_prewin, cov_prewin_both, cov_prewin_clipped, cov_prewin_saturated);
     $display("tb_lrp_ingress: %0d boundary reads after counts, %0d counts standing at reset",
              cov_prewin_cleared, cov_prewin_reset);
+    $display("tb_lrp_ingress: %0d aligned, %0d moved, %0d on delay 0, %0d on the last tick",
+             cov_aligned, cov_aligned_moved, cov_aligned_first, cov_aligned_last);
+    $display("tb_lrp_ingress: %0d gated below delay 0 and %0d past the range by alignment",
+             cov_aligned_below, cov_aligned_past);
     finish_checks();
   end
 

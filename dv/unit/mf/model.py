@@ -98,6 +98,7 @@ def forwarded_infos(frames, infos):
         for position, (channel, windowed, _) in enumerate(frame["channels"]):
             info = next(drawn)
             out.append({"buffer": frame["buffer"], "channel": channel, "ambient": info["ambient"],
+                        "ambient_var": info["ambient_var"],
                         "windowed": int(windowed), "saturated": info["saturated"], "clamped": info["clamped"],
                         "last_in_frame": int(position == len(frame["channels"]) - 1)})
     return out
@@ -141,11 +142,21 @@ def main():
                           "windowed": int(windowed), "saturated": int(rng.integers(0, 2)),
                           "clamped": int(rng.integers(0, 2)), "last_in_frame": int(last_frame)})
 
+    # The variance level is drawn apart from the ambient level, from its own generator so that
+    # the other vectors of a seed stay as they were.
+    variance_rng = np.random.default_rng(args.seed + 1)
+    for info in infos:
+        info["ambient_var"] = int(variance_rng.integers(0, AMBIENT_MAX + 1))
+
     info_lines = [info_line(info) for info in infos]
-    expected_lines = [info_line(info) for info in forwarded_infos(frames, infos)]
+    forwarded = forwarded_infos(frames, infos)
+    expected_lines = [info_line(info) for info in forwarded]
+    variance_lines = [str(info["ambient_var"]) for info in infos]
+    variance_expected_lines = [str(info["ambient_var"]) for info in forwarded]
     for name, lines in (("config.txt", config_lines), ("values.txt", value_lines),
                         ("filtered.txt", filtered_lines), ("infos.txt", info_lines),
-                        ("infos_expected.txt", expected_lines)):
+                        ("infos_expected.txt", expected_lines), ("variances.txt", variance_lines),
+                        ("variances_expected.txt", variance_expected_lines)):
         with open(os.path.join(args.outdir, name), "w", encoding="ascii") as handle:
             handle.write("\n".join(lines) + "\n")
     # The 40-bit range holds every sum of sixteen taps, so the full-scale frames must reach

@@ -109,6 +109,8 @@ module tb_lrp_mf;
     read_filtered_beats(vector_dir, "filtered.txt", "tb_lrp_mf", expected.items);
     read_channel_infos(vector_dir, "infos.txt", "tb_lrp_mf", info_stimulus);
     read_channel_infos(vector_dir, "infos_expected.txt", "tb_lrp_mf", infos.items);
+    read_variances("variances.txt", info_stimulus);
+    read_variances("variances_expected.txt", infos.items);
 
     count = 0;
     for (int f = 0; f < frames.size(); f++) begin
@@ -120,6 +122,18 @@ module tb_lrp_mf;
         || info_last[$] != infos.items.size() || info_stimulus.size() != infos.items.size()) begin
       $fatal(1, "FAIL tb_lrp_mf vector counts disagree");
     end
+  endtask
+
+  // Variance levels of the infos, one a line in info order
+  task automatic read_variances(string name, ref channel_info_t items[$]);
+    int     handle;
+    longint level;
+    handle = open_vector(vector_dir, name, "tb_lrp_mf");
+    foreach (items[i]) begin
+      if ($fscanf(handle, "%d", level) != 1) $fatal(1, "FAIL tb_lrp_mf %s line %0d", name, i);
+      items[i].ambient_var = ambient_t'(level);
+    end
+    $fclose(handle);
   endtask
 
   task automatic configure(frame_t frame);

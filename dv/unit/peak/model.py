@@ -87,7 +87,7 @@ def channel_items(frame, channel, stats):
     sum_k2 = sum(t * t for t in taps)
     a = channel["ambient"]
     background = a * sum_k
-    variance = a * sum_k2
+    variance = channel["ambient_var"] * sum_k2
     sigma = math.isqrt(variance << 16)
     limit = background + ((frame["k"] * sigma) >> 4)
     background_out = saturate(background >> 8)
@@ -96,6 +96,12 @@ def channel_items(frame, channel, stats):
     found = cross_check(y, channel["windowed"], frame["radius"], stats)
     ranked = sorted(found, key=lambda i: (-y[i], i))[:NUM_ECHOES]
     echoes = [i for i in ranked if (y[i] << 8) > limit]
+    plain_sigma = math.isqrt((a * sum_k2) << 16)
+    plain_limit = background + ((frame["k"] * plain_sigma) >> 4)
+    if plain_sigma != sigma:
+        stats["variance_sigma"] += 1
+    if [i for i in ranked if (y[i] << 8) > plain_limit] != echoes:
+        stats["variance_echoes"] += 1
     stats["candidates"] += len(found)
     stats["echoes"] += len(echoes)
     stats["max_candidates"] = max(stats["max_candidates"], len(found))
@@ -292,7 +298,29 @@ def make_frame(rng, index, plan):
             "shape": shape,
             "y": y,
         })
+    if plan.get("variance"):
+        for channel in frame["channels"]:
+            channel["ambient_var"] = variance_level(rng, channel["ambient"])
+    else:
+        for channel in frame["channels"]:
+            channel["ambient_var"] = channel["ambient"]
     return frame
+
+
+def variance_level(rng, ambient):
+    """A variance level a_v as the spatial filter could give it, mostly below a."""
+    choice = int(rng.integers(0, 6))
+    if choice == 0:
+        return ambient
+    if choice == 1:
+        return 0
+    if choice == 2:
+        return AMBIENT_MAX
+    if choice == 3:
+        return min(AMBIENT_MAX, ambient + 1)
+    if choice == 4:
+        return int(rng.integers(0, AMBIENT_MAX + 1))
+    return (ambient * int(rng.integers(1, 257))) >> 8
 
 
 PLANS = [
@@ -318,14 +346,18 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=14)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--variance", action="store_true",
+                        help="draw a variance level a_v apart from a for every channel")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
     plans = PLANS + [{"shapes": list(SHAPES), "channels": 9}] * max(0, args.frames - len(PLANS))
+    if args.variance:
+        plans = [dict(plan, variance=True) for plan in plans]
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     stats = {"candidates": 0, "echoes": 0, "max_candidates": 0, "find_peaks_segments": 0,
-             "plateau_segments": 0}
+             "plateau_segments": 0, "variance_sigma": 0, "variance_echoes": 0}
 
     beats, infos, expected, configs = [], [], [], []
     for frame in frames:
@@ -353,7 +385,8 @@ def main():
             last_frame = int(number == len(frame["channels"]) - 1)
             infos.append(" ".join(str(v) for v in [
                 frame["index"], frame["buffer"], f"{channel['channel']:x}",
-                f"{channel['ambient']:x}", int(channel["windowed"]), int(channel["saturated"]),
+                f"{channel['ambient']:x}", f"{channel['ambient_var']:x}", int(channel["windowed"]),
+                int(channel["saturated"]),
                 int(channel["pileup"]), last_frame, release]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"],
                                                   f"{frame['channels'][-1]['channel']:x}", 0, 0]
@@ -368,7 +401,9 @@ def main():
     print(f"model: {len(frames)} frames, {len(infos)} channels, {stats['candidates']} candidates, "
           f"{stats['echoes']} echoes, at most {stats['max_candidates']} candidates in a channel, "
           f"find_peaks agreed on {stats['find_peaks_segments']} plateau-free segments "
-          f"({stats['plateau_segments']} segments with plateaus left to the rule)")
+          f"({stats['plateau_segments']} segments with plateaus left to the rule), "
+          f"{stats['variance_sigma']} channels whose variance level moves sigma and "
+          f"{stats['variance_echoes']} whose echoes it changes")
 
 
 if __name__ == "__main__":

@@ -143,6 +143,7 @@ module tb_lrp_peak;
   filtered_t beat_values[][4];
   int info_frame[], info_buffer[], info_channel[], info_release[];
   ambient_t info_ambient[];
+  ambient_t info_ambient_var[];
   bit info_windowed[], info_saturated[], info_pileup[], info_last_frame[];
   int exp_kind[], exp_buffer[], exp_channel[], exp_echo[], exp_bin[], exp_count[];
   filtered_t exp_hood[][5];
@@ -210,6 +211,7 @@ module tb_lrp_peak;
     info_channel = new[num_infos];
     info_release = new[num_infos];
     info_ambient = new[num_infos];
+    info_ambient_var = new[num_infos];
     info_windowed = new[num_infos];
     info_saturated = new[num_infos];
     info_pileup = new[num_infos];
@@ -218,18 +220,19 @@ module tb_lrp_peak;
     for (int i = 0; i < num_infos; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %h %h %d %d %d %d %d",
+          "%d %d %h %h %h %d %d %d %d %d",
           info_frame[i],
           info_buffer[i],
           info_channel[i],
           info_ambient[i],
+          info_ambient_var[i],
           info_windowed[i],
           info_saturated[i],
           info_pileup[i],
           info_last_frame[i],
           info_release[i]
       );
-      if (n != 9) $fatal(1, "bad infos.txt line %0d", i);
+      if (n != 10) $fatal(1, "bad infos.txt line %0d", i);
     end
     $fclose(fd);
 
@@ -419,6 +422,7 @@ module tb_lrp_peak;
           info_if.data.buffer         <= buffer_t'(info_buffer[next]);
           info_if.data.channel        <= channel_t'(info_channel[next]);
           info_if.data.ambient        <= info_ambient[next];
+          info_if.data.ambient_var    <= info_ambient_var[next];
           info_if.data.windowed       <= info_windowed[next];
           info_if.data.saturated      <= info_saturated[next];
           info_if.data.pileup_clamped <= info_pileup[next];

@@ -27,6 +27,16 @@ def round_half_away(value):
 
 
 # EXPECTED VALUES
+def offset_ticks(offset):
+    """Whole-tick part o_t of a zero offset, rounded half up."""
+    return (offset + 32) >> 6
+
+
+def aligned(frame, item):
+    """The ingress aligns every coarse-binned channel of a SPATIAL frame."""
+    return frame.get("spatial", False) and not item["windowed"]
+
+
 def point(frame, item):
     hood, background, sigma = item["hood"], item["background"], item["sigma"]
     peak = hood[2]
@@ -49,9 +59,14 @@ def point(frame, item):
     else:
         window = 0
         raw = ((p * 64) + delta + 32) << frame["bin_shift"]
-    distance = raw + offset
+    if aligned(frame, item):
+        # The bins already carry o_t, and the track stays in raw ticks.
+        distance = raw + offset - (offset_ticks(offset) << 6)
+        position = max(0, min(POSITION_MAX, raw // 64 - offset_ticks(offset)))
+    else:
+        distance = raw + offset
+        position = max(0, min(POSITION_MAX, raw // 64))
     clamped = max(0, min(DISTANCE_MAX, distance))
-    position = max(0, min(POSITION_MAX, raw // 64))
     above = peak - background
     intensity = min(65535, max(0, above) >> 8)
     confidence = 255 if sigma == 0 else min(255, (max(0, above) << 11) // sigma)
@@ -170,8 +185,12 @@ def make_frame(rng, index, plan):
         "starts": [[int(v) for v in rng.integers(0, 1 << 14, 2)] for _ in range(NUM_CHANNELS)],
         "channels": [],
     }
+    frame["spatial"] = plan.get("spatial", False)
     if "offset" in plan:
         frame["offsets"] = [plan["offset"]] * NUM_CHANNELS
+    if "offset_span" in plan:
+        span = plan["offset_span"]
+        frame["offsets"] = [int(v) for v in rng.integers(-span, span + 1, NUM_CHANNELS)]
     channels = sorted(int(c) for c in rng.choice(NUM_CHANNELS, plan.get("channels", 10),
                                                  replace=False))
     for channel in channels:
@@ -210,6 +229,20 @@ def make_frame(rng, index, plan):
                 frame["offsets"][channel["channel"]] = target - base
                 if not -(1 << 15) <= target - base < (1 << 15):
                     raise SystemExit("model: clamp-edge offset out of range")
+    if "position_targets" in plan:
+        # Pick o_t so that the first echo's aligned track position lands on or beside a clamp
+        # edge, with a random remainder below half a tick.
+        for number, channel in enumerate(frame["channels"]):
+            if channel["echoes"]:
+                first = channel["echoes"][0]
+                frame["offsets"][channel["channel"]] = 0
+                raw_ticks = point(dict(frame, spatial=False), first)[6]
+                target = plan["position_targets"][number % len(plan["position_targets"])]
+                ticks = raw_ticks - target
+                offset = 64 * ticks + int(rng.integers(-32, 32))
+                if not -(1 << 15) <= offset < (1 << 15) or offset_ticks(offset) != ticks:
+                    raise SystemExit("model: position-edge offset out of range")
+                frame["offsets"][channel["channel"]] = offset
     return frame
 
 
@@ -230,12 +263,33 @@ PLANS = [
 ]
 
 
+# Frames of a SPATIAL profile, added with --spatial: several-tick offsets, the extremes of o_t,
+# remainders on both sides of a half tick, and aligned positions on both clamp edges.
+SPATIAL_PLANS = [
+    {"shapes": [0, 1], "spatial": True, "offset_span": 640, "channels": 16},
+    {"shapes": [0, 1, 2, 3, 4, 5], "spatial": True, "channels": 64, "echoes": 4},
+    {"shapes": [0, 1], "spatial": True, "offset": -(1 << 15), "windowed": False},
+    {"shapes": [0, 1], "spatial": True, "offset": (1 << 15) - 1, "windowed": False},
+    {"shapes": [0, 1], "spatial": True, "offset": 31, "windowed": False},
+    {"shapes": [0, 1], "spatial": True, "offset": 32, "windowed": False},
+    {"shapes": [0, 1], "spatial": True, "offset": -33, "windowed": False},
+    {"shapes": [0, 1], "spatial": True, "offset": -32, "windowed": False},
+    {"shapes": [0, 1], "spatial": True, "channels": 12, "echoes": 1, "windowed": False,
+     "bin_shift": 0, "bin": 300, "centre": 0, "position_targets": [-1, 0, 1]},
+    {"shapes": [0, 1], "spatial": True, "channels": 12, "echoes": 1, "windowed": False,
+     "bin_shift": 4, "bin": 1022, "centre": 0,
+     "position_targets": [POSITION_MAX - 1, POSITION_MAX, POSITION_MAX + 1]},
+]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--frames", type=int, default=16)
     parser.add_argument("--out", required=True)
     parser.add_argument("--full", action="store_true", help="four echoes in every channel")
+    parser.add_argument("--spatial", action="store_true",
+                        help="add frames of a SPATIAL profile, and make most random frames SPATIAL")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -243,15 +297,19 @@ def main():
     plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5]}] * max(0, args.frames - len(PLANS))
     if args.full:
         plans = [{"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4}] * args.frames
+    if args.spatial:
+        plans = [dict(plan, spatial=plan.get("spatial", index % 4 != 3))
+                 for index, plan in enumerate(plans + SPATIAL_PLANS)]
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     configs, channel_lines, items, expected = [], [], [], []
     stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0, "limited": 0,
+             "aligned": 0, "aligned_edges": 0,
              "worst_parabola": 0.0,
              "worst_gaussian": 0.0, "deltas": set()}
     for frame in frames:
-        configs.append(" ".join(str(frame[key]) for key in ("index", "buffer", "centre",
-                                                              "bin_shift", "zoom_shift",
-                                                              "interp")))
+        configs.append(" ".join(str(int(frame[key])) for key in ("index", "buffer", "centre",
+                                                                   "bin_shift", "zoom_shift",
+                                                                   "interp", "spatial")))
         for channel in range(NUM_CHANNELS):
             starts = frame["starts"][channel]
             channel_lines.append(f"{frame['index']} {channel:x} {starts[0]:x} {starts[1]:x} "
@@ -266,6 +324,8 @@ def main():
                 stats["negative"] += raw < 0
                 stats["saturated"] += raw > DISTANCE_MAX
                 stats["position_edges"] += position in (0, POSITION_MAX)
+                stats["aligned"] += aligned(frame, echo)
+                stats["aligned_edges"] += aligned(frame, echo) and position in (0, POSITION_MAX)
                 stats["deltas"].add(delta)
                 stats["limited"] += frame["interp"] == 1 and limit_acts(echo)
                 kind, truth = echo["truth"]
@@ -311,7 +371,8 @@ def main():
           f"and {stats['saturated']} saturating distances, {stats['position_edges']} positions on "
           f"a clamp, {stats['limited']} centroids with a limited outer weight, delta from {min(stats['deltas'])} to "
           f"{max(stats['deltas'])}, parabolic vertex error at most "
-          f"{stats['worst_parabola'] * 64:.3f}/64 bin")
+          f"{stats['worst_parabola'] * 64:.3f}/64 bin, {stats['aligned']} aligned echoes "
+          f"({stats['aligned_edges']} with the position on a clamp)")
 
 
 if __name__ == "__main__":

@@ -44,7 +44,7 @@ module tb_lrp_range;
   string directory;
   int num_configs, num_items, num_expected;
   int config_buffer[MaxFrames], config_centre[MaxFrames], config_bin_shift[MaxFrames];
-  int config_zoom_shift[MaxFrames], config_interp[MaxFrames];
+  int config_zoom_shift[MaxFrames], config_interp[MaxFrames], config_spatial[MaxFrames];
   logic [  TickWidth-1:0] config_start [MaxFrames][NumChannels] [NumWindows];
   logic [OffsetWidth-1:0] config_offset[MaxFrames][NumChannels];
   int item_frame[], item_kind[], item_buffer[], item_channel[], item_echo[], item_bin[];
@@ -68,15 +68,16 @@ module tb_lrp_range;
     for (int i = 0; i < num_configs; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d",
           frame,
           config_buffer[i],
           config_centre[i],
           config_bin_shift[i],
           config_zoom_shift[i],
-          config_interp[i]
+          config_interp[i],
+          config_spatial[i]
       );
-      if (n != 6 || frame != i) $fatal(1, "bad config.txt line %0d", i);
+      if (n != 7 || frame != i) $fatal(1, "bad config.txt line %0d", i);
     end
     $fclose(fd);
 
@@ -265,6 +266,7 @@ module tb_lrp_range;
     s.profile.bin_shift  = BinShiftWidth'(config_bin_shift[frame]);
     s.profile.zoom_shift = ZoomShiftWidth'(config_zoom_shift[frame]);
     s.profile.interp     = interp_e'(config_interp[frame]);
+    s.profile.spatial    = config_spatial[frame][0];
     s.kernel_meta.centre = TapIndexWidth'(config_centre[frame]);
     s.kernel_meta.length = 5'd16;
     for (int c = 0; c < NumChannels; c++) begin
