@@ -8,7 +8,7 @@ from . import regmap as rm
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
 from .records import decode_point, decode_trailer, describe
-from .process import NUM_CHANNELS, is_windowed, out_of_window_span, process_frame
+from .process import NUM_CHANNELS, filtered_channels, is_windowed, out_of_window_span, process_frame
 from .readback import ReadModel, error_responses, irq_events, irq_status_at
 from .replay import Replay
 from .sequencer import SAFETY_WINDOW
@@ -369,6 +369,8 @@ def channel_modes(frame, channel, labels):
         method = "fine_pileup"
     binning = "zoom" if windowed else "coarse"
     modes = [method + ("_centroid" if profile.centroid else "_parabolic"), binning]
+    if filtered_channels(frame.snapshot)[channel]:
+        modes.append("spatial")
     label = labels.get(str(frame.number))
     if label:
         modes += [label, f"{label}_{binning}"]
@@ -396,7 +398,7 @@ def measure_range(frames, log, case):
             for mode in channel_modes(frame, channel, labels):
                 by_mode.setdefault(mode, RangeTally()).add(*results[channel])
         fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired),
-                                                  frame.counts.pre_window)
+                                                  frame.counts.pre_window, frame.counts.oow_channel)
         xfilter += fd
         xagree += agree
         for key in rules:

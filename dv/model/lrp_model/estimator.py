@@ -2,8 +2,9 @@ import numpy as np
 from scipy.signal import find_peaks, lfilter
 
 from .fixed import FILTERED_MAX, FILTERED_MIN
-from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, candidates, channel_windows, corrected_values,
-                      is_windowed, matched_filter, out_of_window_span, pre_window_span, segments)
+from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, WEIGHT_FRACTION, candidates, channel_weights,
+                      channel_windows, filtered_channels, frame_stage, is_aligned, is_windowed, matched_filter,
+                      offset_ticks, out_of_window_span, pre_window_span, segments)
 
 
 def pileup_float(h, shots, dead_time):
@@ -65,19 +66,54 @@ def corrected_float(channel, h, snapshot, shots, pre_window):
     return h.astype(np.float64)
 
 
-def estimate_channel(channel, h, snapshot, shots, out_of_window, pre_window=(0, 0)):
-    """Float64 echoes of one channel: list of (bin, distance in 1/64 tick)."""
+def spatial_float(values, ambients, snapshot):
+    """The spatial filter on float values: the same kernel, presence and gate rules, without rounding.
+    Returns (values, ambient levels, variance levels) per channel."""
+    profile = snapshot.profile
+    present = filtered_channels(snapshot)
+    scale = float(1 << WEIGHT_FRACTION)
+    g = profile.spatial_gate / scale
+    out_values, out_ambients, out_variances = [], [], []
+    for channel in range(NUM_CHANNELS):
+        x = values[channel]
+        a = ambients[channel]
+        if not present[channel]:
+            out_values.append(x)
+            out_ambients.append(a)
+            out_variances.append(a)
+            continue
+        centre, neighbours = channel_weights(profile, channel, snapshot.cols, present)
+        gate = g * np.sqrt(max(a, 1.0))
+        weight = np.full(NUM_BINS, (profile.weight_centre + 4 * (profile.weight_edge + profile.weight_corner)) / scale)
+        total = np.zeros(NUM_BINS)
+        for n, w, _ in neighbours:
+            kept = np.ones(NUM_BINS, dtype=bool) if g == 0 else values[n] <= 2 * x + gate
+            weight -= w / scale * kept
+            total += w / scale * values[n] * kept
+        out_values.append(weight * x + total)
+        out_ambients.append(centre / scale * a + sum(w / scale * ambients[n] for n, w, _ in neighbours))
+        out_variances.append((centre / scale) ** 2 * a + sum((w / scale) ** 2 * ambients[n] for n, w, _ in neighbours))
+    return out_values, out_ambients, out_variances
+
+
+def channel_float(channel, h, snapshot, shots, out_of_window, pre_window):
+    """Float corrected values and ambient level of one channel."""
+    c = corrected_float(channel, h, snapshot, shots, pre_window)
+    windowed = is_windowed(snapshot, channel)
+    return c, ambient_float(c, snapshot.profile, windowed, channel_windows(snapshot, channel), out_of_window, shots)
+
+
+def peaks_float(channel, c, ambient, variance, snapshot):
+    """Float64 echoes of one channel from its values: list of (bin, distance in 1/64 tick, bin size)."""
     profile = snapshot.profile
     windows = channel_windows(snapshot, channel)
     windowed = is_windowed(snapshot, channel)
-    c = corrected_float(channel, h, snapshot, shots, pre_window)
-    ambient = ambient_float(c, profile, windowed, windows, out_of_window, shots)
     taps = np.array(snapshot.taps, dtype=np.float64)
     y = np.zeros(NUM_BINS)
     for low, high in segments(windowed):
         y[low:high] = lfilter(taps, [1.0], c[low:high])
     background = ambient * taps.sum()
-    sigma = np.sqrt(ambient * np.sum(taps * taps))
+    sigma = np.sqrt(variance * np.sum(taps * taps))
     limit = background + profile.threshold_k / 16.0 * sigma
     ranked = sorted(candidates(y, profile.nms_radius, windowed), key=lambda i: (-y[i], i))
     echoes = []
@@ -97,6 +133,9 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window, pre_window=(0, 
             delta = 0.5 * (values[3] - values[1]) / (2 * values[2] - values[1] - values[3])
         p = i - snapshot.centre
         offset = snapshot.offsets[channel]
+        if is_aligned(snapshot, channel):
+            # the bins already carry the whole ticks of the offset
+            offset -= offset_ticks(offset) * 64
         if windowed:
             w = 1 if i >= SEGMENT_BINS else 0
             distance = windows[w][1] * 64 + ((p - SEGMENT_BINS * w + delta) * 64 + 32) * (1 << profile.zoom_shift)
@@ -108,17 +147,37 @@ def estimate_channel(channel, h, snapshot, shots, out_of_window, pre_window=(0, 
     return echoes
 
 
+def estimate_channel(channel, h, snapshot, shots, out_of_window, pre_window=(0, 0)):
+    """Float64 echoes of one channel on its own, so without the spatial filter."""
+    c, ambient = channel_float(channel, h, snapshot, shots, out_of_window, pre_window)
+    return peaks_float(channel, c, ambient, ambient, snapshot)
+
+
+def estimate_frame(hist, snapshot, shots, out_of_window, pre_window=None):
+    """Float64 echoes of every channel of a frame, through the spatial filter when the profile sets it."""
+    values, ambients = [], []
+    for channel in range(NUM_CHANNELS):
+        pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
+        c, ambient = channel_float(channel, hist[channel], snapshot, shots, int(out_of_window[channel]), pre)
+        values.append(c)
+        ambients.append(ambient)
+    variances = ambients
+    if snapshot.profile.spatial:
+        values, ambients, variances = spatial_float(values, ambients, snapshot)
+    return [peaks_float(channel, values[channel], ambients[channel], variances[channel], snapshot)
+            for channel in range(NUM_CHANNELS)]
+
+
 def compare_channels(hist, snapshot, shots, out_of_window, fixed_echoes, pre_window=None):
     """Matches fixed-point echoes (channel, bin, distance) against float64 ones within one bin.
     Returns per channel (errors in bins of matched peaks, matched, fixed only, float only)."""
     by_channel = [[] for _ in range(NUM_CHANNELS)]
     for channel, bin_index, distance in fixed_echoes:
         by_channel[channel].append((bin_index, distance))
+    estimates = estimate_frame(hist, snapshot, shots, out_of_window, pre_window)
     results = []
     for channel in range(NUM_CHANNELS):
-        pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
-        reference = estimate_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]), pre)
-        unused = list(reference)
+        unused = list(estimates[channel])
         errors = []
         fixed_only = 0
         for bin_index, distance in by_channel[channel]:
@@ -176,14 +235,17 @@ def plateau_member(y, index, low, high):
     return right > left
 
 
-def crosscheck_frame(hist, snapshot, shots, pre_window=None):
+def crosscheck_frame(hist, snapshot, shots, pre_window=None, out_of_window=None):
     filter_diffs = 0
     agree = 0
     rules = {"plateau": 0, "edge": 0, "unexplained": 0}
+    if out_of_window is None:
+        out_of_window = np.zeros(NUM_CHANNELS, dtype=np.int64)
+    # the saturation flags do not change the values
+    stage = frame_stage(hist, snapshot, shots, out_of_window, [False] * NUM_CHANNELS, pre_window)
     for channel in range(NUM_CHANNELS):
         windowed = is_windowed(snapshot, channel)
-        pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
-        c, _ = corrected_values(channel, hist[channel], snapshot, shots, pre)
+        c = stage[channel].values
         filter_diffs += check_filter(c, snapshot.taps, windowed)
         y = matched_filter(c, snapshot.taps, windowed)
         same, channel_rules = check_peaks(y, windowed)

@@ -137,7 +137,14 @@ class CaseBuilder:
     def program_profile(self, profile, which="A"):
         base = rm.PROFILE_A if which == "A" else rm.PROFILE_B
         for offset, word in profile.words().items():
+            # the spatial words are written only when they change, so scripts of cases that never set
+            # SPATIAL stay as they were before the filter
+            if offset in (rm.SPATIAL, rm.WEIGHTS) and self.shadow.regs[base + offset] == word:
+                continue
             self.write(base + offset, word)
+
+    def program_mode(self, mode, cols=8):
+        self.write(rm.MODE, mode | rm.cols_field(cols) << 4)
 
     def program_kernel(self, index, taps, centre):
         self.write(rm.KERNEL_META + 4 * index, len(taps) | centre << 8)

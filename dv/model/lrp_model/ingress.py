@@ -2,7 +2,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .process import NUM_BINS, NUM_CHANNELS, NUM_WINDOWS, SEGMENT_BINS, channel_windows, pre_window_span
+from .process import (NUM_BINS, NUM_CHANNELS, NUM_WINDOWS, SEGMENT_BINS, channel_windows, is_aligned, offset_ticks,
+                      pre_window_span)
 
 COUNT_MAX = 0xFFFF
 
@@ -49,6 +50,11 @@ def classify(time, start_time, channel, snapshot):
         return "gated"
     if not profile.gate_start <= delay < profile.gate_end:
         return "gated"
+    if is_aligned(snapshot, channel):
+        aligned = delay + offset_ticks(snapshot.offsets[channel])
+        if aligned < 0 or aligned >= profile.range_end:
+            return "gated"
+        return aligned >> profile.bin_shift
     b = bin_of(delay, channel, snapshot)
     return "oow" if b is None else b
 

@@ -14,6 +14,7 @@ DISTANCE_MAX = (1 << 20) - 1
 TRACK_MAX = 16383
 VALUE_FRACTION = 8
 AMBIENT_FRACTION = 16
+WEIGHT_FRACTION = 4
 
 
 @dataclass
@@ -30,6 +31,17 @@ class Snapshot:
     windows: tuple  # per channel, ((valid, start), (valid, start))
     dma_hist: bool = False
     dma_points: bool = False
+    cols: int = 8  # grid columns of the spatial filter
+
+
+@dataclass
+class ChannelValues:
+    """A channel between the ambient stage and the matched filter."""
+    values: np.ndarray  # c[i], UQ18.8
+    ambient: int  # a, UQ18.16
+    variance: int  # a_v, UQ18.16
+    saturated: bool
+    clamped: bool
 
 
 @dataclass
@@ -56,6 +68,16 @@ def channel_windows(snapshot, channel):
 
 def is_windowed(snapshot, channel):
     return any(valid for valid, _ in channel_windows(snapshot, channel))
+
+
+def is_aligned(snapshot, channel):
+    """A coarse-binned channel of a SPATIAL frame, whose bins carry the whole ticks of its offset."""
+    return bool(snapshot.profile.spatial) and not is_windowed(snapshot, channel)
+
+
+def offset_ticks(offset):
+    """o_t, the zero offset rounded half up to whole ticks."""
+    return (offset + 32) >> 6
 
 
 def segments(windowed):
@@ -166,6 +188,81 @@ def ambient_level(c, profile, windowed, windows, out_of_window, shots=0):
     return min(sums)
 
 
+# SPATIAL FILTER
+def grid_neighbours(channel, cols):
+    """(neighbour, is_edge) for the neighbours of a channel that lie in the grid."""
+    rows = NUM_CHANNELS // cols
+    row, column = divmod(channel, cols)
+    found = []
+    for row_step in (-1, 0, 1):
+        for column_step in (-1, 0, 1):
+            if row_step == column_step == 0:
+                continue
+            r, k = row + row_step, column + column_step
+            if 0 <= r < rows and 0 <= k < cols:
+                found.append((r * cols + k, row_step == 0 or column_step == 0))
+    return found
+
+
+def filtered_channels(snapshot):
+    """Per channel, whether the spatial filter takes it. The same set is the present neighbours."""
+    profile = snapshot.profile
+    return [bool(profile.spatial) and bool(profile.channel_mask >> c & 1) and not is_windowed(snapshot, c)
+            for c in range(NUM_CHANNELS)]
+
+
+def channel_weights(profile, channel, cols, present):
+    """(W_c, [(neighbour, weight, is_edge)]) over the present neighbours."""
+    neighbours = [(n, profile.weight_edge if edge else profile.weight_corner, edge)
+                  for n, edge in grid_neighbours(channel, cols) if present[n]]
+    edges = sum(1 for _, _, edge in neighbours if edge)
+    corners = len(neighbours) - edges
+    centre = profile.weight_centre + profile.weight_edge * (4 - edges) + profile.weight_corner * (4 - corners)
+    return centre, neighbours
+
+
+def gate_level(profile, ambient):
+    """G with 8 fraction bits, from g and the square root of max(a, 1)."""
+    root = isqrt(max(ambient, 1 << AMBIENT_FRACTION) << AMBIENT_FRACTION)
+    return (profile.spatial_gate * root) >> 12
+
+
+def spatial_filter(stage, snapshot):
+    """Filtered copies of the channels of a SPATIAL frame. Other channels are returned as they are."""
+    profile = snapshot.profile
+    present = filtered_channels(snapshot)
+    out = []
+    for channel, own in enumerate(stage):
+        if not present[channel]:
+            out.append(own)
+            continue
+        centre, neighbours = channel_weights(profile, channel, snapshot.cols, present)
+        x = own.values
+        gate = gate_level(profile, own.ambient)
+        weight = np.full(NUM_BINS, profile.weight_centre + 4 * (profile.weight_edge + profile.weight_corner),
+                         dtype=np.int64)
+        total = np.zeros(NUM_BINS, dtype=np.int64)
+        for n, w, _ in neighbours:
+            other = stage[n].values
+            kept = np.ones(NUM_BINS, dtype=bool) if profile.spatial_gate == 0 else other <= 2 * x + gate
+            # an ungated neighbour takes its weight back from the centre
+            weight -= w * kept
+            total += w * other * kept
+        y = weight * x + total
+        rounded = (y + (1 << (WEIGHT_FRACTION - 1))) >> WEIGHT_FRACTION
+        clipped = bool(np.any(rounded > VALUE_MAX))
+        ambient = centre * own.ambient + sum(w * stage[n].ambient for n, w, _ in neighbours)
+        variance = centre * centre * own.ambient + sum(w * w * stage[n].ambient for n, w, _ in neighbours)
+        weighted = [stage[n] for n, w, _ in neighbours if w]
+        out.append(ChannelValues(
+            values=np.minimum(rounded, VALUE_MAX),
+            ambient=min(AMBIENT_MAX, ambient >> WEIGHT_FRACTION),
+            variance=min(AMBIENT_MAX, variance >> (2 * WEIGHT_FRACTION)),
+            saturated=own.saturated or clipped or any(n.saturated for n in weighted),
+            clamped=own.clamped or any(n.clamped for n in weighted)))
+    return out
+
+
 def matched_filter(c, taps, windowed):
     y = np.zeros(NUM_BINS, dtype=np.int64)
     kernel = np.array(taps, dtype=np.int64)
@@ -174,11 +271,12 @@ def matched_filter(c, taps, windowed):
     return saturate_filtered(y)
 
 
-def threshold(ambient, taps, k):
+def threshold(ambient, taps, k, variance_level=None):
+    """(B, sigma, T). The variance level a_v defaults to the ambient level."""
     sum_k = sum(taps)
     sum_k2 = sum(t * t for t in taps)
     background = ambient * sum_k
-    variance = ambient * sum_k2
+    variance = (ambient if variance_level is None else variance_level) * sum_k2
     sigma = isqrt(variance << AMBIENT_FRACTION)
     return background, sigma, background + ((k * sigma) >> 4)
 
@@ -227,49 +325,83 @@ def raw_distance(i, delta, centre, profile, windowed, windows):
     return windows[w][1] * 64 + (((p - SEGMENT_BINS * w) * 64 + delta + 32) << profile.zoom_shift)
 
 
-def distance_of(i, delta, centre, profile, windowed, windows, offset):
+def distance_of(i, delta, centre, profile, windowed, windows, offset, aligned=False):
+    if aligned:
+        offset -= offset_ticks(offset) << 6
     value = raw_distance(i, delta, centre, profile, windowed, windows) + offset
     return min(max(value, 0), DISTANCE_MAX)
 
 
-def track_position(i, delta, centre, profile, windowed, windows):
-    # the zero offset never moves a window, so tracks use the distance without it
-    return min(max(raw_distance(i, delta, centre, profile, windowed, windows) >> 6, 0), TRACK_MAX)
+def track_position(i, delta, centre, profile, windowed, windows, offset=0, aligned=False):
+    # the zero offset never moves a window, so tracks use the distance without it, in raw ticks
+    position = raw_distance(i, delta, centre, profile, windowed, windows) >> 6
+    if aligned:
+        position -= offset_ticks(offset)
+    return min(max(position, 0), TRACK_MAX)
 
 
-def process_channel(channel, h, snapshot, shots, out_of_window, saturated, pre_window=(0, 0)):
+def channel_stage(channel, h, snapshot, shots, out_of_window, saturated, pre_window=(0, 0)):
+    """Corrected values and ambient level of one channel, ahead of the spatial filter."""
     profile = snapshot.profile
     windows = channel_windows(snapshot, channel)
     windowed = is_windowed(snapshot, channel)
     c, clamped = corrected_values(channel, h, snapshot, shots, pre_window)
     ambient = ambient_level(c, profile, windowed, windows, out_of_window, shots)
-    y = matched_filter(c, snapshot.taps, windowed)
-    background, sigma, limit = threshold(ambient, snapshot.taps, profile.threshold_k)
+    return ChannelValues(values=c, ambient=ambient, variance=ambient, saturated=bool(saturated), clamped=clamped)
+
+
+def detect(channel, values, snapshot):
+    """Matched filter, threshold, peak search and ranging of one channel."""
+    profile = snapshot.profile
+    windows = channel_windows(snapshot, channel)
+    windowed = is_windowed(snapshot, channel)
+    aligned = is_aligned(snapshot, channel)
+    offset = snapshot.offsets[channel]
+    y = matched_filter(values.values, snapshot.taps, windowed)
+    background, sigma, limit = threshold(values.ambient, snapshot.taps, profile.threshold_k, values.variance)
     carried = saturate_background(background >> (AMBIENT_FRACTION - VALUE_FRACTION))
     ranked = sorted(candidates(y, profile.nms_radius, windowed), key=lambda i: (-int(y[i]), i))
     echoes = []
     for i in ranked:
         if len(echoes) == 4 or int(y[i]) << (AMBIENT_FRACTION - VALUE_FRACTION) <= limit:
             break
-        values = neighbourhood(y, i, windowed, carried)
-        delta = interpolate(values, carried, profile.centroid)
+        neighbours = neighbourhood(y, i, windowed, carried)
+        delta = interpolate(neighbours, carried, profile.centroid)
         height = int(y[i]) - carried
         intensity = min(65535, max(0, height) >> VALUE_FRACTION)
         confidence = 255 if sigma == 0 else min(255, (height << 11) // sigma)
         echoes.append(Echo(channel=channel, rank=len(echoes), bin=i, delta=delta,
-                           distance=distance_of(i, delta, snapshot.centre, profile, windowed, windows,
-                                                snapshot.offsets[channel]),
-                           track=track_position(i, delta, snapshot.centre, profile, windowed, windows),
+                           distance=distance_of(i, delta, snapshot.centre, profile, windowed, windows, offset,
+                                                aligned),
+                           track=track_position(i, delta, snapshot.centre, profile, windowed, windows, offset,
+                                                aligned),
                            intensity=intensity, confidence=confidence, windowed=windowed,
                            window=1 if windowed and i >= SEGMENT_BINS else 0,
-                           saturated=bool(saturated), clamped=clamped))
+                           saturated=values.saturated, clamped=values.clamped))
     return echoes
 
 
-def process_frame(hist, snapshot, shots, out_of_window, saturated, pre_window=None):
-    echoes = []
+def process_channel(channel, h, snapshot, shots, out_of_window, saturated, pre_window=(0, 0)):
+    """One channel on its own, so without the spatial filter."""
+    return detect(channel, channel_stage(channel, h, snapshot, shots, out_of_window, saturated, pre_window),
+                  snapshot)
+
+
+def frame_stage(hist, snapshot, shots, out_of_window, saturated, pre_window=None):
+    """Every channel of a frame as the matched filter takes it, after the spatial filter."""
+    stage = []
     for channel in range(NUM_CHANNELS):
         pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
-        echoes.extend(process_channel(channel, hist[channel], snapshot, shots, int(out_of_window[channel]),
-                                      saturated[channel], pre))
+        stage.append(channel_stage(channel, hist[channel], snapshot, shots, int(out_of_window[channel]),
+                                   saturated[channel], pre))
+    if snapshot.profile.spatial:
+        stage = spatial_filter(stage, snapshot)
+    return stage
+
+
+def process_frame(hist, snapshot, shots, out_of_window, saturated, pre_window=None):
+    stage = frame_stage(hist, snapshot, shots, out_of_window, saturated, pre_window)
+    echoes = []
+    for channel in range(NUM_CHANNELS):
+        echoes.extend(detect(channel, stage[channel], snapshot))
     return echoes

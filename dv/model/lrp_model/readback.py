@@ -328,7 +328,7 @@ class ReadModel:
             return count_since([t + LANE_READ for t in epoch.ingress.stray], epoch.counter_clears, setup)
         if addr == rm.HELD_CYCLES:
             return held_count(epoch.holds, epoch.counter_clears, setup)
-        if rm.RUN_PROFILE <= addr < rm.RUN_PROFILE + 0x30:
+        if rm.RUN_PROFILE <= addr < rm.RUN_PROFILE + 4 * len(rm.PROFILE_MASKS):
             started = self.started(setup)
             if not started:
                 return 0

@@ -55,10 +55,12 @@ COMMIT_CYCLES = 9
 SAFETY_WINDOW = 333333
 INIT_SWEEP_CYCLES = 4096
 PROCESSING_CYCLES = 17000
+SPATIAL_CHANNEL_CYCLES = 256  # filter delay per channel of look-ahead
 SPAD_WINDOW_MAX = 682
 
 # PROFILE BLOCK
 BINNING, SHOTS, PERIOD, CHMASK_LO, CHMASK_HI, SPAD, GATE, RANGE, AMBIENT, PILEUP, DETECT, DUMP = range(0, 0x30, 4)
+SPATIAL, WEIGHTS = 0x30, 0x34
 PROFILE_MASKS = {
     BINNING: 0x0000F33F,
     SHOTS: 0x0000FFFF,
@@ -72,13 +74,15 @@ PROFILE_MASKS = {
     PILEUP: 0xFF01FF01,
     DETECT: 0x0017FF03,
     DUMP: 0x000000FF,
+    SPATIAL: 0x0000FF01,
+    WEIGHTS: 0x00FFFFFF,
 }
 
 RW_MASKS = {
     CTRL: 0x1,
     IRQ_ENABLE: 0x3FF,
     CAL_ADDR: 0x3FF,
-    MODE: 0x3,
+    MODE: 0x33,
     DMA_CTRL: 0x3,
     DMA_HIST_BASE: 0xFFFFFFF0,
     DMA_POINTS_BASE: 0xFFFFFFF0,
@@ -121,6 +125,7 @@ KERNEL = 8
 ZOOM_WINDOW = 9
 FIELD_RANGE = 10
 FINE_DEAD_TIME = 11
+SPATIAL_WEIGHTS = 12
 
 # INTERRUPTS
 IRQ_FRAME_DONE = 0
@@ -169,6 +174,11 @@ class Profile:
     nms_radius: int = 0
     centroid: int = 0
     dump_interval: int = 0
+    spatial: int = 0
+    spatial_gate: int = 0  # g, UQ4.4
+    weight_centre: int = 0  # UQ4.4
+    weight_edge: int = 0
+    weight_corner: int = 0
 
     @property
     def min_period(self):
@@ -190,6 +200,8 @@ class Profile:
             | self.fine_dead_time << 24,
             DETECT: self.kernel | self.threshold_k << 8 | self.nms_radius << 16 | self.centroid << 20,
             DUMP: self.dump_interval,
+            SPATIAL: self.spatial | self.spatial_gate << 8,
+            WEIGHTS: self.weight_centre | self.weight_edge << 8 | self.weight_corner << 16,
         }
 
     @staticmethod
@@ -211,12 +223,24 @@ class Profile:
             kernel=w[DETECT] & 3, threshold_k=w[DETECT] >> 8 & 0xFF, nms_radius=w[DETECT] >> 16 & 7,
             centroid=w[DETECT] >> 20 & 1,
             dump_interval=w[DUMP] & 0xFF,
+            spatial=w[SPATIAL] & 1, spatial_gate=w[SPATIAL] >> 8 & 0xFF,
+            weight_centre=w[WEIGHTS] & 0xFF, weight_edge=w[WEIGHTS] >> 8 & 0xFF, weight_corner=w[WEIGHTS] >> 16 & 0xFF,
         )
+
+
+def cols_of(field):
+    """Grid columns of the MODE COLS field, whose 0 means 8."""
+    return 8 if field == 0 else 1 << (field - 1)
+
+
+def cols_field(cols):
+    return {8: 0, 1: 1, 2: 2, 4: 3}[cols]
 
 
 @dataclass
 class Bank:
     mode: int = 0
+    cols: int = 0  # MODE COLS field
     profile_a: Profile = field(default_factory=Profile)
     profile_b: Profile = field(default_factory=Profile)
     kernel_meta: tuple = ((1, 0),) * 4  # (length, centre)
@@ -238,6 +262,17 @@ def profile_runs_zoom(bank, profile, is_b):
     return False
 
 
+def processing_cycles(bank, profile):
+    """P of the frame length check. In INTERLEAVE either profile's SPATIAL lengthens both, because a
+    frame after a filtered one waits for the filter to drain."""
+    spatial = profile.spatial
+    if bank.mode == 2:
+        spatial = bank.profile_a.spatial or bank.profile_b.spatial
+    if not spatial:
+        return PROCESSING_CYCLES
+    return PROCESSING_CYCLES + (cols_of(bank.cols) + 1) * SPATIAL_CHANNEL_CYCLES
+
+
 def validate_profile(bank, profile, is_b):
     """Lowest failing reason code of one profile, 0 when it passes."""
     p = profile
@@ -247,7 +282,7 @@ def validate_profile(bank, profile, is_b):
         codes.append(GATE_RANGE)
     if p.range_end > (1024 << p.bin_shift):
         codes.append(BINS_MEMORY)
-    if p.shots != 0 and p.shots * min_period < PROCESSING_CYCLES:
+    if p.shots != 0 and p.shots * min_period < processing_cycles(bank, p):
         codes.append(FRAME_SHORT)
     if p.spad_off > SPAD_WINDOW_MAX or p.spad_on >= p.spad_off:
         codes.append(SPAD_LATE)
@@ -274,6 +309,8 @@ def validate_profile(bank, profile, is_b):
         codes.append(FIELD_RANGE)
     if p.fine_pileup and not 1 <= p.fine_dead_time <= 127:
         codes.append(FINE_DEAD_TIME)
+    if p.spatial and not (p.weight_centre or p.weight_edge or p.weight_corner):
+        codes.append(SPATIAL_WEIGHTS)
     return min(codes) if codes else REASON_NONE
 
 
@@ -379,7 +416,7 @@ class Shadow:
         offsets = tuple(signed(value, 16) for value in self.cal[0])
         windows = tuple(tuple((self.cal[2][2 * c + w] >> 31 & 1, self.cal[2][2 * c + w] & 0x3FFF)
                               for w in range(2)) for c in range(64))
-        return Bank(mode=self.regs[MODE], profile_a=self.profile(PROFILE_A),
+        return Bank(mode=self.regs[MODE] & 3, cols=self.regs[MODE] >> 4 & 3, profile_a=self.profile(PROFILE_A),
                     profile_b=self.profile(PROFILE_B), kernel_meta=meta, kernel_taps=taps,
                     offsets=offsets, windows=windows)
 

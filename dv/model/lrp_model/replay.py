@@ -380,7 +380,8 @@ class Replay:
             frame.snapshot = Snapshot(cfg_id=frame.cfg_id, profile=frame.profile, zoom=frame.zoom,
                                       profile_b=frame.profile_b, frame_number=frame.number, dump=frame.dump,
                                       taps=taps, centre=centre, offsets=bank.offsets, windows=windows,
-                                      dma_hist=frame.dma_hist, dma_points=frame.dma_points)
+                                      dma_hist=frame.dma_hist, dma_points=frame.dma_points,
+                                      cols=rm.cols_of(bank.cols))
             frame.counts = accumulate(frame.shots, frame.snapshot, FrameCounts())
             frame.hist, frame.sat_lost, saturated = frame.counts.histogram()
             frame.echoes = process_frame(frame.hist, frame.snapshot, len(frame.fired),
