@@ -18,11 +18,12 @@ Unit map
                    ▲  boundary                              │ 4 updates, close│
                    └── buffer states ── lrp_hist ◄──────────┘                 │
                                           │ readout (fork) ──────────┐        │
-                                          ▼                          ▼        │
-               lrp_bgest ─► lrp_mf ─► lrp_peak ─► lrp_range ─► lrp_out ─► AXI-S, AXI4
-                                                      │                │
-                                                      ▼                │ frame done
-                                                  lrp_zoom ◄───────────┘
+       ┌──────────────────────────────────┘                          │        │
+       ▼                                                             ▼        │
+   lrp_bgest ─► lrp_spatial ─► lrp_mf ─► lrp_peak ─► lrp_range ─► lrp_out ─► AXI-S, AXI4
+                                                        │            │
+                                                        ▼            │ frame done
+                                                    lrp_zoom ◄───────┘
 
 Boundary
 --------
@@ -95,6 +96,11 @@ Processing stream
 - ``lrp_bgest`` turns readout beats into ``value_beat_t`` one to one, and sends one
   ``channel_info_t`` per channel, in channel order, no earlier than the channel's last value
   beat.
+- ``lrp_spatial`` passes every value beat and channel info on in the same order. In a frame
+  whose profile sets SPATIAL it replaces the values, ambient level and variance level of each
+  filtered channel and delays the frame by ``(COLS + 1) * 256`` cycles plus its own 10 stages.
+  A frame without SPATIAL passes in the same cycle once the previous frame has left the unit.
+  An info leaves no earlier than its channel's last beat.
 - ``lrp_mf`` turns value beats into ``filtered_beat_t`` one to one and forwards the channel
   infos in order.
 - ``lrp_peak`` sends, per channel in order, the channel's echoes (``ItemEcho``, strongest

@@ -46,5 +46,12 @@ lrp_regs_dma.sv
 lrp_regs_validate.sv
 lrp_safety.sv
 lrp_shot.sv
+lrp_spatial.sv
+lrp_spatial_gate.sv
+lrp_spatial_grid.sv
+lrp_spatial_info.sv
+lrp_spatial_level.sv
+lrp_spatial_ring.sv
+lrp_spatial_sum.sv
 lrp_zoom.sv
 lrp_top.sv

@@ -110,6 +110,12 @@ module lrp_top
   logic                                                              value_info_valid;
   logic                                                              value_info_ready;
   channel_info_t                                                     value_info;
+  logic                                                              spatial_valid;
+  logic                                                              spatial_ready;
+  value_beat_t                                                       spatial_beat;
+  logic                                                              spatial_info_valid;
+  logic                                                              spatial_info_ready;
+  channel_info_t                                                     spatial_info;
   logic                                                              filtered_valid;
   logic                                                              filtered_ready;
   filtered_beat_t                                                    filtered_beat;
@@ -280,7 +286,7 @@ module lrp_top
       .info_o              (value_info)
   );
 
-  lrp_mf u_mf (
+  lrp_spatial u_spatial (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .snapshots_i (snapshots),
@@ -290,6 +296,24 @@ module lrp_top
       .info_valid_i(value_info_valid),
       .info_ready_o(value_info_ready),
       .info_i      (value_info),
+      .out_valid_o (spatial_valid),
+      .out_ready_i (spatial_ready),
+      .out_o       (spatial_beat),
+      .info_valid_o(spatial_info_valid),
+      .info_ready_i(spatial_info_ready),
+      .info_o      (spatial_info)
+  );
+
+  lrp_mf u_mf (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .snapshots_i (snapshots),
+      .in_valid_i  (spatial_valid),
+      .in_ready_o  (spatial_ready),
+      .in_i        (spatial_beat),
+      .info_valid_i(spatial_info_valid),
+      .info_ready_o(spatial_info_ready),
+      .info_i      (spatial_info),
       .out_valid_o (filtered_valid),
       .out_ready_i (filtered_ready),
       .out_o       (filtered_beat),

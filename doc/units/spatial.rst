@@ -1,0 +1,237 @@
+lrp_spatial
+===========
+
+``lrp_spatial`` sits between ``lrp_bgest`` and ``lrp_mf`` and filters each channel of a SPATIAL
+frame with its grid neighbours, bin by bin, as the interface specification gives it (Processing,
+Spatial filter). It takes one value beat per cycle and passes every beat and channel info on in
+input order. A frame without SPATIAL passes in the same cycle, with ``ambient_var`` set to the
+ambient level.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``lrp_spatial``
+     - frame mode, input and issue counters, slot tags, output FIFO, pass-through multiplexers
+   * - ``lrp_spatial_ring``
+     - one ``lrp_ram_1r1w`` of ``Groups`` x 104 bits per slot, read selects and tap multiplexers
+   * - ``lrp_spatial_grid``
+     - the eight neighbours of a channel, their presence and ring slots, two instances
+   * - ``lrp_spatial_sum``
+     - gate compares and weighted sums of four bins, 7 stages
+   * - ``lrp_spatial_info``
+     - per-slot channel infos, gate levels, clamp flags and the order of the output infos
+   * - ``lrp_spatial_gate``
+     - gate level ``G`` of one channel through ``lrp_isqrt``
+   * - ``lrp_spatial_level``
+     - filtered ambient and variance levels and flags of one channel, one partial product per
+       cycle
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``Channels``
+     - 64
+     - channels of a frame, which also sets the number of grid rows
+   * - ``Groups``
+     - 256
+     - groups of four bins per channel, a power of two
+   * - ``ColsLimit``
+     - 8
+     - widest grid the ring holds, so the ring has ``2 * ColsLimit + 3`` slots
+
+A frame whose COLS exceeds ``ColsLimit`` is outside the unit's range, and an assertion fails on
+it. With the block's parameters every COLS fits.
+
+Frames
+------
+
+A frame's first beat decides its mode from ``snapshots_i[buffer].profile.spatial``. A frame
+without SPATIAL connects the input to the output and ``in_ready_o`` to ``out_ready_i``, so it
+adds no cycle. A SPATIAL frame is taken into the ring. The first beat of any frame waits while a
+SPATIAL frame still holds the unit, which lasts until that frame's last info has been accepted.
+A frame never shares the ring or the output with another, and the unit needs no frame tag beyond
+an epoch bit.
+
+The first beat is taken on ``out_ready_i`` in both modes. Its mode depends on its buffer field,
+and a ready that depended on the payload would be unknown whenever an idle input carries an
+unknown payload. The ring is empty at that point, so a SPATIAL frame loses nothing by it.
+
+Every channel of a SPATIAL frame goes through the ring, filtered or not. A channel that is
+disabled or windowed gets the identity weights (16, 0, 0) and no neighbours, which gives its
+values back unchanged and never clamps. Its info passes with ``ambient_var`` equal to its ambient
+level.
+
+The frame's weights, gate factor, COLS and the filterable channels (enabled and coarse-binned)
+are registered from the ring frame's snapshot one cycle after its buffer is known. Nothing reads
+them before the first channel is complete.
+
+The mode of every started frame enters a two-entry queue, and the infos take their route from
+its head, which leaves with the frame's last info. An info of a frame without SPATIAL passes
+straight through, and an info of the ring frame is stored in the slot of its channel. At most two
+frames are open between the beats and the infos, because a buffer is reused only after its frame
+is done, and a third frame's first beat waits while the queue is full. The two kinds of info are
+never valid at the output in the same cycle, because the infos of one frame all arrive ahead of
+the next frame's.
+
+Ring and slot schedule
+----------------------
+
+Channel c is written into slot ``c mod (2 * ColsLimit + 3)``, group by group at the group's
+address. Output channel c is issued with input channel ``c + COLS + 1``, at the same group in
+the same cycle. Its centre and seven of its neighbours are read from their slots, and the eighth
+neighbour ``c + COLS + 1`` (position SE) is the input beat itself. The write slot is therefore
+not a read slot, and each slot RAM sees at most one read and one write per cycle.
+
+Input channels 0 to COLS are only written. After the frame's last input beat, the remaining
+COLS + 1 output channels are issued without input, one group per cycle, with SE absent. A slot
+is rewritten by channel ``n`` only after output channel ``n - Slots + COLS + 1``, the last reader
+of its old contents, has been issued, which the schedule gives whenever COLS is at most
+``ColsLimit``.
+
+Each slot keeps a tag in flops: valid, epoch, buffer, channel, windowed, complete and last in
+frame. Every issue is checked against these tags (see Assertions).
+
+Issue waits for the centre's gate level, which needs the centre's info. The info of channel c
+normally arrives long before input channel ``c + COLS + 1`` starts. If it is late, the input
+stalls.
+
+Datapath
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - issue
+     - neighbour slots and presence of the output channel, RAM reads of the group
+   * - 1
+     - RAM words, input word registered as SE
+   * - 2
+     - nine taps selected from the slot words
+   * - 3
+     - limit ``2 x + G`` of every bin, 28 bits
+   * - 4
+     - 32 compares of a neighbour against its bin's limit, gated and absent values set to zero
+   * - 5
+     - pair sums of edges and corners, counts of absent edges and corners
+   * - 6
+     - edge sum E and corner sum K, per-bin centre weight ``w[i]`` of 12 bits
+   * - 7
+     - 24 partial products, each value split at bit 13, the largest 12 x 13 bits
+   * - 8
+     - low and high half sums of ``y``, with the rounding constant 8 in the low half
+   * - 9
+     - halves joined into ``(y + 8) >> 13``, 27 bits
+   * - 10
+     - clamp to ``2^26 - 1`` and into the output FIFO
+
+The partial products and half sums stay below 26 bits. Every lane and half loads its own copy
+of the weights so that no weight bit drives more than one multiplier (see Timing).
+
+With no stall, a beat leaves 10 cycles after its issue, and a SPATIAL frame's last beat leaves
+``(COLS + 1) * 256 + 10`` cycles after its last input beat.
+
+Infos and levels
+----------------
+
+On arrival, an info is stored in its channel's slot and ``lrp_spatial_gate`` forms
+``G = (g * s) >> 12`` with ``s`` from ``lrp_isqrt`` over 25 cycles and the product in two halves.
+The unit takes the next info only when this is done, about 28 cycles later. An info also waits
+while its slot still holds the info of channel ``n - Slots``, until the level of the last
+channel that reads it has been accepted.
+
+``lrp_spatial_level`` forms the output info of one channel at a time, in channel order, once the
+infos of every channel it reads have arrived. For a filtered channel it forms ``W_c`` and the
+squared weights, then runs 36 steps, one for each term, ambient half and squared-weight half.
+Each step takes a 12 x 17-bit product for ``a'`` and one for ``a_v``, and adds both into
+carry-save accumulators of 58 bits. The sums are then resolved in two 29-bit halves, shifted and
+clamped. A filtered channel takes about 44 cycles, an unfiltered one a single cycle.
+
+The clamp flags of a channel are collected as its beats leave the output, and a four-entry queue
+holds one flag per finished channel. An output info waits for its channel's entry, so it never
+leaves before the channel's last beat. A channel's last beat waits while the queue is full.
+
+Flow control
+------------
+
+The ring, the sums and the output FIFO advance together while the two-entry FIFO has room, so no
+stage depends on ``out_ready_i`` in the same cycle. Input beats are taken only when the pipeline
+advances. In a frame without SPATIAL, ``in_ready_o`` follows ``out_ready_i`` and
+``info_ready_o`` follows ``info_ready_i``.
+
+Assertions
+----------
+
+- Handshakes: ``out_o`` and ``info_o`` hold while stalled, and the FIFO and the clamp queue never
+  overflow.
+- Order at the ports: the input, the output beats and the output infos each follow channel 0 to
+  the last and group 0 to ``Groups - 1``, with the channel and frame ends in place.
+- Issue in step: a streamed issue has the input's group and is exactly COLS + 1 channels behind
+  the input, and the write slot is never read.
+- Slot ownership: a slot is never rewritten while its channel still has a pending read in the
+  frame (``SlotNotOverwritten``), and an info never replaces one that a level still needs
+  (``InfoSlotFree``).
+- Frame separation: at every issue the centre slot and every slot read for a present neighbour
+  hold the same frame's (epoch and buffer) expected channel, complete, and the SE beat is the
+  input's expected channel and group (``ReadsOwnFrame``). Levels read only infos of their own
+  frame's expected channels (``LevelReadsOwnFrame``).
+- Infos: an output info leaves only behind its channel's last beat (``InfoAfterItsBeats``), the
+  queued mode of an info matches its buffer's snapshot, and the pass-through and ring infos are
+  never valid together.
+- Outputs, their valids and both readies are never unknown after reset.
+- Identity weights never clamp, and the unit's own stages stay within the 16 cycles that the
+  specification allows.
+
+The issue checks, the slot ownership check and the output order also have immediate forms under
+``FORMAL`` for a proof. Cover points reach a drain issue, a gated bin, a clamped value, COLS 1
+and 8, a stalled input, a stalled output and a frame without SPATIAL after a SPATIAL one.
+
+Timing
+------
+
+The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
+(``make synth SYNTH_TOP=lrp_spatial``). The unbuffered figure is the worst slack with ideal
+clocks and fan-out wires, and the estimate adds wires, clock tree and port buffers. Each design
+has the 76 register-file macros of the ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - registers
+     - worst slack, unbuffered
+     - worst slack, estimate
+   * - weights shared by the lanes, output select from the input's snapshot
+     - 46,751
+     - 7,828
+     - +151 ps
+     - +54 ps
+   * - weights copied per lane and half, output select from a flop
+     - 47,476
+     - 7,946
+     - +318 ps
+     - +324 ps
+
+In the first design a weight flop drove 74 multiplier inputs through its fan-out tree. A first
+build with the copied weights then had its worst path from the input buffer field through the
+SPATIAL select of the snapshot to every output bit (+123 ps by the estimate), which the select
+from ``ring_busy_q`` removed. The worst path by ideal clocks is now the 12 x 17-bit product of
+the level unit, and by the estimate the path from the FIFO count to ``in_ready_o``.
+
+A frame without SPATIAL passes ``in_i`` to ``out_o`` and ``out_ready_i`` to ``in_ready_o``
+without a register. In the block these paths join the output FIFO of ``lrp_bgest`` to the first
+stage of ``lrp_mf``, and the unit's synthesis times them only against the port delays of the
+constraints.
