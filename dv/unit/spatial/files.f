@@ -1,0 +1,14 @@
++incdir+../../../rtl
+../../../rtl/lrp_pkg.sv
+../../../rtl/lrp_ram_1r1w.sv
+../../../rtl/lrp_isqrt.sv
+../../../rtl/lrp_spatial.sv
+../../../rtl/lrp_spatial_gate.sv
+../../../rtl/lrp_spatial_grid.sv
+../../../rtl/lrp_spatial_info.sv
+../../../rtl/lrp_spatial_level.sv
+../../../rtl/lrp_spatial_ring.sv
+../../../rtl/lrp_spatial_sum.sv
+../../common/tb_lrp_stream_if.sv
+../../common/tb_lrp_pkg.sv
+tb_lrp_spatial.sv
