@@ -30,6 +30,7 @@ UNITS = [
     ("ingress", ["lrp_ingress"], "ingress"),
     ("hist", ["lrp_hist"], "hist"),
     ("bgest", ["lrp_bgest", "lrp_log2", "lrp_divider"], "bgest"),
+    ("spatial", ["lrp_spatial"], "spatial"),
     ("mf", ["lrp_mf"], "mf"),
     ("peak", ["lrp_peak", "lrp_isqrt"], "peak"),
     ("range", ["lrp_range"], "range"),
@@ -58,46 +59,53 @@ CONTROL_WORDS = ("if (", "valid", "ready", "state", "enable", "done", "full", "e
                  "last", "start", "busy", "hold", "pending", "grant", "case (")
 
 
-def candidate_lines(path):
+def candidate_lines(path, revision=None):
     rows = []
     depth = 0  # open parentheses of an assertion macro
     checker = 0  # nesting inside a simulation-only block
-    with open(path) as handle:
-        for number, text in enumerate(handle, 1):
-            code = text.split("//", 1)[0].rstrip()
-            stripped = code.strip()
-            # Simulation-only checkers are not part of the product, so no fault is drawn there.
-            if stripped.startswith("`ifndef SYNTHESIS") or (checker and stripped.startswith("`if")):
-                checker += 1
-                continue
-            if checker:
-                if checker == 1 and stripped.startswith("`else"):
-                    checker = 0
-                else:
-                    checker -= stripped.startswith("`endif")
-                continue
-            if depth or stripped.startswith("`LRP_"):
-                depth += stripped.count("(") - stripped.count(")")
-                depth = max(depth, 0)
-                continue
-            if not stripped or stripped.startswith(("`", "input", "output", "logic", "localparam",
-                                                    "parameter", "typedef", "import", "module",
-                                                    "end", "for (", "genvar", ".")):
-                continue
-            if "LRP_ASSERT" in stripped or "LRP_COVER" in stripped or "property" in stripped:
-                continue
-            if not ("<=" in stripped or "=" in stripped or stripped.startswith(("if", "else if"))):
-                continue
-            if not any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
-                continue
-            kind = "control" if any(w in stripped for w in CONTROL_WORDS) else "data"
-            rows.append((number, kind, code))
+    if revision:
+        relative = os.path.relpath(path, ROOT)
+        source = subprocess.run(["git", "-C", ROOT, "show", f"{revision}:{relative}"],
+                                    capture_output=True, text=True, check=True).stdout
+    else:
+        with open(path) as handle:
+            source = handle.read()
+    for number, text in enumerate(source.splitlines(keepends=True), 1):
+        code = text.split("//", 1)[0].rstrip()
+        stripped = code.strip()
+        # Simulation-only checkers are not part of the product, so no fault is drawn there.
+        if stripped.startswith("`ifndef SYNTHESIS") or (checker and stripped.startswith("`if")):
+            checker += 1
+            continue
+        if checker:
+            if checker == 1 and stripped.startswith("`else"):
+                checker = 0
+            else:
+                checker -= stripped.startswith("`endif")
+            continue
+        if depth or stripped.startswith("`LRP_"):
+            depth += stripped.count("(") - stripped.count(")")
+            depth = max(depth, 0)
+            continue
+        if not stripped or stripped.startswith(("`", "input", "output", "logic", "localparam",
+                                                "parameter", "typedef", "import", "module",
+                                                "end", "for (", "genvar", ".")):
+            continue
+        if "LRP_ASSERT" in stripped or "LRP_COVER" in stripped or "property" in stripped:
+            continue
+        if not ("<=" in stripped or "=" in stripped or stripped.startswith(("if", "else if"))):
+            continue
+        if not any(re.search(pattern, stripped) for pattern, _ in OPERATORS):
+            continue
+        kind = "control" if any(w in stripped for w in CONTROL_WORDS) else "data"
+        rows.append((number, kind, code))
     return rows
 
 
 def added_lines(path, since):
-    """Line numbers of the working tree's file that the change since REV added."""
-    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "--", path],
+    """Line numbers of the committed file that the change since REV added."""
+    # Uncommitted edits in the working tree belong to no drawn change, so the diff ends at HEAD
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", since, "HEAD", "--", path],
                           capture_output=True, text=True, check=True).stdout
     numbers = set()
     for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
@@ -146,7 +154,7 @@ def draw_since(rows, removed, units, since, tag, count, fixed=None):
         pool = {"control": [], "data": []}
         for name in unit_files(prefixes):
             fresh = added_lines(f"rtl/{name}", since)
-            for number, kind, code in candidate_lines(os.path.join(ROOT, "rtl", name)):
+            for number, kind, code in candidate_lines(os.path.join(ROOT, "rtl", name), "HEAD"):
                 if number in fresh:
                     pool[kind].append((name, number, code))
         control = (count + 1 - position % 2) // 2
