@@ -281,3 +281,71 @@ fixed in the plan before the RTL was written.
        check stays valid.
      - ``top_fine_short_frame`` (17,000-cycle frames, no held boundary), ``top_fine_latency``,
        ``bgest_fine_fullrate``
+
+Spatial filtering
+-----------------
+
+The plan of the spatial filter was reviewed by an engineer who saw the requirements, the plan
+with the new section and the processing sections of the specification. Every finding below was
+fixed in the plan before the RTL was written. The review also found that the latency budget at
+the long-range setting leaves only 50 to 100 cycles at COLS = 8, so the plan bounds the unit's
+own stages at 16 cycles and the latency is measured at that setting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - SR-1
+     - Neighbours summed on different time bases. At COLS 8 with Gaussian weights and a bin
+       shift of 4, channel 27 had a zero offset of 0 and its neighbours -8 ticks, so a wall at
+       3,200 ticks peaked at bin 200.0 in channel 27 and 200.5 in its neighbours. The filtered
+       peak moved to about 200.375 and the distance came out about 6 ticks long. The float
+       estimator sees the same histograms, so the range target could not show it.
+     - major
+     - In SPATIAL frames the ingress adds the whole-tick part of each coarse channel's zero
+       offset before binning, ranging adds only the remainder, and track positions take the
+       whole-tick part back out. An event moved out of the range is gated and counted.
+     - ``top_spatial_align`` (distance against the physical wall with offsets 24 ticks apart,
+       events moved out of the range, the dump), ``top_spatial_zoom`` (tracks in raw ticks),
+       ``ingress_spatial_seed1`` to ``ingress_spatial_seed3``, ``range_spatial``
+   * - SR-2
+     - A bright return leaked into all its neighbours. With Gaussian weights, ambient 0.5
+       counts per bin and a sign of 2,000 counts in channel 27 beside sky, channel 28 filtered
+       to 250 counts against a = 0.5, so every neighbour reported an echo at the sign's range.
+     - major
+     - A neighbour above ``2 x_c + g sqrt(max(a_c, 1))`` at a bin counts as absent there, and
+       its weight moves to the centre. g = 0 turns the gate off.
+     - ``top_spatial_gate`` (56 sign echoes in the neighbours with the gate off, 0 with it on),
+       ``spatial_a_bp1`` to ``spatial_c_reset_hold``, ``model_selftest``
+   * - SR-3
+     - A disabled channel was filtered as a centre. Channel 27 masked off inside a wall of 40
+       counts filtered to 30 counts with a = 0.75, so it reported a point from its neighbours.
+     - major
+     - Only enabled coarse-binned channels are filtered. Every other channel passes unchanged
+       with a_v = a and is never a neighbour.
+     - ``top_spatial_grid`` (no point from the disabled channel), ``top_spatial_zoom``
+       (fallback channels beside windowed ones), ``spatial_a_bp1``
+   * - SR-4
+     - INTERLEAVE with profile A filtered (24 x 833 = 19,992 cycles) and B not (52 x 333 =
+       17,316) passed validation, but B's readout waited for A's drain and the next A frame was
+       held about 1,750 cycles at every boundary. A commit that turns SPATIAL off held one
+       boundary the same way.
+     - major
+     - In INTERLEAVE FRAME_SHORT checks both profiles against the longer processing time when
+       either sets SPATIAL. The one held boundary after a commit that clears SPATIAL is
+       specified.
+     - ``top_spatial_short_frame`` (no held boundary), ``top_spatial_commit_off`` (exactly one
+       held boundary, last point within 20,000 cycles), ``top_spatial_reasons``,
+       ``regs_seed1`` to ``regs_seed4``
+   * - SR-5
+     - Flags ORed over every present neighbour whatever its weight. With identity weights a
+       clamped or saturated neighbour flagged the channel, so identity weights were not
+       bit-identical to SPATIAL clear.
+     - minor
+     - A neighbour's flags are ORed only when its weight is nonzero.
+     - ``top_spatial_flags`` (identity weights against SPATIAL clear, 630 points identical)
