@@ -3,7 +3,7 @@
 
 Usage: draw_mutants.py [UNIT ..]; with units named, only those units are drawn.
        draw_mutants.py --since REV --tag NAME --count N [--kind CLASS] UNIT ..; a later draw
-       over the lines that the change since REV added to the named units, N rows a unit, tagged
+       over the lines that the commits since REV added to the named units, N rows a unit, tagged
        NAME, and with --kind only of that class, as for the replacement of a removed row.
 
 Lines are drawn with shuf from a fixed random source, half from control logic, and each
