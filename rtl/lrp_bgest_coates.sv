@@ -41,6 +41,8 @@ module lrp_bgest_coates
   localparam int unsigned SpreadHalfWidth = SpreadWidth / 2;
   localparam int unsigned SpreadProductWidth = SpreadHalfWidth + SpanWidth;
   localparam int unsigned ShareWidth = SpreadProductWidth;  // R_w, at most P_w in range
+  localparam int unsigned ReachLowWidth = SpanWidth / 2;
+  localparam int unsigned PartWidth = SpreadHalfWidth + SpanWidth - ReachLowWidth;
   localparam int unsigned EscapeWidth = CountWidth + 1;  // signed D' - h
   localparam int unsigned LnTwoQ16 = 45426;  // round(2^16 * ln 2)
   localparam int unsigned ScaleWidth = 32;  // S * 45426
@@ -122,7 +124,10 @@ module lrp_bgest_coates
     end
   end
 
-  logic [  SpanWidth-1:0] reach_2_q  [BinsPerGroup];  // min((tau_f - i) << zoom_shift, s_w)
+  // Every lane loads one copy of the reach for each half of Q_w, so every copy drives one pair
+  // of products. The keep attribute stops synthesis from joining the equal copies again.
+  (* keep *)
+  logic [SpanWidth-1:0] reach_2_q[BinsPerGroup][NumHalves];  // min((tau_f - i) << zoom_shift, s_w)
   logic [SpreadWidth-1:0] spread_2_q;
 
   always_ff @(posedge clk_i) begin
@@ -132,36 +137,50 @@ module lrp_bgest_coates
         logic [SpanWidth-1:0] reach;
         reach = SpanWidth'(distance_1_q[lane]) << zoom_shift_1_q;
         if (!near_1_q[lane]) begin
-          reach_2_q[lane] <= '0;
-        end else if (reach < span_1_q) begin
-          reach_2_q[lane] <= reach;
-        end else begin
-          reach_2_q[lane] <= span_1_q;
+          reach = '0;
+        end else if (reach >= span_1_q) begin
+          reach = span_1_q;
+        end
+        for (int half = 0; half < NumHalves; half++) begin
+          reach_2_q[lane][half] <= reach;
         end
       end
     end
   end
 
-  // Q_w is split at bit 16, so each lane takes two 16 x 10-bit products.
-  logic [SpreadProductWidth-1:0] spread_low_3_q [BinsPerGroup];
-  logic [SpreadProductWidth-1:0] spread_high_3_q[BinsPerGroup];
+  // Q_w is split at bit 16 and the reach at bit 5, so each lane takes four 16 x 5-bit products.
+  // Two 16 x 10-bit products here left the least slack of the unit.
+  logic [PartWidth-1:0] part_3_q[BinsPerGroup][NumHalves][NumHalves];  // by Q_w half, reach half
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        spread_low_3_q[lane]  <= spread_2_q[SpreadHalfWidth-1:0] * reach_2_q[lane];
-        spread_high_3_q[lane] <= spread_2_q[SpreadWidth-1:SpreadHalfWidth] * reach_2_q[lane];
+        for (int half = 0; half < NumHalves; half++) begin
+          logic [SpreadHalfWidth-1:0] spread;
+          logic [      SpanWidth-1:0] reach;
+          spread = spread_2_q[half*SpreadHalfWidth+:SpreadHalfWidth];
+          reach  = reach_2_q[lane][half];
+          part_3_q[lane][half][LowHalf]  <= spread * reach[ReachLowWidth-1:0];
+          part_3_q[lane][half][HighHalf] <= spread * reach[SpanWidth-1:ReachLowWidth];
+        end
       end
     end
   end
 
-  logic [ShareWidth-1:0] share_4_q[BinsPerGroup];
+  // R is not summed here. Only the low product's bits above the point are kept, and stage 5
+  // subtracts both terms from S.
+  logic [SpreadProductWidth-1:0] spread_high_4_q [BinsPerGroup];  // Q_w[31:16] * reach
+  logic [         SpanWidth-1:0] spread_carry_4_q[BinsPerGroup];  // (Q_w[15:0] * reach) >> 16
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        share_4_q[lane] <= spread_high_3_q[lane] +
-            ShareWidth'(spread_low_3_q[lane][SpreadProductWidth-1:SpreadHalfWidth]);
+        spread_carry_4_q[lane] <= SpanWidth'(
+            (SpreadProductWidth'(part_3_q[lane][LowHalf][LowHalf]) +
+             (SpreadProductWidth'(part_3_q[lane][LowHalf][HighHalf]) << ReachLowWidth)) >>
+            SpreadHalfWidth);
+        spread_high_4_q[lane] <= SpreadProductWidth'(part_3_q[lane][HighHalf][LowHalf]) +
+            (SpreadProductWidth'(part_3_q[lane][HighHalf][HighHalf]) << ReachLowWidth);
       end
     end
   end
@@ -249,9 +268,14 @@ module lrp_bgest_coates
   logic                           segmented_4_q;
   prefixes_t                      prefixes_4_q;
   logic        [  ScaleWidth-1:0] scale_4_q;
-  logic                           own_4_q;  // tau below 4, the group's own prefixes
   logic        [BinsPerGroup-1:0] head_4_q;  // i <= tau, nothing to subtract
   logic        [BinsPerGroup-1:0] from_upper_4_q;
+
+  // Each of the four prefixes in stage 5 is chosen by its own copy of the select, because one
+  // register driving all 104 select bits ahead of the window subtraction was the unit's longest
+  // path in synthesis. The keep attribute stops synthesis from joining the equal copies again.
+  (* keep *)
+  logic        [BinsPerGroup-1:0] own_4_q;  // tau below 4, the group's own prefixes
 
   // The subtrahend selects are formed one stage early, because in stage 5 they sat ahead of
   // the 26-bit subtraction on the unit's longest path by the layout estimate.
@@ -264,13 +288,13 @@ module lrp_bgest_coates
       segmented_4_q <= segmented_3_q;
       prefixes_4_q  <= prefixes;
       scale_4_q     <= scale_3_q;
-      own_4_q       <= (tau_3_q >> LaneWidth) == '0;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         logic [BinWidth-1:0] bin;
         bin = {group_3_q, LaneWidth'(lane)};
         if (segmented_3_q) begin
           bin[BinWidth-1:IndexWidth] = '0;
         end
+        own_4_q[lane]        <= (tau_3_q >> LaneWidth) == '0;
         head_4_q[lane]       <= tau_3_q == '0 || bin <= BinWidth'(tau_3_q);
         from_upper_4_q[lane] <= LaneWidth'(lane) >= tau_3_q[LaneWidth-1:0];
       end
@@ -306,8 +330,13 @@ module lrp_bgest_coates
   running_t  [BinsPerGroup-1:0] subtrahend;
   logic      [   LaneWidth-1:0] tau_shift;
 
-  assign upper     = own_4_q ? prefixes_4_q : delayed;
   assign tau_shift = tau_4_q[LaneWidth-1:0];
+
+  always_comb begin
+    for (int lane = 0; lane < BinsPerGroup; lane++) begin
+      upper[lane] = own_4_q[lane] ? prefixes_4_q[lane] : delayed[lane];
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
@@ -338,7 +367,9 @@ module lrp_bgest_coates
       scale_5_q  <= scale_4_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         window_5_q[lane] <= prefixes_4_q[lane] - subtrahend[lane];
-        unshared_5_q[lane] <= signed'(LiveWidth'(shots_4_q)) - signed'(LiveWidth'(share_4_q[lane]));
+        unshared_5_q[lane] <= signed'(LiveWidth'(shots_4_q)) -
+            signed'(LiveWidth'(spread_high_4_q[lane])) -
+            signed'(LiveWidth'(spread_carry_4_q[lane]));
       end
     end
   end
@@ -577,13 +608,13 @@ module lrp_bgest_coates
 
   for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : g_share_checks
     logic [IndexWidth-1:0] index_4;
+    logic [ShareWidth-1:0] share_4;
     assign index_4 = {group_4_q[SegmentGroupWidth-1:0], LaneWidth'(lane)};
-    `LRP_ASSERT(
-        ShareOnlyNearStart,
-        valid_q[4] && (!segmented_4_q || index_4 >= IndexWidth'(tau_4_q)) |-> share_4_q[lane] == '0,
-        clk_i, rst_ni)
-    `LRP_ASSERT(ShareBelowCount, valid_q[4] |-> share_4_q[lane] <= ShareWidth'(CountMax), clk_i,
-                rst_ni)
+    assign share_4 = spread_high_4_q[lane] + ShareWidth'(spread_carry_4_q[lane]);
+    `LRP_ASSERT(ShareOnlyNearStart,
+                valid_q[4] && (!segmented_4_q || index_4 >= IndexWidth'(tau_4_q)) |-> share_4 == '0,
+                clk_i, rst_ni)
+    `LRP_ASSERT(ShareBelowCount, valid_q[4] |-> share_4 <= ShareWidth'(CountMax), clk_i, rst_ni)
   end
 
 endmodule
