@@ -107,3 +107,115 @@ machine.
 
 Closing the M4 strip inside the macro outline between pins with routing obstructions left the
 faults of the passes in ``lrp_shot`` near 400, against near 500 without, and is not used.
+
+Spatial filter
+--------------
+
+``lrp_spatial`` is laid out at a reduced size, with ``ColsLimit=2``. Its ring then has 7 slots
+and 28 macros instead of 19 slots and 76, and takes grids of one and two columns. Each slot RAM of
+256 x 104 bits is two macros deep and two wide, and the top 24 data pins of the second column are
+tied off. Every slot is written from the input beat, so each write data bit drives the same pin
+of all 14 macros of its column. The full size was synthesized and proved but not laid out,
+because a layout of 32 macros had taken 41 minutes on the loaded machine. The figures below were
+taken on 2026-12-21.
+
+The reduced netlist is made by ``make synth SYNTH_TOP=lrp_spatial SYNTH_PARAMETERS=ColsLimit=2``
+and the full one without the parameter. Slack is at the slow corner, by ideal clocks and by the
+estimate of the layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - worst slack, ideal clocks
+     - worst slack, estimate
+     - run time
+   * - full (``ColsLimit=8``)
+     - 47,476
+     - 7,946
+     - 76
+     - 27,704
+     - +318 ps
+     - +324 ps
+     - 18 s
+   * - reduced (``ColsLimit=2``)
+     - 36,919
+     - 7,076
+     - 28
+     - 13,085
+     - +366 ps
+     - +283 ps
+     - 13 s
+
+Both sizes keep the 150 ps margin on every path. The worst path by ideal clocks ends in a product
+of the level unit, and by the estimate it runs from the FIFO count to ``in_ready_o``.
+
+The reduced netlist was laid out twice by ``make pnr PNR_TOP=lrp_spatial`` with ``PNR_NETLIST``
+set to it, with the macros placed by ``syn/macro_place.tcl`` in two rows of seven pairs. Every
+macro pin had an access point in both runs. The DRC count is that of ``5_route_drc.rpt`` after
+the first call of detailed route and after the two further calls of ``syn/route_again.tcl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - macro placement
+     - DRC faults
+     - timing after route
+     - run time
+   * - pin edges on M5 tracks, 4 um channels, 30% utilization
+     - 24, then 20
+     - no, extraction stops on shorts of 7 nets
+     - 21 minutes
+   * - the same with 6 um channels and 24% utilization
+     - 158, then 110
+     - no, extraction stops on shorts of 12 nets
+     - 12 minutes
+
+The machine was less loaded during the second run. The first setting is kept
+(``UTILIZATION_lrp_spatial``). Neither run meets the layout targets, and setup at WC and hold at
+BC were not measured after route. Before detailed route, the global route report of the first run
+gave a worst setup slack of +521 ps at WC.
+
+The faults left lie at the pin edges of the macros, on the M5 track of the edge, and at every place
+that the router lists it reports more nets than tracks. Those of the first run and all but 4 of the
+second are within 0.03 um of an edge, and all but 7 are on V4, M5 and V5. In the first run all 20
+are at pin edges of second-column macros, on the nets of tied-off data pins and of two shared write
+data bits. The flow's tie repair gives every constant pin its own tie cell, 336 tie-low cells for
+the unused data pins and 1,923 tie-high cells, most of them for the write masks. In the second run
+the faults moved mostly to the first-column macros, on shared write data, tied mask pins and read
+data pins. We take the nets that reach many macro pins, shared or tied, to be the cause, as in
+``lrp_hist``, but did not test it by a change. The wider channels made it worse.
+
+Equivalence was proved by ``make equiv EQUIV_TOPS=lrp_spatial`` with ``EQUIV_NETLIST`` set to
+the netlist, ``EQUIV_PARAMETERS=ColsLimit=2`` for the reduced size and, where stated, the stages
+of the same synthesis as hints (``EQUIV_STAGES``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - hints
+     - result
+     - run time
+   * - synthesized, full size
+     - stages
+     - equal
+     - 62 s
+   * - synthesized, reduced size
+     - stages
+     - equal
+     - 114 s
+   * - routed, first layout (``6_final.v``)
+     - stages
+     - equal
+     - 102 s
+   * - routed, first layout (``6_final.v``)
+     - none
+     - equal
+     - 47 s
+
+The routed netlist of the second layout was not proved.

@@ -28,7 +28,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # The units carry the configuration snapshot on wide ports, so their die is sized by the pins that
 # its edge must hold rather than by cell area. The reduced histogram unit is sized to hold its 32
-# register files in two rows of eight pairs.
+# register files in two rows of eight pairs, and the spatial filter with a ring of seven slots its
+# 28 register files in two rows of seven pairs.
 UTILIZATION_lrp_bgest = 50
 UTILIZATION_lrp_hist = 25
 UTILIZATION_lrp_ingress = 30
@@ -38,6 +39,7 @@ UTILIZATION_lrp_peak = 18
 UTILIZATION_lrp_range = 16
 UTILIZATION_lrp_regs = 28
 UTILIZATION_lrp_shot = 45
+UTILIZATION_lrp_spatial = 30
 UTILIZATION_lrp_zoom = 25
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_TOP)),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
