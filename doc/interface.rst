@@ -1030,8 +1030,8 @@ Register map
    * - 0x000
      - ID
      - RO
-     - 0x4C52_5011
-     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.1, which adds fine-window pile-up correction to version 1.0.
+     - 0x4C52_5012
+     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.2. Version 1.1 added fine-window pile-up correction to version 1.0, and version 1.2 adds the spatial filter.
    * - 0x004
      - CTRL
      - RW

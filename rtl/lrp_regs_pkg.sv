@@ -16,8 +16,8 @@ package lrp_regs_pkg;
   typedef logic [ProfileIndexWidth-1:0] profile_index_t;
   typedef logic [WordAddrWidth-ProfileIndexWidth-1:0] block_t;
 
-  // ID word: "LRP" in 31:8, version 1.1 in 7:4 (major) and 3:0 (minor)
-  localparam word_t BlockId = 32'h4C52_5011;
+  // ID word: "LRP" in 31:8, version 1.2 in 7:4 (major) and 3:0 (minor)
+  localparam word_t BlockId = 32'h4C52_5012;
 
   // ADDRESS MAP
   localparam word_addr_t RegId = 10'h000;

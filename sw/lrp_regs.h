@@ -53,7 +53,7 @@
 #define LRP_AGE_LOWER_POINTS   0x23Cu
 #define LRP_AGE_HIGHER_POINTS  0x240u
 
-#define LRP_ID_VALUE           0x4C525011u
+#define LRP_ID_VALUE           0x4C525012u
 
 /* ID */
 #define LRP_ID_BLOCK_SHIFT     8

@@ -497,7 +497,7 @@ module tb_lrp_regs;
     if (a >= ARunProfile && a < ARunProfile + ProfileBytes)
       return m_snap_words[m_active][(a-ARunProfile)/4];
     case (a)
-      AId: return 'h4C52_5011;
+      AId: return 'h4C52_5012;
       ACtrl: return m_enable;
       AStatus:
       return m_cfg_valid | ((m_in_flight != 0) << 1) | (held_i << 2) | (init_done_i << 3)
@@ -1357,7 +1357,7 @@ module tb_lrp_regs;
     int unsigned data;
     bit err;
     $display("test reset_values");
-    expect_read(AId, 'h4C52_5011, "ID");
+    expect_read(AId, 'h4C52_5012, "ID");
     expect_read(ACtrl, 0, "CTRL");
     expect_read(AStatus, 0, "STATUS");
     expect_read(ACalData, 0, "CAL_DATA");
@@ -1915,7 +1915,7 @@ module tb_lrp_regs;
     @(posedge clk_i);
     @(negedge clk_i);
     check(pready_o == 1'b1 && pslverr_o == 1'b0, "access set up in reset completes");
-    check(prdata_o == 'h4C52_5011, "read set up in reset");
+    check(prdata_o == 'h4C52_5012, "read set up in reset");
     @(posedge clk_i);
     #1;
     psel_i = 1'b0;
@@ -1957,7 +1957,7 @@ module tb_lrp_regs;
       rst_ni = 1'b1;
       if (kind == 0) begin
         apb(AId, 0, 0, 0, data, err);
-        check(data == 'h4C52_5011 && !err, "read set up in the first cycle after release");
+        check(data == 'h4C52_5012 && !err, "read set up in the first cycle after release");
       end else begin
         apb(AIrqEnable, 1, 'h2AA, 'hF, data, err);
         check(!err, "write set up in the first cycle after release");
