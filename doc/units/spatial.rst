@@ -235,3 +235,66 @@ A frame without SPATIAL passes ``in_i`` to ``out_o`` and ``out_ready_i`` to ``in
 without a register. In the block these paths join the output FIFO of ``lrp_bgest`` to the first
 stage of ``lrp_mf``, and the unit's synthesis times them only against the port delays of the
 constraints.
+
+Proof
+-----
+
+We prove the ring's order and slot schedule with SymbiYosys at reduced sizes. The harness
+``lrp_spatial_formal`` (``formal/spatial``) instantiates the unit with 16 channels and 4 groups
+per channel, in two tasks of ``make formal``: ``ColsLimit`` 2 (7 slots) and ``ColsLimit`` 4 (11
+slots). COLS is free per buffer up to ``ColsLimit``, so the tasks take COLS 1, 2 and 4, and COLS 4
+fills the larger ring exactly. Both sides of both streams stall freely, and values, ambient
+levels, flags, weights, gate factor, channel mask and window bits are free. The proof is
+unbounded, by k-induction at depth 3.
+
+The harness makes the beat and info headers from its own counters, so the input is in order by
+construction. It keeps the contract of the background unit and of the buffers:
+
+- beats and infos are held until taken,
+- every frame has all 16 channels of 4 groups,
+- an info comes only after its channel's last beat was taken,
+- a frame starts only on a buffer that no frame in the unit uses, and a buffer's settings hold
+  from the cycle its first beat is offered until its last beat and last info have left.
+
+The properties are:
+
+- Order. Each output beat carries the next buffer, channel and group of the input sequence, with
+  the channel and frame ends in place, and only while a beat is in the unit. No beat is
+  duplicated, dropped or reordered. Output infos follow in channel order, each after its
+  channel's last beat. A stalled output keeps its header, and a frame's first beat is taken only
+  after every beat of the frames before it has left.
+- Issue. Each issue is the next group of the ring frame, with the presence and filtered bits that
+  the harness works out from the rows and columns of the frame's COLS, mask and windows.
+- Slot tags. At every issue the centre slot and the slot of every present neighbour hold, by the
+  unit's tags, a valid and complete channel of the current epoch and buffer, and it is the
+  neighbour expected. The SE neighbour is the input beat of the same group.
+- Slot reuse. A write of group g into a slot that holds channel c of the same frame comes only
+  after output channel c + COLS + 1, the last reader of c, has issued group g in an earlier
+  cycle.
+- Data. One word (channel and group), chosen by the solver and held, is recorded as it enters.
+  Every tap that stands for it, centre or present neighbour, returns it unchanged two pipeline
+  steps after its issue.
+
+The unit's own immediate assertions under ``FORMAL`` are proved with them. The induction needs
+lemmas that tie the unit's mode and position registers, slot tags, mode queue, the tags in the
+ring stages, the sums and the output FIFO, and the watched word in the RAM and the read stage to
+the stream positions the harness counts. Every property and lemma is also a concurrent assertion,
+and the testbench ``spatial_formal_sim`` checks them in the simulator at the same sizes with
+``ColsLimit`` 4. It runs 2,000 frames, about 70% of them SPATIAL with COLS 1, 2 and 4, with the
+real info unit and random stalls on every handshake whose rates change every few hundred cycles.
+
+The proof leaves out the following.
+
+- The info unit (``lrp_spatial_info`` with the gate and level units) is cut at its ports. The
+  proof assumes what the ring needs from it: the ring ends exactly with the accepted last ring
+  info, a ring info is the next channel's, comes after that channel's info arrived and its last
+  beat left, and holds while stalled, ``info_ready_o`` of the ring is raised only while the ring
+  is busy, and the clamp queue becomes full only after a push. The testbench checks these as
+  assertions on the real info unit. Gate levels, ambient and variance levels, flags and the
+  levels' slot schedule are not proved.
+- The arithmetic of ``lrp_spatial_sum`` is outside the proof. Values are followed up to the nine
+  taps into the sums, and only the tags go on through the sum stages and the output FIFO. The
+  output values, and their hold while stalled, are checked in simulation only.
+- Liveness is not proved. A beat that never leaves would only stop the testbench on its watchdog.
+- COLS 8 and the block's sizes (64 channels, 256 groups, 19 slots) are not proved. The lemmas
+  rely on a frame having more channels than the ring has slots, which holds at both sizes.
