@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal \
-	formal-bugs mutants mutants-equiv coverage synth pnr equiv gls clean
+	formal-bugs mutants mutants-equiv coverage synth pnr equiv gls clean ci
 
 all: lint elab test
 
@@ -108,22 +108,40 @@ gls:
 
 # FORMAL
 formal:
-	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal
+	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal --jobs $(JOBS)
 
-# Deliberate test bugs on copies of the RTL, against the proof across units and its testbench
+# Deliberate test bugs on copies of the RTL, against the proof across units, the proof of the
+# spatial ring and their testbenches
 formal-bugs:
 	$(PYTHON) formal/cfgchain/plant.py $(BUILD)/formal-bugs
+	$(PYTHON) formal/spatial/plant.py $(BUILD)/formal-bugs/spatial
 
 # MUTANTS
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py dv/mutants/mutants.csv $(BUILD)/mutants $(MUTANT_ARGS)
+	$(PYTHON) dv/mutants/run_mutants.py dv/mutants/mutants.csv $(BUILD)/mutants --jobs $(JOBS) \
+		$(MUTANT_ARGS)
+
+mutants-equiv:
+	$(PYTHON) dv/mutants/prove_equivalent.py $(BUILD)/mutants-equiv --jobs $(JOBS) \
+		$(shell grep -o '^[0-9]*' dv/mutants/equivalent.txt)
 
 # COVERAGE
 coverage:
 	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage
 
+# CONTINUOUS INTEGRATION
+# Run with make -j. Every runner takes a slot of the job server for each of its jobs, so the
+# steps run side by side and together keep to the -j count.
+CI_STEPS := coverage test test-four-state mutants formal mutants-equiv lint elab
+
+ci: $(addprefix ci-,$(CI_STEPS))
+	@echo $(CI_STEPS) > $(BUILD)/ci/steps
+
+ci-%:
+	@mkdir -p $(BUILD)/ci && rm -f $(BUILD)/ci/$*.status
+	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
+		status=$$?; echo "$$status $$start $$(date +%s)" > $(BUILD)/ci/$*.status; \
+		echo "$* ended with exit $$status after $$(( $$(date +%s) - start )) s"
+
 clean:
 	rm -rf $(BUILD)
-
-mutants-equiv:
-	$(PYTHON) dv/mutants/prove_equivalent.py $(BUILD)/mutants-equiv $(shell grep -o '^[0-9]*' dv/mutants/equivalent.txt)

@@ -7,6 +7,8 @@ output pair, which proves equivalence for every reachable state at once. A mutan
 reset value fails that comparison by construction, so the second method builds a miter of the
 two modules, starts both in reset and proves with PDR that no output ever differs.
 """
+import argparse
+import concurrent.futures
 import csv
 import glob
 import json
@@ -16,6 +18,7 @@ import subprocess
 import sys
 
 from run_mutants import apply_mutant
+from slots import Slots
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TIMEOUT = 900
@@ -146,8 +149,21 @@ def prove(row, folder, sources, rtl):
     return f"not proved, sequential proof ended with {code}"
 
 
+def settle(mutant, row, build, sources, rtl):
+    folder = os.path.join(build, f"mutant_{mutant}")
+    os.makedirs(folder, exist_ok=True)
+    # The sequential proof refuses to start over a previous run's folder
+    shutil.rmtree(os.path.join(folder, "sequential"), ignore_errors=True)
+    return prove(row, folder, sources, rtl)
+
+
 def main():
-    build, ids = os.path.abspath(sys.argv[1]), sys.argv[2:]
+    parser = argparse.ArgumentParser()
+    parser.add_argument("build")
+    parser.add_argument("ids", nargs="*")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_intermixed_args()
+    build, ids = os.path.abspath(args.build), args.ids
     with open(os.path.join(ROOT, "dv", "mutants", "mutants.csv")) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle)}
     rtl = os.path.join(ROOT, "rtl")
@@ -155,20 +171,24 @@ def main():
     packages = [f for f in files if f.endswith("_pkg.sv")]
     sources = packages + [f for f in files if f not in packages and not f.endswith("lrp_top.sv")]
     failed = 0
-    for mutant in ids:
-        row = rows.get(mutant)
-        if row is None:
-            failed += 1
-            print(f"FAILED mutant {mutant} is not in the table")
-            continue
-        folder = os.path.join(build, f"mutant_{mutant}")
-        os.makedirs(folder, exist_ok=True)
-        # The sequential proof refuses to start over a previous run's folder
-        shutil.rmtree(os.path.join(folder, "sequential"), ignore_errors=True)
-        verdict = prove(row, folder, sources, rtl)
-        proved = verdict.startswith("proved")
-        failed += not proved
-        print(f"{'ok    ' if proved else 'FAILED'} mutant {mutant} {row['file']}:{row['line']} {verdict}")
+    slots = Slots(args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for mutant in ids:
+            row = rows.get(mutant)
+            if row is None:
+                failed += 1
+                print(f"FAILED mutant {mutant} is not in the table")
+                continue
+            futures[pool.submit(slots.run, 1, settle, mutant, row, build, sources, rtl)] = row
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            verdict = future.result()
+            proved = verdict.startswith("proved")
+            failed += not proved
+            verdict_label = "ok    " if proved else "FAILED"
+            print(f"{verdict_label} mutant {row['id']} {row['file']}:{row['line']} {verdict}",
+                  flush=True)
     print(f"{len(ids) - failed} passed, {failed} failed")
     return 1 if failed or not ids else 0
 

@@ -10,6 +10,9 @@ import sys
 import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
+from run_tests import read_times  # noqa: E402
+from slots import Slots  # noqa: E402
 
 
 def read_list(path):
@@ -40,9 +43,12 @@ def manifest_tests(unit):
 
 def locate(lines, row):
     """Line index of the row's old text: its recorded line, or else the nearest line that holds
-    exactly that text, since edits elsewhere in the file move lines without changing them."""
+    exactly that text, since edits elsewhere in the file move lines without changing them. Runs
+    of white space compare as one, because reformatting realigns a line without changing it."""
+    old = " ".join(row["old"].split())
+
     def holds(index):
-        return lines[index].split("//", 1)[0].strip() == row["old"]
+        return " ".join(lines[index].split("//", 1)[0].split()) == old
 
     recorded = int(row["line"]) - 1
     if recorded < len(lines) and holds(recorded):
@@ -129,12 +135,18 @@ def main():
     work = tempfile.mkdtemp(dir=args.build)
     bad = 0
     killed = 0
+    # Mutants of units with the longest tests first, since a survivor runs every one of them
+    times = read_times()
+    rows.sort(key=lambda r: -sum(times.get(name, 10) for name in manifest_tests(r["test"])))
+    slots = Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, output in pool.map(lambda r: run_mutant(r, work), rows):
+        futures = [pool.submit(slots.run, 1, run_mutant, row, work) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, output = future.result()
             label = f"mutant {row['id']:>2} {row['unit']:<8} {row['file']}:{row['line']}"
             if verdict == "killed":
                 killed += 1
-                print(f"ok      {label} killed")
+                print(f"ok      {label} killed", flush=True)
             elif verdict == "survived" and row["id"] in equivalent:
                 killed += 1
                 print(f"ok      {label} survived, proved equivalent: {equivalent[row['id']]}")

@@ -12,6 +12,7 @@ import time
 
 sys.dont_write_bytecode = True
 import run_tests
+from slots import Slots
 
 ROOT = run_tests.ROOT
 SCRIPT = os.path.abspath(__file__)
@@ -299,52 +300,100 @@ def report(points, user_points, files, exclusions, out):
 
 
 # MAIN FLOW
-# A failed build fails the target, but the other testbenches still run and are reported
-def build_all(tests, obj_root, jobs):
-    benches = collect_benches(tests)
-    workers = max(1, min(len(benches), jobs // 2))
-    problems = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        builds = [pool.submit(build_bench, top, bench, obj_root, 2)
-                  for top, bench in benches.items()]
-        for future in concurrent.futures.as_completed(builds):
-            try:
-                top, seconds = future.result()
-                print(f"built   {top} ({seconds:.0f} s)")
-            except CoverageError as error:
-                print(f"FAILED  {error}")
-                problems.append(str(error))
-    return problems
+def bench_tops(command):
+    calls, top_level = sim_calls(command)
+    tops = {call["top"] for call in calls}
+    if top_level and not os.environ.get("SIM_CMD"):
+        raise CoverageError("a test runs the top-level runner, but SIM_CMD is not set")
+    if top_level:
+        tops.add(parse_sim_args(shlex.split(os.environ["SIM_CMD"]))["top"])
+    return tops
 
 
-def run_manifest(tests, obj_root, runs, jobs, timeout):
-    stand_in = f"{sys.executable} {SCRIPT} sim {obj_root}"
-    os.environ["SIM"] = stand_in
+def stand_in(obj_root):
+    command = f"{sys.executable} {SCRIPT} sim {obj_root}"
+    os.environ["SIM"] = command
     if os.environ.get("SIM_CMD"):
         top_call = parse_sim_args(shlex.split(os.environ["SIM_CMD"]))
-        os.environ["SIM_CMD"] = (f"{stand_in} -F {top_call['list']} --top {top_call['top']} "
+        os.environ["SIM_CMD"] = (f"{command} -F {top_call['list']} --top {top_call['top']} "
                                  "--seed {seed}")
         # Verilator would randomize the testbench too, so the top level starts from zeros here.
         os.environ["SIM_XINIT_ARGS"] = "+verilator+rand+reset+0"
+
+
+# Each testbench's tests become ready when its build is done, and the ready jobs start longest
+# first. A failed build fails the target, while the other testbenches still run and are reported.
+BUILD_SECONDS = 150  # assumed for a unit testbench build, which no file records
+
+
+def build_and_run(tests, obj_root, runs, jobs, timeout):
+    benches = collect_benches(tests)
+    needs = {name: bench_tops(command) for name, command in tests}
+    top_level = os.environ.get("SIM_CMD")
+    top_bench = parse_sim_args(shlex.split(top_level))["top"] if top_level else None
+    times = run_tests.read_times()
+    commands = dict(tests)
+    stand_in(obj_root)
     for name, _ in tests:
         for stale in glob.glob(os.path.join(runs, name, "coverage", "*.dat")):
             os.remove(stale)
 
-    results = {}
+    slots = Slots(jobs)
+    ready = [(float("inf") if top == top_bench else BUILD_SECONDS, "build", top)
+             for top in benches]
+    built, problems, results, pending = {}, [], {}, {}
+    waiting = dict(needs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_tests.run_one, name, command, runs, timeout)
-                   for name, command in tests]
-        for future in concurrent.futures.as_completed(futures):
-            name, passed, code, seconds, log_path, text = future.result()
-            results[name] = "ok" if passed else "FAILED"
-            if passed:
-                print(f"ok      {name} ({seconds:.0f} s)")
-            else:
-                print(f"FAILED  {name} ({seconds:.0f} s, exit {code}), log {log_path}")
-                for line in text.splitlines()[-10:]:
-                    print(f"    {line}")
+        while ready or pending:
+            ready.sort(key=lambda job: -job[0])
+            while ready and len(pending) < jobs:
+                _, kind, job = ready.pop(0)
+                if kind == "build":
+                    # Only the top-level build, which the longest tests wait for, takes two slots.
+                    # A job that waits for a second slot loses the race for free slots to the
+                    # jobs that need one.
+                    threads = 2 if job == top_bench else 1
+                    future = pool.submit(slots.run, threads, build_bench, job, benches[job],
+                                         obj_root, threads)
+                else:
+                    future = pool.submit(slots.run, 1, run_tests.run_one, job, commands[job],
+                                         runs, timeout)
+                pending[future] = (kind, job)
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, job = pending.pop(future)
+                if kind == "build":
+                    try:
+                        _, seconds = future.result()
+                        built[job] = True
+                        print(f"built   {job} ({seconds:.0f} s)", flush=True)
+                    except CoverageError as error:
+                        built[job] = False
+                        print(f"FAILED  {error}", flush=True)
+                        problems.append(str(error))
+                    continue
+                name, passed, code, seconds, log_path, text = future.result()
+                results[name] = "ok" if passed else "FAILED"
+                if passed:
+                    print(f"ok      {name} ({seconds:.0f} s)", flush=True)
+                else:
+                    print(f"FAILED  {name} ({seconds:.0f} s, exit {code}), log {log_path}")
+                    for line in text.splitlines()[-10:]:
+                        print(f"    {line}")
+            for name, tops in list(waiting.items()):
+                if not all(top in built for top in tops):
+                    continue
+                del waiting[name]
+                if all(built[top] for top in tops):
+                    ready.append((run_tests.expected_seconds(name, commands[name], times), "test",
+                                  name))
+                else:
+                    results[name] = "FAILED"
+                    print(f"FAILED  {name} not run, its testbench did not build")
     with open(os.path.join(runs, "results.txt"), "w") as handle:
-        handle.writelines(f"{name} {results[name]}\n" for name, _ in tests)
+        handle.writelines(f"{name} {results.get(name, 'FAILED')}\n" for name, _ in tests)
+    return problems
 
 
 def read_results(runs, tests):
@@ -406,15 +455,20 @@ def run_all(args):
     tests = run_tests.read_manifest(args.manifest)
     if args.only:
         tests = [test for test in tests if test[0] in args.only]
+    # A test that starts no simulator writes no coverage data and would only repeat the
+    # verdict that make test gives on the same program
+    unsimulated = [name for name, command in tests if not bench_tops(command)]
+    tests = [test for test in tests if test[0] not in unsimulated]
+    if unsimulated:
+        print(f"left to make test, no simulator: {' '.join(unsimulated)}")
     if not tests:
         raise CoverageError("no tests selected from the manifest")
 
     build_problems = []
     if not args.report_only:
-        build_problems = build_all(tests, obj_root, args.jobs)
-        print(f"builds done after {time.time() - start:.0f} s")
-        run_manifest(tests, obj_root, runs, args.jobs, args.timeout)
-        print(f"tests done after {time.time() - start:.0f} s")
+        os.makedirs(runs, exist_ok=True)
+        build_problems = build_and_run(tests, obj_root, runs, args.jobs, args.timeout)
+        print(f"builds and tests done after {time.time() - start:.0f} s")
     known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     problems = build_problems + measure(tests, build, runs, args.exclusions, known)
     failed = read_results(runs, tests)
@@ -431,6 +485,7 @@ def run_all(args):
     print(f"wall time {time.time() - start:.0f} s with {args.jobs} jobs")
     for problem in problems:
         print(f"FAIL coverage: {problem}")
+    print(f"{len(tests) - len(failed)} passed, {len(failed)} failed")
     return 1 if problems else 0
 
 

@@ -8,6 +8,8 @@ import subprocess
 import sys
 import time
 
+from slots import Slots
+
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 
@@ -32,6 +34,42 @@ def read_known(path):
                     name, _, reason = line.partition(" ")
                     known[name] = reason.strip()
     return known
+
+
+TIMES = os.path.join(ROOT, "dv", "scripts", "test_times.txt")
+TIMES_HEADER = ("# Seconds per test of one run, written by dv/scripts/run_tests.py as times.txt in its\n"
+                "# build folder. test_times.txt is the file of a make test run, and the runners only\n"
+                "# order their jobs by it.\n")
+# Seconds assumed for a test missing from the times file, by kind: a top-level case, a model
+# program, a unit test that generates vectors, any other test
+DEFAULT_SECONDS = (120, 60, 10, 5)
+
+
+def read_times(path=TIMES):
+    times = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split("#", 1)[0].split()
+                if len(fields) == 2:
+                    times[fields[0]] = float(fields[1])
+    return times
+
+
+def expected_seconds(name, command, times):
+    if name in times:
+        return times[name]
+    if "run_case.sh" in command:
+        return DEFAULT_SECONDS[0]
+    if "$SIM" not in command:
+        return DEFAULT_SECONDS[1]
+    return DEFAULT_SECONDS[2] if "&&" in command else DEFAULT_SECONDS[3]
+
+
+def longest_first(tests, times=None):
+    """Order by the seconds of a recorded run, longest first, so that no long test starts last."""
+    times = read_times() if times is None else times
+    return sorted(tests, key=lambda test: -expected_seconds(test[0], test[1], times))
 
 
 def run_one(name, command, build, timeout):
@@ -69,10 +107,14 @@ def main():
         tests = [t for t in tests if t[0] in args.only]
     known = read_known(args.known)
     passed = failed = known_failed = 0
+    slots = Slots(args.jobs)
+    seconds_taken = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, n, c, args.build, args.timeout) for n, c in tests]
+        futures = [pool.submit(slots.run, 1, run_one, n, c, args.build, args.timeout)
+                   for n, c in longest_first(tests)]
         for future in concurrent.futures.as_completed(futures):
             name, ok, code, seconds, log_path, text = future.result()
+            seconds_taken[name] = seconds
             for line in text.splitlines():
                 if line.startswith("TARGET "):
                     print(f"  {name}: {line}")
@@ -87,6 +129,10 @@ def main():
                 print(f"FAILED  {name} ({seconds:.0f} s, exit {code}), log {os.path.relpath(log_path, ROOT)}")
                 for line in text.splitlines()[-15:]:
                     print(f"    {line}")
+    os.makedirs(args.build, exist_ok=True)
+    with open(os.path.join(args.build, "times.txt"), "w") as handle:
+        handle.write(TIMES_HEADER)
+        handle.writelines(f"{name} {seconds_taken[name]:.0f}\n" for name, _ in tests)
     print(f"failures listed as known issues: {known_failed}, unexpected failures: {failed}")
     print(f"{passed} passed, {failed + known_failed} failed")
     return 1 if failed or not tests else 0

@@ -1,0 +1,63 @@
+#!/usr/bin/env python3
+"""Print the log of each CI step in the order make ci gives, a table of their times and the
+summed count."""
+import os
+import re
+import sys
+
+COUNT = re.compile(r"^(\d+) passed, (\d+) failed\b")
+
+
+def main():
+    folder = sys.argv[1]
+    with open(os.path.join(folder, "steps")) as handle:
+        steps = handle.read().split()
+    rows = []
+    passed = failed = 0
+    broken = []
+    for step in steps:
+        log_path = os.path.join(folder, f"{step}.log")
+        status_path = os.path.join(folder, f"{step}.status")
+        text = ""
+        if os.path.exists(log_path):
+            with open(log_path, errors="replace") as handle:
+                text = handle.read()
+        print(f"## {step}")
+        print(text.rstrip("\n"))
+        print()
+        status = start = end = None
+        if os.path.exists(status_path):
+            with open(status_path) as handle:
+                status, start, end = (int(word) for word in handle.read().split())
+        counts = [COUNT.match(line) for line in text.splitlines()]
+        counts = [match for match in counts if match]
+        step_passed, step_failed = (int(counts[-1].group(1)), int(counts[-1].group(2))) if counts \
+            else (0, 0)
+        # A step that failed without counting a failure, or that never ended, counts as one
+        if status != 0 and not step_failed:
+            step_failed = 1
+        if status != 0:
+            broken.append(step if status is not None else f"{step} (no status, did not end)")
+        passed += step_passed
+        failed += step_failed
+        rows.append((step, status, start, end, step_passed, step_failed))
+
+    ended = [row for row in rows if row[2] is not None]
+    print(f"{'step':16s} {'exit':>4s} {'start':>6s} {'time':>6s} {'passed':>7s} {'failed':>7s}")
+    first = min((row[2] for row in ended), default=0)
+    for step, status, start, end, step_passed, step_failed in rows:
+        if start is None:
+            print(f"{step:16s} {'-':>4s} {'-':>6s} {'-':>6s} {step_passed:7d} {step_failed:7d}")
+        else:
+            print(f"{step:16s} {status:4d} {start - first:5d}s {end - start:5d}s "
+                  f"{step_passed:7d} {step_failed:7d}")
+    if ended:
+        print(f"wall time {max(row[3] for row in ended) - first} s")
+    for step in broken:
+        print(f"FAILED step {step}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if broken else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
