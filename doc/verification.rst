@@ -7,10 +7,19 @@ Coverage
 We measure line and branch coverage of the RTL with Verilator, because the simulator measures
 none. ``make coverage`` builds once every testbench that the test manifest (``dv/tests.txt``)
 uses, with line coverage, user coverage and assertions on, and runs every test of the manifest
-with its own vector generation and plusargs. The script ``dv/scripts/coverage.py`` stands in for
-the simulator. ``SIM`` and the top-level runner's ``SIM_CMD`` both call it, and it starts the
-Verilator build of the named testbench with the test's seed and plusargs. The data of all runs
-is merged with ``verilator_coverage --write`` and reported per RTL file and in total.
+that starts a simulator, with its own vector generation and plusargs. The tests of a testbench
+start as soon as its build is done, and the top-level testbench is built first. The script
+``dv/scripts/coverage.py`` stands in for the simulator. ``SIM`` and the top-level runner's
+``SIM_CMD`` both call it, and it starts the Verilator build of the named testbench with the
+test's seed and plusargs. The data of all runs is merged with ``verilator_coverage --write`` and
+reported per RTL file and in total.
+
+A test that starts no simulator writes no coverage data, and in Verilator it would run the same
+program with the same inputs as in ``make test``. Coverage therefore leaves these tests to
+``make test``, which judges them: ``regs_pins`` and ``shot_pins`` (Yosys), ``model_selftest``
+and ``range_accuracy_model`` (the Python models). The coverage output names them on its first
+line. Every other test is judged twice, once in the simulator by ``make test`` and once in
+Verilator by ``make coverage``.
 
 The target fails when any of the following holds:
 
@@ -409,9 +418,10 @@ Proofs
 ------
 
 ``make formal`` runs every SymbiYosys job under ``formal/`` through
-``dv/scripts/run_formal.py``, one job after the other and with at most two solver processes at a
-time. A job passes only when every one of its tasks ends in PASS. A failed task, an undecided
-induction, an unreached cover point, a crash or a job that runs past 15 minutes fails the target.
+``dv/scripts/run_formal.py``. Each job runs its tasks one after the other on one job slot, and
+as many jobs run at a time as there are slots (``JOBS``, or the slots of ``make -j``). A job passes only when every one of
+its tasks ends in PASS. A failed task, an undecided induction, an unreached cover point, a crash
+or a job that runs past 15 minutes fails the target.
 Each harness states its properties twice: as immediate assertions for the proof, and as
 concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
 traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain_sim_seed1``,
@@ -463,10 +473,20 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain
      - smtbmc with Bitwuzla
      - 76 s
      - pass
+   * - spatial filter ring
+     - ``lrp_spatial_formal`` around ``lrp_spatial``, with ``lrp_spatial_info`` cut at its ports
+     - 16 channels, 4 groups per channel, ``ColsLimit`` 2 and 4 in two tasks, COLS up to
+       ``ColsLimit``
+     - unbounded, k-induction at depth 3; covers to depth 34 with 8 channels and 2 groups outside
+       ``make formal``
+     - smtbmc with Bitwuzla
+     - 72 s
+     - pass
 
-The times are wall-clock times of one ``make formal`` run on the shared machine with two solver
-processes, 315 s in all. An earlier run under more load took 356 s. The proof across units was
-added later, and its time is that of its own run through the proof runner.
+The times are wall-clock times of one ``make formal`` run on the shared machine, one job after
+the other with two solver processes, 315 s in all. An earlier run under more load took 356 s.
+The proof across units was added later, and its time is that of its own run through the proof
+runner.
 
 Histogram conservation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -541,6 +561,24 @@ with dropped beats after an error, and the first beat of the next pass on that b
 it (60,000 cycles with errors in 2% of the responses). The proof runs with two bursts
 outstanding. The limit of eight at full size is checked by the simulation of ``lrp_out``.
 
+Spatial filter ring
+~~~~~~~~~~~~~~~~~~~
+
+The proof on ``lrp_spatial`` is described in the spatial filter's unit description (Proof). It
+follows every beat and info of the unit in order, checks the slots of each issue against the
+unit's tags and against the neighbours that the harness works out itself, checks that no slot is
+written before its last read, and follows one freely chosen word through the ring RAMs to the
+taps. The info unit is cut at its ports under a contract that ``spatial_formal_sim`` checks on
+the real unit, and the arithmetic of the sums lies outside the proof. The time in the table is
+that of the job's own run through the proof runner, with both tasks at once. An earlier run took
+92 s.
+
+The covers, with 8 channels, 2 groups and ``ColsLimit`` 2, reach a drain issue by step 17, the
+watched word at a centre tap by step 8 and at a corner tap with COLS 2 by step 15, the end of a
+SPATIAL frame after its last beat by step 31, and by step 32 a second SPATIAL frame and a frame
+without SPATIAL after a SPATIAL one. The cover task, which ``make formal`` does not run, took
+48 s.
+
 Planted bugs
 ~~~~~~~~~~~~
 
@@ -583,6 +621,24 @@ undecided induction counts as a failure of the target.
      - a skip covers one beat more than its burst
      - skip matches discard fails at step 10
      - the same, beat buffer in range and beat order
+   * - ``lrp_spatial``
+     - the ring has one slot too few, ``2 * ColsLimit + 2``
+     - induction fails on slot reuse, which also fails from reset at step 13
+     - slot reuse fails at cycle 4,569, then slot tags
+   * - ``lrp_spatial``
+     - the input slot is not reset at the end of a frame, so the next frame reads neighbours
+       from slots the frame before wrote
+     - induction fails on the control lemma
+     - the control and slot lemmas fail at cycles 573 and 574, slot tags at 606
+   * - ``lrp_spatial``
+     - the next frame's first beat is taken once the drain has issued its last group, before
+       the frame's beats and infos have left
+     - induction fails on the flow lemma
+     - frame after ring fails at cycle 477, then the info unit's contract and the lemmas
+   * - ``lrp_spatial``
+     - the ring RAMs are read at the next group
+     - induction fails on the word lemma, which also fails from reset at step 6
+     - the word lemma fails at cycle 417, the watched word at the taps at 418
    * - ``lrp_shot``
      - shots are tagged with the committed ID instead of the frame's
      - induction fails on shot tag
@@ -607,6 +663,15 @@ The last four bugs are applied by ``formal/cfgchain/plant.py`` in the build fold
 the proof across the three units and its testbench on each copy. Their proof fails in the
 induction step, because the base case at a depth of 2 does not reach a boundary.
 
+The four spatial bugs are applied by ``formal/spatial/plant.py``, run as ``python3
+formal/spatial/plant.py BUILD`` with ``SIM`` set, which runs the ``ColsLimit`` 4 task and the
+testbench on each copy. With ``--bmc`` it also runs a bounded task from reset with 8 channels, 2
+groups and ``ColsLimit`` 2, to depth 36, for a trace. That task fails at step 13 for the missing
+slot and at step 6 for the read at the next group. For the early frame it had reached step 18
+after five minutes, short of the frame end it needs, and we stopped it. We did not run it for the
+previous frame's slots, which need a second frame. The harness names the ring's slots by their
+count, so the bug with one slot too few changes that count in the harness too.
+
 One configuration per frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -619,3 +684,134 @@ Eye safety
 
 The limiter proof is described in the sequencer's Verification section. The full-size limiter,
 with dither that pushes shots into the cap, is checked by the sequencer's unit testbench.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Python packages that the tests import and then runs ``make -j N ci``
+with N the number of cores. The ``ci`` target starts every step that gates a landing at once,
+and the steps share the N job slots of make's job server.
+
+.. list-table:: Steps of ``make ci``
+   :header-rows: 1
+
+   * - step
+     - judges
+     - jobs
+   * - ``make coverage``
+     - line, branch and cover-point coverage, and every test that starts a simulator, again
+       in Verilator
+     - a build per testbench (the top-level one on two slots), a run per test
+   * - ``make test``
+     - every test of the manifest in the simulator with assertions on, the sign-off run
+     - one per test
+   * - ``make test-four-state``
+     - every top-level case again, unreset from the unknown state
+     - one per case
+   * - ``make mutants``
+     - the mutants of the units in ``ci_units.txt``
+     - one per mutant
+   * - ``make formal``
+     - every SymbiYosys job under ``formal/``
+     - one per job, its tasks one after the other
+   * - ``make mutants-equiv``
+     - the surviving mutants listed in ``equivalent.txt``
+     - one per mutant
+   * - ``make lint``, ``make elab``
+     - lint, and the synthesis front end's checks
+     - one each
+
+Every runner takes a slot for each job it starts and gives it back when the job ends, so all
+steps together never run more than N jobs. A job that starts two processes takes two slots, and
+only the Verilator build of the top-level testbench does, because the longest coverage runs wait
+for it. A job that holds one slot and waits for a second loses the race for each slot that comes
+free to the jobs that need one. In the first whole run the proofs, whose jobs then took two
+slots, did not start until the mutants had ended, 14 minutes in. The runners hide the job
+server from the jobs they start, because SymbiYosys would otherwise take further slots for its
+own tasks. Outside ``make -j`` a runner counts ``JOBS`` slots of its own,
+so ``make test`` and the other targets behave as before.
+
+Each runner starts its longest jobs first. The order comes from ``dv/scripts/test_times.txt``,
+the seconds per test of one ``make test`` run, which ``run_tests.py`` writes as ``times.txt``
+into its build folder. A test missing from the file is placed by its kind, as 120 s for a
+top-level case, 60 s for a model program, 10 s for a unit test that generates vectors and 5 s
+for any other test. Mutants are ordered by the summed time of their unit's tests. Without this
+order the longest top-level cases, which stand last in the manifest, started last. Nothing is
+kept from one CI run to the next.
+
+Each step writes its output to ``build/ci/STEP.log`` and its exit status and times to
+``build/ci/STEP.status``. ``dv/scripts/ci_report.py`` prints the logs in the order of
+``CI_STEPS``, then a table of each step's exit status, start, duration and counts, a line
+``FAILED step NAME`` for each step that failed, and last the line ``N passed, N failed``. The
+counts are the sums of the steps' closing lines. A step that fails without counting a failure
+(lint, the elaboration check, a coverage figure under its target, a crash) or that never ends
+adds one failure, and any failed step fails the run.
+
+What runs more than once
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Every test that starts a simulator runs in the simulator (``make test``) and in Verilator
+  (``make coverage``). The simulator run is the sign-off run, with four-state values and the
+  simulator's assertions, and the Verilator run gives the coverage figures. Neither run gives
+  the other's result, so both stay, and a failure in either fails CI.
+- Every top-level case runs a third time in ``make test-four-state``, unreset from the unknown
+  state with its first reset late. The case is the same, but its start is not, so it is a check
+  of its own.
+- The four tests that start no simulator run only in ``make test`` (see Coverage).
+- The model generates each top-level case once in each of the three runs. One generation took
+  2.7 s of CPU against 30 s to 6 minutes for the run, so the runs do not share it. Keeping the
+  simulator's build of the top-level testbench from one run to the next cut its 1.8 s of CPU to
+  0.5 s, which is also too little to be worth a shared state between parallel runs.
+
+Run time
+~~~~~~~~
+
+We timed the steps one at a time, each with 8 jobs, on the shared 8-core machine while other
+work ran on it. The load average lay between 17 and 46 (median 33) during these runs, so a step
+had two to three cores in effect and its wall time is far above that of an idle machine. The CPU
+time (user and system time of the step and all its processes) depends much less on the load.
+
+.. list-table:: Steps timed before the change to ``make ci``
+   :header-rows: 1
+
+   * - step
+     - tests
+     - wall time
+     - CPU time
+     - note
+   * - ``make test``
+     - 121
+     - 881 s
+     - 2,341 s
+     - six tests failed on the commit we ran, from work in progress
+   * - ``make test-four-state``
+     - 15 of 49
+     - stopped after 5 minutes
+     - not measured
+     - its cases took 0.8 to 2.5 times as long as in ``make test``
+
+In ``make test`` the 49 top-level cases took 91% of the summed test time (5,818 of 6,382 s).
+The three longest, ``top_range_fine_4``, ``top_range_fine_1`` and ``top_range_fine_0p1`` (331
+to 355 s each), stand near the end of the manifest, so the runner started them among the last
+and the run ended on them. They now start first.
+
+A timed ``make coverage`` with an earlier form of the new runner built 10 of its testbenches in
+59 to 435 s each (the top-level testbench 435 s), each on two slots. The machine then gave each
+job about a fifth of a core, and the first top-level cases in Verilator were still running after
+8 minutes, so we stopped the run after 20 minutes. The step logs, the report and the sharing of
+slots were checked with ``make -j2 ci CI_STEPS="formal mutants-equiv lint elab"``, with two
+solver processes per proof job as then. The five proof jobs of that commit passed in 464 s, one
+at a time, while the load average fell from 25 to 8.
+
+One whole ``.ci/run`` of this flow, with proof jobs and every coverage build still on two
+slots, was started at a load average of 8, which rose to between 15 and 21 with other work. Its
+manifest held 149 tests, 63 of them top-level cases. Lint and the elaboration check ended after
+30 s and 2 s, the mutant proofs after 55 s and the 51 mutants after 832 s. The proof runner
+started no job until the mutants ended, which is why a proof job now takes one slot. The top-level cases of ``make test`` took 34 to 223 s each, against up to 355 s before,
+and ``top_range_fine_4`` took 1,277 s in Verilator. We stopped the run after 27 minutes, with
+23 tests of ``make test``, 17 four-state cases, 2 of 5 proof jobs and one coverage run done, so
+the time of a whole run of ``make ci`` is not measured yet.
+
+As filed before the change, one ``.ci/run`` on 8 cores took 46 minutes, one step after the
+other: about 8 minutes of tests, 9 of the four-state run and the mutants, 8.5 of proofs and 18
+of coverage. Another run took 31.5 minutes.
