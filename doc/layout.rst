@@ -11,6 +11,70 @@ stages of its synthesis as hints (``EQUIV_STAGES=build/synth/lrp_hist.stages``).
 hints its routed netlist found no answer within the 3,000 s budget, with 11 compare points open,
 and with them it was proved in 13 s.
 
+Units without macros
+--------------------
+
+The units changed with the spatial filter were laid out again on 2026-12-21 from the block's
+netlist (``make synth``, then ``make pnr PNR_TOP=<unit> PNR_CORES=3``) with the committed
+settings. ``lrp_regs`` is laid out from the netlist of the final RTL. The other four are laid
+out from the synthesis run before the ID register moved to version 1.2, a change that touches
+none of their RTL. Every unit met setup at WC and hold at BC with no DRC fault after the first
+call of detailed route, and no net with two or more pins is left without a wire in
+``6_final.def``. Each routed netlist was proved equal to the final RTL by ``make equiv`` as
+described above. Times are wall-clock on a machine shared with other runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - utilization, set and final
+     - cells
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - layout (s)
+     - equivalence (s)
+   * - ``lrp_ingress``
+     - 30%, 34.3%
+     - 66,850
+     - +396.1
+     - +17.5
+     - 0
+     - 433
+     - 51
+   * - ``lrp_range``
+     - 16%, 20.8%
+     - 29,626
+     - +520.1
+     - +19.1
+     - 0
+     - 193
+     - 11
+   * - ``lrp_peak``
+     - 18%, 20.2%
+     - 22,003
+     - +690.2
+     - +20.0
+     - 0
+     - 214
+     - 17
+   * - ``lrp_regs``
+     - 28%, 35.8%
+     - 117,283
+     - +314.5
+     - +18.6
+     - 0
+     - 230
+     - 42
+   * - ``lrp_bgest``
+     - 50%, 55.8%
+     - 82,970
+     - +996.0
+     - +17.6
+     - 0
+     - 298
+     - 623
+
 Register files
 --------------
 

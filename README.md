@@ -5,7 +5,7 @@ histogramming and ranging processor. It takes four TDC events per cycle at 333 M
 1,024 bins of 16 bits per channel in ping-pong SRAM, finds up to four echoes per channel with
 sub-bin range, intensity and confidence, and streams point records and histogram dumps over AXI.
 Firmware drives it through APB4 registers. This is release 1.0 with fine-window pile-up
-correction added, and the ID register reads version 1.1.
+correction and spatial filtering added, and the ID register reads version 1.2.
 
 ```
           APB4 ──► lrp_regs ◄──────────── counters, status, frame done ─────────────┐
@@ -18,10 +18,10 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
                                           │ readout, 4 bins per cycle, clear on read │
                        ┌──────────────────┴─────────────────────┐                    │
                        ▼                                        ▼                    │
-   lrp_bgest ─► lrp_mf ─► lrp_peak ─► lrp_range ─────────► lrp_out ─► AXI4-Stream points
-   (Coates,     (16 taps)  (threshold, (interpolation,        │      ─► AXI4 128-bit DMA
-    ambient)               NMS, top 4)  offsets)              │
-                                            └─► lrp_zoom ◄────┘ frame done
+   lrp_bgest ─► lrp_spatial ─► lrp_mf ─► lrp_peak ─► lrp_range ─► lrp_out ─► AXI4-Stream points
+   (Coates,     (3 x 3 over     (16 taps) (threshold, (interpolation, │  ─► AXI4 128-bit DMA
+    ambient)     neighbours)              NMS, top 4)  offsets)       │
+                                                            └─► lrp_zoom ◄─┘ frame done
 ```
 
 ## Features
@@ -44,6 +44,11 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
   with 8 fraction bits, an ambient level and threshold with 16 fraction bits, a 16-tap matched
   filter, non-maximum suppression, the four strongest echoes, parabolic or centroid
   interpolation to 1/64 bin, zero offsets, intensity and confidence.
+- With SPATIAL, each enabled coarse channel's corrected histogram is replaced by a 3 x 3
+  weighted sum over a grid of 1, 2, 4 or 8 columns, with absent neighbours' weights moved to
+  the centre, a per-bin gate against bright neighbours, and a matched variance level for the
+  threshold and the confidence. The ingress aligns each channel's bins by the whole-tick part
+  of its zero offset, so neighbours are summed on one time base.
 - Closed-loop zoom tracks in raw tick time that place later frames' windows and fall back to
   coarse binning.
 - AXI4-Stream point records with a trailer per frame, and an AXI4 DMA with multi-dimensional
@@ -65,7 +70,7 @@ make elab             # synthesis front end: no latch, loop, undriven or multipl
                       # and no read past an array end
 make test             # unit and top-level tests on fixed seeds, with assertions on
 make test-four-state  # every top-level case again, started unreset from the unknown state
-make mutants          # the 39 planted one-line faults, each against its unit's tests
+make mutants          # the 51 planted one-line faults, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
 make formal-bugs      # deliberate test bugs against the proof across units and its testbench
@@ -74,12 +79,24 @@ make synth            # synthesis of the whole block or of one unit (SYNTH_TOP)
 make pnr              # layout of the units on the stock OpenROAD flow for ASAP7
 make equiv            # equivalence of synthesized or routed netlists to the RTL
 make gls              # two top-level cases on the synthesized netlist, from unknown state
+make -j8 ci           # every CI step side by side on 8 job slots, logs in build/ci
 ```
 
-CI runs `.ci/run`, which installs the Python packages and calls `make lint`, `make elab`,
-`make test`, `make test-four-state`, `make mutants`, `make mutants-equiv`, `make formal` and
-`make coverage`. One run of `.ci/run` took 24 minutes on 8 cores. `make synth` (about 2 minutes),
-`make pnr`, `make equiv` and `make gls` run outside CI.
+CI runs `.ci/run`, which installs the Python packages and runs `make ci` with one job slot per
+core. `make ci` starts `make coverage`, `make test`, `make test-four-state`, `make mutants`,
+`make formal`, `make mutants-equiv`, `make lint` and `make elab` at once, and every runner
+takes a slot for each of its jobs, longest first. `dv/scripts/ci_report.py` then prints each
+step's log, a table of step times and the summed line `N passed, N failed`. How CI runs, and
+what runs more than once and why, is described in the [verification note](doc/verification.rst),
+section Continuous integration. `make synth` (about 2 minutes), `make pnr`, `make equiv` and
+`make gls` run outside CI.
+
+One `.ci/run` on a clean clone of the final tree took 47 minutes (2,799 s) on 8 cores, while a
+gate-level run took one more core: coverage 2,799 s, `make test` 2,071 s, the four-state run
+2,124 s, the proofs 722 s, mutants 591 s, the mutant proofs 64 s, lint 23 s and the elaboration
+check 1 s, all started together, with 417 passed and 0 failed. Coverage, which runs every
+simulated test again in Verilator, ends last. With the steps one after the other, a run of the
+suite before the spatial filter took 46 minutes.
 
 ## Measured results
 
@@ -106,29 +123,40 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | false echoes per channel and frame, same fine-window modes | reported | 0 in 704 channel frames each, with and without the pass | same tests |
 | false echoes in AUTO windows overlapping by 312 bins, pass on | 0 | 0 in 576 channel frames | `make test` (top_fine_overlap) |
 | fine range bias of a strong return, 1 count per fine bin, model | smaller with the pass | -4.94 ticks without the pass, +0.06 ticks with it, over 128 returns | `make test` (model_selftest) |
-| last shot to last point | 20,000 cycles | 17,174 cycles, and 17,211 cycles with 64 windowed channels and the pass | `make test` (top_latency, top_coarse_basic, top_fine_latency) |
-| held boundaries, 17,000-cycle frames, 64 windowed channels and the pass | 0 | 0 in 10 frames | `make test` (top_fine_short_frame) |
-| random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm) |
+| range error, 99.9th percentile, SPATIAL at COLS 8 with Gaussian weights, pile-up off / on | 1/64 bin | 0.0078 / 0.0079 bin over 3,328 / 3,072 peaks | `make test` (top_spatial_range_gauss) |
+| range error, 99.9th percentile, SPATIAL at COLS 8 with the plain sum, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 3,328 / 3,072 peaks | `make test` (top_spatial_range_sum) |
+| range error, 99.9th percentile, SPATIAL at COLS 1, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 3,328 / 3,072 peaks | `make test` (top_spatial_range_cols1) |
+| detection agreement, same SPATIAL modes | 99% | 100% in each | same tests |
+| false echoes per channel and frame, same SPATIAL modes | reported | 0 in 832 and 768 channel frames of each kernel | same tests |
+| true echoes on a weak wall, model, 256 channel frames | more with the filter | 132 without the filter, 234 with it | `make test` (model_selftest) |
+| echoes at a bright sign's range in its 8 neighbours, 2,000 counts beside sky at 0.5 counts per bin | 0 with the gate | 56 in 7 frames with the gate off, 0 in 6 frames with it on | `make test` (top_spatial_gate) |
+| distance error of a wall with zero offsets 24 ticks apart between neighbours, SPATIAL | reported | mean 0.68 ticks, worst 2.73 ticks over 1,152 echoes | `make test` (top_spatial_align) |
+| last shot to last point | 20,000 cycles | 17,174 cycles, 17,211 cycles with 64 windowed channels and the pass, 19,863 cycles (coarse) and 19,900 cycles (zoom with the pass and filtered fallback channels) with SPATIAL at COLS 8 and the long-range setting | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency) |
+| held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
+| held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
+| random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
-| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14) all pass | `make formal` |
-| deliberate test bugs against the proof across units | each caught | 4 of 4 caught by the proof and by its testbench | `make formal-bugs` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines (1,352 of 1,354), 99.9% of branches (1,591 of 1,593), 59 of 59 cover points hit | `make coverage` |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 39 rows: 34 killed, 3 proved equivalent (20, 24 and 41), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +305 ps by the layout estimate; +148 ps by ideal clocks and fan-out wires, with 1 endpoint in the pre-window share product of `lrp_bgest` under 150 ps (missed by 2 ps) | `make synth` |
-| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_range`, `lrp_peak`, `lrp_mf`, `lrp_regs`, `lrp_bgest`, `lrp_zoom` and `lrp_ingress`; worst setup slack +115 ps (`lrp_zoom`), worst hold slack +17.7 ps (`lrp_range`) | `make pnr` |
-| clock after layout, units with register-file macros | the same | met for `lrp_shot` (+734 ps setup, +16.9 ps hold) and `lrp_out` (+601 ps, +16.1 ps) with zero DRC; missed for `lrp_hist` at 8 channels, 50 DRC faults at the macro pin edges and no timing after route | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | routed netlists of all ten units proved equal on the final RTL (`lrp_hist` at 8 channels with the synthesis stages as hints); synthesized netlists of `lrp_bgest`, `lrp_shot` and `lrp_range` proved on the final RTL, the other seven on release 1.0 RTL | `make equiv` |
-| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist from the unknown state, with no unknown output after reset | `make gls` |
-| area, whole block | | 406,991 cells (81,140 registers) and 266 register-file macros, 134,647 um2 | `make synth` |
+| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded) all pass | `make formal` |
+| deliberate test bugs against the proofs across units and of the spatial ring | each caught | 4 of 4 caught by the proof across units and by its testbench, 4 of 4 caught by the spatial proof and by its testbench | `make formal-bugs` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines (1,522 of 1,524), 99.9% of branches (1,836 of 1,838), 79 of 79 cover points hit, the spatial unit's files at 100% | `make coverage` |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 51 rows: 46 killed, 3 proved equivalent (20, 24 and 41), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +320 ps by the layout estimate; +94 ps by ideal clocks and fan-out wires, with 120 endpoints of the AXI write-address path in `lrp_out` under 150 ps (missed by 56 ps); every other unit at +187 ps or more, the pre-window share product of `lrp_bgest` at +742 ps | `make synth` |
+| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_ingress` (+396 ps setup, +17.5 ps hold), `lrp_range` (+520, +19.1), `lrp_peak` (+690, +20.0), `lrp_regs` (+315, +18.6) and `lrp_bgest` (+996, +17.6), laid out again with the spatial filter; `lrp_mf` and `lrp_zoom` met on release 1.1 RTL (worst +115 ps setup, `lrp_zoom`) | `make pnr` |
+| clock after layout, units with register-file macros | the same | met for `lrp_shot` (+734 ps setup, +16.9 ps hold) and `lrp_out` (+601 ps, +16.1 ps) with zero DRC on release 1.1 RTL; missed for `lrp_hist` at 8 channels (50 DRC faults at the macro pin edges) and for `lrp_spatial` with a ring of 7 slots and 28 macros (20 DRC faults at the macro pin edges), neither with timing after route | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all eleven units proved equal on the final RTL; routed netlists of `lrp_ingress`, `lrp_range`, `lrp_peak`, `lrp_regs`, `lrp_bgest` and `lrp_spatial` (7 slots) proved on the final RTL, the other five on release 1.1 RTL | `make equiv` |
+| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the final RTL's synthesized netlist from the unknown state, with no unknown output after reset | `make gls` |
+| area, whole block | | 459,534 cells (89,878 registers) and 342 register-file macros, 163,125 um2 | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
 are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
 `lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
-The layout and routed-netlist equivalence figures were taken on 2026-12-20 on the final RTL.
-The gate-level run is of release 1.0 RTL and was not repeated. Each layout took 1 to 8 minutes
-per unit (`lrp_hist` at 8 channels 41 minutes), each routed netlist's equivalence proof 1 s to
-32 minutes, and each gate-level case about 16 minutes, on a loaded machine.
+`lrp_spatial` was laid out with a ring of 7 slots (28 macros) rather than 19 (76 macros). The
+figures of the units that the spatial filter changed, of `lrp_spatial` and of the synthesized
+netlists were taken on 2026-12-21 on the final RTL, the others on 2026-12-20 on release 1.1
+RTL. Each layout took 3 to 8 minutes per unit (`lrp_hist` at 8 channels 41 minutes,
+`lrp_spatial` 21 minutes), each netlist's equivalence proof 6 s to 11 minutes, and each
+gate-level case about 23 minutes, on a loaded machine.
 
 ### Synthesis by unit
 
@@ -137,20 +165,22 @@ clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 70,585 | 11,912 | 18,779 | 0 | 498 |
-| lrp_shot | 2,544 | 1,492 | 493 | 4 | 433 |
-| lrp_ingress | 48,359 | 7,356 | 8,116 | 0 | 750 |
-| lrp_hist | 49,114 | 77,205 | 7,176 | 256 | 691 |
-| lrp_bgest | 67,056 | 9,290 | 11,263 | 0 | 148 |
-| lrp_mf | 51,509 | 7,219 | 7,673 | 0 | 757 |
-| lrp_peak | 16,685 | 2,738 | 3,540 | 0 | 200 |
-| lrp_range | 18,149 | 2,539 | 3,389 | 0 | 207 |
-| lrp_zoom | 29,465 | 4,740 | 6,786 | 0 | 716 |
-| lrp_out | 53,519 | 10,155 | 13,923 | 6 | 409 |
-| whole block | 406,991 | 134,647 | 81,140 | 266 | 148 |
+| lrp_regs | 71,700 | 12,101 | 19,050 | 0 | 299 |
+| lrp_shot | 2,514 | 1,491 | 493 | 4 | 261 |
+| lrp_ingress | 51,079 | 7,738 | 8,265 | 0 | 599 |
+| lrp_hist | 49,621 | 77,231 | 7,176 | 256 | 714 |
+| lrp_bgest | 68,051 | 9,443 | 11,522 | 0 | 233 |
+| lrp_spatial | 46,772 | 27,668 | 7,946 | 76 | 370 |
+| lrp_mf | 51,701 | 7,254 | 7,741 | 0 | 649 |
+| lrp_peak | 16,757 | 2,752 | 3,574 | 0 | 244 |
+| lrp_range | 18,279 | 2,555 | 3,400 | 0 | 187 |
+| lrp_zoom | 30,180 | 4,766 | 6,786 | 0 | 780 |
+| lrp_out | 52,874 | 10,125 | 13,923 | 6 | 94 |
+| whole block | 459,534 | 163,125 | 89,878 | 342 | 94 |
 
 The pre-window counts double the ingress (4,096 more flops), and the fine-window pass adds about
-12,000 cells to `lrp_bgest`.
+12,000 cells to `lrp_bgest`. The spatial filter's ring holds 76 register-file macros, and its
+alignment adds about 45 flops to each ingress lane.
 
 ### Output pins
 
@@ -160,43 +190,53 @@ constants. The remaining 212 bits are the AXI-Stream valid, data and last and th
 valid, data, strobes and last, which pass through the output queues' read multiplexers and the
 idle-payload gate. The interface specification (Top-level ports) lists them with the reason.
 
-## Release 1.0 and fine-window pile-up correction
+## Release 1.0, fine-window pile-up correction and spatial filtering
 
 Release 1.0 contains every unit of the block in RTL with the features listed above, the
 interface specification, the firmware register header, the unit and top-level testbenches with
 the reference model, the proofs, the mutant table, coverage, and the synthesis, layout,
 equivalence and gate-level targets.
 
-Fine-window pile-up correction is the first of the later work of the requirements. It is off at
-reset (FINE_PILEUP clear), so release 1.0 register settings give the release's points bit for
-bit, which the release's zoom cases show unchanged. The remaining later work is not built:
-spatial filtering across neighbouring channels, per-channel adaptive shot counts, compressed
-histogram dumps, ECC on the histogram SRAM and coded shot sequences.
+Fine-window pile-up correction (version 1.1) and spatial filtering across neighbouring
+channels (version 1.2) are the first two items of the later work of the requirements. Both are
+off at reset (FINE_PILEUP and SPATIAL clear), so the register settings of each earlier release
+give that release's points bit for bit, which every earlier top-level case shows unchanged. The
+remaining later work is not built: per-channel adaptive shot counts, compressed histogram dumps,
+ECC on the histogram SRAM and coded shot sequences.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
 review or a probe, with its reason. No test fails.
 
-- Timing: by ideal clocks one endpoint of the new pre-window share product in `lrp_bgest`
-  (`spread_high_3_q`, a 16 x 10-bit product in one stage) has +148 ps, 2 ps under the 150 ps
-  margin. The layout estimate gives +305 ps for the whole block, and the unit's layout meets
-  +891 ps. Paths this close move by 100 ps or more between synthesis runs, because synthesis
-  trades spare slack for area. The earlier misses in the DMA modifier sums, the limiter's permit
-  path and the ranging select stage were fixed in the RTL.
+- Timing: by ideal clocks 120 endpoints of `lrp_out` miss the 150 ps margin, from
+  `m_axi_awready_i` (900 ps input delay) through the arbitration that issues the next burst in
+  the cycle the last one is accepted, to the response tracking queue's storage. The final run
+  gave +94 ps, and two runs on the same `lrp_out` RTL earlier the same day gave +175 ps and
+  +57 ps, because synthesis trades spare slack for area. The layout estimate gives +320 ps, and
+  the unit's last layout met +601 ps. No RTL change has been tried for this path yet. The
+  pre-window share product of `lrp_bgest`, 2 ps short before, was split into four 16 x 5-bit
+  products per lane and now has +742 ps. The earlier misses in the DMA modifier sums, the
+  limiter's permit path and the ranging select stage were fixed in the RTL.
 - Layout: `lrp_hist` at 8 channels keeps 50 DRC faults (V4 cut spacing, M5 end-of-line and 10 M5
   shorts) within 0.2 um of register-file pin edges, so extraction stops and it has no timing
   after route. The cause seen is the write-data nets, each of which drives four pins of one macro
   2.3 um apart, so more nets than tracks reach a pin edge. Its best layout had 24 faults, from an
   earlier placement with three macro rows stacked from the top that the committed settings no
-  longer use. One of two `lrp_out` runs on the final RTL ended with 24 faults and the other with
-  none. Neither the whole block nor `lrp_hist` at full size was laid out.
+  longer use. One of two `lrp_out` runs on release 1.1 RTL ended with 24 faults and the other
+  with none. Neither the whole block nor `lrp_hist` at full size was laid out.
+- Layout: `lrp_spatial` was laid out only with a ring of 7 slots (28 macros), in two attempts.
+  The better one (4 um channels, 30% utilization) keeps 20 DRC faults on the M5 tracks of
+  second-column macro pin edges, on tied-off write-data pins and two shared write-data bits, so
+  extraction stops and it has no timing after route. Each write-data bit reaches the same pin
+  of all 14 macros of its column, and the flow gives every constant pin its own tie cell (336
+  tie-low and 1,923 tie-high). Wider channels (6 um, 24%) gave 110 faults. Global route gave
+  +521 ps setup at WC and a -20.9 ps hold estimate at WC from `in_i` to a macro's write data.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
   one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The routed
-  `lrp_hist` at 8 channels is proved only with the synthesis stages as hints. The synthesized
-  netlists of `lrp_regs`, `lrp_ingress`, `lrp_out` and the unchanged units were not proved again
-  on the final RTL, whose routed netlists were.
-- The gate-level run (`make gls`) was not repeated on the final RTL.
+  `lrp_hist` at 8 channels is proved only with the synthesis stages as hints. The routed
+  netlists of `lrp_shot`, `lrp_hist`, `lrp_mf`, `lrp_zoom` and `lrp_out` were proved on release
+  1.1 RTL and not laid out again with the wider snapshot type.
 - Formal: the proof across `lrp_regs`, `lrp_shot` and `lrp_ingress` runs with a 4-cycle frame
   length limit and an 8-cycle safety window and models the histogram by its buffer states. It
   checks an update's channel mask but not its bin against the profile, and leaves out the
@@ -208,6 +248,36 @@ review or a probe, with its reason. No test fails.
 - Formal: the DMA burst proof is bounded at 14 steps with two bursts outstanding. The limit of
   eight outstanding bursts and a second whole pass after an error are checked only in
   simulation.
+- CI: one `.ci/run` took 47 minutes on 8 cores with one other job running, against the
+  requirements' aim of half an hour. The steps now run side by side, but every simulated test
+  still runs both in the simulator and in Verilator for coverage, and the coverage run of the
+  longest top-level cases decides the total.
+- Formal: the spatial proof runs at 16 channels and 4 groups per channel with rings of 7 and 11
+  slots, so COLS 8 and the full ring of 19 slots are proved only in simulation. It cuts the
+  unit's info path (gate levels, ambient and variance levels, flags) at its ports under a
+  contract that `spatial_formal_sim` checks, follows data only up to the nine taps, and proves
+  no liveness. A lost last beat would show only as a testbench watchdog.
+- Spatial filter: the unit takes a channel info about every 28 cycles and stalls its input if a
+  centre's info has not arrived when its output channel is due, which relies on `lrp_bgest`
+  sending each info without waiting for later beats. For a frame without SPATIAL the value
+  stream and its ready pass through the unit without a register, joining the pile-up unit's
+  output queue to the matched filter's first stage.
+- Spatial filter: the float estimator uses the same neighbour, presence and weight helpers as
+  the bit-exact model, so a geometry error common to both would not show in the range targets.
+  Only the model self-test's cross-check against SciPy's ndimage correlate (gate off) and the
+  unit model's own check of that kind test the geometry independently. The alignment case
+  judges distances against case limits (3.0 ticks worst, 1.5 ticks mean), not figures of the
+  specification.
+- Spatial filter: the commit storm with SPATIAL settings runs 1,002 commits over 16 frames, so
+  only about 16 of its 854 accepted settings run a frame. The latency at the long-range setting
+  with COLS 8 leaves 100 cycles of the 20,000-cycle limit.
+- Mutants 49, 50 and 61 of `lrp_spatial` are killed only by assertions. Rows 50 and 61 lie in the
+  order and frame-separation checks of the unit, which sit outside the simulation-only blocks
+  because the proof reads them, so the draw cannot tell them from product logic. The draw
+  passes over continuation lines without an assignment, so the changed line of `lrp_peak` had no
+  candidate.
+- The checker's count of false echoes per channel frame counts windowed channels only. The
+  spatial cases count coarse channels in their own judge script (`dv/tests/cases/spatial_judge.py`).
 - With FINE_PILEUP the threshold still assumes a Poisson spread, but corrected values spread
   wider. A model probe at a dead time of 40 fine bins, 400 shots, 2 photons per shot and 1 count
   per fine bin gave 17 noise echoes in 64 channel frames just behind strong returns, against 0
@@ -231,7 +301,7 @@ review or a probe, with its reason. No test fails.
   and its trailer is judged by trying each order against the memory image.
 - The checker's memory image treats only histogram passes as cut short by a write error. A
   point-stream error is checked by the output unit test (`out_decerr_points`) only.
-- The two configuration snapshots (6,768 bits) are held in flops outside the RAM wrapper, because
+- The two configuration snapshots (6,838 bits) are held in flops outside the RAM wrapper, because
   acquisition and processing read every field of them in every cycle.
 - The AXI-Stream and AXI write-data outputs pass through the output queues' read multiplexers
   and the idle-payload gate rather than coming straight from flops.
