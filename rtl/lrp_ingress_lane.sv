@@ -99,12 +99,6 @@ module lrp_ingress_lane
   logic         [    NumWindows-1:0] prewin;
   logic         [    NumWindows-1:0] prewin_q;
 
-  // (o + 32) >>> 6 written as an increment of the whole ticks by bit 5. This equals offset_ticks
-  // of the package, which is not called because its unused low sum bits fail the lint.
-  function automatic offset_tick_t whole_ticks(offset_t offset);
-    return offset_tick_t'(offset >>> SubBinFracBits) + offset_tick_t'(offset[SubBinFracBits-1]);
-  endfunction
-
   // DELAY STAGE
   always_comb begin
     in_cfg.enabled = snapshot_i.profile.channel_mask[in_channel_i];
@@ -117,7 +111,7 @@ module lrp_ingress_lane
     in_cfg.windowed   = (snapshot_i.binning == BinningZoom) &&
         (in_cfg.windows[0].valid || in_cfg.windows[1].valid);
     in_cfg.aligned = snapshot_i.profile.spatial && !in_cfg.windowed;
-    in_cfg.offset_tick = whole_ticks(snapshot_i.offsets[in_channel_i]);
+    in_cfg.offset_tick = offset_ticks(snapshot_i.offsets[in_channel_i]);
     in_cfg.range_end = snapshot_i.profile.range_end;
   end
 
