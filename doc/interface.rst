@@ -221,8 +221,9 @@ Gating and binning
 
 For an event of the open shot, the delay is ``d = time - start_time`` as a signed 15-bit value.
 The event is gated (counted and dropped) when d is negative, when its channel is disabled in the
-profile's mask, or when d lies outside the half-open event gate ``[gate_start, gate_end)``.
-Otherwise it is accepted and mapped to a bin.
+profile's mask, when the shot's slot is not selected for its channel (see Adaptive shot counts),
+or when d lies outside the half-open event gate ``[gate_start, gate_end)``. Otherwise it is
+accepted and mapped to a bin.
 
 - Coarse binning: ``bin = d >> bin_shift``. Validation ensures the bin is below 1,024.
 - Zoom binning, for a channel that has at least one valid window: window w covers
@@ -248,8 +249,8 @@ Pre-window counts
 In a zoom frame the block also counts, per buffer, channel and valid window w, the detections
 just before the window. With ``tau_f`` the profile's FINE_DEAD_TIME, the span before window w is
 ``[start_w - s_w, start_w)`` with ``s_w = min(tau_f << zoom_shift, start_w)``. Every event of the
-open shot whose channel is enabled in the profile's mask and whose delay d lies in that span
-increments the pre-window count ``P_w`` of its channel and window. The event gate and the other
+open shot whose channel is enabled in the profile's mask, whose shot's slot is selected for the
+channel, and whose delay d lies in that span increments the pre-window count ``P_w`` of its channel and window. The event gate and the other
 window do not matter here, because every detection makes the SPAD dead, so one event can also be
 accepted, gated or out of window as above. An event can fall in the spans of both windows and
 then increments both counts. ``P_w`` is 16 bits and saturates at 65,535. Four lanes that hit one
@@ -323,13 +324,16 @@ shot and the frame's suppressed counter increments. The limiter gives its answer
 cycle t - 1, and the trigger flop that drives the pin is also the fire that the limiter records,
 so the limiter counts exactly the pulses seen on ``laser_trig_o``.
 
-For a fired shot at t, ``spad_gate_o[c]`` is high in cycles t + spad_on to t + spad_off - 1 for
-every channel enabled in the mask. The gates stay low for a suppressed slot and while the
-sequencer holds.
+For a fired shot at t in slot n, ``spad_gate_o[c]`` is high in cycles t + spad_on to t + spad_off
+- 1 for every channel c enabled in the mask whose shift selects slot n (see Adaptive shot
+counts). With ADAPT OFF every slot is selected, so every enabled channel's gate opens. The gates
+stay low for a suppressed slot and while the sequencer holds.
 
 The frame closes at ``t(shots - 1) + spad_off + tdc_bound``, whether or not the last slot fired.
-The close carries the number of fired shots, which pile-up correction uses. A frame whose slots
-were all refused still closes, is processed, and sends its trailer.
+The close carries the frame's eight shot counts ``count[s]``, the fired slots n of the frame with
+``n mod 2^s = 0`` for s from 0 to 7, which pile-up correction and intensity scaling use.
+``count[0]`` is the number of fired shots. A frame whose slots were all refused still closes, is
+processed, and sends its trailer.
 
 Eye-safety limiter
 ~~~~~~~~~~~~~~~~~~
@@ -345,6 +349,82 @@ never holds more than ``cap`` shots, provided the reset lasts at least one cycle
 reset. A new cap applies to triggers from the third cycle after the write completes. A cap
 above 1,024 acts as 1,024. A slot in the cycle right after a fired shot is refused, which
 validation makes impossible for real slots.
+
+Adaptive shot counts
+~~~~~~~~~~~~~~~~~~~~
+
+Every channel c of a frame has a shift ``s_c`` of 0 to 7, held in the frame's snapshot. Slot n
+(0 to shots - 1, counted over every slot, fired or suppressed) is selected for channel c when
+``n mod 2^s_c = 0``, so slot 0 is selected for every channel. The laser fires every slot as
+before, and the limiter and the frame timing do not depend on the shifts. A channel's gate opens
+only for its selected slots, and the ingress takes only events from shots of selected slots (see
+Triggers and gates, Gating and binning and Pre-window counts). A channel with ``s_c = 0`` behaves
+exactly as in version 1.2.
+
+The profile's ADAPT field selects where the shifts come from, and SHIFT_MAX bounds them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - ADAPT
+     - ``s_c`` of the frame
+   * - OFF (0)
+     - 0 for every channel
+   * - MANUAL (1)
+     - ``min(SHOTS[c], SHIFT_MAX)``, from the committed SHOTS table (calibration table 3)
+   * - AUTO (2)
+     - the channel's entry in the AUTO state table of the frame's profile
+
+Each channel's own fired shots are ``S_c = count[s_c]``, the close's count for its shift. Pile-up
+correction, the fine-window pass and the dead-time corrected ambient use ``S_c`` in place of the
+frame's fired shots. With ``S_c = 0`` the channel's histogram is empty, and every formula gives 0
+(corrected values, ambient levels and pre-window shares), so the channel has no echo.
+
+Intensity is reported for the frame's full shot count, see Distance, intensity and confidence.
+Distance, confidence and the threshold use the channel's own histogram and need no scaling. A
+histogram dump holds the raw counts, which firmware scales with the latched counts
+``LF_SHIFT_SHOTS``.
+
+AUTO state
+~~~~~~~~~~
+
+The block keeps one AUTO state table per profile, 64 shifts of 3 bits each, readable as
+``ADAPT_STATE_A`` and ``ADAPT_STATE_B``. Both tables reset to 0.
+
+At each boundary, before the new frame's snapshot is written, the tables change in one of two
+ways. At the first boundary after reset, and at the first boundary under a configuration ID that
+differs from the ID of the previous boundary's seeding or apply, both tables are seeded: entry c
+of the table of profile p becomes ``min(SHOTS[c], SHIFT_MAX of p)`` from the committed bank. At
+every other boundary, the results staged by the frame that last used the boundary's buffer are
+applied, which is the frame two before the new one. That frame is complete, because its buffer is
+FREE again.
+
+A frame whose profile runs AUTO stages a result for every channel enabled in its mask, from the
+point items of that channel: its echo 0 with intensity I before scaling and confidence C, and the
+channel's saturated flag, the flag that its point records carry (a count of the channel
+saturated in the frame).
+
+- rise, when the channel is saturated, or when it has an echo with ``I >= INT_HIGH`` and
+  ``C >= CONF_HIGH``;
+- fall, otherwise, when the channel has no echo or ``I < INT_LOW``;
+- stay, otherwise.
+
+At the apply, channel c's entry in the table of the staged frame's profile becomes
+``min(s + 1, SHIFT_MAX)`` for a rise, ``max(s - 1, 0)`` for a fall and s for a stay, where s is
+the entry. A staged result is applied only when all of these hold, and is dropped otherwise:
+
+- the staged frame's configuration ID equals the ID of the table's last seeding;
+- the staged frame ran the channel's current entry, that is its ``s_c`` equals s;
+- every selected slot of the channel fired in the staged frame (``count[s_c]`` equals
+  ``ceil(shots / 2^s_c)``).
+
+Frame k therefore runs the results of exactly the frames of its profile up to k - 2 under its
+ID, whatever the frame length, the dither, the bus latency or a pause of ENABLE. A frame that
+runs MANUAL or OFF stages nothing. A frame of the other profile in INTERLEAVE stages into its own
+profile's table only. The apply and the seeding take effect in the boundary cycle, so the new
+frame's snapshot holds the table after them, and a read of ``ADAPT_STATE`` set up in B + 1 or
+later shows it.
 
 Configuration
 -------------
@@ -362,14 +442,15 @@ The block holds four configuration copies.
      - holds
    * - shadow
      - APB writes
-     - mode, profile A, profile B, kernel meta and taps, zero offsets, manual windows
+     - mode, profile A, profile B, kernel meta and taps, zero offsets, manual windows, SHOTS
+       table
    * - committed
      - an accepted commit, from the whole shadow
      - the same, and the configuration ID
    * - snapshot 0 and 1
      - a boundary of a frame on that buffer, from the committed bank
      - the frame's ID, the one profile it runs, its binning, COLS, its kernel, the zero offsets,
-       its window table, its frame number and dump flag
+       its window table, its 64 shifts, its frame number and dump flag
 
 Acquisition and processing of a buffer read only that buffer's snapshot. A commit can therefore
 never change a frame that has started. Firmware may edit the shadow at any time, and nothing it
@@ -465,14 +546,24 @@ dither enabled, else ``period_cyc``.
        ``start + (512 << zoom_shift) > range_end``
    * - 10
      - FIELD_RANGE
-     - MODE is 3, NMS radius outside 1 to 4, ambient length 0, or
-       ``ambient_start + ambient_length > 1024``
+     - MODE is 3, NMS radius outside 1 to 4, ambient length 0,
+       ``ambient_start + ambient_length > 1024``, or ADAPT is 3
    * - 11
      - FINE_DEAD_TIME
      - FINE_PILEUP set and ``fine_dead_time`` is 0 or above 127
    * - 12
      - SPATIAL_WEIGHTS
      - SPATIAL set and W_CENTRE, W_EDGE and W_CORNER all zero
+   * - 13
+     - SPATIAL_ADAPT
+     - SPATIAL set and ADAPT not OFF
+   * - 14
+     - ADAPT_SHOTS
+     - ADAPT not OFF and ``ceil(shots / 2^SHIFT_MAX) < 16``
+   * - 15
+     - ADAPT_MARKS
+     - ADAPT is AUTO and ``INT_HIGH < 4 * INT_LOW`` or ``CONF_HIGH < 16 k``. The DETECT field K
+       holds 16 k (UQ4.4), so the second test is ``CONF_HIGH < K``, compared at full width.
 
 The processing time P is 17,000 cycles. For a profile with SPATIAL set it is ``17,000 + (COLS +
 1) * 256`` cycles, with COLS of the shadow MODE. In INTERLEAVE both profiles are checked against
@@ -492,11 +583,11 @@ An ID is therefore never reissued while a frame that uses it can still emit poin
 Calibration tables
 ~~~~~~~~~~~~~~~~~~
 
-Three shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. Every entry resets to zero. ``CAL_ADDR`` selects the table
+Four shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. Every entry resets to zero. ``CAL_ADDR`` selects the table
 and the index. A write of ``CAL_DATA`` writes the entry and then increments the index, wrapping
 at the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged. An index at or past the
-table's size addresses the entry at the index modulo the size. Table 3 does not exist. It reads
-as zero and ignores writes.
+table's size addresses the entry at the index modulo the size. Bits of ``CAL_DATA`` outside the
+entry format read as zero and are ignored on writes.
 
 .. list-table::
    :header-rows: 1
@@ -517,6 +608,10 @@ as zero and ignores writes.
      - 128
      - channel * 2 + window
      - bits 13:0 start in ticks, bit 31 valid
+   * - SHOTS (3)
+     - 64
+     - channel
+     - bits 2:0, the channel's shift for MANUAL and the AUTO seed
 
 Histogram
 ---------
@@ -558,7 +653,8 @@ A value ``c[i]`` is a count with 8 fraction bits (UQ18.8, 26 bits). Without corr
 every windowed channel in a profile with FINE_PILEUP clear, ``c[i] = h[i] << 8``.
 
 A coarse channel in a profile with pile-up enabled is corrected with the dead-time form. With S
-fired shots of the frame and a dead time of tau bins:
+the channel's fired shots ``S_c`` (the frame's fired shots with ADAPT OFF, see Adaptive shot
+counts) and a dead time of tau bins:
 
 - ``W[i]`` is the sum of ``h[j]`` for j from max(0, i - tau) to i - 1, or from 0 to i - 1 when tau
   is 0 (the classic first-photon form);
@@ -579,8 +675,8 @@ Fine-window pile-up correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A windowed channel in a profile with FINE_PILEUP set is corrected segment by segment with the
-same form, with ``tau = tau_f`` (FINE_DEAD_TIME, 1 to 127 fine bins) and S the frame's fired
-shots. Here i is the bin's index within its segment (0 to 511) and w the segment's window. The
+same form, with ``tau = tau_f`` (FINE_DEAD_TIME, 1 to 127 fine bins) and S the channel's fired
+shots ``S_c``. Here i is the bin's index within its segment (0 to 511) and w the segment's window. The
 PILEUP ENABLE bit and DEAD_TIME do not apply to windowed channels, and the first-photon form is
 not offered for them.
 
@@ -613,7 +709,8 @@ the exact one for ambient levels down to 0.001 counts per bin.
   ``a = floor((N << (16 + zoom_shift)) / U)`` with N the channel's out-of-window count, capped
   at ``2^34 - 1``.
 - Windowed channel with ``U >= 256`` in a profile with FINE_PILEUP set: the out-of-window rate
-  is corrected for dead time, with ``Delta = tau_f << zoom_shift`` ticks and S the fired shots.
+  is corrected for dead time, with ``Delta = tau_f << zoom_shift`` ticks and S the channel's
+  fired shots ``S_c``.
   ``a = floor(((N * S) << (16 + zoom_shift)) / max(1, S * U - N * Delta))``, with the
   difference signed, capped at ``2^34 - 1``. With ``S = 0`` this gives 0.
 - Windowed channel with ``U < 256``: the bins of each valid window form eight blocks of 64 bins.
@@ -760,7 +857,9 @@ The result is clamped to 0 to 2^20 - 1. For a channel that the ingress aligned (
 binning), the coarse formula adds ``o - (o_t << 6)`` in place of o, because the bins already
 carry ``o_t``.
 
-- intensity: ``min(65535, max(0, y[i] - Bc) >> 8)`` counts.
+- intensity before scaling: ``I = min(65535, max(0, y[i] - Bc) >> 8)`` counts.
+- intensity: I for a channel with ``s_c = 0``, otherwise
+  ``min(65535, floor(I * count[0] / count[s_c]))``, and 0 when ``count[s_c]`` is 0.
 - confidence: ``min(255, floor(((y[i] - Bc) << 11) / sigma))`` in 1/8 sigma, 255 when sigma is
   0.
 
@@ -770,8 +869,13 @@ Zoom tracks
 -----------
 
 Each channel has two tracks, each with a valid bit, a centre in ticks and a miss count. Tracks
-reset to invalid. A frame's updates are staged and applied when that frame completes, in frame
-order, so frame k's windows reflect exactly the frames up to k - 2.
+reset to invalid. A frame's updates are staged and applied at the boundary of the frame two
+later, the next boundary on the same buffer, before that frame's window table is taken, so frame
+k's windows reflect exactly the frames up to k - 2 whatever the frame length, the dither or the
+bus latency. Version 1.2 applied them when the frame completed, so a frame that completed before
+the next boundary (a long frame, for example shots = 2 at period_cyc = 18,000) reached that
+next frame's windows one frame early. This is the one change of results against version 1.2
+settings.
 
 A track lives in raw tick time, the time base on which the ingress places windows. An echo's
 track position is ``clamp(floor(r / 64), 0, 16,383)``, where r is its distance as computed under
@@ -788,7 +892,7 @@ raw ticks. The zero offset calibrates the reported distance only and never moves
   count increments, and the track becomes invalid when the count exceeds the profile's miss
   limit.
 - Only echoes 0 and 1 of a coarse channel are used. A frame's staged results are applied to the
-  tracks as they stand when the frame completes.
+  tracks as they stand at the boundary that applies them.
 
 For an AUTO zoom frame, valid track w gives valid window w with start
 ``clamp(centre - (256 << zoom_shift), 0, max(0, range_end - (512 << zoom_shift)))``. A channel
@@ -1030,8 +1134,10 @@ Register map
    * - 0x000
      - ID
      - RO
-     - 0x4C52_5012
-     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.2. Version 1.1 added fine-window pile-up correction to version 1.0, and version 1.2 adds the spatial filter.
+     - 0x4C52_5013
+     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.3. Version 1.1
+       added fine-window pile-up correction to version 1.0, version 1.2 the spatial filter, and
+       version 1.3 adds adaptive shot counts.
    * - 0x004
      - CTRL
      - RW
@@ -1185,6 +1291,22 @@ Register map
      - RO
      - 0
      - counts lost to saturation
+   * - 0x144 + 4 n
+     - LF_SHIFT_SHOTS n
+     - RO
+     - 0
+     - 15:0 ``count[2n]``, 31:16 ``count[2n+1]``, for n from 0 to 3 (see Triggers and gates)
+   * - 0x180 + 4 j
+     - ADAPT_STATE_A j
+     - RO
+     - 0
+     - AUTO state of profile A, bits ``4k+2:4k`` the shift of channel ``8j + k``, for j from 0
+       to 7
+   * - 0x1A0 + 4 j
+     - ADAPT_STATE_B j
+     - RO
+     - 0
+     - AUTO state of profile B, same layout
    * - 0x200
      - DMA_CTRL
      - RW
@@ -1327,6 +1449,12 @@ named.
    * - 0x34
      - WEIGHTS
      - 7:0 W_CENTRE, 15:8 W_EDGE, 23:16 W_CORNER (each UQ4.4)
+   * - 0x38
+     - ADAPT
+     - 1:0 ADAPT (OFF 0, MANUAL 1, AUTO 2), 6:4 SHIFT_MAX, 15:8 CONF_HIGH (1/8 sigma)
+   * - 0x3C
+     - MARKS
+     - 15:0 INT_LOW, 31:16 INT_HIGH (counts of echo 0 before scaling)
 
 Interrupts
 ~~~~~~~~~~
@@ -1481,9 +1609,12 @@ the register with the event applied. Reads set up earlier return it without the 
    * - STRAY_MARKERS
      - stray marker in lane cycle t
      - t + 3
-   * - LF_NUMBER and the LF set
+   * - LF_NUMBER and the LF set, LF_SHIFT_SHOTS included
      - trailer accepted in A
      - A + 2
+   * - ADAPT_STATE_A and ADAPT_STATE_B
+     - seeding or apply at boundary B
+     - B + 1
    * - AGE_LOWER and AGE_HIGHER, both streams
      - an iteration of a frame's pass
      - no later than A of that frame
@@ -1609,6 +1740,13 @@ Where requests meet
      - both take effect
    * - CAL_DATA write while a boundary copies the committed bank
      - no interaction, because boundaries read only the committed bank
+   * - a boundary that seeds the AUTO tables and a staged result in the same cycle
+     - the seeding wins and the result is dropped, because it was staged under an older ID
+   * - an ``ADAPT_STATE`` read set up in a boundary cycle B
+     - returns the table before that boundary's seeding or apply
+   * - a selected slot suppressed by the limiter in an AUTO frame
+     - the channel's count falls short of its selected slots and its result is dropped at the
+       apply
 
 Errors and limits
 -----------------

@@ -83,6 +83,11 @@ package lrp_pkg;
   localparam int unsigned GroupsPerChannel = NumBins / BinsPerGroup;
   localparam int unsigned SpatialStagesMax = 16;  // own pipeline stages, cycles
 
+  // ADAPTIVE SHOT COUNTS
+  localparam int unsigned NumShifts = 8;  // s_c of 0 to 7
+  localparam int unsigned ShiftWidth = $clog2(NumShifts);
+  localparam int unsigned MinSelectedShots = 16;  // fewest selected slots that validation accepts
+
   // APB
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
@@ -103,6 +108,8 @@ package lrp_pkg;
   localparam int unsigned MinDumpInnerSize = 8;  // elements of the unit-stride inner dimension
 
   typedef logic [ChannelWidth-1:0] channel_t;
+  typedef logic [ShiftWidth-1:0] shift_t;
+  typedef shift_t [NumChannels-1:0] shift_table_t;  // one shift per channel, 192 bits
   typedef logic [BinWidth-1:0] bin_t;
   typedef logic [GroupWidth-1:0] group_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -171,14 +178,24 @@ package lrp_pkg;
     ReasonZoomWindow   = 4'd9,
     ReasonFieldRange   = 4'd10,
     ReasonFineDeadTime = 4'd11,
-    ReasonSpatialWeights = 4'd12
+    ReasonSpatialWeights = 4'd12,
+    ReasonSpatialAdapt = 4'd13,
+    ReasonAdaptShots   = 4'd14,
+    ReasonAdaptMarks   = 4'd15
   } reason_e;
 
   typedef enum logic [1:0] {
     CalOffsets = 2'd0,
     CalKernels = 2'd1,
-    CalWindows = 2'd2
+    CalWindows = 2'd2,
+    CalShots   = 2'd3
   } cal_table_e;
+
+  typedef enum logic [1:0] {
+    AdaptOff    = 2'd0,
+    AdaptManual = 2'd1,
+    AdaptAuto   = 2'd2
+  } adapt_e;
 
   typedef enum logic [3:0] {
     IrqFrameDone     = 4'd0,
@@ -247,6 +264,11 @@ package lrp_pkg;
     logic [SpatialWeightWidth-1:0]       weight_centre;    // w_c, UQ4.4
     logic [SpatialWeightWidth-1:0]       weight_edge;      // w_e
     logic [SpatialWeightWidth-1:0]       weight_corner;    // w_k
+    adapt_e                       adapt;
+    shift_t                       shift_max;
+    logic [ConfidenceWidth-1:0]   conf_high;        // 1/8 sigma
+    logic [IntensityWidth-1:0]    int_low;          // counts of echo 0 before scaling
+    logic [IntensityWidth-1:0]    int_high;
   } profile_t;
 
   typedef struct packed {
@@ -274,6 +296,7 @@ package lrp_pkg;
     kernel_taps_t [NumKernels-1:0] kernel_taps;
     offset_table_t                 offsets;
     window_table_t                 windows;
+    shift_table_t                  shots_table;  // SHOTS calibration table, unclamped
   } cfg_bank_t;
 
   // What one frame runs with; written at its boundary and read by every unit downstream
@@ -292,6 +315,7 @@ package lrp_pkg;
     kernel_taps_t  kernel_taps;
     offset_table_t offsets;
     window_table_t windows;
+    shift_table_t  shifts;        // s_c of every channel, all zero with ADAPT OFF
   } snapshot_t;
 
   // SEQUENCER TO INGRESS
@@ -301,9 +325,18 @@ package lrp_pkg;
     shot_count_t shot_index;
   } shot_ctx_t;
 
+  // Fired shots of a frame per shift s: count[s] counts fired slots n with n mod 2**s = 0, and
+  // complete[s] says that every such slot of the frame fired.
+  typedef shot_count_t [NumShifts-1:0] shift_counts_t;
+
   typedef struct packed {
-    buffer_t     buffer;
-    shot_count_t shots_fired;
+    shift_counts_t          fired;
+    logic [NumShifts-1:0]   complete;
+  } frame_shots_t;
+
+  typedef struct packed {
+    buffer_t      buffer;
+    frame_shots_t shots;
   } frame_close_t;
 
   // INGRESS TO HISTOGRAM
@@ -389,7 +422,8 @@ package lrp_pkg;
     echo_t                      echo;
     distance_t                  distance;
     tick_t                      position;        // track centre, before the zero offset
-    logic [IntensityWidth-1:0]  intensity;
+    logic [IntensityWidth-1:0]  intensity;       // scaled to the frame's full shot count
+    logic [IntensityWidth-1:0]  raw_intensity;   // I before scaling, judged by lrp_adapt
     logic [ConfidenceWidth-1:0] confidence;
     logic                       windowed;
     logic                       window;          // segment the echo lies in
@@ -428,10 +462,19 @@ package lrp_pkg;
 
   // COUNTER INCREMENTS, TAGGED WITH THEIR BUFFER
   typedef struct packed {
-    logic    fired;
-    logic    suppressed;
-    buffer_t buffer;
+    logic [NumShifts-1:0] fired;       // bit s: a fired slot whose index is a multiple of 2**s
+    logic                 suppressed;
+    buffer_t              buffer;
   } shot_counts_t;
+
+  // What lrp_adapt needs of the committed bank for the next boundary
+  typedef struct packed {
+    cfg_id_t      cfg_id;
+    logic         profile_b;      // the next frame runs profile B
+    shift_t       shift_max_a;
+    shift_t       shift_max_b;
+    shift_table_t shots_table;    // committed SHOTS table, unclamped
+  } adapt_next_t;
 
   typedef struct packed {
     logic [2:0] accepted;
@@ -535,6 +578,11 @@ package lrp_pkg;
     logic signed [OffsetWidth:0] biased;
     biased = $signed({offset[OffsetWidth-1], offset}) + $signed((OffsetWidth + 1)'(32));
     return OffsetTickWidth'(biased >>> SubBinFracBits);
+  endfunction
+
+  // Slot n is selected for a channel with shift s when n mod 2**s = 0
+  function automatic logic slot_selected(shot_count_t slot, shift_t shift);
+    return (slot & ((shot_count_t'(1) << shift) - 1'b1)) == '0;
   endfunction
 
   function automatic logic [BankAddrWidth-1:0] addr_of(channel_t channel, bin_t bin);

@@ -8,7 +8,7 @@ package lrp_regs_pkg;
   localparam int unsigned PointCountWidth = 9;
   localparam int unsigned CommitCountWidth = $clog2(CommitCycles + 1);
   localparam int unsigned ProfileIndexWidth = 4;
-  localparam int unsigned ProfileWords = 14;
+  localparam int unsigned ProfileWords = 16;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -51,6 +51,9 @@ package lrp_regs_pkg;
   localparam word_addr_t RegLfMissed = 10'h04E;
   localparam word_addr_t RegLfDropped = 10'h04F;
   localparam word_addr_t RegLfSatLost = 10'h050;
+  localparam word_addr_t RegLfShiftShots = 10'h051;  // four words, two counts each
+  localparam word_addr_t RegAdaptStateA = 10'h060;  // eight words per profile
+  localparam word_addr_t RegAdaptStateB = 10'h068;
   localparam word_addr_t RegDmaCtrl = 10'h080;
   localparam word_addr_t RegDmaStatus = 10'h081;
   localparam word_addr_t RegDmaErrAddr = 10'h082;
@@ -84,6 +87,8 @@ package lrp_regs_pkg;
   localparam profile_index_t ProfileDump = 4'd11;
   localparam profile_index_t ProfileSpatial = 4'd12;
   localparam profile_index_t ProfileWeights = 4'd13;
+  localparam profile_index_t ProfileAdapt = 4'd14;
+  localparam profile_index_t ProfileIntensity = 4'd15;
 
   typedef struct packed {
     logic exists;
