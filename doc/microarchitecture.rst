@@ -46,11 +46,12 @@ in the next cycle. In cycle B:
 The trigger flop is also the limiter's fire input, so the limiter counts exactly the pulses on
 ``laser_trig_o``.
 
-``next_snapshot`` depends only on registers of ``lrp_regs`` and on ``auto_windows`` from
-``lrp_zoom``. ``next_profile`` depends only on registers of ``lrp_regs``,
-and ``lrp_zoom`` derives ``auto_windows`` combinationally from its applied tracks and
-``next_profile``, so a boundary one cycle after a frame completes already sees the applied
-tracks.
+``next_snapshot`` depends only on registers of ``lrp_regs``, on ``auto_windows`` from
+``lrp_zoom`` and on ``auto_shifts`` from ``lrp_adapt``. ``next_profile`` and ``adapt_next``
+depend only on registers of ``lrp_regs``. ``lrp_zoom`` derives ``auto_windows`` combinationally
+from its tracks, the results staged in ``boundary_buffer`` and ``next_profile``, and
+``lrp_adapt`` derives ``auto_shifts`` in the same way from its tables (see Adaptive shot
+counts).
 
 Sequencer to ingress
 --------------------
@@ -82,7 +83,7 @@ job in its cycle and to the rate job otherwise.
 Histogram to processing
 -----------------------
 
-``buffer_state_o`` and ``shots_fired_o`` are registered. ``frame_done.valid`` frees its buffer
+``buffer_state_o`` and ``frame_shots_o`` are registered. ``frame_done.valid`` frees its buffer
 in the next cycle.
 
 The readout beat goes to two consumers, ``lrp_bgest`` (``readout_valid``/``readout_ready``) and
@@ -114,6 +115,55 @@ Processing stream
 
 The multi-cycle divider ``lrp_divider`` serves ``lrp_range`` and ``lrp_bgest``, which has two
 instances, one for the ambient level and one for the pre-window rates.
+
+Adaptive shot counts
+--------------------
+
+The frame's shifts travel in ``snapshot_t.shifts``. In cycle B ``lrp_regs`` fills them in
+``next_snapshot`` from zero (ADAPT OFF), from the committed SHOTS table clamped to SHIFT_MAX
+(MANUAL) or from ``auto_shifts`` of ``lrp_adapt`` (AUTO). ``lrp_adapt`` and ``lrp_zoom`` both
+apply, in cycle B, the results staged by the frame that last used ``boundary_buffer``, and
+drive ``auto_shifts`` and ``auto_windows`` combinationally as they will stand after that apply,
+so the snapshot written in B already holds them. Their outputs matter only in boundary cycles.
+``lrp_adapt`` takes what it needs of the committed bank on ``adapt_next`` (committed ID, the next
+frame's profile, both SHIFT_MAX fields and the SHOTS table), and its two state tables go to
+``lrp_regs`` on ``adapt_state`` for the ADAPT_STATE registers.
+
+- ``lrp_shot`` registers the shifts at the boundary with the other profile fields, opens
+  channel c's gate only in slots selected for c, and counts per shift. ``frame_close_t.shots``
+  carries the eight counts and the eight complete bits. ``shot_counts_t.fired`` has bit s set
+  for a fired slot whose index is a multiple of 2^s, so ``lrp_regs`` can keep the per-frame
+  shift counts for LF_SHIFT_SHOTS.
+- ``lrp_ingress`` tests ``slot_selected(shot_index, shifts[channel])`` of the event's shot
+  beside the mask test, before the histogram update and the pre-window counts.
+- ``lrp_hist`` keeps the close's ``frame_shots_t`` per buffer and drives it registered on
+  ``frame_shots``, in place of the single fired count, to ``lrp_bgest``, ``lrp_range`` and
+  ``lrp_adapt``.
+- ``lrp_bgest`` selects ``S_c = frame_shots[buffer].fired[shifts[channel]]`` once per channel.
+- ``lrp_range`` scales the intensity with one more divide per channel and keeps the unscaled
+  value in ``point_item_t.raw_intensity`` for ``lrp_adapt``.
+- ``lrp_adapt`` watches the point items that ``lrp_out`` accepts, as ``lrp_zoom`` does, and
+  never stalls them.
+
+.. list-table:: New and changed connections
+   :header-rows: 1
+
+   * - unit
+     - ports
+   * - ``lrp_regs``
+     - ``adapt_next_o`` (``adapt_next_t``), ``auto_shifts_i`` (``shift_table_t``),
+       ``adapt_state_i`` (``shift_table_t [1:0]``, index 0 profile A)
+   * - ``lrp_hist``
+     - ``frame_shots_o`` (``frame_shots_t [NumBuffers-1:0]``) in place of ``shots_fired_o``
+   * - ``lrp_bgest``
+     - ``frame_shots_i`` in place of ``shots_fired_i``
+   * - ``lrp_range``
+     - ``frame_shots_i``
+   * - ``lrp_zoom``
+     - ``boundary_i`` and ``boundary_buffer_i`` in place of ``frame_done_i``
+   * - ``lrp_adapt``
+     - ``snapshots_i``, ``point_valid_i``, ``point_i``, ``frame_shots_i``, ``boundary_i``,
+       ``boundary_buffer_i``, ``adapt_next_i``, ``auto_shifts_o``, ``state_o``
 
 DMA descriptors
 ---------------
