@@ -5,7 +5,7 @@ set defines [lrange $argv 4 end]
 set platform_dir $::env(FLOW_HOME)/platforms/asap7
 set lib_dir $platform_dir/lib/NLDM
 set macros {fakeregfile_128x64}
-set units {lrp_regs lrp_shot lrp_ingress lrp_hist lrp_bgest lrp_spatial lrp_mf lrp_peak lrp_range lrp_zoom lrp_out}
+set units {lrp_regs lrp_shot lrp_ingress lrp_hist lrp_bgest lrp_spatial lrp_mf lrp_peak lrp_range lrp_zoom lrp_adapt lrp_out}
 set parameters {}
 if {[info exists ::env(SYNTH_PARAMETERS)]} {
   set parameters $::env(SYNTH_PARAMETERS)
