@@ -73,7 +73,7 @@ pnr:
 # Each unit of the block's netlist is proved against its own RTL. The whole block, even with the
 # stages of synthesis as hints, found no answer within 50 minutes, so it is not in the default list.
 UNITS := lrp_shot lrp_zoom lrp_range lrp_peak lrp_ingress lrp_regs lrp_bgest lrp_spatial lrp_hist lrp_out \
-	lrp_mf
+	lrp_mf lrp_adapt
 EQUIV_TOPS ?= $(UNITS)
 EQUIV_NETLIST ?= $(BUILD)/synth/lrp_top.v
 EQUIV_STAGES ?= -

@@ -9,7 +9,7 @@ import sys
 from pathlib import Path
 
 UNITS = ["lrp_regs", "lrp_shot", "lrp_ingress", "lrp_hist", "lrp_bgest", "lrp_spatial", "lrp_mf",
-         "lrp_peak", "lrp_range", "lrp_zoom", "lrp_out"]
+         "lrp_peak", "lrp_range", "lrp_zoom", "lrp_adapt", "lrp_out"]
 MACRO_PREFIX = "fakeregfile"
 REGISTER_CELL = re.compile(r"^(DFF|SDF|DHL|DLL)")
 SLACK_TARGET = 150.0
