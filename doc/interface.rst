@@ -393,8 +393,8 @@ The block keeps one AUTO state table per profile, 64 shifts of 3 bits each, read
 ``ADAPT_STATE_A`` and ``ADAPT_STATE_B``. Both tables reset to 0.
 
 At each boundary, before the new frame's snapshot is written, the tables change in one of two
-ways. At the first boundary after reset, and at the first boundary under a configuration ID that
-differs from the ID of the previous boundary's seeding or apply, both tables are seeded: entry c
+ways. At the first boundary after reset, and at every boundary whose configuration ID differs
+from the ID of the last seeding, both tables are seeded: entry c
 of the table of profile p becomes ``min(SHOTS[c], SHIFT_MAX of p)`` from the committed bank. At
 every other boundary, the results staged by the frame that last used the boundary's buffer are
 applied, which is the frame two before the new one. That frame is complete, because its buffer is
