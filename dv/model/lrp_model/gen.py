@@ -137,9 +137,9 @@ class CaseBuilder:
     def program_profile(self, profile, which="A"):
         base = rm.PROFILE_A if which == "A" else rm.PROFILE_B
         for offset, word in profile.words().items():
-            # the spatial words are written only when they change, so scripts of cases that never set
-            # SPATIAL stay as they were before the filter
-            if offset in (rm.SPATIAL, rm.WEIGHTS) and self.shadow.regs[base + offset] == word:
+            # the words added since release 1.1 are written only when they change, so scripts of cases
+            # that never set them stay as they were
+            if offset in (rm.SPATIAL, rm.WEIGHTS, rm.ADAPT, rm.MARKS) and self.shadow.regs[base + offset] == word:
                 continue
             self.write(base + offset, word)
 
@@ -162,6 +162,12 @@ class CaseBuilder:
         for channel in range(64):
             for valid, start in table[channel]:
                 self.write(rm.CAL_DATA, valid << 31 | start)
+
+    def program_shots(self, shifts):
+        """SHOTS table, one shift per channel from channel 0."""
+        self.write(rm.CAL_ADDR, rm.CAL_SHOTS << 8)
+        for shift in shifts:
+            self.write(rm.CAL_DATA, shift & 7)
 
     def commit(self, reason=None, cfg_id=None, profile_bit=0):
         """COMMIT write, then a COMMIT_STATUS read of what the script can know."""
@@ -194,6 +200,16 @@ class CaseBuilder:
                      rm.HELD_CYCLES, rm.IRQ_STATUS):
             self.read(addr)
         self.write(rm.IRQ_STATUS, 0x3FF)
+
+    def read_shift_shots(self):
+        """LF_SHIFT_SHOTS of the hold set, which the LF_NUMBER read of read_last_frame loads."""
+        for n in range(4):
+            self.read(rm.LF_SHIFT_SHOTS + 4 * n)
+
+    def read_adapt_state(self, which="A"):
+        base = rm.ADAPT_STATE_A if which == "A" else rm.ADAPT_STATE_B
+        for j in range(8):
+            self.read(base + 4 * j)
 
     def finish(self):
         self.enable(False)

@@ -32,6 +32,9 @@ LF_OUT_OF_WINDOW = 0x134
 LF_MISSED = 0x138
 LF_DROPPED = 0x13C
 LF_SAT_LOST = 0x140
+LF_SHIFT_SHOTS = 0x144  # four words, count[2n] and count[2n + 1]
+ADAPT_STATE_A = 0x180  # eight words, eight channels of 4 bits each
+ADAPT_STATE_B = 0x1A0
 DMA_CTRL = 0x200
 DMA_STATUS = 0x204
 DMA_ERR_ADDR = 0x208
@@ -50,7 +53,7 @@ AGE_HIGHER_HIST = 0x238
 AGE_LOWER_POINTS = 0x23C
 AGE_HIGHER_POINTS = 0x240
 
-ID_VALUE = 0x4C525012
+ID_VALUE = 0x4C525013
 COMMIT_CYCLES = 9
 SAFETY_WINDOW = 333333
 INIT_SWEEP_CYCLES = 4096
@@ -61,6 +64,7 @@ SPAD_WINDOW_MAX = 682
 # PROFILE BLOCK
 BINNING, SHOTS, PERIOD, CHMASK_LO, CHMASK_HI, SPAD, GATE, RANGE, AMBIENT, PILEUP, DETECT, DUMP = range(0, 0x30, 4)
 SPATIAL, WEIGHTS = 0x30, 0x34
+ADAPT, MARKS = 0x38, 0x3C
 PROFILE_MASKS = {
     BINNING: 0x0000F33F,
     SHOTS: 0x0000FFFF,
@@ -76,7 +80,16 @@ PROFILE_MASKS = {
     DUMP: 0x000000FF,
     SPATIAL: 0x0000FF01,
     WEIGHTS: 0x00FFFFFF,
+    ADAPT: 0x0000FF73,
+    MARKS: 0xFFFFFFFF,
 }
+
+# ADAPT FIELD
+ADAPT_OFF = 0
+ADAPT_MANUAL = 1
+ADAPT_AUTO = 2
+SHIFT_LIMIT = 7
+ADAPT_SHOTS_MIN = 16  # selected slots of a channel at SHIFT_MAX
 
 RW_MASKS = {
     CTRL: 0x1,
@@ -105,12 +118,15 @@ RO_REGS = {ID, STATUS, ACTIVE_ID, COMMIT_STATUS, FRAMES_STARTED, FRAMES_DONE, HE
            LF_OUT_OF_WINDOW, LF_MISSED, LF_DROPPED, LF_SAT_LOST, DMA_ERR_ADDR, AGE_LOWER_HIST,
            AGE_HIGHER_HIST, AGE_LOWER_POINTS, AGE_HIGHER_POINTS}
 RO_REGS |= {RUN_PROFILE + offset for offset in PROFILE_MASKS}
+RO_REGS |= {LF_SHIFT_SHOTS + 4 * n for n in range(4)}
+RO_REGS |= {base + 4 * j for base in (ADAPT_STATE_A, ADAPT_STATE_B) for j in range(8)}
 WO_REGS = {COMMIT, COUNTER_CLEAR, DMA_LOAD}
 SPECIAL_REGS = {IRQ_STATUS, SAFETY_CAP, CAL_DATA, DMA_STATUS}
 ALL_REGS = set(RW_MASKS) | RO_REGS | WO_REGS | SPECIAL_REGS
 
-CAL_SIZES = {0: 64, 1: 64, 2: 128}
-CAL_MASKS = {0: 0xFFFF, 1: 0xFF, 2: 0x80003FFF}
+CAL_OFFSETS, CAL_KERNELS, CAL_WINDOWS, CAL_SHOTS = range(4)
+CAL_SIZES = {0: 64, 1: 64, 2: 128, 3: 64}
+CAL_MASKS = {0: 0xFFFF, 1: 0xFF, 2: 0x80003FFF, 3: 0x7}
 
 # REASON CODES
 REASON_NONE = 0
@@ -126,6 +142,9 @@ ZOOM_WINDOW = 9
 FIELD_RANGE = 10
 FINE_DEAD_TIME = 11
 SPATIAL_WEIGHTS = 12
+SPATIAL_ADAPT = 13
+ADAPT_SHOTS = 14
+ADAPT_MARKS = 15
 
 # INTERRUPTS
 IRQ_FRAME_DONE = 0
@@ -179,6 +198,11 @@ class Profile:
     weight_centre: int = 0  # UQ4.4
     weight_edge: int = 0
     weight_corner: int = 0
+    adapt: int = 0  # OFF, MANUAL or AUTO
+    shift_max: int = 0
+    conf_high: int = 0  # 1/8 sigma
+    int_low: int = 0  # counts of echo 0 before scaling
+    int_high: int = 0
 
     @property
     def min_period(self):
@@ -202,6 +226,8 @@ class Profile:
             DUMP: self.dump_interval,
             SPATIAL: self.spatial | self.spatial_gate << 8,
             WEIGHTS: self.weight_centre | self.weight_edge << 8 | self.weight_corner << 16,
+            ADAPT: self.adapt | self.shift_max << 4 | self.conf_high << 8,
+            MARKS: self.int_low | self.int_high << 16,
         }
 
     @staticmethod
@@ -225,6 +251,8 @@ class Profile:
             dump_interval=w[DUMP] & 0xFF,
             spatial=w[SPATIAL] & 1, spatial_gate=w[SPATIAL] >> 8 & 0xFF,
             weight_centre=w[WEIGHTS] & 0xFF, weight_edge=w[WEIGHTS] >> 8 & 0xFF, weight_corner=w[WEIGHTS] >> 16 & 0xFF,
+            adapt=w.get(ADAPT, 0) & 3, shift_max=w.get(ADAPT, 0) >> 4 & 7, conf_high=w.get(ADAPT, 0) >> 8 & 0xFF,
+            int_low=w.get(MARKS, 0) & 0xFFFF, int_high=w.get(MARKS, 0) >> 16 & 0xFFFF,
         )
 
 
@@ -248,6 +276,7 @@ class Bank:
     offsets: tuple = (0,) * 64
     windows: tuple = (((0, 0), (0, 0)),) * 64  # (valid, start) per window
     cfg_id: int = 0
+    shots: tuple = (0,) * 64  # SHOTS table, a shift per channel
 
     def kernel(self, index):
         length, centre = self.kernel_meta[index]
@@ -305,12 +334,18 @@ def validate_profile(bank, profile, is_b):
             if codes and codes[-1] == ZOOM_WINDOW:
                 break
     if (bank.mode == 3 or not 1 <= p.nms_radius <= 4 or p.ambient_length == 0
-            or p.ambient_start + p.ambient_length > 1024):
+            or p.ambient_start + p.ambient_length > 1024 or p.adapt == 3):
         codes.append(FIELD_RANGE)
     if p.fine_pileup and not 1 <= p.fine_dead_time <= 127:
         codes.append(FINE_DEAD_TIME)
     if p.spatial and not (p.weight_centre or p.weight_edge or p.weight_corner):
         codes.append(SPATIAL_WEIGHTS)
+    if p.spatial and p.adapt != ADAPT_OFF:
+        codes.append(SPATIAL_ADAPT)
+    if p.adapt != ADAPT_OFF and -(-p.shots // (1 << p.shift_max)) < ADAPT_SHOTS_MIN:
+        codes.append(ADAPT_SHOTS)
+    if p.adapt == ADAPT_AUTO and (p.int_high < 4 * p.int_low or p.conf_high < p.threshold_k):
+        codes.append(ADAPT_MARKS)
     return min(codes) if codes else REASON_NONE
 
 
@@ -333,7 +368,7 @@ class Shadow:
         self.regs = {addr: 0 for addr in RW_MASKS}
         for n in range(4):
             self.regs[KERNEL_META + 4 * n] = 1
-        self.cal = {0: [0] * 64, 1: [0] * 64, 2: [0] * 128}
+        self.cal = {table: [0] * size for table, size in CAL_SIZES.items()}
         self.safety_cap = 1024
         self.safety_lock = 0
         self.staging = {stream: {"dims": [[0, 0, 0] for _ in range(4)],
@@ -418,7 +453,7 @@ class Shadow:
                               for w in range(2)) for c in range(64))
         return Bank(mode=self.regs[MODE] & 3, cols=self.regs[MODE] >> 4 & 3, profile_a=self.profile(PROFILE_A),
                     profile_b=self.profile(PROFILE_B), kernel_meta=meta, kernel_taps=taps,
-                    offsets=offsets, windows=windows)
+                    offsets=offsets, windows=windows, shots=tuple(self.cal[CAL_SHOTS]))
 
 
 def next_config_id(last, committed_id, snapshot_ids):

@@ -68,7 +68,7 @@ def test_register_map_and_mode_cols():
         assert not shadow.access_error(base + rm.WEIGHTS, 0)
     assert shadow.access_error(rm.RUN_PROFILE + rm.SPATIAL, 0)
     assert shadow.access_error(rm.RUN_PROFILE + rm.WEIGHTS, 0)
-    assert shadow.access_error(rm.PROFILE_A + 0x38, 0)
+    assert shadow.access_error(rm.RUN_PROFILE + rm.ADAPT, 0)
     shadow.write(rm.MODE, 0xFF)
     assert shadow.read_static(rm.MODE) == 0x33
     bank = shadow.bank()
