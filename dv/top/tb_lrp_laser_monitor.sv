@@ -39,21 +39,24 @@ module tb_lrp_laser_monitor
   int                            frame_off;
   logic        [NumChannels-1:0] frame_mask;
 
+  // The channels of a shot depend on its slot and the channel shifts, so only the gate's on and
+  // off cycles are held to the frame's first gated shot here, and the checker judges every mask.
   function automatic void close_shot(int on, int off, logic [NumChannels-1:0] mask);
+    if (mask == '0) return;
     if (!frame_ref_valid) begin
       frame_ref_valid = 1'b1;
       frame_on        = on;
       frame_off       = off;
       frame_mask      = mask;
     end else begin
-      score::check(on == frame_on && off == frame_off && mask == frame_mask, $sformatf(
+      score::check(on == frame_on && off == frame_off, $sformatf(
                    "gate of shot at cycle %0d (on %0d off %0d mask %016h) differs from %s",
                    shot_cycle,
                    on,
                    off,
                    mask,
                    $sformatf(
-                       "the frame's first shot (on %0d off %0d mask %016h)",
+                       "the frame's first gated shot (on %0d off %0d mask %016h)",
                        frame_on,
                        frame_off,
                        frame_mask

@@ -9,6 +9,7 @@ module tb_lrp_tdc_model
     input  int                                       epoch_i,
     input  logic                                     laser_trig_i,
     input  logic                                     frame_sync_i,
+    input  logic   [             NumChannels-1:0]    spad_gate_i,
     output logic                                     tdc_start_valid_o,
     output logic   [TickWidth-1:0]                   tdc_start_time_o,
     output logic   [ NumLanes-1:0]                   tdc_ev_valid_o,
@@ -22,6 +23,10 @@ module tb_lrp_tdc_model
     logic [NumLanes-1:0]                   valid;
     logic [NumLanes-1:0][ChannelWidth-1:0] channel;
     logic [NumLanes-1:0][TickWidth-1:0]    time_tick;
+    logic [NumLanes-1:0]                   judged;     // S-block event, sent only through its gate
+    int                                    shot_epoch;
+    int                                    shot_frame;
+    int                                    shot_ordinal;
   } beat_t;
 
   typedef struct packed {
@@ -59,6 +64,12 @@ module tb_lrp_tdc_model
   int                               ordinal;
   longint                           last_event_cycle;
   bit                               rst_seen_low;
+
+  // GATES OF THE SHOT IN FLIGHT
+  logic          [ NumChannels-1:0] gate_seen;
+  logic          [ NumChannels-1:0] withheld_channels;
+  int                               withheld_fd;
+  int                               withheld_count;
 
   function automatic longint shot_key(int epoch, int frame_number, int shot);
     return (longint'(epoch) << 48) | (longint'(frame_number) << 24) | longint'(shot);
@@ -158,7 +169,7 @@ module tb_lrp_tdc_model
 
   // SCHEDULE
   function automatic void add_event(longint cycle, logic [ChannelWidth-1:0] channel,
-                                    logic [TickWidth-1:0] time_tick);
+                                    logic [TickWidth-1:0] time_tick, bit judged = 1'b0);
     beat_t beat;
     int    lane;
     if (cycle <= cycle_i) begin
@@ -175,7 +186,13 @@ module tb_lrp_tdc_model
     beat.valid[lane]     = 1'b1;
     beat.channel[lane]   = channel;
     beat.time_tick[lane] = time_tick;
-    schedule[cycle]      = beat;
+    beat.judged[lane]    = judged;
+    if (judged) begin
+      beat.shot_epoch   = epoch_i;
+      beat.shot_frame   = frame;
+      beat.shot_ordinal = ordinal;
+    end
+    schedule[cycle] = beat;
   endfunction
 
   function automatic void add_marker(longint cycle, logic [TickWidth-1:0] time_tick);
@@ -223,7 +240,7 @@ module tb_lrp_tdc_model
     end
     for (int i = 0; i < count; i++) begin
       add_event(first_cycle + longint'(i / NumLanes), event_channel[shot_first[key]+i],
-                event_time[shot_first[key]+i]);
+                event_time[shot_first[key]+i], 1'b1);
     end
     last_cycle = first_cycle + longint'((count > 0) ? (count - 1) / NumLanes : 0);
     last_event_cycle = last_cycle;
@@ -254,6 +271,39 @@ module tb_lrp_tdc_model
     end
   endfunction
 
+  // SPAD GATES
+  // An S-block event of channel c goes out only when spad_gate_o[c] was high in some cycle from
+  // the shot's trigger up to the cycle before its own. A gate that opens after an event of its
+  // channel was withheld means the rule misjudged the shot (spad_on above marker_delay + 1).
+  function automatic beat_t apply_gates(beat_t beat);
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (beat.valid[lane] && beat.judged[lane] && !gate_seen[beat.channel[lane]]) begin
+        $fdisplay(withheld_fd, "%0d %0d %0d %0d %0d", beat.shot_epoch, beat.shot_frame,
+                  beat.shot_ordinal, beat.channel[lane], beat.time_tick[lane]);
+        withheld_channels[beat.channel[lane]] = 1'b1;
+        withheld_count++;
+        beat.valid[lane]     = 1'b0;
+        beat.channel[lane]   = '0;
+        beat.time_tick[lane] = '0;
+      end
+    end
+    return beat;
+  endfunction
+
+  function automatic void follow_gates();
+    if (laser_trig_i) begin
+      gate_seen         = spad_gate_i;
+      withheld_channels = '0;
+    end else begin
+      if ((spad_gate_i & withheld_channels & ~gate_seen) != '0) begin
+        score::fail($sformatf(
+                    "spad_gate_o %016h opens in cycle %0d after events of its shot were withheld",
+                    spad_gate_i, cycle_i));
+      end
+      gate_seen |= spad_gate_i;
+    end
+  endfunction
+
   // PLAYBACK
   always @(posedge clk_i or negedge rst_ni) begin
     beat_t beat;
@@ -263,6 +313,8 @@ module tb_lrp_tdc_model
       ordinal          = 0;
       last_event_cycle = -1;
       rst_seen_low     = 1'b1;
+      gate_seen         = '0;
+      withheld_channels = '0;
       tdc_start_valid_o <= 1'b0;
       tdc_start_time_o  <= '0;
       tdc_ev_valid_o    <= '0;
@@ -277,6 +329,7 @@ module tb_lrp_tdc_model
         frame++;
         ordinal = 0;
       end
+      if (active_i) follow_gates();
       if (active_i && laser_trig_i) begin
         if (frame < 0)
           score::fail($sformatf("trigger in cycle %0d before any frame_sync", cycle_i));
@@ -284,7 +337,7 @@ module tb_lrp_tdc_model
         ordinal++;
       end
 
-      beat = schedule.exists(cycle_i + 1) ? schedule[cycle_i+1] : '0;
+      beat = schedule.exists(cycle_i + 1) ? apply_gates(schedule[cycle_i+1]) : '0;
       schedule.delete(cycle_i + 1);
       tdc_start_valid_o <= beat.marker_valid;
       tdc_start_time_o  <= beat.marker_time;
@@ -300,6 +353,10 @@ module tb_lrp_tdc_model
     ordinal = 0;
     last_event_cycle = -1;
     rst_seen_low = 1'b0;
+    gate_seen = '0;
+    withheld_channels = '0;
+    withheld_count = 0;
+    withheld_fd = open_log("tdc_withheld.txt");
     load_shots();
   end
 
@@ -309,6 +366,8 @@ module tb_lrp_tdc_model
     foreach (shot_first[key]) if (!shot_played.exists(key)) unplayed++;
     $display("tb_lrp_top: %0d of %0d shots in shots.txt were not fired", unplayed,
              shot_first.num());
+    $display("tb_lrp_top: %0d events of shots.txt withheld outside their gates", withheld_count);
+    $fclose(withheld_fd);
   end
 
 endmodule

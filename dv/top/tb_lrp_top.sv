@@ -153,6 +153,7 @@ module tb_lrp_top;
       .epoch_i          (epoch),
       .laser_trig_i     (laser_trig),
       .frame_sync_i     (frame_sync),
+      .spad_gate_i      (spad_gate),
       .tdc_start_valid_o(tdc_start_valid),
       .tdc_start_time_o (tdc_start_time),
       .tdc_ev_valid_o   (tdc_ev_valid),
