@@ -22,7 +22,7 @@ module lrp_hist
     // STATUS AND COUNTS
     output buffer_state_e [NumBuffers-1:0] buffer_state_o,
     output logic                           init_done_o,
-    output shot_count_t   [NumBuffers-1:0] shots_fired_o,
+    output frame_shots_t  [NumBuffers-1:0] frame_shots_o,
     output hist_counts_t  [NumBuffers-1:0] counts_o,
 
     // READOUT
@@ -73,7 +73,7 @@ module lrp_hist
       .buffer_state_o   (buffer_state_o),
       .accepting_o      (accepting),
       .init_done_o      (init_done_o),
-      .shots_fired_o    (shots_fired_o)
+      .frame_shots_o    (frame_shots_o)
   );
 
   // LANE COMBINER

@@ -32,7 +32,7 @@ module lrp_hist_ctrl
     output buffer_state_e [NumBuffers-1:0] buffer_state_o,
     output logic          [NumBuffers-1:0] accepting_o,
     output logic                           init_done_o,
-    output shot_count_t   [NumBuffers-1:0] shots_fired_o
+    output frame_shots_t  [NumBuffers-1:0] frame_shots_o
 );
   `include "lrp_assert.svh"
 
@@ -86,7 +86,7 @@ module lrp_hist_ctrl
   // Buffers enter PROCESSING in frame order, which alternates from buffer 0.
   buffer_state_e [NumBuffers-1:0] state_q;
   buffer_state_e [NumBuffers-1:0] state_d;
-  shot_count_t [NumBuffers-1:0] shots_fired_q;
+  frame_shots_t [NumBuffers-1:0] frame_shots_q;
   buffer_t process_next_q;
   logic readout_start;
 
@@ -129,12 +129,12 @@ module lrp_hist_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= {NumBuffers{BufferProcessing}};
-      shots_fired_q  <= '0;
+      frame_shots_q  <= '0;
       process_next_q <= '0;
     end else begin
       state_q <= state_d;
       if (close_valid && (state_q[close.buffer] == BufferAccumulating)) begin
-        shots_fired_q[close.buffer] <= close.shots_fired;
+        frame_shots_q[close.buffer] <= close.shots;
       end
       if (readout_start) begin
         process_next_q <= process_next_q + buffer_t'(1);
@@ -145,7 +145,7 @@ module lrp_hist_ctrl
   assign readout_start_o  = readout_start;
   assign readout_buffer_o = process_next_q;
   assign buffer_state_o   = state_q;
-  assign shots_fired_o    = shots_fired_q;
+  assign frame_shots_o    = frame_shots_q;
 
   always_comb begin
     for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin

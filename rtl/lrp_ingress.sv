@@ -15,7 +15,7 @@ module lrp_ingress
     input  logic                                                              boundary_i,
     input  buffer_t                                                           boundary_buffer_i,
     input  logic                                                              shot_push_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // attribution needs no shot index
+    /* verilator lint_off UNUSEDSIGNAL */  // selection needs only the low bits of the index
     input  shot_ctx_t                                                         shot_ctx_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                                              shot_close_i,
@@ -46,11 +46,13 @@ module lrp_ingress
   typedef logic [NumWindows-1:0][PreWindowWidth-1:0] prewin_counts_t;
   typedef logic [NumWindows-1:0][PreWindowWidth:0] prewin_sums_t;
   typedef lane_count_t [NumWindows-1:0] prewin_increments_t;
+  typedef logic [NumShifts-2:0] slot_low_t;  // the index bits that decide slot selection
 
   // What the ingress keeps of a shot
   typedef struct packed {
-    buffer_t buffer;
-    cfg_id_t cfg_id;
+    buffer_t   buffer;
+    cfg_id_t   cfg_id;
+    slot_low_t slot;
   } shot_tag_t;
 
   // Side information that follows the lanes to the counters
@@ -95,6 +97,7 @@ module lrp_ingress
   tick_t                                                           lane_start_q;
   buffer_t                                                         lane_buffer_q;
   cfg_id_t                                                         lane_cfg_id_q;
+  slot_low_t                                                       lane_slot_q;
   snapshot_t                                                       lane_snapshot;
   side_t                                                           side_entry_q;
   side_t                  [    LaneStages-1:0]                     side_q;
@@ -141,7 +144,11 @@ module lrp_ingress
       event_channel_q     <= tdc_ev_channel_i;
       event_time_q        <= tdc_ev_time_i;
       push_q              <= shot_push_i;
-      push_tag_q          <= '{buffer: shot_ctx_i.buffer, cfg_id: shot_ctx_i.cfg_id};
+      push_tag_q          <= '{
+          buffer: shot_ctx_i.buffer,
+          cfg_id: shot_ctx_i.cfg_id,
+          slot: slot_low_t'(shot_ctx_i.shot_index)
+      };
       close_q             <= shot_close_i;
       frame_close_valid_q <= frame_close_valid_i;
       frame_close_q       <= frame_close_i;
@@ -197,6 +204,7 @@ module lrp_ingress
       lane_start_q    <= '0;
       lane_buffer_q   <= '0;
       lane_cfg_id_q   <= '0;
+      lane_slot_q     <= '0;
       side_entry_q    <= '0;
       global_counts_q <= '0;
     end else begin
@@ -206,6 +214,7 @@ module lrp_ingress
       lane_start_q <= start_now;
       lane_buffer_q <= tag_now.buffer;
       lane_cfg_id_q <= tag_now.cfg_id;
+      lane_slot_q <= tag_now.slot;
       side_entry_q <= '{
           missed_marker: missed,
           buffer: missed ? queue_q[0].buffer : tag_now.buffer
@@ -227,6 +236,7 @@ module lrp_ingress
         .in_start_i     (lane_start_q),
         .in_buffer_i    (lane_buffer_q),
         .in_cfg_id_i    (lane_cfg_id_q),
+        .in_slot_i      (lane_slot_q),
         .snapshot_i     (lane_snapshot),
         .update_o       (lane_update[l]),
         .accepted_o     (lane_accepted[l]),

@@ -10,6 +10,7 @@ module lrp_ingress_lane
     input  tick_t                         in_start_i,
     input  buffer_t                       in_buffer_i,
     input  cfg_id_t                       in_cfg_id_i,
+    input  logic         [NumShifts-2:0]  in_slot_i,       // low bits of the shot's slot index
     /* verilator lint_off UNUSEDSIGNAL */  // the lane reads its gate, binning and windows
     input  snapshot_t                     snapshot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -33,7 +34,7 @@ module lrp_ingress_lane
 
   // Settings of the event's frame, taken with the event in the first stage
   typedef struct packed {
-    logic                      enabled;
+    logic                      enabled;          // mask bit and slot selection
     tick_t                     gate_start;
     range_t                    gate_end;
     logic [BinShiftWidth-1:0]  bin_shift;
@@ -101,7 +102,10 @@ module lrp_ingress_lane
 
   // DELAY STAGE
   always_comb begin
-    in_cfg.enabled = snapshot_i.profile.channel_mask[in_channel_i];
+    // An event on a slot not selected for its channel is treated as one of a disabled channel,
+    // so it is gated before any window or alignment test and counts no pre-window hit.
+    in_cfg.enabled = snapshot_i.profile.channel_mask[in_channel_i] &&
+        slot_selected(shot_count_t'(in_slot_i), snapshot_i.shifts[in_channel_i]);
     in_cfg.gate_start = snapshot_i.profile.gate_start;
     in_cfg.gate_end = snapshot_i.profile.gate_end;
     in_cfg.bin_shift = snapshot_i.profile.bin_shift;

@@ -44,6 +44,7 @@ module lrp_shot
   typedef logic [LfsrWidth-1:0] lfsr_t;
   typedef logic [CycleFieldWidth-1:0] cycles_t;
   typedef logic [CloseWidth-1:0] close_t;
+  typedef logic [NumShifts-1:0] level_t;  // bit s: slot index is a multiple of 2**s
 
   // What the sequencer keeps of the frame's snapshot
   typedef struct packed {
@@ -58,6 +59,7 @@ module lrp_shot
     close_t                 close_cyc;         // spad_off + tdc_bound
     shot_count_t            last_index;        // shots - 1
     cfg_id_t                cfg_id;
+    shift_table_t           shifts;
   } frame_cfg_t;
 
   // BOUNDARY
@@ -99,8 +101,19 @@ module lrp_shot
   logic fired_q;
   logic fired_now;
   logic last_flag_now;
-  shot_count_t fired_count_q;
-  shot_count_t fired_count_now;
+  shift_counts_t fired_count_q;
+  shift_counts_t fired_count_now;
+  level_t missed_q;  // bit s: a slot with index a multiple of 2**s was refused
+  level_t missed_now;
+  level_t fired_bits;
+
+  // SLOT SELECTION
+  level_t next_level_q;  // level of slot_index_q, the next slot of the frame
+  level_t slot_level;
+  level_t shot_level_q;  // level of the latest slot
+  level_t gate_level;
+  channel_mask_t shot_select;
+  channel_mask_t next_select;
 
   // DITHER AND SCHEDULE
   lfsr_t lfsr_q;
@@ -128,6 +141,17 @@ module lrp_shot
   frame_close_t frame_close_data_q;
   shot_counts_t shot_counts_q;
 
+  // Level of the slot after index n: n + 1 is a multiple of 2**s when the low s bits of n are all
+  // ones, so no add is needed.
+  function automatic level_t level_after(shot_count_t index);
+    level_t level;
+    level[0] = 1'b1;
+    for (int s = 1; s < NumShifts; s++) begin
+      level[s] = level[s-1] && index[s-1];
+    end
+    return level;
+  endfunction
+
   // BOUNDARY
   assign snapshot_close = close_t'(next_snapshot_i.profile.spad_off_cyc) +
       close_t'(next_snapshot_i.profile.tdc_bound_cyc);
@@ -142,7 +166,8 @@ module lrp_shot
           tdc_bound_cyc: next_snapshot_i.profile.tdc_bound_cyc,
           close_cyc: snapshot_close,
           last_index: next_snapshot_i.profile.shots - 1'b1,
-          cfg_id: next_snapshot_i.cfg_id
+          cfg_id: next_snapshot_i.cfg_id,
+          shifts: next_snapshot_i.shifts
       };
 
   // Every pin is a flop, so the boundary and each slot are decided one cycle ahead. ENABLE and
@@ -169,8 +194,19 @@ module lrp_shot
   assign trigger = trigger_q;
   assign fired_now = slot ? trigger : fired_q;
   assign last_flag_now = slot ? last_now : last_q;
-  assign fired_count_now = boundary ? shot_count_t'(trigger) : fired_count_q +
-      shot_count_t'(trigger);
+
+  // SHOT COUNTS PER SHIFT
+  // Slot 0 is a multiple of every power of two. The level of a later slot was registered at the
+  // slot before it, because slot_index_q holds its index only from the cycle after that slot.
+  assign slot_level = candidate_q ? '1 : next_level_q;
+  assign fired_bits = trigger ? slot_level : '0;
+  assign missed_now = (boundary ? '0 : missed_q) | ((slot && !trigger) ? slot_level : '0);
+
+  always_comb begin
+    for (int s = 0; s < NumShifts; s++) begin
+      fired_count_now[s] = (boundary ? '0 : fired_count_q[s]) + shot_count_t'(fired_bits[s]);
+    end
+  end
 
   lrp_safety #(
       .WindowCycles(WindowCycles),
@@ -220,6 +256,9 @@ module lrp_shot
       last_q         <= 1'b0;
       fired_q        <= 1'b0;
       fired_count_q  <= '0;
+      missed_q       <= '0;
+      next_level_q   <= '1;
+      shot_level_q   <= '1;
       lfsr_q         <= LfsrSeed;
       dither_q       <= '0;
       base_q         <= '0;
@@ -250,6 +289,9 @@ module lrp_shot
         last_q <= last_now;
         fired_q <= trigger;
         fired_count_q <= fired_count_now;
+        missed_q <= missed_now;
+        next_level_q <= level_after(slot_index_now);
+        shot_level_q <= slot_level;
         lfsr_q <= lfsr_step;
         dither_q <= frame_now.dither_enable ? span_t'(product >> LfsrWidth) : '0;
         base_q        <= frame_now.dither_enable ?
@@ -276,11 +318,24 @@ module lrp_shot
   assign gate_d = fired_now && (ahead_now >= interval_t'(frame_now.spad_on_cyc)) &&
       (ahead_now < interval_t'(frame_now.spad_off_cyc));
 
+  // CHANNEL SELECTION
+  // A channel opens its gate only in slots whose level covers its shift. Slot 0 selects every
+  // channel, so the frame copy's shifts are read only from the cycle after the boundary.
+  assign gate_level = candidate_q ? '1 : slot_q ? next_level_q : shot_level_q;
+
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      shot_select[c] = gate_level[frame_q.shifts[c]];
+      next_select[c] = next_level_q[frame_q.shifts[c]];
+    end
+  end
+
   // A trigger in the next cycle opens its gates in that cycle when spad_on is 0. For slot 0 the
   // mask comes from the register file, which already accounts for a commit completing now.
   assign first_gates = boundary_d ? first_gates_next_i :
-      (frame_now.spad_on_cyc == '0) ? frame_now.channel_mask : '0;
-  assign gates_d = (gate_d ? frame_now.channel_mask : '0) | (trigger_d ? first_gates : '0);
+      (frame_now.spad_on_cyc == '0) ? frame_now.channel_mask & next_select : '0;
+  assign gates_d = (gate_d ? frame_now.channel_mask & shot_select : '0) |
+      (trigger_d ? first_gates : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -296,9 +351,12 @@ module lrp_shot
       shot_close_q  <= close_due && fired_now;
       frame_close_q <= close_due && last_flag_now;
       if (close_due && last_flag_now) begin
-        frame_close_data_q <= '{buffer: slot_buffer, shots_fired: fired_count_now};
+        frame_close_data_q <= '{
+            buffer: slot_buffer,
+            shots: '{fired: fired_count_now, complete: ~missed_now}
+        };
       end
-      shot_counts_q <= '{fired: trigger, suppressed: slot && !trigger, buffer: slot_buffer};
+      shot_counts_q <= '{fired: fired_bits, suppressed: slot && !trigger, buffer: slot_buffer};
     end
   end
 
@@ -343,7 +401,17 @@ module lrp_shot
               rst_ni)
   `LRP_ASSERT(GatesOnlyAfterFire, spad_gate_o != '0 |-> fired_now, clk_i, rst_ni)
   `LRP_ASSERT(FrameCloseCountsFired,
-              frame_close_valid_o |-> frame_close_o.shots_fired <= slot_index_q, clk_i, rst_ni)
+              frame_close_valid_o |-> frame_close_o.shots.fired[0] <= slot_index_q, clk_i, rst_ni)
+  `LRP_ASSERT(SlotLevelMatchesIndex, slot_q |-> next_level_q == level_after(slot_index_q - 1'b1),
+              clk_i, rst_ni)
+  `LRP_ASSERT(FiredBitsNested, shot_counts_o.fired != '0 |-> shot_counts_o.fired[0], clk_i, rst_ni)
+  for (genvar s = 1; s < NumShifts; s++) begin : gen_shift_checks
+    `LRP_ASSERT(CountsNested,
+                frame_close_valid_o |->
+                frame_close_o.shots.fired[s] <= frame_close_o.shots.fired[s-1] &&
+                (!frame_close_o.shots.complete[s-1] || frame_close_o.shots.complete[s]),
+                clk_i, rst_ni)
+  end
   `LRP_ASSERT_KNOWN(TriggerKnown, laser_trig_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(FrameSyncKnown, frame_sync_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(GatesKnown, spad_gate_o, clk_i, rst_ni)

@@ -66,7 +66,7 @@ module lrp_hist_formal
       .frame_done_i     (frame_done_i),
       .buffer_state_o   (state),
       .init_done_o      (init_done),
-      .shots_fired_o    (),
+      .frame_shots_o    (),
       .counts_o         (counts),
       .readout_valid_o  (readout_valid),
       .readout_ready_i  (readout_ready_i),

@@ -105,7 +105,7 @@ module tb_lrp_hist_formal;
     updates = '0;
     close_valid = 1'b1;
     close.buffer = buffer;
-    close.shots_fired = '0;
+    close.shots = '0;
     @(negedge clk);
     close_valid = 1'b0;
   endtask

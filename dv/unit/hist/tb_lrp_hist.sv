@@ -35,7 +35,7 @@ module tb_lrp_hist;
   frame_done_t                    frame_done;
   buffer_state_e [NumBuffers-1:0] buffer_state;
   logic                           init_done;
-  shot_count_t   [NumBuffers-1:0] shots_fired;
+  frame_shots_t  [NumBuffers-1:0] frame_shots;
   hist_counts_t  [NumBuffers-1:0] counts;
   readout_beat_t                  readout;
 
@@ -66,7 +66,7 @@ module tb_lrp_hist;
       .frame_done_i     (frame_done),
       .buffer_state_o   (buffer_state),
       .init_done_o      (init_done),
-      .shots_fired_o    (shots_fired),
+      .frame_shots_o    (frame_shots),
       .counts_o         (counts),
       .readout_valid_o  (readout_if.valid),
       .readout_ready_i  (readout_if.ready),
@@ -94,7 +94,7 @@ module tb_lrp_hist;
   longint unsigned dropped_total[NumBuffers];
   longint unsigned lost_total[NumBuffers];
   bit expect_exact[NumBuffers];  // no drop expected, so every bin must match the model
-  shot_count_t expected_shots[NumBuffers];
+  frame_shots_t expected_shots[NumBuffers];
 
   function automatic void model_clear(buffer_t buffer);
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -215,10 +215,11 @@ module tb_lrp_hist;
             end
             BufferDraining: begin
               check(state_previous[buffer] == BufferAccumulating, "DRAINING out of order");
-              check(shots_fired[buffer] == expected_shots[buffer], "fired shot count");
+              check(frame_shots[buffer] == expected_shots[buffer], "frame shot counts");
             end
             BufferProcessing: begin
               check(state_previous[buffer] == BufferDraining, "PROCESSING out of order");
+              check(frame_shots[buffer] == expected_shots[buffer], "frame shot counts held");
             end
             BufferFree: begin
               check(
@@ -231,6 +232,9 @@ module tb_lrp_hist;
         end
         if (frame_done_previous.valid && frame_done_previous.buffer == buffer_t'(buffer)) begin
           check(buffer_state[buffer] == BufferFree, "frame done did not free its buffer");
+        end
+        if (init_done && buffer_state[buffer] == BufferProcessing) begin
+          check(frame_shots[buffer] == expected_shots[buffer], "frame shot counts while processing");
         end
       end
     end
@@ -542,12 +546,23 @@ module tb_lrp_hist;
     end
   endtask
 
+  // Eight different counts and complete bits from one stimulus word, so the stimulus that
+  // follows is the same as with a single count
+  function automatic frame_shots_t shots_of(int unsigned word);
+    frame_shots_t shots;
+    for (int s = 0; s < NumShifts; s++) begin
+      shots.fired[s] = shot_count_t'((word * (2 * s + 1) + s * 32'h9E37_79B9) >> (s * 2));
+    end
+    shots.complete = word[31:24] ^ word[7:0];
+    return shots;
+  endfunction
+
   task automatic end_frame(buffer_t buffer);
-    shot_count_t shots;
-    shots = shot_count_t'(stimulus.word());
+    frame_shots_t shots;
+    shots = shots_of(stimulus.word());
     expected_shots[buffer] = shots;
     close_valid <= 1'b1;
-    close <= '{buffer: buffer, shots_fired: shots};
+    close <= '{buffer: buffer, shots: shots};
     @(posedge clk);
     close_valid <= 1'b0;
   endtask

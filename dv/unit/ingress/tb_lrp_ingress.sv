@@ -71,6 +71,7 @@ module tb_lrp_ingress;
   typedef struct {
     int unsigned buffer;
     int unsigned cfg_id;
+    int unsigned slot;
   } model_tag_t;
 
   model_tag_t m_waiting[$];
@@ -93,7 +94,7 @@ module tb_lrp_ingress;
   int unsigned dut_missed[NumBuffers];
   bit frame_closed[NumBuffers];  // DUT close seen, no update may follow
   bit frame_started[NumBuffers];  // boundary seen since the last reset
-  int unsigned exp_close_fired[NumBuffers][$];
+  frame_shots_t exp_close_shots[NumBuffers][$];
   int unsigned final_oow[NumBuffers][NumChannels];
   int unsigned exp_prewin[NumBuffers][NumChannels][NumWindows];
   int unsigned final_prewin[NumBuffers][NumChannels][NumWindows];
@@ -169,6 +170,14 @@ module tb_lrp_ingress;
   int unsigned cov_aligned_below;
   int unsigned cov_aligned_past;
   int unsigned cov_aligned_windowed;
+  int unsigned cov_unselected;
+  int unsigned cov_unselected_lane[NumLanes];
+  int unsigned cov_unselected_window;
+  int unsigned cov_unselected_oow;
+  int unsigned cov_unselected_aligned;
+  int unsigned cov_unselected_prewin;
+  int unsigned cov_unselected_four;
+  int unsigned cov_selected_shift;
 
   function automatic int unsigned key_of(int unsigned channel, int unsigned bin);
     return channel * NumBins + bin;
@@ -200,7 +209,8 @@ module tb_lrp_ingress;
   endfunction
 
   // Pre-window counts of one attributed event, from the specification, with the gate ignored
-  function automatic bit [NumWindows-1:0] model_prewin(int unsigned b, int unsigned channel, int d);
+  function automatic bit [NumWindows-1:0] model_prewin(int unsigned b, int unsigned channel, int d,
+                                                       int unsigned slot);
     snapshot_t s;
     int start;
     int span;
@@ -211,10 +221,12 @@ module tb_lrp_ingress;
       if (!s.windows[channel][w].valid) continue;
       start = int'(s.windows[channel][w].start);
       span  = prewin_span(s, channel, w);
-      if (s.binning != BinningZoom || !s.profile.channel_mask[channel]) begin
+      if (s.binning != BinningZoom || !s.profile.channel_mask[channel] ||
+          !selected(slot, s.shifts[channel])) begin
         if (d >= start - span && d < start) begin
           if (s.binning != BinningZoom) cov_prewin_coarse++;
-          else cov_prewin_masked++;
+          else if (!s.profile.channel_mask[channel]) cov_prewin_masked++;
+          else cov_unselected_prewin++;
         end
         continue;
       end
@@ -242,9 +254,26 @@ module tb_lrp_ingress;
     return counted;
   endfunction
 
+  // Slot n is selected for a channel with shift s when n mod 2**s = 0
+  function automatic bit selected(int unsigned slot, shift_t shift);
+    return slot % (1 << shift) == 0;
+  endfunction
+
   // Whole-tick part of a zero offset, rounded half up
   function automatic int aligned_ticks(offset_t offset);
     return (int'(offset) + 32) >>> 6;
+  endfunction
+
+  function automatic bit window_hit(snapshot_t s, int unsigned channel, int d);
+    int span;
+    span = SegmentBins << s.profile.zoom_shift;
+    for (int w = 0; w < NumWindows; w++) begin
+      if (s.windows[channel][w].valid && d >= int'(s.windows[channel][w].start) &&
+          d < int'(s.windows[channel][w].start) + span) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // Gating and binning of one attributed event, from the specification
@@ -255,7 +284,8 @@ module tb_lrp_ingress;
   } outcome_e;
 
   task automatic model_event(input int unsigned b, input int unsigned channel, input int time_value,
-                             input int start, output outcome_e outcome);
+                             input int start, input int unsigned slot, input int unsigned lane,
+                             output outcome_e outcome);
     snapshot_t s;
     int d;
     int span;
@@ -263,10 +293,25 @@ module tb_lrp_ingress;
     int aligned;
     bit windowed;
     bit hit[NumWindows];
+    bit pass;
     s = snapshots[b];
     d = time_value - start;
-    if (d < 0 || !s.profile.channel_mask[channel] || d < int'(s.profile.gate_start) ||
-        d >= int'(s.profile.gate_end)) begin
+    windowed = s.binning == BinningZoom &&
+        (s.windows[channel][0].valid || s.windows[channel][1].valid);
+    pass = d >= 0 && d >= int'(s.profile.gate_start) && d < int'(s.profile.gate_end);
+    if (s.shifts[channel] != 0 && selected(slot, s.shifts[channel])) cov_selected_shift++;
+    if (s.profile.channel_mask[channel] && !selected(slot, s.shifts[channel])) begin
+      // what the event would have been on a selected slot
+      cov_unselected++;
+      cov_unselected_lane[lane]++;
+      if (pass && windowed) begin
+        if (window_hit(s, channel, d)) cov_unselected_window++;
+        else cov_unselected_oow++;
+      end
+      if (pass && s.profile.spatial && !windowed) cov_unselected_aligned++;
+    end
+    if (d < 0 || !s.profile.channel_mask[channel] || !selected(slot, s.shifts[channel]) ||
+        d < int'(s.profile.gate_start) || d >= int'(s.profile.gate_end)) begin
       exp_gated[b]++;
       if (d < 0) cov_negative++;
       if (d >= 0 && !s.profile.channel_mask[channel]) cov_masked++;
@@ -276,8 +321,6 @@ module tb_lrp_ingress;
     end
     if (d == int'(s.profile.gate_start)) cov_gate_start_edge++;
     if (d == int'(s.profile.gate_end) - 1) cov_gate_end_edge++;
-    windowed = s.binning == BinningZoom &&
-        (s.windows[channel][0].valid || s.windows[channel][1].valid);
     if (s.profile.spatial && windowed) cov_aligned_windowed++;
     if (s.profile.spatial && !windowed) begin
       // alignment by the whole-tick part of the channel's zero offset
@@ -348,8 +391,10 @@ module tb_lrp_ingress;
     for (int l = 0; l < NumLanes; l++) begin
       if (ev_valid[l]) begin
         if (m_open) begin
-          model_event(m_open_tag.buffer, ev_channel[l], ev_time[l], m_open_start, outcome);
-          counted = model_prewin(m_open_tag.buffer, ev_channel[l], int'(ev_time[l]) - m_open_start);
+          model_event(m_open_tag.buffer, ev_channel[l], ev_time[l], m_open_start, m_open_tag.slot,
+                      l, outcome);
+          counted = model_prewin(m_open_tag.buffer, ev_channel[l], int'(ev_time[l]) - m_open_start,
+                                 m_open_tag.slot);
           for (int w = 0; w < NumWindows; w++) begin
             if (counted[w]) lane_hits[ev_channel[l]*NumWindows+w]++;
           end
@@ -371,7 +416,13 @@ module tb_lrp_ingress;
     for (int l = 1; l < NumLanes; l++) begin
       if (ev_channel[l] != ev_channel[0] || ev_time[l] != ev_time[0]) all_same = 1'b0;
     end
-    if (all_same && m_open) cov_four_same++;
+    if (all_same && m_open) begin
+      cov_four_same++;
+      if (snapshots[m_open_tag.buffer].profile.channel_mask[ev_channel[0]] &&
+          !selected(m_open_tag.slot, snapshots[m_open_tag.buffer].shifts[ev_channel[0]])) begin
+        cov_unselected_four++;
+      end
+    end
     foreach (lane_hits[k]) if (lane_hits[k] == NumLanes) cov_prewin_four++;
     if (shot_close) begin
       if (m_open) begin
@@ -384,8 +435,14 @@ module tb_lrp_ingress;
         check(1'b0, "stimulus: close with no shot");
       end
     end
-    if (shot_push) m_waiting.push_back('{buffer: shot_ctx.buffer, cfg_id: shot_ctx.cfg_id});
-    if (frame_close_valid) exp_close_fired[frame_close.buffer].push_back(frame_close.shots_fired);
+    if (shot_push) begin
+      m_waiting.push_back('{
+          buffer: shot_ctx.buffer,
+          cfg_id: shot_ctx.cfg_id,
+          slot: shot_ctx.shot_index
+      });
+    end
+    if (frame_close_valid) exp_close_shots[frame_close.buffer].push_back(frame_close.shots);
     if (boundary) begin
       clear_frame(boundary_buffer);
       frame_closed[boundary_buffer] = 1'b0;
@@ -413,7 +470,7 @@ module tb_lrp_ingress;
   task automatic observe_step();
     int unsigned b;
     // a close is compared before the updates of its cycle, so an update beside it fails
-    if (close_valid) compare_frame(close.buffer, close.shots_fired);
+    if (close_valid) compare_frame(close.buffer, close.shots);
     for (int l = 0; l < NumLanes; l++) begin
       if (updates[l].valid) begin
         b = updates[l].buffer;
@@ -446,15 +503,15 @@ module tb_lrp_ingress;
     end
   endtask
 
-  task automatic compare_frame(int unsigned b, int unsigned fired);
+  task automatic compare_frame(int unsigned b, frame_shots_t shots);
     int unsigned mismatches;
     int unsigned expected[int unsigned];
     int unsigned observed[int unsigned];
     check(!frame_closed[b], "second close for one frame");
     frame_closed[b] = 1'b1;
-    check(exp_close_fired[b].size() > 0, "close with no frame close at the input");
-    if (exp_close_fired[b].size() > 0) begin
-      check(fired == exp_close_fired[b].pop_front(), "close fired count");
+    check(exp_close_shots[b].size() > 0, "close with no frame close at the input");
+    if (exp_close_shots[b].size() > 0) begin
+      check(shots == exp_close_shots[b].pop_front(), "close shot counts");
     end
     mismatches = 0;
     expected   = exp_hist[b];
@@ -645,6 +702,14 @@ module tb_lrp_ingress;
         default: ;
       endcase
     end
+    // shifts mixed over the channels, mostly small because a frame here has few slots
+    if (chance(700)) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        pick = urange(0, 9);
+        s.shifts[c] = shift_t'((pick < 4) ? 0 : (pick < 7) ? 1 : (pick < 9) ? urange(2, 3) :
+                               urange(4, NumShifts - 1));
+      end
+    end
     // zero offsets of several ticks, the extremes of o_t and remainders next to half a tick
     if (p_spatial != 0 && chance(p_spatial)) begin
       s.profile.spatial = 1'b1;
@@ -748,6 +813,7 @@ module tb_lrp_ingress;
     int unsigned close_delay;
     int unsigned period;
     int unsigned fired;
+    frame_shots_t shots;
     int unsigned marker_offset;
     bit          fire;
     bit          has_marker;
@@ -765,6 +831,7 @@ module tb_lrp_ingress;
     close_delay = urange(3, 40);
     period = close_delay + 1 + urange(0, 12);
     fired = 0;
+    shots = '{fired: '0, complete: '1};
     for (int slot = 0; slot < slots; slot++) begin
       fire = chance(900);
       has_marker = !chance(p_missing);
@@ -786,6 +853,14 @@ module tb_lrp_ingress;
           next_buffer = 1 - b;
         end
         if (slot == 0 && k == 1) snapshots[b] = s;
+        if (k == 0) begin
+          for (int i = 0; i < NumShifts; i++) begin
+            if (selected(slot, shift_t'(i))) begin
+              if (fire) shots.fired[i]++;
+              else shots.complete[i] = 1'b0;
+            end
+          end
+        end
         if (k == 0 && fire) begin
           shot_push = 1'b1;
           shot_ctx  = '{buffer: buffer_t'(b), cfg_id: s.cfg_id, shot_index: shot_count_t'(slot)};
@@ -808,12 +883,18 @@ module tb_lrp_ingress;
           shot_close = fire;
           if (slot == slots - 1) begin
             frame_close_valid = 1'b1;
-            frame_close = '{buffer: buffer_t'(b), shots_fired: shot_count_t'(fired)};
+            frame_close = '{buffer: buffer_t'(b), shots: shots};
           end
         end
       end
     end
   endtask
+
+  function automatic shift_counts_t all_fired(int unsigned slots);
+    shift_counts_t counts;
+    for (int i = 0; i < NumShifts; i++) counts[i] = shot_count_t'((slots + (1 << i) - 1) >> i);
+    return counts;
+  endfunction
 
   // Four lanes on one channel in every cycle of long shots, all one tick before a window start.
   // Both windows share that start, so both counts pass 65,535 and must hold there.
@@ -838,6 +919,7 @@ module tb_lrp_ingress;
     channel = urange(0, NumChannels - 1);
     window_start = urange(1, 500);
     s.profile.channel_mask[channel] = 1'b1;
+    s.shifts[channel] = '0;
     for (int w = 0; w < NumWindows; w++) begin
       s.windows[channel][w] = '{valid: 1'b1, start: tick_t'(window_start)};
     end
@@ -872,7 +954,7 @@ module tb_lrp_ingress;
           shot_close = 1'b1;
           if (slot == Slots - 1) begin
             frame_close_valid = 1'b1;
-            frame_close = '{buffer: buffer_t'(b), shots_fired: shot_count_t'(Slots)};
+            frame_close = '{buffer: buffer_t'(b), shots: '{fired: all_fired(Slots), complete: '1}};
           end
         end
       end
@@ -931,7 +1013,7 @@ module tb_lrp_ingress;
         final_oow[b][c] = 0;
       end
       clear_frame(b);
-      exp_close_fired[b].delete();
+      exp_close_shots[b].delete();
       frame_closed[b] = 1'b0;
       frame_started[b] = 1'b0;
       sweep_pending[b] = 1'b1;
@@ -1056,7 +1138,18 @@ module tb_lrp_ingress;
     check(cov_prewin_cleared > 0, "no boundary read of a buffer that had pre-window counts");
     check(test_name == "directed" || cov_prewin_reset > 0,
           "no reset with pre-window counts standing");
+    check(cov_unselected > 0, "no event on a slot not selected for its enabled channel");
+    for (int l = 0; l < NumLanes; l++) begin
+      check(cov_unselected_lane[l] > 0, $sformatf("no unselected event on lane %0d", l));
+    end
+    check(cov_selected_shift > 0, "no event on a selected slot of a channel with a shift");
+    check(cov_unselected_window > 0, "no unselected event inside a window");
+    check(cov_unselected_oow > 0, "no unselected event outside both windows");
+    check(cov_unselected_prewin > 0, "no unselected event in a pre-window span");
+    check(test_name == "random" || cov_unselected_four > 0,
+          "no four lanes with one unselected event");
     if (p_spatial != 0) begin
+      check(cov_unselected_aligned > 0, "no unselected event of an aligned channel");
       check(cov_aligned_moved > 0, "no event moved by its alignment");
       check(cov_aligned_first > 0, "no aligned event on delay 0");
       check(cov_aligned_last > 0, "no aligned event on the last tick of the range");
@@ -1079,6 +1172,10 @@ module tb_lrp_ingress;
              cov_aligned, cov_aligned_moved, cov_aligned_first, cov_aligned_last);
     $display("tb_lrp_ingress: %0d gated below delay 0 and %0d past the range by alignment",
              cov_aligned_below, cov_aligned_past);
+    $display("tb_lrp_ingress: %0d unselected, %0d in a window, %0d out of window, %0d in a span",
+             cov_unselected, cov_unselected_window, cov_unselected_oow, cov_unselected_prewin);
+    $display("tb_lrp_ingress: %0d unselected on four lanes, %0d aligned", cov_unselected_four,
+             cov_unselected_aligned);
     finish_checks();
   end
 

@@ -74,6 +74,7 @@ module tb_lrp_shot;
     int unsigned            spad_off;
     int unsigned            tdc_bound;
     int unsigned            cfg_id;
+    shift_table_t           shifts;
   } model_profile_t;
 
   bit m_in_reset;
@@ -96,6 +97,10 @@ module tb_lrp_shot;
   bit m_close_last;
   int unsigned m_close_buffer;
   int unsigned m_close_count;
+  int unsigned m_shift_count[NumShifts];  // fired slots of the frame that are multiples of 2**s
+  bit m_shift_missed[NumShifts];  // a refused slot of the frame is a multiple of 2**s
+  int unsigned m_close_shift_count[NumShifts];
+  bit m_close_shift_missed[NumShifts];
   longint unsigned m_gate_from;
   longint unsigned m_gate_to;
   logic [NumChannels-1:0] m_gate_mask;
@@ -122,6 +127,13 @@ module tb_lrp_shot;
   int unsigned cov_gate_on_zero;
   int unsigned cov_two_cycle_fires;
   int unsigned cov_close_after_last;
+  int unsigned cov_unselected_gates;
+  int unsigned cov_all_zero_shifts;
+  int unsigned cov_partial_last;
+  int unsigned cov_refused_selected;
+  int unsigned cov_complete_split;
+  int unsigned cov_high_shift;
+  int unsigned cov_first_refusal_last;
   bit prev_held;
   bit prev_enable;
   bit prev_cfg_valid;
@@ -150,10 +162,31 @@ module tb_lrp_shot;
     p.spad_off      = s.profile.spad_off_cyc;
     p.tdc_bound     = s.profile.tdc_bound_cyc;
     p.cfg_id        = s.cfg_id;
+    p.shifts        = s.shifts;
     return p;
   endfunction
 
+  // Bit s set when the slot index is a multiple of 2**s
+  function automatic logic [NumShifts-1:0] slot_level(int unsigned index);
+    logic [NumShifts-1:0] level;
+    for (int s = 0; s < NumShifts; s++) level[s] = (index % (1 << s)) == 0;
+    return level;
+  endfunction
+
+  // Enabled channels whose shift selects the slot
+  function automatic logic [NumChannels-1:0] selected_mask(model_profile_t p, int unsigned index);
+    logic [NumChannels-1:0] mask;
+    for (int c = 0; c < NumChannels; c++) begin
+      mask[c] = p.mask[c] && (index % (1 << p.shifts[c])) == 0;
+    end
+    return mask;
+  endfunction
+
   task automatic model_reset();
+    for (int k = 0; k < NumShifts; k++) begin
+      m_shift_count[k]  = 0;
+      m_shift_missed[k] = 1'b0;
+    end
     m_in_reset     = 1'b1;
     m_candidate    = 1'b0;
     m_running      = 1'b0;
@@ -235,6 +268,7 @@ module tb_lrp_shot;
     if (m_close_pending && cycle == m_close_at) m_close_pending = 1'b0;
 
     fire = 1'b0;
+    index = 0;
     slot_buffer = exp_boundary ? m_next_buffer : m_frame_buffer;
     if (slot) begin
       p = exp_boundary ? profile_of(next_snapshot) : m_frame;
@@ -261,6 +295,17 @@ module tb_lrp_shot;
         m_frame_buffer = m_next_buffer;
         m_next_buffer  = 1 - m_next_buffer;
         m_fired_count  = 0;
+        for (int k = 0; k < NumShifts; k++) begin
+          m_shift_count[k]  = 0;
+          m_shift_missed[k] = 1'b0;
+        end
+        if (p.shifts == '0) cov_all_zero_shifts++;
+        for (int c = 0; c < NumChannels; c++) begin
+          if (p.shifts[c] == shift_t'(NumShifts - 1)) begin
+            cov_high_shift++;
+            break;
+          end
+        end
         m_candidate    = 1'b0;
         m_running      = 1'b1;
         cov_frames++;
@@ -269,6 +314,23 @@ module tb_lrp_shot;
       m_next_slot        = cycle + longint'(int'(p.period) + dither);
       m_next_is_boundary = last;
       m_slot_index       = index + 1;
+      if (last && !fire && !m_shift_missed[0] && p.spad_off + p.tdc_bound == 1) begin
+        cov_first_refusal_last++;
+      end
+      for (int k = 0; k < NumShifts; k++) begin
+        if (index % (1 << k) == 0) begin
+          if (fire) m_shift_count[k]++;
+          else m_shift_missed[k] = 1'b1;
+        end
+      end
+      if (!fire && index % 2 == 0) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          if (p.shifts[c] != 0 && index % (1 << p.shifts[c]) == 0) begin
+            cov_refused_selected++;
+            break;
+          end
+        end
+      end
       if (fire) begin
         m_fired_count++;
         m_fires.push_back(cycle);
@@ -276,7 +338,8 @@ module tb_lrp_shot;
         m_last_fire = cycle;
         m_gate_from = cycle + p.spad_on;
         m_gate_to   = cycle + p.spad_off - 1;
-        m_gate_mask = p.mask;
+        m_gate_mask = selected_mask(p, index);
+        if (m_gate_mask != p.mask) cov_unselected_gates++;
         cov_fired++;
         if (p.spad_on == 0) cov_gate_on_zero++;
       end else begin
@@ -297,6 +360,8 @@ module tb_lrp_shot;
       m_close_last    = last;
       m_close_buffer  = m_frame_buffer;
       m_close_count   = m_fired_count;
+      m_close_shift_count = m_shift_count;
+      m_close_shift_missed = m_shift_missed;
 
       check(!fire || shot_ctx.shot_index == index, $sformatf(
             "shot index %0d, expected %0d", shot_ctx.shot_index, index));
@@ -324,8 +389,26 @@ module tb_lrp_shot;
           "frame_close %0b, expected %0b", frame_close_valid, exp_frame_close));
     if (exp_frame_close) begin
       check(frame_close.buffer == m_close_buffer, "frame close buffer");
-      check(frame_close.shots_fired == m_close_count, $sformatf(
-            "frame close fired %0d, expected %0d", frame_close.shots_fired, m_close_count));
+      check(frame_close.shots.fired[0] == m_close_count, $sformatf(
+            "frame close fired %0d, expected %0d", frame_close.shots.fired[0], m_close_count));
+      for (int k = 0; k < NumShifts; k++) begin
+        check(frame_close.shots.fired[k] == m_close_shift_count[k], $sformatf(
+              "frame close count[%0d] %0d, expected %0d",
+              k,
+              frame_close.shots.fired[k],
+              m_close_shift_count[k]
+              ));
+        check(frame_close.shots.complete[k] == !m_close_shift_missed[k], $sformatf(
+              "frame close complete[%0d] %0b, expected %0b",
+              k,
+              frame_close.shots.complete[k],
+              !m_close_shift_missed[k]
+              ));
+        if (k > 0 && m_frame.shots % (1 << k) != 0 && m_close_shift_count[k] != 0) begin
+          cov_partial_last++;
+        end
+        if (k > 0 && m_close_shift_missed[k-1] && !m_close_shift_missed[k]) cov_complete_split++;
+      end
     end
     if (m_counts_pending) begin
       check(shot_counts == m_counts, "shot counts");
@@ -333,7 +416,11 @@ module tb_lrp_shot;
       check(!shot_counts.fired && !shot_counts.suppressed, "shot counts without a slot");
     end
     m_counts_pending = slot;
-    m_counts = '{fired: fire, suppressed: slot && !fire, buffer: slot_buffer};
+    m_counts = '{
+        fired: fire ? slot_level(index) : '0,
+        suppressed: slot && !fire,
+        buffer: slot_buffer
+    };
 
     if (exp_held) cov_held_cycles++;
     if (exp_held && !prev_held) cov_holds++;
@@ -408,6 +495,26 @@ module tb_lrp_shot;
   bit                               fixed_profile;
   model_profile_t                   fixed;
 
+  // Shifts that validation allows, at least 16 selected slots, mixed over the channels. Some
+  // frames keep every shift at 0, and some put most channels on the largest shift.
+  function automatic shift_table_t random_shifts(shot_count_t shots);
+    shift_table_t shifts;
+    int unsigned  largest;
+    int unsigned  pick;
+    largest = 0;
+    while (largest < NumShifts - 1 &&
+           (int'(shots) + (1 << (largest + 1)) - 1) >> (largest + 1) >= MinSelectedShots) begin
+      largest++;
+    end
+    shifts = '0;
+    pick = $urandom % 4;
+    if (pick == 0 || largest == 0) return shifts;
+    for (int c = 0; c < NumChannels; c++) begin
+      shifts[c] = shift_t'((pick == 1 && $urandom % 4 != 0) ? largest : urange(0, largest));
+    end
+    return shifts;
+  endfunction
+
   // A profile that passes commit validation
   task automatic random_snapshot();
     snapshot_t   s;
@@ -447,6 +554,7 @@ module tb_lrp_shot;
     s.profile.spad_on_cyc = CycleFieldWidth'(spad_on);
     s.profile.spad_off_cyc = CycleFieldWidth'(spad_off);
     s.profile.tdc_bound_cyc = CycleFieldWidth'(bound);
+    s.shifts = random_shifts(s.profile.shots);
     pending_snapshot = s;
     snapshot_pending = 1'b1;
   endtask
@@ -600,7 +708,8 @@ module tb_lrp_shot;
         spad_on: 2,
         spad_off: 30,
         tdc_bound: 40,
-        cfg_id: 0
+        cfg_id: 0,
+        shifts: '0
     };
     release_min = 100;
     release_span = 2000;
@@ -632,7 +741,8 @@ module tb_lrp_shot;
         spad_on: 0,
         spad_off: 100,
         tdc_bound: 20,
-        cfg_id: 0
+        cfg_id: 0,
+        shifts: '0
     };
     release_min = 50;
     release_span = 100;
@@ -655,13 +765,31 @@ module tb_lrp_shot;
         spad_on: 0,
         spad_off: 1,
         tdc_bound: 0,
-        cfg_id: 0
+        cfg_id: 0,
+        shifts: '0
     };
     release_min = 10;
     release_span = 30;
     random_snapshot();
     start_running(100);
     run_cycles(Window + 60000);
+    // A cap of 0 for the last slot of one frame makes it the frame's only refusal, with the
+    // frame close in the cycle after it.
+    apply_reset(1);
+    fixed.shots = 24;
+    random_snapshot();
+    start_running(100);
+    run_cycles(Window + 100);
+    while (!frame_close_valid) run_cycles(1);
+    run_cycles(1);
+    while (!(u_dut.running_q && !u_dut.slot_q && u_dut.slot_index_q == u_dut.frame_q.last_index))
+    begin
+      run_cycles(1);
+    end
+    safety_cap = '0;
+    while (!frame_close_valid) run_cycles(1);
+    safety_cap = SafetyCapWidth'(SafetyRingDepth);
+    run_cycles(5000);
     // the shortest slots that validation allows, two cycles
     apply_reset(1);
     fixed = '{
@@ -673,7 +801,8 @@ module tb_lrp_shot;
         spad_on: 0,
         spad_off: 1,
         tdc_bound: 0,
-        cfg_id: 0
+        cfg_id: 0,
+        shifts: '0
     };
     random_snapshot();
     start_running(100);
@@ -730,6 +859,7 @@ module tb_lrp_shot;
       check(cov_dither_refused > 0, "no dithered slot refused at the cap");
       check(cov_spanning_windows > 0, "no window spanning a reset held a fire");
       check(cov_zero_frames > 0, "no frame with every slot refused");
+      check(cov_complete_split > 0, "no frame complete for one shift and not the one below");
     end
     if (test_name == "all" || test_name == "last") begin
       check(cov_last_refused > 0, "no refused last slot after fired ones");
@@ -737,7 +867,14 @@ module tb_lrp_shot;
     if (test_name == "all" || test_name == "short") begin
       check(cov_two_cycle_fires > 0, "no fires two cycles apart");
       check(cov_close_after_last > 0, "no frame close in the cycle after a fired last slot");
+      check(cov_high_shift > 0, "no frame with a shift of 7");
+      check(cov_first_refusal_last > 0, "no frame whose only refusal was its last slot");
     end
+    check(cov_unselected_gates > 0, "no fired slot that left an enabled channel unselected");
+    check(cov_all_zero_shifts > 0, "no frame with every shift 0");
+    check(cov_partial_last > 0, "no frame whose shots are not a multiple of 2**s");
+    check(cov_refused_selected > 0, "no refused slot selected for a channel with a shift");
+
     check(cov_fired > 0 && cov_suppressed > 0, "no fired or no suppressed slot");
     check(cov_late_commits > 0, "no snapshot change in the cycle before a boundary");
     check(cov_stable_pin_cycles > 0, "pin stability never checked");
@@ -750,6 +887,10 @@ module tb_lrp_shot;
     $display("tb_lrp_shot: most fires in one window %0d, %0d cycles with a window across a reset",
              w_max_count, cov_spanning_windows);
     $display("tb_lrp_shot: %0d snapshot changes in the cycle before a boundary", cov_late_commits);
+    $display("tb_lrp_shot: %0d fires with unselected channels, %0d refused selected slots",
+             cov_unselected_gates, cov_refused_selected);
+    $display("tb_lrp_shot: %0d frames with all shifts 0, %0d complete splits, %0d shift-7 frames",
+             cov_all_zero_shifts, cov_complete_split, cov_high_shift);
     finish_checks();
   end
 
