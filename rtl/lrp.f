@@ -3,6 +3,7 @@ lrp_pkg.sv
 lrp_regs_pkg.sv
 lrp_reset_sync.sv
 lrp_ram_1r1w.sv
+lrp_adapt.sv
 lrp_bgest.sv
 lrp_bgest_prewin.sv
 lrp_bgest_ambient.sv

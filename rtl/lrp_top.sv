@@ -1,4 +1,4 @@
-// Top level of the ranging processor: ten units on one clock.
+// Top level of the ranging processor: eleven units on one clock.
 module lrp_top
   import lrp_pkg::*;
 (
@@ -61,6 +61,9 @@ module lrp_top
   snapshot_t              [      NumBuffers-1:0]                     snapshots;
   profile_t                                                          next_profile;
   window_table_t                                                     auto_windows;
+  adapt_next_t                                                       adapt_next;
+  shift_table_t                                                      auto_shifts;
+  shift_table_t           [                 1:0]                     adapt_state;
   logic                                                              enable_next;
   channel_mask_t                                                     first_gates_next;
   logic                                                              cfg_valid;
@@ -72,7 +75,7 @@ module lrp_top
   logic                                                              held;
   buffer_state_e          [      NumBuffers-1:0]                     buffer_state;
   logic                                                              init_done;
-  shot_count_t            [      NumBuffers-1:0]                     shots_fired;
+  frame_shots_t           [      NumBuffers-1:0]                     frame_shots;
   frame_done_t                                                       frame_done;
 
   // SEQUENCER TO INGRESS
@@ -168,6 +171,9 @@ module lrp_top
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
       .auto_windows_i         (auto_windows),
+      .adapt_next_o           (adapt_next),
+      .auto_shifts_i          (auto_shifts),
+      .adapt_state_i          (adapt_state),
       .next_snapshot_o        (next_snapshot),
       .snapshots_o            (snapshots),
       .boundary_i             (boundary),
@@ -257,7 +263,7 @@ module lrp_top
       .frame_done_i     (frame_done),
       .buffer_state_o   (buffer_state),
       .init_done_o      (init_done),
-      .shots_fired_o    (shots_fired),
+      .frame_shots_o    (frame_shots),
       .counts_o         (hist_counts),
       .readout_valid_o  (readout_valid),
       .readout_ready_i  (readout_ready),
@@ -270,7 +276,7 @@ module lrp_top
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .snapshots_i         (snapshots),
-      .shots_fired_i       (shots_fired),
+      .frame_shots_i       (frame_shots),
       .oow_read_buffer_o   (oow_read_buffer),
       .oow_read_channel_o  (oow_read_channel),
       .oow_read_count_i    (oow_read_count),
@@ -338,26 +344,42 @@ module lrp_top
   );
 
   lrp_range u_range (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_n),
-      .snapshots_i(snapshots),
-      .in_valid_i (echo_valid),
-      .in_ready_o (echo_ready),
-      .in_i       (echo_item),
-      .out_valid_o(point_valid),
-      .out_ready_i(point_ready),
-      .out_o      (point_item)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .snapshots_i  (snapshots),
+      .frame_shots_i(frame_shots),
+      .in_valid_i   (echo_valid),
+      .in_ready_o   (echo_ready),
+      .in_i         (echo_item),
+      .out_valid_o  (point_valid),
+      .out_ready_i  (point_ready),
+      .out_o        (point_item)
   );
 
   lrp_zoom u_zoom (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .snapshots_i   (snapshots),
-      .point_valid_i (point_valid && point_ready),
-      .point_i       (point_item),
-      .frame_done_i  (frame_done),
-      .next_profile_i(next_profile),
-      .auto_windows_o(auto_windows)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .snapshots_i      (snapshots),
+      .point_valid_i    (point_valid && point_ready),
+      .point_i          (point_item),
+      .next_profile_i   (next_profile),
+      .boundary_i       (boundary),
+      .boundary_buffer_i(boundary_buffer),
+      .auto_windows_o   (auto_windows)
+  );
+
+  lrp_adapt u_adapt (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .snapshots_i      (snapshots),
+      .point_valid_i    (point_valid && point_ready),
+      .point_i          (point_item),
+      .frame_shots_i    (frame_shots),
+      .boundary_i       (boundary),
+      .boundary_buffer_i(boundary_buffer),
+      .adapt_next_i     (adapt_next),
+      .auto_shifts_o    (auto_shifts),
+      .state_o          (adapt_state)
   );
 
   lrp_out u_out (

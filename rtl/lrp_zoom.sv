@@ -1,16 +1,17 @@
-// Zoom tracks: staged per buffer from the accepted points and applied at frame completion.
+// Zoom tracks: staged per buffer from the accepted points and applied two boundaries later.
 module lrp_zoom
   import lrp_pkg::*;
 (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  snapshot_t     [NumBuffers-1:0] snapshots_i,
-    input  logic                           point_valid_i,   // point item accepted downstream
+    input  logic                           point_valid_i,      // point item accepted downstream
     /* verilator lint_off UNUSEDSIGNAL */
-    input  point_item_t                    point_i,         // tracks need no intensity or flags
-    input  frame_done_t                    frame_done_i,
-    input  profile_t                       next_profile_i,  // zoom shift and range end only
+    input  point_item_t                    point_i,            // tracks need no intensity or flags
+    input  profile_t                       next_profile_i,     // zoom shift and range end only
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           boundary_i,
+    input  buffer_t                        boundary_buffer_i,
     output window_table_t                  auto_windows_o
 );
   `include "lrp_assert.svh"
@@ -118,10 +119,48 @@ module lrp_zoom
     end
   end
 
-  // STAGING AND APPLY
+  // APPLY
+  // The staged frame's snapshot still holds that frame in B, because lrp_regs writes the new
+  // one at the end of the cycle.
+  logic [NumChannels-1:0][NumWindows-1:0] track_valid_d;
+  tick_t [NumChannels-1:0][NumWindows-1:0] track_centre_d;
+  logic [NumChannels-1:0][NumWindows-1:0][MissCountWidth-1:0] track_miss_d;
   logic [MissLimitWidth-1:0] miss_limit;
-  assign miss_limit = snapshots_i[frame_done_i.buffer].profile.miss_limit;
 
+  assign miss_limit = snapshots_i[boundary_buffer_i].profile.miss_limit;
+
+  always_comb begin
+    track_valid_d  = track_valid_q;
+    track_centre_d = track_centre_q;
+    track_miss_d   = track_miss_q;
+    if (boundary_i) begin
+      for (int c = 0; c < NumChannels; c++) begin
+        for (int w = 0; w < NumWindows; w++) begin
+          unique case (staged_op_q[boundary_buffer_i][c][w])
+            OpSet: begin
+              track_valid_d[c][w]  = staged_valid_q[boundary_buffer_i][c][w];
+              track_centre_d[c][w] = staged_centre_q[boundary_buffer_i][c][w];
+              track_miss_d[c][w]   = '0;
+            end
+            OpMiss: begin
+              // A miss only ages a track that is still valid at the applying boundary.
+              if (track_valid_q[c][w]) begin
+                if ({1'b0, track_miss_q[c][w]} + 1'b1 > {1'b0, miss_limit}) begin
+                  track_valid_d[c][w] = 1'b0;
+                end else begin
+                  track_miss_d[c][w] = track_miss_q[c][w] + 1'b1;
+                end
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // STAGING
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int b = 0; b < NumBuffers; b++) begin
@@ -137,39 +176,24 @@ module lrp_zoom
       track_centre_q  <= '0;
       track_miss_q    <= '0;
     end else begin
+      track_valid_q  <= track_valid_d;
+      track_centre_q <= track_centre_d;
+      track_miss_q   <= track_miss_d;
+
+      if (boundary_i) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          for (int w = 0; w < NumWindows; w++) begin
+            staged_op_q[boundary_buffer_i][c][w] <= OpNone;
+          end
+        end
+      end
+
       if (stage_write) begin
         for (int w = 0; w < NumWindows; w++) begin
           if (write_window[w]) begin
             staged_op_q[point_i.buffer][point_i.channel][w]     <= write_op;
             staged_valid_q[point_i.buffer][point_i.channel][w]  <= write_valid;
             staged_centre_q[point_i.buffer][point_i.channel][w] <= centre;
-          end
-        end
-      end
-
-      if (frame_done_i.valid) begin
-        for (int c = 0; c < NumChannels; c++) begin
-          for (int w = 0; w < NumWindows; w++) begin
-            staged_op_q[frame_done_i.buffer][c][w] <= OpNone;
-            unique case (staged_op_q[frame_done_i.buffer][c][w])
-              OpSet: begin
-                track_valid_q[c][w]  <= staged_valid_q[frame_done_i.buffer][c][w];
-                track_centre_q[c][w] <= staged_centre_q[frame_done_i.buffer][c][w];
-                track_miss_q[c][w]   <= '0;
-              end
-              OpMiss: begin
-                // A miss only ages a track that is still valid when its frame completes.
-                if (track_valid_q[c][w]) begin
-                  if ({1'b0, track_miss_q[c][w]} + 1'b1 > {1'b0, miss_limit}) begin
-                    track_valid_q[c][w] <= 1'b0;
-                  end else begin
-                    track_miss_q[c][w] <= track_miss_q[c][w] + 1'b1;
-                  end
-                end
-              end
-              default: begin
-              end
-            endcase
           end
         end
       end
@@ -194,7 +218,7 @@ module lrp_zoom
       for (int w = 0; w < NumWindows; w++) begin
         logic signed [SignedTickWidth-1:0] centre_wide;
         tick_t                             start;
-        centre_wide = SignedTickWidth'(track_centre_q[c][w]);
+        centre_wide = SignedTickWidth'(track_centre_d[c][w]);
         if (centre_wide < half_width) begin
           start = '0;
         end else if (centre_wide > last_centre) begin
@@ -202,18 +226,19 @@ module lrp_zoom
         end else begin
           start = tick_t'(centre_wide - half_width);
         end
-        auto_windows_o[c][w].valid = track_valid_q[c][w];
+        auto_windows_o[c][w].valid = track_valid_d[c][w];
         auto_windows_o[c][w].start = start;
       end
     end
   end
 
   // ASSERTIONS
-  `LRP_ASSERT(NoItemsOfCompletingBuffer,
-              frame_done_i.valid && point_valid_i |-> point_i.buffer != frame_done_i.buffer, clk_i,
-              rst_ni)
-  `LRP_ASSERT(StagedClearedAfterApply, frame_done_i.valid |=> staged_op_q[$past
-                                       (frame_done_i.buffer)] == '0, clk_i, rst_ni)
+  `LRP_ASSERT(NoItemsOfBoundaryBuffer,
+              boundary_i && point_valid_i |-> point_i.buffer != boundary_buffer_i, clk_i, rst_ni)
+  `LRP_ASSERT(StagedClearedAfterApply, boundary_i |=> staged_op_q[$past(boundary_buffer_i)] == '0,
+              clk_i, rst_ni)
+  `LRP_ASSERT(TracksChangeAtBoundary, !boundary_i |=> $stable({track_valid_q, track_centre_q,
+                                                               track_miss_q}), clk_i, rst_ni)
   `LRP_ASSERT(
       WindowedEchoInValidWindow,
       point_valid_i && point_i.kind == ItemEcho && point_i.windowed |-> frame_windows[point_i.window],
@@ -221,6 +246,6 @@ module lrp_zoom
   `LRP_ASSERT(CoarseEchoHasNoWindow,
               point_valid_i && point_i.kind == ItemEcho && !point_i.windowed |-> !point_i.window,
               clk_i, rst_ni)
-  `LRP_ASSERT_KNOWN(FrameDoneKnown, frame_done_i.valid, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(BoundaryKnown, boundary_i, clk_i, rst_ni)
 
 endmodule

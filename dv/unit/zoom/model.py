@@ -188,51 +188,65 @@ def main():
               for _ in range(max(0, args.frames - len(kinds)))]
     reset_frame = len(kinds) // 2
     limits = {}
-    pending = []  # frames whose items have all been sent but which have not completed
     check()
-    number = 0
-    for kind in kinds:
-        if len(pending) == 2:
-            done_buffer = pending.pop(0)
-            steps.append(f"D {done_buffer}")
-            tracks.apply(done_buffer, limits[done_buffer])
-            check()
+
+    def boundary(number, kind, sent=True):
+        """Apply the staged updates of the frame two back, then start a frame on its buffer."""
         buffer = number % 2
+        if buffer in limits:
+            tracks.apply(buffer, limits[buffer])
         limit = int(rng.choice([0, 1, 2, 15, int(rng.integers(0, 16))]))
         limits[buffer] = limit
         frame_windows, channels = make_frame(rng, tracks, kind, offsets)
         steps.append(f"B {buffer} {limit:x} {window_bits(frame_windows)}")
+        steps.append("W " + " ".join(f"{v:x}" for v in tracks.windows(profile["zoom_shift"],
+                                                                      profile["range_end"])))
+        if not sent:
+            channels = [(False, [])] * NUM_CHANNELS
         tracks.stage_frame(buffer, frame_windows, channels)
-        items = frame_items(buffer, channels)
-        # The previous frame completes somewhere inside this frame's items.
-        done_at = int(rng.integers(0, len(items))) if pending else -1
+        return frame_items(buffer, channels) if sent else []
+
+    def send(items, reset_at):
+        """Send items with checks and profile changes between them; False if a reset cut them."""
         for position, item in enumerate(items):
-            if position == done_at:
-                done_buffer = pending.pop(0)
-                steps.append(f"D {done_buffer}")
-                tracks.apply(done_buffer, limits[done_buffer])
-                check()
             steps.append(item)
             if rng.random() < 0.05:
                 check()
             if rng.random() < 0.01:
                 set_profile()
-            if number == reset_frame and position == len(items) // 2:
+            if position == reset_at:
                 steps.append("R")
                 tracks.reset()
-                pending = []
+                limits.clear()
                 check()
-                break
-        else:
-            pending.append(buffer)
-            check()
-            number += 1
-            continue
-        number = 0
-    while pending:
-        done_buffer = pending.pop(0)
-        steps.append(f"D {done_buffer}")
-        tracks.apply(done_buffer, limits[done_buffer])
+                return False
+        return True
+
+    # The boundary of frame k + 1 falls somewhere inside the items of frame k, since frame k is
+    # processed while frame k + 1 accumulates. A reset lands in the middle of one frame's items
+    # and drops the rest, so the next frame is frame 0 on buffer 0 again.
+    number = 0
+    items = []
+    for index, kind in enumerate(kinds):
+        cut = int(rng.integers(0, len(items) + 1))
+        reset_at = len(items) // 2 if index == reset_frame else -1
+        if not send(items[:cut], reset_at):
+            number = 0
+            reset_at = -1
+            cut = len(items)
+        following = boundary(number, kind)
+        number += 1
+        if not send(items[cut:], reset_at - cut if reset_at >= cut else -1):
+            number = 0
+            following = []
+        check()
+        items = following
+    send(items, -1)
+    check()
+    # Two more boundaries apply the last two frames, whose items were all sent.
+    for _ in range(2):
+        boundary(number, "coarse", sent=False)
+        number += 1
         check()
     for _ in range(6):
         set_profile()

@@ -11,19 +11,21 @@ module tb_lrp_zoom;
   snapshot_t     [NumBuffers-1:0] snapshots;
   logic                           point_valid;
   point_item_t                    point;
-  frame_done_t                    frame_done;
   profile_t                       next_profile;
+  logic                           boundary;
+  buffer_t                        boundary_buffer;
   window_table_t                  auto_windows;
 
   lrp_zoom u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .snapshots_i   (snapshots),
-      .point_valid_i (point_valid),
-      .point_i       (point),
-      .frame_done_i  (frame_done),
-      .next_profile_i(next_profile),
-      .auto_windows_o(auto_windows)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .snapshots_i      (snapshots),
+      .point_valid_i    (point_valid),
+      .point_i          (point),
+      .next_profile_i   (next_profile),
+      .boundary_i       (boundary),
+      .boundary_buffer_i(boundary_buffer),
+      .auto_windows_o   (auto_windows)
   );
 
   // KNOBS AND STATE
@@ -33,6 +35,11 @@ module tb_lrp_zoom;
   int pair_pct = 50;
   int max_cycles = 2_000_000;
   int cycle = 0;
+  int boundaries = 0;
+  logic snapshot_due;
+  buffer_t snapshot_buffer;
+  int snapshot_limit;
+  logic [2*NumChannels-1:0] snapshot_valid_bits;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -126,15 +133,35 @@ module tb_lrp_zoom;
     point_valid      = 1'b1;
   endtask
 
-  task automatic drive_done(string line);
-    int buffer, n;
-    n = $sscanf(line, "D %d", buffer);
-    if (n != 1) $fatal(1, "bad done step: %s", line);
-    frame_done             = '0;
-    frame_done.valid       = 1'b1;
-    frame_done.buffer      = buffer_t'(buffer);
-    frame_done.point_count = 9'($urandom);
+  // Drives a boundary and checks the windows that the snapshot takes in this cycle. The new
+  // frame's snapshot is written at the end of the cycle, as lrp_regs does.
+  task automatic drive_boundary(string line, string expected, int index);
+    int buffer, limit, n;
+    n = $sscanf(line, "B %d %h %h", buffer, limit, snapshot_valid_bits);
+    if (n != 3) $fatal(1, "bad boundary step: %s", line);
+    if (expected[0] != "W") $fatal(1, "boundary step %0d without its windows", index);
+    if (buffer_t'(buffer) != boundary_buffer) $fatal(1, "step %0d: buffer out of step", index);
+    boundary = 1'b1;
+    #0.2;
+    check_windows(expected, index);
+    boundaries++;
+    snapshot_buffer = buffer_t'(buffer);
+    snapshot_limit  = limit;
+    snapshot_due    = 1'b1;
   endtask
+
+  // The items of a boundary's buffer end before it and start after it.
+  function automatic bit same_buffer(string line, buffer_t buffer);
+    int first, second, n;
+    if (line[0] == "B") begin
+      n = $sscanf(line, "B %d", first) + 1;
+      second = first;
+    end else begin
+      n = $sscanf(line, "P %d %d", first, second);
+    end
+    if (n != 2) $fatal(1, "bad step: %s", line);
+    return buffer_t'(second) == buffer;
+  endfunction
 
   // STEPS
   initial begin
@@ -148,7 +175,9 @@ module tb_lrp_zoom;
     snapshots              = '0;
     point_valid            = 1'b0;
     point                  = '0;
-    frame_done             = '0;
+    boundary               = 1'b0;
+    boundary_buffer        = '0;
+    snapshot_due           = 1'b0;
     next_profile           = '0;
     next_profile.range_end = range_t'(1 << 14);
     repeat (3) @(negedge clk);
@@ -160,7 +189,21 @@ module tb_lrp_zoom;
       @(negedge clk);
       point_valid = 1'b0;
       point       = 'x;
-      frame_done  = '0;
+      if (boundary) begin
+        boundary_buffer = ~boundary_buffer;
+      end
+      boundary = 1'b0;
+      if (snapshot_due) begin
+        snapshots[snapshot_buffer].valid = 1'b1;
+        snapshots[snapshot_buffer].profile.miss_limit = MissLimitWidth'(snapshot_limit);
+        for (int c = 0; c < NumChannels; c++) begin
+          for (int w = 0; w < NumWindows; w++) begin
+            snapshots[snapshot_buffer].windows[c][w].valid = snapshot_valid_bits[c*NumWindows+w];
+            snapshots[snapshot_buffer].windows[c][w].start = tick_t'($urandom);
+          end
+        end
+        snapshot_due = 1'b0;
+      end
       while (index < steps.size() && steps[index][0] == "C") begin
         check_windows(steps[index], index);
         index++;
@@ -172,39 +215,21 @@ module tb_lrp_zoom;
       unique case (line[0])
         "P": begin
           drive_point(line);
-          // A frame completion may meet an item of the other buffer in one cycle.
-          if (index < steps.size() && steps[index][0] == "D" && percent_chance(pair_pct)) begin
-            drive_done(steps[index]);
-            if (frame_done.buffer == point.buffer) begin
-              frame_done = '0;
-            end else begin
-              index++;
-            end
-          end
-        end
-        "D": begin
-          drive_done(line);
-          if (index < steps.size() && steps[index][0] == "P" && percent_chance(pair_pct)) begin
-            drive_point(steps[index]);
-            if (frame_done.buffer == point.buffer) begin
-              point_valid = 1'b0;
-            end else begin
-              index++;
-            end
+          // A boundary may meet an item of the other buffer in one cycle.
+          if (index + 1 < steps.size() && steps[index][0] == "B" && percent_chance(pair_pct) &&
+              !same_buffer(steps[index], point.buffer)) begin
+            drive_boundary(steps[index], steps[index+1], index);
+            index += 2;
           end
         end
         "B": begin
-          int buffer, limit, n;
-          logic [2*NumChannels-1:0] valid_bits;
-          n = $sscanf(line, "B %d %h %h", buffer, limit, valid_bits);
-          if (n != 3) $fatal(1, "bad boundary step: %s", line);
-          snapshots[buffer].valid = 1'b1;
-          snapshots[buffer].profile.miss_limit = MissLimitWidth'(limit);
-          for (int c = 0; c < NumChannels; c++) begin
-            for (int w = 0; w < NumWindows; w++) begin
-              snapshots[buffer].windows[c][w].valid = valid_bits[c*NumWindows+w];
-              snapshots[buffer].windows[c][w].start = tick_t'($urandom);
-            end
+          if (index >= steps.size()) $fatal(1, "boundary step %0d without its windows", index);
+          drive_boundary(line, steps[index], index - 1);
+          index++;
+          if (index < steps.size() && steps[index][0] == "P" && percent_chance(pair_pct) &&
+              !same_buffer(steps[index], boundary_buffer)) begin
+            drive_point(steps[index]);
+            index++;
           end
         end
         "N": begin
@@ -218,6 +243,7 @@ module tb_lrp_zoom;
           rst_n = 1'b0;
           repeat (2) @(negedge clk);
           rst_n = 1'b1;
+          boundary_buffer = '0;
         end
         default: $fatal(1, "unknown step: %s", line);
       endcase
@@ -225,8 +251,9 @@ module tb_lrp_zoom;
 
     @(negedge clk);
     point_valid = 1'b0;
-    frame_done  = '0;
+    boundary    = 1'b0;
     repeat (4) @(negedge clk);
+    $display("tb_lrp_zoom: %0d boundaries", boundaries);
     finish_checks();
   end
 
