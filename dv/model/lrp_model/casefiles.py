@@ -127,6 +127,10 @@ class Observations:
         self.axi = read_lines(os.path.join(obs, "axi.txt"), required=False)
         self.memory = {int(f[0], 16): int(f[1], 16) for f in read_lines(os.path.join(obs, "mem.txt"),
                                                                              required=False)}
+        # S-block events that the TDC model held back while their channel's gate stayed closed
+        self.withheld = [tuple(int(v) for v in f) for f in read_lines(os.path.join(obs, "tdc_withheld.txt"))]
+        if any(len(f) != 5 for f in self.withheld):
+            raise CaseError("tdc_withheld.txt: expected '<epoch> <frame> <ordinal> <channel> <time>' lines")
         if not self.resets:
             raise CaseError("resets.txt has no power-on reset line")
 

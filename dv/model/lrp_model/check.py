@@ -1,3 +1,4 @@
+import bisect
 import os
 import sys
 from dataclasses import replace
@@ -5,6 +6,7 @@ from dataclasses import replace
 import numpy as np
 
 from . import regmap as rm
+from .adapt import gate_mask
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
 from .records import decode_point, decode_trailer, describe
@@ -81,39 +83,71 @@ def check_records(replay, log, case):
 
 
 # GATES AND SAFETY
+def shot_gates(frame, shot):
+    """Channels whose SPAD gate the model opens for one fired shot."""
+    return gate_mask(frame.profile.channel_mask, frame.snapshot.shifts, shot["slot"])
+
+
 def check_gates(replay, log):
+    """spad_gate_o against the model, every bit of every cycle from release, named by frame and slot."""
     for epoch in replay.epochs:
-        changes = []
+        spans = []  # (on, off, mask, frame, slot)
         for frame in epoch.frames:
-            mask = frame.profile.channel_mask
-            for trigger in frame.fired:
-                changes.append((trigger + frame.profile.spad_on, mask))
-                changes.append((trigger + frame.profile.spad_off, 0))
-        changes.sort()
-        expected = []
-        value = 0
-        for cycle, new in changes:
-            if cycle >= epoch.end:
-                break
-            if new != value:
-                expected.append((cycle, new))
-                value = new
-        seen = []
-        value = 0
-        for cycle, new in epoch.gates:
-            if cycle < epoch.release:
-                continue
-            if new != value:
-                seen.append((cycle, new))
-                value = new
-        if seen != expected:
-            index = next((i for i, (a, b) in enumerate(zip(seen, expected)) if a != b), min(len(seen), len(expected)))
-            log.fail(f"epoch {epoch.index}: spad_gate change {index}: seen "
-                     f"{seen[index] if index < len(seen) else 'none'}, expected "
-                     f"{expected[index] if index < len(expected) else 'none'}")
-        else:
-            log.expect(True, "")
-            log.checks += len(expected)
+            for shot in frame.shots:
+                on = shot["trigger"] + frame.profile.spad_on
+                if on < epoch.end:
+                    spans.append((on, shot["trigger"] + frame.profile.spad_off, shot_gates(frame, shot), frame.number,
+                                  shot["slot"]))
+        spans.sort()
+        points = {epoch.release}
+        for on, off, *_ in spans:
+            points.update((on, off))
+        points.update(cycle for cycle, _ in epoch.gates if cycle >= epoch.release)
+        seen_changes = [(cycle, value) for cycle, value in epoch.gates]
+        seen_cycles = [cycle for cycle, _ in seen_changes]
+        on_cycles = [span[0] for span in spans]
+        bad = 0
+        for cycle in sorted(p for p in points if epoch.release <= p < epoch.end):
+            position = bisect.bisect_right(seen_cycles, cycle) - 1
+            seen = seen_changes[position][1] if position >= 0 else 0
+            index = bisect.bisect_right(on_cycles, cycle) - 1
+            expected, where = 0, "between shots"
+            if index >= 0 and cycle < spans[index][1]:
+                _, _, expected, number, slot = spans[index]
+                where = f"frame {number} slot {slot}"
+            log.checks += 64
+            if seen != expected:
+                if bad < 5:
+                    wrong = [c for c in range(64) if (seen ^ expected) >> c & 1]
+                    log.fail(f"epoch {epoch.index} cycle {cycle} ({where}): spad_gate_o {seen:016x}, expected "
+                             f"{expected:016x}, channels {wrong[:8]}{' ...' if len(wrong) > 8 else ''}")
+                bad += 1
+        if bad:
+            log.fail(f"epoch {epoch.index}: spad_gate_o differs in {bad} of the cycles where it can change")
+
+
+def check_withheld(replay, log, judged_gated):
+    """The TDC model's withheld events against the gates of the model: each one is of a channel whose
+    gate stays closed for its shot, and each presented event of such a channel counts as gated."""
+    for epoch in replay.epochs:
+        for frame, ordinal, channel, time in epoch.unmatched_withheld[:5]:
+            log.fail(f"epoch {epoch.index} frame {frame} shot {ordinal}: withheld event {channel} {time} is no "
+                     f"event of a fired shot's S block")
+        log.expect(not epoch.unmatched_withheld, f"epoch {epoch.index}: {len(epoch.unmatched_withheld)} withheld "
+                                                 f"events match no S-block event")
+        for frame in epoch.frames:
+            presented_closed = 0
+            for shot in frame.shots:
+                gates = shot_gates(frame, shot)
+                for channel, time in shot["withheld"]:
+                    log.expect(not gates >> channel & 1,
+                               f"epoch {epoch.index} frame {frame.number} shot {shot['ordinal']} (slot "
+                               f"{shot['slot']}): event {channel} {time} withheld, but the gate of channel "
+                               f"{channel} opens for this shot")
+                presented_closed += sum(1 for channel, _ in shot["presented"] if not gates >> channel & 1)
+            if presented_closed and (epoch.index, frame.number) not in judged_gated:
+                log.note(f"epoch {epoch.index} frame {frame.number}: {presented_closed} presented events of "
+                         f"closed gates, LF_GATED of the frame never read")
 
 
 def check_safety(replay, log):
@@ -137,10 +171,14 @@ def check_safety(replay, log):
 
 # REGISTER READ-BACK
 def check_reads(replay, log):
+    """Every register read; returns the frames whose LF_GATED was judged, by (epoch, number)."""
+    judged = set()
     for epoch in replay.epochs:
         model = ReadModel(replay, epoch)
         for cycle, addr, data, err in epoch.reads:
             model.check(log, cycle, addr, data, err)
+        judged |= {(epoch.index, number) for number in model.judged_gated}
+    return judged
 
 
 # DMA MEMORY IMAGE
@@ -322,7 +360,7 @@ def count_false_echoes(frames, case):
                 windowed_false += point["windowed"]
         _, _, saturated = frame.counts.histogram()
         release = replace(frame.snapshot, profile=replace(frame.profile, fine_pileup=0))
-        echoes = process_frame(frame.hist, release, len(frame.fired), frame.counts.oow_channel, saturated,
+        echoes = process_frame(frame.hist, release, frame.counts_by_shift, frame.counts.oow_channel, saturated,
                                frame.counts.pre_window)
         tally["release"] += sum(1 for e in echoes if false(e.channel, e.distance, offsets[e.channel]))
         for channel in range(NUM_CHANNELS):
@@ -391,13 +429,13 @@ def measure_range(frames, log, case):
             echo = next((e for e in frame.echoes if e.channel == point["channel"] and e.rank == point["echo"]), None)
             if echo is not None:
                 fixed.append((point["channel"], echo.bin, point["distance"]))
-        results = compare_channels(frame.hist, frame.snapshot, len(frame.fired), frame.counts.oow_channel, fixed,
-                                   frame.counts.pre_window)
+        results = compare_channels(frame.hist, frame.snapshot, frame.counts_by_shift, frame.counts.oow_channel,
+                                   fixed, frame.counts.pre_window)
         for channel in range(NUM_CHANNELS):
             total.add(*results[channel])
             for mode in channel_modes(frame, channel, labels):
                 by_mode.setdefault(mode, RangeTally()).add(*results[channel])
-        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, len(frame.fired),
+        fd, agree, frame_rules = crosscheck_frame(frame.hist, frame.snapshot, frame.counts_by_shift,
                                                   frame.counts.pre_window, frame.counts.oow_channel)
         xfilter += fd
         xagree += agree
@@ -522,7 +560,8 @@ def main(argv):
         check_records(replay, log, case)
         check_gates(replay, log)
         check_safety(replay, log)
-        check_reads(replay, log)
+        judged_gated = check_reads(replay, log)
+        check_withheld(replay, log, judged_gated)
         check_memory(replay, obs, log, case)
         check_dma_errors(replay, obs, log, case)
         check_irq(replay, obs, log)

@@ -2,7 +2,7 @@ import numpy as np
 from scipy.signal import find_peaks, lfilter
 
 from .fixed import FILTERED_MAX, FILTERED_MIN
-from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, WEIGHT_FRACTION, candidates, channel_weights,
+from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, WEIGHT_FRACTION, candidates, channel_shots, channel_weights,
                       channel_windows, filtered_channels, frame_stage, is_aligned, is_windowed, matched_filter,
                       offset_ticks, out_of_window_span, pre_window_span, segments)
 
@@ -149,7 +149,8 @@ def peaks_float(channel, c, ambient, variance, snapshot):
 
 def estimate_channel(channel, h, snapshot, shots, out_of_window, pre_window=(0, 0)):
     """Float64 echoes of one channel on its own, so without the spatial filter."""
-    c, ambient = channel_float(channel, h, snapshot, shots, out_of_window, pre_window)
+    c, ambient = channel_float(channel, h, snapshot, channel_shots(shots, snapshot, channel), out_of_window,
+                               pre_window)
     return peaks_float(channel, c, ambient, ambient, snapshot)
 
 
@@ -158,7 +159,8 @@ def estimate_frame(hist, snapshot, shots, out_of_window, pre_window=None):
     values, ambients = [], []
     for channel in range(NUM_CHANNELS):
         pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
-        c, ambient = channel_float(channel, hist[channel], snapshot, shots, int(out_of_window[channel]), pre)
+        c, ambient = channel_float(channel, hist[channel], snapshot, channel_shots(shots, snapshot, channel),
+                                   int(out_of_window[channel]), pre)
         values.append(c)
         ambients.append(ambient)
     variances = ambients

@@ -2,6 +2,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from .adapt import selected
 from .process import (NUM_BINS, NUM_CHANNELS, NUM_WINDOWS, SEGMENT_BINS, channel_windows, is_aligned, offset_ticks,
                       pre_window_span)
 
@@ -42,11 +43,13 @@ def bin_of(delay, channel, snapshot):
     return delay >> profile.bin_shift
 
 
-def classify(time, start_time, channel, snapshot):
-    """('gated' | 'oow' | bin) for an event of an open shot."""
+def classify(time, start_time, channel, snapshot, slot=0):
+    """('gated' | 'oow' | bin) for an event of an open shot in `slot`."""
     profile = snapshot.profile
     delay = time - start_time
     if delay < 0 or not (profile.channel_mask >> channel) & 1:
+        return "gated"
+    if not selected(slot, snapshot.shifts[channel]):
         return "gated"
     if not profile.gate_start <= delay < profile.gate_end:
         return "gated"
@@ -127,8 +130,10 @@ def pre_window_spans(snapshot):
     return spans
 
 
-def count_pre_window(counts, spans, channel, delay):
+def count_pre_window(counts, spans, channel, delay, slot, snapshot):
     # the gate and the other window do not matter, since every detection leaves the SPAD dead
+    if not selected(slot, snapshot.shifts[channel]):
+        return
     for w, low, high in spans[channel]:
         if low <= delay < high:
             counts.pre_window[channel, w] = min(COUNT_MAX, counts.pre_window[channel, w] + 1)
@@ -142,9 +147,10 @@ def accumulate(shots, snapshot, counts=None):
         if shot["missed"]:
             counts.missed += 1
             continue
+        slot = shot.get("slot", 0)
         for cycle, channel, time in shot["events"]:
-            count_pre_window(counts, spans, channel, time - shot["start_time"])
-            outcome = classify(time, shot["start_time"], channel, snapshot)
+            count_pre_window(counts, spans, channel, time - shot["start_time"], slot, snapshot)
+            outcome = classify(time, shot["start_time"], channel, snapshot, slot)
             if outcome == "gated":
                 counts.gated += 1
             elif outcome == "oow":

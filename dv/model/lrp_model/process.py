@@ -3,6 +3,7 @@ from fractions import Fraction
 
 import numpy as np
 
+from .adapt import scaled_intensity
 from .fixed import (AMBIENT_MAX, LN2_Q16, VALUE_MAX, isqrt, log2_fixed, round_half_away, saturate_background,
                     saturate_filtered)
 
@@ -32,6 +33,7 @@ class Snapshot:
     dma_hist: bool = False
     dma_points: bool = False
     cols: int = 8  # grid columns of the spatial filter
+    shifts: tuple = (0,) * 64  # s_c per channel
 
 
 @dataclass
@@ -58,6 +60,20 @@ class Echo:
     window: int
     saturated: bool
     clamped: bool
+    raw_intensity: int = 0  # I before scaling
+
+
+def shot_counts(shots):
+    """The close's count[s] for s from 0 to 7. A single number stands for a frame whose every slot is
+    counted at every shift, as with ADAPT OFF."""
+    if isinstance(shots, (int, np.integer)):
+        return (int(shots),) * 8
+    return tuple(int(value) for value in shots)
+
+
+def channel_shots(shots, snapshot, channel):
+    """S_c, the fired shots of the channel's own selected slots."""
+    return shot_counts(shots)[snapshot.shifts[channel]]
 
 
 def channel_windows(snapshot, channel):
@@ -350,9 +366,11 @@ def channel_stage(channel, h, snapshot, shots, out_of_window, saturated, pre_win
     return ChannelValues(values=c, ambient=ambient, variance=ambient, saturated=bool(saturated), clamped=clamped)
 
 
-def detect(channel, values, snapshot):
+def detect(channel, values, snapshot, shots=0):
     """Matched filter, threshold, peak search and ranging of one channel."""
     profile = snapshot.profile
+    counts = shot_counts(shots)
+    shift = snapshot.shifts[channel]
     windows = channel_windows(snapshot, channel)
     windowed = is_windowed(snapshot, channel)
     aligned = is_aligned(snapshot, channel)
@@ -368,23 +386,24 @@ def detect(channel, values, snapshot):
         neighbours = neighbourhood(y, i, windowed, carried)
         delta = interpolate(neighbours, carried, profile.centroid)
         height = int(y[i]) - carried
-        intensity = min(65535, max(0, height) >> VALUE_FRACTION)
+        raw = min(65535, max(0, height) >> VALUE_FRACTION)
         confidence = 255 if sigma == 0 else min(255, (height << 11) // sigma)
         echoes.append(Echo(channel=channel, rank=len(echoes), bin=i, delta=delta,
                            distance=distance_of(i, delta, snapshot.centre, profile, windowed, windows, offset,
                                                 aligned),
                            track=track_position(i, delta, snapshot.centre, profile, windowed, windows, offset,
                                                 aligned),
-                           intensity=intensity, confidence=confidence, windowed=windowed,
-                           window=1 if windowed and i >= SEGMENT_BINS else 0,
-                           saturated=values.saturated, clamped=values.clamped))
+                           intensity=scaled_intensity(raw, shift, counts), confidence=confidence,
+                           windowed=windowed, window=1 if windowed and i >= SEGMENT_BINS else 0,
+                           saturated=values.saturated, clamped=values.clamped, raw_intensity=raw))
     return echoes
 
 
 def process_channel(channel, h, snapshot, shots, out_of_window, saturated, pre_window=(0, 0)):
     """One channel on its own, so without the spatial filter."""
-    return detect(channel, channel_stage(channel, h, snapshot, shots, out_of_window, saturated, pre_window),
-                  snapshot)
+    stage = channel_stage(channel, h, snapshot, channel_shots(shots, snapshot, channel), out_of_window, saturated,
+                          pre_window)
+    return detect(channel, stage, snapshot, shots)
 
 
 def frame_stage(hist, snapshot, shots, out_of_window, saturated, pre_window=None):
@@ -392,8 +411,8 @@ def frame_stage(hist, snapshot, shots, out_of_window, saturated, pre_window=None
     stage = []
     for channel in range(NUM_CHANNELS):
         pre = (0, 0) if pre_window is None else tuple(int(v) for v in pre_window[channel])
-        stage.append(channel_stage(channel, hist[channel], snapshot, shots, int(out_of_window[channel]),
-                                   saturated[channel], pre))
+        stage.append(channel_stage(channel, hist[channel], snapshot, channel_shots(shots, snapshot, channel),
+                                   int(out_of_window[channel]), saturated[channel], pre))
     if snapshot.profile.spatial:
         stage = spatial_filter(stage, snapshot)
     return stage
@@ -403,5 +422,5 @@ def process_frame(hist, snapshot, shots, out_of_window, saturated, pre_window=No
     stage = frame_stage(hist, snapshot, shots, out_of_window, saturated, pre_window)
     echoes = []
     for channel in range(NUM_CHANNELS):
-        echoes.extend(detect(channel, stage[channel], snapshot))
+        echoes.extend(detect(channel, stage[channel], snapshot, shots))
     return echoes

@@ -1,4 +1,5 @@
 from . import regmap as rm
+from .adapt import state_word
 from .ingress import COUNT_MAX, classify
 
 # FIRST READS
@@ -18,6 +19,16 @@ NEVER = float("inf")
 
 FREE, ACCUMULATING, DRAINING, PROCESSING = range(4)
 COUNTER_MAX = 0xFFFFFFFF
+
+
+LF_ADDRESSES = list(range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)) + [rm.LF_SHIFT_SHOTS + 4 * n for n in range(4)]
+ADAPT_STATE_ADDRESSES = {base + 4 * j: (which, j) for which, base in enumerate((rm.ADAPT_STATE_A, rm.ADAPT_STATE_B))
+                         for j in range(8)}
+
+
+def is_lf_hold(addr):
+    """Registers that read the hold set, which an LF_NUMBER read loads."""
+    return addr in LF_ADDRESSES and addr != rm.LF_NUMBER
 
 
 def setup_of(cycle):
@@ -62,7 +73,7 @@ def saturation_cycles(frame):
         if shot["missed"]:
             continue
         for cycle, channel, time in shot["events"]:
-            outcome = classify(time, shot["start_time"], channel, frame.snapshot)
+            outcome = classify(time, shot["start_time"], channel, frame.snapshot, shot.get("slot", 0))
             if outcome in ("gated", "oow"):
                 continue
             key = (channel, outcome)
@@ -147,6 +158,7 @@ class ReadModel:
         self.events = irq_events(replay, replay.obs, epoch)
         self.errors = error_responses(replay.obs, epoch)
         self.hold = None
+        self.judged_gated = set()
 
     # FRAMES
     def done_frames(self, setup):
@@ -157,9 +169,11 @@ class ReadModel:
 
     def lf_set(self, frame):
         if frame is None:
-            return {a: 0 for a in range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)}
+            return {a: 0 for a in LF_ADDRESSES}
         counts = frame.counts
-        return {
+        shifts = frame.counts_by_shift
+        words = {rm.LF_SHIFT_SHOTS + 4 * n: shifts[2 * n] | shifts[2 * n + 1] << 16 for n in range(4)}
+        return words | {
             rm.LF_NUMBER: frame.number & 0xFFFFFFFF,
             rm.LF_INFO: frame.cfg_id | frame.profile_b << 8 | frame.buffer << 9 | frame.dump << 10
             | len(frame.records) << 16,
@@ -336,6 +350,12 @@ class ReadModel:
         if addr == rm.LF_NUMBER:
             done = self.done_frames(setup)
             return self.lf_set(done[-1] if done else None)[rm.LF_NUMBER]
+        if addr in ADAPT_STATE_ADDRESSES:
+            # seeding and apply take effect in the boundary cycle, first read B + 1
+            which, index = ADAPT_STATE_ADDRESSES[addr]
+            started = self.started(setup)
+            table = started[-1].adapt_tables[which] if started else (0,) * 64
+            return state_word(table, index)
         return None
 
     def check(self, log, cycle, addr, data, err):
@@ -352,8 +372,10 @@ class ReadModel:
         if addr == rm.LF_NUMBER:
             done = self.done_frames(setup)
             self.hold = done[-1] if done else None
-        if rm.LF_INFO <= addr <= rm.LF_SAT_LOST:
+        if is_lf_hold(addr):
             expected = self.lf_set(self.hold)[addr]
+            if addr == rm.LF_GATED and self.hold is not None:
+                self.judged_gated.add(self.hold.number)
             names = "none" if self.hold is None else str(self.hold.number)
             log.expect(data == expected, f"{where}: {data:08x}, expected {expected:08x} from the hold set of "
                                          f"frame {names}")

@@ -4,6 +4,7 @@ import itertools
 from dataclasses import dataclass, field
 
 from . import regmap as rm
+from .adapt import AdaptState, frame_shifts, shift_counts, stage
 from .dma import (ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, default_staging, hist_elements,
                   point_elements)
 from .ingress import FrameCounts, Ingress, accumulate
@@ -52,6 +53,14 @@ class Frame:
     trailer: int = 0
     observed: list = None
     dma_error: bool = False
+    counts_by_shift: tuple = (0,) * 8  # count[s] of the close
+    adapt_tables: tuple = None  # AUTO state of profiles A and B after the boundary
+    staged: object = None
+
+    @property
+    def fired_slots(self):
+        fired = set(self.fired)
+        return [n for n, slot in enumerate(self.slots) if slot in fired]
 
     @property
     def suppressed(self):
@@ -84,6 +93,8 @@ class Epoch:
     holds: list = field(default_factory=list)  # (first, last) held cycle
     dma_work: list = field(default_factory=list)  # (frame, stream, values) in frame order
     ingress: object = None
+    withheld: list = field(default_factory=list)  # (frame, ordinal, channel, time) the TDC model held back
+    unmatched_withheld: list = field(default_factory=list)
     observed_frames: list = field(default_factory=list)
     tail_records: list = field(default_factory=list)
 
@@ -328,15 +339,20 @@ class Replay:
     # ATTRIBUTION
     def attribute(self, epoch):
         book = self.shots_book.get(epoch.index, {"shots": {}, "global": []})
+        withheld = {}
+        for line in self.obs.withheld:
+            if line[0] == epoch.index:
+                withheld.setdefault((line[1], line[2]), []).append((line[3], line[4]))
         shots = []
         inputs = []
         order = 0
         for frame in epoch.frames:
             frame.shots = []
             close_offset = frame.profile.spad_off + frame.profile.tdc_bound
+            fired_slots = frame.fired_slots
             for ordinal, trigger in enumerate(frame.fired):
                 shot = {"trigger": trigger, "close": trigger + close_offset, "frame": frame.number,
-                        "ordinal": ordinal}
+                        "ordinal": ordinal, "slot": fired_slots[ordinal], "withheld": [], "presented": []}
                 frame.shots.append(shot)
                 shots.append(shot)
                 entry = book["shots"].get((frame.number, ordinal))
@@ -346,16 +362,27 @@ class Replay:
                 if own_marker is not None:
                     inputs.append((own_marker, order, "M", start, 0))
                 order += 1
+                held = withheld.pop((frame.number, ordinal), [])
                 if entry:
+                    # a withheld event leaves its lane empty, so the others keep their cycles
                     for j, (channel, time) in enumerate(entry["events"]):
+                        if (channel, time) in held:
+                            held.remove((channel, time))
+                            shot["withheld"].append((channel, time))
+                            epoch.withheld.append((frame.number, ordinal, channel, time))
+                            continue
+                        shot["presented"].append((channel, time))
                         inputs.append((marker_cycle + j // 4, order, "E", channel, time))
                         order += 1
                     for kind, offset, a, b in entry["raw"]:
                         inputs.append((trigger + offset, order if kind == "E" else -1, kind, a, b))
                         order += 1
+                epoch.unmatched_withheld += [(frame.number, ordinal, channel, time) for channel, time in held]
         for cycle, channel, time in book["global"]:
             inputs.append((epoch.high + cycle, order, "E", channel, time))
             order += 1
+        epoch.unmatched_withheld += [(frame, ordinal, channel, time) for (frame, ordinal), rows in withheld.items()
+                                     for channel, time in rows]
         inputs = [item for item in inputs if item[0] < epoch.end]
         epoch.ingress = Ingress()
         epoch.ingress.run(shots, inputs)
@@ -363,14 +390,16 @@ class Replay:
     # PROCESSING
     def process(self, epoch):
         tracks = Tracks()
-        applied = 0
+        adapt = AdaptState()
         for frame in epoch.frames:
-            while applied < len(epoch.frames) and epoch.frames[applied].done is not None \
-                    and epoch.frames[applied].done < frame.boundary and applied < frame.number:
-                done_frame = epoch.frames[applied]
-                tracks.apply(done_frame.snapshot, done_frame.echoes,
-                             [is_windowed(done_frame.snapshot, c) for c in range(NUM_CHANNELS)])
-                applied += 1
+            # the frame that last used this buffer is applied at the boundary, two frames on
+            earlier = epoch.frames[frame.number - 2] if frame.number >= 2 else None
+            if earlier is not None:
+                tracks.apply(earlier.snapshot, earlier.echoes,
+                             [is_windowed(earlier.snapshot, c) for c in range(NUM_CHANNELS)])
+            adapt.boundary(frame.bank, earlier.staged if earlier is not None else None)
+            frame.adapt_tables = adapt.snapshot()
+            shifts = frame_shifts(frame.bank, frame.profile, frame.adapt_tables[int(frame.profile_b)])
             bank = frame.bank
             if frame.zoom:
                 windows = bank.windows if frame.profile.manual else tracks.auto_windows(frame.profile)
@@ -381,11 +410,14 @@ class Replay:
                                       profile_b=frame.profile_b, frame_number=frame.number, dump=frame.dump,
                                       taps=taps, centre=centre, offsets=bank.offsets, windows=windows,
                                       dma_hist=frame.dma_hist, dma_points=frame.dma_points,
-                                      cols=rm.cols_of(bank.cols))
+                                      cols=rm.cols_of(bank.cols), shifts=shifts)
+            frame.counts_by_shift = shift_counts(frame.fired_slots)
             frame.counts = accumulate(frame.shots, frame.snapshot, FrameCounts())
             frame.hist, frame.sat_lost, saturated = frame.counts.histogram()
-            frame.echoes = process_frame(frame.hist, frame.snapshot, len(frame.fired),
+            frame.echoes = process_frame(frame.hist, frame.snapshot, frame.counts_by_shift,
                                          frame.counts.oow_channel, saturated, frame.counts.pre_window)
+            frame.staged = stage(frame.cfg_id, frame.profile, frame.profile_b, shifts, frame.counts_by_shift,
+                                 frame.echoes, saturated)
             frame.records = [point_record(echo, frame.cfg_id) for echo in frame.echoes]
             frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
                                            saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,

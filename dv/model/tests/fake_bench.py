@@ -3,7 +3,8 @@ import os
 from lrp_model import regmap as rm
 from lrp_model.casefiles import Observations, load_case_json, parse_shots, read_lines
 from lrp_model.check import Log
-from lrp_model.readback import ReadModel, irq_status_at, setup_of
+from lrp_model.check import shot_gates
+from lrp_model.readback import ReadModel, irq_status_at, is_lf_hold, setup_of
 from lrp_model.replay import Replay
 from lrp_model.sequencer import LFSR_SEED, Limiter, frame_slots
 
@@ -188,18 +189,21 @@ class Bench:
             handle.writelines(f"{c}\n" for c in self.triggers)
         with open(os.path.join(obs, "resets.txt"), "w") as handle:
             handle.writelines(f"{low} {high}\n" for low, high in self.resets)
-        for name in ("gate.txt", "reads.txt", "records.txt", "irq.txt", "axi.txt", "mem.txt"):
+        for name in ("gate.txt", "reads.txt", "records.txt", "irq.txt", "axi.txt", "mem.txt", "tdc_withheld.txt"):
             open(os.path.join(obs, name), "w").close()
+        # the TDC model holds back the S-block events of every channel whose gate stays closed
+        withheld = []
+        for epoch in self.replay().epochs:
+            for frame in epoch.frames:
+                for shot in frame.shots:
+                    gates = shot_gates(frame, shot)
+                    withheld += [(epoch.index, frame.number, shot["ordinal"], channel, time)
+                                 for channel, time in shot["presented"] if not gates >> channel & 1]
+        with open(os.path.join(obs, "tdc_withheld.txt"), "w") as handle:
+            handle.writelines(" ".join(str(v) for v in line) + "\n" for line in withheld)
+        self.withheld = withheld
         # expected content from the model on these boundaries and triggers
-        replay = Replay(Observations(self.case_dir), parse_shots(os.path.join(self.case_dir, "shots.txt")),
-                        self.case, Log("bench"))
-        for epoch, frames in zip(replay.epochs, self.frames):
-            epoch.observed_frames = [[(f["done"], 0)] for f in frames if f["done"] < epoch.end]
-            replay.configure(epoch)
-            replay.sequence(epoch)
-            replay.attribute(epoch)
-            replay.process(epoch)
-        replay.plan_dma()
+        replay = self.replay()
         records = []
         gates = []
         for epoch in replay.epochs:
@@ -207,11 +211,9 @@ class Bench:
                 words = frame.records + [frame.trailer]
                 for index, word in enumerate(words if frame.done is not None else []):
                     records.append((frame.done - len(words) + 1 + index, word, index == len(words) - 1))
-                for trigger in frame.fired:
-                    if trigger >= epoch.end:
-                        continue
-                    gates.append((trigger + frame.profile.spad_on, frame.profile.channel_mask))
-                    gates.append((trigger + frame.profile.spad_off, 0))
+                for shot in frame.shots:
+                    gates.append((shot["trigger"] + frame.profile.spad_on, shot_gates(frame, shot)))
+                    gates.append((shot["trigger"] + frame.profile.spad_off, 0))
         memory = {}
         for dma_pass in replay.dma_passes:
             for address, value in zip(dma_pass["addresses"], dma_pass["values"]):
@@ -242,7 +244,7 @@ class Bench:
                 if addr == rm.LF_NUMBER:
                     done = model.done_frames(setup)
                     hold = done[-1] if done else None
-                if rm.LF_INFO <= addr <= rm.LF_SAT_LOST:
+                if is_lf_hold(addr):
                     value = model.lf_set(hold)[addr]
                 if value is None:
                     value = replay.shadow_at(epoch, cycle).read_static(addr)
@@ -258,6 +260,19 @@ class Bench:
         with open(os.path.join(obs, "reads.txt"), "w") as handle:
             for cycle, addr, value, err in reads:
                 handle.write(f"{cycle} {addr:03x} {value:08x} {err}\n")
+
+
+    def replay(self):
+        replay = Replay(Observations(self.case_dir), parse_shots(os.path.join(self.case_dir, "shots.txt")),
+                        self.case, Log("bench"))
+        for epoch, frames in zip(replay.epochs, self.frames):
+            epoch.observed_frames = [[(f["done"], 0)] for f in frames if f["done"] < epoch.end]
+            replay.configure(epoch)
+            replay.sequence(epoch)
+            replay.attribute(epoch)
+            replay.process(epoch)
+        replay.plan_dma()
+        return replay
 
 
 def run(case_dir):
