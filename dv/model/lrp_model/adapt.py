@@ -88,8 +88,7 @@ class AdaptState:
 
     def __init__(self):
         self.tables = [[0] * NUM_CHANNELS, [0] * NUM_CHANNELS]
-        self.seed_id = None
-        self.last_id = None
+        self.seed_id = None  # None until the first boundary after reset
         self.applied = []  # (channel, profile_b, old, new) of the last apply
         self.dropped = []  # (channel, profile_b, cause) of the last apply
 
@@ -122,14 +121,13 @@ class AdaptState:
     def boundary(self, bank, staged):
         """Seeding or apply at a boundary whose committed bank is `bank`; `staged` is the result of the
         frame that last used the boundary's buffer. Returns the seeding flag."""
-        seeding = self.last_id is None or bank.cfg_id != self.last_id
+        seeding = self.seed_id is None or bank.cfg_id != self.seed_id
         if seeding:
             self.seed(bank)
             self.applied = []
             self.dropped = []
         else:
             self.apply(staged)
-        self.last_id = bank.cfg_id
         return seeding
 
     def snapshot(self):
