@@ -5,8 +5,8 @@ module lrp_bgest
     input logic clk_i,
     input logic rst_ni,
 
-    input snapshot_t   [NumBuffers-1:0] snapshots_i,
-    input shot_count_t [NumBuffers-1:0] shots_fired_i,
+    input snapshot_t    [NumBuffers-1:0] snapshots_i,
+    input frame_shots_t [NumBuffers-1:0] frame_shots_i,
 
     // OUT-OF-WINDOW AND PRE-WINDOW COUNTS
     output buffer_t                                             oow_read_buffer_o,
@@ -53,6 +53,7 @@ module lrp_bgest
     channel_t                  channel;
     group_t                    group;
     count_t [BinsPerGroup-1:0] counts;
+    shift_t                    shift;
     logic                      windowed;
     logic                      fine;
     logic                      corrected;
@@ -68,6 +69,7 @@ module lrp_bgest
     buffer_t  buffer;
     channel_t channel;
     group_t   group;
+    shift_t   shift;
     logic     windowed;
     logic     fine;
     logic     block_valid;
@@ -112,6 +114,7 @@ module lrp_bgest
   // behind it take bubbles.
   logic          in_valid_q;
   readout_beat_t in_q;
+  shift_t        in_shift_q;  // s_c of the beat's channel
   logic          hold;
   logic          pass;
 
@@ -125,12 +128,20 @@ module lrp_bgest
 
   always_ff @(posedge clk_i) begin
     if (advance && !hold) begin
-      in_q <= in_i;
+      in_q       <= in_i;
+      in_shift_q <= snapshots_i[in_i.buffer].shifts[in_i.channel];
     end
   end
 
   assign in_ready_o = advance && !hold;
   assign pass       = in_valid_q && !hold;
+
+  // CHANNEL SHOTS
+  // The shift is registered with the beat, so only the 8:1 select of S_c sits ahead of the
+  // correction's first stage. The ambient job selects again from the shift in its tag.
+  shot_count_t channel_shots;
+
+  assign channel_shots = frame_shots_i[in_q.buffer].fired[in_shift_q];
 
   // CHANNEL SETTINGS
   // Only the binning, pile-up, ambient and window fields of the snapshot are used.
@@ -149,6 +160,7 @@ module lrp_bgest
     tag_in.channel = in_q.channel;
     tag_in.group = in_q.group;
     tag_in.counts = in_q.counts;
+    tag_in.shift = in_shift_q;
     tag_in.windowed = snapshot.binning == BinningZoom && (windows[0].valid || windows[1].valid);
     tag_in.fine = fine_channels_q[in_q.buffer][in_q.channel];
     tag_in.corrected = tag_in.windowed ? tag_in.fine : snapshot.profile.pileup_enable;
@@ -236,7 +248,7 @@ module lrp_bgest
       .valid_i     (pass),
       .group_i     (in_q.group),
       .counts_i    (in_q.counts),
-      .shots_i     (shots_fired_i[in_q.buffer]),
+      .shots_i     (channel_shots),
       .dead_time_i (dead_time),
       .segmented_i (tag_in.fine),
       .spread_i    (spread_ready ? spread : '0),
@@ -260,6 +272,7 @@ module lrp_bgest
       meta_1_q.buffer <= tag_out.buffer;
       meta_1_q.channel <= tag_out.channel;
       meta_1_q.group <= tag_out.group;
+      meta_1_q.shift <= tag_out.shift;
       meta_1_q.windowed <= tag_out.windowed;
       meta_1_q.fine <= tag_out.fine;
       meta_1_q.block_valid <= tag_out.block_valid;
@@ -415,7 +428,7 @@ module lrp_bgest
       .job_channel_i      (meta_4_q.channel),
       .job_windowed_i     (meta_4_q.windowed),
       .job_fine_i         (meta_4_q.fine),
-      .job_shots_i        (shots_fired_i[meta_4_q.buffer]),
+      .job_shots_i        (frame_shots_i[meta_4_q.buffer].fired[meta_4_q.shift]),
       .job_sum_i          ({ambient_high_q, ambient_low_q}),
       .job_sum_carry_i    (ambient_carry_q),
       .job_block_min_i    (block_min_next),

@@ -2,9 +2,10 @@
 module lrp_range
   import lrp_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input snapshot_t [NumBuffers-1:0] snapshots_i,
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input snapshot_t    [NumBuffers-1:0] snapshots_i,
+    input frame_shots_t [NumBuffers-1:0] frame_shots_i,
 
     // ECHO ITEMS
     input  logic       in_valid_i,
@@ -37,11 +38,16 @@ module lrp_range
   localparam int unsigned MaxShift = 7;
   localparam int unsigned ScaledWidth = BaseWidth + MaxShift;
   localparam int unsigned TotalWidth = ScaledWidth + 2;
-  localparam int unsigned ShiftWidth = OffsetWidth + 1;  // whole ticks of an offset in 1/64 tick
+  localparam int unsigned TrackShiftWidth = OffsetWidth + 1;  // o_t << 6 of an offset
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
   localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
   localparam int unsigned PeakIndex = NeighbourCount / 2;
+  localparam int unsigned HalfWidth = 16;  // one multiplier operand
+  localparam int unsigned RatioParts = 3;
+  localparam int unsigned RatioWidth = RatioParts * HalfWidth;  // count[0] / count[s_c], UQ16.32
+  localparam int unsigned ProductWidth = IntensityWidth + HalfWidth;
+  localparam int unsigned PartialWidth = ProductWidth + 1;
 
   // STAGES
   typedef enum int unsigned {
@@ -78,6 +84,7 @@ module lrp_range
     buffer_t    buffer;
     channel_t   channel;
     echo_t      echo;
+    shift_t     shift;
     logic       windowed;
     logic       window;
     logic       saturated;
@@ -170,6 +177,18 @@ module lrp_range
     denominator_t                  denominator;
   } magnitude_stage_t;
 
+  // Intensity scaling, one step per stage from the round stage on: the ratio, its three products,
+  // then three sums that each keep only the bits above 2^16 of the one before. The last sum is
+  // floor(I * K / 2^32) before saturation.
+  typedef enum logic [1:0] {
+    ScaleNone,  // s_c = 0, I as it is
+    ScaleZero,  // count[s_c] = 0
+    ScaleRatio
+  } scale_e;
+
+  typedef logic [ProductWidth-1:0] product_t;
+  typedef logic [PartialWidth-1:0] partial_t;
+
   typedef struct packed {
     item_t                 item;
     local_bin_t            local_bin;
@@ -179,15 +198,21 @@ module lrp_range
     denominator_t          denominator;
     logic [DeltaWidth-1:0] delta_quotient;
     denominator_t          delta_remainder;
+    scale_e                scale;
+    logic [RatioWidth-1:0] ratio;            // floored, UQ16.32
+    logic                  inexact;          // the ceiling is one more
   } round_stage_t;
 
   typedef struct packed {
-    item_t                 item;
-    local_bin_t            local_bin;
-    intensity_t            intensity;
-    confidence_t           confidence;
-    logic                  negative;
-    logic [DeltaWidth-1:0] delta_magnitude;
+    item_t                     item;
+    local_bin_t                local_bin;
+    intensity_t                intensity;
+    confidence_t               confidence;
+    logic                      negative;
+    logic [DeltaWidth-1:0]     delta_magnitude;
+    scale_e                    scale;
+    intensity_t                ceiling;          // I when the ceiling is one more, else 0
+    product_t [RatioParts-1:0] products;         // I times each 16-bit part of the ratio
   } delta_stage_t;
 
   typedef struct packed {
@@ -196,21 +221,29 @@ module lrp_range
     intensity_t                   intensity;
     confidence_t                  confidence;
     logic signed [DeltaWidth-1:0] delta_offset;  // delta + 32
+    scale_e                       scale;
+    partial_t                     low_sum;       // products[0] + ceiling
+    product_t [2:1]               products;
   } base_stage_t;
 
   typedef struct packed {
-    item_t                         item;
-    intensity_t                    intensity;
-    confidence_t                   confidence;
-    logic signed [ScaledWidth-1:0] scaled;
-    logic [DistanceWidth-1:0]      origin;      // window start in 1/64 tick
-    offset_t                       offset;
-    logic signed [ShiftWidth-1:0]  raw_shift;   // -(o_t << 6) when aligned, else 0
+    item_t                             item;
+    intensity_t                        intensity;
+    confidence_t                       confidence;
+    logic signed [ScaledWidth-1:0]     scaled;
+    logic [DistanceWidth-1:0]          origin;        // window start in 1/64 tick
+    offset_t                           offset;
+    logic signed [TrackShiftWidth-1:0] raw_shift;     // -(o_t << 6) when aligned, else 0
+    scale_e                            scale;
+    partial_t                          middle_sum;    // (low_sum >> 16) + products[1]
+    product_t                          high_product;
   } scale_stage_t;
 
   typedef struct packed {
     item_t                        item;
-    intensity_t                   intensity;
+    intensity_t                   intensity;   // I before scaling
+    scale_e                       scale;
+    partial_t                     high_sum;    // (middle_sum >> 16) + high_product
     confidence_t                  confidence;
     logic signed [TotalWidth-1:0] raw;         // before the offset, less o_t << 6 if aligned
     logic signed [TotalWidth-1:0] total;
@@ -307,6 +340,7 @@ module lrp_range
       accept_q.item.buffer         <= in_i.buffer;
       accept_q.item.channel        <= in_i.channel;
       accept_q.item.echo           <= in_i.echo;
+      accept_q.item.shift          <= snapshots_i[in_i.buffer].shifts[in_i.channel];
       accept_q.item.windowed       <= in_i.windowed;
       accept_q.item.window         <= in_i.windowed && in_i.bin[BinWidth-1];
       accept_q.item.saturated      <= in_i.saturated;
@@ -362,6 +396,9 @@ module lrp_range
   logic [DeltaQuotientBits-1:0] delta_quotient;
   denominator_t delta_remainder;
   logic [ConfidenceDividendWidth-1:0] confidence_quotient;
+  logic [RatioWidth-1:0] ratio_quotient;
+  logic ratio_inexact;
+  logic ratio_zero;
 
   lrp_range_divide #(
       .DividendWidth     (DeltaDividendWidth),
@@ -374,6 +411,7 @@ module lrp_range
       .rst_ni               (rst_ni),
       .load_i               (load[StageDivide]),
       .load_echo_i          (magnitude_q.item.kind == ItemEcho),
+      .load_frame_end_i     (magnitude_q.item.kind == ItemFrameEnd),
       .valid_i              (valid_q[StageDivide]),
       .echo_i               (divide_q.item.kind == ItemEcho),
       .complete_o           (divide_complete),
@@ -381,9 +419,15 @@ module lrp_range
       .denominator_i        (divide_q.denominator),
       .peak_weight_i        (divide_q.peak_weight),
       .sigma_i              (divide_q.sigma),
+      .buffer_i             (divide_q.item.buffer),
+      .shift_i              (divide_q.item.shift),
+      .counts_i             (frame_shots_i[divide_q.item.buffer].fired),
       .delta_quotient_o     (delta_quotient),
       .delta_remainder_o    (delta_remainder),
-      .confidence_quotient_o(confidence_quotient)
+      .confidence_quotient_o(confidence_quotient),
+      .ratio_quotient_o     (ratio_quotient),
+      .ratio_inexact_o      (ratio_inexact),
+      .ratio_zero_o         (ratio_zero)
   );
 
   // STAGE LOGIC
@@ -551,7 +595,7 @@ module lrp_range
         select_q.numerator);
   end
 
-  // ROUND
+  // ROUND AND RATIO
   always_comb begin
     round_d.item = divide_q.item;
     round_d.local_bin = divide_q.local_bin;
@@ -565,11 +609,37 @@ module lrp_range
     end else begin
       round_d.confidence = ConfidenceWidth'(confidence_quotient);
     end
+
+    // The ratio is captured here, so its products start from registers. It is unknown until
+    // the first ratio after reset and is used only for ScaleRatio.
+    if (divide_q.item.shift == '0) begin
+      round_d.scale = ScaleNone;
+    end else if (ratio_zero) begin
+      round_d.scale = ScaleZero;
+    end else begin
+      round_d.scale = ScaleRatio;
+    end
+    round_d.ratio   = ratio_quotient;
+    round_d.inexact = ratio_inexact;
   end
 
-  // DELTA
-  // Half away from zero, taken on the magnitude: up when twice the remainder reaches the
-  // divisor.
+  // MULTIPLICANDS
+  // Every product loads its own copy of I, because one register driving all three products was
+  // the unit's longest path. The keep attribute stops synthesis from joining the copies again.
+  (* keep *)
+  intensity_t multiplicand_q[RatioParts];
+
+  always_ff @(posedge clk_i) begin
+    if (load[StageRound]) begin
+      for (int part = 0; part < RatioParts; part++) begin
+        multiplicand_q[part] <= divide_q.intensity;
+      end
+    end
+  end
+
+  // DELTA AND INTENSITY PRODUCTS
+  // The delta is rounded half away from zero, taken on the magnitude: up when twice the
+  // remainder reaches the divisor.
   always_comb begin
     logic round_up;
     round_up = {round_q.delta_remainder, 1'b0} >= {1'b0, round_q.denominator};
@@ -579,6 +649,14 @@ module lrp_range
     delta_d.confidence = round_q.confidence;
     delta_d.negative = round_q.negative;
     delta_d.delta_magnitude = round_q.delta_quotient + DeltaWidth'(round_up);
+
+    // With K = ceil((count[0] << 32) / count[s_c]) = Q + c, the scaled intensity is
+    // floor((I * Q + c * I) / 2^32), exact for I and counts below 2^16.
+    delta_d.scale = round_q.scale;
+    delta_d.ceiling = round_q.inexact ? round_q.intensity : '0;
+    for (int part = 0; part < RatioParts; part++) begin
+      delta_d.products[part] = multiplicand_q[part] * round_q.ratio[part*HalfWidth+:HalfWidth];
+    end
   end
 
   // SIGNED DELTA
@@ -589,6 +667,9 @@ module lrp_range
     base_d.confidence = delta_q.confidence;
     base_d.delta_offset = (delta_q.negative ? -$signed(delta_q.delta_magnitude) : $signed(
                            delta_q.delta_magnitude)) + DeltaWidth'(1 << (SubBinFracBits - 1));
+    base_d.scale = delta_q.scale;
+    base_d.low_sum = PartialWidth'(delta_q.products[0]) + PartialWidth'(delta_q.ceiling);
+    base_d.products = delta_q.products[2:1];
   end
 
   // BASE AND SCALE
@@ -617,13 +698,20 @@ module lrp_range
     scale_d.scaled = base_q.item.windowed ? ScaledWidth'(base) <<< zoom_shift
         : ScaledWidth'(base) <<< bin_shift;
     scale_d.offset = aligned ? remainder : offset;
-    scale_d.raw_shift = aligned ? ShiftWidth'(remainder) - ShiftWidth'(offset) : '0;
+    scale_d.raw_shift = aligned ? TrackShiftWidth'(remainder) - TrackShiftWidth'(offset) : '0;
+    scale_d.scale = base_q.scale;
+    scale_d.middle_sum = PartialWidth'(base_q.low_sum >> HalfWidth) +
+        PartialWidth'(base_q.products[1]);
+    scale_d.high_product = base_q.products[2];
   end
 
   // DISTANCE
   always_comb begin
     distance_d.item = scale_q.item;
     distance_d.intensity = scale_q.intensity;
+    distance_d.scale = scale_q.scale;
+    distance_d.high_sum = PartialWidth'(scale_q.middle_sum >> HalfWidth) +
+        PartialWidth'(scale_q.high_product);
     distance_d.confidence = scale_q.confidence;
     distance_d.raw = TotalWidth'(scale_q.scaled) + TotalWidth'({1'b0, scale_q.origin}) +
         TotalWidth'(scale_q.raw_shift);
@@ -646,8 +734,19 @@ module lrp_range
     point.pileup_clamped = distance_q.item.pileup_clamped;
     point.echo_count     = distance_q.item.echo_count;
     if (distance_q.item.kind == ItemEcho) begin
-      point.intensity  = distance_q.intensity;
-      point.confidence = distance_q.confidence;
+      point.raw_intensity = distance_q.intensity;
+      point.confidence    = distance_q.confidence;
+      unique case (distance_q.scale)
+        ScaleNone: point.intensity = distance_q.intensity;
+        ScaleZero: point.intensity = '0;
+        default: begin
+          if (distance_q.high_sum[PartialWidth-1:IntensityWidth] != '0) begin
+            point.intensity = '1;
+          end else begin
+            point.intensity = distance_q.high_sum[IntensityWidth-1:0];
+          end
+        end
+      endcase
       if (distance_q.total < 0) begin
         point.distance = '0;
       end else if (distance_q.total > TotalWidth'((1 << DistanceWidth) - 1)) begin
@@ -704,7 +803,7 @@ module lrp_range
               clk_i, rst_ni)
   `LRP_ASSERT(
       AlignedSum,
-      valid_q[StageScale] && scale_aligned |-> ShiftWidth'(scale_q.offset) - scale_q.raw_shift == ShiftWidth'(scale_offset),
+      valid_q[StageScale] && scale_aligned |-> TrackShiftWidth'(scale_q.offset) - scale_q.raw_shift == TrackShiftWidth'(scale_offset),
       clk_i, rst_ni)
 `endif
   `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_o, clk_i, rst_ni)

@@ -1,4 +1,4 @@
-// Divide stage of ranging: the delta and confidence divisions of one echo.
+// Divide stage of ranging: the delta, confidence and intensity ratio divisions of one echo.
 module lrp_range_divide
   import lrp_pkg::*;
 #(
@@ -7,28 +7,37 @@ module lrp_range_divide
     parameter int unsigned WeightWidth = FilteredWidth,
     parameter int unsigned ConfidenceFracBits = 11,
     parameter int unsigned QuotientBits = 8,  // the delta quotient is at most 128
-    localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits
+    localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits,
+    localparam int unsigned RatioFracBits = 2 * ShotCountWidth,
+    localparam int unsigned RatioWidth = ShotCountWidth + RatioFracBits
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // STAGE
-    input  logic load_i,       // the stage takes an item
-    input  logic load_echo_i,  // the item taken is an echo
-    input  logic valid_i,      // the stage holds an item
-    input  logic echo_i,       // the item held is an echo
+    input  logic load_i,            // the stage takes an item
+    input  logic load_echo_i,       // the item taken is an echo
+    input  logic load_frame_end_i,  // the item taken ends its frame
+    input  logic valid_i,           // the stage holds an item
+    input  logic echo_i,            // the item held is an echo
     output logic complete_o,
 
     // OPERANDS OF THE HELD ECHO
-    input logic [DividendWidth-1:0] magnitude_i,
-    input logic [ DivisorWidth-1:0] denominator_i,
-    input logic [  WeightWidth-1:0] peak_weight_i,
-    input logic [    SqrtWidth-1:0] sigma_i,
+    input logic          [DividendWidth-1:0] magnitude_i,
+    input logic          [ DivisorWidth-1:0] denominator_i,
+    input logic          [  WeightWidth-1:0] peak_weight_i,
+    input logic          [    SqrtWidth-1:0] sigma_i,
+    input buffer_t                           buffer_i,
+    input shift_t                            shift_i,        // s_c of the echo's channel
+    input shift_counts_t                     counts_i,       // count[s] of the echo's buffer
 
     // RESULTS
     output logic [           QuotientBits-1:0] delta_quotient_o,
     output logic [           DivisorWidth-1:0] delta_remainder_o,
-    output logic [ConfidenceDividendWidth-1:0] confidence_quotient_o
+    output logic [ConfidenceDividendWidth-1:0] confidence_quotient_o,
+    output logic [             RatioWidth-1:0] ratio_quotient_o,
+    output logic                               ratio_inexact_o,
+    output logic                               ratio_zero_o
 );
   `include "lrp_assert.svh"
 
@@ -43,17 +52,20 @@ module lrp_range_divide
   logic                 confidence_busy;
   logic                 confidence_done;
   logic                 sigma_zero;
+  logic                 ratio_busy;
+  logic                 divisions_done;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SqrtWidth-1:0] confidence_remainder;  // quotient is saturated
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sigma_zero       = sigma_i == '0;
+  assign sigma_zero = sigma_i == '0;
 
   // Each start waits one cycle after the load, so the stage behind has already captured the
   // previous echo's results, which stay on the divider outputs only until the next start.
-  assign delta_start      = start_pending_q;
+  assign delta_start = start_pending_q;
   assign confidence_start = start_pending_q && !sigma_zero;
-  assign complete_o       = !echo_i || (!start_pending_q && delta_done_q && confidence_done_q);
+  assign divisions_done = delta_done_q && confidence_done_q && !ratio_busy;
+  assign complete_o = !echo_i || (!start_pending_q && divisions_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +186,65 @@ module lrp_range_divide
       .remainder_o(confidence_remainder)
   );
 
+  // INTENSITY RATIO
+  // The ratio ceil((count[0] << 32) / count[s_c]) leaves as the floored quotient in UQ16.32 and
+  // a flag that the ceiling is one more. It is formed for the first echo of each buffer and
+  // shift, beside the echo's own divisions, and kept for the echoes behind it. A frame end
+  // clears it, because the buffer's counts change before its next frame. The quotient and
+  // remainder stay on the divider until its next start, which comes only after every echo that
+  // uses them has left the stage.
+  logic                             ratio_valid_q;
+  buffer_t                          ratio_buffer_q;
+  shift_t                           ratio_shift_q;
+  logic                             ratio_zero_q;
+  logic                             ratio_matches;
+  logic                             ratio_needed;
+  logic                             ratio_start;
+  logic                             ratio_done;
+  shot_count_t                      ratio_divisor;
+  logic        [ShotCountWidth-1:0] ratio_remainder;
+
+  assign ratio_divisor = counts_i[shift_i];
+  assign ratio_matches = ratio_valid_q && ratio_buffer_q == buffer_i && ratio_shift_q == shift_i;
+  assign ratio_needed  = start_pending_q && shift_i != '0 && !ratio_matches;
+  assign ratio_start   = ratio_needed && ratio_divisor != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ratio_valid_q <= 1'b0;
+    end else if (load_i && load_frame_end_i) begin
+      ratio_valid_q <= 1'b0;
+    end else if (ratio_needed) begin
+      ratio_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ratio_needed) begin
+      ratio_buffer_q <= buffer_i;
+      ratio_shift_q  <= shift_i;
+      ratio_zero_q   <= ratio_divisor == '0;
+    end
+  end
+
+  lrp_divider #(
+      .DividendWidth(RatioWidth),
+      .DivisorWidth (ShotCountWidth)
+  ) u_ratio_divider (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (ratio_start),
+      .dividend_i ({counts_i[0], RatioFracBits'(0)}),
+      .divisor_i  (ratio_divisor),
+      .busy_o     (ratio_busy),
+      .done_o     (ratio_done),
+      .quotient_o (ratio_quotient_o),
+      .remainder_o(ratio_remainder)
+  );
+
+  assign ratio_inexact_o = ratio_remainder != '0;
+  assign ratio_zero_o    = ratio_zero_q;
+
   // ASSERTIONS
   `LRP_ASSERT(DivisorPositive, delta_start |-> denominator_i != '0, clk_i, rst_ni)
   `LRP_ASSERT(DeltaQuotientFits,
@@ -183,5 +254,10 @@ module lrp_range_divide
               rst_ni)
   `LRP_ASSERT(DividersIdleAtStart, delta_start |-> !delta_busy && !confidence_busy, clk_i, rst_ni)
   `LRP_ASSERT(NoEarlyDone, delta_done |-> !delta_done_q && valid_i, clk_i, rst_ni)
+  `LRP_ASSERT(RatioIdleAtStart, ratio_start |-> !ratio_busy, clk_i, rst_ni)
+  `LRP_ASSERT(RatioDoneWithEcho, ratio_done |-> valid_i && echo_i, clk_i, rst_ni)
+  // A held echo of a shifted channel leaves with the ratio of its own buffer and shift.
+  `LRP_ASSERT(RatioMatchesEcho, valid_i && echo_i && complete_o && shift_i != '0 |-> ratio_matches,
+              clk_i, rst_ni)
 
 endmodule

@@ -2,8 +2,7 @@ lrp_divider
 ===========
 
 ``lrp_divider`` is an unsigned restoring divider that retires one quotient bit per cycle.
-``lrp_range`` has one instance in ``lrp_range_divide`` for the confidence (51-bit dividend,
-35-bit divisor), and ``lrp_bgest`` has two.
+``lrp_range`` has two instances in ``lrp_range_divide``, and ``lrp_bgest`` has two.
 
 .. list-table::
    :header-rows: 1
@@ -20,9 +19,21 @@ lrp_divider
      - 32, 10 bits
      - 33
      - two, ``Q_w`` of both windows of the next channel
+   * - ``lrp_range_divide``, confidence
+     - 51, 35 bits
+     - 52
+     - one per echo with sigma above 0
+   * - ``lrp_range_divide``, intensity ratio
+     - 48, 16 bits
+     - 49
+     - at most one, for the first echo of a new buffer and shift
 
-Both ``lrp_bgest`` instances finish their work of a channel within the channel's 256 cycles.
-The schedule is given in the ``lrp_bgest`` note.
+Both ``lrp_bgest`` instances finish their work of a channel within the channel's 256 cycles, as
+the schedule in the ``lrp_bgest`` note shows. The ``lrp_range`` note gives the cycles of its two.
+
+The testbench (``divider``) checks two small widths exhaustively and 20,000 random divisions
+each at 44 by 16 bits and at the ratio's 48 by 16 bits, with the latency and the hold of every
+result, and a reset in the middle of a division.
 
 .. list-table::
    :header-rows: 1

@@ -6,6 +6,10 @@ and confidence, and passes channel and frame ends through in order. It is one in
 of fourteen stages. Every item takes every stage, and only the divide stage holds an echo for more
 than one cycle.
 
+Each point item carries two intensities. ``raw_intensity`` is I, the intensity before scaling,
+which ``lrp_adapt`` judges. ``intensity`` is I scaled to the frame's full shot count with the
+channel's shift ``s_c`` (see Intensity scaling).
+
 Structure
 ---------
 
@@ -18,8 +22,8 @@ Structure
      - the stage registers and their handshake, the interpolation stages before the divide stage,
        rounding, distance and the output record
    * - ``lrp_range_divide``
-     - the divide stage's work: the start of both divisions, the delta division and the
-       confidence divider (``lrp_divider``)
+     - the divide stage's work: the start of the divisions, the delta division, the confidence
+       divider and the intensity ratio divider (two ``lrp_divider``)
 
 The divide stage register itself stays in ``lrp_range``, and ``lrp_range_divide`` reads the held
 echo's operands from it.
@@ -33,7 +37,7 @@ Pipeline
    * - stage
      - work
    * - accept
-     - input register
+     - input register, the channel's shift ``s_c`` from the snapshot
    * - low half
      - low 20 bits of ``y[i] - y[i-1]``, ``y[i] - y[i+1]``, ``y[i+1] - y[i-1]`` and
        ``y[i+j] - Bc``, each with its carry, ``p = i - C - 512 w``
@@ -51,21 +55,23 @@ Pipeline
    * - magnitude
      - sign and magnitude of the numerator, high half of the fifth weight's add
    * - divide
-     - both divisions, 53 cycles
+     - the delta and confidence divisions, 53 cycles, and the intensity ratio when the echo
+       needs a new one
    * - round
-     - quotients captured, confidence saturated
+     - quotients captured, confidence saturated, the ratio and the scaling case captured, three
+       copies of I
    * - delta
      - round half away from zero on the magnitude, up when twice the remainder reaches the
-       divisor
+       divisor, and the three 16 x 16 intensity products
    * - signed delta
-     - ``delta + 32`` with its sign
+     - ``delta + 32`` with its sign, the low intensity sum
    * - base and scale
      - ``(p * 64 + delta + 32) << shift``, window origin ``start_w * 64``, zero offset or its
-       remainder, and the track shift of an aligned channel
+       remainder, and the track shift of an aligned channel, the middle intensity sum
    * - distance
-     - the sum r before the zero offset and the sum with it, side by side, then the distance
-       clamp to 0 to ``2^20 - 1`` and the track position ``floor(r / 64)`` clamped to 0 to
-       16,383, output register
+     - the sum r before the zero offset and the sum with it, side by side, the high intensity
+       sum, output register, then the distance clamp to 0 to ``2^20 - 1``, the track position
+       ``floor(r / 64)`` clamped to 0 to 16,383 and the intensity saturated at 65,535
 
 A stage loads when it is empty or its item moves on. The ready chain runs back from
 ``out_ready_i`` through every stage to ``in_ready_o`` as plain gates, with no valid in it.
@@ -73,7 +79,8 @@ A stage loads when it is empty or its item moves on. The ready chain runs back f
 Dividers
 --------
 
-Two divisions run side by side on each echo.
+Two divisions run side by side on each echo, and a third for the first echo of each buffer and
+shift.
 
 .. list-table::
    :header-rows: 1
@@ -93,6 +100,11 @@ Two divisions run side by side on each echo.
      - sigma
      - 51 / 35
      - 51
+   * - intensity ratio
+     - ``count[0] << 32``
+     - ``count[s_c]``
+     - 48 / 16
+     - 48
 
 The delta quotient is at most 128, so the delta division is a restoring loop of eight steps
 in ``lrp_range_divide`` rather than an ``lrp_divider``. Its remainder starts at the dividend
@@ -113,19 +125,31 @@ the borrow registered between them. The confidence division uses an ``lrp_divide
      - delta dividend and divisor of the held echo
    * - ``peak_weight_i``, ``sigma_i``
      - confidence dividend (before the shift by 11) and divisor
+   * - ``load_frame_end_i``
+     - the item taken is a frame end, which clears the kept ratio
+   * - ``buffer_i``, ``shift_i``, ``counts_i``
+     - buffer and ``s_c`` of the held echo, and the eight counts ``count[s]`` of that buffer
    * - ``complete_o``
      - the held item may leave, which is at once for a channel or frame end
    * - ``delta_quotient_o``, ``delta_remainder_o``
      - 8-bit delta quotient and its remainder, held until the next start
    * - ``confidence_quotient_o``
      - confidence quotient before saturation, held until the next start
+   * - ``ratio_quotient_o``, ``ratio_inexact_o``
+     - ``floor((count[0] << 32) / count[s_c])`` in UQ16.32, and a remainder that is not zero,
+       held until the next ratio start
+   * - ``ratio_zero_o``
+     - ``count[s_c]`` of the kept ratio is 0
 
 Each start comes one cycle after the echo enters the divide stage, so the stage behind has
 already captured the previous echo's results. When sigma is 0 the confidence divider is not
 started and the confidence is 255. An echo takes 53 cycles in the divide stage, set by the
-51-bit confidence dividend. With the input and output always ready, 128 channels of four echoes
-took 25,202 cycles in the testbench (``range_rate``), which is 196 cycles per channel against the
-256 cycles of a channel's readout.
+51-bit confidence dividend. The ratio division ends four cycles earlier, so it adds no cycle to
+such an echo. An echo with sigma 0 takes 18 cycles, or 49 when it starts a ratio, which is up to
+31 cycles more than in release 1.2 for the first echo of each new shift in a frame. With the
+input and output always ready, 128 channels of four echoes took 25,512 cycles in the testbench
+(``range_rate``, one of its two frames with shifts), which is 199 cycles per channel against the
+256 cycles of a channel's readout. In release 1.2 the same items took 25,202 cycles.
 
 The track position is the distance before the zero offset, so a zoom track follows the raw tick
 time on which the ingress places windows (see the interface specification, Zoom tracks).
@@ -152,6 +176,48 @@ With the alignment in place, the unit alone (``make synth SYNTH_TOP=lrp_range``)
 +379 ps by ideal clocks and +414 ps by the layout estimate, on the limit-to-partial path as
 before. The worst path into the scale or distance stage had +1,092 ps by ideal clocks.
 
+Intensity scaling
+-----------------
+
+The intensity of an echo is I when ``s_c = 0``, 0 when ``count[s_c] = 0``, and otherwise
+``min(65535, floor(I * count[0] / count[s_c]))``. We form the ratio once and scale each echo
+with a multiply:
+
+- ``K = ceil((count[0] << 32) / count[s_c]) = Q + c``, where Q is the quotient of the ratio
+  divider and c is 1 when its remainder is not zero;
+- the scaled intensity is ``floor(I * K / 2^32)``, saturated at 65,535.
+
+The result is exact for every I and every count below 2^16. With ``a = count[0]`` and
+``b = count[s_c]``, write ``K * b = a * 2^32 + e`` with ``0 <= e < b``, and
+``I * a = q * b + r`` with ``q = floor(I * a / b)`` and ``0 <= r < b``. Then
+
+``I * K / 2^32 = q + (r * 2^32 + I * e) / (b * 2^32)``.
+
+Because ``r <= b - 1`` and ``I * e < 2^16 * 2^16 = 2^32``, the numerator of the fraction is
+below ``b * 2^32``, so the floor of the whole is q. A floored K would fail, for example
+``a = 1``, ``b = 3`` and ``I = 3`` give ``3 * floor(2^32 / 3) < 2^32``.
+
+The ratio division runs in the divide stage beside the echo's own divisions, only when the echo
+is shifted, its count is not zero, and its buffer and shift differ from those of the ratio kept
+from the echo before. A channel therefore starts at most one ratio, and channels that share a
+shift in a frame share one. A frame end clears the kept ratio, because the next frame on the
+same buffer has other counts. The quotient stays on the divider until the next ratio start,
+which comes only after every echo that uses it has left the divide stage. Echoes of an
+unshifted channel never start a division, so a frame with ADAPT OFF runs exactly as in release
+1.2.
+
+``I * (Q + c)`` is summed from three 16 x 16 products, one per 16-bit part of Q, and ``c * I``:
+
+- the round stage captures Q, c and three copies of I, one per product;
+- the delta stage forms the products ``P_k = I * Q[16k+15:16k]``;
+- the next three stages form ``L = P_0 + c * I``, ``M = (L >> 16) + P_1`` and
+  ``H = (M >> 16) + P_2``, each a 33-bit add, and ``H = floor(I * K / 2^32)``;
+- the output saturates H at 65,535.
+
+Each sum drops only bits below 2^16 of a term to which multiples of 2^16 are added, so H is
+exactly the floor. Q is unknown until the first ratio after reset, so the products of an
+unshifted echo may be unknown in simulation, and only the ``ScaleRatio`` case reads them.
+
 Timing
 ------
 
@@ -162,6 +228,12 @@ The 43-bit add of the fifth centroid weight is split the same way, with the low 
 carry in the select stage and the high half in the magnitude stage, so the pipeline keeps its
 fourteen stages. The limit stage still compares 44 bits, and the partial, centroid and magnitude
 stages still add 41 to 49 bits.
+
+With intensity scaling the unit alone (``make synth SYNTH_TOP=lrp_range``) met 3.0 ns with
++279 ps by ideal clocks and +320 ps by the layout estimate, with 17,979 cells and 3,902
+registers against 14,579 and 3,400 without it. The worst path is now an intensity product in the
+delta stage. With one copy of I driving all three products it had +16 ps, and with the ratio
+selected ahead of the multipliers in the round stage -37 ps, so both are registered first.
 
 The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
 (``make synth SYNTH_TOP=lrp_range``). The unbuffered figure is the worst slack with ideal clocks
@@ -208,7 +280,9 @@ Rules we fixed
   delta stays within 32, because the divisor bounds the numerator at a candidate.
 - The window of an echo is bit 9 of its bin on a windowed channel and 0 on a coarse one.
 - ``ItemChannelEnd`` and ``ItemFrameEnd`` keep the kind, buffer, channel, echo count and channel
-  flags. Their distance, intensity and confidence are 0.
+  flags. Their distance, intensity, raw intensity and confidence are 0.
+- The shift of an item is read from the snapshot when the item is accepted, and the counts when
+  its echo starts the ratio. Both stay fixed while the frame's items pass.
 - Intensity and confidence use ``max(y[i] - Bc, 0)``, so a Bc above the peak gives 0 and not a
   negative value.
 - Channel and frame ends carry a track position of 0.
@@ -222,7 +296,8 @@ with no track shift, and that an aligned item carries a remainder within -32 to 
 difference with the track shift is the offset.
 ``lrp_range_divide`` checks a nonzero delta divisor at each start, a shifted delta dividend below
 the divisor, a delta quotient of at most 128 at the end of each division, idle dividers at each
-start and no divider result without an echo waiting for it.
+start and no divider result without an echo waiting for it. It also checks that every shifted
+echo leaves the stage with the ratio of its own buffer and shift.
 
 Tests
 -----
@@ -243,10 +318,40 @@ tick, and offsets whose o_t puts an aligned track position on -1, 0 and 1 and on
 16,383. The model prints the number of aligned echoes and of those with a position on a clamp.
 Windowed echoes of these frames keep the full offset.
 
+Every frame also has eight shot counts and a shift per channel, drawn from a generator of their
+own so that the echoes stay those of release 1.2. One frame in three has every shift 0. The
+counts are those of a frame whose every slot fired, those of random refused slots, random
+values below 2^16 (also a ``count[s]`` above ``count[0]``), or counts of 0 to 3. Three corner
+frames are added to every run without ``--full``. Each gives channel c the shift ``c mod 8``
+and each shift a list of intensities, so the scaled intensity lands exactly on an integer
+quotient from an inexact ratio, on 65,535 and one past it, on a ratio of 1 and below 1, on
+``count[s_c] = 0``, on I = 65,535 with a ratio of 65,535, and on a frame without shots whose
+unshifted channels still report I. The model fails when one of these cases is missing. The
+testbench checks both intensities of every echo and that both are 0 in every end item.
+
+We applied five faults to copies of the RTL and ran ``range`` on each. All five failed:
+
+.. list-table:: Deliberate test bugs, applied to copies only
+   :header-rows: 1
+
+   * - fault
+     - errors in 2,957 checks
+   * - the floored ratio in place of the ceiling
+     - 72
+   * - no saturation at 65,535
+     - 374
+   * - shift 0 scaled like the others
+     - 188
+   * - ``count[s_c] = 0`` divided like the others
+     - 233
+   * - the kept ratio not cleared at a frame end
+     - 4
+
 The testbench drives items and the output ready at random rates, changes each buffer's
-snapshot between frames, and resets the unit in traffic with ``+reset_cycle``. With
+snapshot and counts between frames, and resets the unit in traffic with ``+reset_cycle``. With
 ``+rate_check`` and full rates it measures the cycles per channel of four echoes and fails above
-256.
+256. ``range_scale_rate`` runs three full frames, two of them with shifts, and took 191 cycles
+per channel.
 
 ``dv/unit/range/accuracy.py`` (test ``range_accuracy_model``) runs the unit models of pile-up
 correction, filter, threshold, peak search and ranging on 1,024 channels of scenes like the

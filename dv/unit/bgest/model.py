@@ -19,6 +19,7 @@ LN2_Q16 = 45426
 MIN_OOW_SPAN = 256
 PREWIN_MAX = 0xFFFF
 SPREAD_FRAC_BITS = 16
+NUM_SHIFTS = 8
 RATED_EVENTS_PER_SHOT = 16
 LOW_AMBIENT = 0.07  # counts per bin per frame
 
@@ -84,6 +85,22 @@ def pre_window_shares(tau_f, zoom_shift, start, count):
     return shares
 
 
+def channel_shots(frame, channel):
+    """S_c, the close's count for the channel's shift."""
+    return frame["counts"][frame["shifts"][channel]]
+
+
+def all_fired_counts(shots):
+    """count[s] of a frame whose every slot fired, ceil(shots / 2^s)."""
+    return [-(-shots >> s) for s in range(NUM_SHIFTS)]
+
+
+def fired_counts(fired):
+    """count[s] of a frame, the fired slots n with n mod 2^s = 0."""
+    return [sum(1 for n, hit in enumerate(fired) if hit and n % (1 << s) == 0)
+            for s in range(NUM_SHIFTS)]
+
+
 def correct_fine(frame, channel, hist):
     """Fine-window correction, segment by segment with tau_f."""
     values = []
@@ -94,7 +111,8 @@ def correct_fine(frame, channel, hist):
         assert valid or count == 0
         shares = pre_window_shares(frame["tau_f"], frame["zoom_shift"], start, count)
         segment = hist[window * SEGMENT_BINS:(window + 1) * SEGMENT_BINS]
-        segment_values, segment_clamped, _ = correct(segment, frame["shots"], frame["tau_f"], shares)
+        segment_values, segment_clamped, _ = correct(segment, channel_shots(frame, channel),
+                                                     frame["tau_f"], shares)
         values += segment_values
         clamped = clamped or segment_clamped
     return values, clamped
@@ -148,7 +166,7 @@ def ambient_level(frame, channel, values):
         count = frame["oow"][channel]
         if frame["fine"]:
             delta = frame["tau_f"] << frame["zoom_shift"]
-            shots = frame["shots"]
+            shots = channel_shots(frame, channel)
             divisor = max(1, shots * span - count * delta)
             return min(AMBIENT_MAX, ((count * shots) << (16 + frame["zoom_shift"])) // divisor)
         return min(AMBIENT_MAX, (count << (16 + frame["zoom_shift"])) // span)
@@ -171,6 +189,8 @@ def new_frame(buffer, shots, pileup, tau, zoom=False, zoom_shift=0, gate=(0, 1 <
         "prewin": [[0, 0] for _ in range(NUM_CHANNELS)],
         "buffer": buffer,
         "shots": shots,
+        "counts": all_fired_counts(shots),
+        "shifts": [0] * NUM_CHANNELS,
         "pileup": int(pileup),
         "tau": tau,
         "zoom": int(zoom),
@@ -464,6 +484,134 @@ def build_mixed_frames(rng):
     return frames
 
 
+# ADAPTIVE SHOT COUNTS
+
+def adapt_frame(rng, frame, fired, channels, histogram):
+    """Gives the frame its slots' counts and each channel a shift, then draws the channel's
+    histogram, pre-window and out-of-window counts for its own fired shots S_c."""
+    frame["counts"] = fired_counts(fired)
+    for channel, shift in channels:
+        frame["shifts"][channel] = shift
+        shots = channel_shots(frame, channel)
+        windows = frame["windows"][channel]
+        if frame["zoom"] and any(valid for valid, _ in windows):
+            frame["oow"][channel] = out_of_window_count(rng)
+            frame["prewin"][channel] = [pre_window_count(rng, shots) if valid else 0
+                                        for valid, _ in windows]
+        hist = histogram(shots, windows) if shots else np.zeros(NUM_BINS, dtype=np.int64)
+        frame["channels"].append((channel, hist, -1))
+    return frame
+
+
+def build_adapt_frames(rng):
+    frames = []
+
+    def coarse(tau, first_photon):
+        def histogram(shots, windows):
+            rates = echo_rates(rng, rng.uniform(0.002, RATED_EVENTS_PER_SHOT / NUM_BINS))
+            return dead_time_histogram(rng, rates, shots, tau, first_photon)
+        return histogram
+
+    def fine(tau_f):
+        def histogram(shots, windows):
+            return fine_histogram(rng, shots, tau_f, windows)
+        return histogram
+
+    # Every slot fired, shots not a multiple of any 2^s, every shift twice
+    frame = new_frame(0, 1001, True, 8, ambient=(100, 500))
+    channels = [(channel, channel % NUM_SHIFTS) for channel in range(0, NUM_CHANNELS, 4)]
+    frames.append(adapt_frame(rng, frame, [True] * 1001, channels, coarse(8, False)))
+
+    # First-photon form with one slot in five refused, random shifts
+    frame = new_frame(1, 777, True, 0, ambient=(0, NUM_BINS))
+    fired = [bool(rng.random() >= 0.2) for _ in range(777)]
+    channels = [(channel, int(rng.integers(0, NUM_SHIFTS))) for channel in range(3, 64, 5)]
+    frames.append(adapt_frame(rng, frame, fired, channels, coarse(0, True)))
+
+    # Three slots with slot 0 refused, so S_c is 2, 1 and then 0 from shift 2 up
+    frame = new_frame(0, 3, True, 4, ambient=(0, 64))
+    channels = [(channel, shift) for channel, shift in zip(range(10, 18), range(NUM_SHIFTS))]
+    frames.append(adapt_frame(rng, frame, [False, True, True], channels, coarse(4, False)))
+
+    # Fine-window frame with mixed shifts, one coarse channel among them
+    tau_f, zoom_shift = 30, 1
+    frame = new_frame(1, 1000, True, 12, zoom=True, zoom_shift=zoom_shift, gate=(0, 1 << 14),
+                      ambient=(0, 64), fine=True, tau_f=tau_f)
+    fired = [bool(rng.random() >= 0.05) for _ in range(1000)]
+    channels = []
+    for channel in range(20, 36):
+        if channel != 27:
+            frame["windows"][channel] = fine_windows(rng, tau_f << zoom_shift)
+        channels.append((channel, int(rng.integers(0, NUM_SHIFTS))))
+    frames.append(adapt_frame(rng, frame, fired, channels, fine(tau_f)))
+
+    # Every multiple of 32 refused, so S_c is 0 from shift 5 up. The pre-window and
+    # out-of-window counts of those channels are not zero, and the formulas must still give 0.
+    tau_f, zoom_shift = 127, 2
+    frame = new_frame(0, 100, True, 7, zoom=True, zoom_shift=zoom_shift, gate=(0, 12000),
+                      ambient=(0, 64), fine=True, tau_f=tau_f)
+    fired = [n % 32 != 0 for n in range(100)]
+    channels = []
+    for channel, shift in zip(range(40, 56), list(range(NUM_SHIFTS)) * 2):
+        if channel not in (44, 52):
+            frame["windows"][channel] = fine_windows(rng, tau_f << zoom_shift)
+        channels.append((channel, shift))
+    frames.append(adapt_frame(rng, frame, fired, channels, fine(tau_f)))
+    for channel, shift in channels:
+        if frame["counts"][shift] == 0:
+            frame["oow"][channel] = int(rng.integers(1, 5000))
+            frame["prewin"][channel] = [int(rng.integers(1, 100)) if valid else 0
+                                        for valid, _ in frame["windows"][channel]]
+
+    # Zoom frame without FINE_PILEUP: windowed levels need no S_c, coarse channels do
+    frame = new_frame(1, 513, True, 16, zoom=True, zoom_shift=0, gate=(0, 1 << 14),
+                      ambient=(0, 200))
+    channels = []
+    for channel in range(60, 64):
+        if channel % 2:
+            frame["windows"][channel] = [(1, int(rng.integers(0, 8000))), (0, 0)]
+        channels.append((channel, int(rng.integers(1, NUM_SHIFTS))))
+    frames.append(adapt_frame(rng, frame, [True] * 513, channels, coarse(16, False)))
+
+    # Every channel, for the full-rate run
+    frame = new_frame(0, 2047, True, 20, ambient=(0, 300))
+    fired = [bool(rng.random() >= 0.01) for _ in range(2047)]
+    channels = [(channel, int(rng.integers(0, NUM_SHIFTS))) for channel in range(NUM_CHANNELS)]
+
+    def poisson(shots, windows):
+        return np.minimum(rng.poisson(echo_rates(rng, 0.01) * shots / 40), COUNT_MAX)
+    frames.append(adapt_frame(rng, frame, fired, channels, poisson))
+    return frames
+
+
+class AdaptStats:
+    """Corners of the shifts that the frames must reach."""
+
+    def __init__(self):
+        self.seen = set()
+
+    def record(self, frame, channel, windowed):
+        shift = frame["shifts"][channel]
+        shots = channel_shots(frame, channel)
+        kind = "fine" if windowed and frame["fine"] else "windowed" if windowed else "coarse"
+        self.seen.add(("shift", shift))
+        if shots == 0:
+            self.seen.add(("no shots", kind))
+        if frame["shots"] % (1 << shift):
+            self.seen.add(("shots not a multiple", shift))
+        if shots != -(-frame["shots"] >> shift):
+            self.seen.add(("refused slots", kind))
+
+    def check(self):
+        wanted = {("shift", s) for s in range(NUM_SHIFTS)}
+        wanted |= {("shots not a multiple", s) for s in range(1, NUM_SHIFTS)}
+        wanted |= {("no shots", "coarse"), ("no shots", "fine"), ("refused slots", "coarse"),
+                   ("refused slots", "fine")}
+        missing = wanted - self.seen
+        assert not missing, f"shift corners not reached: {sorted(missing)}"
+        print(f"model: {len(self.seen)} shift corners reached")
+
+
 def windowed_flags(frame):
     return [bool(frame["zoom"]) and any(valid for valid, _ in frame["windows"][channel])
             for channel in range(NUM_CHANNELS)]
@@ -534,6 +682,8 @@ def main():
     parser.add_argument("--log2", action="store_true", help="write only L(x) for every x")
     parser.add_argument("--fine", action="store_true",
                         help="fine-window pile-up correction frames instead of the release set")
+    parser.add_argument("--adapt", action="store_true",
+                        help="frames whose channels run their own shifts")
     parser.add_argument("--mixed", action="store_true",
                         help="the fine-window frames with frames between them that FINE_PILEUP "
                         "does not act on")
@@ -551,6 +701,8 @@ def main():
         frames = build_fine_frames(rng)
     elif args.mixed:
         frames = build_mixed_frames(rng)
+    elif args.adapt:
+        frames = build_adapt_frames(rng)
     else:
         frames = build_frames(rng)
         # Pre-window counts are drawn apart, so the release frames stay as they were. With
@@ -562,6 +714,7 @@ def main():
 
     errors_by_key = {}
     fine_stats = FineStats()
+    adapt_stats = AdaptStats()
     config_lines = [f"{len(frames)}"]
     beat_lines = []
     value_lines = []
@@ -577,21 +730,25 @@ def main():
             frame["buffer"], frame["shots"], frame["pileup"], frame["tau"],
             frame["ambient_start"], frame["ambient_length"], frame["gate_start"],
             frame["gate_end"], frame["zoom_shift"], frame["zoom"], len(channels), frame["fine"],
-            frame["tau_f"])))
+            frame["tau_f"], *frame["counts"])))
         for channel in range(NUM_CHANNELS):
             (v0, s0), (v1, s1) = frame["windows"][channel]
             p0, p1 = frame["prewin"][channel]
-            config_lines.append(f"{v0} {s0} {v1} {s1} {frame['oow'][channel]} {p0} {p1}")
+            config_lines.append(f"{v0} {s0} {v1} {s1} {frame['oow'][channel]} {p0} {p1} "
+                                f"{frame['shifts'][channel]}")
         for position, (channel, hist, saturated_beat) in enumerate(channels):
             hist = [int(h) for h in hist]
             assert all(0 <= h <= COUNT_MAX for h in hist)
             windowed = frame["windowed"][channel]
+            adapt_stats.record(frame, channel, windowed)
             corrected = frame["pileup"] and not windowed
             if windowed and frame["fine"]:
                 values, clamped = correct_fine(frame, channel, hist)
-                fine_stats.record(frame, channel, hist, clamped)
+                if not args.adapt:
+                    fine_stats.record(frame, channel, hist, clamped)
             elif corrected:
-                values, clamped, errors = correct(hist, frame["shots"], frame["tau"])
+                values, clamped, errors = correct(hist, channel_shots(frame, channel),
+                                                  frame["tau"])
                 key = frame.get("stats_key")
                 if key:
                     errors_by_key.setdefault(key, []).extend(errors)
@@ -635,11 +792,14 @@ def main():
         relative = max(abs(e) / exact for e, exact in errors if exact >= 16.0)
         print(f"model: {key}: {len(errors)} bins, max error {absolute:.4f} counts, "
               f"max relative error {relative:.2e} where the value is at least 16 counts")
-    assert min(spans) < MIN_OOW_SPAN <= max(spans)
-    assert AMBIENT_MAX in ambients, "no capped out-of-window level"
+    if args.adapt:
+        adapt_stats.check()
+    else:
+        assert min(spans) < MIN_OOW_SPAN <= max(spans)
+        assert AMBIENT_MAX in ambients, "no capped out-of-window level"
     if args.fine or args.mixed:
         fine_stats.check()
-    else:
+    elif not args.adapt:
         assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"
         assert both_past_gate, "no pair of windows that both end after the gate end"
     print(f"model: windowed levels below 1/16 count per bin {sorted(a for a in low_levels if a)}")

@@ -14,7 +14,7 @@ module tb_lrp_bgest;
 
   // DUT
   snapshot_t [NumBuffers-1:0] snapshots;
-  shot_count_t [NumBuffers-1:0] shots_fired;
+  frame_shots_t [NumBuffers-1:0] frame_shots;
   logic [OutOfWindowWidth-1:0] oow_table[NumBuffers][NumChannels];
   buffer_t oow_read_buffer;
   channel_t oow_read_channel;
@@ -50,7 +50,7 @@ module tb_lrp_bgest;
       .clk_i               (clk),
       .rst_ni              (rst_n),
       .snapshots_i         (snapshots),
-      .shots_fired_i       (shots_fired),
+      .frame_shots_i       (frame_shots),
       .oow_read_buffer_o   (oow_read_buffer),
       .oow_read_channel_o  (oow_read_channel),
       .oow_read_count_i    (oow_read_count),
@@ -90,6 +90,8 @@ module tb_lrp_bgest;
     int unsigned channels;
     int unsigned fine;
     int unsigned fine_dead_time;
+    int unsigned counts[NumShifts];
+    int unsigned shift[NumChannels];
     int unsigned window_valid[NumChannels][NumWindows];
     int unsigned window_start[NumChannels][NumWindows];
     int unsigned oow[NumChannels];
@@ -113,7 +115,7 @@ module tb_lrp_bgest;
       frame_t frame;
       fields = $fscanf(
           handle,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.buffer,
           frame.shots,
           frame.pileup,
@@ -126,22 +128,31 @@ module tb_lrp_bgest;
           frame.zoom,
           frame.channels,
           frame.fine,
-          frame.fine_dead_time
+          frame.fine_dead_time,
+          frame.counts[0],
+          frame.counts[1],
+          frame.counts[2],
+          frame.counts[3],
+          frame.counts[4],
+          frame.counts[5],
+          frame.counts[6],
+          frame.counts[7]
       );
-      if (fields != 13) $fatal(1, "FAIL tb_lrp_bgest config.txt frame %0d", f);
+      if (fields != 21) $fatal(1, "FAIL tb_lrp_bgest config.txt frame %0d", f);
       for (int c = 0; c < NumChannels; c++) begin
         fields = $fscanf(
             handle,
-            "%d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d",
             frame.window_valid[c][0],
             frame.window_start[c][0],
             frame.window_valid[c][1],
             frame.window_start[c][1],
             frame.oow[c],
             frame.prewin[c][0],
-            frame.prewin[c][1]
+            frame.prewin[c][1],
+            frame.shift[c]
         );
-        if (fields != 7) $fatal(1, "FAIL tb_lrp_bgest config.txt channel %0d", c);
+        if (fields != 8) $fatal(1, "FAIL tb_lrp_bgest config.txt channel %0d", c);
       end
       frames.push_back(frame);
     end
@@ -182,6 +193,7 @@ module tb_lrp_bgest;
     snapshot.profile.range_end      = range_t'(frame.gate_end);
     snapshot.profile.zoom_shift     = ZoomShiftWidth'(frame.zoom_shift);
     for (int c = 0; c < NumChannels; c++) begin
+      snapshot.shifts[c] = shift_t'(frame.shift[c]);
       for (int w = 0; w < NumWindows; w++) begin
         snapshot.windows[c][w].valid = frame.window_valid[c][w][0];
         snapshot.windows[c][w].start = tick_t'(frame.window_start[c][w]);
@@ -191,8 +203,11 @@ module tb_lrp_bgest;
         prewin_table[frame.buffer][c][w] = PreWindowWidth'(frame.prewin[c][w]);
       end
     end
-    snapshots[frame.buffer]   = snapshot;
-    shots_fired[frame.buffer] = shot_count_t'(frame.shots);
+    snapshots[frame.buffer] = snapshot;
+    for (int s = 0; s < NumShifts; s++) begin
+      frame_shots[frame.buffer].fired[s] = shot_count_t'(frame.counts[s]);
+      frame_shots[frame.buffer].complete[s] = frame.counts[s] == (frame.shots + (1 << s) - 1) >> s;
+    end
   endtask
 
   // CHECKERS
@@ -312,7 +327,7 @@ module tb_lrp_bgest;
     read_vectors();
     mark_holds();
     snapshots   = '0;
-    shots_fired = '0;
+    frame_shots = '0;
     driver.idle();
     fork
       out_hold.run();

@@ -3,7 +3,7 @@ module tb_lrp_divider;
   import tb_lrp_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned NumHarnesses = 3;
+  localparam int unsigned NumHarnesses = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -37,7 +37,7 @@ module tb_lrp_divider;
       .finished_o(finished[1])
   );
 
-  // The widths of the ambient division
+  // A wide dividend over a 16-bit divisor
   divider_harness #(
       .DividendWidth(44),
       .DivisorWidth (16),
@@ -48,6 +48,19 @@ module tb_lrp_divider;
       .clk_i     (clk),
       .rst_ni    (rst_n),
       .finished_o(finished[2])
+  );
+
+  // The widths of the intensity ratio in ranging
+  divider_harness #(
+      .DividendWidth(48),
+      .DivisorWidth (16),
+      .Exhaustive   (1'b0),
+      .RandomCount  (20000),
+      .Seed         (64'h6A09_E667_F3BC_C908)
+  ) u_ratio (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .finished_o(finished[3])
   );
 
   // A reset in the middle of a division must leave the divider idle.

@@ -14,6 +14,9 @@ SIGMA_MAX = (1 << 35) - 1
 DISTANCE_MAX = (1 << 20) - 1
 LIMIT_SCALE = 16  # outer centroid weights at most 16 drops of the peak
 POSITION_MAX = (1 << 14) - 1
+INTENSITY_MAX = 65535
+COUNT_MAX = 65535
+NUM_SHIFTS = 8
 ITEM_ECHO, ITEM_CHANNEL_END, ITEM_FRAME_END = 0, 1, 2
 
 
@@ -68,9 +71,27 @@ def point(frame, item):
         position = max(0, min(POSITION_MAX, raw // 64))
     clamped = max(0, min(DISTANCE_MAX, distance))
     above = peak - background
-    intensity = min(65535, max(0, above) >> 8)
+    intensity = min(INTENSITY_MAX, max(0, above) >> 8)
     confidence = 255 if sigma == 0 else min(255, (max(0, above) << 11) // sigma)
     return delta, distance, clamped, intensity, confidence, window, position
+
+
+def assign_shots(rng, frame, plan):
+    if "intensities" in plan:
+        frame["counts"] = list(plan["counts"])
+        frame["shifts"] = [channel % NUM_SHIFTS for channel in range(NUM_CHANNELS)]
+    else:
+        frame["counts"] = draw_counts(rng)
+        frame["shifts"] = draw_shifts(rng, frame["index"])
+
+
+def scaled_intensity(intensity, shift, counts):
+    """Intensity for the frame's full shot count, from I and the channel's shift."""
+    if shift == 0:
+        return intensity
+    if counts[shift] == 0:
+        return 0
+    return min(INTENSITY_MAX, intensity * counts[0] // counts[shift])
 
 
 def limit_acts(item):
@@ -172,6 +193,75 @@ def echo_tie(rng, stats):
 SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway, echo_tie]
 
 
+def echo_with_intensity(rng, intensity):
+    """A Gaussian-like echo whose y[i] - Bc is I * 256 plus less than 256."""
+    peak = int(rng.integers(-(1 << 30), 1 << 30))
+    drops = [int(v) for v in rng.integers(1, 1 << 20, 4)]
+    hood = [peak - drops[0] - drops[1], peak - drops[1], peak, peak - drops[2] + 1,
+            peak - drops[2] - drops[3]]
+    background = peak - (intensity << 8) - int(rng.integers(1 if intensity == 0 else 0, 256))
+    assert valid_echo(hood, background)
+    return hood, background
+
+
+# SHIFTS AND SHOT COUNTS
+# Drawn from their own generator, so the echoes of every frame stay as they were without them.
+
+def counts_of_slots(fired):
+    """count[s], the fired slots n with n mod 2^s = 0."""
+    slots = np.flatnonzero(fired)
+    return [int(np.count_nonzero(slots % (1 << s) == 0)) for s in range(NUM_SHIFTS)]
+
+
+def draw_counts(rng):
+    kind = int(rng.integers(0, 4))
+    if kind == 0:
+        shots = int(rng.integers(16, COUNT_MAX + 1))
+        return [-(-shots >> s) for s in range(NUM_SHIFTS)]
+    if kind == 1:
+        shots = int(rng.integers(16, 20000))
+        return counts_of_slots(rng.random(shots) >= rng.uniform(0.0, 0.9))
+    if kind == 2:
+        # Any counts below 2^16, also a count[s] above count[0]
+        return [int(v) for v in rng.integers(0, COUNT_MAX + 1, NUM_SHIFTS)]
+    counts = [int(rng.integers(1, COUNT_MAX + 1))] + [int(v) for v in rng.integers(0, 4, 7)]
+    return counts
+
+
+def draw_shifts(rng, frame_index):
+    if frame_index % 3 == 0:
+        return [0] * NUM_CHANNELS
+    return [int(v) for v in rng.integers(0, NUM_SHIFTS, NUM_CHANNELS)]
+
+
+# Corner frames of intensity scaling. Every channel runs shift c mod 8, and each shift lists the
+# intensities I that its echoes take in turn. They land exactly on an integer quotient, on the
+# saturation point and one past it, on a ratio of exactly 1 or below 1, on count[s_c] = 0, and
+# on a frame without shots, whose unshifted channels still report I.
+SCALE_PLANS = [
+    {"counts": [65535, 1, 3, 0, 65535, 2, 7, 65534],
+     "intensities": [[0, 1, 65535, 12345],
+                     [0, 1, 2, 65535],
+                     [3, 4, 65535, 21845],
+                     [1, 65535, 500, 0],
+                     [1, 65534, 65535, 4096],
+                     [1, 2, 3, 65535],
+                     [7, 14, 6, 65535],
+                     [65534, 65535, 1, 32767]]},
+    {"counts": [1000, 3, 7, 999, 1001, 65535, 0, 1],
+     "intensities": [[65535, 1000, 1, 0],
+                     [195, 196, 197, 3],
+                     [455, 7, 462, 65535],
+                     [999, 998, 65535, 1],
+                     [1001, 1000, 65535, 2],
+                     [65535, 65534, 66, 1],
+                     [65535, 1, 0, 777],
+                     [65, 66, 1, 0]]},
+    {"counts": [0] * NUM_SHIFTS,
+     "intensities": [[5, 65535, 0, 1]] * NUM_SHIFTS},
+]
+
+
 def make_frame(rng, index, plan):
     windowed_channels = set(int(c) for c in rng.choice(NUM_CHANNELS, 24, replace=False))
     frame = {
@@ -186,6 +276,8 @@ def make_frame(rng, index, plan):
         "channels": [],
     }
     frame["spatial"] = plan.get("spatial", False)
+    frame["shifts"] = [0] * NUM_CHANNELS
+    frame["counts"] = [0] * NUM_SHIFTS
     if "offset" in plan:
         frame["offsets"] = [plan["offset"]] * NUM_CHANNELS
     if "offset_span" in plan:
@@ -193,6 +285,8 @@ def make_frame(rng, index, plan):
         frame["offsets"] = [int(v) for v in rng.integers(-span, span + 1, NUM_CHANNELS)]
     channels = sorted(int(c) for c in rng.choice(NUM_CHANNELS, plan.get("channels", 10),
                                                  replace=False))
+    if "intensities" in plan:
+        channels = list(range(NUM_CHANNELS))
     for channel in channels:
         windowed = channel in windowed_channels and plan.get("windowed", True)
         count = plan.get("echoes", int(rng.integers(0, 5)))
@@ -200,6 +294,10 @@ def make_frame(rng, index, plan):
         for echo in range(count):
             shape = SHAPES[plan["shapes"][int(rng.integers(0, len(plan["shapes"])))]]
             hood, background, truth = shape(rng, None)
+            if "intensities" in plan:
+                intensity = plan["intensities"][channel % NUM_SHIFTS][echo]
+                hood, background = echo_with_intensity(rng, intensity)
+                truth = ("intensity", intensity)
             if "bin" in plan:
                 bin_index = plan["bin"]
             elif windowed:
@@ -297,29 +395,62 @@ def main():
     plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5]}] * max(0, args.frames - len(PLANS))
     if args.full:
         plans = [{"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4}] * args.frames
+    else:
+        plans = plans + [dict(plan, shapes=[0, 1], echoes=4) for plan in SCALE_PLANS]
     if args.spatial:
         plans = [dict(plan, spatial=plan.get("spatial", index % 4 != 3))
                  for index, plan in enumerate(plans + SPATIAL_PLANS)]
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
+    shots_rng = np.random.default_rng(args.seed + 1000)
+    for frame, plan in zip(frames, plans):
+        assign_shots(shots_rng, frame, plan)
     configs, channel_lines, items, expected = [], [], [], []
+    scale_seen = set()
     stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0, "limited": 0,
              "aligned": 0, "aligned_edges": 0,
              "worst_parabola": 0.0,
              "worst_gaussian": 0.0, "deltas": set()}
     for frame in frames:
-        configs.append(" ".join(str(int(frame[key])) for key in ("index", "buffer", "centre",
-                                                                   "bin_shift", "zoom_shift",
-                                                                   "interp", "spatial")))
+        configs.append(" ".join([str(int(frame[key])) for key in ("index", "buffer", "centre",
+                                                                    "bin_shift", "zoom_shift",
+                                                                    "interp", "spatial")]
+                                + [str(count) for count in frame["counts"]]))
         for channel in range(NUM_CHANNELS):
             starts = frame["starts"][channel]
             channel_lines.append(f"{frame['index']} {channel:x} {starts[0]:x} {starts[1]:x} "
-                                 f"{frame['offsets'][channel] & 0xFFFF:04x}")
+                                 f"{frame['offsets'][channel] & 0xFFFF:04x} "
+                                 f"{frame['shifts'][channel]}")
         for channel in frame["channels"]:
             flags = [int(channel["windowed"]), int(channel["saturated"]), int(channel["pileup"])]
             count = len(channel["echoes"])
             for echo in channel["echoes"]:
-                delta, raw, distance, intensity, confidence, window, position = point(frame,
-                                                                                      echo)
+                delta, raw, distance, raw_intensity, confidence, window, position = point(frame,
+                                                                                          echo)
+                shift = frame["shifts"][channel["channel"]]
+                counts = frame["counts"]
+                intensity = scaled_intensity(raw_intensity, shift, counts)
+                if shift == 0:
+                    scale_seen.add("unscaled")
+                    if counts[0] == 0 and raw_intensity:
+                        scale_seen.add("unscaled without shots")
+                elif counts[shift] == 0:
+                    scale_seen.add("no shots")
+                elif raw_intensity * counts[0] >= (INTENSITY_MAX + 1) * counts[shift]:
+                    scale_seen.add("saturated")
+                    if raw_intensity == INTENSITY_MAX:
+                        scale_seen.add("I at its maximum saturated")
+                elif raw_intensity * counts[0] % counts[shift] == 0 and raw_intensity:
+                    if (counts[0] << 32) % counts[shift]:
+                        scale_seen.add("whole quotient from an inexact ratio")
+                    if intensity == INTENSITY_MAX:
+                        scale_seen.add("exactly the maximum")
+                else:
+                    scale_seen.add("scaled")
+                if shift and counts[shift] and raw_intensity:
+                    if counts[shift] == counts[0]:
+                        scale_seen.add("ratio of one")
+                    elif counts[shift] > counts[0]:
+                        scale_seen.add("ratio below one")
                 stats["echoes"] += 1
                 stats["negative"] += raw < 0
                 stats["saturated"] += raw > DISTANCE_MAX
@@ -340,25 +471,32 @@ def main():
                                       + [str(f) for f in flags] + [str(count)]))
                 expected.append(" ".join(str(v) for v in [
                     ITEM_ECHO, frame["buffer"], f"{channel['channel']:x}", echo["echo"],
-                    f"{distance:x}", f"{position:x}", f"{intensity:x}", f"{confidence:x}"]
+                    f"{distance:x}", f"{position:x}", f"{intensity:x}", f"{raw_intensity:x}",
+                    f"{confidence:x}"]
                     + flags[:1]
                     + [window] + flags[1:] + [count]))
             items.append(" ".join([str(frame["index"]), str(ITEM_CHANNEL_END),
                                    str(frame["buffer"]), f"{channel['channel']:x}", "0", "0"]
                                   + ["0"] * 7 + [str(f) for f in flags] + [str(count)]))
             expected.append(" ".join(str(v) for v in [
-                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0, 0]
+                ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0, 0, 0]
                 + flags[:1] + [0] + flags[1:] + [count]))
         last = frame["channels"][-1]["channel"]
         items.append(" ".join([str(frame["index"]), str(ITEM_FRAME_END), str(frame["buffer"]),
                                f"{last:x}", "0", "0"] + ["0"] * 7 + ["0", "0", "0", "0"]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"], f"{last:x}",
-                                                  0, 0, 0, 0, 0, 0, 0, 0, 0, 0]))
+                                                  0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0]))
 
     # A parabola sampled on integer bins gives its vertex back to within the rounding of the
     # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
     if any(frame["interp"] == 1 for frame in frames) and not stats["limited"]:
         raise SystemExit("model: no centroid had a limited outer weight")
+    if not args.full:
+        wanted = {"unscaled", "unscaled without shots", "no shots", "saturated",
+                  "I at its maximum saturated", "whole quotient from an inexact ratio",
+                  "exactly the maximum", "scaled", "ratio of one", "ratio below one"}
+        if wanted - scale_seen:
+            raise SystemExit(f"model: scaling corners not reached: {sorted(wanted - scale_seen)}")
     if stats["worst_parabola"] > 1.5 / 64:
         raise SystemExit(f"model: parabolic delta off by {stats['worst_parabola'] * 64:.2f}/64")
     for name, lines in (("config.txt", configs), ("channels.txt", channel_lines),

@@ -12,6 +12,7 @@ module tb_lrp_range;
 
   // DUT
   snapshot_t [NumBuffers-1:0] snapshots;
+  frame_shots_t [NumBuffers-1:0] frame_shots;
 
   tb_lrp_stream_if #(
       .T(echo_item_t)
@@ -29,15 +30,16 @@ module tb_lrp_range;
   hold_monitor #(point_item_t) out_hold;
 
   lrp_range u_dut (
-      .clk_i      (clk),
-      .rst_ni     (rst_n),
-      .snapshots_i(snapshots),
-      .in_valid_i (in_if.valid),
-      .in_ready_o (in_if.ready),
-      .in_i       (in_if.data),
-      .out_valid_o(out_if.valid),
-      .out_ready_i(out_if.ready),
-      .out_o      (out_if.data)
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .snapshots_i  (snapshots),
+      .frame_shots_i(frame_shots),
+      .in_valid_i   (in_if.valid),
+      .in_ready_o   (in_if.ready),
+      .in_i         (in_if.data),
+      .out_valid_o  (out_if.valid),
+      .out_ready_i  (out_if.ready),
+      .out_o        (out_if.data)
   );
 
   // VECTORS
@@ -45,8 +47,10 @@ module tb_lrp_range;
   int num_configs, num_items, num_expected;
   int config_buffer[MaxFrames], config_centre[MaxFrames], config_bin_shift[MaxFrames];
   int config_zoom_shift[MaxFrames], config_interp[MaxFrames], config_spatial[MaxFrames];
-  logic [  TickWidth-1:0] config_start [MaxFrames][NumChannels] [NumWindows];
+  logic [TickWidth-1:0] config_start[MaxFrames][NumChannels][NumWindows];
   logic [OffsetWidth-1:0] config_offset[MaxFrames][NumChannels];
+  shot_count_t config_counts[MaxFrames][NumShifts];
+  shift_t config_shift[MaxFrames][NumChannels];
   int item_frame[], item_kind[], item_buffer[], item_channel[], item_echo[], item_bin[];
   int item_count[];
   filtered_t item_hood[][5];
@@ -54,7 +58,8 @@ module tb_lrp_range;
   logic [SqrtWidth-1:0] item_sigma[];
   bit item_windowed[], item_saturated[], item_pileup[];
   int exp_kind[], exp_buffer[], exp_channel[], exp_echo[], exp_count[];
-  logic [31:0] exp_distance[], exp_position[], exp_intensity[], exp_confidence[];
+  logic [31:0] exp_distance[], exp_position[], exp_intensity[], exp_raw_intensity[];
+  logic [31:0] exp_confidence[];
   bit exp_windowed[], exp_window[], exp_saturated[], exp_pileup[];
 
   task automatic read_vectors();
@@ -78,6 +83,9 @@ module tb_lrp_range;
           config_spatial[i]
       );
       if (n != 7 || frame != i) $fatal(1, "bad config.txt line %0d", i);
+      for (int s = 0; s < NumShifts; s++) begin
+        if ($fscanf(fd, "%d", config_counts[i][s]) != 1) $fatal(1, "bad config.txt line %0d", i);
+      end
     end
     $fclose(fd);
 
@@ -85,11 +93,13 @@ module tb_lrp_range;
     for (int i = 0; i < num_configs * NumChannels; i++) begin
       logic [TickWidth-1:0] start0, start1;
       logic [OffsetWidth-1:0] offset;
-      n = $fscanf(fd, "%d %h %h %h %h", frame, channel, start0, start1, offset);
-      if (n != 5) $fatal(1, "bad channels.txt line %0d", i);
+      int shift;
+      n = $fscanf(fd, "%d %h %h %h %h %d", frame, channel, start0, start1, offset, shift);
+      if (n != 6) $fatal(1, "bad channels.txt line %0d", i);
+      config_shift[frame][channel] = shift_t'(shift);
       config_start[frame][channel][0] = start0;
       config_start[frame][channel][1] = start1;
-      config_offset[frame][channel]   = offset;
+      config_offset[frame][channel] = offset;
     end
     $fclose(fd);
 
@@ -141,6 +151,7 @@ module tb_lrp_range;
     exp_distance = new[num_expected];
     exp_position = new[num_expected];
     exp_intensity = new[num_expected];
+    exp_raw_intensity = new[num_expected];
     exp_confidence = new[num_expected];
     exp_windowed = new[num_expected];
     exp_window = new[num_expected];
@@ -150,7 +161,7 @@ module tb_lrp_range;
     for (int i = 0; i < num_expected; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %h %d %h %h %h %h %d %d %d %d %d",
+          "%d %d %h %d %h %h %h %h %h %d %d %d %d %d",
           exp_kind[i],
           exp_buffer[i],
           exp_channel[i],
@@ -158,6 +169,7 @@ module tb_lrp_range;
           exp_distance[i],
           exp_position[i],
           exp_intensity[i],
+          exp_raw_intensity[i],
           exp_confidence[i],
           exp_windowed[i],
           exp_window[i],
@@ -165,7 +177,7 @@ module tb_lrp_range;
           exp_pileup[i],
           exp_count[i]
       );
-      if (n != 13) $fatal(1, "bad expected.txt line %0d", i);
+      if (n != 14) $fatal(1, "bad expected.txt line %0d", i);
     end
     $fclose(fd);
   endtask
@@ -244,10 +256,18 @@ module tb_lrp_range;
         if (32'(item.intensity) != exp_intensity[i]) begin
           fail($sformatf("intensity %h, expected %h", item.intensity, exp_intensity[i]));
         end
+        if (32'(item.raw_intensity) != exp_raw_intensity[i]) begin
+          fail($sformatf("raw intensity %h, expected %h", item.raw_intensity, exp_raw_intensity[i]
+               ));
+        end
         if (32'(item.confidence) != exp_confidence[i]) begin
           fail($sformatf("confidence %h, expected %h", item.confidence, exp_confidence[i]));
         end
       end
+    end
+    if (exp_kind[i] != int'(ItemEcho) && (item.intensity != '0 || item.raw_intensity != '0)) begin
+      fail($sformatf(
+           "end item with intensity %h and raw intensity %h", item.intensity, item.raw_intensity));
     end
     checks++;
     expected_index++;
@@ -271,6 +291,7 @@ module tb_lrp_range;
     s.kernel_meta.length = 5'd16;
     for (int c = 0; c < NumChannels; c++) begin
       s.offsets[c] = config_offset[frame][c];
+      s.shifts[c]  = config_shift[frame][c];
       for (int w = 0; w < NumWindows; w++) begin
         s.windows[c][w].valid = 1'b1;
         s.windows[c][w].start = config_start[frame][c][w];
@@ -301,6 +322,9 @@ module tb_lrp_range;
             ) && frame_ends >= item_frame[next] - 1) begin
           if (configured_frame != item_frame[next]) begin
             snapshots[item_buffer[next]] <= make_snapshot(item_frame[next]);
+            for (int s = 0; s < NumShifts; s++) begin
+              frame_shots[item_buffer[next]].fired[s] <= config_counts[item_frame[next]][s];
+            end
             configured_frame <= item_frame[next];
           end
           if (first_in_cycle < 0) begin
@@ -347,6 +371,7 @@ module tb_lrp_range;
     join_none
     read_vectors();
     snapshots    = '0;
+    frame_shots  = '0;
     in_if.valid  = 1'b0;
     out_if.ready = 1'b0;
     repeat (3) @(posedge clk);
