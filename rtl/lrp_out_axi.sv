@@ -65,7 +65,10 @@ module lrp_out_axi
   logic awvalid_q;
   logic [AxiAddrWidth-1:0] awaddr_q;
   logic [AxiLenWidth-1:0] awlen_q;
-  logic aw_free;
+  logic aw_take;
+  logic skid_valid_q;
+  logic [LineWidth-1:0] skid_line_q;
+  logic [LenWidth-1:0] skid_len_q;
   logic rr_q;
   logic [NumStreams-1:0] wants_discard;
   logic [NumStreams-1:0] wants_issue;
@@ -114,13 +117,15 @@ module lrp_out_axi
   // ARBITRATION
   // A burst of an aborted pass is never issued. It is retired through the data queue instead,
   // so its beats leave the beat buffer in stream order behind the bursts already issued.
-  assign aw_free = !awvalid_q || m_axi_awready_i;
-
+  // Issue waits on the skid register and not on m_axi_awready_i, because the ready arrives late
+  // in the cycle. A burst issued while the address waits goes to the skid register, which keeps
+  // one address per cycle.
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
       wants_discard[s] = burst_valid_i[s] && abort_q[s][burst_buffer_i[s]];
       wants_issue[s] = burst_valid_i[s] && !abort_q[s][burst_buffer_i[s]];
-      can_act[s] = !job_full && (wants_discard[s] || (wants_issue[s] && aw_free && !track_full));
+      can_act[s] = !job_full &&
+          (wants_discard[s] || (wants_issue[s] && !skid_valid_q && !track_full));
     end
     chosen = can_act[rr_q] ? rr_q : !rr_q;
     act = can_act[chosen];
@@ -132,20 +137,38 @@ module lrp_out_axi
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      awvalid_q <= 1'b0;
-      awaddr_q  <= '0;
-      awlen_q   <= '0;
-      rr_q      <= 1'b0;
+      rr_q <= 1'b0;
+    end else if (act) begin
+      rr_q <= !chosen;
+    end
+  end
+
+  // ADDRESS AND SKID REGISTERS
+  assign aw_take = !awvalid_q || m_axi_awready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awvalid_q    <= 1'b0;
+      awaddr_q     <= '0;
+      awlen_q      <= '0;
+      skid_valid_q <= 1'b0;
+      skid_line_q  <= '0;
+      skid_len_q   <= '0;
     end else begin
-      if (act_issue) begin
-        awvalid_q <= 1'b1;
-        awaddr_q  <= {burst_line_i[chosen], 4'h0};
-        awlen_q   <= AxiLenWidth'(burst_len_i[chosen]);
-      end else if (m_axi_awready_i) begin
-        awvalid_q <= 1'b0;
+      if (aw_take) begin
+        awvalid_q <= skid_valid_q || act_issue;
+        if (skid_valid_q) begin
+          awaddr_q <= {skid_line_q, 4'h0};
+          awlen_q  <= AxiLenWidth'(skid_len_q);
+        end else if (act_issue) begin
+          awaddr_q <= {burst_line_i[chosen], 4'h0};
+          awlen_q  <= AxiLenWidth'(burst_len_i[chosen]);
+        end
       end
-      if (act) begin
-        rr_q <= !chosen;
+      skid_valid_q <= !aw_take && (skid_valid_q || act_issue);
+      if (act_issue) begin
+        skid_line_q <= burst_line_i[chosen];
+        skid_len_q  <= burst_len_i[chosen];
       end
     end
   end
@@ -300,6 +323,8 @@ module lrp_out_axi
   `LRP_ASSERT(WStable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
                        (m_axi_wdata_o) && $stable(m_axi_wlast_o), clk_i, rst_ni)
   `LRP_ASSERT(ResponseExpected, m_axi_bvalid_i && bready_q |-> !track_empty, clk_i, rst_ni)
+  `LRP_ASSERT(SkidBehindAddress, skid_valid_q |-> awvalid_q, clk_i, rst_ni)
+  `LRP_ASSERT(NoIssueIntoFullSkid, act_issue |-> !skid_valid_q, clk_i, rst_ni)
   `LRP_ASSERT(AwNoPageCross,
               m_axi_awvalid_o |-> (32'(m_axi_awaddr_o[11:4]) + 32'(m_axi_awlen_o)) < 256, clk_i,
               rst_ni)

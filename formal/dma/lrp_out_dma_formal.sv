@@ -526,6 +526,7 @@ module lrp_out_dma_formal
       cover (clear_i[0] && error_q[0][0] && beats_in_q[0][0] > beats_out_q[0][0]);
       cover (write[0] && had_error_q[0][in_buffer_i[0]] && !error_q[0][in_buffer_i[0]]);
       cover (outstanding_q == TallyBits'(MaxOutstanding));
+      cover (awvalid && !awready_i && issue != '0);
     end
   end
 `endif

@@ -1415,15 +1415,18 @@ module tb_lrp_out;
   endtask
 
   // Write ready on under a third of cycles fills the beat buffer, so the burst stage refuses
-  // beats and the packer must hold them in its output and second registers
+  // beats and the packer must hold them in its output and second registers. The random test's
+  // address ready fills the address skid register behind a waiting address.
   int pack_hold_cycles = 0;
   int pack_skid_cycles = 0;
+  int aw_skid_cycles = 0;
 
   always @(posedge clk) begin
     if (rst_n && dut.u_dma.u_hist.u_pack.out_valid_q && !dut.u_dma.u_hist.u_pack.out_ready_i) begin
       pack_hold_cycles++;
     end
     if (rst_n && dut.u_dma.u_hist.u_pack.skid_valid_q) pack_skid_cycles++;
+    if (rst_n && dut.u_dma.u_axi.skid_valid_q) aw_skid_cycles++;
   end
 
   task automatic test_slow_writes();
@@ -1509,7 +1512,10 @@ module tb_lrp_out;
       "decerr_points": test_decerr_points();
       "empty": test_empty();
       "age": test_age();
-      "random": test_random();
+      "random": begin
+        test_random();
+        check(aw_skid_cycles > 0, "the address skid register never held a burst");
+      end
       "reset": test_reset();
       "throughput": throughput_frames(0);
       "throughput_short_rows": throughput_frames(1);
@@ -1521,9 +1527,9 @@ module tb_lrp_out;
     check(bursts_checked > 0 || test_name == "empty", "no burst was checked");
 
     $display(
-        "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old",
+        "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old, address skid full %0d cycles",
         test_name, bursts_checked, pass_count[0], pass_count[1], errors_returned,
-        load_refusals_seen, activations_new, activations_old_race);
+        load_refusals_seen, activations_new, activations_old_race, aw_skid_cycles);
     finish_checks();
   end
 
