@@ -547,6 +547,8 @@ module lrp_bgest
               in_valid_q && tag_in.fine |-> tag_in.windowed && snapshot.profile.fine_pileup, clk_i,
               rst_ni)
   `LRP_ASSERT_KNOWN(HoldKnown, hold, clk_i, rst_ni)
+  `LRP_ASSERT(ShiftOfChannel, in_valid_q |-> in_shift_q == snapshot.shifts[in_q.channel], clk_i,
+              rst_ni)
 
 `ifndef SYNTHESIS
   // A channel whose predecessor in the same frame started its prefetch never waits.
