@@ -131,9 +131,10 @@ complete in any cycle, the boundary cycle included. The TDC marker and the four 
 free without the TDC contract, because the ingress counts and drops input that breaks it. The
 histogram is replaced by a model of its buffer states: a buffer accumulates from its boundary,
 drains from its ingress close, moves to processing at a free input, and is free in the cycle
-after a frame done, which comes only for a buffer in processing. The zoom windows, the histogram
-counts and the DMA inputs of the register file are free. Reset is asserted in the first cycle
-only.
+after a frame done, which comes only for a buffer in processing. The zoom windows, the AUTO
+shifts (``auto_shifts_i``), the AUTO state tables (``adapt_state_i``), the histogram counts and
+the DMA inputs of the register file are free. The shifts of an AUTO frame can therefore take
+any value in any boundary cycle. Reset is asserted in the first cycle only.
 
 .. list-table:: Sizes
    :header-rows: 1
@@ -164,9 +165,12 @@ The checker ``lrp_cfgchain_check`` keeps its own record of the frames from the b
 the buffer of the running frame, the ID committed at the start of each buffer's latest boundary
 cycle (``next_snapshot_o.cfg_id``), each buffer's phase (running, closing in the ingress,
 closed), the slots seen on the sequencer's counter port, and the latest trigger with the gate
-fields of its frame. A trigger in a boundary cycle takes its profile from ``next_snapshot_o``,
-which the register file writes in that cycle, and every later cycle reads the snapshot of the
-buffer. A fired shot is in the ingress from two cycles after its trigger up to the cycle after
+fields of its frame. A trigger in a boundary cycle takes its profile and shifts from
+``next_snapshot_o``, which the register file writes in that cycle, and every later cycle reads
+the snapshot of the buffer. The checker counts the slot index itself from the counter port, so
+the level of a slot (bit s set when the index is a multiple of 2^s), the channels that a slot
+selects and the eight shot counts and missed flags of a frame come from its own bookkeeping and
+the trigger pin, not from the sequencer's registers. A fired shot is in the ingress from two cycles after its trigger up to the cycle after
 its shot close leaves the sequencer, and its events leave the lanes four cycles after they are
 attributed.
 
@@ -189,11 +193,19 @@ attributed.
        snapshot's ``shots``, and consecutive slots are ``period_cyc`` apart, within plus or
        minus ``dither_amplitude`` when dither is on
    * - gates
-     - in every cycle ``spad_gate_o`` is the frame's channel mask from T + ``spad_on_cyc`` to
-       T + ``spad_off_cyc`` - 1 after each trigger T, and zero otherwise
+     - in every cycle ``spad_gate_o`` is the frame's channel mask, restricted to the channels
+       whose shift in the frame's snapshot selects the trigger's slot, from T + ``spad_on_cyc``
+       to T + ``spad_off_cyc`` - 1 after each trigger T, and zero otherwise
+   * - shot levels
+     - ``shot_counts_o.fired`` bit 0 is the trigger of the previous cycle, and the whole vector
+       is the level of that slot's index when it fired and zero otherwise
    * - sequencer close
      - comes ``spad_off_cyc + tdc_bound_cyc`` cycles after the frame's last slot, after exactly
        ``shots`` slots, with the frame's buffer and the number of triggers of the frame
+   * - frame shot counts
+     - the sequencer close carries, for every s of 0 to 7, the number of triggers of the frame
+       whose slot index is a multiple of 2^s, and a complete bit that is set exactly when no
+       such slot of the frame was refused
    * - ingress close
      - comes six cycles after the sequencer close with the same contents, and exactly then,
        while the buffer's snapshot still carries the frame's ID
@@ -201,6 +213,9 @@ attributed.
      - carries the buffer and ID of the shot that was open when its event was attributed, that
        ID is its buffer's frame ID, its frame has not closed in the ingress, and its channel is
        enabled in the snapshot's mask
+   * - update selected
+     - the shift of the update's channel in the snapshot of its buffer selects the slot of the
+       shot that was open when its event was attributed
 
 Lemmas
 ~~~~~~
@@ -216,13 +231,18 @@ hierarchical reference.
   tied to the shadow. With the whole stages tied to it, partial products included, the
   induction step was still open after five minutes at a depth of 3 and after four minutes at a
   depth of 2.
-- Sequencer: the frame copy equals the snapshot of its buffer, and the slot index, fired
-  count, last flag, base interval, dither, down counter, age counter, close flag and fired flag
-  agree with the checker's counts since the latest slot.
-- Ingress: at most one shot waits or is open, and it is the latest trigger. The pushed shot and
-  the shot close follow the trigger's age, every lane stage carries the tag of its attribution
-  cycle, the close pipeline equals the checker's copy, and no tag of a frame is in flight once
-  its close has passed the lanes.
+- Sequencer: the frame copy equals the snapshot of its buffer, shifts included, and the slot
+  index, the eight shot counts and missed flags, the last flag, base interval, dither, down
+  counter, age counter, close flag and fired flag agree with the checker's counts since the
+  latest slot. The registered level of the next slot is the level of the slot index, and the
+  level of the latest slot is that of the index less one.
+- Ingress: at most one shot waits or is open, and it is the latest trigger, with the low bits
+  of its slot index. The pushed shot and the shot close follow the trigger's age, every lane
+  stage carries the tag of its attribution cycle, the delay stage's channel enable is the mask
+  bit AND the selection of the tag's slot by the snapshot's shift, the close pipeline equals the
+  checker's copy, and no tag of a frame is in flight once its close has passed the lanes.
+- Latest trigger: its slot index is the sequencer's slot index less one, and the gates it
+  opens are the channels of the frame's mask that its slot selects.
 - Checker and buffer model: the phases, the buffer states and the latest trigger agree.
 
 Results
@@ -244,13 +264,17 @@ Results
      - 44
      - all four reached, by step 36
 
-The induction holds for traces of any length, so no depth has to cover a frame. The base case
+The induction holds for traces of any length, so no depth has to cover a frame. The new
+properties (gates with slot selection, shot levels, frame shot counts and update selected)
+are proved at the same depth of 2. The base case
 at a depth of 2 checks the first cycles after reset, and the induction step starts from any
 state that meets the properties and lemmas. Every assumption of the harness can be met in every
 state (an idle bus, a held transfer and no frame done are always allowed), so no trace is cut
 short by the environment and the proof cannot pass by excluding traces. ``make formal`` runs
-the ``prove`` task, which took 76 s through the proof runner on its own and 101 s beside
-another solver run.
+the ``prove`` task. With the slot selection and the shot counts per shift it passed at the same
+depth of 2 in 93 s and again in 119 s beside another solver run, run with ``sby -f lrp_cfgchain.sby prove`` against the register
+file of the working tree that already had the ports of adaptive shot counts. Before that
+extension it took 76 s through the proof runner on its own and 101 s beside another solver run.
 
 The ``cover`` task is not part of ``make formal``, because it needs more than 30 steps from
 reset. An accepted commit alone needs seven profile writes and the eight wait states of the
@@ -259,7 +283,9 @@ writes of profile A, MODE, CTRL and COMMIT, which shortens the search but not th
 reached a boundary of a second frame at step 31, an ingress close at step 34, a histogram update
 at step 35 and a boundary in the cycle of an accepted commit at step 36, in 26 minutes. The
 traces show that frames, updates and commits in the boundary cycle all occur under the
-harness's assumptions.
+harness's assumptions. The cover task has not been run again since the slot selection was
+added. A frame with a nonzero shift needs at least 16 shots under validation, so no cover of
+such a frame was attempted.
 
 Planted bugs
 ~~~~~~~~~~~~
@@ -270,7 +296,9 @@ first failure of each (``make formal-bugs``). These are deliberate test bugs, ne
 the product. An induction step that fails is undecided for the proof runner and fails the
 target. The base case at a depth of 2 is too short to reach a boundary, so for every bug the
 failure is in the induction step, two cycles after a state that meets the properties and
-lemmas. The testbench counts cycles from the start of reset. For the late snapshot, a bounded
+lemmas. The testbench counts cycles from the start of reset. The last three bugs were run
+with ``formal/cfgchain/plant.py`` against the current harness, each proof in 106 to 136 s. The
+first four have not been run again since the slot selection was added. For the late snapshot, a bounded
 run from reset in bmc mode with the cover task's APB limits fails at step 28 on snapshot ID,
 after 9 minutes.
 
@@ -296,6 +324,16 @@ after 9 minutes.
        the event's
      - induction fails on the lemma for the lanes' channel mask
      - histogram update fails at cycle 502
+   * - ``lrp_shot`` selects the gated channels by the shifts of ``next_snapshot_i`` instead of
+       the frame's copy
+     - induction fails on gates
+     - gates fails at cycle 3,322
+   * - ``lrp_shot`` counts a fired slot by the level of the slot after it
+     - induction fails on the lemma for the sequencer's shot counts
+     - shot levels fails at cycle 85
+   * - ``lrp_ingress`` gives the lanes slot 0 for every shot
+     - induction fails on the lemma for the lane entry's tag
+     - update selected fails at cycle 3,447
 
 Simulation testbench
 ~~~~~~~~~~~~~~~~~~~~
@@ -310,17 +348,59 @@ now and then. The buffer model is the proof's with random drain and processing t
 A cycle watchdog stops the run at 400,000 cycles. The test fails on any assertion, and unless
 it sees at least 100 boundaries, 100 accepted commits, 100 ingress closes, a histogram update
 and a commit accepted in a boundary cycle. ``cfgchain_sim_seed1`` and ``cfgchain_sim_seed2``
-run it from ``formal/cfgchain/sim.f``. With seeds 1 and 2, each run saw about 2,000
-boundaries (26 and 20 of them in the cycle of an accepted commit), 2,385 and 1,853 accepted
-commits, 11,000 triggers and 15,700 and 17,100 histogram updates, and took about 2 s. The SPATIAL
-word is drawn at random, so half the profiles filter, and a short profile that filters always
-fails FRAME_SHORT. That refuses about half of the commits that would otherwise pass.
+run it from ``formal/cfgchain/sim.f``. The SPATIAL word is drawn at random, so half the profiles
+filter, and a short profile that filters always fails FRAME_SHORT. That refuses about half of
+the commits that would otherwise pass.
+
+Adaptive shot counts need at least 16 selected slots, so a third of the SHOTS words are 16 to
+65. The ADAPT word draws OFF, MANUAL or AUTO with SHIFT_MAX of 0 to 2 and marks that AUTO
+accepts, the calibration writes go to the SHOTS table half of the time, and ``auto_shifts_i``
+and ``adapt_state_i`` take new random values in every cycle. The run also fails unless it sees
+at least 10 boundaries with a nonzero shift, a trigger whose slot leaves an enabled channel
+unselected, and an update on a channel with a nonzero shift.
+
+.. list-table:: Simulation runs (``make test-unit TESTS="cfgchain_sim_seed1 cfgchain_sim_seed2"``)
+   :header-rows: 1
+
+   * - seed
+     - boundaries
+     - in the cycle of an accepted commit
+     - accepted commits
+     - triggers
+     - updates
+     - boundaries with a shift
+     - triggers with unselected channels
+     - updates with a shift
+   * - 1
+     - 995
+     - 2
+     - 1,725
+     - 11,819
+     - 13,849
+     - 80
+     - 2,976
+     - 876
+   * - 2
+     - 1,033
+     - 6
+     - 1,322
+     - 11,762
+     - 16,211
+     - 85
+     - 2,861
+     - 2,162
+
+The longer frames halved the boundaries of a run compared with the short profiles alone, and
+with them the boundaries that meet an accepted commit. Each run takes about 6 s.
 
 Limits
 ~~~~~~
 
-- Only the channel mask of an update is checked against the profile. Whether its bin follows
-  the event's delay, the event gate and the zoom windows is left to the ingress unit tests.
+- Only the channel mask and the slot selection of an update are checked against the snapshot.
+  Whether its bin follows the event's delay, the event gate and the zoom windows is left to the
+  ingress unit tests.
+- The gated count of an event on an unselected slot is not checked here, only that it makes no
+  update. The ingress unit tests check the count.
 - The histogram is a model of its buffer states. The readout and the processing units are not
   part of the proof.
 - The pre-window counts of the ingress are not checked.

@@ -26,6 +26,7 @@ module lrp_cfgchain_check
 
   typedef logic [SinceWidth-1:0] since_t;
   typedef logic [CloseWidth-1:0] close_t;
+  typedef logic [NumShifts-1:0] level_t;  // bit s: slot index is a multiple of 2**s
 
   // Frame phase of a buffer
   typedef enum logic [1:0] {
@@ -36,9 +37,10 @@ module lrp_cfgchain_check
   } phase_e;
 
   typedef struct packed {
-    logic    valid;
-    buffer_t buffer;
-    cfg_id_t cfg_id;
+    logic        valid;
+    buffer_t     buffer;
+    cfg_id_t     cfg_id;
+    shot_count_t slot;
   } tag_t;
 
   typedef struct packed {
@@ -61,11 +63,16 @@ module lrp_cfgchain_check
   logic                            slot_seen;
   logic                            first_seen;
   shot_count_t                     slots_q;
-  shot_count_t                     fired_q;
+  shift_counts_t                   fired_q;
+  level_t                          missed_q;
   since_t                          since_q;
   logic                            last_fired_q;
+  logic                            trigger_q;
   shot_count_t                     slots_now;
-  shot_count_t                     fired_now;
+  shot_count_t                     index_seen;
+  level_t                          level_seen;
+  shift_counts_t                   fired_now;
+  level_t                          missed_now;
   since_t                          since_now;
   logic                            last_fired_now;
   since_t                          period_low;
@@ -78,16 +85,41 @@ module lrp_cfgchain_check
   tag_t                            trigger_tag_q;
   close_t                          trigger_close_q;
   profile_t                        trigger_profile_q;  // gate fields only
+  channel_mask_t                   trigger_gates_q;  // enabled channels that the slot selects
+  shot_count_t                     index_now;
+  shift_table_t                    shifts_now;
+  channel_mask_t                   gates_now;
   channel_mask_t                   gates_expected;
   tag_t                            attributed;
   tag_t          [    TagStages:1] tag_q;
   close_entry_t  [CloseStages-1:0] close_q;
+
+  // SLOT SELECTION
+  function automatic level_t level_of(shot_count_t index);
+    level_t level;
+    for (int k = 0; k < NumShifts; k++) begin
+      level[k] = slot_selected(index, shift_t'(k));
+    end
+    return level;
+  endfunction
+
+  function automatic channel_mask_t selected_channels(channel_mask_t mask, shift_table_t shifts,
+                                                      shot_count_t index);
+    channel_mask_t selected;
+    for (int c = 0; c < NumChannels; c++) begin
+      selected[c] = mask[c] && slot_selected(index, shifts[c]);
+    end
+    return selected;
+  endfunction
 
   // FRAMES
   assign current_now = boundary_i ? boundary_buffer_i : current_q;
   assign id_now = boundary_i ? next_snapshot_i.cfg_id : frame_id_q[current_q];
   assign profile_now = boundary_i ? next_snapshot_i.profile : snapshots_i[current_q].profile;
   assign frame_profile = snapshots_i[current_q].profile;
+  assign shifts_now = boundary_i ? next_snapshot_i.shifts : snapshots_i[current_q].shifts;
+  assign index_now = boundary_i ? '0 : slots_q;
+  assign gates_now = selected_channels(profile_now.channel_mask, shifts_now, index_now);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -112,13 +144,23 @@ module lrp_cfgchain_check
   end
 
   // SLOTS
-  assign slot_seen = shot_counts_i.fired || shot_counts_i.suppressed;
+  assign slot_seen = shot_counts_i.fired[0] || shot_counts_i.suppressed;
   assign first_seen = slot_seen && boundary_q;
   assign slots_now = first_seen ? shot_count_t'(1) : slots_q + shot_count_t'(slot_seen);
-  assign fired_now = first_seen ? shot_count_t'(shot_counts_i.fired) :
-      fired_q + shot_count_t'(shot_counts_i.fired);
   assign since_now = slot_seen ? '0 : since_q;
-  assign last_fired_now = slot_seen ? shot_counts_i.fired : last_fired_q;
+  assign last_fired_now = slot_seen ? shot_counts_i.fired[0] : last_fired_q;
+
+  // Counts per shift, from the checker's own slot index and the trigger pin
+  assign index_seen = first_seen ? '0 : slots_q;
+  assign level_seen = level_of(index_seen);
+
+  always_comb begin
+    for (int k = 0; k < NumShifts; k++) begin
+      fired_now[k] = (first_seen ? '0 : fired_q[k]) +
+          shot_count_t'(slot_seen && trigger_q && level_seen[k]);
+      missed_now[k] = (!first_seen && missed_q[k]) || (slot_seen && !trigger_q && level_seen[k]);
+    end
+  end
   assign period_low = since_t'(frame_profile.period_cyc) -
       (frame_profile.dither_enable ? since_t'(frame_profile.dither_amplitude) : '0);
   assign period_high = since_t'(frame_profile.period_cyc) +
@@ -131,12 +173,16 @@ module lrp_cfgchain_check
       boundary_q   <= 1'b0;
       slots_q      <= '0;
       fired_q      <= '0;
+      missed_q     <= '0;
       since_q      <= '0;
       last_fired_q <= 1'b0;
+      trigger_q    <= 1'b0;
     end else begin
       boundary_q   <= boundary_i;
       slots_q      <= slots_now;
       fired_q      <= fired_now;
+      missed_q     <= missed_now;
+      trigger_q    <= laser_trig_i;
       since_q      <= (since_now == '1) ? since_now : since_now + 1'b1;
       last_fired_q <= last_fired_now;
     end
@@ -162,18 +208,19 @@ module lrp_cfgchain_check
           trigger_close_q
           ) + 1'b1,
           buffer: trigger_tag_q.buffer,
-          cfg_id: trigger_tag_q.cfg_id
+          cfg_id: trigger_tag_q.cfg_id,
+          slot: trigger_tag_q.slot
       };
 
   always_comb begin
     gates_expected = '0;
     if (laser_trig_i) begin
       if (profile_now.spad_on_cyc == '0) begin
-        gates_expected = profile_now.channel_mask;
+        gates_expected = gates_now;
       end
     end else if (any_trigger_q && since_trigger_q >= since_t'(trigger_profile_q.spad_on_cyc)
                  && since_trigger_q < since_t'(trigger_profile_q.spad_off_cyc)) begin
-      gates_expected = trigger_profile_q.channel_mask;
+      gates_expected = trigger_gates_q;
     end
   end
 
@@ -184,13 +231,15 @@ module lrp_cfgchain_check
       trigger_tag_q     <= '0;
       trigger_close_q   <= '0;
       trigger_profile_q <= '0;
+      trigger_gates_q   <= '0;
       tag_q             <= '0;
       close_q           <= '0;
     end else begin
       if (laser_trig_i) begin
         any_trigger_q <= 1'b1;
         since_trigger_q <= since_t'(1);
-        trigger_tag_q <= '{valid: 1'b1, buffer: current_now, cfg_id: id_now};
+        trigger_tag_q <= '{valid: 1'b1, buffer: current_now, cfg_id: id_now, slot: index_now};
+        trigger_gates_q <= gates_now;
         trigger_close_q <= close_t'(profile_now.spad_off_cyc) + close_t'(profile_now.tdc_bound_cyc);
         trigger_profile_q <= '0;
         trigger_profile_q.spad_on_cyc <= profile_now.spad_on_cyc;
@@ -228,6 +277,8 @@ module lrp_cfgchain_check
         assert (shot_ctx_i.shot_index == (boundary_i ? '0 : slots_q));
         assert (shot_ctx_i.shot_index < profile_now.shots);
       end
+      assert (shot_counts_i.fired[0] == trigger_q);
+      assert (shot_counts_i.fired == (trigger_q ? level_seen : '0));
       if (slot_seen) begin
         assert (shot_counts_i.buffer == current_q && phase_q[current_q] == PhaseRunning);
         assert (slots_now <= frame_profile.shots);
@@ -240,7 +291,9 @@ module lrp_cfgchain_check
       // Frame closes
       if (frame_close_valid_i) begin
         assert (any_frame_q && phase_q[current_q] == PhaseRunning);
-        assert (frame_close_i.buffer == current_q && frame_close_i.shots_fired == fired_now);
+        assert (frame_close_i.buffer == current_q && frame_close_i.shots.fired[0] == fired_now[0]);
+        assert (frame_close_i.shots.fired == fired_now);
+        assert (frame_close_i.shots.complete == ~missed_now);
         assert (slots_now == frame_profile.shots);
         assert (since_now + 1'b1 == since_t'(frame_close_cycles));
       end
@@ -260,6 +313,9 @@ module lrp_cfgchain_check
           assert (frame_id_q[updates_i[l].buffer] == updates_i[l].cfg_id);
           assert (phase_q[updates_i[l].buffer] inside {PhaseRunning, PhaseClosing});
           assert (snapshots_i[updates_i[l].buffer].profile.channel_mask[updates_i[l].channel]);
+          assert (slot_selected(
+              tag_q[TagStages].slot, snapshots_i[updates_i[l].buffer].shifts[updates_i[l].channel]
+          ));
         end
       end
     end
@@ -342,6 +398,15 @@ module lrp_cfgchain_check
     $error("[%m] slot outside its frame or beyond the frame's shots");
   end
 
+  ShotLevels :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shot_counts_i.fired[0] == trigger_q
+      && shot_counts_i.fired == (trigger_q ? level_seen : '0))
+  else begin
+    note("ShotLevels");
+    $error("[%m] fired bits %b, slot index %0d", shot_counts_i.fired, index_seen);
+  end
+
   SlotPeriod :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       slot_seen && !first_seen |-> since_q >= period_low && since_q <= period_high)
@@ -360,12 +425,22 @@ module lrp_cfgchain_check
   FrameClose :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       frame_close_valid_i |-> any_frame_q && phase_q[current_q] == PhaseRunning
-      && frame_close_i.buffer == current_q && frame_close_i.shots_fired == fired_now
+      && frame_close_i.buffer == current_q && frame_close_i.shots.fired[0] == fired_now[0]
       && slots_now == frame_profile.shots && since_now + 1'b1 == since_t'(frame_close_cycles))
   else begin
     note("FrameClose");
     $error("[%m] sequencer close of buffer %0d after %0d slots, %0d fired", frame_close_i.buffer,
-           slots_now, fired_now);
+           slots_now, fired_now[0]);
+  end
+
+  FrameShotCounts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      frame_close_valid_i |-> frame_close_i.shots.fired == fired_now
+      && frame_close_i.shots.complete == ~missed_now)
+  else begin
+    note("FrameShotCounts");
+    $error("[%m] sequencer close of buffer %0d carries counts %p, complete %b",
+           frame_close_i.buffer, frame_close_i.shots.fired, frame_close_i.shots.complete);
   end
 
   IngressCloseTime :
@@ -408,6 +483,16 @@ module lrp_cfgchain_check
       note("UpdateInFrame");
       $error("[%m] update of buffer %0d channel %0d outside its frame or mask",
              updates_i[l].buffer, updates_i[l].channel);
+    end
+
+    UpdateSelected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) updates_i[l].valid |-> slot_selected(
+        tag_q[TagStages].slot, snapshots_i[updates_i[l].buffer].shifts[updates_i[l].channel]
+    ))
+    else begin
+      note("UpdateSelected");
+      $error("[%m] update of buffer %0d channel %0d from slot %0d, which its shift does not select",
+             updates_i[l].buffer, updates_i[l].channel, tag_q[TagStages].slot);
     end
   end
 `endif

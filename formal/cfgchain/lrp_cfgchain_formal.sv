@@ -22,6 +22,8 @@ module lrp_cfgchain_formal
     input logic             [    NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel_i,
     input logic             [    NumLanes-1:0][   TickWidth-1:0] tdc_ev_time_i,
     input window_table_t                                         auto_windows_i,
+    input shift_table_t                                          auto_shifts_i,
+    input shift_table_t     [ NumProfiles-1:0]                   adapt_state_i,
     input logic             [  NumBuffers-1:0]                   drain_done_i,
     input logic                                                  frame_done_valid_i,
     input buffer_t                                               frame_done_buffer_i,
@@ -85,6 +87,7 @@ module lrp_cfgchain_formal
   logic                   [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts;
   ingress_counts_t                                                   ingress_counts;
   ingress_global_counts_t                                            ingress_global_counts;
+  adapt_next_t                                                       adapt_next;
 
   lrp_regs u_regs (
       .clk_i                  (clk_i),
@@ -106,6 +109,9 @@ module lrp_cfgchain_formal
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
       .auto_windows_i         (auto_windows_i),
+      .adapt_next_o           (adapt_next),
+      .auto_shifts_i          (auto_shifts_i),
+      .adapt_state_i          (adapt_state_i),
       .next_snapshot_o        (next_snapshot),
       .snapshots_o            (snapshots),
       .boundary_i             (boundary),
@@ -254,6 +260,24 @@ module lrp_cfgchain_formal
         && min_period > $signed(
         {4'b0000, span}
     );
+  endfunction
+
+  // Bit s set when the slot index is a multiple of 2**s
+  function automatic logic [NumShifts-1:0] level_of(shot_count_t index);
+    logic [NumShifts-1:0] level;
+    for (int k = 0; k < NumShifts; k++) begin
+      level[k] = slot_selected(index, shift_t'(k));
+    end
+    return level;
+  endfunction
+
+  function automatic channel_mask_t selected_channels(channel_mask_t mask, shift_table_t shifts,
+                                                      shot_count_t index);
+    channel_mask_t selected;
+    for (int c = 0; c < NumChannels; c++) begin
+      selected[c] = mask[c] && slot_selected(index, shifts[c]);
+    end
+    return selected;
   endfunction
 
 `ifdef FORMAL
@@ -463,8 +487,12 @@ module lrp_cfgchain_formal
         assert (u_shot.frame_q.close_cyc == frame_close_cycles);
         assert (u_shot.frame_q.last_index == frame_profile.shots - 1'b1);
         assert (u_shot.frame_q.cfg_id == u_check.frame_id_q[current]);
+        assert (u_shot.frame_q.shifts == snapshots[current].shifts);
         assert (u_shot.slot_index_q == u_check.slots_now);
         assert (u_shot.fired_count_q == u_check.fired_now);
+        assert (u_shot.missed_q == u_check.missed_now);
+        assert (u_shot.next_level_q == level_of(u_shot.slot_index_q));
+        assert (u_shot.shot_level_q == level_of(u_shot.slot_index_q - 1'b1));
         assert (u_shot.slot_index_q != '0 && u_shot.slot_index_q <= frame_profile.shots);
         assert (u_shot.last_q == (u_shot.slot_index_q == frame_profile.shots));
         assert (u_shot.fired_q == u_check.last_fired_now);
@@ -494,6 +522,10 @@ module lrp_cfgchain_formal
         assert (u_check.trigger_profile_q.spad_on_cyc == frame_profile.spad_on_cyc);
         assert (u_check.trigger_profile_q.spad_off_cyc == frame_profile.spad_off_cyc);
         assert (u_check.trigger_profile_q.channel_mask == frame_profile.channel_mask);
+        assert (u_check.trigger_tag_q.slot == u_shot.slot_index_q - 1'b1);
+        assert (u_check.trigger_gates_q == selected_channels(
+            frame_profile.channel_mask, snapshots[current].shifts, u_check.trigger_tag_q.slot
+        ));
       end else if (u_check.any_trigger_q) begin
         assert (u_check.since_trigger_q > since_t'(u_check.trigger_close_q));
         assert (u_check.trigger_profile_q.spad_off_cyc <= u_check.trigger_close_q);
@@ -516,10 +548,12 @@ module lrp_cfgchain_formal
       if (u_ingress.queue_count_q != '0) begin
         assert (u_ingress.queue_q[0].buffer == u_check.trigger_tag_q.buffer);
         assert (u_ingress.queue_q[0].cfg_id == u_check.trigger_tag_q.cfg_id);
+        assert (u_ingress.queue_q[0].slot == (NumShifts - 1)'(u_check.trigger_tag_q.slot));
       end
       if (u_ingress.open_q) begin
         assert (u_ingress.open_tag_q.buffer == u_check.trigger_tag_q.buffer);
         assert (u_ingress.open_tag_q.cfg_id == u_check.trigger_tag_q.cfg_id);
+        assert (u_ingress.open_tag_q.slot == (NumShifts - 1)'(u_check.trigger_tag_q.slot));
       end
       assert (u_ingress.push_q == (u_check.any_trigger_q && u_check.since_trigger_q == 1));
       assert (u_ingress.close_q == (u_check.attributed.valid
@@ -532,7 +566,8 @@ module lrp_cfgchain_formal
       // Lane stages
       if (|u_ingress.lane_valid_q) begin
         assert (u_check.tag_q[1].valid && u_ingress.lane_buffer_q == u_check.tag_q[1].buffer
-                && u_ingress.lane_cfg_id_q == u_check.tag_q[1].cfg_id);
+                && u_ingress.lane_cfg_id_q == u_check.tag_q[1].cfg_id
+                && u_ingress.lane_slot_q == (NumShifts - 1)'(u_check.tag_q[1].slot));
       end
       for (int k = 1; k <= 4; k++) begin
         if (u_check.tag_q[k].valid) begin
@@ -602,8 +637,12 @@ module lrp_cfgchain_formal
                   && u_ingress.gen_lane[l].u_lane.delay_buffer_q == u_check.tag_q[2].buffer
                   && u_ingress.gen_lane[l].u_lane.delay_cfg_id_q == u_check.tag_q[2].cfg_id);
           assert (u_ingress.gen_lane[l].u_lane.delay_cfg_q.enabled ==
-                  snapshots[u_check.tag_q[2].buffer].profile.channel_mask[
-                  u_ingress.gen_lane[l].u_lane.delay_channel_q]);
+                  (snapshots[u_check.tag_q[2].buffer].profile.channel_mask[
+                  u_ingress.gen_lane[l].u_lane.delay_channel_q] && slot_selected(
+              u_check.tag_q[2].slot,
+              snapshots[u_check.tag_q[2].buffer].shifts[
+                  u_ingress.gen_lane[l].u_lane.delay_channel_q]
+          )));
         end
         if (u_ingress.gen_lane[l].u_lane.compare_valid_q) begin
           assert (u_check.tag_q[3].valid
@@ -612,6 +651,11 @@ module lrp_cfgchain_formal
           if (!u_ingress.gen_lane[l].u_lane.compare_gated_q) begin
             assert (snapshots[u_check.tag_q[3].buffer].profile.channel_mask[
                     u_ingress.gen_lane[l].u_lane.compare_channel_q]);
+            assert (slot_selected(
+                u_check.tag_q[3].slot,
+                snapshots[u_check.tag_q[3].buffer].shifts[
+                    u_ingress.gen_lane[l].u_lane.compare_channel_q]
+            ));
           end
         end
       end

@@ -53,14 +53,31 @@ BUGS = {
          "  assign lane_snapshot = snapshots_i[lane_buffer_q];\n",
          "  assign lane_snapshot = snapshots_i[boundary_buffer_i];\n"),
     ],
+    "gate_shifts": [
+        ("lrp_shot.sv",
+         "      shot_select[c] = gate_level[frame_q.shifts[c]];\n"
+         "      next_select[c] = next_level_q[frame_q.shifts[c]];\n",
+         "      shot_select[c] = gate_level[next_snapshot_i.shifts[c]];\n"
+         "      next_select[c] = next_level_q[next_snapshot_i.shifts[c]];\n"),
+    ],
+    "count_level": [
+        ("lrp_shot.sv",
+         "  assign fired_bits = trigger ? slot_level : '0;\n",
+         "  assign fired_bits = trigger ? level_after(slot_index_now) : '0;\n"),
+    ],
+    "lane_selection": [
+        ("lrp_ingress.sv",
+         "      lane_slot_q <= tag_now.slot;\n",
+         "      lane_slot_q <= '0;\n"),
+    ],
 }
 
 
 def plant(name, folder):
     shutil.rmtree(folder, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
-    shutil.copytree(os.path.join(ROOT, "formal", "cfgchain"),
-                    os.path.join(folder, "formal", "cfgchain"))
+    for job in ("cfgchain", "common"):
+        shutil.copytree(os.path.join(ROOT, "formal", job), os.path.join(folder, "formal", job))
     for file, text, replacement in BUGS[name]:
         path = os.path.join(folder, "rtl", file)
         with open(path) as handle:

@@ -66,6 +66,9 @@ module tb_lrp_cfgchain;
   logic                   [      NumWindows-1:0][PreWindowWidth-1:0] prewin_read_counts;
   ingress_counts_t                                                   ingress_counts;
   ingress_global_counts_t                                            ingress_global_counts;
+  adapt_next_t                                                       adapt_next;
+  shift_table_t                                                      auto_shifts;
+  shift_table_t           [     NumProfiles-1:0]                     adapt_state;
 
   lrp_regs u_regs (
       .clk_i                  (clk),
@@ -87,6 +90,9 @@ module tb_lrp_cfgchain;
       .safety_cap_o           (safety_cap),
       .next_profile_o         (next_profile),
       .auto_windows_i         ('0),
+      .adapt_next_o           (adapt_next),
+      .auto_shifts_i          (auto_shifts),
+      .adapt_state_i          (adapt_state),
       .next_snapshot_o        (next_snapshot),
       .snapshots_o            (snapshots),
       .boundary_i             (boundary),
@@ -229,6 +235,16 @@ module tb_lrp_cfgchain;
     end
   end
 
+  // AUTO SHIFTS
+  // The shifts of an AUTO frame and the state tables are free inputs here, as in the proof.
+  always @(posedge clk) begin
+    for (int c = 0; c < NumChannels; c++) begin
+      auto_shifts[c] <= shift_t'(below(4) == 0 ? random_word() : below(3));
+      adapt_state[0][c] <= shift_t'(random_word());
+      adapt_state[1][c] <= shift_t'(random_word());
+    end
+  end
+
   // TDC
   // Most fired shots get a marker in the next few cycles and events around their gate. Stray
   // markers and events outside any shot come now and then.
@@ -260,7 +276,8 @@ module tb_lrp_cfgchain;
   function automatic int unsigned good_word(profile_index_t index);
     unique case (index)
       ProfileBinning: return (below(2) << 8) | (below(2) << 9);
-      ProfileShots: return 4 + below(5);
+      // Adaptive shot counts need at least 16 selected slots, so a third of the profiles are longer
+      ProfileShots: return below(3) == 0 ? 16 + below(50) : 4 + below(5);
       ProfilePeriod: return (12 + below(10)) | (below(3) << 16) | (below(2) << 31);
       ProfileChmaskLo, ProfileChmaskHi: return below(4) == 0 ? 32'hFFFF_FFFF : random_word();
       ProfileSpad: return below(3) | ((3 + below(3)) << 16);
@@ -272,6 +289,9 @@ module tb_lrp_cfgchain;
       ProfileDump: return below(4);
       // SPATIAL in one profile write of four, so that FRAME_SHORT leaves most short frames valid
       ProfileSpatial: return below(4) == 0 ? random_word() : random_word() & ~32'h1;
+      // OFF, MANUAL or AUTO with SHIFT_MAX up to 2, and marks that AUTO accepts
+      ProfileAdapt: return below(3) | (below(3) << 4) | ((8'h30 + below(100)) << 8);
+      ProfileMarks: return below(100) | ((400 + below(1000)) << 16);
       default: return random_word();
     endcase
   endfunction
@@ -296,7 +316,7 @@ module tb_lrp_cfgchain;
     end else if (kind < 36) begin
       write_word(RegMode, below(10) == 0 ? 3 : below(3));
     end else if (kind < 40) begin
-      write_word(RegCalAddr, (2 << 8) | below(4));
+      write_word(RegCalAddr, below(2) == 0 ? (CalShots << 8) | below(64) : (2 << 8) | below(4));
     end else if (kind < 46) begin
       write_word(RegCalData, (below(2) << 31) | below(600));
     end else if (kind < 68) begin
@@ -319,10 +339,13 @@ module tb_lrp_cfgchain;
   int unsigned update_count = 0;
   int unsigned closes = 0;
   int unsigned checks = 0;
+  int unsigned shift_frames = 0;
+  int unsigned unselected_triggers = 0;
+  int unsigned shift_updates = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      checks += NumBuffers + 3 + 2 * NumLanes;
+      checks += NumBuffers + 5 + 3 * NumLanes;
       if (u_regs.u_bank.commit_accepted_o) begin
         accepted++;
       end
@@ -331,13 +354,22 @@ module tb_lrp_cfgchain;
         if (u_regs.u_bank.commit_accepted_o) begin
           boundary_commits++;
         end
+        if (next_snapshot.shifts != '0) begin
+          shift_frames++;
+        end
       end
       if (laser_trig) begin
         triggers++;
+        if (u_check.gates_now != u_check.profile_now.channel_mask) begin
+          unselected_triggers++;
+        end
       end
       for (int l = 0; l < NumLanes; l++) begin
         if (updates[l].valid) begin
           update_count++;
+          if (snapshots[updates[l].buffer].shifts[updates[l].channel] != '0) begin
+            shift_updates++;
+          end
         end
       end
       if (close_valid) begin
@@ -389,8 +421,12 @@ module tb_lrp_cfgchain;
     $display("boundaries %0d, with an accepted commit %0d, accepted commits %0d of %0d",
              boundaries, boundary_commits, accepted, commits);
     $display("triggers %0d, updates %0d, ingress closes %0d", triggers, update_count, closes);
+    $display(
+        "frames with a shift %0d, triggers with unselected channels %0d, updates with a shift %0d",
+        shift_frames, unselected_triggers, shift_updates);
     if (u_check.errors != 0 || boundaries < 100 || boundary_commits == 0 || accepted < 100
-        || update_count == 0 || closes < 100) begin
+        || update_count == 0 || closes < 100 || shift_frames < 10 || unselected_triggers == 0
+        || shift_updates == 0) begin
       $display("FAIL tb_lrp_cfgchain %0d errors, first %s", u_check.errors, u_check.first_failure);
       $fatal(1, "configuration chain properties");
     end
