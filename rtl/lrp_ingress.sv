@@ -68,6 +68,7 @@ module lrp_ingress
   channel_t               [      NumLanes-1:0]                     event_channel_q;
   tick_t                  [      NumLanes-1:0]                     event_time_q;
   logic                                                            push_q;
+  shot_tag_t                                                       push_tag;
   shot_tag_t                                                       push_tag_q;
   logic                                                            close_q;
   logic                                                            frame_close_valid_q;
@@ -125,6 +126,12 @@ module lrp_ingress
   prewin_sums_t           [   NumChannels-1:0]                     prewin_sum;
 
   // PORT REGISTERS
+  assign push_tag = '{
+          buffer: shot_ctx_i.buffer,
+          cfg_id: shot_ctx_i.cfg_id,
+          slot: slot_low_t'(shot_ctx_i.shot_index)
+      };
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       marker_valid_q      <= 1'b0;
@@ -144,11 +151,7 @@ module lrp_ingress
       event_channel_q     <= tdc_ev_channel_i;
       event_time_q        <= tdc_ev_time_i;
       push_q              <= shot_push_i;
-      push_tag_q          <= '{
-          buffer: shot_ctx_i.buffer,
-          cfg_id: shot_ctx_i.cfg_id,
-          slot: slot_low_t'(shot_ctx_i.shot_index)
-      };
+      push_tag_q          <= push_tag;
       close_q             <= shot_close_i;
       frame_close_valid_q <= frame_close_valid_i;
       frame_close_q       <= frame_close_i;

@@ -10,7 +10,7 @@ module lrp_ingress_lane
     input  tick_t                         in_start_i,
     input  buffer_t                       in_buffer_i,
     input  cfg_id_t                       in_cfg_id_i,
-    input  logic         [NumShifts-2:0]  in_slot_i,       // low bits of the shot's slot index
+    input  logic         [ NumShifts-2:0] in_slot_i,        // low bits of the shot's slot index
     /* verilator lint_off UNUSEDSIGNAL */  // the lane reads its gate, binning and windows
     input  snapshot_t                     snapshot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -34,7 +34,7 @@ module lrp_ingress_lane
 
   // Settings of the event's frame, taken with the event in the first stage
   typedef struct packed {
-    logic                      enabled;          // mask bit and slot selection
+    logic                      enabled;         // mask bit and slot selection
     tick_t                     gate_start;
     range_t                    gate_end;
     logic [BinShiftWidth-1:0]  bin_shift;

@@ -89,8 +89,11 @@ at zero.
      - ``frame_done_i.valid`` for the buffer, visible the next cycle
 
 The close is held for three cycles so that the drain flags already include the pushes of the
-frame's last updates when the buffer enters DRAINING. ``shots_fired_o`` takes the close's fired
-count in the cycle the buffer enters DRAINING.
+frame's last updates when the buffer enters DRAINING. ``frame_shots_o[b]`` takes the close's
+``frame_shots_t`` (the eight counts per shift and the eight complete bits) in the cycle the
+buffer enters DRAINING. It is a register per buffer and holds until the buffer's next close, so
+it is stable for the whole processing of the frame. The close pipeline carries the whole
+``frame_close_t`` without a reset, 137 bits per stage.
 
 Both buffers can be PROCESSING at once. The second one starts its readout as soon as the first
 has issued its last read, and its beats follow the first buffer's beats in order.
@@ -173,7 +176,9 @@ and compares every readout beat with a reference histogram kept in the testbench
 stall at random, with long stalls now and then. The RAMs start from random contents, so the init
 sweep must clear them. When a buffer enters PROCESSING, a concurrent assertion checks that its
 accepted events equal the sum of its RAM words plus its saturation loss plus its drops, with the
-RAM sum tracked through the write ports.
+RAM sum tracked through the write ports. Every frame close carries eight different counts and
+complete bits derived from one stimulus word, and the testbench compares ``frame_shots_o`` of
+the buffer with them when the buffer enters DRAINING and in every cycle it is PROCESSING.
 
 .. list-table:: Sub-tests (``+test=NAME``, all by default)
    :header-rows: 1

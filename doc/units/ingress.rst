@@ -29,8 +29,8 @@ cycle later.
 Attribution
 -----------
 
-Fired shots enter a queue of shot tags (buffer and configuration ID) in the cycle after their
-push, so a shot waits for its marker from T + 1. A marker takes the oldest waiting shot and opens
+Fired shots enter a queue of shot tags (buffer, configuration ID and the low seven bits of the
+slot index) in the cycle after their push, so a shot waits for its marker from T + 1. A marker takes the oldest waiting shot and opens
 it, and the events of the marker's cycle already belong to it. A close first ends the open shot,
 after the events of its own cycle. With no open shot it retires the oldest waiting shot as a
 missed marker. A marker with no waiting shot is a stray marker.
@@ -48,7 +48,8 @@ Lanes
      - work
    * - delay
      - ``d = time - start`` as a signed 15-bit value, and the frame's settings for the event's
-       channel from ``snapshots_i[buffer]``, with the whole-tick offset o_t
+       channel from ``snapshots_i[buffer]``, with the whole-tick offset o_t and the slot
+       selection
    * - compare
      - sign, ``d < gate_start``, ``d >= gate_end``, ``d - start_w`` for both windows, ``d >>
        bin_shift``, the dead span ``tau_f << zoom_shift``, the aligned delay ``d' = d + o_t``
@@ -68,6 +69,20 @@ is the one chain of the bin stage. Neither sum can wrap for such an event, becau
 ``start_w`` stay below 2^14 and the span below 2^11. The span is taken from FINE_DEAD_TIME as
 written, whatever FINE_PILEUP says.
 
+Slot selection
+--------------
+
+An event of a shot whose slot is not selected for its channel is treated like an event of a
+disabled channel. The delay stage reads the channel's shift from the snapshot of the shot's
+buffer beside its mask bit and registers ``mask[c] AND slot_selected(n, s_c)`` as the channel's
+enable, where n is the shot's slot index. The enable already decides the gate in the compare
+stage and whether an event can hit a pre-window span, so such an event is gated and counted as
+gated, whatever its delay, windows or alignment, and it never reaches a pre-window count. Only
+the low seven bits of n travel with the shot, because a shift of at most 7 looks at no other
+bit. The selection is a 3-bit decode and a 7-bit AND behind the channel select, next to the
+offset add of the same stage, so no stage was added. With every shift 0 every slot is selected
+and the lanes behave as in version 1.2.
+
 Alignment
 ---------
 
@@ -77,9 +92,8 @@ frame. Windowed channels, and every channel of a frame without SPATIAL, take the
 release 1.1 unchanged.
 
 - The delay stage reads the channel's zero offset o from the snapshot and forms
-  ``o_t = (o + 32) >>> 6`` as ``(o >>> 6) + o[5]``, an 11-bit increment behind the offset
-  select. This equals ``offset_ticks`` of the package, which the lane does not call because the
-  unused low bits of its sum fail the lint.
+  ``o_t = (o + 32) >>> 6`` with ``offset_ticks`` of the package, an add behind the offset
+  select.
 - The compare stage forms ``d' = d + o_t`` in 16 bits next to the gate compares, which still
   use d.
 - The bin stage gates an aligned event whose d' is negative or at or past ``range_end``, and it
@@ -164,6 +178,8 @@ These rules fill gaps in the interface specification.
 - Events of a shot whose marker is missing are unattributed.
 - A window may reach past the range end. Its bins stay below 512 within the window, so nothing
   is clamped.
+- An event on an unselected slot of a disabled channel counts once as gated, like any event of
+  a disabled channel.
 
 Verification
 ------------
@@ -201,6 +217,15 @@ gate end. The run fails unless it has seen events moved by their alignment, alig
 delay 0 and on the last tick of the range, events gated below 0 and past the range by
 alignment, and windowed events of a SPATIAL frame. Without the plusarg no snapshot sets SPATIAL
 and the random stream is that of the plain tests.
+
+Seven in ten random snapshots draw a shift per channel, 0 on four channels in ten, 1 on three,
+2 or 3 on two and 4 to 7 on one, and the frames run 2 to 12 slots. The model gates an event of
+an enabled channel on an unselected slot before every other test and skips it in the pre-window
+counts. The frame close carries counts per shift built from the fired slots, and the whole
+close is compared after the lanes. The run fails unless it has seen unselected events on each
+of the four lanes, inside a window, outside both windows, in a pre-window span, on all four
+lanes at once (directed runs), of an aligned channel (SPATIAL runs), and events on selected
+slots of channels with a shift.
 
 Assertions in the unit check that every lane hit reaches its counter, that each counter's next
 value is the saturating sum of its hits, that a boundary leaves its buffer's counts at zero, that

@@ -46,7 +46,30 @@ and from the next profile otherwise.
 
 Every slot counts towards the frame, fired or not. A close counter runs from each slot to
 ``spad_off + tdc_bound``, which validation keeps below the next slot. The frame close leaves in
-the close cycle of the last slot, with the fired count of the frame.
+the close cycle of the last slot, with the frame's shot counts.
+
+Slot selection
+--------------
+
+The frame's 64 shifts are registered at the boundary with the rest of the frame copy. We call
+the level of slot n the 8-bit vector whose bit s is set when n is a multiple of 2^s. Channel c
+is selected in slot n when bit ``s_c`` of the level is set, which is the same rule as
+``slot_selected``. The level of the next slot is registered at each slot from the index of the
+current one: bit s of the level of n + 1 is the AND of bits 0 to s - 1 of n, so no add sits in
+that path. Slot 0 has every bit set. A second register keeps the level of the latest slot for
+the rest of its gate window.
+
+The gate flops then take, per channel, the mask bit AND the level bit picked by the channel's
+3-bit shift, a mux of eight registered bits. The gate of slot 0 in its trigger cycle still comes
+from ``first_gates_next_i``, because slot 0 selects every channel. With every shift 0 the
+selection is always set and the pins are those of version 1.2.
+
+Per frame the sequencer keeps eight 16-bit counts and eight missed bits. At a fired slot, count
+s increments when bit s of the slot's level is set. At a refused slot, missed bit s is set under
+the same condition. The frame close carries the counts as ``shots.fired`` and the inverted
+missed bits as ``shots.complete``, both including a last slot whose close falls in its own cycle.
+``shot_counts_o.fired`` is the level of a fired slot and zero otherwise, so bit 0 is the fired
+flag of version 1.2.
 
 Port timing
 -----------
@@ -80,10 +103,10 @@ Port timing
      - register
    * - ``frame_close_valid_o``, ``frame_close_o``
      - t(shots - 1) + spad_off + tdc_bound
-     - register
+     - register, eight counts and eight complete bits
    * - ``shot_counts_o``
      - t + 1
-     - register, one slot outcome tagged with the frame's buffer
+     - register, one slot outcome and the level of a fired slot, tagged with the frame's buffer
 
 The trigger flop drives ``fire_i`` of the limiter, so the ring records exactly the pulses on the
 pin.
@@ -103,6 +126,9 @@ These rules fill gaps in the interface specification.
 - ``shot_ctx_o.shot_index`` is the slot index within the frame, counting refused slots.
 - ``shot_counts_o`` reports a slot one cycle after the slot, so it never meets the clearing of
   the per-frame counters at the boundary.
+- A count saturates nowhere. ``shots`` is 16 bits, so no count can pass 65,535.
+- ``complete`` is set for every shift of a frame whose slots all fired, including shifts that no
+  channel of the frame uses.
 
 Eye-safety limiter
 ------------------
@@ -146,7 +172,8 @@ synthesis estimate with 1 ps to spare, because synthesis trades spare time for a
 reported about 1 ns to spare for a build tuned for speed. The unbuffered timing report misses by
 79 ps on the same path. The latest path is the dither multiply of slot 0, from
 ``next_snapshot_i`` to the dither register, and it is unchanged by the registered pins. This was
-not placed or routed, and it predates the split ring.
+not placed or routed, and it predates the split ring. Synthesis has not been run since the
+slot selection and the eight counts were added.
 
 In the whole block (``make synth``) the worst path of the unit used to run from the limiter's
 forwarded time stamp through the 32-bit age subtract and the trigger decision to the 64 gate
@@ -158,7 +185,9 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/shot``) runs the full-size limiter against a cycle model written
-from the specification. It checks every output in every cycle, and it counts the fires on
+from the specification. It checks every output in every cycle, the gates per channel against
+the shifts of the frame, the eight counts and complete bits of every frame close and the level
+bits of ``shot_counts_o``, and it counts the fires on
 ``laser_trig_o`` in every sliding window of 333,333 cycles, across resets. In every cycle it also
 checks that the limiter's ``fire_i`` equals the trigger pin and that the ring's write pointer
 advanced by the previous cycle's pulse, that no gate bit is high outside its shot's window or
@@ -168,7 +197,15 @@ clock edge to the falling edge while every input changes in between. The stimulu
 next snapshot in the cycle before a boundary as a commit would. Its phases cover
 dithered frames with holds and ENABLE toggled, dither that pushes a shot into a cap of 100, a
 reset in a burst at the cap, a cap of 0, refused last slots, a close one cycle after a fired last
-slot and slots two cycles apart. Each directed case has a counter that must be nonzero.
+slot and slots two cycles apart. The shifts are drawn per channel within what validation
+accepts (at least 16 selected slots), with a quarter of the frames all zero and a quarter with
+most channels on the largest shift. The shot counts of the random frames are rarely a multiple
+of 2^s, refused slots under the limiter fall on selected slots, and one phase sets a cap of 0 for
+only the last slot of a frame whose close follows in the next cycle. Each directed case has a
+counter that must be nonzero: gates of a fired slot that leave an enabled channel unselected,
+frames with every shift 0, a shift of 7, a count over a frame whose shots are not a multiple of
+2^s, a refused selected slot, a frame complete for one shift and not for the one below, and a
+frame whose only refusal is its last slot.
 
 The formal job (``formal/safety``) proves with abc pdr, unbounded, that no window of 6 cycles
 holds more than ``min(cap, 4)`` fires with a ring of 4, free requests, free caps and free resets

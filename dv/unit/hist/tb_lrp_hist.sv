@@ -234,7 +234,8 @@ module tb_lrp_hist;
           check(buffer_state[buffer] == BufferFree, "frame done did not free its buffer");
         end
         if (init_done && buffer_state[buffer] == BufferProcessing) begin
-          check(frame_shots[buffer] == expected_shots[buffer], "frame shot counts while processing");
+          check(frame_shots[buffer] == expected_shots[buffer],
+                "frame shot counts while processing");
         end
       end
     end

@@ -221,8 +221,7 @@ module tb_lrp_ingress;
       if (!s.windows[channel][w].valid) continue;
       start = int'(s.windows[channel][w].start);
       span  = prewin_span(s, channel, w);
-      if (s.binning != BinningZoom || !s.profile.channel_mask[channel] ||
-          !selected(slot, s.shifts[channel])) begin
+      if (s.binning != BinningZoom || !taken(s, channel, slot)) begin
         if (d >= start - span && d < start) begin
           if (s.binning != BinningZoom) cov_prewin_coarse++;
           else if (!s.profile.channel_mask[channel]) cov_prewin_masked++;
@@ -257,6 +256,11 @@ module tb_lrp_ingress;
   // Slot n is selected for a channel with shift s when n mod 2**s = 0
   function automatic bit selected(int unsigned slot, shift_t shift);
     return slot % (1 << shift) == 0;
+  endfunction
+
+  // The channel is enabled and its shift selects the slot
+  function automatic bit taken(snapshot_t s, int unsigned channel, int unsigned slot);
+    return s.profile.channel_mask[channel] && selected(slot, s.shifts[channel]);
   endfunction
 
   // Whole-tick part of a zero offset, rounded half up
@@ -310,8 +314,7 @@ module tb_lrp_ingress;
       end
       if (pass && s.profile.spatial && !windowed) cov_unselected_aligned++;
     end
-    if (d < 0 || !s.profile.channel_mask[channel] || !selected(slot, s.shifts[channel]) ||
-        d < int'(s.profile.gate_start) || d >= int'(s.profile.gate_end)) begin
+    if (!pass || !taken(s, channel, slot)) begin
       exp_gated[b]++;
       if (d < 0) cov_negative++;
       if (d >= 0 && !s.profile.channel_mask[channel]) cov_masked++;
@@ -377,6 +380,7 @@ module tb_lrp_ingress;
     outcome_e outcome;
     bit [NumWindows-1:0] counted;
     int unsigned lane_hits[int unsigned];
+    snapshot_t s;
     if (start_valid) begin
       if (m_waiting.size() > 0) begin
         m_open_tag = m_waiting.pop_front();
@@ -418,8 +422,8 @@ module tb_lrp_ingress;
     end
     if (all_same && m_open) begin
       cov_four_same++;
-      if (snapshots[m_open_tag.buffer].profile.channel_mask[ev_channel[0]] &&
-          !selected(m_open_tag.slot, snapshots[m_open_tag.buffer].shifts[ev_channel[0]])) begin
+      s = snapshots[m_open_tag.buffer];
+      if (s.profile.channel_mask[ev_channel[0]] && !taken(s, ev_channel[0], m_open_tag.slot)) begin
         cov_unselected_four++;
       end
     end
@@ -436,11 +440,8 @@ module tb_lrp_ingress;
       end
     end
     if (shot_push) begin
-      m_waiting.push_back('{
-          buffer: shot_ctx.buffer,
-          cfg_id: shot_ctx.cfg_id,
-          slot: shot_ctx.shot_index
-      });
+      m_waiting.push_back('{buffer: shot_ctx.buffer, cfg_id: shot_ctx.cfg_id,
+                          slot: shot_ctx.shot_index});
     end
     if (frame_close_valid) exp_close_shots[frame_close.buffer].push_back(frame_close.shots);
     if (boundary) begin
@@ -706,8 +707,10 @@ module tb_lrp_ingress;
     if (chance(700)) begin
       for (int c = 0; c < NumChannels; c++) begin
         pick = urange(0, 9);
-        s.shifts[c] = shift_t'((pick < 4) ? 0 : (pick < 7) ? 1 : (pick < 9) ? urange(2, 3) :
-                               urange(4, NumShifts - 1));
+        if (pick < 4) s.shifts[c] = '0;
+        else if (pick < 7) s.shifts[c] = shift_t'(1);
+        else if (pick < 9) s.shifts[c] = shift_t'(urange(2, 3));
+        else s.shifts[c] = shift_t'(urange(4, NumShifts - 1));
       end
     end
     // zero offsets of several ticks, the extremes of o_t and remainders next to half a tick
@@ -807,18 +810,18 @@ module tb_lrp_ingress;
 
   // One frame of slots, with markers and events per the TDC contract and some breaches of it
   task automatic run_frame(input int unsigned reset_after, output bit aborted);
-    snapshot_t   s;
-    int unsigned b;
-    int unsigned slots;
-    int unsigned close_delay;
-    int unsigned period;
-    int unsigned fired;
+    snapshot_t    s;
+    int unsigned  b;
+    int unsigned  slots;
+    int unsigned  close_delay;
+    int unsigned  period;
+    int unsigned  fired;
     frame_shots_t shots;
-    int unsigned marker_offset;
-    bit          fire;
-    bit          has_marker;
-    int          start;
-    int unsigned frame_cycles;
+    int unsigned  marker_offset;
+    bit           fire;
+    bit           has_marker;
+    int           start;
+    int unsigned  frame_cycles;
     b = next_buffer;
     frame_cycles = 0;
     aborted = 1'b0;
@@ -954,7 +957,10 @@ module tb_lrp_ingress;
           shot_close = 1'b1;
           if (slot == Slots - 1) begin
             frame_close_valid = 1'b1;
-            frame_close = '{buffer: buffer_t'(b), shots: '{fired: all_fired(Slots), complete: '1}};
+            frame_close = '{
+                buffer: buffer_t'(b),
+                shots: '{fired: all_fired(Slots), complete: '1}
+            };
           end
         end
       end

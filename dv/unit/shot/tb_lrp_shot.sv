@@ -306,8 +306,8 @@ module tb_lrp_shot;
             break;
           end
         end
-        m_candidate    = 1'b0;
-        m_running      = 1'b1;
+        m_candidate = 1'b0;
+        m_running   = 1'b1;
         cov_frames++;
         frame_refused_any = 1'b0;
       end
@@ -354,13 +354,13 @@ module tb_lrp_shot;
       end
       if (last && m_fired_count == 0) cov_zero_frames++;
       if (last && fire && p.spad_off + p.tdc_bound == 1) cov_close_after_last++;
-      m_close_pending = 1'b1;
-      m_close_at      = cycle + p.spad_off + p.tdc_bound;
-      m_close_fired   = fire;
-      m_close_last    = last;
-      m_close_buffer  = m_frame_buffer;
-      m_close_count   = m_fired_count;
-      m_close_shift_count = m_shift_count;
+      m_close_pending      = 1'b1;
+      m_close_at           = cycle + p.spad_off + p.tdc_bound;
+      m_close_fired        = fire;
+      m_close_last         = last;
+      m_close_buffer       = m_frame_buffer;
+      m_close_count        = m_fired_count;
+      m_close_shift_count  = m_shift_count;
       m_close_shift_missed = m_shift_missed;
 
       check(!fire || shot_ctx.shot_index == index, $sformatf(
@@ -507,7 +507,7 @@ module tb_lrp_shot;
       largest++;
     end
     shifts = '0;
-    pick = $urandom % 4;
+    pick   = $urandom % 4;
     if (pick == 0 || largest == 0) return shifts;
     for (int c = 0; c < NumChannels; c++) begin
       shifts[c] = shift_t'((pick == 1 && $urandom % 4 != 0) ? largest : urange(0, largest));
