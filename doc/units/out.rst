@@ -34,7 +34,7 @@ Structure
    * - ``lrp_out_burst``
      - burst forming, beat buffer (``lrp_ram_1r1w``, 32 x 144 bits) and burst queue
    * - ``lrp_out_axi``
-     - address issue, write data, responses, error capture and pass abort
+     - address issue with a skid register, write data, responses, error capture and pass abort
 
 Point stream
 ------------
@@ -148,8 +148,19 @@ Bursts and responses
 
 A burst is closed when the next beat does not continue it, when it reaches 16 beats or a 4 KB
 boundary, or when its pass ends. A closed burst goes to the stream's burst queue. Bursts are
-issued in queue order with round-robin between the streams, and the write data for a burst may
-start before its address is accepted. The response tracker allows eight bursts outstanding.
+issued in queue order with round-robin between the streams.
+
+The arbiter decides from registered state only. An issued burst enters the address register, or
+a skid register behind it while the address waits for ``m_axi_awready_i``, and no burst is
+issued while the skid register is full. The address ready therefore drives only these two
+registers and never reaches the queues in the cycle it arrives. A slave that is always ready
+still takes one address per cycle, and the address leaves in the cycle after the issue, as
+before the skid register was added.
+
+The write data for a burst may start as soon as the burst is issued, so it can lead its address
+by up to two bursts. The response tracker holds each issued burst from its issue to its
+response, including the two that may wait for the address ready, so at most eight bursts are
+outstanding at the slave.
 
 On SLVERR or DECERR the unit:
 
@@ -176,13 +187,13 @@ responses up to 60 cycles late, took these numbers of cycles (``make test``). Th
      - cycles per frame
    * - 1,024 elements on the line grid
      - ``out_throughput``
-     - 16,388 to 16,394
+     - 16,389 to 16,396
    * - 8 elements from lane 4, meeting end to start
      - ``out_throughput_short_rows``
-     - 16,388 to 16,394
+     - 16,389 to 16,396
    * - 13 elements from lane 5, groups of 16 rows with gaps of 3 elements
      - ``out_odd_rows``
-     - 16,390 to 16,396
+     - 16,390 to 16,397
 
 Before beats were joined, the eight-element rows took about 53,000 cycles, because every row
 needed two beats and usually two bursts. Rows that do not meet in consecutive lines still end a
@@ -226,6 +237,16 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - 13,923
      - +448 ps (address loop)
      - +475 ps (write address ready to burst count)
+   * - the same RTL, synthesized again with a later package
+     - 52,733
+     - 13,923
+     - +523 ps (write address ready to response tracker)
+     - +584 ps (modifier displacements)
+   * - address issue from registered state, with the skid register
+     - 52,804
+     - 13,956
+     - +591 ps (histogram dump input to packer element store)
+     - +399 ps (packer count to element store)
 
 The beat buffers are six 128 x 64 register files in every row. In a synthesis of the whole block
 (``make synth``) with the unit as released, its worst paths by ideal clocks were the modifier pair
@@ -236,6 +257,31 @@ removal count the unit's worst path in the whole block was +207 ps (write addres
 count), and no endpoint of the unit was under the margin. The whole block's synthesis trades
 slack for area wherever a path meets the clock, so a path of an unchanged unit can move by
 100 ps or more between runs.
+
+Later whole-block runs put the write address ready at +57 to +175 ps, with up to 120 endpoints
+of the unit under the margin. The ready went through the arbitration into the response
+tracker's storage, the job queue and the burst queues. Since bursts are issued from registered
+state, the ready reaches only the 34 bits of the address and skid registers. We read the paths
+from that port in a report added to the same synthesis runs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - unit's worst slack
+     - worst slack from ``m_axi_awready_i``
+   * - unit alone (``make synth SYNTH_TOP=lrp_out``), before the skid register
+     - +523 ps
+     - +523 ps (response tracker)
+   * - unit alone, with the skid register, three runs
+     - +591 ps
+     - +1,391 ps (address register)
+   * - whole block (``make synth``), with the skid register
+     - +459 ps (modifier pair sums)
+     - +1,517 ps (address register)
+
+A second whole-block run with the skid register, without the port report, gave the unit +357 ps
+(address loop) and no endpoint under the margin.
 
 Verification
 ------------
@@ -275,7 +321,8 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
    * - ``age``
      - point pattern whose two inner dimensions wrap on every iteration, AGE counters
    * - ``random``
-     - random tables, loads, enables and backpressure, one random failing line
+     - random tables, loads, enables and backpressure, one random failing line, and at least
+       one burst held in the address skid register
    * - ``reset``
      - reset in the middle of a dump, then three frames from the default tables
    * - ``throughput``
@@ -299,5 +346,6 @@ branch of the ``lrp_out`` files apart from the three arms of ``lrp_out_agu`` and
 second register, and it checks by itself that this happened.
 
 ``formal/dma`` checks the burst formers and the AXI master together in a small instance, with
-error responses and stalls on every channel. The proof and its simulation are described in the
+error responses and stalls on every channel. One of its covers issues a burst into the skid
+register while the address waits. The proof and its simulation are described in the
 verification notes, section Proofs.
