@@ -229,12 +229,6 @@ carry in the select stage and the high half in the magnitude stage, so the pipel
 fourteen stages. The limit stage still compares 44 bits, and the partial, centroid and magnitude
 stages still add 41 to 49 bits.
 
-With intensity scaling the unit alone (``make synth SYNTH_TOP=lrp_range``) met 3.0 ns with
-+279 ps by ideal clocks and +320 ps by the layout estimate, with 17,979 cells and 3,902
-registers against 14,579 and 3,400 without it. The worst path is now an intensity product in the
-delta stage. With one copy of I driving all three products it had +16 ps, and with the ratio
-selected ahead of the multipliers in the round stage -37 ps, so both are registered first.
-
 The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
 (``make synth SYNTH_TOP=lrp_range``). The unbuffered figure is the worst slack with ideal clocks
 and fan-out wires, and the estimate adds wires, clock tree and port buffers. Our margin is
@@ -263,6 +257,36 @@ and fan-out wires, and the estimate adds wires, clock tree and port buffers. Our
      - 3,387
      - +390 ps
      - +415 ps
+   * - release 1.2, with the aligned channels
+     - 14,579
+     - 3,400
+     - +383 ps
+     - +407 ps
+   * - intensity products in the round stage, ratio selected by the scaling case
+     - 17,897
+     - 3,819
+     - -1 ps
+     - +121 ps
+   * - intensity products in the round stage, ratio taken as it is
+     - 17,604
+     - 3,819
+     - -37 ps
+     - +5 ps
+   * - ratio registered, products in the delta stage from one register of I
+     - 17,809
+     - 3,854
+     - +16 ps
+     - +57 ps
+   * - the same with a copy of I per product (as built)
+     - 17,979
+     - 3,902
+     - +279 ps
+     - +320 ps
+
+The last five rows are runs of ``make synth SYNTH_TOP=lrp_range``. In the first two designs
+with scaling, the worst path ran from the divide stage's intensity through the multipliers
+into the round stage. As built, the worst path is one intensity product in the delta stage, and
+scaling costs 3,400 cells and 502 registers.
 
 We synthesized the whole block (``make synth``) three times with the divide stage in its own
 module, and the runs differed only in the output unit's RTL. The unit's worst path by ideal
