@@ -29,6 +29,11 @@ module lrp_regs
     output snapshot_t                          next_snapshot_o,
     output snapshot_t     [    NumBuffers-1:0] snapshots_o,
 
+    // ADAPTIVE SHOT COUNTS
+    output adapt_next_t                    adapt_next_o,
+    input  shift_table_t                   auto_shifts_i,
+    input  shift_table_t [NumProfiles-1:0] adapt_state_i,  // index 0 is profile A
+
     // FRAME CONTROL
     input logic                           boundary_i,
     input buffer_t                        boundary_buffer_i,
@@ -62,6 +67,7 @@ module lrp_regs
   localparam logic [3:0] FullStrobe = 4'hF;
   localparam logic [SafetyCapWidth-1:0] SafetyCapReset = SafetyCapWidth'(SafetyRingDepth);
   localparam int unsigned CapLockBit = 31;
+  localparam int unsigned StateIndexWidth = $clog2(StateWords);
 
   typedef logic [CommitCountWidth-1:0] commit_count_t;
 
@@ -103,6 +109,7 @@ module lrp_regs
 
   // UNIT READ DATA
   word_t                              local_read_data;
+  word_t                              state_read_data;
   word_t                              bank_read_data;
   word_t                              counters_read_data;
   word_t                              dma_read_data;
@@ -137,8 +144,8 @@ module lrp_regs
     end
   end
 
-  assign rdata_d = setup_read && setup_info.readable
-      ? (local_read_data | bank_read_data | counters_read_data | dma_read_data) : '0;
+  assign rdata_d = setup_read && setup_info.readable ? (local_read_data | state_read_data
+      | bank_read_data | counters_read_data | dma_read_data) : '0;
 
   // PREADY rises for the access cycle that follows the sample, except for a commit, which
   // counts its wait states in the access phase.
@@ -260,6 +267,21 @@ module lrp_regs
     endcase
   end
 
+  // AUTO STATE READ
+  always_comb begin
+    state_read_data = '0;
+    for (int p = 0; p < NumProfiles; p++) begin
+      word_addr_t first;
+      first = (p == 0) ? RegAdaptStateA : RegAdaptStateB;
+      if (in_range(setup_word, first, word_addr_t'(StateWords))) begin
+        for (int k = 0; k < ChannelsPerStateWord; k++) begin
+          state_read_data[StateFieldWidth*k+:ShiftWidth] = adapt_state_i[p][
+              ChannelsPerStateWord*int'(setup_word[StateIndexWidth-1:0])+k];
+        end
+      end
+    end
+  end
+
   // UNITS
   lrp_regs_bank u_bank (
       .clk_i             (clk_i),
@@ -277,6 +299,8 @@ module lrp_regs
       .boundary_i        (boundary_i),
       .boundary_buffer_i (boundary_buffer_i),
       .auto_windows_i    (auto_windows_i),
+      .auto_shifts_i     (auto_shifts_i),
+      .adapt_next_o      (adapt_next_o),
       .cfg_valid_o       (cfg_valid_o),
       .next_profile_o    (next_profile_o),
       .first_gates_next_o(first_gates_next_o),

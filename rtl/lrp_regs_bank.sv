@@ -24,6 +24,8 @@ module lrp_regs_bank
     input  logic                           boundary_i,
     input  buffer_t                        boundary_buffer_i,
     input  window_table_t                  auto_windows_i,
+    input  shift_table_t                   auto_shifts_i,
+    output adapt_next_t                    adapt_next_o,
     output logic                           cfg_valid_o,
     output profile_t                       next_profile_o,
     output channel_mask_t                  first_gates_next_o,
@@ -34,9 +36,7 @@ module lrp_regs_bank
 
   localparam int unsigned CalIndexWidth = 8;
   localparam int unsigned CalTableWidth = 2;
-  localparam int unsigned NumProfiles = 2;
   localparam int unsigned NumIdCandidates = 4;  // committed bank and two snapshots, plus one
-  localparam int unsigned OffsetIndexWidth = ChannelWidth;
   localparam int unsigned TapTableWidth = KernelIndexWidth + TapIndexWidth;
   localparam int unsigned WindowIndexWidth = ChannelWidth + $clog2(NumWindows);
 
@@ -94,6 +94,8 @@ module lrp_regs_bank
   profile_t                                                   next_profile;
   binning_e                                                   next_binning;
   logic                                                       next_dump;
+  shift_table_t                                               manual_shifts;
+  shift_table_t                                               next_shifts;
   snapshot_t                                                  next_snapshot;
   /* verilator lint_off UNUSEDSIGNAL */  // only the mask and spad_on are read
   profile_t                                                   gate_profile;
@@ -114,10 +116,10 @@ module lrp_regs_bank
 
   // SHADOW WRITES
   always_comb begin
-    logic [OffsetIndexWidth-1:0] offset_next;
+    logic [ChannelWidth-1:0] channel_next;
     logic [TapTableWidth-1:0] tap_next;
     logic [WindowIndexWidth-1:0] window_next;
-    offset_next = cal_index_q[OffsetIndexWidth-1:0] + 1'b1;
+    channel_next = cal_index_q[ChannelWidth-1:0] + 1'b1;
     tap_next = cal_index_q[TapTableWidth-1:0] + 1'b1;
     window_next = cal_index_q[WindowIndexWidth-1:0] + 1'b1;
     shadow_d = shadow_q;
@@ -152,8 +154,8 @@ module lrp_regs_bank
       if (word_i == RegCalData) begin
         unique case (cal_table_q)
           CalOffsets: begin
-            shadow_d.offsets[cal_index_q[OffsetIndexWidth-1:0]] = wdata_i[OffsetWidth-1:0];
-            cal_index_d = cal_index_t'(offset_next);
+            shadow_d.offsets[cal_index_q[ChannelWidth-1:0]] = wdata_i[OffsetWidth-1:0];
+            cal_index_d = cal_index_t'(channel_next);
           end
           CalKernels: begin
             shadow_d.kernel_taps[cal_index_q[TapTableWidth-1:TapIndexWidth]]
@@ -167,7 +169,10 @@ module lrp_regs_bank
             };
             cal_index_d = cal_index_t'(window_next);
           end
-          default: cal_index_d = cal_index_q;
+          CalShots: begin
+            shadow_d.shots_table[cal_index_q[ChannelWidth-1:0]] = wdata_i[ShiftWidth-1:0];
+            cal_index_d = cal_index_t'(channel_next);
+          end
         endcase
       end
     end
@@ -178,8 +183,8 @@ module lrp_regs_bank
     window_t window;
     cal_read = '0;
     window   = shadow_q.windows[cal_index_q[WindowIndexWidth-1:1]][cal_index_q[0]];
-    unique case (cal_table_q)
-      CalOffsets: cal_read[OffsetWidth-1:0] = shadow_q.offsets[cal_index_q[OffsetIndexWidth-1:0]];
+    case (cal_table_q)
+      CalOffsets: cal_read[OffsetWidth-1:0] = shadow_q.offsets[cal_index_q[ChannelWidth-1:0]];
       CalKernels: begin
         cal_read[TapWidth-1:0] = shadow_q.kernel_taps[cal_index_q[TapTableWidth-1:TapIndexWidth]]
             [cal_index_q[TapIndexWidth-1:0]];
@@ -188,7 +193,7 @@ module lrp_regs_bank
         cal_read[TickWidth-1:0]  = window.start;
         cal_read[ApbDataWidth-1] = window.valid;
       end
-      default: cal_read = '0;
+      CalShots:   cal_read[ShiftWidth-1:0] = shadow_q.shots_table[cal_index_q[ChannelWidth-1:0]];
     endcase
   end
 
@@ -256,6 +261,20 @@ module lrp_regs_bank
 
   assign next_dump = next_profile.dump_interval != '0 && dump_remaining_q[next_is_b] == '0;
 
+  // FRAME SHIFTS
+  // An ADAPT of 3 never reaches the committed bank, so it takes the OFF branch.
+  always_comb begin
+    for (int c = 0; c < NumChannels; c++) begin
+      manual_shifts[c] = (committed_q.shots_table[c] > next_profile.shift_max)
+          ? next_profile.shift_max : committed_q.shots_table[c];
+    end
+    unique case (next_profile.adapt)
+      AdaptManual: next_shifts = manual_shifts;
+      AdaptAuto:   next_shifts = auto_shifts_i;
+      default:     next_shifts = '0;
+    endcase
+  end
+
   always_comb begin
     next_snapshot.valid = cfg_valid_q;
     next_snapshot.cfg_id = committed_id_q;
@@ -277,6 +296,7 @@ module lrp_regs_bank
     end else begin
       next_snapshot.windows = auto_windows_i;
     end
+    next_snapshot.shifts = next_shifts;
   end
 
   // FIRST GATES
@@ -413,6 +433,16 @@ module lrp_regs_bank
   assign next_snapshot_o = next_snapshot;
   assign snapshots_o = snapshots_q;
 
+  // Only registers feed this port, because lrp_adapt turns it into auto_shifts_i in the same
+  // cycle.
+  assign adapt_next_o = '{
+          cfg_id: committed_id_q,
+          profile_b: next_is_b_q,
+          shift_max_a: committed_q.profile_a.shift_max,
+          shift_max_b: committed_q.profile_b.shift_max,
+          shots_table: committed_q.shots_table
+      };
+
   // ASSERTIONS
   `LRP_ASSERT(NewIdIsFree, commit_accepted |-> new_id != committed_id_q, clk_i, rst_ni)
   `LRP_ASSERT(NewIdNotInSnapshot0,
@@ -430,6 +460,8 @@ module lrp_regs_bank
               clk_i, rst_ni)
   `LRP_ASSERT(ShadowStableInCommit, commit_i |-> $stable(shadow_q), clk_i, rst_ni)
   `LRP_ASSERT(CommittedModeRuns, cfg_valid_q |-> committed_q.mode != mode_e'(2'd3), clk_i, rst_ni)
+  `LRP_ASSERT(CommittedAdaptRuns, cfg_valid_q |-> committed_q.profile_a.adapt != adapt_e'(2'd3),
+              clk_i, rst_ni)
   `LRP_ASSERT(SnapshotKeepsValid, boundary_i |=> snapshots_q[$past(boundary_buffer_i)].valid,
               clk_i, rst_ni)
 

@@ -101,7 +101,10 @@ module lrp_regs_counters
       shot_here = shot_counts_q.buffer == buffer_t'(b);
       ingress_here = ingress_counts_q.buffer == buffer_t'(b);
 
-      increment.fired = shot_count_t'(shot_here && shot_counts_q.fired);
+      for (int shift = 0; shift < NumShifts; shift++) begin
+        increment.fired[shift] = shot_count_t'(shot_here && shot_counts_q.fired[shift]);
+        sum.fired[shift] = add_saturating_shots(frame_q[b].fired[shift], increment.fired[shift][0]);
+      end
       increment.suppressed = shot_count_t'(shot_here && shot_counts_q.suppressed);
       increment.accepted = ingress_here ? counter_t'(ingress_counts_q.accepted) : '0;
       increment.gated = ingress_here ? counter_t'(ingress_counts_q.gated) : '0;
@@ -110,7 +113,6 @@ module lrp_regs_counters
       increment.dropped = counter_t'(hist_counts_q[b].dropped);
       increment.saturation_lost = counter_t'(hist_counts_q[b].saturation_lost);
 
-      sum.fired = add_saturating_shots(frame_q[b].fired, increment.fired[0]);
       sum.suppressed = add_saturating_shots(frame_q[b].suppressed, increment.suppressed[0]);
       sum.accepted = add_saturating(frame_q[b].accepted, increment.accepted);
       sum.gated = add_saturating(frame_q[b].gated, increment.gated);
@@ -161,6 +163,18 @@ module lrp_regs_counters
   assign in_flight_d = in_flight_q + InFlightWidth'(boundary_i)
       - InFlightWidth'(frame_done_i.valid);
 
+  // FRAME COUNTS
+  // The incremented counts are nets of their own, so the boundary and the completion only select
+  // them. Both events fan out to every snapshot and latch bit, and as a carry in they missed the
+  // timing margin.
+  (* keep *)
+  counter_t frames_started_next;
+  (* keep *)
+  counter_t frames_done_next;
+
+  assign frames_started_next = add_saturating(frames_started_q, counter_t'(1));
+  assign frames_done_next = add_saturating(frames_done_q, counter_t'(1));
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,8 +193,12 @@ module lrp_regs_counters
       flags_q <= flags_d;
       latched_q <= latched_d;
       hold_q <= hold_d;
-      frames_started_q <= add_saturating(frames_started_q, counter_t'(boundary_i));
-      frames_done_q <= add_saturating(frames_done_q, counter_t'(frame_done_i.valid));
+      if (boundary_i) begin
+        frames_started_q <= frames_started_next;
+      end
+      if (frame_done_i.valid) begin
+        frames_done_q <= frames_done_next;
+      end
       held_cycles_q <= clear ? counter_t'(held_i) : add_saturating(
           held_cycles_q, counter_t'(held_i)
       );
@@ -211,7 +229,7 @@ module lrp_regs_counters
         read_data_o[10] = hold_q.dump;
         read_data_o[16+:PointCountWidth] = hold_q.point_count;
       end
-      RegLfShots: read_data_o = {hold_q.counters.suppressed, hold_q.counters.fired};
+      RegLfShots: read_data_o = {hold_q.counters.suppressed, hold_q.counters.fired[0]};
       RegLfAccepted: read_data_o = hold_q.counters.accepted;
       RegLfGated: read_data_o = hold_q.counters.gated;
       RegLfOutOfWindow: read_data_o = hold_q.counters.out_of_window;
@@ -220,6 +238,11 @@ module lrp_regs_counters
       RegLfSatLost: read_data_o = hold_q.counters.saturation_lost;
       default: read_data_o = '0;
     endcase
+    for (int n = 0; n < LfShiftShotsWords; n++) begin
+      if (read_word_i == RegLfShiftShots + word_addr_t'(n)) begin
+        read_data_o = {hold_q.counters.fired[2*n+1], hold_q.counters.fired[2*n]};
+      end
+    end
   end
 
   // LF_NUMBER reads the latched number itself, so the held copy of it has no reader. The DMA
@@ -233,6 +256,9 @@ module lrp_regs_counters
   assign running_o = in_flight_q != '0;
 
   // ASSERTIONS
+  // A slot whose index is a multiple of 2^s is a multiple of every smaller power of two
+  `LRP_ASSERT(ShiftFiredNested, (shot_counts_i.fired & (shot_counts_i.fired + 1'b1)) == '0, clk_i,
+              rst_ni)
   `LRP_ASSERT(BoundaryNeedsFreeSlot, boundary_i |-> in_flight_q < InFlightWidth'(NumBuffers),
               clk_i, rst_ni)
   `LRP_ASSERT(DoneNeedsFrame, frame_done_i.valid |-> in_flight_q != '0, clk_i, rst_ni)

@@ -9,6 +9,7 @@ package lrp_regs_pkg;
   localparam int unsigned CommitCountWidth = $clog2(CommitCycles + 1);
   localparam int unsigned ProfileIndexWidth = 4;
   localparam int unsigned ProfileWords = 16;
+  localparam int unsigned NumProfiles = 2;
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [ApbDataWidth-1:0] word_t;
@@ -16,8 +17,8 @@ package lrp_regs_pkg;
   typedef logic [ProfileIndexWidth-1:0] profile_index_t;
   typedef logic [WordAddrWidth-ProfileIndexWidth-1:0] block_t;
 
-  // ID word: "LRP" in 31:8, version 1.2 in 7:4 (major) and 3:0 (minor)
-  localparam word_t BlockId = 32'h4C52_5012;
+  // ID word: "LRP" in 31:8, version 1.3 in 7:4 (major) and 3:0 (minor)
+  localparam word_t BlockId = 32'h4C52_5013;
 
   // ADDRESS MAP
   localparam word_addr_t RegId = 10'h000;
@@ -54,6 +55,10 @@ package lrp_regs_pkg;
   localparam word_addr_t RegLfShiftShots = 10'h051;  // four words, two counts each
   localparam word_addr_t RegAdaptStateA = 10'h060;  // eight words per profile
   localparam word_addr_t RegAdaptStateB = 10'h068;
+  localparam int unsigned LfShiftShotsWords = NumShifts / 2;
+  localparam int unsigned ChannelsPerStateWord = 8;
+  localparam int unsigned StateWords = NumChannels / ChannelsPerStateWord;
+  localparam int unsigned StateFieldWidth = 4;  // one nibble per channel, shift in bits 2:0
   localparam word_addr_t RegDmaCtrl = 10'h080;
   localparam word_addr_t RegDmaStatus = 10'h081;
   localparam word_addr_t RegDmaErrAddr = 10'h082;
@@ -88,7 +93,7 @@ package lrp_regs_pkg;
   localparam profile_index_t ProfileSpatial = 4'd12;
   localparam profile_index_t ProfileWeights = 4'd13;
   localparam profile_index_t ProfileAdapt = 4'd14;
-  localparam profile_index_t ProfileIntensity = 4'd15;
+  localparam profile_index_t ProfileMarks = 4'd15;
 
   typedef struct packed {
     logic exists;
@@ -98,14 +103,14 @@ package lrp_regs_pkg;
 
   // Per-buffer counters of the frame in flight
   typedef struct packed {
-    shot_count_t fired;
-    shot_count_t suppressed;
-    counter_t    accepted;
-    counter_t    gated;
-    counter_t    out_of_window;
-    counter_t    missed;
-    counter_t    dropped;
-    counter_t    saturation_lost;
+    shift_counts_t fired;            // fired slots per shift, LF_SHOTS.FIRED is fired[0]
+    shot_count_t   suppressed;
+    counter_t      accepted;
+    counter_t      gated;
+    counter_t      out_of_window;
+    counter_t      missed;
+    counter_t      dropped;
+    counter_t      saturation_lost;
   } frame_counters_t;
 
   // Latched set of the last completed frame
@@ -123,16 +128,25 @@ package lrp_regs_pkg;
   localparam block_t BlockProfileB = block_t'(RegProfileB >> ProfileIndexWidth);
   localparam block_t BlockRunProfile = block_t'(RegRunProfile >> ProfileIndexWidth);
 
+  // The index compare is one bit wider, because a full block of 16 words does not fit the index
   function automatic logic in_block(word_addr_t word, block_t block);
     return word[WordAddrWidth-1:ProfileIndexWidth] == block
-        && word[ProfileIndexWidth-1:0] < ProfileIndexWidth'(ProfileWords);
+        && {1'b0, word[ProfileIndexWidth-1:0]} < (ProfileIndexWidth + 1)'(ProfileWords);
+  endfunction
+
+  function automatic logic in_range(word_addr_t word, word_addr_t first, word_addr_t count);
+    return word >= first && word < first + count;
   endfunction
 
   function automatic reg_access_t access_of(word_addr_t word);
     reg_access_t access;
+    logic read_only_range;
+    read_only_range = in_range(word, RegLfShiftShots, word_addr_t'(LfShiftShotsWords)) ||
+        in_range(word, RegAdaptStateA, word_addr_t'(StateWords)) ||
+        in_range(word, RegAdaptStateB, word_addr_t'(StateWords));
     if (in_block(word, BlockProfileA) || in_block(word, BlockProfileB)) begin
       access = '{exists: 1'b1, readable: 1'b1, writable: 1'b1};
-    end else if (in_block(word, BlockRunProfile)) begin
+    end else if (in_block(word, BlockRunProfile) || read_only_range) begin
       access = '{exists: 1'b1, readable: 1'b1, writable: 1'b0};
     end else begin
       unique case (word)
@@ -218,7 +232,15 @@ package lrp_regs_pkg;
         word[15:8]  = profile.weight_edge;
         word[23:16] = profile.weight_corner;
       end
-      default:         word = '0;
+      ProfileAdapt: begin
+        word[1:0]  = profile.adapt;
+        word[6:4]  = profile.shift_max;
+        word[15:8] = profile.conf_high;
+      end
+      ProfileMarks: begin
+        word[15:0]  = profile.int_low;
+        word[31:16] = profile.int_high;
+      end
     endcase
     return word;
   endfunction
@@ -280,7 +302,16 @@ package lrp_regs_pkg;
         result.weight_edge   = data[15:8];
         result.weight_corner = data[23:16];
       end
-      default:         result = profile;
+      // ADAPT 3 is stored and read back, and validation refuses it
+      ProfileAdapt: begin
+        result.adapt     = adapt_e'(data[1:0]);
+        result.shift_max = data[6:4];
+        result.conf_high = data[15:8];
+      end
+      ProfileMarks: begin
+        result.int_low  = data[15:0];
+        result.int_high = data[31:16];
+      end
     endcase
     return result;
   endfunction

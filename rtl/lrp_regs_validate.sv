@@ -18,7 +18,7 @@ module lrp_regs_validate
   `include "lrp_assert.svh"
 
   localparam int unsigned NumProfiles = 2;
-  localparam int unsigned NumCodes = 12;
+  localparam int unsigned NumCodes = 15;
   localparam int unsigned SignedPeriodWidth = PeriodWidth + 1;
   localparam int unsigned ProductWidth = ShotCountWidth + PeriodWidth;
   localparam int unsigned PeriodHalfWidth = PeriodWidth / 2;
@@ -29,6 +29,8 @@ module lrp_regs_validate
   localparam int unsigned MaxNmsRadius = 4;
   localparam int unsigned MaxFrameLimit = MinFrameCycles + (MaxCols + 1) * GroupsPerChannel;
   localparam int unsigned FrameLimitWidth = $clog2(MaxFrameLimit + 1);
+  localparam int unsigned MarkWidth = IntensityWidth + 2;
+  localparam shot_count_t FewestShots = shot_count_t'(MinSelectedShots - 1);
 
   typedef logic signed [SignedPeriodWidth-1:0] signed_period_t;
   typedef logic [FrameLimitWidth-1:0] frame_limit_t;
@@ -51,6 +53,9 @@ module lrp_regs_validate
     logic                     field_range;
     logic                     manual_zoom;
     logic                     spatial_weights;
+    logic                     spatial_adapt;
+    logic                     adapt_shots;
+    logic                     adapt_marks;
     frame_limit_t             frame_limit;
     shot_count_t              shots;
     signed_period_t           min_period;
@@ -71,6 +76,9 @@ module lrp_regs_validate
     logic                              period_nonpositive;
     logic                              slot_short;
     logic                              spatial_weights;
+    logic                              spatial_adapt;
+    logic                              adapt_shots;
+    logic                              adapt_marks;
     frame_limit_t                      frame_limit;
     logic [PartialWidth-1:0]           partial_low;         // shots x low byte of the period
     logic [PartialWidth-1:0]           partial_high;        // shots x high byte of the period
@@ -90,6 +98,9 @@ module lrp_regs_validate
     logic                    period_nonpositive;
     logic                    slot_short;
     logic                    spatial_weights;
+    logic                    spatial_adapt;
+    logic                    adapt_shots;
+    logic                    adapt_marks;
     frame_limit_t            frame_limit;
     logic [ProductWidth-1:0] product;
     logic                    zoom_window;
@@ -154,10 +165,19 @@ module lrp_regs_validate
           || profile[p].nms_radius == '0
           || profile[p].nms_radius > 3'(MaxNmsRadius)
           || profile[p].ambient_length == '0
-          || ambient_end > AmbientSumWidth'(NumBins);
+          || ambient_end > AmbientSumWidth'(NumBins)
+          || profile[p].adapt == adapt_e'(2'd3);
       first_d[p].manual_zoom = runs_zoom[p] && profile[p].window_source == WindowManual;
       first_d[p].spatial_weights = profile[p].spatial && profile[p].weight_centre == '0
           && profile[p].weight_edge == '0 && profile[p].weight_corner == '0;
+
+      // ceil(shots / 2^SHIFT_MAX) < 16 holds exactly when shots <= 15 << SHIFT_MAX
+      first_d[p].spatial_adapt = profile[p].spatial && profile[p].adapt != AdaptOff;
+      first_d[p].adapt_shots = profile[p].adapt != AdaptOff
+          && profile[p].shots <= (FewestShots << profile[p].shift_max);
+      first_d[p].adapt_marks = profile[p].adapt == AdaptAuto
+          && (MarkWidth'(profile[p].int_high) < {profile[p].int_low, 2'b00}
+              || profile[p].conf_high < profile[p].threshold_k);
       first_d[p].frame_limit = (profile[p].spatial || spatial_any) ? spatial_limit(cols_i) :
           frame_limit_t'(MinFrameCycles);
       first_d[p].shots = profile[p].shots;
@@ -186,6 +206,9 @@ module lrp_regs_validate
       second_d[p].kernel = first_q[p].kernel;
       second_d[p].field_range = first_q[p].field_range;
       second_d[p].spatial_weights = first_q[p].spatial_weights;
+      second_d[p].spatial_adapt = first_q[p].spatial_adapt;
+      second_d[p].adapt_shots = first_q[p].adapt_shots;
+      second_d[p].adapt_marks = first_q[p].adapt_marks;
       second_d[p].frame_limit = first_q[p].frame_limit;
       second_d[p].period_nonpositive = first_q[p].min_period <= 0;
       second_d[p].slot_short = first_q[p].min_period <= 0
@@ -219,6 +242,9 @@ module lrp_regs_validate
       third_d[p].period_nonpositive = second_q[p].period_nonpositive;
       third_d[p].slot_short = second_q[p].slot_short;
       third_d[p].spatial_weights = second_q[p].spatial_weights;
+      third_d[p].spatial_adapt = second_q[p].spatial_adapt;
+      third_d[p].adapt_shots = second_q[p].adapt_shots;
+      third_d[p].adapt_marks = second_q[p].adapt_marks;
       third_d[p].frame_limit = second_q[p].frame_limit;
       third_d[p].product = ProductWidth'(second_q[p].partial_low)
           + (ProductWidth'(second_q[p].partial_high) << PeriodHalfWidth);
@@ -245,6 +271,9 @@ module lrp_regs_validate
         failing_d[p][ReasonFieldRange] = third_q[p].field_range;
         failing_d[p][ReasonFineDeadTime] = third_q[p].fine_dead_time;
         failing_d[p][ReasonSpatialWeights] = third_q[p].spatial_weights;
+        failing_d[p][ReasonSpatialAdapt] = third_q[p].spatial_adapt;
+        failing_d[p][ReasonAdaptShots] = third_q[p].adapt_shots;
+        failing_d[p][ReasonAdaptMarks] = third_q[p].adapt_marks;
       end
     end
   end
@@ -291,10 +320,11 @@ module lrp_regs_validate
 
   // ASSERTIONS
   `LRP_ASSERT(ProfileBOnlyWhenFailing, profile_b_q |-> reason_q != ReasonNone, clk_i, rst_ni)
-  `LRP_ASSERT(ReasonInRange, reason_q <= ReasonSpatialWeights, clk_i, rst_ni)
   `LRP_ASSERT(InterleaveSharesLimit,
               first_q[1].checked |-> first_q[0].frame_limit == first_q[1].frame_limit, clk_i,
               rst_ni)
+  `LRP_ASSERT_INIT(CodesFitReason, NumCodes < (1 << $bits(reason_e)))
+  `LRP_ASSERT_INIT(FewestShotsFit, 64'(FewestShots) << (NumShifts - 1) < (64'd1 << ShotCountWidth))
   `LRP_ASSERT_INIT(FrameCyclesFitProduct, 64'(MaxFrameLimit) < (64'd1 << ProductWidth))
 
 endmodule

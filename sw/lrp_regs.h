@@ -35,6 +35,9 @@
 #define LRP_LF_MISSED          0x138u
 #define LRP_LF_DROPPED         0x13Cu
 #define LRP_LF_SAT_LOST        0x140u
+#define LRP_LF_SHIFT_SHOTS(n)  (0x144u + 4u * (uint32_t)(n))
+#define LRP_ADAPT_STATE_A(j)   (0x180u + 4u * (uint32_t)(j))
+#define LRP_ADAPT_STATE_B(j)   (0x1A0u + 4u * (uint32_t)(j))
 #define LRP_DMA_CTRL           0x200u
 #define LRP_DMA_STATUS         0x204u
 #define LRP_DMA_ERR_ADDR       0x208u
@@ -53,7 +56,7 @@
 #define LRP_AGE_LOWER_POINTS   0x23Cu
 #define LRP_AGE_HIGHER_POINTS  0x240u
 
-#define LRP_ID_VALUE           0x4C525012u
+#define LRP_ID_VALUE           0x4C525013u
 
 /* ID */
 #define LRP_ID_BLOCK_SHIFT     8
@@ -124,6 +127,9 @@
 #define LRP_REASON_FIELD_RANGE    10u
 #define LRP_REASON_FINE_DEAD_TIME 11u
 #define LRP_REASON_SPATIAL_WEIGHTS 12u
+#define LRP_REASON_SPATIAL_ADAPT  13u
+#define LRP_REASON_ADAPT_SHOTS    14u
+#define LRP_REASON_ADAPT_MARKS    15u
 
 /* IRQ_STATUS and IRQ_ENABLE bits */
 #define LRP_IRQ_FRAME_DONE      0
@@ -155,9 +161,11 @@
 #define LRP_CAL_TABLE_OFFSETS     0u
 #define LRP_CAL_TABLE_KERNELS     1u
 #define LRP_CAL_TABLE_WINDOWS     2u
+#define LRP_CAL_TABLE_SHOTS       3u
 #define LRP_CAL_OFFSETS_ENTRIES   64u
 #define LRP_CAL_KERNELS_ENTRIES   64u
 #define LRP_CAL_WINDOWS_ENTRIES   128u
+#define LRP_CAL_SHOTS_ENTRIES     64u
 #define LRP_CAL_KERNEL_INDEX(kernel, tap)    (16u * (uint32_t)(kernel) + (uint32_t)(tap))
 #define LRP_CAL_WINDOW_INDEX(channel, window) (2u * (uint32_t)(channel) + (uint32_t)(window))
 
@@ -169,6 +177,8 @@
 #define LRP_CAL_WINDOW_START_MASK   0x00003FFFu
 #define LRP_CAL_WINDOW_VALID_SHIFT  31
 #define LRP_CAL_WINDOW_VALID_MASK   0x80000000u
+#define LRP_CAL_SHOTS_SHIFT_SHIFT   0
+#define LRP_CAL_SHOTS_SHIFT_MASK    0x00000007u
 
 /* MODE */
 #define LRP_MODE_MODE_SHIFT   0
@@ -210,7 +220,9 @@
 #define LRP_PROFILE_DUMP      0x2Cu
 #define LRP_PROFILE_SPATIAL   0x30u
 #define LRP_PROFILE_WEIGHTS   0x34u
-#define LRP_PROFILE_WORDS     14u
+#define LRP_PROFILE_ADAPT     0x38u
+#define LRP_PROFILE_MARKS     0x3Cu
+#define LRP_PROFILE_WORDS     16u
 
 #define LRP_BINNING_BIN_SHIFT_SHIFT   0
 #define LRP_BINNING_BIN_SHIFT_MASK    0x00000007u
@@ -287,6 +299,24 @@
 #define LRP_WEIGHTS_W_CORNER_SHIFT  16
 #define LRP_WEIGHTS_W_CORNER_MASK   0x00FF0000u
 
+/* ADAPT and MARKS; CONF_HIGH is in 1/8 sigma and the marks in counts of echo 0 before scaling */
+#define LRP_ADAPT_ADAPT_SHIFT      0
+#define LRP_ADAPT_ADAPT_MASK       0x00000003u
+#define LRP_ADAPT_SHIFT_MAX_SHIFT  4
+#define LRP_ADAPT_SHIFT_MAX_MASK   0x00000070u
+#define LRP_ADAPT_CONF_HIGH_SHIFT  8
+#define LRP_ADAPT_CONF_HIGH_MASK   0x0000FF00u
+#define LRP_ADAPT_OFF              0u
+#define LRP_ADAPT_MANUAL           1u
+#define LRP_ADAPT_AUTO             2u
+#define LRP_SHIFT_MAX_LIMIT        7u
+#define LRP_MIN_SELECTED_SHOTS     16u
+
+#define LRP_MARKS_INT_LOW_SHIFT    0
+#define LRP_MARKS_INT_LOW_MASK     0x0000FFFFu
+#define LRP_MARKS_INT_HIGH_SHIFT   16
+#define LRP_MARKS_INT_HIGH_MASK    0xFFFF0000u
+
 /* COUNTER_CLEAR */
 #define LRP_COUNTER_CLEAR_CLEAR_SHIFT  0
 #define LRP_COUNTER_CLEAR_CLEAR_MASK   0x00000001u
@@ -307,6 +337,23 @@
 #define LRP_LF_SHOTS_FIRED_MASK        0x0000FFFFu
 #define LRP_LF_SHOTS_SUPPRESSED_SHIFT  16
 #define LRP_LF_SHOTS_SUPPRESSED_MASK   0xFFFF0000u
+
+/* LF_SHIFT_SHOTS(n) holds count[2n] and count[2n+1], the fired slots whose index is a multiple
+   of 2^s; LRP_LF_SHIFT_SHOTS_WORD(s) and LRP_LF_SHIFT_SHOTS_GET(word, s) find count[s] */
+#define LRP_LF_SHIFT_SHOTS_WORDS       4u
+#define LRP_LF_SHIFT_SHOTS_EVEN_SHIFT  0
+#define LRP_LF_SHIFT_SHOTS_EVEN_MASK   0x0000FFFFu
+#define LRP_LF_SHIFT_SHOTS_ODD_SHIFT   16
+#define LRP_LF_SHIFT_SHOTS_ODD_MASK    0xFFFF0000u
+#define LRP_LF_SHIFT_SHOTS_WORD(s)     LRP_LF_SHIFT_SHOTS((uint32_t)(s) >> 1)
+#define LRP_LF_SHIFT_SHOTS_GET(word, s) \
+  (((uint32_t)(word) >> (16u * ((uint32_t)(s) & 1u))) & 0xFFFFu)
+
+/* ADAPT_STATE_A(j) and ADAPT_STATE_B(j): the shift of channel 8j + k in bits 4k+2:4k */
+#define LRP_ADAPT_STATE_WORDS          8u
+#define LRP_ADAPT_STATE_WORD(channel)  ((uint32_t)(channel) >> 3)
+#define LRP_ADAPT_STATE_GET(word, channel) \
+  (((uint32_t)(word) >> (4u * ((uint32_t)(channel) & 7u))) & 0x7u)
 
 /* DMA_CTRL */
 #define LRP_DMA_CTRL_HIST_ENABLE_SHIFT    0

@@ -13,6 +13,8 @@ module lrp_cfg_formal
     input logic                   [                3:0] pstrb_i,
     input logic                   [                2:0] pprot_i,
     input window_table_t                                auto_windows_i,
+    input shift_table_t                                 auto_shifts_i,
+    input shift_table_t           [                1:0] adapt_state_i,
     input logic                                         boundary_i,
     input buffer_t                                      boundary_buffer_i,
     input logic                                         held_i,
@@ -48,6 +50,7 @@ module lrp_cfg_formal
   profile_t                           next_profile;
   snapshot_t                          next_snapshot;
   snapshot_t     [    NumBuffers-1:0] snapshots;
+  adapt_next_t                        adapt_next;
   frame_flags_t  [    NumBuffers-1:0] frame_flags;
   dma_ctrl_t                          dma_ctrl;
   logic                               desc_valid;
@@ -75,6 +78,9 @@ module lrp_cfg_formal
       .auto_windows_i         (auto_windows_i),
       .next_snapshot_o        (next_snapshot),
       .snapshots_o            (snapshots),
+      .adapt_next_o           (adapt_next),
+      .auto_shifts_i          (auto_shifts_i),
+      .adapt_state_i          (adapt_state_i),
       .boundary_i             (boundary_i),
       .boundary_buffer_i      (boundary_buffer_i),
       .held_i                 (held_i),
@@ -224,6 +230,33 @@ module lrp_cfg_formal
         assert (committed == shadow_q);
         assert (committed_id != committed_id_q);
       end
+    end
+  end
+
+  // SHIFTS AND THE AUTO INPUTS
+  // The next frame's shifts follow its ADAPT, and adapt_next carries the committed bank and the
+  // next frame's profile.
+  shift_table_t manual_shifts;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      manual_shifts[channel] = committed.shots_table[channel] < next_snapshot.profile.shift_max
+          ? committed.shots_table[channel] : next_snapshot.profile.shift_max;
+    end
+  end
+
+  always_comb begin
+    if (running_q) begin
+      assert (adapt_next.cfg_id == committed_id);
+      assert (adapt_next.profile_b == next_snapshot.profile_b);
+      assert (adapt_next.shift_max_a == committed.profile_a.shift_max);
+      assert (adapt_next.shift_max_b == committed.profile_b.shift_max);
+      assert (adapt_next.shots_table == committed.shots_table);
+      unique case (next_snapshot.profile.adapt)
+        AdaptManual: assert (next_snapshot.shifts == manual_shifts);
+        AdaptAuto: assert (next_snapshot.shifts == auto_shifts_i);
+        default: assert (next_snapshot.shifts == '0);
+      endcase
     end
   end
 

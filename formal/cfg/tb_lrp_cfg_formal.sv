@@ -31,6 +31,9 @@ module tb_lrp_cfg_formal;
   window_table_t                                auto_windows;
   snapshot_t                                    next_snapshot;
   snapshot_t              [     NumBuffers-1:0] snapshots;
+  adapt_next_t                                  adapt_next;
+  shift_table_t                                 auto_shifts = '0;
+  shift_table_t           [                1:0] adapt_state = '0;
   logic                                         boundary;
   buffer_t                                      boundary_buffer;
   logic                                         held;
@@ -76,6 +79,9 @@ module tb_lrp_cfg_formal;
       .auto_windows_i         (auto_windows),
       .next_snapshot_o        (next_snapshot),
       .snapshots_o            (snapshots),
+      .adapt_next_o           (adapt_next),
+      .auto_shifts_i          (auto_shifts),
+      .adapt_state_i          (adapt_state),
       .boundary_i             (boundary),
       .boundary_buffer_i      (boundary_buffer),
       .held_i                 (held),
@@ -180,6 +186,39 @@ module tb_lrp_cfg_formal;
     $error("accepted commit did not take the shadow with a new ID");
   end
 
+  shift_table_t manual_shifts;
+  logic         shifts_ok;
+
+  always_comb begin
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      manual_shifts[channel] = committed.shots_table[channel] < next_snapshot.profile.shift_max
+          ? committed.shots_table[channel] : next_snapshot.profile.shift_max;
+    end
+    unique case (next_snapshot.profile.adapt)
+      AdaptManual: shifts_ok = next_snapshot.shifts == manual_shifts;
+      AdaptAuto: shifts_ok = next_snapshot.shifts == auto_shifts;
+      default: shifts_ok = next_snapshot.shifts == '0;
+    endcase
+  end
+
+  AdaptNext :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_next.cfg_id == committed_id
+      && adapt_next.profile_b == next_snapshot.profile_b
+      && adapt_next.shift_max_a == committed.profile_a.shift_max
+      && adapt_next.shift_max_b == committed.profile_b.shift_max
+      && adapt_next.shots_table == committed.shots_table)
+  else begin
+    errors++;
+    $error("adapt_next differs from the committed bank or the next frame's profile");
+  end
+
+  NextShifts :
+  assert property (@(posedge clk) disable iff (!rst_n) shifts_ok)
+  else begin
+    errors++;
+    $error("next snapshot shifts differ from the rule of its ADAPT");
+  end
+
   // RANDOM SOURCE
   longint unsigned rng_state = 64'h9E37_79B9_7F4A_7C15;
 
@@ -194,6 +233,7 @@ module tb_lrp_cfg_formal;
   logic result_draw;
   int unsigned boundaries = 0;
   int unsigned id_changes = 0;
+  int unsigned shifted_boundaries = 0;
 
   always @(posedge clk) begin
     buffer_t start_buffer;
@@ -209,6 +249,9 @@ module tb_lrp_cfg_formal;
       if (boundary) begin
         busy[boundary_buffer] = 1'b1;
         boundaries++;
+        if (next_snapshot.shifts != '0) begin
+          shifted_boundaries++;
+        end
         if (snapshots[boundary_buffer].cfg_id != next_snapshot.cfg_id) begin
           id_changes++;
         end
@@ -233,7 +276,19 @@ module tb_lrp_cfg_formal;
     held <= below(8) == 0;
     buffer_state <= (NumBuffers * 2)'(random_word());
     init_done <= 1'(random_word());
-    shot_counts <= $bits(shot_counts_t)'(random_word());
+    // A fired slot sets the shift bits 0 to s together
+    shot_counts <= '{
+        fired: below(2) == 0 ? 8'((2 << below(NumShifts)) - 1) : 8'd0,
+        suppressed: 1'(random_word()),
+        buffer: buffer_t'(random_word())
+    };
+    if (below(4) == 0) begin
+      for (int unsigned bit_index = 0; bit_index < $bits(shift_table_t); bit_index += 32) begin
+        auto_shifts[bit_index+:32] <= random_word();
+        adapt_state[0][bit_index+:32] <= random_word();
+        adapt_state[1][bit_index+:32] <= random_word();
+      end
+    end
     ingress_counts <= $bits(ingress_counts_t)'(random_word());
     ingress_global_counts <= $bits(ingress_global_counts_t)'(random_word());
     hist_counts <= below(16) == 0 ? $bits(hist_counts)'({random_word(), random_word()}) : '0;
@@ -270,6 +325,13 @@ module tb_lrp_cfg_formal;
       ProfileDump: return below(4);
       // SPATIAL in one profile write of four, so that FRAME_SHORT leaves most short frames valid
       ProfileSpatial: return below(4) == 0 ? random_word() : random_word() & ~32'h1;
+      // ADAPT with at least 16 selected slots, and marks that pass
+      ProfileAdapt: return below(3) | (below(2) << 4) | ((32'h30 + below(32'hD0)) << 8);
+      ProfileMarks: begin
+        int unsigned int_low;
+        int_low = below(32'h4000);
+        return int_low | ((4 * int_low + below(32'h10000 - 4 * int_low)) << 16);
+      end
       default: return random_word();
     endcase
   endfunction
@@ -325,7 +387,7 @@ module tb_lrp_cfg_formal;
     if (rst_n) begin
       checks += NumBuffers - (boundary ? 1 : 0);
       checks += boundary ? 2 : 0;
-      checks += 1;
+      checks += 3;
       if (commit_accepted) begin
         accepted++;
       end
@@ -371,9 +433,10 @@ module tb_lrp_cfg_formal;
       end
     end
     repeat (4) @(posedge clk);
-    $display("boundaries %0d, with a new ID %0d, commits %0d, accepted %0d", boundaries,
-             id_changes, commits, accepted);
-    if (errors != 0 || boundaries == 0 || id_changes == 0 || accepted < 2) begin
+    $display("boundaries %0d, with a new ID %0d, with shifts %0d, commits %0d, accepted %0d",
+             boundaries, id_changes, shifted_boundaries, commits, accepted);
+    if (errors != 0 || boundaries == 0 || id_changes == 0 || shifted_boundaries == 0
+        || accepted < 2) begin
       $display("FAIL tb_lrp_cfg_formal %0d errors, %0d boundaries, %0d accepted commits", errors,
                boundaries, accepted);
       $fatal(1, "configuration properties");

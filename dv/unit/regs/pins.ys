@@ -11,3 +11,8 @@ select -assert-count 1 o:pready_o %ci2 t:$adff t:$aldff t:$dff %u %u %i
 select -assert-count 1 o:prdata_o %ci2 t:$adff t:$aldff t:$dff %u %u %i
 select -assert-count 1 o:pslverr_o %ci2 t:$adff t:$aldff t:$dff %u %u %i
 select -assert-count 1 o:irq_o %ci2 t:$adff t:$aldff t:$dff %u %u %i
+# lrp_adapt turns adapt_next_o into auto_shifts_i within the cycle, so adapt_next_o must come from
+# flops alone, and next_snapshot_o may depend on no input but the two AUTO tables
+select -assert-none o:adapt_next_o %ci*:-$adff,$adffe,$aldff,$dff,$dffe i:* %i
+select -assert-none o:next_snapshot_o %ci*:-$adff,$adffe,$aldff,$dff,$dffe i:* %i i:auto_shifts_i i:auto_windows_i %u %d
+select -assert-count 2 o:next_snapshot_o %ci*:-$adff,$adffe,$aldff,$dff,$dffe i:* %i

@@ -33,6 +33,9 @@ module tb_lrp_regs;
   localparam int ALfShots = 'h128;
   localparam int ALfAccepted = 'h12C;
   localparam int ALfSatLost = 'h140;
+  localparam int ALfShiftShots = 'h144;
+  localparam int AAdaptStateA = 'h180;
+  localparam int AAdaptStateB = 'h1A0;
   localparam int ADmaCtrl = 'h200;
   localparam int ADmaStatus = 'h204;
   localparam int ADmaErrAddr = 'h208;
@@ -50,7 +53,7 @@ module tb_lrp_regs;
   localparam int AAgeHigherPoints = 'h240;
 
   // Profile word masks, in block order
-  localparam int NumProfileWords = 14;
+  localparam int NumProfileWords = 16;
   localparam int ProfileBytes = 4 * NumProfileWords;
   localparam int unsigned ProfileMask[NumProfileWords] = '{
       'h0000_F337,
@@ -66,8 +69,11 @@ module tb_lrp_regs;
       'h0017_FF03,
       'h0000_00FF,
       'h0000_FF01,
-      'h00FF_FFFF
+      'h00FF_FFFF,
+      'h0000_FF73,
+      'hFFFF_FFFF
   };
+  localparam int unsigned IdValue = 'h4C52_5013;
 
   localparam int KindNone = 0;
   localparam int KindRw = 1;
@@ -99,6 +105,9 @@ module tb_lrp_regs;
   window_table_t                                auto_windows_i = '0;
   snapshot_t                                    next_snapshot_o;
   snapshot_t              [     NumBuffers-1:0] snapshots_o;
+  adapt_next_t                                  adapt_next_o;
+  shift_table_t                                 auto_shifts_i = '0;
+  shift_table_t           [                1:0] adapt_state_i = '0;
   logic                                         boundary_i = 1'b0;
   buffer_t                                      boundary_buffer_i = '0;
   logic                                         held_i = 1'b0;
@@ -144,6 +153,9 @@ module tb_lrp_regs;
       .auto_windows_i         (auto_windows_i),
       .next_snapshot_o        (next_snapshot_o),
       .snapshots_o            (snapshots_o),
+      .adapt_next_o           (adapt_next_o),
+      .auto_shifts_i          (auto_shifts_i),
+      .adapt_state_i          (adapt_state_i),
       .boundary_i             (boundary_i),
       .boundary_buffer_i      (boundary_buffer_i),
       .held_i                 (held_i),
@@ -193,22 +205,24 @@ module tb_lrp_regs;
   endfunction
 
   // MODEL STATE
-  int unsigned m_prof                      [  2] [14];
+  int unsigned m_prof                      [  2] [16];
   int unsigned m_mode;
   int unsigned m_cols;
   int unsigned m_kmeta                     [  4];
   int unsigned m_offsets                   [ 64];
   int unsigned m_taps                      [ 64];
   int unsigned m_windows                   [128];
+  int unsigned m_shots                     [ 64];
   int unsigned m_cal_table;
   int unsigned m_cal_index;
-  int unsigned c_prof                      [  2] [14];
+  int unsigned c_prof                      [  2] [16];
   int unsigned c_mode;
   int unsigned c_cols;
   int unsigned c_kmeta                     [  4];
   int unsigned c_offsets                   [ 64];
   int unsigned c_taps                      [ 64];
   int unsigned c_windows                   [128];
+  int unsigned c_shots                     [ 64];
   int unsigned c_id;
   int unsigned m_last_id;
   bit          m_cfg_valid;
@@ -216,7 +230,7 @@ module tb_lrp_regs;
   int unsigned m_status_refused;
   int unsigned m_status_profile;
   snapshot_t   m_snap                      [  2];
-  int unsigned m_snap_words                [  2] [14];
+  int unsigned m_snap_words                [  2] [16];
   int unsigned m_active;
   int unsigned m_frame_number;
   bit          m_phase_b;
@@ -246,6 +260,10 @@ module tb_lrp_regs;
   bit          m_flag_ingress              [  2];
   longint      m_lf_count                  [  8];
   longint      m_hold_count                [  8];
+  // Fired slots per shift s, counted independently of m_count[.][0]
+  longint      m_shift_count               [  2] [ 8];
+  longint      m_lf_shift                  [  8];
+  longint      m_hold_shift                [  8];
   int unsigned m_lf_number;
   int unsigned m_lf_info;
   int unsigned m_hold_info;
@@ -280,7 +298,7 @@ module tb_lrp_regs;
   // Statistics that show the directed cases really happened
   int unsigned seen_commit_accepted = 0;
   int unsigned seen_commit_refused = 0;
-  int unsigned seen_reason                 [ 13];
+  int unsigned seen_reason                 [ 16];
   int unsigned seen_boundary = 0;
   int unsigned seen_frame_done = 0;
   int unsigned seen_beats = 0;
@@ -291,6 +309,9 @@ module tb_lrp_regs;
   int unsigned seen_setup_samples = 0;
   int unsigned seen_late_samples = 0;
   int unsigned seen_first_gates = 0;
+  int unsigned seen_shift_source           [  3];
+  int unsigned seen_state_reads = 0;
+  int unsigned seen_shift_reads = 0;
 
   // MODEL FUNCTIONS
   function automatic int kind_of(int address);
@@ -300,6 +321,7 @@ module tb_lrp_regs;
         || (a >= AProfileB && a < AProfileB + ProfileBytes))
       return KindRw;
     if (a >= ARunProfile && a < ARunProfile + ProfileBytes) return KindRo;
+    if (a >= AAdaptStateA && a < AAdaptStateB + 32) return KindRo;
     case (a)
       ACtrl, AIrqStatus, AIrqEnable, ASafetyCap, ACalAddr, ACalData, AMode, 'h030, 'h034, 'h038,
       'h03C, ADmaCtrl, ADmaStatus, ADmaHistBase, ADmaPointsBase, ADescSel, ADimOffset,
@@ -307,14 +329,14 @@ module tb_lrp_regs;
       return KindRw;
       AId, AStatus, AActiveId, ACommitStatus, AFramesStarted, AFramesDone, AHeldCycles,
       AUnattributed, AStrayMarkers, 'h120, 'h124, 'h128, 'h12C, 'h130, 'h134, 'h138, 'h13C,
-      'h140, ADmaErrAddr, 'h234, 'h238, 'h23C, 'h240:
+      'h140, 'h144, 'h148, 'h14C, 'h150, ADmaErrAddr, 'h234, 'h238, 'h23C, 'h240:
       return KindRo;
       ACommit, ACounterClear, ADmaLoad: return KindWo;
       default: return KindNone;
     endcase
   endfunction
 
-  function automatic profile_t profile_of(int unsigned w[14]);
+  function automatic profile_t profile_of(int unsigned w[16]);
     profile_t p;
     p.bin_shift = w[0][2:0];
     p.zoom_shift = w[0][5:4];
@@ -348,6 +370,11 @@ module tb_lrp_regs;
     p.weight_centre = w[13][7:0];
     p.weight_edge = w[13][15:8];
     p.weight_corner = w[13][23:16];
+    p.adapt = adapt_e'(w[14][1:0]);
+    p.shift_max = w[14][6:4];
+    p.conf_high = w[14][15:8];
+    p.int_low = w[15][15:0];
+    p.int_high = w[15][31:16];
     return p;
   endfunction
 
@@ -359,14 +386,15 @@ module tb_lrp_regs;
   endfunction
 
   // Lowest failing reason of one profile, with integer arithmetic
-  function automatic int profile_reason(int unsigned w[14], int profile, int unsigned mode,
+  function automatic int profile_reason(int unsigned w[16], int profile, int unsigned mode,
                                         int unsigned cols, bit filtered, int unsigned kmeta[4],
                                         int unsigned windows[128]);
     int bin_shift, zoom_shift, zoom, manual, shots, period, amplitude, dither, spad_on, spad_off;
     int gate_start, gate_end, range_end, tdc_bound, ambient_start, ambient_length, pileup;
     int dead_time, fine_pileup, fine_dead_time, kernel, nms, min_period, length, centre;
     bit runs_zoom, late, spatial;
-    int unsigned weights;
+    int unsigned weights, adapt, shift_max, conf_high, int_low, int_high, k_field;
+    longint selected;
     longint limit;
     bin_shift = w[0] & 7;
     zoom_shift = (w[0] >> 4) & 3;
@@ -392,6 +420,13 @@ module tb_lrp_regs;
     nms = (w[10] >> 16) & 7;
     spatial = w[12][0];
     weights = w[13] & 'hFF_FFFF;
+    adapt = w[14] & 3;
+    shift_max = (w[14] >> 4) & 7;
+    conf_high = (w[14] >> 8) & 'hFF;
+    int_low = w[15] & 'hFFFF;
+    int_high = w[15] >> 16;
+    k_field = (w[10] >> 8) & 'hFF;
+    selected = (longint'(shots) + (longint'(1) << shift_max) - 1) / (longint'(1) << shift_max);
     limit = frame_limit(spatial || filtered, cols);
     min_period = dither ? period - amplitude : period;
     runs_zoom = (profile == 0 && mode == 1) || (mode == 2 && zoom == 1);
@@ -413,10 +448,14 @@ module tb_lrp_regs;
     if (length == 0 || length > 16 || centre >= length) return 8;
     if (late) return 9;
     if (mode == 3 || nms < 1 || nms > 4 || ambient_length == 0
-        || ambient_start + ambient_length > 1024)
+        || ambient_start + ambient_length > 1024 || adapt == 3)
       return 10;
     if (fine_pileup == 1 && (fine_dead_time == 0 || fine_dead_time > 127)) return 11;
     if (spatial && weights == 0) return 12;
+    if (spatial && adapt != 0) return 13;
+    if (adapt != 0 && selected < 16) return 14;
+    if (adapt == 2 && (longint'(int_high) < 4 * longint'(int_low) || conf_high < k_field))
+      return 15;
     return 0;
   endfunction
 
@@ -466,6 +505,13 @@ module tb_lrp_regs;
     for (int t = 0; t < 16; t++) s.kernel_taps[t] = c_taps[k*16+t][7:0];
     for (int c = 0; c < 64; c++) s.offsets[c] = c_offsets[c][15:0];
     for (int c = 0; c < 64; c++) begin
+      int unsigned shift_max;
+      shift_max = (c_prof[p][14] >> 4) & 7;
+      case (c_prof[p][14] & 3)
+        1: s.shifts[c] = shift_t'((c_shots[c] < shift_max) ? c_shots[c] : shift_max);
+        2: s.shifts[c] = auto_shifts_i[c];
+        default: s.shifts[c] = '0;
+      endcase
       for (int w = 0; w < 2; w++) begin
         if (binning == BinningCoarse) begin
           s.windows[c][w] = '0;
@@ -485,7 +531,7 @@ module tb_lrp_regs;
       0: return m_offsets[m_cal_index%64];
       1: return m_taps[m_cal_index%64];
       2: return m_windows[m_cal_index%128];
-      default: return 0;
+      default: return m_shots[m_cal_index%64];
     endcase
   endfunction
 
@@ -496,8 +542,16 @@ module tb_lrp_regs;
     if (a >= AProfileB && a < AProfileB + ProfileBytes) return m_prof[1][(a-AProfileB)/4];
     if (a >= ARunProfile && a < ARunProfile + ProfileBytes)
       return m_snap_words[m_active][(a-ARunProfile)/4];
+    if (a >= AAdaptStateA && a < AAdaptStateB + 32) begin
+      int unsigned word, profile, first;
+      profile = (a >= AAdaptStateB);
+      first = 8 * ((a - (profile ? AAdaptStateB : AAdaptStateA)) / 4);
+      word = 0;
+      for (int k = 0; k < 8; k++) word |= int'(adapt_state_i[profile][first+k]) << (4 * k);
+      return word;
+    end
     case (a)
-      AId: return 'h4C52_5012;
+      AId: return IdValue;
       ACtrl: return m_enable;
       AStatus:
       return m_cfg_valid | ((m_in_flight != 0) << 1) | (held_i << 2) | (init_done_i << 3)
@@ -523,6 +577,11 @@ module tb_lrp_regs;
       ALfInfo: return m_hold_info;
       ALfShots: return m_hold_count[0] | (m_hold_count[1] << 16);
       'h12C, 'h130, 'h134, 'h138, 'h13C, 'h140: return m_hold_count[2+(a-'h12C)/4];
+      'h144, 'h148, 'h14C, 'h150: begin
+        int n;
+        n = (a - ALfShiftShots) / 4;
+        return m_hold_shift[2*n] | (m_hold_shift[2*n+1] << 16);
+      end
       ADmaCtrl: return m_dma_ctrl;
       ADmaStatus:
       return m_dma_error | (m_dma_error_stream << 1) | (m_dma_error_resp << 2) | (m_loaded[0] << 4)
@@ -575,6 +634,8 @@ module tb_lrp_regs;
     for (int i = 0; i < 64; i++) begin
       m_offsets[i] = 0;
       m_taps[i] = 0;
+      m_shots[i] = 0;
+      c_shots[i] = 0;
       c_offsets[i] = 0;
       c_taps[i] = 0;
     end
@@ -594,6 +655,7 @@ module tb_lrp_regs;
       m_snap[b] = '0;
       for (int i = 0; i < NumProfileWords; i++) m_snap_words[b][i] = 0;
       for (int i = 0; i < 8; i++) m_count[b][i] = 0;
+      for (int i = 0; i < 8; i++) m_shift_count[b][i] = 0;
       m_flag_dropped[b] = 0;
       m_flag_saturated[b] = 0;
       m_flag_ingress[b] = 0;
@@ -617,6 +679,8 @@ module tb_lrp_regs;
     for (int i = 0; i < 8; i++) begin
       m_lf_count[i]   = 0;
       m_hold_count[i] = 0;
+      m_lf_shift[i]   = 0;
+      m_hold_shift[i] = 0;
     end
     m_lf_number = 0;
     m_lf_info = 0;
@@ -688,7 +752,10 @@ module tb_lrp_regs;
             m_windows[m_cal_index%128] = data & 'h8000_3FFF;
             m_cal_index = (m_cal_index % 128 + 1) % 128;
           end
-          default: ;
+          default: begin
+            m_shots[m_cal_index%64] = data & 7;
+            m_cal_index = (m_cal_index % 64 + 1) % 64;
+          end
         endcase
       end
       AMode: begin
@@ -747,8 +814,10 @@ module tb_lrp_regs;
     int unsigned expected_data, events, reason, profile, new_id, b;
     snapshot_t next_snapshot, old_snap[2];
     longint old_count[2][8];
+    longint old_shift_count[2][8];
     int unsigned old_lf_number, old_lf_info;
     longint old_lf_count[8];
+    longint old_lf_shift[8];
     longint increment;
 
     if (!rst_ni) begin
@@ -776,6 +845,25 @@ module tb_lrp_regs;
           next_snapshot.frame_number
           ));
     check(next_profile_o === next_snapshot.profile, "next_profile_o");
+    begin
+      adapt_next_t expected_next;
+      expected_next.cfg_id = c_id[7:0];
+      expected_next.profile_b = next_is_b();
+      expected_next.shift_max_a = c_prof[0][14][6:4];
+      expected_next.shift_max_b = c_prof[1][14][6:4];
+      for (int c = 0; c < 64; c++) expected_next.shots_table[c] = c_shots[c][2:0];
+      check(adapt_next_o === expected_next, $sformatf(
+            "adapt_next_o id %0d/%0d b %0b/%0b max %0d,%0d/%0d,%0d",
+            adapt_next_o.cfg_id,
+            expected_next.cfg_id,
+            adapt_next_o.profile_b,
+            expected_next.profile_b,
+            adapt_next_o.shift_max_a,
+            adapt_next_o.shift_max_b,
+            expected_next.shift_max_a,
+            expected_next.shift_max_b
+            ));
+    end
     check(next_snapshot_o.binning === next_snapshot.binning, $sformatf(
           "next binning %0d expected %0d mode %0d phase %0b words %h %h",
           next_snapshot_o.binning,
@@ -843,6 +931,12 @@ module tb_lrp_regs;
       m_rdata = (pwrite_i || m_err || kind_of(m_address) == KindWo) ? 0 : model_read(m_address);
       m_commit_count = 0;
       if (!m_err && !pwrite_i && (m_address & 'hFFC) == ALfNumber) lf_read = 1;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) >= AAdaptStateA
+          && (m_address & 'hFFC) < AAdaptStateB + 32 && m_rdata != 0)
+        seen_state_reads++;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) >= ALfShiftShots
+          && (m_address & 'hFFC) <= ALfShiftShots + 12 && m_rdata != 0)
+        seen_shift_reads++;
       if (!penable_i) seen_setup_samples++;
       else seen_late_samples++;
       m_ready = !m_commit;
@@ -853,9 +947,11 @@ module tb_lrp_regs;
     // PRE-STATE COPIES
     old_snap = m_snap;
     old_count = m_count;
+    old_shift_count = m_shift_count;
     old_lf_number = m_lf_number;
     old_lf_info = m_lf_info;
     old_lf_count = m_lf_count;
+    old_lf_shift = m_lf_shift;
 
     // COMMIT
     accepted = 0;
@@ -946,6 +1042,11 @@ module tb_lrp_regs;
       m_frames_started = add_sat(m_frames_started, 1, Max32);
       m_in_flight++;
       for (int i = 0; i < 8; i++) m_count[b][i] = 0;
+      for (int i = 0; i < 8; i++) m_shift_count[b][i] = 0;
+      if (next_snapshot.profile.adapt inside {AdaptOff, AdaptManual, AdaptAuto}
+          && (next_snapshot.profile.adapt == AdaptOff ? auto_shifts_i != '0
+                                                      : next_snapshot.shifts != '0))
+        seen_shift_source[next_snapshot.profile.adapt]++;
       m_flag_dropped[b]   = 0;
       m_flag_saturated[b] = 0;
       m_flag_ingress[b]   = 0;
@@ -959,6 +1060,7 @@ module tb_lrp_regs;
       c_offsets = m_offsets;
       c_taps = m_taps;
       c_windows = m_windows;
+      c_shots = m_shots;
       c_id = new_id;
       m_last_id = new_id;
       m_cfg_valid = 1;
@@ -970,7 +1072,11 @@ module tb_lrp_regs;
     // PER-BUFFER COUNTERS
     for (int i = 0; i < 2; i++) begin
       if (shot_counts_i.buffer == i[0]) begin
-        m_count[i][0] = add_sat(m_count[i][0], shot_counts_i.fired, 'hFFFF);
+        m_count[i][0] = add_sat(m_count[i][0], shot_counts_i.fired[0], 'hFFFF);
+        for (int shift = 0; shift < 8; shift++) begin
+          m_shift_count[i][shift] =
+              add_sat(m_shift_count[i][shift], shot_counts_i.fired[shift], 'hFFFF);
+        end
         m_count[i][1] = add_sat(m_count[i][1], shot_counts_i.suppressed, 'hFFFF);
       end
       if (ingress_counts_i.buffer == i[0]) begin
@@ -994,12 +1100,14 @@ module tb_lrp_regs;
       m_lf_info = old_snap[b].cfg_id | (old_snap[b].profile_b << 8) | (b << 9)
           | (old_snap[b].dump << 10) | (frame_done_i.point_count << 16);
       m_lf_count = old_count[b];
+      m_lf_shift = old_shift_count[b];
       m_frames_done = add_sat(m_frames_done, 1, Max32);
       m_in_flight--;
     end
     if (lf_read) begin
       m_hold_info  = old_lf_info;
       m_hold_count = old_lf_count;
+      m_hold_shift = old_lf_shift;
     end
 
     // GLOBAL COUNTERS
@@ -1054,6 +1162,10 @@ module tb_lrp_regs;
   int unsigned req_point_count = 0;
   bit          req_events = 0;
   bit          req_suppress = 0;
+  bit          req_slot = 0;
+  int unsigned req_slot_fired = 0;
+  bit          req_slot_suppressed = 0;
+  int unsigned req_slot_buffer = 0;
   int unsigned ready_odds = 2;
   bit          big_saturation = 0;
   bit          big_shots = 0;
@@ -1118,7 +1230,8 @@ module tb_lrp_regs;
       if (auto_counts || req_events) begin
         int unsigned r;
         r = next_random(rng_drive);
-        shot_counts_i.fired <= r[0] && r[1];
+        // A fired slot sets bits 0 to s, for the largest s with the slot a multiple of 2^s
+        shot_counts_i.fired <= (r[0] && r[1]) ? 8'((2 << ((r >> 24) % 8)) - 1) : 8'd0;
         shot_counts_i.suppressed <= r[2] && r[3] && r[4];
         shot_counts_i.buffer <= buffer_t'(r[5]);
         r = next_random(rng_drive);
@@ -1158,14 +1271,29 @@ module tb_lrp_regs;
             auto_windows_i[c][1] <= window_t'(next_random(rng_drive));
           end
         end
+        if ((r >> 4) % 7 == 0) begin
+          for (int c = 0; c < 64; c++) auto_shifts_i[c] <= shift_t'(next_random(rng_drive));
+        end
+        if ((r >> 6) % 5 == 0) begin
+          for (int c = 0; c < 64; c++) begin
+            adapt_state_i[0][c] <= shift_t'(next_random(rng_drive));
+            adapt_state_i[1][c] <= shift_t'(next_random(rng_drive));
+          end
+        end
         req_events = 0;
       end
       if (req_suppress) begin
         shot_counts_i.suppressed <= 1'b1;
         req_suppress = 0;
       end
+      if (req_slot) begin
+        shot_counts_i.fired <= 8'(req_slot_fired);
+        shot_counts_i.suppressed <= req_slot_suppressed;
+        shot_counts_i.buffer <= buffer_t'(req_slot_buffer);
+        req_slot = 0;
+      end
       if (big_shots) begin
-        shot_counts_i.fired <= 1'b1;
+        shot_counts_i.fired <= '1;
         shot_counts_i.suppressed <= 1'b1;
         shot_counts_i.buffer <= '0;
       end
@@ -1292,6 +1420,7 @@ module tb_lrp_regs;
   task automatic write_valid_profile(input int profile, input bit vary);
     int unsigned base, bin_shift, range_end, gate_start, gate_end, spad_on, spad_off, tdc;
     int unsigned period, amplitude, shots, ambient_start, ambient_length;
+    int unsigned k_field, spatial, adapt, shift_max, int_low, int_high, conf_high;
     base = profile ? AProfileB : AProfileA;
     bin_shift = vary ? 2 + rnd(6) : 4;
     range_end = vary ? 2000 + rnd(14000) : 10000;
@@ -1319,11 +1448,22 @@ module tb_lrp_regs;
     write_reg(base + 'h20, ambient_start | (ambient_length << 16));
     write_reg(base + 'h24, (vary ? rnd(2) : 1) | ((vary ? rnd(128) : 40) << 8) | ((vary ? rnd(2
               ) : 0) << 16) | ((vary ? 1 + rnd(127) : 0) << 24));
-    write_reg(base + 'h28, (vary ? rnd(4) : 0) | ((vary ? rnd(256
-              ) : 'h30) << 8) | ((1 + (vary ? rnd(4) : 1)) << 16) | ((vary ? rnd(2) : 0) << 20));
+    k_field = vary ? rnd(256) : 'h30;
+    write_reg(base + 'h28, (vary ? rnd(4) : 0) | (k_field << 8) | ((1 + (vary ? rnd(4
+              ) : 1)) << 16) | ((vary ? rnd(2) : 0) << 20));
     write_reg(base + 'h2C, vary ? rnd(5) : 0);
-    write_reg(base + 'h30, vary ? rnd(2) | (rnd(256) << 8) : 0);
+    spatial = vary ? rnd(2) : 0;
+    write_reg(base + 'h30, vary ? spatial | (rnd(256) << 8) : 0);
     write_reg(base + 'h34, vary ? (1 + rnd('hFF_FFFF)) : 'h10);
+    // A drawn ADAPT leaves at least 16 selected slots and keeps INT_HIGH and CONF_HIGH in range
+    adapt = (vary && !spatial) ? rnd(3) : 0;
+    shift_max = vary ? rnd(8) : 0;
+    while (shift_max > 0 && shots <= (15 << shift_max)) shift_max--;
+    conf_high = vary ? k_field + rnd(256 - k_field) : 0;
+    int_low   = vary ? rnd('h4000) : 0;
+    int_high  = vary ? 4 * int_low + rnd('h10000 - 4 * int_low) : 0;
+    write_reg(base + 'h38, adapt | (shift_max << 4) | (conf_high << 8));
+    write_reg(base + 'h3C, int_low | (int_high << 16));
   endtask
 
   task automatic write_valid_kernels();
@@ -1357,7 +1497,7 @@ module tb_lrp_regs;
     int unsigned data;
     bit err;
     $display("test reset_values");
-    expect_read(AId, 'h4C52_5012, "ID");
+    expect_read(AId, IdValue, "ID");
     expect_read(ACtrl, 0, "CTRL");
     expect_read(AStatus, 0, "STATUS");
     expect_read(ACalData, 0, "CAL_DATA");
@@ -1375,7 +1515,8 @@ module tb_lrp_regs;
       expect_read(ARunProfile + 4 * i, 0, "RUN_PROFILE");
     end
     for (int a = AFramesStarted; a <= AStrayMarkers; a += 4) expect_read(a, 0, "counter");
-    for (int a = ALfNumber; a <= ALfSatLost; a += 4) expect_read(a, 0, "LF");
+    for (int a = ALfNumber; a <= ALfShiftShots + 12; a += 4) expect_read(a, 0, "LF");
+    for (int a = AAdaptStateA; a < AAdaptStateB + 32; a += 4) expect_read(a, 0, "ADAPT_STATE");
     for (int a = ADmaCtrl; a <= AAgeHigherPoints; a += 4) begin
       if (a != ADmaLoad) expect_read(a, 0, "DMA");
     end
@@ -1389,7 +1530,14 @@ module tb_lrp_regs;
   task automatic test_pslverr();
     $display("test pslverr");
     expect_error('h3F0, 0, 0, 0, 1, "read of a hole");
-    expect_error('h078, 1, 0, 'hF, 1, "write in profile A gap");
+    expect_error('h154, 1, 0, 'hF, 1, "write past LF_SHIFT_SHOTS");
+    expect_error('h154, 0, 0, 0, 1, "read past LF_SHIFT_SHOTS");
+    expect_error('h17C, 0, 0, 0, 1, "read before ADAPT_STATE_A");
+    expect_error('h1C0, 0, 0, 0, 1, "read past ADAPT_STATE_B");
+    expect_error(ALfShiftShots + 4, 1, 0, 'hF, 1, "write to LF_SHIFT_SHOTS");
+    expect_error(AAdaptStateA + 8, 1, 0, 'hF, 1, "write to ADAPT_STATE_A");
+    expect_error(AAdaptStateB + 28, 1, 0, 'hF, 1, "write to ADAPT_STATE_B");
+    expect_error(ARunProfile + 'h38, 1, 0, 'hF, 1, "write to RUN_PROFILE ADAPT");
     expect_error('h118, 0, 0, 0, 1, "read of a hole after COUNTER_CLEAR");
     expect_error(AId, 1, 0, 'hF, 1, "write to ID");
     expect_error(AStatus, 1, 0, 'hF, 1, "write to STATUS");
@@ -1443,7 +1591,7 @@ module tb_lrp_regs;
     read_reg(ACommitStatus, status_before);
     kept_next = next_snapshot_o;
     kept_snapshots = snapshots_o;
-    for (int code = 1; code <= 12; code++) begin
+    for (int code = 1; code <= 15; code++) begin
       for (int variant = 0; variant < 3; variant++) begin
         int unsigned profile, base, mode;
         profile = (variant == 2) ? 1 : 0;
@@ -1483,6 +1631,34 @@ module tb_lrp_regs;
             if (variant == 1) write_reg(AMode, 1 << 4);
             write_reg(base + 'h30, 1 | ((variant == 1 ? 'h40 : 0) << 8));
             write_reg(base + 'h34, variant == 1 ? 'hFF00_0000 : 0);
+          end
+          13: begin
+            write_reg(AProfileA + 'h04, 30);
+            write_reg(AProfileB + 'h04, 30);
+            write_reg(base + 'h30, 1);
+            write_reg(base + 'h38, variant == 1 ? (2 | ('h30 << 8)) : (1 | (1 << 4)));
+          end
+          14: begin
+            if (variant == 0) begin
+              // 21 slots over shifts of 1 select 11
+              write_reg(base + 'h38, 1 | (1 << 4));
+            end else if (variant == 1) begin
+              write_reg(base + 'h04, 120);
+              write_reg(base + 'h38, 2 | (3 << 4) | ('h30 << 8));
+              write_reg(base + 'h3C, 100 | (400 << 16));
+            end else begin
+              write_reg(base + 'h04, 15);
+              write_reg(base + 'h08, 1200 | (20 << 16) | (1 << 31));
+              write_reg(base + 'h38, 1);
+            end
+          end
+          15: begin
+            write_reg(base + 'h38, 2 | ((variant == 1 ? 'h2F : 'h30) << 8));
+            case (variant)
+              0: write_reg(base + 'h3C, 100 | (399 << 16));
+              1: write_reg(base + 'h3C, 100 | (400 << 16));
+              default: write_reg(base + 'h3C, 'h4000 | ('hFFFF << 16));
+            endcase
           end
           default: ;
         endcase
@@ -1542,6 +1718,88 @@ module tb_lrp_regs;
     commit_expect(5, 0, "slot exactly full");
     write_reg(AProfileA + 'h18, 16383 | (16383 << 16));
     commit_expect(1, 0, "empty gate");
+    test_adapt_validation();
+  endtask
+
+  // ADAPT, SHIFT_MAX and the marks: limits, code order and fields that only some settings check
+  task automatic test_adapt_validation();
+    int unsigned auto_word;
+    auto_word = 2 | ('h30 << 8);  // AUTO, SHIFT_MAX 0, CONF_HIGH equal to K
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h38, 3);
+    commit_expect(10, 0, "ADAPT 3");
+    write_reg(AProfileA + 'h04, 30);
+    write_reg(AProfileA + 'h30, 1);
+    commit_expect(10, 0, "ADAPT 3 with SPATIAL");
+    write_reg(AProfileA + 'h30, 0);
+    write_reg(AProfileA + 'h38, 3 | (7 << 4) | ('hFF << 8));
+    write_reg(AProfileA + 'h04, 1);
+    commit_expect(3, 0, "FRAME_SHORT before ADAPT 3");
+
+    // Selected slots at 16 pass and at 15 fail, for every SHIFT_MAX
+    for (int shift = 0; shift < 8; shift++) begin
+      write_valid_config(0, 0);
+      write_reg(AProfileA + 'h08, 1200 | (20 << 16) | (1 << 31));
+      write_reg(AProfileA + 'h04, (15 << shift) + 1);
+      write_reg(AProfileA + 'h38, 1 | (shift << 4));
+      commit_expect(0, 0, $sformatf("MANUAL, SHIFT_MAX %0d, 16 selected slots", shift));
+      write_reg(AProfileA + 'h04, 15 << shift);
+      commit_expect(14, 0, $sformatf("MANUAL, SHIFT_MAX %0d, 15 selected slots", shift));
+      write_reg(AProfileA + 'h38, auto_word | (shift << 4));
+      commit_expect(14, 0, $sformatf("AUTO, SHIFT_MAX %0d, 15 selected slots", shift));
+      write_reg(AProfileA + 'h38, shift << 4);
+      commit_expect(0, 0, $sformatf("OFF, SHIFT_MAX %0d, 15 selected slots", shift));
+    end
+
+    // Marks at their limits, at full width
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h38, auto_word);
+    write_reg(AProfileA + 'h3C, 'h3FFF | ('hFFFC << 16));
+    commit_expect(0, 0, "INT_HIGH exactly 4 INT_LOW");
+    write_reg(AProfileA + 'h3C, 'h3FFF | ('hFFFB << 16));
+    commit_expect(15, 0, "INT_HIGH one below 4 INT_LOW");
+    write_reg(AProfileA + 'h3C, 'hFFFF | ('hFFFF << 16));
+    commit_expect(15, 0, "INT_LOW whose 4 INT_LOW passes 16 bits");
+    write_reg(AProfileA + 'h3C, 0);
+    write_reg(AProfileA + 'h28, 0 | ('hFF << 8) | (2 << 16));
+    write_reg(AProfileA + 'h38, 2 | ('hFE << 8));
+    commit_expect(15, 0, "CONF_HIGH one below K");
+    write_reg(AProfileA + 'h38, 2 | ('hFF << 8));
+    commit_expect(0, 0, "CONF_HIGH equal to K");
+    write_reg(AProfileA + 'h38, 1 | ('hFE << 8));
+    write_reg(AProfileA + 'h3C, 5);
+    commit_expect(0, 0, "MANUAL ignores the marks");
+    write_reg(AProfileA + 'h38, 0 | ('hFE << 8));
+    write_reg(AProfileA + 'h30, 1);
+    write_reg(AProfileA + 'h04, 30);
+    commit_expect(0, 0, "OFF ignores the marks and SPATIAL");
+
+    // Code order within a profile and between the profiles
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h04, 30);
+    write_reg(AProfileA + 'h30, 1);
+    write_reg(AProfileA + 'h34, 0);
+    write_reg(AProfileA + 'h38, 2 | (7 << 4));
+    write_reg(AProfileA + 'h3C, 1);
+    commit_expect(12, 0, "code 12 before 13, 14 and 15");
+    write_reg(AProfileA + 'h34, 'h10);
+    commit_expect(13, 0, "code 13 before 14 and 15");
+    write_reg(AProfileA + 'h30, 0);
+    commit_expect(14, 0, "code 14 before 15");
+    write_reg(AProfileA + 'h38, 2);
+    commit_expect(15, 0, "code 15 alone");
+    write_reg(AMode, 2);
+    write_reg(AProfileB + 'h04, 30);
+    write_reg(AProfileB + 'h30, 1);
+    write_reg(AProfileB + 'h38, 1);
+    commit_expect(15, 0, "profile A code 15 before profile B code 13");
+    write_reg(AProfileA + 'h38, auto_word);
+    write_reg(AProfileA + 'h3C, 0);
+    commit_expect(13, 1, "profile B code 13");
+    write_reg(AProfileB + 'h38, 3);
+    commit_expect(10, 1, "profile B ADAPT 3");
+    write_reg(AMode, 0);
+    commit_expect(0, 0, "profile B ADAPT 3 outside INTERLEAVE");
   endtask
 
   // FINE_PILEUP and FINE_DEAD_TIME: read-back, refusal limits, code order and snapshot copies
@@ -1679,8 +1937,8 @@ module tb_lrp_regs;
     expect_read(AProfileB + 'h34, 'h0012_3456, "WEIGHTS B");
     expect_read(AProfileA + 'h30, 'h0000_FF01, "SPATIAL A untouched by B");
     expect_read(AProfileA + 'h34, 'h00FF_FFFF, "WEIGHTS A untouched by B");
-    expect_error(AProfileA + 'h38, 1, 0, 'hF, 1, "write past WEIGHTS");
-    expect_error(AProfileB + 'h3C, 0, 0, 0, 1, "read past WEIGHTS");
+    expect_error(AProfileA + 'h38, 1, 0, 'hF, 0, "write of ADAPT after WEIGHTS");
+    expect_error(AProfileB + 'h3C, 0, 0, 0, 0, "read of MARKS");
     expect_error(ARunProfile + 'h30, 1, 0, 'hF, 1, "write to RUN_PROFILE SPATIAL");
     expect_error(ARunProfile + 'h34, 0, 0, 0, 0, "read of RUN_PROFILE WEIGHTS");
 
@@ -1853,6 +2111,252 @@ module tb_lrp_regs;
     request_done(1, 0);
   endtask
 
+  // Shift sources of the next snapshot, the SHOTS table, adapt_next_o, ADAPT_STATE and the
+  // per-shift shot counts
+  task automatic check_shifts(input shift_table_t expected, input int buffer, input string what);
+    @(negedge clk_i);
+    if (buffer < 0) begin
+      check(next_snapshot_o.shifts === expected, $sformatf("%s: next snapshot shifts", what));
+    end else begin
+      check(snapshots_o[buffer].shifts === expected, $sformatf(
+            "%s: snapshot %0d shifts", what, buffer));
+    end
+    @(posedge clk_i);
+  endtask
+
+  function automatic shift_table_t clamped(int unsigned shots[64], int unsigned shift_max);
+    shift_table_t result;
+    for (int c = 0; c < 64; c++)
+    result[c] = shift_t'((shots[c] < shift_max) ? shots[c] : shift_max);
+    return result;
+  endfunction
+
+  function automatic shift_table_t random_shifts();
+    shift_table_t result;
+    for (int c = 0; c < 64; c++) result[c] = shift_t'(rnd(8));
+    return result;
+  endfunction
+
+  task automatic test_adapt();
+    int unsigned shots[64], data, number, status, id;
+    int unsigned counts[2][8], suppressed[2];
+    shift_table_t pattern, later;
+    $display("test adapt");
+    do_reset(3);
+
+    // READ-BACK
+    write_reg(AProfileA + 'h38, 'hFFFF_FFFF);
+    write_reg(AProfileA + 'h3C, 'hFFFF_FFFF);
+    expect_read(AProfileA + 'h38, 'h0000_FF73, "ADAPT A reserved bits");
+    expect_read(AProfileA + 'h3C, 'hFFFF_FFFF, "MARKS A");
+    expect_read(AProfileB + 'h38, 0, "ADAPT B untouched by A");
+    expect_read(AProfileB + 'h3C, 0, "MARKS B untouched by A");
+    write_reg(AProfileB + 'h38, 'h0000_5A21);
+    write_reg(AProfileB + 'h3C, 'h1234_5678);
+    expect_read(AProfileB + 'h38, 'h0000_5A21, "ADAPT B");
+    expect_read(AProfileB + 'h3C, 'h1234_5678, "MARKS B");
+    expect_read(AProfileA + 'h38, 'h0000_FF73, "ADAPT A untouched by B");
+    expect_read(ARunProfile + 'h38, 0, "RUN_PROFILE ADAPT before a frame");
+    expect_read(ARunProfile + 'h3C, 0, "RUN_PROFILE MARKS before a frame");
+
+    // SHOTS TABLE
+    write_reg(ACalAddr, 3 << 8);
+    for (int c = 0; c < 64; c++) begin
+      shots[c] = (c < 8) ? c : rnd(8);
+      write_reg(ACalData, shots[c] | (next_random(rng_main) & ~32'h7));
+    end
+    expect_read(ACalAddr, 3 << 8, "SHOTS index wraps at 64");
+    for (int c = 0; c < 64; c++) begin
+      write_reg(ACalAddr, (3 << 8) | (c + ((c % 3 == 0) ? 128 : 0)));
+      expect_read(ACalData, shots[c], $sformatf("SHOTS entry %0d", c));
+    end
+    write_reg(ACalAddr, 2 << 8);
+    expect_read(ACalData, 0, "WINDOWS entry 0 apart from SHOTS");
+
+    // MANUAL
+    // 2,000 slots leave more than 15 selected at every SHIFT_MAX
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h04, 2000);
+    for (int shift_max = 0; shift_max < 8; shift_max++) begin
+      write_reg(AProfileA + 'h38, 1 | (shift_max << 4));
+      commit_expect(0, 0, $sformatf("MANUAL with SHIFT_MAX %0d", shift_max));
+      @(posedge clk_i);
+      #1;
+      auto_shifts_i = random_shifts();
+      check_shifts(clamped(shots, shift_max), -1, $sformatf("MANUAL, SHIFT_MAX %0d", shift_max));
+      request_boundary(shift_max % 2);
+      idle(1);
+      check_shifts(clamped(shots, shift_max), shift_max % 2, $sformatf(
+                   "MANUAL, SHIFT_MAX %0d", shift_max));
+      expect_read(ARunProfile + 'h38, 1 | (shift_max << 4), "RUN_PROFILE ADAPT");
+      request_done(shift_max % 2, 0);
+    end
+
+    // A SHOTS edit reaches the frames only through a commit
+    write_reg(ACalAddr, 3 << 8);
+    write_reg(ACalData, 7);
+    check_shifts(clamped(shots, 7), -1, "SHOTS edit before its commit");
+    @(negedge clk_i);
+    check(adapt_next_o.shots_table[0] == shift_t'(shots[0]), "adapt_next_o before the commit");
+    @(posedge clk_i);
+    shots[0] = 7;
+    commit_expect(0, 0, "SHOTS edit");
+    check_shifts(clamped(shots, 7), -1, "SHOTS edit after its commit");
+    @(negedge clk_i);
+    check(adapt_next_o.shots_table[0] == 3'd7, "adapt_next_o after the commit");
+    @(posedge clk_i);
+
+    // AUTO
+    // The boundary takes auto_shifts_i of its own cycle
+    write_reg(AProfileA + 'h38, 2 | (3 << 4) | ('h30 << 8));
+    commit_expect(0, 0, "AUTO");
+    for (int trial = 0; trial < 4; trial++) begin
+      pattern = random_shifts();
+      later   = ~pattern;
+      #1;
+      auto_shifts_i = ~pattern;
+      check_shifts(~pattern, -1, "AUTO follows auto_shifts_i");
+      @(negedge clk_i);
+      req_boundary = 1;
+      req_boundary_buffer = trial % 2;
+      @(posedge clk_i);
+      #1;
+      auto_shifts_i = pattern;
+      @(posedge clk_i);
+      #1;
+      auto_shifts_i = later;
+      check_shifts(pattern, trial % 2, $sformatf("AUTO boundary %0d", trial));
+      idle(3);
+      check_shifts(pattern, trial % 2, $sformatf("AUTO snapshot %0d held", trial));
+      request_done(trial % 2, 0);
+    end
+
+    // OFF
+    write_reg(AProfileA + 'h38, 0 | (7 << 4));
+    commit_expect(0, 0, "OFF");
+    #1;
+    auto_shifts_i = random_shifts();
+    check_shifts('0, -1, "OFF");
+    request_boundary(0);
+    idle(1);
+    check_shifts('0, 0, "OFF snapshot");
+    request_done(0, 0);
+
+    // INTERLEAVE: profile A MANUAL, profile B AUTO
+    write_valid_config(2, 0);
+    write_reg(AProfileA + 'h04, 2000);
+    write_reg(AProfileB + 'h04, 2000);
+    write_reg(AProfileA + 'h38, 1 | (2 << 4));
+    write_reg(AProfileB + 'h38, 2 | (5 << 4) | ('h30 << 8));
+    commit_expect(0, 0, "INTERLEAVE, MANUAL and AUTO");
+    read_reg(ACommitStatus, status);
+    id = (status >> 8) & 'hFF;
+    for (int f = 0; f < 6; f++) begin
+      #1;
+      auto_shifts_i = random_shifts();
+      @(negedge clk_i);
+      check(
+          adapt_next_o.profile_b == f[0] && adapt_next_o.shift_max_a == 3'd2
+              && adapt_next_o.shift_max_b == 3'd5 && adapt_next_o.cfg_id == id[7:0],
+          $sformatf("frame %0d adapt_next_o", f));
+      check(next_snapshot_o.shifts === (f[0] ? auto_shifts_i : clamped(shots, 2)), $sformatf(
+            "frame %0d shift source", f));
+      @(posedge clk_i);
+      request_boundary(f % 2);
+      idle(1);
+      request_done(f % 2, 0);
+    end
+    // The ID on adapt_next_o is the committed one, ahead of the running frames
+    write_reg(AProfileB + 'h38, 1 | (1 << 4));
+    commit_expect(0, 0, "INTERLEAVE, both MANUAL");
+    read_reg(ACommitStatus, status);
+    @(negedge clk_i);
+    check(
+        adapt_next_o.cfg_id == status[15:8] && status[15:8] != snapshots_o[1].cfg_id
+            && !adapt_next_o.profile_b && adapt_next_o.shift_max_b == 3'd1,
+        "adapt_next_o after a commit");
+    @(posedge clk_i);
+
+    // ADAPT_STATE
+    for (int trial = 0; trial < 4; trial++) begin
+      shift_table_t state[2];
+      #1;
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < 64; c++)
+        state[p][c] = shift_t'((trial == 0) ? (c + 3 * p) % 8 : rnd(8));
+        adapt_state_i[p] = state[p];
+      end
+      for (int j = 0; j < 16; j++) begin
+        int unsigned expected;
+        expected = 0;
+        for (int k = 0; k < 8; k++) expected |= int'(state[j/8][8*(j%8)+k]) << (4 * k);
+        expect_read(AAdaptStateA + 4 * j, expected, $sformatf("ADAPT_STATE word %0d", j));
+      end
+    end
+    // A read returns the state of its setup cycle
+    fork
+      read_reg(AAdaptStateB + 4, data);
+      begin
+        @(posedge clk_i);
+        #2;
+        pattern = adapt_state_i[1];
+        adapt_state_i[1] = ~adapt_state_i[1];
+      end
+    join
+    begin
+      int unsigned expected;
+      expected = 0;
+      for (int k = 0; k < 8; k++) expected |= int'(pattern[8+k]) << (4 * k);
+      check(data == expected && pattern != adapt_state_i[1], $sformatf(
+            "ADAPT_STATE read 0x%08h from the setup cycle, expected 0x%08h", data, expected));
+    end
+
+    // PER-SHIFT SHOT COUNTS
+    // Two frames on both buffers, their slots interleaved, each slot counted at every s that
+    // divides its index
+    for (int b = 0; b < 2; b++) begin
+      suppressed[b] = 0;
+      for (int shift = 0; shift < 8; shift++) counts[b][shift] = 0;
+    end
+    request_boundary(0);
+    request_boundary(1);
+    for (int n = 0; n < 700; n++) begin
+      int unsigned b, fired;
+      bit fire;
+      b = n % 2;
+      fire = (n % 11) != 5;
+      fired = 0;
+      for (int shift = 0; shift < 8; shift++) begin
+        if (fire && (n / 2) % (1 << shift) == 0) begin
+          fired |= 1 << shift;
+          counts[b][shift]++;
+        end
+      end
+      if (!fire) suppressed[b]++;
+      @(negedge clk_i);
+      req_slot = 1;
+      req_slot_fired = fired;
+      req_slot_suppressed = !fire;
+      req_slot_buffer = b;
+      @(posedge clk_i);
+    end
+    idle(2);
+    request_done(0, 7);
+    idle(1);
+    read_reg(ALfNumber, number);
+    request_done(1, 9);
+    idle(2);
+    for (int b = 0; b < 2; b++) begin
+      expect_read(ALfShots, counts[b][0] | (suppressed[b] << 16), $sformatf("LF_SHOTS buffer %0d", b
+                  ));
+      for (int n = 0; n < 4; n++) begin
+        expect_read(ALfShiftShots + 4 * n, counts[b][2*n] | (counts[b][2*n+1] << 16), $sformatf(
+                    "LF_SHIFT_SHOTS %0d buffer %0d", n, b));
+      end
+      read_reg(ALfNumber, number);
+    end
+  endtask
+
   task automatic test_irq();
     int unsigned status;
     $display("test irq");
@@ -1915,7 +2419,7 @@ module tb_lrp_regs;
     @(posedge clk_i);
     @(negedge clk_i);
     check(pready_o == 1'b1 && pslverr_o == 1'b0, "access set up in reset completes");
-    check(prdata_o == 'h4C52_5012, "read set up in reset");
+    check(prdata_o == IdValue, "read set up in reset");
     @(posedge clk_i);
     #1;
     psel_i = 1'b0;
@@ -1957,7 +2461,7 @@ module tb_lrp_regs;
       rst_ni = 1'b1;
       if (kind == 0) begin
         apb(AId, 0, 0, 0, data, err);
-        check(data == 'h4C52_5012 && !err, "read set up in the first cycle after release");
+        check(data == IdValue && !err, "read set up in the first cycle after release");
       end else begin
         apb(AIrqEnable, 1, 'h2AA, 'hF, data, err);
         check(!err, "write set up in the first cycle after release");
@@ -2185,7 +2689,7 @@ module tb_lrp_regs;
       read_reg(ALfInfo, info);
       check(((info >> 16) & 'h1FF) == points && ((info >> 9) & 1) == buffer, $sformatf(
             "LF_INFO 0x%08h held for frame %0d", info, mine));
-      for (int a = ALfShots; a <= ALfSatLost; a += 4) read_reg(a, data);
+      for (int a = ALfShots; a <= ALfShiftShots + 12; a += 4) read_reg(a, data);
       if (f % 2 == 0) begin
         read_reg(ALfNumber, number);
         check(number == frame_number - 1, "LF_NUMBER moves to the newer frame");
@@ -2266,6 +2770,9 @@ module tb_lrp_regs;
     idle(1);
     read_reg(ALfNumber, number);
     expect_read(ALfShots, 'hFFFF_FFFF, "LF_SHOTS saturates");
+    for (int n = 0; n < 4; n++) begin
+      expect_read(ALfShiftShots + 4 * n, 'hFFFF_FFFF, $sformatf("LF_SHIFT_SHOTS %0d saturates", n));
+    end
   endtask
 
   task automatic test_calibration();
@@ -2276,13 +2783,13 @@ module tb_lrp_regs;
       size = (t == 2) ? 128 : 64;
       write_reg(ACalAddr, (t << 8) | (size - 3));
       for (int i = 0; i < 5; i++) write_reg(ACalData, next_random(rng_main));
-      expect_read(ACalAddr, (t << 8) | ((t == 3) ? size - 3 : 2), "index wraps");
+      expect_read(ACalAddr, (t << 8) | 2, "index wraps");
       write_reg(ACalAddr, (t << 8) | (size - 3));
       for (int i = 0; i < 5; i++) read_reg(ACalData, data);
       expect_read(ACalAddr, (t << 8) | (size - 3), "reads leave the index");
     end
     // Fill every table and read it back
-    for (int t = 0; t < 3; t++) begin
+    for (int t = 0; t < 4; t++) begin
       write_reg(ACalAddr, t << 8);
       for (int i = 0; i < ((t == 2) ? 128 : 64); i++) write_reg(ACalData, next_random(rng_main));
       write_reg(ACalAddr, (t << 8) | 200);
@@ -2377,12 +2884,13 @@ module tb_lrp_regs;
     if (rng_main == 0) rng_main = 1;
     if (rng_drive == 0) rng_drive = 1;
     if (rng_dma == 0) rng_dma = 1;
-    for (int i = 0; i <= 12; i++) seen_reason[i] = 0;
+    for (int i = 0; i <= 15; i++) seen_reason[i] = 0;
+    for (int i = 0; i < 3; i++) seen_shift_source[i] = 0;
     model_reset();
     if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
                             "reset_access", "calibration", "dma", "id_skip",
                             "commit_at_boundary", "interleave", "lf_tear", "saturation", "fine_pileup",
-                            "spatial", "random"})) begin
+                            "spatial", "adapt", "random"})) begin
       $display("FAIL tb_lrp_regs unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
@@ -2407,6 +2915,7 @@ module tb_lrp_regs;
     if (test_name == "all" || test_name == "saturation") test_saturation();
     if (test_name == "all" || test_name == "fine_pileup") test_fine_pileup();
     if (test_name == "all" || test_name == "spatial") test_spatial();
+    if (test_name == "all" || test_name == "adapt") test_adapt();
     if (test_name == "all" || test_name == "random") test_random(4000);
     idle(20);
 
@@ -2414,15 +2923,23 @@ module tb_lrp_regs;
         "coverage: accepted %0d refused %0d boundaries %0d done %0d beats %0d stalls %0d apb errors %0d id skips %0d",
         seen_commit_accepted, seen_commit_refused, seen_boundary, seen_frame_done, seen_beats,
         seen_beat_stalls, seen_errors_apb, seen_id_skips);
-    for (int i = 1; i <= 12; i++)
+    for (int i = 1; i <= 15; i++)
     $display("coverage: reason %0d refused %0d times", i, seen_reason[i]);
+    $display("coverage: boundaries with shifts OFF %0d, MANUAL %0d, AUTO %0d",
+             seen_shift_source[0], seen_shift_source[1], seen_shift_source[2]);
+    $display("coverage: nonzero reads of ADAPT_STATE %0d, of LF_SHIFT_SHOTS %0d", seen_state_reads,
+             seen_shift_reads);
     $display(
         "coverage: %0d transfers sampled in setup, %0d in access after a reset, %0d commits with first gates",
         seen_setup_samples, seen_late_samples, seen_first_gates);
     if (test_name == "all") begin
       check(seen_late_samples > 0, "no access set up in reset");
       check(seen_first_gates > 0, "no accepted commit with gates in the trigger cycle");
-      for (int i = 1; i <= 12; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
+      for (int i = 1; i <= 15; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
+      for (int i = 0; i < 3; i++) begin
+        check(seen_shift_source[i] > 0, $sformatf("shift source %0d exercised", i));
+      end
+      check(seen_state_reads > 0 && seen_shift_reads > 0, "new read-only registers exercised");
       check(seen_boundary > 50 && seen_frame_done > 50 && seen_beats > 100 && seen_beat_stalls > 10,
             "traffic exercised");
     end
