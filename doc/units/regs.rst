@@ -3,8 +3,10 @@ lrp_regs
 
 ``lrp_regs`` is the APB4 slave of the block. It holds the four configuration copies, validates
 and commits the shadow bank, writes a frame's snapshot at its boundary, keeps the interrupt,
-counter and last-frame registers, and stages DMA descriptors for ``lrp_out``. Every register is
-a flop, so no RAM wrapper is used.
+counter and last-frame registers, and stages DMA descriptors for ``lrp_out``. For adaptive shot
+counts it also chooses each frame's shifts, gives ``lrp_adapt`` what it needs of the committed
+bank, and reads back the AUTO state tables that ``lrp_adapt`` keeps. Every register is a flop, so
+no RAM wrapper is used.
 
 Structure
 ---------
@@ -15,20 +17,23 @@ Structure
    * - module
      - role
    * - ``lrp_regs``
-     - APB decode, PSLVERR and PREADY, COMMIT wait states, CTRL, SAFETY_CAP, interrupts
+     - APB decode, PSLVERR and PREADY, COMMIT wait states, CTRL, SAFETY_CAP, interrupts,
+       ADAPT_STATE read-back
    * - ``lrp_regs_bank``
      - shadow and committed banks, calibration access, ID allocation, snapshots, next snapshot
    * - ``lrp_regs_validate``
      - the commit checks of both profiles, five stages
    * - ``lrp_regs_counters``
-     - per-buffer frame counters and flags, last-frame latch and hold set, global counters
+     - per-buffer frame counters and flags, the eight per-shift shot counts, last-frame latch and
+       hold set, global counters
    * - ``lrp_regs_dma``
      - DMA_CTRL, bases, descriptor staging, the descriptor beats, DMA_STATUS
    * - ``lrp_regs_pkg``
      - word addresses, access kinds, profile word packing, saturating adds
 
 Each unit decodes its own words from the setup-phase word address and returns zero for words it
-does not own, so the read data is the OR of four small multiplexers, registered into PRDATA.
+does not own, so the read data is the OR of five small multiplexers (the four units and the
+ADAPT_STATE read-back), registered into PRDATA.
 
 APB transfers
 -------------
@@ -66,17 +71,23 @@ Commit
 ``lrp_regs_validate`` runs freely on the shadow bank and has its result five cycles after the
 shadow last changed, well inside the eight wait states. The stages are:
 
-1. single compares per profile (the two dead times and the zero weights of a SPATIAL profile
-   among them), the minimum period, the window limit ``range_end - (512 << zoom_shift)`` and the
-   processing time P;
+1. single compares per profile (the two dead times, the zero weights of a SPATIAL profile and
+   the three ADAPT checks among them), the minimum period, the window limit
+   ``range_end - (512 << zoom_shift)`` and the processing time P;
 2. two 16 x 8 products of ``shots`` with the bytes of the minimum period, the slot check and
    128 window compares per profile;
 3. the sum of the two products and the OR of the window compares;
-4. the failing-code vector per profile, codes 1 to 12, with the compare of the product against P;
+4. the failing-code vector per profile, codes 1 to 15, with the compare of the product against P;
 5. the lowest code of profile A, else of profile B, registered.
 
 We split the product because a whole 16 x 16 product in one stage was the slowest path of the
 block in the unbuffered report of ``make synth``.
+
+The ADAPT checks need no divider. ``ceil(shots / 2^SHIFT_MAX) < 16`` holds exactly when
+``shots <= 15 << SHIFT_MAX``, and the right side is at most 1,920, so code 14 is one 16-bit
+compare against a shifted constant. Code 15 compares INT_HIGH with ``INT_LOW << 2`` at 18 bits,
+so an INT_LOW above 16,383 always fails it, and CONF_HIGH with the K field of the same profile.
+An ADAPT of 3 joins the FIELD_RANGE compares.
 
 Choosing P takes no arithmetic. It is 17,000 cycles, or for a profile that filters one of four constants
 picked by COLS of the shadow MODE (17,512, 17,768, 18,280 and 19,304 cycles for 1, 2, 4 and 8
@@ -100,6 +111,64 @@ sequencer's dither.
 The incremented frame number is kept as a net of its own, so the boundary only selects it and
 never enters the carry chain.
 
+The shifts of ``next_snapshot_o`` follow the ADAPT field of the selected profile. OFF gives
+zero for every channel, MANUAL gives ``min(SHOTS[c], SHIFT_MAX)`` from the committed SHOTS table,
+and AUTO passes ``auto_shifts_i`` through. The clamp is 64 three-bit compares on registers, and
+AUTO adds one multiplexer behind ``auto_shifts_i``, which ``lrp_adapt`` makes valid in the
+boundary cycle. ADAPT 3 selects zero shifts, but no frame runs with it, because validation
+refuses it.
+
+``adapt_next_o`` is driven from flops only: the committed ID, the registered profile select of
+the next frame, SHIFT_MAX of both committed profiles and the committed SHOTS table.
+``lrp_adapt`` derives ``auto_shifts_i`` from it combinationally, so a path from ``auto_shifts_i``
+back into ``adapt_next_o`` would close a loop. The ``regs_pins`` check asserts that no input
+reaches ``adapt_next_o`` without a flop, and that ``auto_shifts_i`` and ``auto_windows_i`` are
+the only inputs that reach ``next_snapshot_o`` without one.
+
+.. list-table:: Ports for adaptive shot counts
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - port
+     - dir
+     - type
+     - use
+   * - ``adapt_next_o``
+     - out
+     - ``adapt_next_t``
+     - committed ID, ``profile_b`` of the next frame, SHIFT_MAX of profiles A and B, committed
+       SHOTS table
+   * - ``auto_shifts_i``
+     - in
+     - ``shift_table_t``
+     - shifts of an AUTO frame, read in the boundary cycle only
+   * - ``adapt_state_i``
+     - in
+     - ``shift_table_t [1:0]``
+     - the AUTO state tables, index 0 for profile A, read by ADAPT_STATE_A and ADAPT_STATE_B
+
+The registers of the feature are held as follows.
+
+.. list-table:: Registers for adaptive shot counts
+   :header-rows: 1
+   :widths: 30 24 46
+
+   * - register
+     - held in
+     - read path
+   * - ADAPT and MARKS (profile words 14 and 15)
+     - ``profile_t`` of the shadow, committed bank and snapshots
+     - ``profile_word`` of ``lrp_regs_pkg``, for profiles A and B and RUN_PROFILE
+   * - SHOTS (calibration table 3)
+     - ``cfg_bank_t.shots_table``, shadow and committed
+     - CAL_DATA from the shadow, bits 2:0
+   * - LF_SHIFT_SHOTS 0 to 3
+     - ``frame_counters_t.fired`` per buffer, in the latch and in the hold set
+     - ``lrp_regs_counters``, from the hold set
+   * - ADAPT_STATE_A and ADAPT_STATE_B 0 to 7
+     - ``lrp_adapt``
+     - ``lrp_regs``, from ``adapt_state_i``, eight 3-bit fields per word
+
 At a boundary the snapshot of ``boundary_buffer_i`` is written, the frame number advances, the
 INTERLEAVE phase toggles and the selected profile's dump count advances. Each profile has a
 down counter that is zero on a dump frame and reloads with ``dump_interval - 1``. An accepted
@@ -115,6 +184,12 @@ with the boundary and its buffer, so the long wires from those units end at a fl
 in front of the adders. The counter registers therefore trail the events by one cycle. The latch
 takes the adders' outputs rather than the counter registers, so the latched set is the same as
 without the entry stage. The frame flags still take the increments as they arrive.
+
+The sequencer reports a slot on ``shot_counts_i`` with ``fired`` as an 8-bit vector, bit s set
+for a fired slot whose index is a multiple of 2^s, so the set bits always run from bit 0 upward.
+Each buffer keeps eight 16-bit saturating counts, one per bit. Count 0 is LF_SHOTS.FIRED, and
+the eight counts are latched with the rest of the LF set and read from the hold set as
+LF_SHIFT_SHOTS. The counts belong to the frame of the slot, like the fired count before them.
 
 Per-buffer counters restart at their buffer's boundary, and the restart selects after the adders
 to keep the boundary off the carry chains. At ``frame_done_i`` the counts of that
@@ -139,7 +214,17 @@ The interface specification leaves these cases open. We chose the following rule
   profile runs coarse binning. PILEUP ENABLE and DEAD_TIME play no part in code 11, and
   FINE_DEAD_TIME plays none in code 6.
 - A CAL_ADDR index past the table size addresses the entry modulo the size, and the increment
-  wraps inside the table. TABLE 3 reads zero, ignores CAL_DATA writes and keeps the index.
+  wraps inside the table. This holds for the SHOTS table (table 3) as for the others.
+- The SHOTS table is stored and committed unclamped, and CAL_DATA reads back the written value.
+  SHIFT_MAX clamps it only where it is used, in the MANUAL shifts.
+- ADAPT 3 is stored and read back, like MODE 3. A commit with it is refused with FIELD_RANGE
+  (code 10), which is lower than codes 13 to 15, so SPATIAL with ADAPT 3 also reports 10.
+  Profile B with ADAPT 3 is accepted outside INTERLEAVE, because profile B is not checked there.
+- Codes 13 and 14 count ADAPT 3 as "not OFF". This never shows in COMMIT_STATUS, because code
+  10 is lower.
+- SHIFT_MAX, CONF_HIGH and the marks are stored and checked only as codes 14 and 15 require.
+  With ADAPT OFF they are ignored, and with MANUAL the marks and CONF_HIGH are ignored.
+- An ADAPT_STATE read returns ``adapt_state_i`` as it stood in the setup cycle.
 - CAL_DATA returns a zero offset in bits 15:0 without sign extension.
 - ``irq_o`` is registered from IRQ_STATUS and IRQ_ENABLE, so it follows them one cycle later.
 - PSLVERR of a transfer is decided in its setup cycle. A DMA_LOAD write set up while a load is
@@ -168,13 +253,18 @@ The interface specification leaves these cases open. We chose the following rule
 Timing
 ------
 
-Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``) at the slow ASAP7 corner
-(RVT cells, 3.0 ns clock, 0.6 ns input and output delays) gave 71,176 cells, 19,050 of them
-flops, and met the clock by the synthesis estimate of the layout with 128 ps to spare. The
-latest path runs from ``frame_done_i`` into the FRAMES_DONE counter, and with ideal clocks from
-``boundary_i`` into FRAMES_STARTED. Of the validation stages, the 16 x 8 partial products leave
-the least slack, 659 ps with ideal clocks. The APB read path ends at the PRDATA flops. This was
-not placed or routed.
+Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``, with ``SYNTH_LISTS`` naming
+only the register file's sources and the ASAP7 list) at the slow ASAP7 corner (RVT cells, 3.0 ns
+clock, 0.6 ns input and output delays) gave 78,010 cells, 20,612 of them flops. It met the clock
+with 409 ps to spare by the synthesis estimate of the layout, and with 158 ps by ideal clocks
+and fan-out wires, so every path keeps the 150 ps margin. The latest path runs from ``held_i``
+into HELD_CYCLES. The APB read path ends at the PRDATA flops. This was not placed or routed.
+
+The same run on the release 1.2 sources gave 71,236 cells and 139 ps by ideal clocks, from
+``frame_done_i`` into FRAMES_DONE. The per-shift counts in the latch and the shifts in the
+snapshots raised the fan-out of ``frame_done_i`` and ``boundary_i``, and took those paths to
+108 ps. FRAMES_STARTED and FRAMES_DONE therefore select an increment kept as a net of its own,
+like the frame number, and the events no longer enter the carry chains.
 
 Verification
 ------------
@@ -183,7 +273,11 @@ Verification
 behavioural model of the register file in the testbench, written from the interface
 specification, checks every output on every falling edge, and PRDATA and PSLVERR on every
 completed transfer. The random streams come from per-process generators seeded by ``+seed=N``.
-The directed cases are selected with ``+test=NAME`` and run in this order by default:
+The model checks ``adapt_next_o`` and the shifts of ``next_snapshot_o`` and of both snapshots in
+every cycle, and the run fails unless boundaries with nonzero shifts under MANUAL and AUTO, an
+OFF boundary with nonzero AUTO input, nonzero ADAPT_STATE and LF_SHIFT_SHOTS reads and every
+reason code from 1 to 15 were seen. The directed cases are selected with ``+test=NAME`` and run
+in this order by default:
 
 .. list-table::
    :header-rows: 1
@@ -191,14 +285,19 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
    * - test
      - covers
    * - ``reset_values``
-     - reset value of every named register, and PSLVERR over the whole map
+     - reset value of every named register, LF_SHIFT_SHOTS and ADAPT_STATE included, and PSLVERR
+       over the whole map
    * - ``pslverr``
-     - holes, read-only writes, strobes, SAFETY_CAP raise and lock
+     - holes (also around LF_SHIFT_SHOTS and ADAPT_STATE), read-only writes (RUN_PROFILE ADAPT,
+       LF_SHIFT_SHOTS, ADAPT_STATE among them), strobes, SAFETY_CAP raise and lock
    * - ``commit_wait``
      - eight wait states, a COMMIT write of 0
    * - ``validation``
      - every reason code in both profiles, boundary values, ordering of codes and profiles,
-       committed bank and snapshots unchanged after a refusal
+       committed bank and snapshots unchanged after a refusal, and for ADAPT: ADAPT 3 as code
+       10, 16 selected slots accepted and 15 refused at every SHIFT_MAX, the marks at their limits
+       and at full width, fields ignored by OFF and MANUAL, codes 12 to 15 against each other and
+       between the profiles
    * - ``irq``
      - W1C, an event in the cycle of the clearing write, ``irq_o``
    * - ``reset_access``
@@ -206,7 +305,7 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
        state), a read and a write set up in the first cycle after release (no wait state),
        back-to-back transfers
    * - ``calibration``
-     - auto-increment, wrap, reads that keep the index, TABLE 3
+     - auto-increment, wrap, reads that keep the index, all four tables
    * - ``dma``
      - descriptor beats under random ``desc_ready``, DMA_LOAD while busy, staging edits
    * - ``id_skip``
@@ -219,7 +318,8 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
      - completions during the LF read, and in the setup and the access cycle of LF_NUMBER,
        saturation
    * - ``saturation``
-     - saturation of the global counters (preloaded near their limit) and of the shot counts
+     - saturation of the global counters (preloaded near their limit), of the shot counts and of
+       all eight LF_SHIFT_SHOTS counts
    * - ``fine_pileup``
      - PILEUP read-back with its reserved bits, FINE_DEAD_TIME 0, 128, 200 and 255 refused and 1,
        64 and 127 accepted, any value accepted with FINE_PILEUP clear, code 11 against codes 6, 7
@@ -231,6 +331,63 @@ The directed cases are selected with ``+test=NAME`` and run in this order by def
        accepted with SPATIAL clear, FRAME_SHORT at P and P - 1 for every COLS (also with dither)
        and in INTERLEAVE with either profile filtered, COLS from the shadow MODE, and COLS and
        the new words in the next snapshot, the snapshots and RUN_PROFILE
+   * - ``adapt``
+     - ADAPT and MARKS read back with their reserved bits, the SHOTS table with ignored upper bits,
+       wrap and indices past 64, MANUAL shifts at every SHIFT_MAX in the next snapshot, the
+       snapshot and RUN_PROFILE, a SHOTS edit that reaches the shifts only through a commit, AUTO
+       shifts taken from ``auto_shifts_i`` of the boundary cycle and held after it, OFF with
+       nonzero SHOTS and AUTO inputs, INTERLEAVE with a MANUAL and an AUTO profile and
+       ``adapt_next_o`` per frame, all sixteen ADAPT_STATE words, a read that returns the state
+       of its setup cycle, and the eight shot counts of two interleaved frames through the hold
+       set
    * - ``random``
-     - random transfers, commits, frames, counter traffic and resets, with drawn COLS and
-       filtered profiles
+     - random transfers, commits, frames, counter traffic and resets, with drawn COLS, filtered
+       profiles, drawn ADAPT settings, per-shift fired slots and changing AUTO inputs
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/unit/regs/plant.py`` applies deliberate test bugs in the adaptive shot count logic, each
+to a copy of the RTL in a build folder, and runs the testbench with seeds 1 and 2 and then the
+``regs_pins`` checks until one fails. The product RTL is never changed. It needs ``SIM`` set to
+the simulator command of the make include in ``tools/``. The 28 bugs are listed in the script.
+In the run for this version every one was caught:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 48
+
+   * - deliberate test bugs in
+     - count
+     - caught by
+   * - the MANUAL clamp, the OFF and AUTO sources of the shifts
+     - 3
+     - the next snapshot check, seed 1
+   * - ``adapt_next_o`` (profile select, SHIFT_MAX, SHOTS from the shadow, ID of the running
+       frame, a path from ``auto_shifts_i``)
+     - 5
+     - the ``adapt_next_o`` check, seed 1
+   * - the SHOTS table index and read data, the ADAPT and MARKS packing, the profile block
+       size, the ADAPT_STATE_B decode, the version
+     - 8
+     - PRDATA, PSLVERR or the next snapshot check, seed 1
+   * - codes 10, 13, 14 and 15 (limits off by one, a truncated ``4 * INT_LOW``, ADAPT 3
+       accepted, the marks checked in MANUAL)
+     - 6
+     - COMMIT_STATUS or the next snapshot check, seed 1
+   * - LF_SHIFT_SHOTS (halves swapped, counts from bit 0, no saturation, count 7 latched a
+       cycle late) and the ADAPT_STATE word and profile select
+     - 6
+     - PRDATA, seed 1, except the late count 7, seed 2
+
+Configuration proof
+~~~~~~~~~~~~~~~~~~~
+
+The harness in ``formal/cfg`` leaves ``auto_shifts_i`` and ``adapt_state_i`` free and adds two
+properties to the ``prove`` task: ``adapt_next_o`` equals the committed ID, the next frame's
+profile select, both committed SHIFT_MAX fields and the committed SHOTS table, and the shifts
+of ``next_snapshot_o`` follow the rule of its ADAPT field. Both hold by k-induction at depth 2,
+and the ``cover`` task still reaches a commit decided in a boundary cycle at step 11. With the
+MANUAL clamp removed from a copy of ``lrp_regs_bank`` the induction step fails on the shift
+property. ``tb_lrp_cfg_formal`` checks the same two properties in simulation and fails unless
+some boundaries take nonzero shifts.
