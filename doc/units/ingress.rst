@@ -101,10 +101,11 @@ release 1.1 unchanged.
   runs beside the pre-window span add.
 
 No stage was added, so every latency below and the first reads of UNATTRIBUTED and
-STRAY_MARKERS stay as they were. The unit alone (``make synth SYNTH_TOP=lrp_ingress``) met
-3.0 ns with +352 ps by ideal clocks and +193 ps by the layout estimate, on the combinational read
-port. The worst path that ends in a lane had +1,067 ps by ideal clocks, into the delay stage's
-settings behind the offset select. Pre-window counts always use d. Validation keeps ``range_end``
+STRAY_MARKERS stay as they were. With the slot selection in the delay stage, the unit alone
+(``make synth SYNTH_TOP=lrp_ingress``) met 3.0 ns with +370 ps by ideal clocks and +228 ps by
+the layout estimate, on the combinational read port. The worst path that ends in a lane had
++1,080 ps by ideal clocks, into the delay stage's settings behind the offset select, and the
+channel enable with the selection had +1,334 ps. Pre-window counts always use d. Validation keeps ``range_end``
 at or below ``1024 << bin_shift``, so an aligned bin is below 1,024.
 
 Latency

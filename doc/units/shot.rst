@@ -172,8 +172,13 @@ synthesis estimate with 1 ps to spare, because synthesis trades spare time for a
 reported about 1 ns to spare for a build tuned for speed. The unbuffered timing report misses by
 79 ps on the same path. The latest path is the dither multiply of slot 0, from
 ``next_snapshot_i`` to the dither register, and it is unchanged by the registered pins. This was
-not placed or routed, and it predates the split ring. Synthesis has not been run since the
-slot selection and the eight counts were added.
+not placed or routed, and it predates the split ring.
+
+With the slot selection and the eight counts, ``make synth SYNTH_TOP=lrp_shot`` gave 5,071
+cells, 944 of them flops, and met the clock with 143 ps to spare by the layout estimate. By
+ideal clocks the same path, the dither multiply of slot 0 from ``next_snapshot_i``, misses by
+35 ps, as it did before the change. The gate flops had 994 ps to spare and the shot counts
+1,144 ps by ideal clocks.
 
 In the whole block (``make synth``) the worst path of the unit used to run from the limiter's
 forwarded time stamp through the 32-bit age subtract and the trigger decision to the 64 gate
