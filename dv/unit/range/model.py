@@ -94,6 +94,24 @@ def scaled_intensity(intensity, shift, counts):
     return min(INTENSITY_MAX, intensity * counts[0] // counts[shift])
 
 
+def ratio_method_holds(rng, count):
+    """The unit scales by floor(I * ceil((a << 32) / b) / 2^32). Checks it against the exact
+    floor on the edges of I, a and b and on random triples, with the unit's 16-bit partial sums."""
+    edges = [1, 2, 3, 7, 255, 256, 257, 32767, 32768, 65533, 65534, 65535]
+    triples = [(i, a, b) for i in [0] + edges for a in edges for b in edges]
+    triples += [tuple(int(v) for v in row)
+                for row in rng.integers(1, COUNT_MAX + 1, (count, 3), dtype=np.int64)]
+    for intensity, a, b in triples:
+        quotient, remainder = divmod(a << 32, b)
+        parts = [(quotient >> (16 * k)) & 0xFFFF for k in range(3)]
+        low = intensity * parts[0] + (intensity if remainder else 0)
+        middle = (low >> 16) + intensity * parts[1]
+        high = (middle >> 16) + intensity * parts[2]
+        if min(INTENSITY_MAX, high) != min(INTENSITY_MAX, intensity * a // b):
+            raise SystemExit(f"model: ratio method fails for I {intensity}, {a} / {b}")
+    return len(triples)
+
+
 def limit_acts(item):
     """True when an outer centroid weight is cut by its limit."""
     hood, background = item["hood"], item["background"]
@@ -402,6 +420,7 @@ def main():
                  for index, plan in enumerate(plans + SPATIAL_PLANS)]
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     shots_rng = np.random.default_rng(args.seed + 1000)
+    method_checks = ratio_method_holds(np.random.default_rng(args.seed + 2000), 20000)
     for frame, plan in zip(frames, plans):
         assign_shots(shots_rng, frame, plan)
     configs, channel_lines, items, expected = [], [], [], []
@@ -510,7 +529,8 @@ def main():
           f"a clamp, {stats['limited']} centroids with a limited outer weight, delta from {min(stats['deltas'])} to "
           f"{max(stats['deltas'])}, parabolic vertex error at most "
           f"{stats['worst_parabola'] * 64:.3f}/64 bin, {stats['aligned']} aligned echoes "
-          f"({stats['aligned_edges']} with the position on a clamp)")
+          f"({stats['aligned_edges']} with the position on a clamp), ratio method checked on "
+          f"{method_checks} triples")
 
 
 if __name__ == "__main__":
