@@ -196,8 +196,9 @@ The result is exact for every I and every count below 2^16. With ``a = count[0]`
 Because ``r <= b - 1`` and ``I * e < 2^16 * 2^16 = 2^32``, the numerator of the fraction is
 below ``b * 2^32``, so the floor of the whole is q. A floored K would fail, for example
 ``a = 1``, ``b = 3`` and ``I = 3`` give ``3 * floor(2^32 / 3) < 2^32``. The unit model also
-checks the method, with the partial sums below, against the exact floor on every combination of
-twelve edge values of I, a and b and on 20,000 random triples, and stops when one differs.
+checks the method, with the partial sums below, against the exact floor on 1,872 combinations
+of edge values (13 of I, 12 each of a and b) and on 20,000 random triples, and stops when one
+differs.
 
 The ratio division runs in the divide stage beside the echo's own divisions, only when the echo
 is shifted, its count is not zero, and its buffer and shift differ from those of the ratio kept
