@@ -132,7 +132,7 @@ module tb_lrp_adapt;
     shift_table_t [1:0] new_state;
     int cfg_id, snap_profile, adapt, int_low, int_high, conf_high, complete;
     channel_mask_t mask;
-    shift_table_t shifts;
+    shift_table_t  shifts;
     n = $sscanf(
         line,
         "B %d %d %h %h %h %h %h %h %d %d %h %h %h %h %h %h",
@@ -254,8 +254,11 @@ module tb_lrp_adapt;
         "P": begin
           drive_point(line);
           // A boundary may meet an item of the other buffer in one cycle.
-          if (index < steps.size() && steps[index][0] == "B" && percent_chance(pair_pct) &&
-              !same_buffer(steps[index], point.buffer)) begin
+          if (index < steps.size() && steps[index][0] == "B" && percent_chance(
+                  pair_pct
+              ) && !same_buffer(
+                  steps[index], point.buffer
+              )) begin
             drive_boundary(steps[index], index);
             index++;
             after_boundary = 1'b1;
@@ -264,8 +267,11 @@ module tb_lrp_adapt;
         "B": begin
           drive_boundary(line, index - 1);
           after_boundary = 1'b1;
-          if (index < steps.size() && steps[index][0] == "P" && percent_chance(pair_pct) &&
-              !same_buffer(steps[index], boundary_buffer)) begin
+          if (index < steps.size() && steps[index][0] == "P" && percent_chance(
+                  pair_pct
+              ) && !same_buffer(
+                  steps[index], boundary_buffer
+              )) begin
             drive_point(steps[index]);
             index++;
           end

@@ -216,8 +216,11 @@ module tb_lrp_zoom;
         "P": begin
           drive_point(line);
           // A boundary may meet an item of the other buffer in one cycle.
-          if (index + 1 < steps.size() && steps[index][0] == "B" && percent_chance(pair_pct) &&
-              !same_buffer(steps[index], point.buffer)) begin
+          if (index + 1 < steps.size() && steps[index][0] == "B" && percent_chance(
+                  pair_pct
+              ) && !same_buffer(
+                  steps[index], point.buffer
+              )) begin
             drive_boundary(steps[index], steps[index+1], index);
             index += 2;
           end
@@ -226,8 +229,11 @@ module tb_lrp_zoom;
           if (index >= steps.size()) $fatal(1, "boundary step %0d without its windows", index);
           drive_boundary(line, steps[index], index - 1);
           index++;
-          if (index < steps.size() && steps[index][0] == "P" && percent_chance(pair_pct) &&
-              !same_buffer(steps[index], boundary_buffer)) begin
+          if (index < steps.size() && steps[index][0] == "P" && percent_chance(
+                  pair_pct
+              ) && !same_buffer(
+                  steps[index], boundary_buffer
+              )) begin
             drive_point(steps[index]);
             index++;
           end
