@@ -258,7 +258,8 @@ only the register file's sources and the ASAP7 list) at the slow ASAP7 corner (R
 clock, 0.6 ns input and output delays) gave 78,010 cells, 20,612 of them flops. It met the clock
 with 409 ps to spare by the synthesis estimate of the layout, and with 158 ps by ideal clocks
 and fan-out wires, so every path keeps the 150 ps margin. The latest path runs from ``held_i``
-into HELD_CYCLES. The APB read path ends at the PRDATA flops. This was not placed or routed.
+into HELD_CYCLES. The APB read path ends at the PRDATA flops. ``make equiv EQUIV_TOPS=lrp_regs``,
+given that netlist and the same lists, found it equal to the RTL. This was not placed or routed.
 
 The same run on the release 1.2 sources gave 71,236 cells and 139 ps by ideal clocks, from
 ``frame_done_i`` into FRAMES_DONE. The per-shift counts in the latch and the shifts in the
