@@ -562,8 +562,9 @@ dither enabled, else ``period_cyc``.
      - ADAPT not OFF and ``ceil(shots / 2^SHIFT_MAX) < 16``
    * - 15
      - ADAPT_MARKS
-     - ADAPT is AUTO and ``INT_HIGH < 4 * INT_LOW`` or ``CONF_HIGH < 16 k``. The DETECT field K
-       holds 16 k (UQ4.4), so the second test is ``CONF_HIGH < K``, compared at full width.
+     - ADAPT is AUTO, and either ``INT_HIGH < 4 * INT_LOW`` or ``CONF_HIGH < 16 k``. The DETECT
+       field K holds 16 k (UQ4.4), so the second test is ``CONF_HIGH < K``. Both are compared at
+       full width. A profile in MANUAL is not checked against its marks.
 
 The processing time P is 17,000 cycles. For a profile with SPATIAL set it is ``17,000 + (COLS +
 1) * 256`` cycles, with COLS of the shadow MODE. In INTERLEAVE both profiles are checked against
@@ -1118,6 +1119,10 @@ whose setup phase falls into the internal reset (see Clock and reset). Whether a
 - a write to ``DMA_LOAD`` while a load is moving.
 
 Reads of write-only registers return zero. Reserved bits read as zero and ignore writes.
+The registers that version 1.3 adds (the ADAPT and MARKS profile words, LF_SHIFT_SHOTS and
+ADAPT_STATE) answered with ``pslverr`` in version 1.2 and complete normally now, whatever ADAPT
+says, and the ID register reads the new version. These are the only register differences with
+ADAPT OFF.
 
 Register map
 ~~~~~~~~~~~~
@@ -1532,7 +1537,8 @@ W + 2.
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits and saturates at its maximum, except the frame numbers, which wrap.
+Every counter is 32 bits and saturates at its maximum, except the frame numbers, which wrap, and
+the 16-bit shot counts of LF_SHOTS and LF_SHIFT_SHOTS, which cannot exceed the frame's shots.
 Per-frame counters accumulate under the frame's buffer tag, start from zero at the frame's
 boundary, and are latched as one set into the LF registers when the frame completes. A read of
 ``LF_NUMBER`` copies the latched set into a hold set, and the other LF registers read the hold
