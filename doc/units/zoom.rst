@@ -3,7 +3,10 @@ lrp_zoom
 
 ``lrp_zoom`` keeps two tracks per channel and derives the AUTO window table from them. It
 watches every point item that ``lrp_out`` accepts and never stalls it. Updates are staged per
-buffer while a frame's items pass, and applied in the cycle its ``frame_done_i`` arrives.
+buffer while a frame's items pass, and applied at the boundary that next takes the buffer, two
+frames later (``boundary_i`` with ``boundary_buffer_i``), before that frame's window table is
+written. Frame k's windows therefore reflect exactly the frames up to k - 2, whatever the frame
+length or the bus latency.
 
 State
 -----
@@ -50,24 +53,48 @@ channel end, so a windowed channel without echoes still ages its tracks.
 Apply
 -----
 
-``frame_done_i`` applies the staged updates of its buffer to all tracks in one cycle and clears
-them. A set replaces the track, valid or not, with miss count 0. A miss advances the count of a
-track that is valid at that moment and invalidates the track when the count would exceed the
-miss limit of the completing frame's snapshot.
+In the boundary cycle B the unit applies the updates staged in ``boundary_buffer_i`` to all
+tracks and clears them. A set replaces the track, valid or not, with miss count 0. A miss
+advances the count of a track that is valid at that moment and invalidates the track when the
+count would exceed the miss limit of the staged frame's snapshot. That snapshot is
+``snapshots_i[boundary_buffer_i]``, which still holds the staged frame in B because ``lrp_regs``
+writes the new one at the end of the cycle. Updates staged in the other buffer in the same cycle
+are kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - port
+     - type
+     - use
+   * - ``boundary_i``
+     - ``logic``
+     - boundary cycle B, which applies
+   * - ``boundary_buffer_i``
+     - ``buffer_t``
+     - the buffer that B takes, whose staged updates are applied
+
+Version 1.2 applied the updates when the frame completed. A frame that completed before the next
+boundary, a long frame for example, then reached that next frame's windows one frame early.
 
 Auto windows
 ------------
 
-``auto_windows_o`` is combinational from the applied tracks and ``next_profile_i``. Valid track w
-gives valid window w with start ``clamp(centre - (256 << zoom_shift), 0, max(0, range_end -
-(512 << zoom_shift)))``. An invalid track gives an invalid window, whose start carries no
-meaning.
+``auto_windows_o`` is combinational from the tracks as they stand after this cycle's apply and
+from ``next_profile_i``, so the snapshot written in B already holds the applied tracks. Outside
+B it follows the registered tracks. Valid track w gives valid window w with start
+``clamp(centre - (256 << zoom_shift), 0, max(0, range_end - (512 << zoom_shift)))``. An invalid
+track gives an invalid window, whose start carries no meaning.
 
 Rules we fixed
 --------------
 
-- The update of a frame is applied to the tracks as they stand when that frame completes. A
-  track that the previous frame invalidated is revived by a hit, and a miss does not touch it.
+- The update of a frame is applied to the tracks as they stand at the boundary that applies
+  it. A track that an earlier apply invalidated is revived by a hit, and a miss does not touch
+  it.
+- The apply does not depend on the configuration ID. A frame staged under an older ID still
+  updates the tracks at its boundary, as in version 1.2.
 - The staged updates do not depend on the window source. A MANUAL zoom frame updates the tracks
   like an AUTO one, with its own windows as the windows of the frame.
 - A zoom frame's channel without a valid window is a coarse channel and acquires tracks.
@@ -80,21 +107,26 @@ Rules we fixed
 Assertions
 ----------
 
-The unit checks that no item of a buffer arrives in the cycle that buffer completes, that the
-staged updates of a buffer are clear after its apply, that a windowed echo lies in a window
-valid in its frame, and that a coarse echo carries window 0.
+The unit checks that no item of a buffer arrives in its boundary cycle, that the staged
+updates of a buffer are clear after its boundary, that the tracks change only in boundary
+cycles, that a windowed echo lies in a window valid in its frame, and that a coarse echo carries
+window 0.
 
 Tests
 -----
 
 ``dv/unit/zoom/model.py`` writes a step script (boundaries with the frame's window validity and
-miss limit, point items, frame completions, profile changes and one reset) and the expected
-window table after each step of interest. The frames start coarse to acquire, then run AUTO frames
-whose windows come from the model's own tracks at their boundary, a coarse frame that acquires
-again, and random MANUAL frames. Each frame completes in the middle of the next frame's items,
-so the testbench checks that staged updates reach the windows only at completion. Centres and
-range ends are placed on both sides of both clamps. The testbench idles at random and puts a
-completion and an item of the other buffer into one cycle.
+miss limit, point items, profile changes and one reset) and the expected window table after each
+step of interest. Each boundary line is followed by the window table that ``auto_windows_o``
+must show in that cycle, after the apply of the frame two back. The frames start coarse to
+acquire, then run AUTO frames whose windows come from the model's own tracks at their
+boundary, a coarse frame that acquires again, and random MANUAL frames. The boundary of frame
+k + 1 falls at a random place among the items of frame k, so the testbench checks that frame k's
+updates reach the windows only at the boundary of frame k + 2 and not while its items pass. Two
+boundaries without items end the run. Centres and range ends are placed on both sides of both
+clamps. The testbench writes the new snapshot in the cycle after each boundary, drives the next
+boundary's buffer between boundaries, idles at random and puts a boundary and an item of the
+other buffer into one cycle.
 
 Each echo carries a distance that includes a zero offset and a position that does not, and the
 model centres tracks on the position only. The default cases draw a random offset per channel.
