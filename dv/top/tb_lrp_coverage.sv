@@ -17,6 +17,9 @@ module tb_lrp_coverage
     input logic                         pslverr_i,
     input logic                         laser_trig_i,
     input logic                         frame_sync_i,
+    input logic   [    NumChannels-1:0] spad_gate_i,
+    input logic   [       NumLanes-1:0] tdc_ev_valid_i,
+    input logic   [       NumLanes-1:0][ChannelWidth-1:0] tdc_ev_channel_i,
     input logic                         m_axis_tvalid_i,
     input logic                         m_axis_tready_i,
     input logic   [StreamDataWidth-1:0] m_axis_tdata_i,
@@ -42,6 +45,8 @@ module tb_lrp_coverage
   localparam logic [ApbAddrWidth-1:0] StrayMarkersAddr = 12'h110;
   localparam logic [ApbAddrWidth-1:0] LastShotsAddr = 12'h128;
   localparam logic [ApbAddrWidth-1:0] LastMissedAddr = 12'h138;
+  localparam logic [ApbAddrWidth-1:0] AdaptStateAAddr = 12'h180;
+  localparam logic [ApbAddrWidth-1:0] AdaptStateBAddr = 12'h1A0;
   localparam logic [ApbAddrWidth-1:0] HistBaseAddr = 12'h20C;
   localparam logic [ApbAddrWidth-1:0] PointsBaseAddr = 12'h210;
   localparam logic [ApbAddrWidth-1:0] DescSelAddr = 12'h214;
@@ -56,6 +61,8 @@ module tb_lrp_coverage
   localparam int PeriodWord = 2;
   localparam int ProfileWords = 3;
   localparam int PileupOffset = 'h24;
+  localparam int AdaptOffset = 'h38;
+  localparam int StateWords = 8;
   localparam int FinePileupBit = 16;
   localparam int FineFieldsLow = 16;  // FINE_PILEUP and FINE_DEAD_TIME
   localparam int LongStallCycles = 32;
@@ -91,13 +98,17 @@ module tb_lrp_coverage
     CornerStreamLongStall,
     CornerFinePileupCommit,
     CornerFinePileupZoomFrame,
-    CornerFineChangeAtBoundary
+    CornerFineChangeAtBoundary,
+    CornerAdaptUnselectedEvent,
+    CornerAdaptApply,
+    CornerAdaptRiseToMax
   } corner_e;
 
   typedef struct packed {
     logic [1:0]                         mode;
     logic [1:0][ProfileWords-1:0][31:0] profile;
     logic [1:0][31:0]                   pileup;
+    logic [1:0][31:0]                   adapt;
   } config_t;
 
   typedef struct packed {
@@ -137,6 +148,10 @@ module tb_lrp_coverage
       bins zoom_window = {9};
       bins field_range = {10};
       bins fine_dead_time = {11};
+      bins spatial_weights = {12};
+      bins spatial_adapt = {13};
+      bins adapt_shots = {14};
+      bins adapt_marks = {15};
     }
   endgroup
 
@@ -176,6 +191,9 @@ module tb_lrp_coverage
       bins fine_pileup_commit = {CornerFinePileupCommit};
       bins fine_pileup_zoom_frame = {CornerFinePileupZoomFrame};
       bins fine_change_at_boundary = {CornerFineChangeAtBoundary};
+      bins adapt_unselected_event = {CornerAdaptUnselectedEvent};
+      bins adapt_apply = {CornerAdaptApply};
+      bins adapt_rise_to_max = {CornerAdaptRiseToMax};
     }
   endgroup
 
@@ -190,6 +208,7 @@ module tb_lrp_coverage
   config_t pending;
   bit commit_pending;
   config_t committed_by_id[int];
+  config_t accepted;  // last configuration that COMMIT_STATUS showed accepted
 
   // FRAMES SINCE RESET
   int frames_seen;
@@ -207,6 +226,11 @@ module tb_lrp_coverage
   bit record_seen[NumChannels];
   bit record_windowed[NumChannels];
   int zoom_state[NumChannels];  // 0 none, 1 windowed, 2 fell back
+
+  // AUTO STATE READS SINCE THE LAST COMMIT
+  logic [1:0][StateWords-1:0][31:0] state_word;
+  logic [1:0][StateWords-1:0] state_known;
+  logic [NumChannels-1:0] shot_gates;  // gates seen since the last trigger
 
   // DMA
   logic [AxiAddrWidth-1:0] hist_base;
@@ -235,6 +259,10 @@ module tb_lrp_coverage
     committed_by_id.delete();
     shadow             = '0;
     pending            = '0;
+    accepted           = '0;
+    state_word         = '0;
+    state_known        = '0;
+    shot_gates         = '0;
     commit_pending     = 1'b0;
     last_sync          = -10;
     last_commit        = -10;
@@ -293,8 +321,10 @@ module tb_lrp_coverage
       if (index >= 0 && index < 4 * ProfileWords && index % 4 == 0)
         shadow.profile[p][index/4] = data;
       if (index == PileupOffset) shadow.pileup[p] = data;
+      if (index == AdaptOffset) shadow.adapt[p] = data;
     end
     if (addr == CommitAddr && data[0]) begin
+      state_known    = '0;
       pending        = shadow;
       commit_pending = 1'b1;
       last_commit    = cycle_i;
@@ -342,6 +372,7 @@ module tb_lrp_coverage
         if (commit_pending) begin
           commit_reasons.sample(int'(data[3:0]));
           if (!data[4]) committed_by_id[int'(data[15:8])] = pending;
+          if (!data[4]) accepted = pending;
           if (!data[4] && (pending.pileup[0][FinePileupBit] ||
                            (pending.mode == 2'd2 && pending.pileup[1][FinePileupBit])))
             corners.sample(CornerFinePileupCommit);
@@ -353,8 +384,35 @@ module tb_lrp_coverage
       LastShotsAddr:    if (data[31:16] != 0) corners.sample(CornerSuppressedSlot);
       StrayMarkersAddr: if (data != 0) corners.sample(CornerStrayMarker);
       LastMissedAddr:   if (data != 0) corners.sample(CornerMissedMarker);
-      default:          ;
+      default: begin
+        if (addr >= AdaptStateAAddr && addr <= AdaptStateBAddr + ApbAddrWidth'(4 * StateWords - 4))
+          on_state_read(addr, data);
+      end
     endcase
+  endfunction
+
+  // AUTO STATE
+  // A word that changes between two reads with no commit between them was changed by an apply,
+  // because a seeding follows only a new configuration ID.
+  function automatic void on_state_read(logic [ApbAddrWidth-1:0] addr, logic [31:0] data);
+    int          profile;
+    int          word;
+    logic [2:0]  shift_max;
+    logic [2:0]  old_shift;
+    logic [2:0]  new_shift;
+    profile   = int'(addr >= AdaptStateBAddr);
+    word      = int'(addr[4:2]);  // both tables start on 32-byte boundaries
+    shift_max = accepted.adapt[profile][6:4];
+    if (state_known[profile][word] && state_word[profile][word] != data) begin
+      corners.sample(CornerAdaptApply);
+      for (int k = 0; k < 8; k++) begin
+        old_shift = state_word[profile][word][4*k+:3];
+        new_shift = data[4*k+:3];
+        if (new_shift > old_shift && new_shift == shift_max) corners.sample(CornerAdaptRiseToMax);
+      end
+    end
+    state_word[profile][word]  = data;
+    state_known[profile][word] = 1'b1;
   endfunction
 
   // SLOT SCHEDULE
@@ -498,6 +556,13 @@ module tb_lrp_coverage
         if (last_commit == cycle_i - 1) commit_timing.sample(-1);
         if (fine_change_commit == cycle_i - 1) corners.sample(CornerFineChangeAtBoundary);
       end
+      // An event for a channel whose gate stayed closed while another channel's opened
+      shot_gates = laser_trig_i ? spad_gate_i : (shot_gates | spad_gate_i);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (tdc_ev_valid_i[lane] && shot_gates != '0 && !shot_gates[tdc_ev_channel_i[lane]])
+          corners.sample(CornerAdaptUnselectedEvent);
+      end
+
       if (laser_trig_i && frames_seen > 0) begin
         frame_fired[frames_seen-1]++;
         frame_last_trigger[frames_seen-1] = cycle_i;
