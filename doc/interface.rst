@@ -378,8 +378,9 @@ The profile's ADAPT field selects where the shifts come from, and SHIFT_MAX boun
 
 Each channel's own fired shots are ``S_c = count[s_c]``, the close's count for its shift. Pile-up
 correction, the fine-window pass and the dead-time corrected ambient use ``S_c`` in place of the
-frame's fired shots. With ``S_c = 0`` the channel's histogram is empty, and every formula gives 0
-(corrected values, ambient levels and pre-window shares), so the channel has no echo.
+frame's fired shots. With ``S_c = 0`` no selected slot fired, so the ingress took no event of the
+channel and its histogram, out-of-window count N and pre-window counts are 0. Every formula then
+gives 0 (corrected values, ambient levels and pre-window shares), and the channel has no echo.
 
 Intensity is reported for the frame's full shot count, see Distance, intensity and confidence.
 Distance, confidence and the threshold use the channel's own histogram and need no scaling. A
@@ -860,7 +861,8 @@ carry ``o_t``.
 
 - intensity before scaling: ``I = min(65535, max(0, y[i] - Bc) >> 8)`` counts.
 - intensity: I for a channel with ``s_c = 0``, otherwise
-  ``min(65535, floor(I * count[0] / count[s_c]))``, and 0 when ``count[s_c]`` is 0.
+  ``min(65535, floor(I * count[0] / count[s_c]))``, and 0 when ``count[s_c]`` is 0. Only the
+  scaled value leaves the block. The unscaled I is what the AUTO rule judges.
 - confidence: ``min(255, floor(((y[i] - Bc) << 11) / sigma))`` in 1/8 sigma, 255 when sigma is
   0.
 
