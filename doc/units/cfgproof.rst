@@ -272,9 +272,10 @@ state that meets the properties and lemmas. Every assumption of the harness can 
 state (an idle bus, a held transfer and no frame done are always allowed), so no trace is cut
 short by the environment and the proof cannot pass by excluding traces. ``make formal`` runs
 the ``prove`` task. With the slot selection and the shot counts per shift it passed at the same
-depth of 2 in 93 s and again in 119 s beside another solver run, run with ``sby -f lrp_cfgchain.sby prove`` against the register
-file of the working tree that already had the ports of adaptive shot counts. Before that
-extension it took 76 s through the proof runner on its own and 101 s beside another solver run.
+depth of 2, run with ``sby -f lrp_cfgchain.sby prove`` beside other jobs, in 93 to 124 s over
+three runs, the last against the register file with the ports of adaptive shot counts. Before
+that extension it took 76 s through the proof runner on its own and 101 s beside another solver
+run.
 
 The ``cover`` task is not part of ``make formal``, because it needs more than 30 steps from
 reset. An accepted commit alone needs seven profile writes and the eight wait states of the
@@ -296,11 +297,13 @@ first failure of each (``make formal-bugs``). These are deliberate test bugs, ne
 the product. An induction step that fails is undecided for the proof runner and fails the
 target. The base case at a depth of 2 is too short to reach a boundary, so for every bug the
 failure is in the induction step, two cycles after a state that meets the properties and
-lemmas. The testbench counts cycles from the start of reset. The last three bugs were run
-with ``formal/cfgchain/plant.py`` against the current harness, each proof in 106 to 136 s. The
-first four have not been run again since the slot selection was added. For the late snapshot, a bounded
-run from reset in bmc mode with the cover task's APB limits fails at step 28 on snapshot ID,
-after 9 minutes.
+lemmas. The testbench counts cycles from the start of reset. The script copies
+``formal/common`` with the harness, because the testbench includes its APB master from there.
+
+All seven bugs were run with ``formal/cfgchain/plant.py`` against the harness with slot
+selection, each proof in 106 to 186 s, and each was caught by both. Before the extension, a
+bounded run from reset in bmc mode with the cover task's APB limits failed at step 28 on
+snapshot ID for the late snapshot, after 9 minutes. That run has not been repeated.
 
 .. list-table:: Deliberate test bugs
    :header-rows: 1
@@ -314,16 +317,16 @@ after 9 minutes.
      - induction fails on shot tag
      - shot tag fails at cycle 100
    * - ``lrp_regs_bank`` writes the snapshot one cycle after the boundary
-     - induction fails on snapshot ID
-     - slots fails at cycle 69, since the stale snapshot of the first frame has no shots
+     - induction fails on the lemma for the sequencer's frame copy
+     - slots fails at cycle 85, since the stale snapshot of the first frame has no shots
    * - ``lrp_regs_bank`` derives the first gates of a boundary from the old profile when a
        commit is accepted in the cycle before it
      - induction fails on gates
-     - gates fails at cycle 27,805
+     - gates fails at cycle 108,004
    * - ``lrp_ingress`` gives the lanes the snapshot of the next boundary's buffer instead of
        the event's
-     - induction fails on the lemma for the lanes' channel mask
-     - histogram update fails at cycle 502
+     - induction fails on the lemma for the lanes' channel enable
+     - histogram update fails at cycle 2,673
    * - ``lrp_shot`` selects the gated channels by the shifts of ``next_snapshot_i`` instead of
        the frame's copy
      - induction fails on gates
