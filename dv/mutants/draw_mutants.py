@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Draw the one-line RTL faults once and append them to the mutant table.
 
-Usage: draw_mutants.py [UNIT ..]; with units named, only those units are drawn.
+Usage: draw_mutants.py [--kind CLASS] [UNIT ..]; with units named, only those units are drawn,
+       and with --kind a unit short of rows is refilled with rows of that class.
        draw_mutants.py --since REV --tag NAME --count N [--kind CLASS] UNIT ..; a later draw
        over the lines that the commits since REV added to the named units, N rows a unit, tagged
        NAME, and with --kind only of that class, as for the replacement of a removed row.
@@ -36,6 +37,7 @@ UNITS = [
     ("range", ["lrp_range"], "range"),
     ("zoom", ["lrp_zoom"], "zoom"),
     ("out", ["lrp_out"], "out"),
+    ("adapt", ["lrp_adapt"], "adapt"),
 ]
 
 OPERATORS = [
@@ -59,10 +61,100 @@ CONTROL_WORDS = ("if (", "valid", "ready", "state", "enable", "done", "full", "e
                  "last", "start", "busy", "hold", "pending", "grant", "case (")
 
 
+IDENTIFIER = re.compile(r"(?<![\w'.$`])[A-Za-z_]\w*")
+TARGET = re.compile(r"^(?:assign\s+)?([A-Za-z_]\w*)((?:\s*\[[^\]]*\]|\.\w+)*)\s*(?:<=|=)(?!=)")
+DECLARATION = re.compile(r"^(input|output|inout|logic|wire|reg|localparam|parameter|typedef|import|"
+                         r"genvar|module|function|\w+_t\b)")
+
+
+def product_lines(lines):
+    """Whether each line belongs to the product: neither in a module's assertion section (from
+    its ASSERTIONS comment to endmodule), nor in a simulation-only or formal-only block, nor
+    inside a checker macro."""
+    product = []
+    section = False
+    checker = 0  # nesting inside a simulation-only block
+    depth = 0  # open parentheses of a checker macro
+    for text in lines:
+        code = text.split("//", 1)[0].strip()
+        if text.strip() == "// ASSERTIONS":
+            section = True
+        if section:
+            section = not code.startswith("endmodule")
+            product.append(False)
+            continue
+        if code.startswith(("`ifndef SYNTHESIS", "`ifdef FORMAL")) or (checker and code.startswith("`if")):
+            checker += 1
+            product.append(False)
+            continue
+        if checker:
+            if checker == 1 and code.startswith("`else"):
+                checker = 0
+            else:
+                checker -= code.startswith("`endif")
+            product.append(False)
+            continue
+        if depth or code.startswith("`LRP_"):
+            depth = max(depth + code.count("(") - code.count(")"), 0)
+            product.append(False)
+            continue
+        product.append(True)
+    return product
+
+
+def checker_only(lines, product):
+    """Signals assigned in the product but read only by checkers. A signal is live when an output
+    port or a line with no single target (a condition, a case, an instance) reads it, or when a
+    line that assigns a live signal reads it."""
+    reads = {}
+    live = set()
+    assigned = set()
+    declared = set()
+    target = None
+    for text, keep in zip(lines, product):
+        code = text.split("//", 1)[0].strip()
+        if not keep or not code:
+            continue
+        declaration = DECLARATION.match(code)
+        if declaration:
+            names = IDENTIFIER.findall(re.sub(r"\[[^\]]*\]", "", code.split("=", 1)[0]))
+            if declaration.group(1) in ("output", "inout") and names:
+                live.add(names[-1])
+            elif declaration.group(1) in ("logic", "wire", "reg") or declaration.group(1).endswith("_t"):
+                declared.update(names[1:])
+            continue
+        match = TARGET.match(code)
+        if match and not code.startswith(("if", "else", "for")):
+            target = match.group(1)
+            assigned.add(target)
+            used = IDENTIFIER.findall(match.group(2)) + IDENTIFIER.findall(code[match.end():])
+            reads.setdefault(target, set()).update(used)
+        elif target:
+            reads[target].update(IDENTIFIER.findall(code))
+        else:
+            live.update(IDENTIFIER.findall(code))
+        if code.endswith((";", "begin", "end")):
+            target = None
+    grown = True
+    while grown:
+        grown = False
+        for name in list(live):
+            extra = reads.pop(name, set()) - live
+            if extra:
+                live |= extra
+                grown = True
+    return (assigned & declared) - live
+
+
+def line_target(code):
+    match = TARGET.match(code.strip())
+    if match and not code.strip().startswith(("if", "else", "for")):
+        return match.group(1)
+    return None
+
+
 def candidate_lines(path, revision=None):
     rows = []
-    depth = 0  # open parentheses of an assertion macro
-    checker = 0  # nesting inside a simulation-only block
     if revision:
         relative = os.path.relpath(path, ROOT)
         source = subprocess.run(["git", "-C", ROOT, "show", f"{revision}:{relative}"],
@@ -70,28 +162,21 @@ def candidate_lines(path, revision=None):
     else:
         with open(path) as handle:
             source = handle.read()
-    for number, text in enumerate(source.splitlines(keepends=True), 1):
+    lines = source.splitlines()
+    # A fault in a checker tests the checker, not the design, so checkers and the logic that
+    # only they read are left out of the draw.
+    product = product_lines(lines)
+    unread = checker_only(lines, product)
+    for number, (text, keep) in enumerate(zip(lines, product), 1):
+        if not keep:
+            continue
         code = text.split("//", 1)[0].rstrip()
         stripped = code.strip()
-        # Simulation-only checkers are not part of the product, so no fault is drawn there.
-        if stripped.startswith("`ifndef SYNTHESIS") or (checker and stripped.startswith("`if")):
-            checker += 1
-            continue
-        if checker:
-            if checker == 1 and stripped.startswith("`else"):
-                checker = 0
-            else:
-                checker -= stripped.startswith("`endif")
-            continue
-        if depth or stripped.startswith("`LRP_"):
-            depth += stripped.count("(") - stripped.count(")")
-            depth = max(depth, 0)
-            continue
         if not stripped or stripped.startswith(("`", "input", "output", "logic", "localparam",
                                                 "parameter", "typedef", "import", "module",
                                                 "end", "for (", "genvar", ".")):
             continue
-        if "LRP_ASSERT" in stripped or "LRP_COVER" in stripped or "property" in stripped:
+        if "property" in stripped or line_target(stripped) in unread:
             continue
         if not ("<=" in stripped or "=" in stripped or stripped.startswith(("if", "else if"))):
             continue
@@ -236,6 +321,12 @@ def main():
         taken = {(r["file"], int(r["line"])) for r in kept + removed}
         for row in kept:
             wanted[row["class"]] -= 1
+        # The order of the units decides the shares, so a refill after a unit was added names the
+        # class of the row it replaces.
+        if args.kind:
+            missing = PER_UNIT - len(kept)
+            wanted = {"control": 0, "data": 0}
+            wanted[args.kind] = missing
         for kind in ("control", "data"):
             for name, number, code in shuf(pool[kind], f"lrp-{unit}-{kind}{refill}", wanted[kind] + 4):
                 if (f"rtl/{name}", number) in taken:
