@@ -121,6 +121,17 @@ are flops of this unit and of ``lrp_regs`` and the snapshot and shot count flops
 the snapshot flops of ``lrp_regs`` in the same cycle. ``state_o`` is the registered tables, so
 an ADAPT_STATE read set up in B returns the tables before the boundary.
 
+Timing
+------
+
+The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
+(``make synth SYNTH_TOP=lrp_adapt``): 6,819 cells and 652 registers, with a worst slack of
++136 ps by ideal clocks and +23 ps by the layout estimate. The worst path runs from
+``boundary_buffer_i`` through the staged buffer's select and the apply to ``auto_shifts_o``, so
+it is timed between the 900 ps input and output delays of the constraints. In the block it starts
+at the buffer flop of ``lrp_shot`` and ends at the snapshot flops of ``lrp_regs`` behind their
+shift select, and the block has not been synthesized with the unit yet.
+
 Rules we fixed
 --------------
 

@@ -87,6 +87,18 @@ B it follows the registered tracks. Valid track w gives valid window w with star
 ``clamp(centre - (256 << zoom_shift), 0, max(0, range_end - (512 << zoom_shift)))``. An invalid
 track gives an invalid window, whose start carries no meaning.
 
+Timing
+------
+
+The apply now lies on the combinational path to ``auto_windows_o``. The unit alone
+(``make synth SYNTH_TOP=lrp_zoom``, ASAP7 slow corner, 3.0 ns, the block's constraints) has
+29,226 cells and 6,786 registers, with a worst slack of +103 ps by ideal clocks and 0 ps by the
+layout estimate. Both worst paths run port to port, from ``boundary_buffer_i`` and from
+``next_profile_i`` to ``auto_windows_o``, and are timed between the 900 ps input and output
+delays of the constraints. In the block they start at flops of ``lrp_shot`` and ``lrp_regs`` and
+end at the snapshot flops of ``lrp_regs`` behind the window select. A layout of the unit by
+itself under the same port delays has no margin left and has not been run on this version.
+
 Rules we fixed
 --------------
 
