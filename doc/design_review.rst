@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it and saw only the requirements and
-the plan. They worked concrete cases through it and reported the faults they could show. Every
-finding of those two reviews was fixed in the plan before the RTL was written. A third review
-read the RTL against the specification once every unit ran at the top level, and its findings
-were fixed in the RTL and the specification. Each finding names the test or run that covers it. Test names are the entries of ``dv/tests.txt``, run by ``make test`` unless
-another target is named.
+The plan was reviewed twice against the requirements, with nothing but the requirements and the
+plan at hand. Each review worked concrete cases through the plan and reported the faults it could
+show. Every finding of those two reviews was fixed in the plan before the RTL was written. A third
+review read the RTL against the specification once every unit ran at the top level, and its
+findings were fixed in the RTL and the specification. Each finding names the test or run that
+covers it. Test names are the entries of ``dv/tests.txt``, run by ``make test`` unless another
+target is named.
 
 First review
 ------------
@@ -220,9 +221,9 @@ RTL review
 Fine-window pile-up correction
 ------------------------------
 
-The plan of the fine-window pass was reviewed by an engineer who saw the requirements, the plan
-with the new section and the processing sections of the specification. Every finding below was
-fixed in the plan before the RTL was written.
+The plan of the fine-window pass, with its new section, and the processing sections of the
+specification were read against the requirements. Every finding below was fixed in the plan before
+the RTL was written.
 
 .. list-table::
    :header-rows: 1
@@ -285,9 +286,9 @@ fixed in the plan before the RTL was written.
 Spatial filtering
 -----------------
 
-The plan of the spatial filter was reviewed by an engineer who saw the requirements, the plan
-with the new section and the processing sections of the specification. Every finding below was
-fixed in the plan before the RTL was written. The review also found that the latency budget at
+The plan of the spatial filter, with its new section, and the processing sections of the
+specification were read against the requirements. Every finding below was fixed in the plan before
+the RTL was written. The review also found that the latency budget at
 the long-range setting leaves only 50 to 100 cycles at COLS = 8, so the plan bounds the unit's
 own stages at 16 cycles and the latency is measured at that setting.
 
@@ -349,3 +350,68 @@ own stages at 16 cycles and the latency is measured at that setting.
      - minor
      - A neighbour's flags are ORed only when its weight is nonzero.
      - ``top_spatial_flags`` (identity weights against SPATIAL clear, 630 points identical)
+
+Adaptive shot counts
+--------------------
+
+The plan of adaptive shot counts and the specification's sections on slot selection, the AUTO
+state, the commit checks, the corrections, intensity and zoom tracks were read against the
+requirements. Each fix below is part of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - AR-1
+     - Two shots per frame at a period of 18,000 cycles with dither of plus or minus 255. A frame
+       completes about 17,000 cycles after its close, close to the next boundary, so whether frame
+       k ran with the AUTO results of frame k - 1 depended on the dither and on point-stream
+       backpressure. ``lrp_zoom`` applied its track updates at completion with the same flaw.
+     - major
+     - ``lrp_adapt`` and ``lrp_zoom`` apply a frame's staged results at the boundary of the frame two
+       later, the next boundary on the same buffer, so frame k reflects exactly the frames up to
+       k - 2.
+     - ``top_adapt_long_frame`` (AUTO windows at 2 shots and AUTO shifts at 31 shots of 18,000
+       cycles, dither of 255 cycles, point stream ready 30% of the time)
+   * - AR-2
+     - With 100 shots and SHIFT_MAX 7 a channel at shift 7 has one selected shot (S_c = 1). Pile-up
+       correction with S = 1 clamps nearly every bin, and AUTO rose and fell on such channels. A
+       suppressed slot 0 gave S_c = 0, for which no formula was stated.
+     - major
+     - Validation refuses ADAPT when ``ceil(shots / 2^SHIFT_MAX) < 16`` (reason 14). An AUTO result
+       is applied only when every selected slot of the channel fired. Every formula is stated at
+       S_c = 0, where it gives 0.
+     - ``top_adapt_fewest_shots`` (1,921 shots at SHIFT_MAX 7 run, 1,920 refused),
+       ``top_adapt_reasons``, ``top_adapt_safety_dither`` (selected slots suppressed under dither,
+       a frame with ``count[3]`` 0 and ``count[0]`` 5)
+   * - AR-3
+     - Zero ambient pinned dark channels at SHIFT_MAX. With sigma 0 any stray count has confidence
+       255, so a rule on confidence alone raised the channel in every frame.
+     - major
+     - The rule judges the intensity before scaling as well as the confidence, and a rise needs
+       ``I >= INT_HIGH`` and ``C >= CONF_HIGH``.
+     - ``top_adapt_auto_steady`` (four channels with no ambient and stray counts stay at or fall
+       to 0)
+   * - AR-4
+     - The rule ignored the detection threshold. At k = 5 with confidence marks of 16 and 48
+       (1/8 sigma), channels rose and fell in turn.
+     - major
+     - Validation refuses ``CONF_HIGH < 16 k`` and ``INT_HIGH < 4 INT_LOW`` (reason 15), and a result
+       is applied only when the staged frame ran the channel's current shift.
+     - ``top_adapt_auto_steady`` (every state read against the model, settled shifts from frame 8
+       on, no channel rising and falling in turn), ``top_adapt_reasons``
+   * - AR-5
+     - Intensity scaled as ``I << s_c`` read 28% high at 400 shots and s_c = 7, because slots 0,
+       128, 256 and 384 make four selected shots, not 3.125. Firmware had no count to scale a
+       histogram dump with.
+     - major
+     - Intensity is scaled by ``count[0] / count[s_c]`` through the divider, and the eight counts
+       are latched with the LAST_FRAME set (``LF_SHIFT_SHOTS``).
+     - ``top_adapt_safety_dither`` (125 shots, suppressed selected slots), ``top_adapt_storm``
+       (random shot counts), ``top_adapt_range_plain``, each point and ``LF_SHIFT_SHOTS`` read
+       against the model

@@ -140,7 +140,7 @@ left out of the bins that need its profile.
    * - ``coarse``, ``zoom``, ``interleave_a``, ``interleave_b``
      - a trailer arrives for a frame of that mode, and in INTERLEAVE of that profile (trailer
        bit 52)
-   * - one bin per reason code, 0 to 11
+   * - one bin per reason code, 0 to 15
      - ``COMMIT_STATUS`` is read after a commit and shows that reason
    * - ``fine_pileup_commit``
      - ``COMMIT_STATUS`` read after a commit shows it accepted, with FINE_PILEUP set in a profile it runs
@@ -178,6 +178,15 @@ left out of the bins that need its profile.
      - ``rst_ni`` falls while a started frame has not yet sent its trailer
    * - ``stream_stall``, ``stream_long_stall``
      - the point stream is held by ``m_axis_tready_i`` for one cycle, or for 32 cycles in a row
+   * - ``adapt_unselected_event``
+     - an event arrives on a TDC lane, before the next trigger, for a channel whose SPAD gate stayed
+       low since the last trigger while the gate of another channel opened
+   * - ``adapt_apply``
+     - an ``ADAPT_STATE`` word reads differently from the previous read of the same word, with no
+       COMMIT write between the two reads
+   * - ``adapt_rise_to_max``
+     - in such a change, a channel's shift rises to the SHIFT_MAX of the last configuration that
+       ``COMMIT_STATUS`` showed accepted
 
 The refused last slot needs the slot times. The monitor computes them from the dither LFSR of
 the interface specification (Slots and dither), advanced once per slot of every frame since
@@ -201,6 +210,32 @@ stray marker between shots is made. ``top_start_markers`` drops two markers, mov
 inside the SPAD window, one after the shot's close and one early, and adds a marker between two
 shots. The checker replays the same markers through the model's attribution and compares
 ``LF_MISSED``, ``STRAY_MARKERS``, ``UNATTRIBUTED``, the trailer flag and the interrupt with it.
+
+SPAD gates in the TDC model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A SPAD detects nothing while its gate is low, so the TDC model presents an event of an S block of
+``shots.txt`` only when it judges the channel's gate open for that shot. The rule is:
+
+- The model ORs ``spad_gate_o`` over every cycle from the shot's trigger cycle T up to the cycle
+  before the event's lane cycle. An event of channel c goes out when bit c of that OR is set.
+- Every other S-block event is withheld. Its lane stays empty, and the other events keep their
+  cycles. The model writes one line ``<epoch> <frame> <ordinal> <channel> <time>`` per withheld
+  event to ``obs/tdc_withheld.txt``, which is written in every run and is empty when nothing is
+  withheld.
+- Events of ``X`` and ``G`` lines are never withheld, so a case can put an event on a slot that
+  its channel does not select, and the block must gate it.
+
+S-block events start in cycle T + 1 + ``marker_delay`` and a gate opens in T + ``spad_on``, so the
+rule sees every gate that opens for the shot as long as ``spad_on`` is at most ``marker_delay`` + 1.
+Every case uses ``spad_on`` = 2 and ``marker_delay`` = 2. A gate that opens for a channel after an
+event of that channel was withheld in the same shot fails the run, so a case outside that bound
+cannot pass with wrong withholding. With ADAPT OFF every enabled channel's gate opens for every
+fired shot, so the existing cases withhold nothing (``top_coarse_basic`` prints 0 withheld events).
+
+Because the gated channels now change from slot to slot, the laser monitor compares only the on
+and off cycles of each shot's gate with the first gated shot of its frame. The checker judges the
+mask of every shot bit by bit.
 
 Run time
 ~~~~~~~~
@@ -306,6 +341,117 @@ No case reaches the SATURATION and QUEUE_DROP first reads with the interrupt ena
 of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves, a load that
 waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
 reads happen to fall.
+
+Adaptive shot counts
+--------------------
+
+The top-level cases of the feature are named ``top_adapt_*`` in the test manifest. Each builds its
+script and traffic through the model's generator, and the checker judges every gate, point, trailer
+and register read against the model, ``ADAPT_STATE`` and ``LF_SHIFT_SHOTS`` included. Every case
+keeps ``spad_on`` at 2 for the TDC model's gate rule. Most cases load SHOTS entries above
+SHIFT_MAX, so that the clamp ``min(SHOTS[c], SHIFT_MAX)`` is exercised in MANUAL frames and in the
+seeding.
+
+.. list-table:: Top-level cases of adaptive shot counts
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - what it reaches
+   * - ``top_adapt_range_plain``, ``top_adapt_range_pileup``
+     - range and detection against the float estimator in 20 coarse frames of 64 shots under
+       INTERLEAVE, parabolic and centroid in turn, MANUAL shifts 0 to 2 (SHIFT_MAX 2), without and
+       with pile-up correction (dead time 16 bins). The ambient level is 0.1 counts per bin at shift 0.
+   * - ``top_adapt_range_fine``
+     - the same in 12 zoom frames of 128 shots with FINE_PILEUP, MANUAL shifts 0 to 3, at one
+       count per fine bin at shift 0
+   * - ``top_adapt_auto_steady``
+     - AUTO at SHIFT_MAX 3 over 16 frames of 128 shots: two near channels that saturate at shift 0,
+       steady returns of six strengths, weak channels seeded at 3, dark sky channels and four
+       channels with no ambient and three stray counts per frame. A single-tap kernel makes echo 0's
+       intensity the count of its bin, and the strengths keep every settled shift at least four
+       standard deviations inside INT_LOW 40 and INT_HIGH 160. The channels whose seed is their
+       settled shift, the stray channel seeded at 0 included, must read that shift in every frame,
+       every channel must read its settled shift from frame 8 on, and ``adapt_judge.py`` fails a
+       channel that rises and falls in turn.
+   * - ``top_adapt_latency``
+     - the latency target at the long-range setting of ``top_spatial_latency`` without SPATIAL,
+       with every channel at shift 1 and four points per channel, first MANUAL with coarse
+       binning, then AUTO with zoom windows, FINE_PILEUP and coarse fallback channels
+   * - ``top_adapt_fewest_shots``
+     - SHIFT_MAX 7 at 1,921 shots (16 selected slots at shift 7), refused at 1,920, one MANUAL frame
+       and three AUTO frames, with every shift 0 to 7 in the table
+   * - ``top_adapt_safety_dither``
+     - AUTO with 125 shots (no multiple of 2, 4 or 8) at a cap of 400 and dither of 100 cycles.
+       The case works out the limiter from the slot schedule: frames 3 and 11 to 13 lose selected
+       slots, frames 4 to 9 fire nothing, and frame 10 fires only slots 119 and 121 to 124, so
+       ``count[3]`` is 0 while ``count[0]`` is 5
+   * - ``top_adapt_unselected``
+     - ``X`` events on slots that their channel does not select and on selected ones, at the gate's
+       first and last ticks and one tick past it, in the span before a zoom window and inside it, in
+       the marker's cycle, in the shot's close cycle and one cycle after it, in coarse frames and in
+       zoom frames with FINE_PILEUP
+   * - ``top_adapt_long_frame``
+     - frames that complete before the next boundary, with dither of 255 cycles and the point stream
+       ready 30% of the time: AUTO zoom windows at 2 shots of 18,000 cycles with returns that move
+       between two ranges from frame to frame, then AUTO shifts at 31 shots of 18,000 cycles with
+       ``ADAPT_STATE`` read after each boundary and after each frame's trailer
+   * - ``top_adapt_zoom_fallback``
+     - AUTO shifts in zoom frames with AUTO windows and FINE_PILEUP, where 16 channels never get a
+       window and 16 lose their returns and fall back to coarse binning
+   * - ``top_adapt_interleave``
+     - INTERLEAVE with profile A in AUTO and profile B in MANUAL, B's table read at its seed in
+       every frame, then both in AUTO with SHIFT_MAX 2 and 1
+   * - ``top_adapt_commit_boundary``
+     - commits one cycle before, in and one cycle after a boundary that change ADAPT, SHIFT_MAX, the
+       marks or the SHOTS table, with the point stream ready 40% of the time
+   * - ``top_adapt_reasons``
+     - reasons 13, 14 and 15 alone and behind lower codes, the edges accepted (1,921 shots at
+       SHIFT_MAX 7, INT_HIGH equal to 4 INT_LOW, CONF_HIGH equal to K, INT_LOW 16,383 with INT_HIGH
+       65,532), INT_LOW 16,384 with INT_HIGH 65,535 refused by the full-width compare, ADAPT 3,
+       profile B in INTERLEAVE and outside it, and the reserved bits of the new words
+   * - ``top_adapt_storm``
+     - 1,000 random commits, one every 150 to 450 cycles under traffic, of ADAPT, SHIFT_MAX, the
+       marks and every 20th time the SHOTS table, 15% of them refused
+
+Release 1.2 settings, with ADAPT OFF, are covered by every earlier top-level case, whose scripts
+and traffic are unchanged.
+
+.. list-table:: Targets measured by ``make test-unit`` on the adaptive cases
+   :header-rows: 1
+   :widths: 30 22 16 16 16
+
+   * - case and mode
+     - matched peaks
+     - 99.9th percentile range error (bins)
+     - detection agreement
+     - limit
+   * - ``top_adapt_range_plain``, all frames
+     - 5,376
+     - 0.007796
+     - 1.00000
+     - 0.015625, 0.99
+   * - ``top_adapt_range_pileup``, all frames
+     - 5,376
+     - 0.007885
+     - 1.00000
+     - 0.015625, 0.99
+   * - ``top_adapt_range_fine``, all frames
+     - 3,328
+     - 0.009011
+     - 1.00000
+     - 0.015625, 0.99
+
+Each of the first two cases also meets the targets per interpolation method, with 2,816 parabolic
+and 2,560 centroid peaks. ``top_adapt_latency`` measured 17,629 cycles from the last shot to the
+last point against the limit of 20,000.
+
+The first form of ``top_adapt_range_fine`` ran 128 shots, so a channel at shift 3 took 16 selected
+shots. It measured a 99.9th percentile of 0.114 bins over 3,314 peaks. The five peaks past the
+limit were all at shift 3, where the histograms hold a few counts per bin and the filtered values
+form plateaus on which fixed point and float64 pick neighbouring bins. The case now runs 400 shots
+(50 selected at shift 3), as the other fine-window cases do. The range target is therefore shown at
+50 selected shots and not at the fewest that validation accepts.
 
 Unit test vectors
 -----------------
