@@ -406,8 +406,8 @@ point items of that channel: its echo 0 with intensity I before scaling and conf
 channel's saturated flag, the flag that its point records carry (a count of the channel
 saturated in the frame).
 
-- rise, when the channel is saturated, or when it has an echo with ``I >= INT_HIGH`` and
-  ``C >= CONF_HIGH``;
+- rise, when the channel is saturated (a count of the channel saturated in the frame, with or
+  without points), or when it has an echo with ``I >= INT_HIGH`` and ``C >= CONF_HIGH``;
 - fall, otherwise, when the channel has no echo or ``I < INT_LOW``;
 - stay, otherwise.
 
@@ -419,6 +419,10 @@ the entry. A staged result is applied only when all of these hold, and is droppe
 - the staged frame ran the channel's current entry, that is its ``s_c`` equals s;
 - every selected slot of the channel fired in the staged frame (``count[s_c]`` equals
   ``ceil(shots / 2^s_c)``).
+
+With zero ambient a channel's sigma is 0 and every echo has confidence 255, so only INT_HIGH
+keeps stray counts on a dark channel from causing a rise. Firmware must set INT_HIGH above the
+intensity of a stray count (an INT_HIGH of 0 lets one count raise the shift).
 
 Frame k therefore runs the results of exactly the frames of its profile up to k - 2 under its
 ID, whatever the frame length, the dither, the bus latency or a pause of ENABLE. A frame that
@@ -1092,8 +1096,9 @@ Frame completion
 A frame is complete when its trailer has been accepted on the point stream and every DMA
 response of the frame has arrived. The trailer itself waits for the frame's last DMA response,
 so its error flag is final. Then its buffer becomes FREE, its counters are latched into
-the LAST_FRAME registers, its zoom updates are applied, ``FRAMES_DONE`` increments and
-``IrqFrameDone`` is raised. Frames complete in the order they started.
+the LAST_FRAME registers, ``FRAMES_DONE`` increments and ``IrqFrameDone`` is raised. Its zoom
+track updates and AUTO results wait for the next boundary on its buffer (see Zoom tracks and AUTO
+state). Frames complete in the order they started.
 
 Point-stream backpressure stalls processing, and processing stalls the readout. A stalled
 readout delays the buffer's return to FREE, which holds the next boundary. Nothing is dropped on
@@ -1123,8 +1128,10 @@ whose setup phase falls into the internal reset (see Clock and reset). Whether a
 Reads of write-only registers return zero. Reserved bits read as zero and ignore writes.
 The registers that version 1.3 adds (the ADAPT and MARKS profile words, LF_SHIFT_SHOTS and
 ADAPT_STATE) answered with ``pslverr`` in version 1.2 and complete normally now, whatever ADAPT
-says, and the ID register reads the new version. These are the only register differences with
-ADAPT OFF.
+says, and the ID register reads the new version. Calibration table 3 (SHOTS), which read as zero
+and ignored writes, now holds its entries and advances ``CAL_ADDR`` like the other tables, and
+``ADAPT_STATE`` shows the seeded tables after the first boundary even with ADAPT OFF. These are
+the only register differences with ADAPT OFF.
 
 Register map
 ~~~~~~~~~~~~

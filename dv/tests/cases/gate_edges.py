@@ -34,10 +34,10 @@ def build(case):
     # REGISTER ACCESS ERRORS
     case.write_error(rm.ID, 0)
     case.write_error(rm.STATUS, 0)
-    case.write_error(0x078, 0)
+    case.write_error(0x118, 0)
     case.write_error(rm.CTRL, 1, strobe=0x3)
     case.write_error(rm.SAFETY_CAP, 0x401)
-    case.read_error(0x078)
+    case.read_error(0x118)
     case.read(rm.COMMIT, 0, 0xFFFFFFFF)
     case.read(rm.SAFETY_CAP, 0x400, 0xFFFFFFFF)
 
