@@ -105,7 +105,9 @@ STRAY_MARKERS stay as they were. With the slot selection in the delay stage, the
 (``make synth SYNTH_TOP=lrp_ingress``) met 3.0 ns with +370 ps by ideal clocks and +228 ps by
 the layout estimate, on the combinational read port. The worst path that ends in a lane had
 +1,080 ps by ideal clocks, into the delay stage's settings behind the offset select, and the
-channel enable with the selection had +1,334 ps. Pre-window counts always use d. Validation keeps ``range_end``
+channel enable with the selection had +1,334 ps. ``make equiv EQUIV_TOPS=lrp_ingress``, with
+``EQUIV_NETLIST`` and ``EQUIV_STAGES`` set to that unit's own netlist and stages, proved the
+netlist equal to the RTL. Pre-window counts always use d. Validation keeps ``range_end``
 at or below ``1024 << bin_shift``, so an aligned bin is below 1,024.
 
 Latency

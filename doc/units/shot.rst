@@ -178,7 +178,8 @@ With the slot selection and the eight counts, ``make synth SYNTH_TOP=lrp_shot`` 
 cells, 944 of them flops, and met the clock with 143 ps to spare by the layout estimate. By
 ideal clocks the same path, the dither multiply of slot 0 from ``next_snapshot_i``, misses by
 35 ps, as it did before the change. The gate flops had 994 ps to spare and the shot counts
-1,144 ps by ideal clocks.
+1,144 ps by ideal clocks. ``make equiv EQUIV_TOPS=lrp_shot``, with ``EQUIV_NETLIST`` and
+``EQUIV_STAGES`` set to that unit's own netlist and stages, proved the netlist equal to the RTL.
 
 In the whole block (``make synth``) the worst path of the unit used to run from the limiter's
 forwarded time stamp through the 32-bit age subtract and the trigger decision to the 64 gate
