@@ -61,14 +61,14 @@ Sequencer to ingress
 - ``shot_close`` pulses in cycle T + spad_off + tdc_bound of every fired shot. Events that reach
   the ports in that cycle still belong to the shot.
 - ``frame_close_valid`` pulses in cycle t(shots-1) + spad_off + tdc_bound with the buffer and the
-  fired count, in the same cycle as the last shot's close when that slot fired. The ingress
-  handles the shot close first.
+  frame's shot counts (``frame_shots_t``, eight counts and eight complete bits), in the same
+  cycle as the last shot's close when that slot fired. The ingress handles the shot close first.
 
 Ingress to histogram
 --------------------
 
 Four lanes of ``hist_update_t`` per cycle, no backpressure. ``close_valid_o`` carries the
-frame's close (buffer and fired count) in a cycle after the frame's last update. The histogram
+frame's close (buffer and shot counts) in a cycle after the frame's last update. The histogram
 keeps the close in order behind the frame's updates. The out-of-window counts are read
 combinationally through ``oow_read_buffer``, ``oow_read_channel`` and ``oow_read_count``.
 
