@@ -231,7 +231,9 @@ rule sees every gate that opens for the shot as long as ``spad_on`` is at most `
 Every case uses ``spad_on`` = 2 and ``marker_delay`` = 2. A gate that opens for a channel after an
 event of that channel was withheld in the same shot fails the run, so a case outside that bound
 cannot pass with wrong withholding. With ADAPT OFF every enabled channel's gate opens for every
-fired shot, so the existing cases withhold nothing (``top_coarse_basic`` prints 0 withheld events).
+fired shot, so the existing cases withhold nothing. Of them we ran ``top_coarse_basic``,
+``top_zoom_auto``, ``top_zoom_offsets``, ``top_zoom_reacquire``, ``top_range_plain``,
+``top_start_markers`` and ``top_safety_dither``, and each printed 0 withheld events and passed.
 
 Because the gated channels now change from slot to slot, the laser monitor compares only the on
 and off cycles of each shot's gate with the first gated shot of its frame. The checker judges the
@@ -452,6 +454,11 @@ limit were all at shift 3, where the histograms hold a few counts per bin and th
 form plateaus on which fixed point and float64 pick neighbouring bins. The case now runs 400 shots
 (50 selected at shift 3), as the other fine-window cases do. The range target is therefore shown at
 50 selected shots and not at the fewest that validation accepts.
+
+A Verilator run of three cases alone (``dv/scripts/coverage.py`` with ``--only
+top_adapt_unselected top_adapt_auto_steady top_adapt_reasons``) hit ``adapt_unselected_event``
+90 times, ``adapt_apply`` 21 times and ``adapt_rise_to_max`` 20 times, and the reason bins 12 to
+15.
 
 Unit test vectors
 -----------------
