@@ -1,4 +1,4 @@
-// Top level of the ranging processor: eleven units on one clock.
+// Top level of the ranging processor: twelve units on one clock.
 module lrp_top
   import lrp_pkg::*;
 (

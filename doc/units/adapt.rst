@@ -174,8 +174,8 @@ channels. Channels are dark (no echo), saturated or carry one to four echoes. A 
 profile B every second frame in INTERLEAVE settings. Frames miss a selected slot at some shifts
 (complete bits clear below a random bound), and commits come with a new ID at random boundaries,
 so stale, incomplete and older-ID results are all dropped in every run. AUTO frames run the
-table's shifts and MANUAL frames the clamped SHOTS table, so after a MANUAL frame the next AUTO
-result of a channel can be stale.
+table's shifts and MANUAL frames the clamped SHOTS table. In a run of AUTO frames of one profile
+a result often meets an entry that the frame before it has moved, and it is dropped as stale.
 
 ``tb_lrp_adapt`` checks ``auto_shifts_o`` and ``state_o`` in every boundary cycle, ``state_o``
 in the cycle after each boundary and at random cycles between them, and ``state_o`` after each
