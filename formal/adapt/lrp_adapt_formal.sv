@@ -255,11 +255,12 @@ module lrp_adapt_formal
   end
 
   always_comb begin
+    shift_t s;
     ref_table_d = ref_table_q;
+    s = '0;
     if (boundary) begin
       for (int p = 0; p < NumProfiles; p++) begin
         for (int c = 0; c < Channels; c++) begin
-          shift_t s;
           s = ref_table_q[p][c];
           if (ref_seed) begin
             ref_table_d[p][c] = shots_q[c] < max_q[p] ? shots_q[c] : max_q[p];
@@ -299,8 +300,8 @@ module lrp_adapt_formal
       end
       if (end_item) begin
         ref_seen_q <= 1'b0;
-        if (item_frame.adapt == AdaptAuto && item_frame.mask[channel_q]) begin
-          ref_result_q[item_buffer_q][channel_q] <= judged;
+        if (item_frame.adapt == AdaptAuto && item_frame.mask[int'(channel_q)]) begin
+          ref_result_q[item_buffer_q][int'(channel_q)] <= judged;
         end
       end
     end
