@@ -116,6 +116,7 @@ formal:
 formal-bugs:
 	$(PYTHON) formal/cfgchain/plant.py $(BUILD)/formal-bugs
 	$(PYTHON) formal/spatial/plant.py $(BUILD)/formal-bugs/spatial
+	$(PYTHON) formal/adapt/plant.py $(BUILD)/formal-bugs/adapt
 
 # MUTANTS
 mutants:
