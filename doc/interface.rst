@@ -425,7 +425,9 @@ keeps stray counts on a dark channel from causing a rise. Firmware must set INT_
 intensity of a stray count (an INT_HIGH of 0 lets one count raise the shift).
 
 Frame k therefore runs the results of exactly the frames of its profile up to k - 2 under its
-ID, whatever the frame length, the dither, the bus latency or a pause of ENABLE. A frame that
+ID, whatever the frame length, the dither, the bus latency or a pause of ENABLE. Because a result
+counts only when its frame ran the current entry, an entry moves at most once in two frames of
+its profile. A frame that
 runs MANUAL or OFF stages nothing. A frame of the other profile in INTERLEAVE stages into its own
 profile's table only. The apply and the seeding take effect in the boundary cycle, so the new
 frame's snapshot holds the table after them, and a read of ``ADAPT_STATE`` set up in B + 1 or
@@ -879,7 +881,8 @@ Each channel has two tracks, each with a valid bit, a centre in ticks and a miss
 reset to invalid. A frame's updates are staged and applied at the boundary of the frame two
 later, the next boundary on the same buffer, before that frame's window table is taken, so frame
 k's windows reflect exactly the frames up to k - 2 whatever the frame length, the dither or the
-bus latency. Version 1.2 applied them when the frame completed, so a frame that completed before
+bus latency. Unlike the AUTO results, track updates do not depend on the configuration ID.
+Version 1.2 applied them when the frame completed, so a frame that completed before
 the next boundary (a long frame, for example shots = 2 at period_cyc = 18,000) reached that
 next frame's windows one frame early. This is the one change of results against version 1.2
 settings.

@@ -21,9 +21,10 @@ Unit map
        ┌──────────────────────────────────┘                          │        │
        ▼                                                             ▼        │
    lrp_bgest ─► lrp_spatial ─► lrp_mf ─► lrp_peak ─► lrp_range ─► lrp_out ─► AXI-S, AXI4
-                                                        │            │
-                                                        ▼            │ frame done
-                                                    lrp_zoom ◄───────┘
+                                                        │ accepted points
+                                                        ▼
+                                          lrp_zoom, lrp_adapt ◄── boundary
+                                   auto windows, auto shifts ──► lrp_regs
 
 Boundary
 --------
