@@ -214,15 +214,20 @@ shots. The checker replays the same markers through the model's attribution and 
 SPAD gates in the TDC model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A SPAD detects nothing while its gate is low, so the TDC model presents an event of an S block of
-``shots.txt`` only when it judges the channel's gate open for that shot. The rule is:
+A SPAD detects nothing while its gate is low, so the TDC model withholds an event of an S block of
+``shots.txt`` when it judges the channel's gate closed for that shot. The rule is:
 
 - The model ORs ``spad_gate_o`` over every cycle from the shot's trigger cycle T up to the cycle
-  before the event's lane cycle. An event of channel c goes out when bit c of that OR is set.
-- Every other S-block event is withheld. Its lane stays empty, and the other events keep their
-  cycles. The model writes one line ``<epoch> <frame> <ordinal> <channel> <time>`` per withheld
-  event to ``obs/tdc_withheld.txt``, which is written in every run and is empty when nothing is
-  withheld.
+  before the event's lane cycle (the shot's gates), and over every cycle since the frame's
+  boundary (the frame's gates).
+- An event of channel c is withheld when bit c of the shot's gates is clear and bit c of the
+  frame's gates is set, that is when the channel's gate opened for an earlier shot of the frame
+  but not for this one. Its lane stays empty, and the other events keep their cycles. The model
+  writes one line ``<epoch> <frame> <ordinal> <channel> <time>`` per withheld event to
+  ``obs/tdc_withheld.txt``, which is written in every run and is empty when nothing is withheld.
+- Every other S-block event goes out. A channel disabled in the mask never opens its gate, so its
+  events still reach the block, which gates and counts them as before. So do the events of a
+  channel before its first selected slot of the frame has fired, and the block must gate them.
 - Events of ``X`` and ``G`` lines are never withheld, so a case can put an event on a slot that
   its channel does not select, and the block must gate it.
 
@@ -230,10 +235,17 @@ S-block events start in cycle T + 1 + ``marker_delay`` and a gate opens in T + `
 rule sees every gate that opens for the shot as long as ``spad_on`` is at most ``marker_delay`` + 1.
 Every case uses ``spad_on`` = 2 and ``marker_delay`` = 2. A gate that opens for a channel after an
 event of that channel was withheld in the same shot fails the run, so a case outside that bound
-cannot pass with wrong withholding. With ADAPT OFF every enabled channel's gate opens for every
-fired shot, so the existing cases withhold nothing. Of them we ran ``top_coarse_basic``,
+cannot pass with wrong withholding. A copy of the script of ``top_adapt_unselected`` with
+``spad_on`` raised to 5 failed this way in its first frame, at the first shot after slot 0 that
+carried events of the scene.
+
+With ADAPT OFF every enabled channel's gate opens for every fired shot, and a disabled channel's
+gate for none, so the existing cases withhold nothing. We ran ``top_coarse_basic``,
 ``top_zoom_auto``, ``top_zoom_offsets``, ``top_zoom_reacquire``, ``top_range_plain``,
-``top_start_markers`` and ``top_safety_dither``, and each printed 0 withheld events and passed.
+``top_start_markers``, ``top_safety_dither``, ``top_gate_edges``, ``top_commit_storm`` and
+``top_spatial_grid`` with this rule. The last two carry events of disabled channels, and each case
+printed 0 withheld events and passed. A rule on the shot's gates alone would withhold those
+events, which is why the frame's gates are part of it.
 
 Because the gated channels now change from slot to slot, the laser monitor compares only the on
 and off cycles of each shot's gate with the first gated shot of its frame. The checker judges the

@@ -67,6 +67,7 @@ module tb_lrp_tdc_model
 
   // GATES OF THE SHOT IN FLIGHT
   logic          [ NumChannels-1:0] gate_seen;
+  logic          [ NumChannels-1:0] frame_gates;  // gates seen since the frame's boundary
   logic          [ NumChannels-1:0] withheld_channels;
   int                               withheld_fd;
   int                               withheld_count;
@@ -272,12 +273,15 @@ module tb_lrp_tdc_model
   endfunction
 
   // SPAD GATES
-  // An S-block event of channel c goes out only when spad_gate_o[c] was high in some cycle from
-  // the shot's trigger up to the cycle before its own. A gate that opens after an event of its
-  // channel was withheld means the rule misjudged the shot (spad_on above marker_delay + 1).
+  // An S-block event of channel c is withheld when spad_gate_o[c] stayed low from the shot's
+  // trigger up to the cycle before the event, but was high for an earlier shot of the frame. A
+  // channel disabled in the mask never opens its gate, so its events still go out and are gated
+  // by the block, as before. A gate that opens after an event of its channel was withheld means
+  // the rule misjudged the shot (spad_on above marker_delay + 1).
   function automatic beat_t apply_gates(beat_t beat);
     for (int lane = 0; lane < NumLanes; lane++) begin
-      if (beat.valid[lane] && beat.judged[lane] && !gate_seen[beat.channel[lane]]) begin
+      if (beat.valid[lane] && beat.judged[lane] && !gate_seen[beat.channel[lane]] &&
+          frame_gates[beat.channel[lane]]) begin
         $fdisplay(withheld_fd, "%0d %0d %0d %0d %0d", beat.shot_epoch, beat.shot_frame,
                   beat.shot_ordinal, beat.channel[lane], beat.time_tick[lane]);
         withheld_channels[beat.channel[lane]] = 1'b1;
@@ -291,6 +295,7 @@ module tb_lrp_tdc_model
   endfunction
 
   function automatic void follow_gates();
+    frame_gates = frame_sync_i ? spad_gate_i : (frame_gates | spad_gate_i);
     if (laser_trig_i) begin
       gate_seen         = spad_gate_i;
       withheld_channels = '0;
@@ -314,6 +319,7 @@ module tb_lrp_tdc_model
       last_event_cycle = -1;
       rst_seen_low     = 1'b1;
       gate_seen         = '0;
+      frame_gates       = '0;
       withheld_channels = '0;
       tdc_start_valid_o <= 1'b0;
       tdc_start_time_o  <= '0;
@@ -354,6 +360,7 @@ module tb_lrp_tdc_model
     last_event_cycle = -1;
     rst_seen_low = 1'b0;
     gate_seen = '0;
+    frame_gates = '0;
     withheld_channels = '0;
     withheld_count = 0;
     withheld_fd = open_log("tdc_withheld.txt");
