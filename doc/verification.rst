@@ -472,6 +472,11 @@ top_adapt_unselected top_adapt_auto_steady top_adapt_reasons``) hit ``adapt_unse
 90 times, ``adapt_apply`` 21 times and ``adapt_rise_to_max`` 20 times, and the reason bins 12 to
 15.
 
+With two jobs on the shared machine (``make test-unit``), the adaptive cases took 32 to 182 s of
+wall time each, ``top_adapt_range_fine`` the longest and ``top_adapt_latency`` the shortest.
+``make test-four-state`` with ``TOP_TESTS`` set to ``top_adapt_unselected``,
+``top_adapt_long_frame``, ``top_adapt_auto_steady`` and ``top_adapt_safety_dither`` passed as well.
+
 Unit test vectors
 -----------------
 
