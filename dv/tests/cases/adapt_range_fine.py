@@ -17,19 +17,19 @@ SHIFT_MAX = 3
 TABLE = [(0, 1, 2, 3, 4, 5, 6, 7)[channel % 8] for channel in range(64)]  # entries above 3 clamp to 3
 
 
-def build(case):
+def build(case, shots=SHOTS):
     case.targets = ["range", "drops", "false_echoes"]
     case.range_modes = ["adapt_fine"]
     case.plusargs["max_cycles"] = 6000000
     # the default SPAD window, so that 400 shots make a frame of 168,000 cycles
-    parabolic = manual(fine_profile(shots=SHOTS, period_cyc=420, dither_enable=0, dither_amplitude=0, spad_off=342,
+    parabolic = manual(fine_profile(shots=shots, period_cyc=420, dither_enable=0, dither_amplitude=0, spad_off=342,
                                     tdc_bound=40), SHIFT_MAX)
     centroid = replace(parabolic, centroid=1)
     windows, delays = fine_layout(case.rng)
     case.zoom_targets = delays
     targets = {channel: [(delay, float(case.rng.uniform(1.0, 2.0))) for delay in row]
                for channel, row in delays.items()}
-    scene = Scene(ambient=photon_rate(1.0, SHOTS), targets=targets, dead_ticks=DEAD_TICKS)
+    scene = Scene(ambient=photon_rate(1.0, shots), targets=targets, dead_ticks=DEAD_TICKS)
 
     case.startup()
     case.program_kernel(1, ZOOM_KERNEL, len(ZOOM_KERNEL) // 2)
