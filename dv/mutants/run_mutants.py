@@ -71,7 +71,9 @@ def apply_mutant(lines, row):
 
 def run_mutant(row, work):
     copy = os.path.join(work, f"m{row['id']}")
-    for part in ("rtl", "dv", "syn", "tools", "Makefile"):
+    # Tests of the proofs' harnesses read their file lists from formal/, and a missing list
+    # would fail them in the copy and count as a kill.
+    for part in ("rtl", "dv", "formal", "syn", "tools", "Makefile"):
         source = os.path.join(ROOT, part)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(copy, part), ignore=shutil.ignore_patterns("build"))
