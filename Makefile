@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal \
-	formal-bugs mutants mutants-equiv coverage synth pnr equiv gls clean ci
+	formal-bugs mutants mutants-equiv coverage coverage-select synth pnr equiv gls clean ci
 
 all: lint elab test
 
@@ -128,8 +128,17 @@ mutants-equiv:
 		$(shell grep -o '^[0-9]*' dv/mutants/equivalent.txt)
 
 # COVERAGE
+# The tests marked run in the list, and every test that it does not name yet. The list comes
+# from coverage-select, which runs every test and is not part of CI.
+COVERAGE_LIST := dv/coverage_tests.txt
+
 coverage:
-	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage
+	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage \
+		--list $(COVERAGE_LIST)
+
+coverage-select:
+	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage-full
+	$(PYTHON) dv/scripts/coverage_select.py dv/tests.txt $(BUILD)/coverage-full $(COVERAGE_LIST)
 
 # CONTINUOUS INTEGRATION
 # Run with make -j. Every runner takes a slot of the job server for each of its jobs, so the

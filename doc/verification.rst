@@ -6,9 +6,10 @@ Coverage
 
 We measure line and branch coverage of the RTL with Verilator, because the simulator measures
 none. ``make coverage`` builds once every testbench that the test manifest (``dv/tests.txt``)
-uses, with line coverage, user coverage and assertions on, and runs every test of the manifest
-that starts a simulator, with its own vector generation and plusargs. The tests of a testbench
-start as soon as its build is done, and the top-level testbench is built first. The script
+uses, with line coverage, user coverage and assertions on. It runs the tests that the coverage
+list (``dv/coverage_tests.txt``) marks ``run``, and every test of the manifest that the list does
+not name, each with its own vector generation and plusargs. The tests of a testbench start as
+soon as its build is done, and the top-level testbench is built first. The script
 ``dv/scripts/coverage.py`` stands in for the simulator. ``SIM`` and the top-level runner's
 ``SIM_CMD`` both call it, and it starts the Verilator build of the named testbench with the
 test's seed and plusargs. The data of all runs is merged with ``verilator_coverage --write`` and
@@ -17,12 +18,15 @@ reported per RTL file and in total.
 A test that starts no simulator writes no coverage data, and in Verilator it would run the same
 program with the same inputs as in ``make test``. Coverage therefore leaves these tests to
 ``make test``, which judges them: ``regs_pins`` and ``shot_pins`` (Yosys), ``model_selftest``
-and ``range_accuracy_model`` (the Python models). The coverage output names them on its first
-line. Every other test is judged twice, once in the simulator by ``make test`` and once in
-Verilator by ``make coverage``.
+and ``range_accuracy_model`` (the Python models). The coverage output begins with the header of
+the coverage list, the tests that the list leaves out and those it does not name, and then names
+these four. Every test that ``make coverage`` runs is judged twice, once in the simulator by
+``make test`` and once in Verilator.
 
 The target fails when any of the following holds:
 
+- the coverage list is missing, holds a line other than ``run`` or ``skip`` and a test name, or
+  names a test that the manifest lacks,
 - line or branch coverage of the whole RTL is below 90%,
 - a testbench does not build (the others still run, and the report is written),
 - a test that is not listed as a known issue (``dv/known_failures.txt``) fails, or simulates
@@ -35,6 +39,44 @@ The target fails when any of the following holds:
 The table of every file, the uncovered points with their source text, the exclusions and
 annotated sources are written to ``build/coverage``. After an edit of the exclusions,
 ``--report-only`` repeats the report from the data of the last run.
+
+Test selection
+~~~~~~~~~~~~~~
+
+Most top-level cases reach no point that the unit tests and a few other cases do not reach, and
+they are the long runs. ``make coverage-select``, which CI does not run, makes the coverage list
+again in two steps:
+
+1. It runs every test that starts a simulator in Verilator, into ``build/coverage-full``, with
+   the checks and the report of ``make coverage``. Each test keeps its own data in its folder,
+   and its Verilator time goes to ``runs/times.txt``.
+2. ``dv/scripts/coverage_select.py`` reads each test's data and keeps every unit test and every
+   test that failed as a known issue. It then adds top-level cases greedily, the case with the
+   most points still missing per second of its Verilator run first, until the chosen tests
+   reach every covered line, branch and cover point of the full run. Last, each chosen case is
+   dropped again, the longest first, if the others still reach all of them.
+
+The points are those of the report, counted once per source location, with the exclusions
+applied. The chosen tests must also carry every counted and excluded point, so that the totals
+and the matches of the exclusions stay those of the full run. The script fails unless its
+counts from the per-test data equal the full run's report and the covered points of the
+selection are exactly those of the full run. Passing the targets is not enough. The list it
+writes gives in its header the date and commit of the full run, its totals and the summed
+Verilator time of the full and of the selected tests, and then one line per test of the full
+run, ``run NAME`` or ``skip NAME``.
+
+A test that the list does not name was not in the full run, so ``make coverage`` runs it. A new
+test is therefore measured from its first CI run, and a renamed or removed test fails the target
+until the list is made again. A skipped test is still judged by ``make test`` and, as a
+top-level case, by ``make test-four-state``.
+
+The list must be made again after each feature that adds tests, and also after changes of the
+RTL or of the top-level cases that can move coverage. The equality holds for the tree of the
+full run. On a later tree a skipped case can reach a point that the chosen tests miss, so the
+figures of ``make coverage`` are then a lower bound of what the whole suite reaches. The targets
+and the cover points are checked on the figures of the tests that ran, so a stale list never
+lets CI pass on a point that only a skipped case reaches. The hit counts in the report are those
+of the chosen tests.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -73,9 +115,10 @@ Exclusions
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one line each, giving the file, the kind
 of point, text found on exactly one line of the file and the reason. Because the line is found by
-its text, edits elsewhere in the file do not move an exclusion. Seven points are excluded:
+its text, edits elsewhere in the file do not move an exclusion. Eight points are excluded:
 
-- five ``default`` arms of state machines, which no state reached from reset enters,
+- six ``default`` arms of state machines, which no state reached from reset enters or whose
+  case lists every encoding,
 - the failing arm of the simulation-only order check in ``lrp_peak_list``,
 - the ``AGE_HIGHER`` increment in ``lrp_out_agu``, which the interface specification rules out
   (Address generation efficiency) and the out unit tests check to stay at zero.
@@ -83,8 +126,11 @@ its text, edits elsewhere in the file do not move an exclusion. Seven points are
 Results
 ~~~~~~~
 
-The figures below come from one run of ``make coverage`` with the 121-test manifest, in which
-every test passed and every one of the 59 cover points was hit.
+The figures below come from the run that the coverage list was made from. It was ``make
+coverage`` on the commit named in the list's header, which then ran every test, as the first step
+of ``make coverage-select`` now does, with the 150-test manifest. All 146 tests that start a
+simulator passed, and every one of the 79 cover points was hit. ``make coverage`` with the list
+gave the same figures.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -93,8 +139,8 @@ every test passed and every one of the 59 cover points was hit.
      - Lines
      - Branches
    * - All RTL files
-     - 1,352 of 1,354 (99.9%)
-     - 1,591 of 1,593 (99.9%)
+     - 1,521 of 1,523 (99.9%)
+     - 1,836 of 1,838 (99.9%)
    * - ``lrp_peak_threshold``
      - 22 of 24 (91.7%)
      - 51 of 51
@@ -253,6 +299,44 @@ mask of every shot bit by bit.
 
 Run time
 ~~~~~~~~
+
+We timed the run of every test that the list was made from (see Results) and ``make coverage``
+with the list, both on the tree of the list's commit. Both ran with four jobs
+(``JOBS=4``) from an empty build folder, one after the other, while other work shared the
+8 cores.
+
+.. list-table:: Coverage with every test and with the coverage list
+   :header-rows: 1
+
+   * - Run
+     - Tests
+     - Top-level cases
+     - Wall time
+     - CPU time
+     - Load average
+   * - every test
+     - 146
+     - 63
+     - 2,771 s
+     - 6,295 s
+     - 0.3 at the start, rising to 28
+   * - ``make coverage`` with the list
+     - 96
+     - 13
+     - 1,822 s
+     - 2,781 s
+     - 21 to 40
+
+The second run met about twice the load, so its wall time is the weaker comparison. Its last
+builds (the register and out unit testbenches, 1,473 s and 1,153 s against 593 s and 571 s in the
+first run) ended after 25 minutes, and the run ended on their tests. The CPU time, which depends
+much less on the load, fell by 56%. Within the first run, and so at one load, the selected tests
+took 24% of the summed Verilator time of the tests (2,158 of 8,950 s). The builds are the same in
+both runs. Both runs passed every test and gave the same report: the same figures per file, the
+same four uncovered points and all 79 cover points hit.
+
+The figures below were measured before the test selection, when ``make coverage`` ran every
+test.
 
 .. list-table:: Wall time of ``make coverage`` from a clean build folder
    :header-rows: 1
@@ -869,8 +953,8 @@ and the steps share the N job slots of make's job server.
      - judges
      - jobs
    * - ``make coverage``
-     - line, branch and cover-point coverage, and every test that starts a simulator, again
-       in Verilator
+     - line, branch and cover-point coverage, from the tests that the coverage list marks
+       ``run`` and every test it does not name, again in Verilator
      - a build per testbench (the top-level one on two slots), a run per test
    * - ``make test``
      - every test of the manifest in the simulator with assertions on, the sign-off run
@@ -920,15 +1004,17 @@ adds one failure, and any failed step fails the run.
 What runs more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Every test that starts a simulator runs in the simulator (``make test``) and in Verilator
-  (``make coverage``). The simulator run is the sign-off run, with four-state values and the
-  simulator's assertions, and the Verilator run gives the coverage figures. Neither run gives
-  the other's result, so both stay, and a failure in either fails CI.
+- Every test that starts a simulator runs in the simulator (``make test``), the sign-off run
+  with four-state values and the simulator's assertions. Only the tests of the coverage list
+  marked ``run``, and the tests that the list does not name, run again in Verilator (``make
+  coverage``, see Test selection). The chosen tests reach exactly the covered lines, branches
+  and cover points of a run of every test on the tree the list was made from, so a skipped case
+  would give coverage nothing that the chosen ones do not. A failure in either run fails CI.
 - Every top-level case runs a third time in ``make test-four-state``, unreset from the unknown
   state with its first reset late. The case is the same, but its start is not, so it is a check
   of its own.
 - The four tests that start no simulator run only in ``make test`` (see Coverage).
-- The model generates each top-level case once in each of the three runs. One generation took
+- The model generates each top-level case once in each run that runs it. One generation took
   2.7 s of CPU against 30 s to 6 minutes for the run, so the runs do not share it. Keeping the
   simulator's build of the top-level testbench from one run to the next cut its 1.8 s of CPU to
   0.5 s, which is also too little to be worth a shared state between parallel runs.
@@ -985,3 +1071,9 @@ the time of a whole run of ``make ci`` is not measured yet.
 As filed before the change, one ``.ci/run`` on 8 cores took 46 minutes, one step after the
 other: about 8 minutes of tests, 9 of the four-state run and the mutants, 8.5 of proofs and 18
 of coverage. Another run took 31.5 minutes.
+
+Since then the coverage step runs only the tests of the coverage list and the tests it does not
+name (see Test selection). On the list's commit that is 13 of the 63 top-level cases, and the
+step's CPU time fell from 6,295 s to 2,781 s (Coverage, Run time). The top-level cases that the
+list leaves out still run in ``make test`` and ``make test-four-state``. A whole ``make ci`` with
+the list has not been timed yet.

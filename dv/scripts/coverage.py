@@ -341,7 +341,7 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
     slots = Slots(jobs)
     ready = [(float("inf") if top == top_bench else BUILD_SECONDS, "build", top)
              for top in benches]
-    built, problems, results, pending = {}, [], {}, {}
+    built, problems, results, pending, seconds_taken = {}, [], {}, {}, {}
     waiting = dict(needs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         while ready or pending:
@@ -375,6 +375,7 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
                     continue
                 name, passed, code, seconds, log_path, text = future.result()
                 results[name] = "ok" if passed else "FAILED"
+                seconds_taken[name] = seconds
                 if passed:
                     print(f"ok      {name} ({seconds:.0f} s)", flush=True)
                 else:
@@ -393,6 +394,8 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
                     print(f"FAILED  {name} not run, its testbench did not build")
     with open(os.path.join(runs, "results.txt"), "w") as handle:
         handle.writelines(f"{name} {results.get(name, 'FAILED')}\n" for name, _ in tests)
+    with open(os.path.join(runs, "times.txt"), "w") as handle:
+        handle.writelines(f"{name} {seconds:.0f}\n" for name, seconds in seconds_taken.items())
     return problems
 
 
@@ -447,12 +450,48 @@ def measure(tests, build, runs, exclusions_path, known):
     return problems
 
 
+# SELECTION
+def read_selection(path, tests):
+    selection = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#"):
+                print(line.rstrip("\n"))
+                continue
+            fields = line.split()
+            if not fields:
+                continue
+            if len(fields) != 2 or fields[0] not in ("run", "skip"):
+                raise CoverageError(f"{path}:{number}: expected run or skip and a test name")
+            selection[fields[1]] = fields[0]
+    names = {name for name, _ in tests}
+    unknown = [name for name in selection if name not in names]
+    if unknown:
+        raise CoverageError(f"{path} names tests that the manifest lacks, run make coverage-select: "
+                            f"{' '.join(unknown)}")
+    return selection
+
+
+def apply_selection(path, tests, simulated):
+    selection = read_selection(path, tests)
+    left_out = [name for name in simulated if selection.get(name) == "skip"]
+    new = [name for name in simulated if name not in selection]
+    if left_out:
+        print(f"left out by the selection, judged in make test: {' '.join(left_out)}")
+    if new:
+        print(f"not in the selection's full run, so run here: {' '.join(new)}")
+    return [test for test in tests if test[0] not in left_out]
+
+
 def run_all(args):
     start = time.time()
     build = os.path.abspath(args.build)
     obj_root = os.path.join(build, "obj")
     runs = os.path.join(build, "runs")
     tests = run_tests.read_manifest(args.manifest)
+    if args.list:
+        simulated = [name for name, command in tests if bench_tops(command)]
+        tests = apply_selection(args.list, tests, simulated)
     if args.only:
         tests = [test for test in tests if test[0] in args.only]
     # A test that starts no simulator writes no coverage data and would only repeat the
@@ -499,6 +538,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--list", help="selection of make coverage-select")
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
     try:
