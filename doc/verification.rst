@@ -544,12 +544,14 @@ Each of the first two cases also meets the targets per interpolation method, wit
 and 2,560 centroid peaks. ``top_adapt_latency`` measured 17,629 cycles from the last shot to the
 last point against the limit of 20,000.
 
-The first form of ``top_adapt_range_fine`` ran 128 shots, so a channel at shift 3 took 16 selected
-shots. It measured a 99.9th percentile of 0.114 bins over 3,314 peaks. The five peaks past the
-limit were all at shift 3, where the histograms hold a few counts per bin and the filtered values
-form plateaus on which fixed point and float64 pick neighbouring bins. The case now runs 400 shots
-(50 selected at shift 3), as the other fine-window cases do. The range target is therefore shown at
-50 selected shots and not at the fewest that validation accepts.
+``top_adapt_range_fine`` runs 400 shots (50 selected at shift 3), as the other fine-window cases
+do. ``top_adapt_range_fine_fewest`` runs the same case at 128 shots, so a channel at shift 3 takes
+the 16 selected shots that validation accepts at least. It misses the range target with a 99.9th
+percentile of 0.033 bins over 3,318 peaks (agreement 99.7%), and an earlier seed gave 0.114 bins
+over 3,314 peaks. The peaks past the limit are at shift 3, where the histograms hold a few counts
+per bin and the filtered values form plateaus on which fixed point and float64 pick neighbouring
+bins. The RTL matches the model bit for bit there. The case stays in the suite as a known
+failure.
 
 A Verilator run of three cases alone (``dv/scripts/coverage.py`` with ``--only
 top_adapt_unselected top_adapt_auto_steady top_adapt_reasons``) hit ``adapt_unselected_event``
@@ -679,7 +681,7 @@ or a job that runs past 15 minutes fails the target.
 Each harness states its properties twice: as immediate assertions for the proof, and as
 concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
 traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain_sim_seed1``,
-``cfgchain_sim_seed2``, ``safety_small``).
+``cfgchain_sim_seed2``, ``safety_small``, ``adapt_formal_sim``).
 
 .. list-table:: Proofs run by ``make formal``
    :header-rows: 1
@@ -736,6 +738,21 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain
      - smtbmc with Bitwuzla
      - 72 s
      - pass
+   * - AUTO shift tables
+     - ``lrp_adapt_formal`` around ``lrp_adapt``, with a frame-level reference and ghost frame
+       numbers
+     - 2 channels and the full 64 channels in two tasks, every ID, shift and profile free
+     - unbounded, k-induction at depth 2; cover to depth 24
+     - smtbmc
+     - about 50 s
+     - pass
+
+The AUTO table proof shows that the tables and the shifts for the next frame equal the
+reference's, that every staged result is applied at the boundary two frames later and only
+there, never from an older ID, and that each is taken exactly once. ``adapt_formal_sim`` runs the
+same properties as concurrent assertions, and ``formal/adapt/plant.py`` (run by ``make
+formal-bugs``) plants five deliberate test bugs on copies of the RTL, listed with their results
+in the unit note of ``lrp_adapt``.
 
 The times are wall-clock times of one ``make formal`` run on the shared machine, one job after
 the other with two solver processes, 315 s in all. An earlier run under more load took 356 s.
