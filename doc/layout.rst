@@ -14,14 +14,16 @@ and with them it was proved in 13 s.
 Units without macros
 --------------------
 
-The units changed with the spatial filter were laid out again on 2026-12-21 from the block's
-netlist (``make synth``, then ``make pnr PNR_TOP=<unit> PNR_CORES=3``) with the committed
-settings. ``lrp_regs`` is laid out from the netlist of the final RTL. The other four are laid
-out from the synthesis run before the ID register moved to version 1.2, a change that touches
-none of their RTL. Every unit met setup at WC and hold at BC with no DRC fault after the first
-call of detailed route, and no net with two or more pins is left without a wire in
-``6_final.def``. Each routed netlist was proved equal to the final RTL by ``make equiv`` as
-described above. Times are wall-clock on a machine shared with other runs.
+The units that adaptive shot counts changed, and the new ``lrp_adapt``, were laid out on
+2026-12-21 from the block's netlist of the version 1.3 RTL (``make synth``, then ``make pnr
+PNR_TOP=<unit>``) with the committed settings. ``lrp_adapt`` holds the AUTO shift tables in under
+1,000 um2 of cells behind 8,464 port bits, so it is set at 4% utilization to give its edge room for
+the pins. Every unit met setup at WC and hold at BC with no DRC fault after the first call of
+detailed route. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more pins
+left without a wire in any of them. Each routed netlist was proved equal to the version 1.3 RTL
+by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
+keeps its figures from the layout of version 1.2. Times are wall-clock on a machine shared with
+other runs.
 
 .. list-table::
    :header-rows: 1
@@ -34,23 +36,31 @@ described above. Times are wall-clock on a machine shared with other runs.
      - DRC faults
      - layout (s)
      - equivalence (s)
+   * - ``lrp_adapt``
+     - 4%, 5.1%
+     - 12,569
+     - +306.0
+     - +30.1
+     - 0
+     - 165
+     - 10
    * - ``lrp_ingress``
-     - 30%, 34.3%
-     - 66,850
-     - +396.1
-     - +17.5
+     - 30%, 34.6%
+     - 70,491
+     - +410.2
+     - +17.0
      - 0
-     - 433
-     - 51
+     - 516
+     - 205
    * - ``lrp_range``
-     - 16%, 20.8%
-     - 29,626
-     - +520.1
-     - +19.1
+     - 16%, 20.5%
+     - 34,522
+     - +531.8
+     - +18.2
      - 0
-     - 193
-     - 11
-   * - ``lrp_peak``
+     - 222
+     - 35
+   * - ``lrp_peak`` (version 1.2)
      - 18%, 20.2%
      - 22,003
      - +690.2
@@ -58,22 +68,37 @@ described above. Times are wall-clock on a machine shared with other runs.
      - 0
      - 214
      - 17
+   * - ``lrp_zoom``
+     - 25%, 29.0%
+     - 40,015
+     - +115.5
+     - +20.2
+     - 0
+     - 542
+     - 22
    * - ``lrp_regs``
-     - 28%, 35.8%
-     - 117,283
-     - +314.5
-     - +18.6
+     - 28%, 37.3%
+     - 131,955
+     - +303.5
+     - +18.0
      - 0
-     - 230
-     - 42
+     - 863
+     - 187
    * - ``lrp_bgest``
-     - 50%, 55.8%
-     - 82,970
-     - +996.0
-     - +17.6
+     - 50%, 56.4%
+     - 85,183
+     - +926.7
+     - +17.7
      - 0
-     - 298
-     - 623
+     - 637
+     - 265
+
+The worst setup paths of ``lrp_adapt`` and ``lrp_zoom`` run from ``boundary_buffer_i`` to
+``auto_shifts_o`` and ``auto_windows_o`` through logic alone, so both port delays of 900 ps fall
+on them. In ``lrp_regs`` the hold repair after clock tree synthesis stopped at its buffer limit
+with 21,237 buffers and 424 endpoints still short of the margin, the worst of them counter
+registers fed straight from input ports. The routed netlist meets hold at both corners (+18.0 ps
+at BC, +59.4 ps at WC).
 
 Register files
 --------------
@@ -103,6 +128,47 @@ points of every wired macro pin and writes them to ``5_macro_pin_access.rpt``. A
 stops the run.
 ``syn/read_reports.py pnr`` counts the DRC faults left after route by type and layer and lists
 the first of them.
+
+``lrp_shot`` and ``lrp_out`` were laid out again on 2026-12-21 from the block's netlist of the
+version 1.3 RTL (``make pnr PNR_TOP=<unit>``) with the committed settings. Every macro pin had an
+access point. Both units met setup at WC and hold at BC with no DRC fault after the first call
+of detailed route, no net with two or more pins is left without a wire, and each routed netlist
+was proved equal to the version 1.3 RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - utilization, set and final
+     - cells
+     - macros
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - layout (s)
+     - equivalence (s)
+   * - ``lrp_shot``
+     - 45%, 53.3%
+     - 9,992
+     - 4
+     - +736.8
+     - +14.6
+     - 0
+     - 401
+     - 5
+   * - ``lrp_out``
+     - 35%, 39.2%
+     - 69,834
+     - 6
+     - +712.7
+     - +14.6
+     - 0
+     - 444
+     - 42
+
+``lrp_hist`` was not laid out again. A run from its 8-channel netlist of version 1.3 (32,777
+cells) still had 3,952 faults after 19 minutes of detailed route, and was stopped there to free
+the machine for other runs.
 
 What the placement changed
 --------------------------
