@@ -956,6 +956,73 @@ Eye safety
 The limiter proof is described in the sequencer's Verification section. The full-size limiter,
 with dither that pushes shots into the cap, is checked by the sequencer's unit testbench.
 
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.csv``) holds deliberate test bugs. Each row is one RTL
+line changed by one operator from a fixed list, on a line drawn with shuf, and names the unit
+whose tests must catch it. 32 of the 66 rows are in control logic. ``make mutants`` applies each
+row to a copy of the tree and runs every test of its unit. Only a failing check of the
+testbench, an assertion or the cycle watchdog kills a mutant, and a build error or a wall-clock
+time-out does not. A survivor is proved equivalent by ``make mutants-equiv`` or gets a test
+that kills it, and at most two rows may be waived.
+
+The first draw took three rows per unit over the whole RTL. Each later feature adds rows over
+the lines that its commits added or changed, and the rows are committed before any run. No line
+of an assertion section, of a simulation-only or formal-only block, or that feeds only a
+checker is drawn. A row leaves the table only when it does not build or its line is gone, and a
+draw of the same class in the same unit replaces it. The draws, the calls that made them and the
+locating of rows are given in the README of the mutant table (Mutants, sections Drawing and
+Running).
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - draw
+     - rows
+     - killed
+     - proved equivalent
+     - waived
+     - open
+   * - whole RTL
+     - 30
+     - 28
+     - 2
+     - 0
+     - 0
+   * - fine-window pile-up correction
+     - 9
+     - 6
+     - 1
+     - 2
+     - 0
+   * - spatial filter
+     - 12
+     - 12
+     - 0
+     - 0
+     - 0
+   * - adaptive shot counts
+     - 15
+     - 12
+     - 2
+     - 0
+     - 1
+   * - all
+     - 66
+     - 58
+     - 5
+     - 2
+     - 1
+
+Every row was run by ``make mutants`` on the RTL of commit c4abf42, and the equivalent rows were
+proved by the script of ``make mutants-equiv``. Rows 43 and 45 of the pre-window rate unit are
+waived with their reasons. Row 77 resets the round-robin pointer of the output unit's
+write-address arbiter to the point stream. It changes only which stream goes first when both
+offer their first burst in the same cycle after reset, which the output unit's description
+leaves open. It is neither proved equivalent nor killed, and ``make mutants`` fails on it until
+it is settled.
+
 Continuous integration
 ----------------------
 

@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Prove surviving mutants equivalent to the product: prove_equivalent.py BUILD ID..
 
-Each mutant is compared with the product on the module of its own file. The first method
-compares the next-state and output functions with every register cut into a matched input and
-output pair, which proves equivalence for every reachable state at once. A mutant that changes a
-reset value fails that comparison by construction, so the second method builds a miter of the
-two modules, starts both in reset and proves with PDR that no output ever differs.
+Each mutant is compared with the product on the module of its own file. The first two methods
+compare the next-state and output functions with every register cut into a matched input and
+output pair, which proves equivalence for every reachable state at once. The first proves the
+whole module as one SAT problem, and the second each signal that both modules name on its own
+cone. A mutant that changes a reset value fails that comparison by construction, so the third
+method builds a miter of the two modules, starts both in reset and proves with PDR that no
+output ever differs.
 """
 import argparse
 import concurrent.futures
@@ -22,6 +24,8 @@ from slots import Slots
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TIMEOUT = 900
+STRUCTURAL_TIMEOUT = 3600
+COMBINATIONAL_TIMEOUT = 300
 
 READ = """read_slang -DSYNTHESIS -I {rtl} {sources} --top {top}
 prep -flatten -top {top}
@@ -55,6 +59,24 @@ opt -full
 sat -verify -prove trigger 0 miter
 """
 
+STRUCTURAL = """{gold}async2sync
+opt_clean -purge
+rename -enumerate -pattern gold_%
+rename {top} gold
+design -stash gold
+{gate}async2sync
+opt_clean -purge
+rename -enumerate -pattern gate_%
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple
+equiv_status -assert
+"""
+
 MITER = """{gold}rename {top} gold
 design -stash gold
 {gate}rename {top} gate
@@ -85,11 +107,11 @@ harness.v
 """
 
 
-def run(command, folder, log):
+def run(command, folder, log, timeout=TIMEOUT):
     with open(os.path.join(folder, log), "w") as handle:
         try:
             return subprocess.run(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT).returncode
+                                  timeout=timeout).returncode
         except subprocess.TimeoutExpired:
             return "timeout"
 
@@ -132,10 +154,25 @@ def prove(row, folder, sources, rtl):
     with open(os.path.join(folder, "combinational.ys"), "w") as handle:
         handle.write(COMBINATIONAL.format(gold=gold, gate=gate, top=top))
     if run(["yosys", "-q", "-l", "combinational.log", "combinational.ys"], folder,
-           "combinational.out") == 0:
+           "combinational.out", COMBINATIONAL_TIMEOUT) == 0:
         with open(os.path.join(folder, "combinational.log")) as handle:
             if "SAT proof finished - no model found: SUCCESS!" in handle.read():
                 return "proved, next-state functions equal"
+    log = os.path.join(folder, "combinational.log")
+    decided = os.path.exists(log) and "model found: FAIL!" in open(log).read()
+
+    # A large module can exceed the time limit as one SAT problem, so every signal of the same
+    # name in both modules is then proved equal on its own cone, with registers matched by name.
+    # These proofs are small but many, so they get a longer limit. A counterexample above
+    # already refutes the same claim.
+    if not decided:
+        with open(os.path.join(folder, "structural.ys"), "w") as handle:
+            handle.write(STRUCTURAL.format(gold=gold, gate=gate, top=top))
+        if run(["yosys", "-q", "-l", "structural.log", "structural.ys"], folder,
+               "structural.out", STRUCTURAL_TIMEOUT) == 0:
+            with open(os.path.join(folder, "structural.log")) as handle:
+                if "Equivalence successfully proven!" in handle.read():
+                    return "proved, every matched signal equal"
 
     with open(os.path.join(folder, "miter.ys"), "w") as handle:
         handle.write(MITER.format(gold=gold, gate=gate, top=top))
