@@ -150,6 +150,12 @@ A burst is closed when the next beat does not continue it, when it reaches 16 be
 boundary, or when its pass ends. A closed burst goes to the stream's burst queue. Bursts are
 issued in queue order with round-robin between the streams.
 
+The arbiter keeps a pointer to the stream it prefers. After reset it prefers the histogram
+stream, and after every burst it issues or retires it prefers the other stream. A stream that
+offers a burst alone is served whatever the pointer holds. When both streams offer their first
+bursts after reset in the same cycle, the histogram burst is therefore issued first, and as long
+as both keep offering, their bursts alternate.
+
 The arbiter decides from registered state only. An issued burst enters the address register, or
 a skid register behind it while the address waits for ``m_axi_awready_i``, and no burst is
 issued while the skid register is full. The address ready therefore drives only these two
@@ -335,6 +341,15 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
    * - ``slow_writes``
      - write ready on 30% of cycles and a pattern shorter than the frame, so the burst stage
        refuses beats; the held beats and every slot's contents are checked
+   * - ``reset_order``
+     - first bursts of both streams offered in one cycle after reset, address ready held low
+       until both burst queues are full; the histogram address must come first and the first
+       20 addresses must alternate between the streams
+
+The two streams reach their burst queues through different front ends, so ``reset_order``
+searches for the start times. It starts the point items from 40 cycles behind to 40 cycles
+ahead of the dump, each try from reset, and keeps the first try in which the arbiter's burst
+inputs rise together. The test fails when no try brings them together.
 
 Every test ends by checking that each expected burst was written or belonged to an aborted
 pass, that the memory is idle, that ``AGE_LOWER`` equals the model's iteration count and that

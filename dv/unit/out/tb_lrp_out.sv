@@ -119,6 +119,14 @@ module tb_lrp_out;
   int b_latency_max = 40;
   int dump_gap_pct = 10;
   int point_gap_pct = 30;
+  bit awready_hold = 0;  // address ready held low
+
+  // INPUT START TIMES
+  // The point driver normally waits for each channel's dump. Unpaced, it sends the first frame's
+  // items point_start_cycles after the frame start, and the dump starts dump_start_cycles after it.
+  bit points_unpaced = 0;
+  int dump_start_cycles = 0;
+  int point_start_cycles = 0;
 
   // STREAM TABLE MODEL
   typedef struct {
@@ -623,6 +631,7 @@ module tb_lrp_out;
   task automatic dump_driver();
     for (int k = 0; k < num_frames && !kill; k++) begin
       while (!kill && !(dump_released[k] && (k == 0 || dump_finished[k-1]))) @(negedge clk);
+      if (k == 0) repeat (dump_start_cycles) @(negedge clk);
       for (int c = 0; c < NumChannels && !kill; c++) begin
         for (int g = 0; g < GroupsPerChannel && !kill; g++) begin
           readout_beat_t beat;
@@ -671,13 +680,20 @@ module tb_lrp_out;
   task automatic point_driver();
     for (int k = 0; k < num_frames && !kill; k++) begin
       point_item_t it;
-      while (!kill && !(dump_beats_sent[k] > 0 && (k == 0 || trailer_queued(
-          k - 1
-      )))) begin
-        @(negedge clk);
+      if (points_unpaced) begin
+        while (!kill && !(started[k] && (k == 0 || trailer_queued(k - 1)))) @(negedge clk);
+        if (k == 0) repeat (point_start_cycles) @(negedge clk);
+      end else begin
+        while (!kill && !(dump_beats_sent[k] > 0 && (k == 0 || trailer_queued(
+            k - 1
+        )))) begin
+          @(negedge clk);
+        end
       end
       for (int c = 0; c < NumChannels && !kill; c++) begin
-        while (!kill && dump_beats_sent[k] < (c + 1) * GroupsPerChannel) @(negedge clk);
+        while (!kill && !points_unpaced && dump_beats_sent[k] < (c + 1) * GroupsPerChannel) begin
+          @(negedge clk);
+        end
         for (int e = 0; e < frames[k].echo_count[c] && !kill; e++) begin
           send_item(echoes[k][c][e]);
         end
@@ -812,6 +828,7 @@ module tb_lrp_out;
   int bursts_checked = 0;
   dma_error_t expected_errors[$];
   logic [7:0] memory[logic [31:0]];
+  logic [31:0] aw_order[$];  // accepted addresses, in order
 
   function automatic int frame_bursts_left(int k);
     int n = 0;
@@ -866,6 +883,7 @@ module tb_lrp_out;
               "AW size %0d burst %0d addr %h len %0d", awsize, awburst, awaddr, awlen));
         check((awaddr[11:4] + awlen) < 256, $sformatf("burst at %h crosses 4 KB", awaddr));
         aw_q.push_back(a);
+        aw_order.push_back(a.addr);
         outstanding++;
         check(outstanding <= AxiMaxOutstanding, $sformatf("%0d outstanding", outstanding));
       end
@@ -889,7 +907,7 @@ module tb_lrp_out;
         end
       end
       complete_bursts();
-      awready <= percent_chance(awready_pct);
+      awready <= percent_chance(awready_pct) && !awready_hold;
       wready  <= percent_chance(wready_pct);
       if (b_q.size() > 0 && b_q[0].due <= cycle) begin
         bvalid <= 1'b1;
@@ -1098,6 +1116,7 @@ module tb_lrp_out;
     w_q.delete();
     b_q.delete();
     expected_errors.delete();
+    aw_order.delete();
     outstanding = 0;
   endtask
 
@@ -1478,6 +1497,107 @@ module tb_lrp_out;
     run_frames();
   endtask
 
+  // FIRST OFFERS AFTER RESET
+  // The arbiter's inputs are sampled at the edge, so the value is the one it chose from.
+  logic [1:0] first_offer;
+  bit first_offer_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_offer_seen <= 1'b0;
+    end else if (!first_offer_seen && dut.u_dma.u_axi.burst_valid_i != '0) begin
+      first_offer <= dut.u_dma.u_axi.burst_valid_i;
+      first_offer_seen <= 1'b1;
+    end
+  end
+
+  // Both streams offer their first burst in the same cycle after reset, and the address ready
+  // stays low until both burst queues are full. Single-beat bursts keep the queues short.
+  localparam int unsigned HistBursts = 32;
+  localparam int unsigned PointBursts = 10;
+  localparam int unsigned MaxStartLead = 40;
+  localparam int unsigned QueueFillCycles = 200;
+  int start_lead = 0;
+
+  function automatic int address_stream(logic [31:0] addr);
+    return (addr >= PointsBase) ? 1 : 0;
+  endfunction
+
+  task automatic test_reset_order();
+    mtable_t rows = default_table();
+    mtable_t point_table = table_1d(0, 4, 16'(PointBursts));
+    bit coincided = 0;
+    rows.dims[0].size = 8;
+    rows.dims[1].stride = 16;
+    rows.dims[1].size = 16'(HistBursts);
+    rows.num_dims = 2;
+    dump_gap_pct = 0;
+    point_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 4;
+    points_unpaced = 1;
+
+    // Search for the start times
+    // The two paths differ in latency, so every lead of the points over the dump is tried
+    // until both first bursts reach the arbiter in one cycle. Each try starts from reset.
+    for (int lead = -int'(MaxStartLead); lead <= int'(MaxStartLead) && !coincided; lead++) begin
+      reset_dut(3);
+      model_reset();
+      clear_run_state();
+      kill = 0;
+      awready_hold = 1;
+      dump_start_cycles = (lead > 0) ? lead : 0;
+      point_start_cycles = (lead < 0) ? -lead : 0;
+      load(0, rows, 0);
+      load(1, point_table, 0);
+      set_frames(1, 1, 1, 1, 4, 40);
+      fork
+        run_frames();
+        begin
+          while (!first_offer_seen) @(negedge clk);
+          if (first_offer == 2'b11) begin
+            coincided = 1;
+            start_lead = lead;
+            repeat (QueueFillCycles) @(negedge clk);
+            awready_hold = 0;
+          end else begin
+            // Reset goes first, so the drivers drop their valids inside it
+            rst_n = 1'b0;
+            kill  = 1;
+          end
+        end
+      join
+    end
+    kill = 0;
+    check(coincided, $sformatf(
+          "no start lead within %0d cycles brought both first bursts to the arbiter together",
+          MaxStartLead));
+    if (!coincided) return;
+
+    // Histogram first, then alternation
+    check(aw_order.size() >= 2 * PointBursts, $sformatf("%0d addresses", aw_order.size()));
+    if (aw_order.size() < 2 * PointBursts) return;
+    check(aw_order[0] == HistBase && aw_order[1] == PointsBase, $sformatf(
+          "first addresses after reset %h %h, expected %h %h",
+          aw_order[0],
+          aw_order[1],
+          HistBase,
+          PointsBase
+          ));
+    for (int i = 0; i < 2 * PointBursts; i++) begin
+      check(address_stream(aw_order[i]) == i % 2, $sformatf(
+            "address %0d (%h) from stream %0d while both streams offered",
+            i,
+            aw_order[i],
+            address_stream(aw_order[i])
+            ));
+    end
+    $display("tb_lrp_out %s: both first bursts offered together with the points %0d cycles ahead",
+             test_name, start_lead);
+  endtask
+
   initial begin
     start_checks("tb_lrp_out");
     report_cycle   = 1'b1;
@@ -1521,6 +1641,7 @@ module tb_lrp_out;
       "throughput_short_rows": throughput_frames(1);
       "odd_rows": test_odd_rows();
       "slow_writes": test_slow_writes();
+      "reset_order": test_reset_order();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
