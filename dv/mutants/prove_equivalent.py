@@ -1,13 +1,23 @@
 #!/usr/bin/env python3
 """Prove surviving mutants equivalent to the product: prove_equivalent.py BUILD ID..
 
-Each mutant is compared with the product on the module of its own file. The first two methods
-compare the next-state and output functions with every register cut into a matched input and
-output pair, which proves equivalence for every reachable state at once. The first proves the
-whole module as one SAT problem, and the second each signal that both modules name on its own
-cone. A mutant that changes a reset value fails that comparison by construction, so the third
-method builds a miter of the two modules, starts both in reset and proves with PDR that no
-output ever differs.
+Each mutant is compared with the product on the module of its own file, with every register cut
+into a matched input and output pair for the first three methods.
+
+A mutant of a combinational line (a continuous assign, or a line of an always_comb block, at
+module level) is first compared only on the signals that its statement or block assigns, each
+as a function of the cut registers and the inputs. Every other signal keeps its driver and is
+the same function of the cut registers, the inputs and these signals, which makes equal
+signals here mean equal next-state and output functions. A later statement of the block can
+read an intermediate value of the mutated signal, so every signal of the block is proved and
+not only the line's left-hand side. The method fails, and never passes, when it cannot parse
+an assignment of the block, finds a latch, or does not find each signal once in both netlists.
+
+The second method proves the next-state and output functions of the whole module equal as one
+SAT problem, which covers every reachable state at once, and the third proves each signal that
+both modules name on its own cone. A mutant that changes a reset value fails that comparison by
+construction, so the last method builds a miter of the two modules, starts both in reset and
+proves with PDR that no output ever differs.
 """
 import argparse
 import concurrent.futures
@@ -15,17 +25,20 @@ import csv
 import glob
 import json
 import os
+import re
 import shutil
 import subprocess
 import sys
 
-from run_mutants import apply_mutant
+from run_mutants import apply_mutant, locate
 from slots import Slots
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TIMEOUT = 900
 STRUCTURAL_TIMEOUT = 3600
 COMBINATIONAL_TIMEOUT = 300
+ASSIGNED_TIMEOUT = 300
+METHODS = ("assigned", "combinational", "structural", "sequential")
 
 READ = """read_slang -DSYNTHESIS -I {rtl} {sources} --top {top}
 prep -flatten -top {top}
@@ -77,6 +90,31 @@ equiv_simple
 equiv_status -assert
 """
 
+# The named signals are exposed before splitnets, which leaves ports whole
+ASSIGNED_SIDE = """{read}async2sync
+dffunmap
+select -assert-none t:$*latch* t:$_DLATCH*
+{checks}select -set wanted {signals}
+expose @wanted
+splitnets -driver
+autoname t:*dff* %x:+[Q]
+expose -evert-dff
+opt_clean
+select -assert-none t:*dff*
+delete -output o:* @wanted %d
+opt_clean -purge
+rename {top} {name}
+design -stash {name}
+"""
+
+ASSIGNED = """{gold}{gate}design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_outputs gold gate miter
+hierarchy -top miter
+{outputs}opt -full
+sat -verify -prove trigger 0 -show-ports miter
+"""
+
 MITER = """{gold}rename {top} gold
 design -stash gold
 {gate}rename {top} gate
@@ -116,6 +154,106 @@ def run(command, folder, log, timeout=TIMEOUT):
             return "timeout"
 
 
+IDENTIFIER = r"[A-Za-z_]\w*"
+LVALUE = re.compile(rf"({IDENTIFIER})(?:\s*\[[^\[\]]*\]|\s*\.\s*{IDENTIFIER})*\s*$")
+OPERATOR = re.compile(r"===|!==|==|!=|<<<=|>>>=|<<=|>>=|<=|>=|[-+*/%&|^]=|\+\+|--|=")
+LOCAL = re.compile(r"\b(?:int|integer|logic|bit|byte|shortint|longint|reg|var|genvar)\b"
+                   rf"(?:\s+(?:signed|unsigned))?(?:\s*\[[^\[\]]*\])*\s*({IDENTIFIER})")
+BOUNDARY = re.compile(r"(?:\A|;|\)|:|\bbegin|\bend|\belse)\s*$")
+KEYWORD = re.compile(r"\b(begin|end|always_comb|always_ff|always_latch|always|initial|final|"
+                     r"function|endfunction|task|endtask|generate|endgenerate)\b")
+
+
+def uncomment(text):
+    """Blank out comments and strings, keeping every offset and line break."""
+    def blank(match):
+        return re.sub(r"[^\n]", " ", match.group(0))
+    return re.sub(r"//[^\n]*|/\*.*?\*/|\"(?:\\.|[^\"\\])*\"", blank, text, flags=re.S)
+
+
+def block_outputs(body):
+    """Signals and locals assigned in an always_comb body, or None when a statement is unclear."""
+    locals_ = set(LOCAL.findall(body))
+    signals = set()
+    for match in OPERATOR.finditer(body):
+        operator = match.group(0)
+        if operator in ("==", "===", "!=", "!==", ">="):
+            continue
+        before = body[:match.start()]
+        target = LVALUE.search(before)
+        if operator in ("++", "--"):
+            after = re.match(rf"\s*({IDENTIFIER})", body[match.end():])
+            if target is None and after is None:
+                return None
+            signals.add((target or after).group(1))
+            continue
+        head = before[:target.start()] if target else ""
+        if operator == "<=":
+            # A nonblocking assignment here is not handled, a comparison is skipped
+            if target and BOUNDARY.search(head):
+                return None
+            continue
+        if target is None:
+            return None
+        name = target.group(1)
+        if name in locals_:
+            continue
+        if not BOUNDARY.search(head):
+            return None
+        signals.add(name)
+    return signals - locals_, locals_
+
+
+def assigned_signals(lines, index):
+    """Signals to prove for a mutated combinational line, with names that must not be wires.
+
+    None when the line is not a continuous assign at module level or a line of an always_comb
+    block at module level, or when any assignment involved cannot be parsed.
+    """
+    text = uncomment("".join(lines))
+    start = sum(len(line) for line in lines[:index])
+    end = start + len(lines[index])
+    own = LVALUE.search(text[start:end].split("=")[0].replace("assign", " ", 1))
+    if own is None or "=" not in text[start:end]:
+        return None
+
+    # ENCLOSING BLOCK
+    frames, nested, owner, mark = [], 0, None, None
+    for match in KEYWORD.finditer(text):
+        word = match.group(1)
+        if mark is None and match.start() >= end:
+            mark = (list(frames), nested)
+        if word in ("function", "task", "generate"):
+            nested += 1
+        elif word in ("endfunction", "endtask", "endgenerate"):
+            nested -= 1
+        elif word.startswith("always") or word in ("initial", "final"):
+            owner = (word, match.end())
+        elif word == "begin":
+            comb = owner and owner[0] == "always_comb" and not text[owner[1]:match.start()].strip()
+            frames.append((comb and not frames and not nested, match.end()))
+            owner = None
+        elif word == "end" and frames:
+            comb, opened = frames.pop()
+            if comb and opened <= start and match.start() >= end:
+                outputs = block_outputs(text[opened:match.start()])
+                if outputs is None or own.group(1) not in outputs[0]:
+                    return None
+                return outputs
+    frames, nested = mark or (frames, nested)
+    if frames or nested:
+        return None
+    if not re.match(r"\s*assign\b", text[start:end]):
+        return None
+
+    # One assign can hold several assignments, and each would need its own proof
+    statement = text[start:text.find(";", start) + 1]
+    if not statement.endswith(";") or \
+            [m.group(0) for m in OPERATOR.finditer(statement)].count("=") != 1:
+        return None
+    return {own.group(1)}, set()
+
+
 def harness(folder):
     """Drive every miter input freely, with reset asserted in the first cycle."""
     with open(os.path.join(folder, "miter.json")) as handle:
@@ -137,9 +275,41 @@ def harness(folder):
     return True
 
 
-def prove(row, folder, sources, rtl):
+def prove_assigned(signals, folder, gold, gate, top):
+    """Prove the signals that a combinational mutant can reach directly; a verdict, or None."""
+    wanted, locals_ = signals
+    checks = "".join(f"select -assert-count 1 w:{name}\n" for name in sorted(wanted))
+    checks += "".join(f"select -assert-none w:{name}\n" for name in sorted(locals_))
+    selection = " ".join(f"w:{name}" for name in sorted(wanted))
+    # A miter without the wanted outputs would prove nothing, so their ports are counted
+    outputs = f"select -assert-count {2 * len(wanted)} miter/o:* miter/o:trigger %d\n"
+    outputs += "".join(f"select -assert-count 1 miter/o:{side}_{name}\n"
+                       for name in sorted(wanted) for side in ("gold", "gate"))
+    sides = [ASSIGNED_SIDE.format(read=read, checks=checks, signals=selection, top=top, name=name)
+             for read, name in ((gold, "gold"), (gate, "gate"))]
+    log = os.path.join(folder, "assigned.log")
+    if os.path.exists(log):
+        os.remove(log)
+    with open(os.path.join(folder, "assigned.ys"), "w") as handle:
+        handle.write(ASSIGNED.format(gold=sides[0], gate=sides[1], outputs=outputs))
+    code = run(["yosys", "-q", "-l", "assigned.log", "assigned.ys"], folder, "assigned.out",
+               ASSIGNED_TIMEOUT)
+    text = open(log).read() if os.path.exists(log) else ""
+    names = " ".join(sorted(wanted))
+    if code == 0 and "SAT proof finished - no model found: SUCCESS!" in text:
+        return f"proved, assigned signals equal ({names})"
+    if "model found: FAIL!" in text:
+        return f"not proved, assigned signals differ ({names})"
+    if "ERROR: Assertion failed: selection" in text:
+        return f"not proved, assigned signals not found as expected ({names})"
+    return None
+
+
+def prove(row, folder, sources, rtl, methods=METHODS):
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.readlines()
+    index = locate(lines, row)
+    original_lines = list(lines)
     if not apply_mutant(lines, row):
         return "line gone"
     mutated = os.path.join(folder, "mutant_" + os.path.basename(row["file"]))
@@ -150,22 +320,41 @@ def prove(row, folder, sources, rtl):
     gold = READ.format(rtl=rtl, sources=" ".join(sources), top=top)
     gate = READ.format(rtl=rtl, top=top,
                        sources=" ".join(mutated if s == original else s for s in sources))
+    verdict = "not proved, no method applies"
 
-    with open(os.path.join(folder, "combinational.ys"), "w") as handle:
-        handle.write(COMBINATIONAL.format(gold=gold, gate=gate, top=top))
-    if run(["yosys", "-q", "-l", "combinational.log", "combinational.ys"], folder,
-           "combinational.out", COMBINATIONAL_TIMEOUT) == 0:
-        with open(os.path.join(folder, "combinational.log")) as handle:
-            if "SAT proof finished - no model found: SUCCESS!" in handle.read():
-                return "proved, next-state functions equal"
-    log = os.path.join(folder, "combinational.log")
-    decided = os.path.exists(log) and "model found: FAIL!" in open(log).read()
+    # ASSIGNED SIGNALS
+    # Only the mutated line differs, so the parse of both files must agree before the method is
+    # used. A difference here is no counterexample for the module, so the other methods follow.
+    if "assigned" in methods:
+        signals = assigned_signals(original_lines, index)
+        if signals is None or signals != assigned_signals(lines, index):
+            verdict = "not proved, line is not a combinational assignment"
+        else:
+            verdict = prove_assigned(signals, folder, gold, gate, top) or \
+                "not proved, assigned signals undecided"
+            if verdict.startswith("proved"):
+                return verdict
+
+    # WHOLE MODULE
+    decided = False
+    if "combinational" in methods:
+        with open(os.path.join(folder, "combinational.ys"), "w") as handle:
+            handle.write(COMBINATIONAL.format(gold=gold, gate=gate, top=top))
+        if run(["yosys", "-q", "-l", "combinational.log", "combinational.ys"], folder,
+               "combinational.out", COMBINATIONAL_TIMEOUT) == 0:
+            with open(os.path.join(folder, "combinational.log")) as handle:
+                if "SAT proof finished - no model found: SUCCESS!" in handle.read():
+                    return "proved, next-state functions equal"
+        log = os.path.join(folder, "combinational.log")
+        decided = os.path.exists(log) and "model found: FAIL!" in open(log).read()
+        verdict = "not proved, next-state functions differ" if decided else \
+            "not proved, next-state functions undecided"
 
     # A large module can exceed the time limit as one SAT problem, so every signal of the same
     # name in both modules is then proved equal on its own cone, with registers matched by name.
     # These proofs are small but many, so they get a longer limit. A counterexample above
     # already refutes the same claim.
-    if not decided:
+    if not decided and "structural" in methods:
         with open(os.path.join(folder, "structural.ys"), "w") as handle:
             handle.write(STRUCTURAL.format(gold=gold, gate=gate, top=top))
         if run(["yosys", "-q", "-l", "structural.log", "structural.ys"], folder,
@@ -173,7 +362,11 @@ def prove(row, folder, sources, rtl):
             with open(os.path.join(folder, "structural.log")) as handle:
                 if "Equivalence successfully proven!" in handle.read():
                     return "proved, every matched signal equal"
+        verdict = "not proved, matched signals not all equal"
 
+    # SEQUENTIAL MITER
+    if "sequential" not in methods:
+        return verdict
     with open(os.path.join(folder, "miter.ys"), "w") as handle:
         handle.write(MITER.format(gold=gold, gate=gate, top=top))
     if run(["yosys", "-q", "miter.ys"], folder, "miter.log") != 0 or not harness(folder):
@@ -186,12 +379,12 @@ def prove(row, folder, sources, rtl):
     return f"not proved, sequential proof ended with {code}"
 
 
-def settle(mutant, row, build, sources, rtl):
+def settle(mutant, row, build, sources, rtl, methods):
     folder = os.path.join(build, f"mutant_{mutant}")
     os.makedirs(folder, exist_ok=True)
     # The sequential proof refuses to start over a previous run's folder
     shutil.rmtree(os.path.join(folder, "sequential"), ignore_errors=True)
-    return prove(row, folder, sources, rtl)
+    return prove(row, folder, sources, rtl, methods)
 
 
 def main():
@@ -199,9 +392,14 @@ def main():
     parser.add_argument("build")
     parser.add_argument("ids", nargs="*")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.csv"))
+    parser.add_argument("--methods", default=",".join(METHODS))
     args = parser.parse_intermixed_args()
     build, ids = os.path.abspath(args.build), args.ids
-    with open(os.path.join(ROOT, "dv", "mutants", "mutants.csv")) as handle:
+    methods = args.methods.split(",")
+    if not methods or set(methods) - set(METHODS):
+        parser.error(f"--methods takes a list of {', '.join(METHODS)}")
+    with open(args.table) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle)}
     rtl = os.path.join(ROOT, "rtl")
     files = sorted(glob.glob(os.path.join(rtl, "*.sv")))
@@ -217,7 +415,8 @@ def main():
                 failed += 1
                 print(f"FAILED mutant {mutant} is not in the table")
                 continue
-            futures[pool.submit(slots.run, 1, settle, mutant, row, build, sources, rtl)] = row
+            futures[pool.submit(slots.run, 1, settle, mutant, row, build, sources, rtl,
+                                 methods)] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict = future.result()
