@@ -550,8 +550,9 @@ the 16 selected shots that validation accepts at least. It misses the range targ
 percentile of 0.033 bins over 3,318 peaks (agreement 99.7%), and an earlier seed gave 0.114 bins
 over 3,314 peaks. The peaks past the limit are at shift 3, where the histograms hold a few counts
 per bin and the filtered values form plateaus on which fixed point and float64 pick neighbouring
-bins. The RTL matches the model bit for bit there. The case stays in the suite as a known
-failure.
+bins. All four peaks past the limit in the committed seed are centroid echoes, and the parabolic
+echoes of the same case keep 0.0085 bins. The RTL matches the model bit for bit there. The case
+stays in the suite as a known failure.
 
 A Verilator run of three cases alone (``dv/scripts/coverage.py`` with ``--only
 top_adapt_unselected top_adapt_auto_steady top_adapt_reasons``) hit ``adapt_unselected_event``
@@ -1004,24 +1005,24 @@ Running).
      - 0
    * - adaptive shot counts
      - 15
-     - 12
+     - 13
      - 2
      - 0
-     - 1
+     - 0
    * - all
      - 66
-     - 58
+     - 59
      - 5
      - 2
-     - 1
+     - 0
 
 Every row was run by ``make mutants`` on the RTL of commit c4abf42, and the equivalent rows were
 proved by the script of ``make mutants-equiv``. Rows 43 and 45 of the pre-window rate unit are
 waived with their reasons. Row 77 resets the round-robin pointer of the output unit's
 write-address arbiter to the point stream. It changes only which stream goes first when both
-offer their first burst in the same cycle after reset, which the output unit's description
-leaves open. It is neither proved equivalent nor killed, and ``make mutants`` fails on it until
-it is settled.
+offer their first burst in the same cycle after reset. The interface specification leaves that
+order free at the ports, and the output unit's note now states that the histogram stream goes
+first. The unit test ``out_reset_order`` checks that rule and kills the row.
 
 Continuous integration
 ----------------------
