@@ -130,6 +130,7 @@ module tb_lrp_adapt;
     shift_table_t expected_shifts;
     shift_table_t [1:0] old_state;
     shift_table_t [1:0] new_state;
+    shift_table_t old_a, old_b, new_a, new_b;  // whole targets, since not every simulator's $sscanf writes an element of a packed array
     int cfg_id, snap_profile, adapt, int_low, int_high, conf_high, complete;
     channel_mask_t mask;
     shift_table_t  shifts;
@@ -139,10 +140,10 @@ module tb_lrp_adapt;
         buffer,
         profile_b,
         expected_shifts,
-        old_state[0],
-        old_state[1],
-        new_state[0],
-        new_state[1],
+        old_a,
+        old_b,
+        new_a,
+        new_b,
         cfg_id,
         snap_profile,
         adapt,
@@ -154,6 +155,8 @@ module tb_lrp_adapt;
         complete
     );
     if (n != 16) $fatal(1, "bad boundary step: %s", line);
+    old_state = {old_b, old_a};
+    new_state = {new_b, new_a};
     if (old_state != expected_state || buffer_t'(buffer) != boundary_buffer) begin
       $fatal(1, "step %0d: script out of step with the testbench", index);
     end
