@@ -126,11 +126,14 @@ its text, edits elsewhere in the file do not move an exclusion. Eight points are
 Results
 ~~~~~~~
 
-The figures below come from the run that the coverage list was made from. It was ``make
-coverage`` on the commit named in the list's header, which then ran every test, as the first step
-of ``make coverage-select`` now does, with the 150-test manifest. All 146 tests that start a
-simulator passed, and every one of the 79 cover points was hit. ``make coverage`` with the list
-gave the same figures.
+The figures below come from the run that the coverage list was made from, the first step of
+``make coverage-select`` on the version 1.3 tree (the commit in the list's header) with every
+one of its 168 tests. The three unit tests of ``lrp_adapt`` failed in that run on a testbench
+fault (its scanf left elements of a packed array unwritten in Verilator) and were run again into
+the same folder once it was fixed. ``out_reset_order`` came later and is always run. Every other
+test passed apart from the known failure ``top_adapt_range_fine_fewest``, whose data is
+included, and every one of the 86 cover points was hit. The selection script dates and names
+the run by its own time and HEAD, so those header lines of the list were corrected after it ran.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1
@@ -139,8 +142,8 @@ gave the same figures.
      - Lines
      - Branches
    * - All RTL files
-     - 1,521 of 1,523 (99.9%)
-     - 1,836 of 1,838 (99.9%)
+     - 1,592 of 1,594 (99.9%)
+     - 1,904 of 1,906 (99.9%)
    * - ``lrp_peak_threshold``
      - 22 of 24 (91.7%)
      - 51 of 51
