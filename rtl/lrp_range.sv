@@ -46,7 +46,9 @@ module lrp_range
   localparam int unsigned HalfWidth = 16;  // one multiplier operand
   localparam int unsigned RatioParts = 3;
   localparam int unsigned RatioWidth = RatioParts * HalfWidth;  // count[0] / count[s_c], UQ16.32
+  localparam int unsigned QuarterWidth = HalfWidth / 2;  // one operand of a half product
   localparam int unsigned ProductWidth = IntensityWidth + HalfWidth;
+  localparam int unsigned HalfProductWidth = IntensityWidth + QuarterWidth;
   localparam int unsigned PartialWidth = ProductWidth + 1;
 
   // STAGES
@@ -177,9 +179,9 @@ module lrp_range
     denominator_t                  denominator;
   } magnitude_stage_t;
 
-  // Intensity scaling, one step per stage from the round stage on: the ratio, its three products,
-  // then three sums that each keep only the bits above 2^16 of the one before. The last sum is
-  // floor(I * K / 2^32) before saturation.
+  // Intensity scaling, one step per stage from the round stage on: the ratio, its three products
+  // in 8-bit halves, the products joined, then two sums that each keep only the bits above 2^16 of
+  // the one before. The last sum is floor(I * K / 2^32) before saturation.
   typedef enum logic [1:0] {
     ScaleNone,  // s_c = 0, I as it is
     ScaleZero,  // count[s_c] = 0
@@ -187,6 +189,7 @@ module lrp_range
   } scale_e;
 
   typedef logic [ProductWidth-1:0] product_t;
+  typedef logic [HalfProductWidth-1:0] half_product_t;
   typedef logic [PartialWidth-1:0] partial_t;
 
   typedef struct packed {
@@ -204,15 +207,15 @@ module lrp_range
   } round_stage_t;
 
   typedef struct packed {
-    item_t                     item;
-    local_bin_t                local_bin;
-    intensity_t                intensity;
-    confidence_t               confidence;
-    logic                      negative;
-    logic [DeltaWidth-1:0]     delta_magnitude;
-    scale_e                    scale;
-    intensity_t                ceiling;          // I when the ceiling is one more, else 0
-    product_t [RatioParts-1:0] products;         // I times each 16-bit part of the ratio
+    item_t                          item;
+    local_bin_t                     local_bin;
+    intensity_t                     intensity;
+    confidence_t                    confidence;
+    logic                           negative;
+    logic [DeltaWidth-1:0]          delta_magnitude;
+    scale_e                         scale;
+    half_product_t [RatioParts-1:0] low_products;     // I times bits 7:0 of each ratio part
+    half_product_t [RatioParts-1:0] high_products;    // I times bits 15:8 of each ratio part
   } delta_stage_t;
 
   typedef struct packed {
@@ -222,7 +225,7 @@ module lrp_range
     confidence_t                  confidence;
     logic signed [DeltaWidth-1:0] delta_offset;  // delta + 32
     scale_e                       scale;
-    partial_t                     low_sum;       // products[0] + ceiling
+    partial_t                     low_sum;       // I * ratio[15:0] + ceiling
     product_t [2:1]               products;
   } base_stage_t;
 
@@ -301,11 +304,16 @@ module lrp_range
   // A stage loads when it is empty or its item moves on. The divide stage keeps an echo until
   // both quotients are back.
   assign ready[NumStages-1] = !valid_q[NumStages-1] || out_ready_i;
+
+  // Each ready is taken from the valid bits ahead of its stage and not from the next ready.
+  // Synthesis kept the chained form as one gate per stage on the path from the output unit's
+  // ready into the peak unit.
   for (genvar s = 0; s < NumStages - 1; s++) begin : gen_ready
-    if (s == int'(StageDivide)) begin : gen_divide
-      assign ready[s] = !valid_q[s] || (divide_complete && ready[s+1]);
-    end else begin : gen_plain
-      assign ready[s] = !valid_q[s] || ready[s+1];
+    if (s > int'(StageDivide)) begin : gen_after
+      assign ready[s] = !(&valid_q[NumStages-1:s]) || out_ready_i;
+    end else begin : gen_before
+      assign ready[s] = !(&valid_q[int'(StageDivide):s]) ||
+          (divide_complete && ready[int'(StageDivide)+1]);
     end
   end
 
@@ -642,6 +650,7 @@ module lrp_range
   // remainder reaches the divisor.
   always_comb begin
     logic round_up;
+    intensity_t ceiling;  // I when the ceiling is one more, else 0
     round_up = {round_q.delta_remainder, 1'b0} >= {1'b0, round_q.denominator};
     delta_d.item = round_q.item;
     delta_d.local_bin = round_q.local_bin;
@@ -651,16 +660,26 @@ module lrp_range
     delta_d.delta_magnitude = round_q.delta_quotient + DeltaWidth'(round_up);
 
     // With K = ceil((count[0] << 32) / count[s_c]) = Q + c, the scaled intensity is
-    // floor((I * Q + c * I) / 2^32), exact for I and counts below 2^16.
+    // floor((I * Q + c * I) / 2^32), exact for I and counts below 2^16. The ceiling term c * I
+    // is one more row of the lowest product, which still fits because I * 255 + I < 2^24.
     delta_d.scale = round_q.scale;
-    delta_d.ceiling = round_q.inexact ? round_q.intensity : '0;
+    ceiling = round_q.inexact ? round_q.intensity : '0;
     for (int part = 0; part < RatioParts; part++) begin
-      delta_d.products[part] = multiplicand_q[part] * round_q.ratio[part*HalfWidth+:HalfWidth];
+      delta_d.low_products[part] = multiplicand_q[part] *
+          round_q.ratio[part*HalfWidth+:QuarterWidth] +
+          HalfProductWidth'(part == 0 ? ceiling : '0);
+      delta_d.high_products[part] = multiplicand_q[part] *
+          round_q.ratio[part*HalfWidth+QuarterWidth+:QuarterWidth];
     end
   end
 
-  // SIGNED DELTA
+  // SIGNED DELTA AND JOINED PRODUCTS
   always_comb begin
+    product_t [RatioParts-1:0] products;
+    for (int part = 0; part < RatioParts; part++) begin
+      products[part] = ProductWidth'(delta_q.low_products[part]) +
+          (ProductWidth'(delta_q.high_products[part]) << QuarterWidth);
+    end
     base_d.item = delta_q.item;
     base_d.local_bin = delta_q.local_bin;
     base_d.intensity = delta_q.intensity;
@@ -668,8 +687,8 @@ module lrp_range
     base_d.delta_offset = (delta_q.negative ? -$signed(delta_q.delta_magnitude) : $signed(
                            delta_q.delta_magnitude)) + DeltaWidth'(1 << (SubBinFracBits - 1));
     base_d.scale = delta_q.scale;
-    base_d.low_sum = PartialWidth'(delta_q.products[0]) + PartialWidth'(delta_q.ceiling);
-    base_d.products = delta_q.products[2:1];
+    base_d.low_sum = PartialWidth'(products[0]);
+    base_d.products = products[2:1];
   end
 
   // BASE AND SCALE

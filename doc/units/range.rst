@@ -62,9 +62,9 @@ Pipeline
        copies of I
    * - delta
      - round half away from zero on the magnitude, up when twice the remainder reaches the
-       divisor, and the three 16 x 16 intensity products
+       divisor, and the three intensity products, each in two 16 x 8 halves
    * - signed delta
-     - ``delta + 32`` with its sign, the low intensity sum
+     - ``delta + 32`` with its sign, the halves of each intensity product joined
    * - base and scale
      - ``(p * 64 + delta + 32) << shift``, window origin ``start_w * 64``, zero offset or its
        remainder, and the track shift of an aligned channel, the middle intensity sum
@@ -73,8 +73,9 @@ Pipeline
        sum, output register, then the distance clamp to 0 to ``2^20 - 1``, the track position
        ``floor(r / 64)`` clamped to 0 to 16,383 and the intensity saturated at 65,535
 
-A stage loads when it is empty or its item moves on. The ready chain runs back from
-``out_ready_i`` through every stage to ``in_ready_o`` as plain gates, with no valid in it.
+A stage loads when it is empty or its item moves on. The ready of each stage is formed from
+``out_ready_i`` and the valid bits of the stages ahead of it as plain gates, with no register,
+so ``in_ready_o`` follows ``out_ready_i`` in the same cycle.
 
 Dividers
 --------
@@ -209,17 +210,24 @@ which comes only after every echo that uses it has left the divide stage. Echoes
 unshifted channel never start a division, so a frame with ADAPT OFF runs exactly as in release
 1.2.
 
-``I * (Q + c)`` is summed from three 16 x 16 products, one per 16-bit part of Q, and ``c * I``:
+``I * (Q + c)`` is summed from three 16 x 16 products, one per 16-bit part of Q, and ``c * I``.
+Each product is formed from two 16 x 8 halves:
 
 - the round stage captures Q, c and three copies of I, one per product;
-- the delta stage forms the products ``P_k = I * Q[16k+15:16k]``;
-- the next three stages form ``L = P_0 + c * I``, ``M = (L >> 16) + P_1`` and
-  ``H = (M >> 16) + P_2``, each a 33-bit add, and ``H = floor(I * K / 2^32)``;
+- the delta stage forms ``A_k = I * Q[16k+7:16k]`` and ``B_k = I * Q[16k+15:16k+8]``, and adds
+  ``c * I`` to ``A_0`` as one more row of its multiplier;
+- the signed delta stage joins the halves into ``L = A_0 + (B_0 << 8)``, which is
+  ``P_0 + c * I`` with ``P_k = I * Q[16k+15:16k]``, and ``P_k = A_k + (B_k << 8)`` for the other
+  two, each a 32-bit add;
+- the next two stages form ``M = (L >> 16) + P_1`` and ``H = (M >> 16) + P_2``, each a 33-bit
+  add, and ``H = floor(I * K / 2^32)``;
 - the output saturates H at 65,535.
 
-Each sum drops only bits below 2^16 of a term to which multiples of 2^16 are added, so H is
-exactly the floor. Q is unknown until the first ratio after reset, so the products of an
-unshifted echo may be unknown in simulation, and only the ``ScaleRatio`` case reads them.
+Nothing is dropped before M. ``A_0`` is at most ``I * 256``, below 2^24, and L is at most
+``I * 2^16``, below 2^32, so neither overflows. M and H each drop only bits below 2^16 of a
+term to which multiples of 2^16 are added, so H is exactly the floor. Q is unknown until the
+first ratio after reset, so the products of an unshifted echo may be unknown in simulation, and
+only the ``ScaleRatio`` case reads them.
 
 Timing
 ------
@@ -280,16 +288,22 @@ and fan-out wires, and the estimate adds wires, clock tree and port buffers. Our
      - 3,854
      - +16 ps
      - +57 ps
-   * - the same with a copy of I per product (as built)
+   * - the same with a copy of I per product
      - 17,979
      - 3,902
      - +279 ps
      - +320 ps
+   * - products in 16 x 8 halves, ready from the valid bits (as built)
+     - 21,924
+     - 3,925
+     - +219 ps
+     - not reported
 
-The last five rows are runs of ``make synth SYNTH_TOP=lrp_range``. In the first two designs
+Rows four to eight are runs of ``make synth SYNTH_TOP=lrp_range``. In the first two designs
 with scaling, the worst path ran from the divide stage's intensity through the multipliers
-into the round stage. As built, the worst path is one intensity product in the delta stage, and
-scaling costs 3,400 cells and 502 registers.
+into the round stage. With a copy of I per product, the worst path is one intensity product in
+the delta stage, and scaling costs 3,400 cells and 502 registers. The last row is the unit's
+share of a whole-block run (``make synth``, 2026-12-21), which gives no estimate per unit.
 
 We synthesized the whole block (``make synth``) three times with the divide stage in its own
 module, and the runs differed only in the output unit's RTL. The unit's worst path by ideal
@@ -298,6 +312,17 @@ spread comes from synthesis alone. In the last run the worst path of ``lrp_range
 +325 ps. With the add split in halves, a whole-block run gave +840 ps for the high half in the
 magnitude stage, and the unit's worst path became the centroid stage's 49-bit numerator add at
 +232 ps.
+
+Later whole-block runs on 2026-12-21 (``make synth``) found two delta stage endpoints below our
+margin, at +128 and +129 ps by ideal clocks, on the 16 x 16 intensity products from the ratio
+register. We split each product into two 16 x 8 halves and join them in the signed delta stage,
+which brought the worst delta stage endpoint to +596 ps. In the first run with the split, the
+output unit's ready rippled through one gate per stage of this unit into the peak unit's
+threshold registers at +68 ps, a path that had +637 ps in the run before. Every ready is now
+formed from the valid bits ahead of its stage. With both changes the unit's worst path is the
+centroid stage's numerator add at +219 ps, which is also the worst of the block by ideal clocks,
+and no endpoint of the block is below 150 ps. The layout estimate of that run is +104 ps, on a
+path of the background unit.
 
 Rules we fixed
 --------------
