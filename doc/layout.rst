@@ -22,8 +22,10 @@ the pins. Every unit met setup at WC and hold at BC with no DRC fault after the 
 detailed route. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more pins
 left without a wire in any of them. Each routed netlist was proved equal to the version 1.3 RTL
 by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
-keeps its figures from the layout of version 1.2. Times are wall-clock on a machine shared with
-other runs.
+keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again, with six
+cores on a quiet machine, from the synthesis of the final RTL after its intensity products were
+split into halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on
+a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -54,12 +56,12 @@ other runs.
      - 205
    * - ``lrp_range``
      - 16%, 20.5%
-     - 34,522
-     - +531.8
-     - +18.2
+     - 34,351
+     - +603.5
+     - +17.0
      - 0
-     - 222
-     - 35
+     - 72
+     - 11
    * - ``lrp_peak`` (version 1.2)
      - 18%, 20.2%
      - 22,003

@@ -5,14 +5,15 @@ histogramming and ranging processor. It takes four TDC events per cycle at 333 M
 1,024 bins of 16 bits per channel in ping-pong SRAM, finds up to four echoes per channel with
 sub-bin range, intensity and confidence, and streams point records and histogram dumps over AXI.
 Firmware drives it through APB4 registers. This is release 1.0 with fine-window pile-up
-correction and spatial filtering added, and the ID register reads version 1.2.
+correction, spatial filtering and per-channel adaptive shot counts added, and the ID register
+reads version 1.3.
 
 ```
           APB4 ──► lrp_regs ◄──────────── counters, status, frame done ─────────────┐
                    │ shadow ─commit─► committed ─boundary─► snapshot[0..1]           │
                    ▼                                                                 │
 laser_trig_o ◄─ lrp_shot ── shot contexts, closes ──► lrp_ingress ◄── TDC markers     │
-spad_gate_o  ◄─    │ (eye-safety limiter)                  │     ◄── 4 event lanes    │
+spad_gate_o  ◄─    │ (limiter, slot selection)             │     ◄── 4 event lanes    │
 frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle             │
                    └──────────── lrp_hist (2 buffers x 16 banks, combining RMW)      │
                                           │ readout, 4 bins per cycle, clear on read │
@@ -20,8 +21,9 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
                        ▼                                        ▼                    │
    lrp_bgest ─► lrp_spatial ─► lrp_mf ─► lrp_peak ─► lrp_range ─► lrp_out ─► AXI4-Stream points
    (Coates,     (3 x 3 over     (16 taps) (threshold, (interpolation, │  ─► AXI4 128-bit DMA
-    ambient)     neighbours)              NMS, top 4)  offsets)       │
-                                                            └─► lrp_zoom ◄─┘ frame done
+    ambient)     neighbours)              NMS, top 4)  offsets,       │ accepted points
+                                                       scaling)       ▼
+                                  windows, shifts ◄── lrp_zoom, lrp_adapt ◄── boundary
 ```
 
 ## Features
@@ -51,6 +53,11 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
   of its zero offset, so neighbours are summed on one time base.
 - Closed-loop zoom tracks in raw tick time that place later frames' windows and fall back to
   coarse binning.
+- With ADAPT, each channel takes only every 2^s-th shot slot, with its own shift of 0 to 7 from
+  the SHOTS table (MANUAL) or from a closed loop on its own strongest echo (AUTO). The SPAD gates
+  and the ingress follow the slot selection, pile-up correction and the ambient rate use each
+  channel's own shot count, and intensity is scaled to the frame's full shot count. Zoom track
+  and AUTO updates of a frame are applied at the boundary two frames later.
 - AXI4-Stream point records with a trailer per frame, and an AXI4 DMA with multi-dimensional
   stream tables, static modifiers, beats assembled across row edges and SLVERR and DECERR
   recovery.
@@ -70,11 +77,12 @@ make elab             # synthesis front end: no latch, loop, undriven or multipl
                       # and no read past an array end
 make test             # unit and top-level tests on fixed seeds, with assertions on
 make test-four-state  # every top-level case again, started unreset from the unknown state
-make mutants          # the 51 planted one-line faults, each against its unit's tests
+make mutants          # the 66 planted one-line faults, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
-make formal-bugs      # deliberate test bugs against the proof across units and its testbench
-make coverage         # line, branch and cover-point coverage with Verilator
+make formal-bugs      # deliberate test bugs against the proofs and their testbenches
+make coverage         # line, branch and cover-point coverage with Verilator, listed tests
+make coverage-select  # every test in Verilator, then the list of tests that reach the same points
 make synth            # synthesis of the whole block or of one unit (SYNTH_TOP)
 make pnr              # layout of the units on the stock OpenROAD flow for ASAP7
 make equiv            # equivalence of synthesized or routed netlists to the RTL
@@ -88,15 +96,19 @@ core. `make ci` starts `make coverage`, `make test`, `make test-four-state`, `ma
 takes a slot for each of its jobs, longest first. `dv/scripts/ci_report.py` then prints each
 step's log, a table of step times and the summed line `N passed, N failed`. How CI runs, and
 what runs more than once and why, is described in the [verification note](doc/verification.rst),
-section Continuous integration. `make synth` (about 2 minutes), `make pnr`, `make equiv` and
-`make gls` run outside CI.
+section Continuous integration. Coverage runs only the tests of `dv/coverage_tests.txt`, which
+`make coverage-select` (outside CI, about 45 minutes on a loaded machine) writes from a run of
+every test: all unit tests and 16 of the 78 top-level cases reach the same covered lines,
+branches and cover points as the whole suite, and a test added after that run is always run.
+`make synth` (about 2.5 minutes), `make pnr`, `make equiv` and `make gls` run outside CI.
 
-One `.ci/run` on a clean clone of the final tree took 47 minutes (2,799 s) on 8 cores, while a
-gate-level run took one more core: coverage 2,799 s, `make test` 2,071 s, the four-state run
-2,124 s, the proofs 722 s, mutants 591 s, the mutant proofs 64 s, lint 23 s and the elaboration
-check 1 s, all started together, with 417 passed and 0 failed. Coverage, which runs every
-simulated test again in Verilator, ends last. With the steps one after the other, a run of the
-suite before the spatial filter took 46 minutes.
+One `.ci/run` on a clean clone of commit e4734a5 took 33 minutes (1,995 s) on 8 cores, while
+one stray proof job of an earlier, stopped run held one more core for all but the last few
+minutes: `make test` 1,995 s, coverage 1,992 s, the four-state run 1,954 s, mutants 1,078 s, the
+proofs 798 s, the mutant proofs 85 s, lint 34 s and the elaboration check 1 s, all started
+together, with 431 passed and 3 failed (the one known failure in each of the three runs that
+run it). Before the coverage list, a run of the version 1.2 tree took 26.5 to 28 minutes on an
+idle machine and 47 minutes beside another job, with coverage the last step.
 
 ## Measured results
 
@@ -131,56 +143,66 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | true echoes on a weak wall, model, 256 channel frames | more with the filter | 132 without the filter, 234 with it | `make test` (model_selftest) |
 | echoes at a bright sign's range in its 8 neighbours, 2,000 counts beside sky at 0.5 counts per bin | 0 with the gate | 56 in 7 frames with the gate off, 0 in 6 frames with it on | `make test` (top_spatial_gate) |
 | distance error of a wall with zero offsets 24 ticks apart between neighbours, SPATIAL | reported | mean 0.68 ticks, worst 2.73 ticks over 1,152 echoes | `make test` (top_spatial_align) |
-| last shot to last point | 20,000 cycles | 17,174 cycles, 17,211 cycles with 64 windowed channels and the pass, 19,863 cycles (coarse) and 19,900 cycles (zoom with the pass and filtered fallback channels) with SPATIAL at COLS 8 and the long-range setting | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency) |
+| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 2, pile-up off / on | 1/64 bin | 0.0078 / 0.0079 bin over 5,376 peaks each | `make test` (top_adapt_range_plain, top_adapt_range_pileup) |
+| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 3, zoom frames with FINE_PILEUP, 400 / 128 shots | 1/64 bin | 0.0090 bin over 3,328 peaks at 400 shots; 0.033 bin over 3,318 peaks at 128 shots (16 selected at shift 3), missed | `make test` (top_adapt_range_fine, top_adapt_range_fine_fewest) |
+| detection agreement, same ADAPT modes | 99% | 100% in each, 99.7% at 128 shots | same tests |
+| AUTO on saturating, steady and dark channels, model, 24 frames of 512 shots | fewer saturated channels and gate-on shot-channels | saturated channels per frame 8.00 without AUTO, 1.33 with it (0 in the last 12 frames); SPAD gate-on shot-channels per frame 32,768 without, 24,416 with (23,168 in the last 12); no channel moved both up and down, dark channels stayed at 0 | `make test` (model_selftest) |
+| AUTO state against the model, frame by frame | equal, no oscillation | every ADAPT_STATE read and every point equal to the model; saturating channels 0 to 3, weak channels 3 to 0, no channel rose and fell in turn, stray counts at zero ambient never raised a shift | `make test` (top_adapt_auto_steady) |
+| fewest shots accepted with ADAPT at SHIFT_MAX 7 | 16 selected slots | 1,921 shots accepted and run, 1,920 refused with reason 14 | `make test` (top_adapt_fewest_shots) |
+| last shot to last point | 20,000 cycles | 17,174 cycles, 17,211 cycles with 64 windowed channels and the pass, 19,863 cycles (coarse) and 19,900 cycles (zoom with the pass and filtered fallback channels) with SPATIAL at COLS 8 and the long-range setting, 17,629 cycles with ADAPT at the long-range setting | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_adapt_latency) |
 | held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
 | held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
-| random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm) |
+| random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
-| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded) all pass | `make formal` |
-| deliberate test bugs against the proofs across units and of the spatial ring | each caught | 4 of 4 caught by the proof across units and by its testbench, 4 of 4 caught by the spatial proof and by its testbench | `make formal-bugs` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines (1,522 of 1,524), 99.9% of branches (1,836 of 1,838), 79 of 79 cover points hit, the spatial unit's files at 100% | `make coverage` |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 51 rows: 46 killed, 3 proved equivalent (20, 24 and 41), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +320 ps by the layout estimate; +94 ps by ideal clocks and fan-out wires, with 120 endpoints of the AXI write-address path in `lrp_out` under 150 ps (missed by 56 ps); every other unit at +187 ps or more, the pre-window share product of `lrp_bgest` at +742 ps | `make synth` |
-| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met for `lrp_ingress` (+396 ps setup, +17.5 ps hold), `lrp_range` (+520, +19.1), `lrp_peak` (+690, +20.0), `lrp_regs` (+315, +18.6) and `lrp_bgest` (+996, +17.6), laid out again with the spatial filter; `lrp_mf` and `lrp_zoom` met on release 1.1 RTL (worst +115 ps setup, `lrp_zoom`) | `make pnr` |
-| clock after layout, units with register-file macros | the same | met for `lrp_shot` (+734 ps setup, +16.9 ps hold) and `lrp_out` (+601 ps, +16.1 ps) with zero DRC on release 1.1 RTL; missed for `lrp_hist` at 8 channels (50 DRC faults at the macro pin edges) and for `lrp_spatial` with a ring of 7 slots and 28 macros (20 DRC faults at the macro pin edges), neither with timing after route | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all eleven units proved equal on the final RTL; routed netlists of `lrp_ingress`, `lrp_range`, `lrp_peak`, `lrp_regs`, `lrp_bgest` and `lrp_spatial` (7 slots) proved on the final RTL, the other five on release 1.1 RTL | `make equiv` |
-| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the final RTL's synthesized netlist from the unknown state, with no unknown output after reset | `make gls` |
-| area, whole block | | 459,534 cells (89,878 registers) and 342 register-file macros, 163,125 um2 | `make synth` |
+| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
+| deliberate test bugs against the proofs across units, of the spatial ring and of the AUTO tables | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench | `make formal-bugs` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines (1,592 of 1,594), 99.9% of branches (1,904 of 1,906), 86 of 86 cover points hit, `lrp_adapt` at 100%, over every test of version 1.3 | `make coverage-select` (its full run) |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 66 rows: 59 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +219 ps by ideal clocks and fan-out wires, every endpoint above 150 ps (worst in `lrp_range`, the centroid numerator add; `lrp_out` at +324 ps); +104 ps by the layout estimate, with four paths of `lrp_bgest` from its input register under 150 ps | `make synth` |
+| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.3 RTL for `lrp_adapt` (+306 ps setup, +30.1 ps hold), `lrp_range` (+604, +17.0, on the final RTL), `lrp_zoom` (+116, +20.2), `lrp_bgest` (+927, +17.7), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
+| clock after layout, units with register-file macros | the same | met for `lrp_shot` (+737 ps setup, +14.6 ps hold) and `lrp_out` (+713 ps, +14.6 ps) with zero DRC on version 1.3 RTL; missed for `lrp_hist` at 8 channels (50 DRC faults at the macro pin edges) and for `lrp_spatial` with a ring of 7 slots and 28 macros (20 DRC faults at the macro pin edges), neither with timing after route | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal, from a synthesis run of version 1.3 RTL before the last change to `lrp_range`, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget), and `lrp_range` again from the final run; routed netlists of `lrp_adapt`, `lrp_range` (final RTL), `lrp_zoom`, `lrp_bgest`, `lrp_ingress`, `lrp_regs`, `lrp_shot` and `lrp_out` proved on version 1.3 RTL, `lrp_peak` and `lrp_spatial` (7 slots) on version 1.2 RTL, `lrp_mf` and `lrp_hist` (8 channels) on release 1.1 RTL | `make equiv` |
+| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist of version 1.3 RTL before the last change to `lrp_range` (not run again after it), from the unknown state, with no unknown output after reset | `make gls` |
+| area, whole block | | 488,690 cells (94,514 registers) and 342 register-file macros, 167,225 um2 | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
 are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
 `lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
 `lrp_spatial` was laid out with a ring of 7 slots (28 macros) rather than 19 (76 macros). The
-figures of the units that the spatial filter changed, of `lrp_spatial` and of the synthesized
-netlists were taken on 2026-12-21 on the final RTL, the others on 2026-12-20 on release 1.1
-RTL. Each layout took 3 to 8 minutes per unit (`lrp_hist` at 8 channels 41 minutes,
-`lrp_spatial` 21 minutes), each netlist's equivalence proof 6 s to 11 minutes, and each
-gate-level case about 23 minutes, on a loaded machine.
+figures of `lrp_adapt`, of the units that adaptive shot counts changed and of the synthesized
+netlists were taken on 2026-12-21 on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version
+1.2 RTL, and `lrp_mf` and `lrp_hist` on release 1.1 RTL. The version 1.3 layout of `lrp_hist`
+was stopped after 19 minutes of detailed route with 3,952 faults left, to free the machine, so
+it has no result. Each layout took 3 to 14 minutes per unit, each netlist's equivalence proof 5 s
+to 36 minutes, and the gate-level cases 66 and 29 minutes, on a loaded machine.
 
 ### Synthesis by unit
 
-Measured by `make synth` on the whole block, with the units kept as modules. Slack is by ideal
-clocks and fan-out wires at the slow corner.
+Measured by `make synth` on the whole block of the final RTL, with the units kept as modules.
+Slack is by ideal clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 71,700 | 12,101 | 19,050 | 0 | 299 |
-| lrp_shot | 2,514 | 1,491 | 493 | 4 | 261 |
-| lrp_ingress | 51,079 | 7,738 | 8,265 | 0 | 599 |
-| lrp_hist | 49,621 | 77,231 | 7,176 | 256 | 714 |
-| lrp_bgest | 68,051 | 9,443 | 11,522 | 0 | 233 |
-| lrp_spatial | 46,772 | 27,668 | 7,946 | 76 | 370 |
-| lrp_mf | 51,701 | 7,254 | 7,741 | 0 | 649 |
-| lrp_peak | 16,757 | 2,752 | 3,574 | 0 | 244 |
-| lrp_range | 18,279 | 2,555 | 3,400 | 0 | 187 |
-| lrp_zoom | 30,180 | 4,766 | 6,786 | 0 | 780 |
-| lrp_out | 52,874 | 10,125 | 13,923 | 6 | 94 |
-| whole block | 459,534 | 163,125 | 89,878 | 342 | 94 |
+| lrp_regs | 78,474 | 13,159 | 20,612 | 0 | 315 |
+| lrp_shot | 5,187 | 1,871 | 946 | 4 | 310 |
+| lrp_ingress | 53,345 | 8,168 | 9,013 | 0 | 824 |
+| lrp_hist | 50,774 | 77,475 | 7,776 | 256 | 699 |
+| lrp_bgest | 73,442 | 9,976 | 11,585 | 0 | 248 |
+| lrp_spatial | 46,779 | 27,663 | 7,946 | 76 | 345 |
+| lrp_mf | 51,733 | 7,258 | 7,741 | 0 | 673 |
+| lrp_peak | 16,871 | 2,761 | 3,574 | 0 | 258 |
+| lrp_range | 21,924 | 3,065 | 3,925 | 0 | 219 |
+| lrp_zoom | 29,235 | 4,751 | 6,786 | 0 | 264 |
+| lrp_adapt | 7,380 | 925 | 652 | 0 | 1,185 |
+| lrp_out | 53,536 | 10,153 | 13,956 | 6 | 324 |
+| whole block | 488,690 | 167,225 | 94,514 | 342 | 219 |
 
 The pre-window counts double the ingress (4,096 more flops), and the fine-window pass adds about
 12,000 cells to `lrp_bgest`. The spatial filter's ring holds 76 register-file macros, and its
-alignment adds about 45 flops to each ingress lane.
+alignment adds about 45 flops to each ingress lane. Adaptive shot counts add the AUTO tables of
+`lrp_adapt`, the per-shift counts of the sequencer and the register file, and the ratio divider
+and scaling products of `lrp_range` (about 3,600 cells).
 
 ### Output pins
 
@@ -190,41 +212,77 @@ constants. The remaining 212 bits are the AXI-Stream valid, data and last and th
 valid, data, strobes and last, which pass through the output queues' read multiplexers and the
 idle-payload gate. The interface specification (Top-level ports) lists them with the reason.
 
-## Release 1.0, fine-window pile-up correction and spatial filtering
+## Release 1.0 and later work
 
 Release 1.0 contains every unit of the block in RTL with the features listed above, the
 interface specification, the firmware register header, the unit and top-level testbenches with
 the reference model, the proofs, the mutant table, coverage, and the synthesis, layout,
 equivalence and gate-level targets.
 
-Fine-window pile-up correction (version 1.1) and spatial filtering across neighbouring
-channels (version 1.2) are the first two items of the later work of the requirements. Both are
-off at reset (FINE_PILEUP and SPATIAL clear), so the register settings of each earlier release
-give that release's points bit for bit, which every earlier top-level case shows unchanged. The
-remaining later work is not built: per-channel adaptive shot counts, compressed histogram dumps,
-ECC on the histogram SRAM and coded shot sequences.
+Fine-window pile-up correction (version 1.1), spatial filtering across neighbouring channels
+(version 1.2) and per-channel adaptive shot counts (version 1.3) are the first three items of
+the later work of the requirements. Each is off at reset (FINE_PILEUP and SPATIAL clear, ADAPT
+OFF), so the register settings of each earlier release give that release's points bit for bit,
+which every earlier top-level case shows unchanged. The one listed exception is the zoom apply
+rule of version 1.3, which changes AUTO zoom windows after a frame that completed before the
+next boundary (interface specification, Zoom tracks). Version 1.3 also answers the registers it
+adds where version 1.2 gave `pslverr`. The remaining later work is not built: compressed
+histogram dumps, ECC on the histogram SRAM and coded shot sequences.
 
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason. No test fails.
+review or a probe, with its reason. One test fails, and it is listed in `dv/known_failures.txt`.
 
-- Timing: by ideal clocks 120 endpoints of `lrp_out` miss the 150 ps margin, from
-  `m_axi_awready_i` (900 ps input delay) through the arbitration that issues the next burst in
-  the cycle the last one is accepted, to the response tracking queue's storage. The final run
-  gave +94 ps, and two runs on the same `lrp_out` RTL earlier the same day gave +175 ps and
-  +57 ps, because synthesis trades spare slack for area. The layout estimate gives +320 ps, and
-  the unit's last layout met +601 ps. No RTL change has been tried for this path yet. The
-  pre-window share product of `lrp_bgest`, 2 ps short before, was split into four 16 x 5-bit
-  products per lane and now has +742 ps. The earlier misses in the DMA modifier sums, the
-  limiter's permit path and the ranging select stage were fixed in the RTL.
+- Failing test: `top_adapt_range_fine_fewest` runs the fine-window range case at 128 shots, so
+  a channel at shift 3 takes the 16 selected shots that validation accepts at least. Its
+  99.9th-percentile range error is 0.033 bin against 1/64 over 3,318 peaks (agreement 99.7%),
+  and an earlier seed gave 0.114 bin. The four peaks past the limit are centroid echoes on the
+  flat tops of sparse filtered histograms, where the fixed-point and float64 peaks fall in
+  neighbouring bins (the parabolic echoes of the case keep 0.0085 bin). The RTL
+  matches the reference model bit for bit there. The same case at 400 shots (50 selected)
+  meets the target, so the target holds only above the fewest accepted shots.
+- Adaptive shot counts: in a frame where a channel's first selected slot fires after slot 0 is
+  refused, the testbench's TDC model still presents that channel's events of earlier shots, and
+  the block gates them. The model withholds an event only once the channel's gate has opened
+  earlier in the frame (see the verification note, SPAD gates in the TDC model).
+- Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
+  dark channel at zero ambient raises its shift. The interface specification leaves the mark to
+  firmware.
+- Adaptive shot counts: because a result counts only when its frame ran the current entry, an
+  AUTO entry moves at most once in two frames of its profile, so a bright channel takes
+  2 x SHIFT_MAX frames to reach SHIFT_MAX.
+- Adaptive shot counts: an echo whose nonzero shift differs from that of the last scaled echo
+  of its frame starts the intensity ratio divide in `lrp_range`. When that echo's sigma is 0 its
+  point leaves up to 31 cycles later than without the divide. Nothing stalls at rated rates.
+- Adaptive shot counts: the model's benefit run draws Poisson histograms over each channel's
+  selected shots without dead time and without the per-shot ingress, whose selection is tested
+  by the unit and top-level cases.
+- Adaptive shot counts: the commit storm runs 1,002 commits over 16 frames, so only about 16 of
+  its accepted settings run a frame. In the simulation of the proof across units, the adaptive
+  profiles make frames longer, so only 2 and 6 boundaries per seed meet an accepted commit.
+- Zoom tracks: a frame's track updates now wait for the boundary two frames later. A frame that
+  completes before the next boundary (a long frame) no longer reaches that next frame's windows,
+  which changes AUTO zoom windows against version 1.2 in that case only. No earlier case runs
+  such frames in AUTO zoom.
+
+- Timing: the final synthesis keeps the 150 ps margin on every endpoint by ideal clocks (+219
+  ps), but its layout estimate gives +104 ps, with four paths of `lrp_bgest` from its input
+  register (`in_q[75]`, +103.5 to +133.1 ps) under the margin. The estimate moves from run to
+  run, because synthesis trades spare slack for area (a run of the RTL before the last change
+  to `lrp_range` gave +164 ps), and the layout of `lrp_bgest` met +927 ps. No RTL change was
+  tried for these paths. The AXI write-address path of `lrp_out`, which missed before, now
+  reaches only the address registers (+324 ps), and the intensity scaling products of
+  `lrp_range`, which missed by 22 ps when first built, were split into 16 x 8 halves.
 - Layout: `lrp_hist` at 8 channels keeps 50 DRC faults (V4 cut spacing, M5 end-of-line and 10 M5
   shorts) within 0.2 um of register-file pin edges, so extraction stops and it has no timing
   after route. The cause seen is the write-data nets, each of which drives four pins of one macro
   2.3 um apart, so more nets than tracks reach a pin edge. Its best layout had 24 faults, from an
   earlier placement with three macro rows stacked from the top that the committed settings no
   longer use. One of two `lrp_out` runs on release 1.1 RTL ended with 24 faults and the other
-  with none. Neither the whole block nor `lrp_hist` at full size was laid out.
+  with none. Neither the whole block nor `lrp_hist` at full size was laid out. `lrp_hist` was not
+  laid out on version 1.3 RTL, whose change there is the per-shift shot counts it keeps per
+  buffer (a run was stopped in detailed route with 3,952 faults left).
 - Layout: `lrp_spatial` was laid out only with a ring of 7 slots (28 macros), in two attempts.
   The better one (4 um channels, 30% utilization) keeps 20 DRC faults on the M5 tracks of
   second-column macro pin edges, on tied-off write-data pins and two shared write-data bits, so
@@ -233,25 +291,27 @@ review or a probe, with its reason. No test fails.
   tie-low and 1,923 tie-high). Wider channels (6 um, 24%) gave 110 faults. Global route gave
   +521 ps setup at WC and a -20.9 ps hold estimate at WC from `in_i` to a macro's write data.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
-  one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The routed
-  `lrp_hist` at 8 channels is proved only with the synthesis stages as hints. The routed
-  netlists of `lrp_shot`, `lrp_hist`, `lrp_mf`, `lrp_zoom` and `lrp_out` were proved on release
-  1.1 RTL and not laid out again with the wider snapshot type.
+  one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The
+  synthesized `lrp_bgest` of version 1.3 was undecided within its budget (61 compare points
+  open after 36 minutes) and was proved only with the synthesis stages as hints, as was the
+  routed `lrp_hist` at 8 channels. The routed netlists of `lrp_mf` and `lrp_hist` were proved on
+  release 1.1 RTL, and those of `lrp_peak` and `lrp_spatial` on version 1.2 RTL.
 - Formal: the proof across `lrp_regs`, `lrp_shot` and `lrp_ingress` runs with a 4-cycle frame
   length limit and an 8-cycle safety window and models the histogram by its buffer states. It
-  checks an update's channel mask but not its bin against the profile, and leaves out the
-  pre-window counts. Its cover task needs 36 steps and 26 minutes and runs outside
-  `make formal`. The planted bugs fail its induction step, and a counterexample from reset is
+  checks an update's channel mask and slot selection but not its bin against the profile, and
+  leaves out the pre-window counts. Its cover task needs 36 steps and 26 minutes, runs outside
+  `make formal`, and was not run again with the shifts. The planted bugs fail its induction step, and a counterexample from reset is
   known only for the late snapshot.
 - Formal: the histogram proof runs at 4 banks, because the unit does not build at 2. No cover
   reaches saturation with 16-bit counts; the induction step and `hist_formal_sim` cover it.
 - Formal: the DMA burst proof is bounded at 14 steps with two bursts outstanding. The limit of
   eight outstanding bursts and a second whole pass after an error are checked only in
   simulation.
-- CI: one `.ci/run` took 47 minutes on 8 cores with one other job running, against the
-  requirements' aim of half an hour. The steps now run side by side, but every simulated test
-  still runs both in the simulator and in Verilator for coverage, and the coverage run of the
-  longest top-level cases decides the total.
+- CI: one `.ci/run` took 33 minutes on 8 cores (with one stray job on another core), against
+  the requirements' aim of half an hour. Coverage no longer runs the top-level cases that add
+  nothing, so `make test`, coverage and the four-state run now end together, and the suite's
+  own length decides the total. Each top-level case still runs twice in the simulator (once
+  reset, once from the unknown state).
 - Formal: the spatial proof runs at 16 channels and 4 groups per channel with rings of 7 and 11
   slots, so COLS 8 and the full ring of 19 slots are proved only in simulation. It cuts the
   unit's info path (gate levels, ambient and variance levels, flags) at its ports under a
@@ -271,11 +331,12 @@ review or a probe, with its reason. No test fails.
 - Spatial filter: the commit storm with SPATIAL settings runs 1,002 commits over 16 frames, so
   only about 16 of its 854 accepted settings run a frame. The latency at the long-range setting
   with COLS 8 leaves 100 cycles of the 20,000-cycle limit.
-- Mutants 49, 50 and 61 of `lrp_spatial` are killed only by assertions. Rows 50 and 61 lie in the
-  order and frame-separation checks of the unit, which sit outside the simulation-only blocks
-  because the proof reads them, so the draw cannot tell them from product logic. The draw
-  passes over continuation lines without an assignment, so the changed line of `lrp_peak` had no
-  candidate.
+- Mutants 49, 50 and 61 of `lrp_spatial` and 65 of `lrp_adapt` are killed only by assertions.
+  Rows 50 and 61 lie in the order and frame-separation checks of the spatial unit, drawn before
+  the draw learned to skip the assertion sections. Row 65 changes a judgement flag that no port
+  is believed to show, which is not proved. The draw passes over continuation lines without an
+  assignment, so the changed line of `lrp_peak` had no candidate, and it decides by pattern
+  which signals only feed checks.
 - The checker's count of false echoes per channel frame counts windowed channels only. The
   spatial cases count coarse channels in their own judge script (`dv/tests/cases/spatial_judge.py`).
 - With FINE_PILEUP the threshold still assumes a Poisson spread, but corrected values spread
@@ -301,7 +362,7 @@ review or a probe, with its reason. No test fails.
   and its trailer is judged by trying each order against the memory image.
 - The checker's memory image treats only histogram passes as cut short by a write error. A
   point-stream error is checked by the output unit test (`out_decerr_points`) only.
-- The two configuration snapshots (6,838 bits) are held in flops outside the RAM wrapper, because
+- The two configuration snapshots (7,312 bits) are held in flops outside the RAM wrapper, because
   acquisition and processing read every field of them in every cycle.
 - The AXI-Stream and AXI write-data outputs pass through the output queues' read multiplexers
   and the idle-payload gate rather than coming straight from flops.
