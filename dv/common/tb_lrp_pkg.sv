@@ -245,6 +245,20 @@ package tb_lrp_pkg;
     return handle;
   endfunction
 
+  // Every line of a step script that holds more than its newline
+  task automatic read_steps(string directory, string name, string bench, ref string steps[$]);
+    int handle;
+    string line;
+    handle = open_vector(directory, name, bench);
+    while ($fgets(line, handle) > 0) begin
+      if (line.len() > 1) begin
+        steps.push_back(line);
+      end
+    end
+    $fclose(handle);
+    if (steps.size() == 0) $fatal(1, "FAIL %s: no steps in %s/%s", bench, directory, name);
+  endtask
+
   // Lines of buffer, channel, group, four lane values and three flags. Values are read as 64-bit
   // integers, so wide and signed formats fit.
   function automatic int read_beat_line(int handle, output longint field[10]);

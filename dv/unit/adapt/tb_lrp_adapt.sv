@@ -55,21 +55,6 @@ module tb_lrp_adapt;
     end
   end
 
-  task automatic read_steps();
-    int fd;
-    string line;
-    fd = open_vector(directory, "steps.txt", "tb_lrp_adapt");
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() > 1) begin
-        steps.push_back(line);
-      end
-    end
-    $fclose(fd);
-    if (steps.size() == 0) $fatal(1, "no steps");
-  endtask
-
   task automatic check_state(string when);
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < NumChannels; c++) begin
@@ -209,7 +194,7 @@ module tb_lrp_adapt;
     void'($value$plusargs("idle_pct=%d", idle_pct));
     void'($value$plusargs("pair_pct=%d", pair_pct));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    read_steps();
+    read_steps(directory, "steps.txt", "tb_lrp_adapt", steps);
     snapshots       = '0;
     frame_shots     = '0;
     point_valid     = 1'b0;

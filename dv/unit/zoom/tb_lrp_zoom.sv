@@ -49,21 +49,6 @@ module tb_lrp_zoom;
     end
   end
 
-  task automatic read_steps();
-    int fd;
-    string line;
-    fd = open_vector(directory, "steps.txt", "tb_lrp_zoom");
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() > 1) begin
-        steps.push_back(line);
-      end
-    end
-    $fclose(fd);
-    if (steps.size() == 0) $fatal(1, "no steps");
-  endtask
-
   // Compares every window's valid bit, and its start where valid.
   task automatic check_windows(string line, int index);
     string rest;
@@ -171,7 +156,7 @@ module tb_lrp_zoom;
     void'($value$plusargs("idle_pct=%d", idle_pct));
     void'($value$plusargs("pair_pct=%d", pair_pct));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    read_steps();
+    read_steps(directory, "steps.txt", "tb_lrp_zoom", steps);
     snapshots              = '0;
     point_valid            = 1'b0;
     point                  = '0;
