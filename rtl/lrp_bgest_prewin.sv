@@ -71,8 +71,6 @@ module lrp_bgest_prewin
   channel_t job_channel_q;
   logic job_slot;
   logic window_q;
-  logic [TauWidth-1:0] tau_q;
-  logic [ZoomShiftWidth-1:0] zoom_shift_q;
   logic [NumWindows-1:0] window_valid_q;
   tick_t window_start_q[NumWindows];
   logic [TickWidth-1:0] reach_q;  // tau_f << zoom_shift
@@ -84,17 +82,20 @@ module lrp_bgest_prewin
   buffer_t take_buffer;
   channel_t take_channel;
   /* verilator lint_off UNUSEDSIGNAL */
-  snapshot_t take_snapshot;  // profile and window fields only
+  snapshot_t job_snapshot;  // profile and window fields only
   /* verilator lint_on UNUSEDSIGNAL */
-  channel_windows_t take_windows;
+  channel_windows_t job_windows;
+  logic [TauWidth-1:0] job_tau;
 
-  assign take_demand   = state_q == StateIdle && demand_i;
-  assign take          = state_q == StateIdle && (demand_i || pending_q);
-  assign take_buffer   = demand_i ? demand_buffer_i : pending_buffer_q;
-  assign take_channel  = demand_i ? demand_channel_i : pending_channel_q;
-  assign take_snapshot = snapshots_i[take_buffer];
-  assign take_windows  = take_snapshot.windows[take_channel];
-  assign job_slot      = job_channel_q[0];
+  assign take_demand  = state_q == StateIdle && demand_i;
+  assign take         = state_q == StateIdle && (demand_i || pending_q);
+  assign take_buffer  = demand_i ? demand_buffer_i : pending_buffer_q;
+  assign take_channel = demand_i ? demand_channel_i : pending_channel_q;
+  assign job_slot     = job_channel_q[0];
+
+  assign job_snapshot = snapshots_i[job_buffer_q];
+  assign job_windows  = job_snapshot.windows[job_channel_q];
+  assign job_tau      = TauWidth'(job_snapshot.profile.fine_dead_time);
 
   // DIVIDER
   logic                      divide_start;
@@ -191,6 +192,9 @@ module lrp_bgest_prewin
   end
 
   // JOB CAPTURE AND SPANS
+  // A job reads its snapshot fields in the read state, through its registered buffer and
+  // channel. Read at the take, they put the demand of a held beat ahead of a 64:1 select of
+  // several hundred pins. The snapshot of a buffer does not change while the buffer is read.
   span_t span_next[NumWindows];
 
   always_comb begin
@@ -209,17 +213,13 @@ module lrp_bgest_prewin
     if (take) begin
       job_buffer_q  <= take_buffer;
       job_channel_q <= take_channel;
-      tau_q         <= TauWidth'(take_snapshot.profile.fine_dead_time);
-      zoom_shift_q  <= take_snapshot.profile.zoom_shift;
-      for (int window = 0; window < NumWindows; window++) begin
-        window_valid_q[window] <= take_windows[window].valid;
-        window_start_q[window] <= take_windows[window].start;
-      end
     end
     if (state_q == StateRead && port_free_i) begin
-      reach_q <= TickWidth'(tau_q) << zoom_shift_q;
+      reach_q <= TickWidth'(job_tau) << job_snapshot.profile.zoom_shift;
       for (int window = 0; window < NumWindows; window++) begin
-        count_q[window] <= window_valid_q[window] ? read_counts_i[window] : '0;
+        window_valid_q[window] <= job_windows[window].valid;
+        window_start_q[window] <= job_windows[window].start;
+        count_q[window] <= job_windows[window].valid ? read_counts_i[window] : '0;
       end
     end
     if (state_q == StateSpan) begin
