@@ -947,6 +947,41 @@ after five minutes, short of the frame end it needs, and we stopped it. We did n
 previous frame's slots, which need a second frame. The harness names the ring's slots by their
 count, so the bug with one slot too few changes that count in the harness too.
 
+The planting scripts of the proofs and of the register file share their mechanics in
+``dv/scripts/plant_bugs.py``, and each holds only its table of bugs and its run commands. Every
+bug is applied to its own copy of the RTL in the build folder, and each text that it replaces
+must occur exactly once in the copy, or the run stops. The checks of the copy then run one after
+the other, each under the time limit of ``--timeout`` (900 s, 600 s for the registers). A line
+per bug gives ``caught`` or ``MISSED``, the time and the note of each check, and the script exits
+with 1 unless every bug was caught. ``make formal-bugs`` runs the three formal scripts, and the
+register bugs are run as ``python3 dv/unit/regs/plant.py BUILD`` with ``SIM`` set.
+
+.. list-table:: Planting scripts
+   :header-rows: 1
+
+   * - script
+     - checks of each copy
+     - a bug is caught when it fails
+   * - ``formal/cfgchain/plant.py``
+     - the proof across units, its testbench
+     - both
+   * - ``formal/spatial/plant.py``
+     - the ``ColsLimit`` 4 task, the bounded task with ``--bmc``, the testbench
+     - the task and the testbench
+   * - ``formal/adapt/plant.py``
+     - the 2-channel task, the bounded task from reset, the proof's testbench, the unit
+       testbench
+     - both tasks and the proof's testbench
+   * - ``dv/unit/regs/plant.py``
+     - the testbench with seeds 1 and 2, the ``regs_pins`` checks, until one fails
+     - any of them
+
+A proof fails when an assertion fails in the base case or in the induction step. A testbench
+fails by its own checks only, which are its FAIL line (the cycle watchdog prints one too), a
+failed assertion with a nonzero exit and, in the register testbench, an ERROR line. The proof's
+testbench of ``lrp_adapt`` fails by its assertions alone, so a FAIL line of too few cases does
+not count there. A time-out, a crash or a build error of a copy never counts as a failure.
+
 One configuration per frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

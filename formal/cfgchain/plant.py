@@ -1,16 +1,13 @@
 #!/usr/bin/env python3
-"""Apply each deliberate test bug to a copy of the RTL, then run the proof and the testbench on it."""
-import argparse
 import os
-import re
-import shutil
-import subprocess
 import sys
-import time
 
-ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "dv",
+                                "scripts"))
+import plant_bugs
 
-# Each bug is a list of (file, text, replacement); every text must occur exactly once.
+# Deliberate test bugs, each a list of (file under rtl, text, replacement)
 BUGS = {
     "committed_id": [
         ("lrp_shot.sv",
@@ -73,91 +70,20 @@ BUGS = {
 }
 
 
-def plant(name, folder):
-    shutil.rmtree(folder, ignore_errors=True)
-    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(folder, "rtl"))
-    for job in ("cfgchain", "common"):
-        shutil.copytree(os.path.join(ROOT, "formal", job), os.path.join(folder, "formal", job))
-    for file, text, replacement in BUGS[name]:
-        path = os.path.join(folder, "rtl", file)
-        with open(path) as handle:
-            source = handle.read()
-        if source.count(text) != 1:
-            raise SystemExit(f"{name}: the text to replace in {file} occurs "
-                             f"{source.count(text)} times")
-        with open(path, "w") as handle:
-            handle.write(source.replace(text, replacement))
-
-
-def prove(folder, timeout):
-    """Return whether an assertion failed, and a note of where."""
+def run_checks(folder, args):
     job = os.path.join(folder, "formal", "cfgchain")
-    workdir = os.path.join(folder, "proof")
-    try:
-        result = subprocess.run(
-            ["sby", "-f", "--prefix", workdir, "lrp_cfgchain.sby", "prove"], cwd=job,
-            capture_output=True, text=True, timeout=timeout)
-        log = result.stdout
-    except subprocess.TimeoutExpired:
-        return False, "timed out"
-    status = "no status"
-    status_file = workdir + "_prove/status"
-    if os.path.exists(status_file):
-        with open(status_file) as handle:
-            status = handle.read().split()[0]
-    failed = re.search(r"(basecase|induction): .*Assert failed in \S+ (\S+):(\d+)", log)
-    if not failed:
-        return False, status
-    where = f"{status}, {failed.group(1)} fails at {failed.group(2)}:{failed.group(3)}"
-    if failed.group(1) == "basecase":
-        steps = re.findall(r"Checking assertions in step (\d+)", log[:log.find(failed.group(0))])
-        if steps:
-            where += f", step {steps[-1]}"
-    return True, where
+    proof = plant_bugs.prove(folder, job, "lrp_cfgchain.sby", "prove", args.timeout)
+    bench = plant_bugs.testbench(["-F", os.path.join(job, "sim.f"), "--top", "tb_lrp_cfgchain",
+                                  "--seed", str(args.seed), f"+seed={args.seed}"],
+                                 os.path.join(folder, "sim"), args.timeout, "tb_lrp_cfgchain")
+    return [plant_bugs.Check("proof", *proof), plant_bugs.Check("testbench", *bench)]
 
 
-def simulate(folder, seed, timeout):
-    """Return whether the testbench failed by its own check or watchdog, and its first failure."""
-    build = os.path.join(folder, "sim")
-    os.makedirs(build, exist_ok=True)
-    files = os.path.join(folder, "formal", "cfgchain", "sim.f")
-    try:
-        command = os.environ["SIM"].split() + ["-F", files, "--top", "tb_lrp_cfgchain",
-                                               "--seed", str(seed), f"+seed={seed}"]
-        result = subprocess.run(command, cwd=build, capture_output=True, text=True,
-                                timeout=timeout)
-        log = result.stdout + result.stderr
-    except subprocess.TimeoutExpired:
-        return False, "timed out"
-    failed = re.search(r"FAIL tb_lrp_cfgchain (.*)", log)
-    if failed:
-        return True, f"FAIL {failed.group(1)}"
-    return False, "PASS" if "PASS tb_lrp_cfgchain" in log else "no verdict"
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("build")
-    parser.add_argument("bugs", nargs="*", default=list(BUGS))
-    parser.add_argument("--timeout", type=int, default=900)
+def options(parser):
     parser.add_argument("--seed", type=int, default=1)
-    args = parser.parse_args()
-    if not os.environ.get("SIM"):
-        raise SystemExit("SIM, the simulator command, is not set")
-    caught = 0
-    for name in args.bugs:
-        folder = os.path.abspath(os.path.join(args.build, name))
-        plant(name, folder)
-        start = time.time()
-        proof_caught, proof = prove(folder, args.timeout)
-        simulation_caught, simulation = simulate(folder, args.seed, args.timeout)
-        print(f"{name}: proof {proof} ({time.time() - start:.0f} s); testbench {simulation}",
-              flush=True)
-        if proof_caught and simulation_caught:
-            caught += 1
-    print(f"{caught} of {len(args.bugs)} caught by both")
-    return 0 if caught == len(args.bugs) else 1
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(plant_bugs.main(BUGS, ("rtl", "formal/cfgchain", "formal/common"), run_checks,
+                             needed=("proof", "testbench"), summary="caught by both",
+                             options=options))

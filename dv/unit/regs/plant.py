@@ -1,17 +1,15 @@
 #!/usr/bin/env python3
-"""Apply each deliberate test bug to a copy of the register file, then run its unit checks."""
-import argparse
 import os
-import shutil
-import subprocess
 import sys
-import time
 
-ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+sys.dont_write_bytecode = True
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..",
+                                "scripts"))
+import plant_bugs
+
 SEEDS = (1, 2)
 
-# Each bug is a list of (file under rtl, text, replacement); every text must occur exactly once.
-# These are deliberate test bugs of adaptive shot counts, applied to copies only.
+# Deliberate test bugs of adaptive shot counts, each a list of (file under rtl, text, replacement)
 BUGS = {
     "manual_unclamped": [
         ("lrp_regs_bank.sv",
@@ -123,84 +121,23 @@ BUGS = {
 }
 
 
-def plant(name, folder):
-    shutil.rmtree(folder, ignore_errors=True)
-    for part in ("rtl", os.path.join("dv", "common"), os.path.join("dv", "unit", "regs")):
-        shutil.copytree(os.path.join(ROOT, part), os.path.join(folder, part))
-    for file, text, replacement in BUGS[name]:
-        path = os.path.join(folder, "rtl", file)
-        with open(path) as handle:
-            source = handle.read()
-        if source.count(text) != 1:
-            raise SystemExit(f"{name}: the text to replace in {file} occurs "
-                             f"{source.count(text)} times")
-        with open(path, "w") as handle:
-            handle.write(source.replace(text, replacement))
-
-
-def simulate(folder, seed, timeout):
-    """Return whether the testbench failed, and its first error."""
-    files = os.path.join(folder, "dv", "unit", "regs", "files.f")
-    command = os.environ["SIM"].split() + ["-F", files, "--top", "tb_lrp_regs", "--seed",
-                                           str(seed), f"+seed={seed}"]
-    try:
-        result = subprocess.run(command, cwd=folder, capture_output=True, text=True,
-                                timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, "timed out"
-    log = result.stdout + result.stderr
-    if "PASS tb_lrp_regs" in log and result.returncode == 0:
-        return False, "PASS"
-    errors = [line.strip() for line in log.splitlines() if line.startswith("ERROR")]
-    failed = [line.strip() for line in log.splitlines() if line.startswith("FAIL")]
-    if errors or failed:
-        return True, (errors or failed)[0]
-    return False, f"no verdict (exit {result.returncode})"
-
-
-def check_pins(folder, timeout):
-    """Return whether the structural checks of the APB pins and the AUTO paths failed."""
-    try:
-        script = os.path.join("dv", "unit", "regs", "pins.ys")
-        result = subprocess.run(["yosys", "-q", "-s", script], cwd=folder, capture_output=True,
-                                text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, "timed out"
-    if result.returncode == 0:
-        return False, "PASS"
-    failed = [line for line in (result.stdout + result.stderr).splitlines()
-              if "Assertion failed" in line]
-    return bool(failed), failed[0] if failed else f"no verdict (exit {result.returncode})"
-
-
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("build")
-    parser.add_argument("bugs", nargs="*", default=list(BUGS))
-    parser.add_argument("--timeout", type=int, default=600)
-    args = parser.parse_args()
-    if not os.environ.get("SIM"):
-        raise SystemExit("SIM, the simulator command, is not set")
-    caught = 0
-    for name in args.bugs:
-        folder = os.path.abspath(os.path.join(args.build, name))
-        plant(name, folder)
-        start = time.time()
-        found, note = False, ""
-        for seed in SEEDS:
-            found, note = simulate(folder, seed, args.timeout)
-            if found:
-                note = f"testbench seed {seed}: {note}"
-                break
-        if not found:
-            found, note = check_pins(folder, args.timeout)
-            note = f"testbench PASS; pins {note}"
-        print(f"{name}: {'caught' if found else 'MISSED'} ({time.time() - start:.0f} s) {note}",
-              flush=True)
-        caught += found
-    print(f"{caught} of {len(args.bugs)} caught")
-    return 0 if caught == len(args.bugs) else 1
+def run_checks(folder, args):
+    # The testbench seed by seed, then the structural checks of the APB pins and the AUTO paths,
+    # until one of them fails
+    checks = []
+    for seed in SEEDS:
+        bench = plant_bugs.testbench(["-F", os.path.join(folder, "dv", "unit", "regs", "files.f"),
+                                      "--top", "tb_lrp_regs", "--seed", str(seed),
+                                      f"+seed={seed}"],
+                                     folder, args.timeout, "tb_lrp_regs", error_lines=True)
+        checks.append(plant_bugs.Check(f"testbench seed {seed}", *bench))
+        if bench[0]:
+            return checks
+    pins = plant_bugs.yosys_checks("dv/unit/regs/pins.ys", folder, args.timeout)
+    checks.append(plant_bugs.Check("pins", *pins))
+    return checks
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(plant_bugs.main(BUGS, ("rtl", "dv/common", "dv/unit/regs"), run_checks,
+                             timeout=600))
