@@ -49,7 +49,9 @@ again in two steps:
 
 1. It runs every test that starts a simulator in Verilator, into ``build/coverage-full``, with
    the checks and the report of ``make coverage``. Each test keeps its own data in its folder,
-   and its Verilator time goes to ``runs/times.txt``.
+   and its Verilator time goes to ``runs/times.txt``. ``dv/scripts/coverage.py`` writes the
+   start time of the run, the commit and whether the design, testbenches or cases had local
+   changes to ``run.txt`` in the build folder before the first build starts.
 2. ``dv/scripts/coverage_select.py`` reads each test's data and keeps every unit test and every
    test that failed as a known issue. It then adds top-level cases greedily, the case with the
    most points still missing per second of its Verilator run first, until the chosen tests
@@ -61,9 +63,11 @@ applied. The chosen tests must also carry every counted and excluded point, so t
 and the matches of the exclusions stay those of the full run. The script fails unless its
 counts from the per-test data equal the full run's report and the covered points of the
 selection are exactly those of the full run. Passing the targets is not enough. The list it
-writes gives in its header the date and commit of the full run, its totals and the summed
-Verilator time of the full and of the selected tests, and then one line per test of the full
-run, ``run NAME`` or ``skip NAME``.
+writes gives in its header the start and commit of the full run as ``run.txt`` records them, its
+totals and the summed Verilator time of the full and of the selected tests, and then one line per
+test of the full run, ``run NAME`` or ``skip NAME``. The script fails when ``run.txt`` is missing
+or lacks one of these entries. Note that any later run of ``coverage.py`` into the same folder
+writes a new record.
 
 A test that the list does not name was not in the full run, so ``make coverage`` runs it. A new
 test is therefore measured from its first CI run, and a renamed or removed test fails the target
@@ -132,8 +136,9 @@ one of its 168 tests. The three unit tests of ``lrp_adapt`` failed in that run o
 fault (its scanf left elements of a packed array unwritten in Verilator) and were run again into
 the same folder once it was fixed. ``out_reset_order`` came later and is always run. Every other
 test passed apart from the known failure ``top_adapt_range_fine_fewest``, whose data is
-included, and every one of the 86 cover points was hit. The selection script dates and names
-the run by its own time and HEAD, so those header lines of the list were corrected after it ran.
+included, and every one of the 86 cover points was hit. That run wrote no ``run.txt``, and the
+selection script of the time dated and named the run by its own time and HEAD, so those header
+lines of the list were corrected after it ran.
 
 .. list-table:: Coverage of the RTL
    :header-rows: 1

@@ -450,6 +450,26 @@ def measure(tests, build, runs, exclusions_path, known):
     return problems
 
 
+# RUN RECORD
+# The start and commit of a run, which make coverage-select puts in the header of its list
+RECORD = "run.txt"
+
+
+def write_record(build, start):
+    lines = [f"started {time.strftime('%Y-%m-%d %H:%M', time.gmtime(start))} UTC"]
+    head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT, capture_output=True,
+                          text=True)
+    if head.returncode == 0:
+        # Changes of the design, the testbenches and the cases, not of the runners
+        dirty = subprocess.run(["git", "status", "--porcelain", "--untracked-files=no", "--",
+                                "rtl", "dv", "formal", ":!dv/scripts", ":!dv/coverage_tests.txt"],
+                               cwd=ROOT, capture_output=True, text=True).stdout.strip()
+        lines.append(f"commit {head.stdout.strip()}")
+        lines.append(f"local changes {'yes' if dirty else 'no'}")
+    with open(os.path.join(build, RECORD), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
 # SELECTION
 def read_selection(path, tests):
     selection = {}
@@ -506,6 +526,7 @@ def run_all(args):
     build_problems = []
     if not args.report_only:
         os.makedirs(runs, exist_ok=True)
+        write_record(build, start)
         build_problems = build_and_run(tests, obj_root, runs, args.jobs, args.timeout)
         print(f"builds and tests done after {time.time() - start:.0f} s")
     known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
