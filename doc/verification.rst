@@ -519,6 +519,10 @@ seeding.
    * - ``top_adapt_storm``
      - 1,000 random commits, one every 150 to 450 cycles under traffic, of ADAPT, SHIFT_MAX, the
        marks and every 20th time the SHOTS table, 15% of them refused
+   * - ``top_adapt_reset_mid_traffic``
+     - AUTO at SHIFT_MAX 3 over three reset epochs of 128-shot frames, each with its own SHOTS
+       table. Two resets fall in the event burst of a shot, one while the frame before is in its
+       readout and one after that frame's trailer (see Reset under AUTO)
 
 Release 1.2 settings, with ADAPT OFF, are covered by every earlier top-level case, whose scripts
 and traffic are unchanged.
@@ -571,6 +575,79 @@ With two jobs on the shared machine (``make test-unit``), the adaptive cases too
 wall time each, ``top_adapt_range_fine`` the longest and ``top_adapt_latency`` the shortest.
 ``make test-four-state`` with ``TOP_TESTS`` set to ``top_adapt_unselected``,
 ``top_adapt_long_frame``, ``top_adapt_auto_steady`` and ``top_adapt_safety_dither`` passed as well.
+
+Reset under AUTO
+~~~~~~~~~~~~~~~~
+
+The block has one reset domain, so ``top_adapt_reset_mid_traffic`` resets all of it while AUTO
+runs. Two channels saturate at shift 0, 46 have steady returns of six strengths, 12 see dark sky
+and 4 no light at all. Each epoch loads its own SHOTS table with entries 0 to 7, and profile B,
+which never runs, has SHIFT_MAX 7, so its table shows the entries unclamped.
+
+- The first epoch completes five frames. The first reset, 5 cycles low, falls 100 cycles into the
+  event burst of slot 24 of frame 6. Frame 5 is then in its readout with 143 of its points sent,
+  so part of its results are staged.
+- The second and third epochs are enabled right after release. The limiter refuses frames 0 to 5
+  whole and frame 6 in part, their results must be dropped, and the script expects the seeds in
+  both tables after each of the first eight trailers.
+- The second reset, 1 cycle low, falls 100 cycles into the burst of slot 48 of frame 10 of the
+  second epoch, after frame 9's trailer, so all of frame 9's results are staged and none applied.
+- The first commit after each reset takes ID 1 again, the ID under which the results before it
+  were staged. Those results therefore pass the ID test of the apply, and only the reset keeps
+  them out.
+
+The first transfer after each release is a write of CAL_ADDR, set up in the last cycle of the
+internal reset, and the 64 SHOTS entries that follow go through CAL_DATA alone, so a lost write
+would put them in the OFFSETS table. The reads after it must return reset values: CAL_ADDR as
+written, SHOTS entry 0, both AUTO tables, LF_NUMBER, LF_SHIFT_SHOTS, ID, CTRL, FRAMES_STARTED,
+COMMIT_STATUS, the ADAPT and MARKS words of profile A and the ADAPT word of RUN_PROFILE. Two events
+in the last cycle of the internal reset must be ignored, and one in the first cycle after release
+must read as one unattributed event.
+
+The checker judges every point, every bit of ``spad_gate_o`` in every cycle and every register
+read against the model, in which a reset clears the AUTO tables, their staged results and the ID
+of the last seeding. The case file, run as a script from the manifest, is the case's judge. It
+replays the model and fails the run when a reset misses its planned frame and slot, when frame 5
+is not part way through its points or frame 9 has not sent its trailer, when no entry moves in an
+epoch, or when the results staged before a reset would change no entry if they were applied at
+the first boundary on their buffer after it. They would change 3 entries at the first reset and
+7 at the second.
+
+The interface specification (Clock and reset) releases the internal reset two cycles after
+``rst_ni`` rises and ignores TDC inputs until then. The register model of the checker used to
+count unattributed events and stray markers in those two cycles. It now drops them. A scratch
+case with events 1, 2, 3 and 6 cycles after the rise showed the block counting three of them,
+and the checker expecting four before the change.
+
+Two corners stay open. The TDC model stops its lanes while ``rst_ni`` is low, so no event reaches
+the block in those cycles. The APB driver sets up the first transfer after a reset in the last
+cycle of the internal reset, so the transfer set up in the first cycle after release, which must
+complete with no wait state, is not reached by any case.
+
+To show that the case can fail, we applied the deliberate test bugs below to copies of the model
+in a scratch folder under ``build/`` and ran the checker of each copy on the observations of a
+passing run.
+
+.. list-table:: Deliberate test bugs of the reset case, in copies of the model
+   :header-rows: 1
+   :widths: 40 60
+
+   * - change in the copy
+     - checker result
+   * - none
+     - PASS, 1,403,890 checks
+   * - the results of the last frame on buffer 1 before a reset are kept and applied at the first
+       boundary on buffer 1 after it
+     - FAIL: 174 ADAPT_STATE reads, 14 reads of the LF set, the points of 10 frames, and
+       ``spad_gate_o`` in 184 cycles of the second epoch and 380 of the third
+   * - the tables return to 0 at a reset but the ID of the last seeding is kept, so the first
+       boundary after it applies instead of seeding
+     - FAIL: 312 ADAPT_STATE reads, the points of 11 frames, and ``spad_gate_o`` in 476 cycles of
+       the second epoch and 770 of the third
+
+``make test-unit`` passed the case in 194 s of wall time, with two jobs shared with
+``top_reset_mid_traffic`` and ``top_adapt_auto_steady``, which passed again with the changed
+register model. ``make test-four-state`` with ``TOP_TESTS`` set to the case passed in 115 s.
 
 Unit test vectors
 -----------------
