@@ -433,6 +433,10 @@ profile's table only. The apply and the seeding take effect in the boundary cycl
 frame's snapshot holds the table after them, and a read of ``ADAPT_STATE`` set up in B + 1 or
 later shows it.
 
+A reset discards every staged result with the tables. The first commit after reset gets ID 1
+again, so a result staged before the reset could otherwise pass the ID test. After release the
+first boundary seeds, and the first frame on each buffer applies nothing.
+
 Configuration
 -------------
 
@@ -881,7 +885,8 @@ Each channel has two tracks, each with a valid bit, a centre in ticks and a miss
 reset to invalid. A frame's updates are staged and applied at the boundary of the frame two
 later, the next boundary on the same buffer, before that frame's window table is taken, so frame
 k's windows reflect exactly the frames up to k - 2 whatever the frame length, the dither or the
-bus latency. Unlike the AUTO results, track updates do not depend on the configuration ID.
+bus latency. Unlike the AUTO results, track updates do not depend on the configuration ID. A
+reset discards the staged updates with the tracks.
 Version 1.2 applied them when the frame completed, so a frame that completed before
 the next boundary (a long frame, for example shots = 2 at period_cyc = 18,000) reached that
 next frame's windows one frame early. This is the one change of results against version 1.2
