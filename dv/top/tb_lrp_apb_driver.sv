@@ -235,7 +235,10 @@ module tb_lrp_apb_driver
         end
         "R": transfer(1'b0, addr[ApbAddrWidth-1:0], data, 4'h0, 1'b0, 1'b1, last);
         "RE": transfer(1'b0, addr[ApbAddrWidth-1:0], '0, 4'h0, 1'b1, 1'b0, '0);
-        "I": repeat (count) @(posedge clk_i);
+        "I": begin
+          repeat (count) @(posedge clk_i);
+          if (count > 0) setup_in_reset = 1'b0;
+        end
         "WAITF": while (longint'(trailers_i) < count) @(posedge clk_i);
         "WAITID": wait_active_id(addr[7:0]);
         "WAITSYNC": begin

@@ -108,8 +108,9 @@ def run_epoch(case, profile, scene, table, last, blocked):
             expect_state(case, seeded(table, 7), "B")
 
 
-def cut(case, profile, frame, slot, cycles):
-    """Reset in the event burst of one slot's shot."""
+def cut(case, profile, frame, slot, cycles, first_setup_idle):
+    """Reset in the event burst of one slot's shot. The first transfer after release is set up in
+    the last cycle of the internal reset, or after one idle cycle in the first cycle after it."""
     first_events = slot_offset(profile, frame, slot) + 1 + case.plusargs["marker_delay"]
     case.wait_sync(first_events + CUT_INTO_SHOT - RESET_OFFSET)
     case.read(rm.FRAMES_STARTED)
@@ -117,6 +118,8 @@ def cut(case, profile, frame, slot, cycles):
     # Events in the last cycle of the internal reset and in the first after it, from the rise of
     # rst_ni. Only the second counts as unattributed.
     case.epochs[case.epoch]["global"] += [(1, 20, 300), (1, 21, 300), (2, 22, 300)]
+    if first_setup_idle:
+        case.idle(1)
     after_release(case)
 
 
@@ -142,14 +145,14 @@ def build(case):
     frame, trailers, slot, cycles = RESETS[0]
     run_epoch(case, profile, scene, SHOTS_TABLES[0], trailers, blocked=False)
     fill(case, [frame], profile, scene)
-    cut(case, profile, frame, slot, cycles)
+    cut(case, profile, frame, slot, cycles, first_setup_idle=False)
 
     # SECOND EPOCH, ENABLED WHILE THE LIMITER STILL REFUSES
     configure(case, profile, SHOTS_TABLES[1], addressed=True)
     frame, trailers, slot, cycles = RESETS[1]
     run_epoch(case, profile, scene, SHOTS_TABLES[1], trailers, blocked=True)
     fill(case, [frame], profile, scene)
-    cut(case, profile, frame, slot, cycles)
+    cut(case, profile, frame, slot, cycles, first_setup_idle=True)
 
     # THIRD EPOCH
     configure(case, profile, SHOTS_TABLES[2], addressed=True)
