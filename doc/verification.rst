@@ -596,8 +596,10 @@ which never runs, has SHIFT_MAX 7, so its table shows the entries unclamped.
   were staged. Those results therefore pass the ID test of the apply, and only the reset keeps
   them out.
 
-The first transfer after each release is a write of CAL_ADDR, set up in the last cycle of the
-internal reset, and the 64 SHOTS entries that follow go through CAL_DATA alone, so a lost write
+The first transfer after each release is a write of CAL_ADDR. After the first reset it is set up
+in the last cycle of the internal reset and must see one wait state, and after the second it is
+set up in the first cycle after release, behind one idle cycle, and must see none. The 64 SHOTS
+entries that follow go through CAL_DATA alone, so a lost write
 would put them in the OFFSETS table. The reads after it must return reset values: CAL_ADDR as
 written, SHOTS entry 0, both AUTO tables, LF_NUMBER, LF_SHIFT_SHOTS, ID, CTRL, FRAMES_STARTED,
 COMMIT_STATUS, the ADAPT and MARKS words of profile A and the ADAPT word of RUN_PROFILE. Two events
@@ -619,10 +621,8 @@ count unattributed events and stray markers in those two cycles. It now drops th
 case with events 1, 2, 3 and 6 cycles after the rise showed the block counting three of them,
 and the checker expecting four before the change.
 
-Two corners stay open. The TDC model stops its lanes while ``rst_ni`` is low, so no event reaches
-the block in those cycles. The APB driver sets up the first transfer after a reset in the last
-cycle of the internal reset, so the transfer set up in the first cycle after release, which must
-complete with no wait state, is not reached by any case.
+One corner stays open. The TDC model stops its lanes while ``rst_ni`` is low, so no event reaches
+the block in those cycles.
 
 To show that the case can fail, we applied the deliberate test bugs below to copies of the model
 in a scratch folder under ``build/`` and ran the checker of each copy on the observations of a
