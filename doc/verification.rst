@@ -1003,15 +1003,15 @@ undecided induction counts as a failure of the target.
    * - ``lrp_regs_bank``
      - the snapshot is written one cycle after the boundary
      - induction fails on snapshot ID
-     - slots fails at cycle 69
+     - slots fails at cycle 85
    * - ``lrp_regs_bank``
      - the first gates of a boundary ignore a commit accepted in the cycle before it
      - induction fails on gates
-     - gates fails at cycle 27,805
+     - gates fails at cycle 108,004
    * - ``lrp_ingress``
      - the lanes read the snapshot of the next boundary's buffer
      - induction fails on the lanes' channel mask lemma
-     - histogram update fails at cycle 502
+     - histogram update fails at cycle 2,673
 
 The skip bug passed the DMA proof until the two skip checks were added. Beat order and the
 pass counts alone see it only after the bound.
