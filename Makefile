@@ -9,7 +9,7 @@ JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal \
-	formal-bugs mutants mutants-equiv coverage coverage-select synth pnr equiv gls clean ci
+	formal-bugs regs-bugs mutants mutants-equiv coverage coverage-select synth pnr equiv gls clean ci
 
 all: lint elab test
 
@@ -117,6 +117,10 @@ formal-bugs:
 	$(PYTHON) formal/cfgchain/plant.py $(BUILD)/formal-bugs
 	$(PYTHON) formal/spatial/plant.py $(BUILD)/formal-bugs/spatial
 	$(PYTHON) formal/adapt/plant.py $(BUILD)/formal-bugs/adapt
+
+# Deliberate test bugs on copies of the register file, against its unit testbench
+regs-bugs:
+	$(PYTHON) dv/unit/regs/plant.py $(BUILD)/regs-bugs
 
 # MUTANTS
 mutants:

@@ -1036,7 +1036,7 @@ must occur exactly once in the copy, or the run stops. The checks of the copy th
 the other, each under the time limit of ``--timeout`` (900 s, 600 s for the registers). A line
 per bug gives ``caught`` or ``MISSED``, the time and the note of each check, and the script exits
 with 1 unless every bug was caught. ``make formal-bugs`` runs the three formal scripts, and the
-register bugs are run as ``python3 dv/unit/regs/plant.py BUILD`` with ``SIM`` set.
+register bugs by ``make regs-bugs``.
 
 .. list-table:: Planting scripts
    :header-rows: 1
