@@ -6,6 +6,11 @@ from .process import (NUM_BINS, NUM_CHANNELS, SEGMENT_BINS, WEIGHT_FRACTION, can
                       channel_windows, filtered_channels, frame_stage, is_aligned, is_windowed, matched_filter,
                       offset_ticks, out_of_window_span, pre_window_span, segments)
 
+# Values that are equal in exact arithmetic come out of the float64 sums a few units in the last
+# place apart, in either direction. Peak search decides a tie by the lower bin, so values this
+# close count as equal.
+TIE_TOLERANCE = 1e-12
+
 
 def pileup_float(h, shots, dead_time):
     h = h.astype(np.float64)
@@ -103,6 +108,37 @@ def channel_float(channel, h, snapshot, shots, out_of_window, pre_window):
     return c, ambient_float(c, snapshot.profile, windowed, channel_windows(snapshot, channel), out_of_window, shots)
 
 
+def candidates_float(y, radius, windowed):
+    """The candidate rule of candidates() with values within the tie tolerance taken as equal."""
+    found = []
+    for low, high in segments(windowed):
+        seg = y[low:high]
+        n = high - low
+        ok = np.zeros(n, dtype=bool)
+        ok[1:n - 1] = True
+        for j in range(1, radius + 1):
+            scale = TIE_TOLERANCE * np.maximum(1.0, np.maximum(np.abs(seg[j:]), np.abs(seg[:-j])))
+            left = np.ones(n, dtype=bool)
+            left[j:] = seg[j:] - seg[:-j] > scale
+            right = np.ones(n, dtype=bool)
+            right[:-j] = seg[:-j] - seg[j:] >= -scale
+            ok &= left & right
+        found.extend(int(i) + low for i in np.nonzero(ok)[0])
+    return found
+
+
+def ranked_float(y, radius, windowed):
+    """Candidates by y descending, and equal y (within the tolerance) by lower bin first."""
+    ranked = []
+    group = []
+    for i in sorted(candidates_float(y, radius, windowed), key=lambda i: -y[i]):
+        if group and y[group[0]] - y[i] > TIE_TOLERANCE * max(1.0, abs(y[group[0]]), abs(y[i])):
+            ranked += sorted(group)
+            group = []
+        group.append(i)
+    return ranked + sorted(group)
+
+
 def peaks_float(channel, c, ambient, variance, snapshot):
     """Float64 echoes of one channel from its values: list of (bin, distance in 1/64 tick, bin size)."""
     profile = snapshot.profile
@@ -115,7 +151,7 @@ def peaks_float(channel, c, ambient, variance, snapshot):
     background = ambient * taps.sum()
     sigma = np.sqrt(variance * np.sum(taps * taps))
     limit = background + profile.threshold_k / 16.0 * sigma
-    ranked = sorted(candidates(y, profile.nms_radius, windowed), key=lambda i: (-y[i], i))
+    ranked = ranked_float(y, profile.nms_radius, windowed)
     echoes = []
     for i in ranked:
         if len(echoes) == 4 or y[i] <= limit:
@@ -126,8 +162,10 @@ def peaks_float(channel, c, ambient, variance, snapshot):
         values = [y[j] if low <= j < high else background for j in range(i - 2, i + 3)]
         if profile.centroid:
             weights = np.maximum(np.array(values) - background, 0.0)
-            weights[0] = min(weights[0], 16 * (values[2] - values[3]))
-            weights[4] = min(weights[4], 16 * (values[2] - values[1]))
+            rise = max(values[2] - values[1], 0.0)
+            fall = max(values[2] - values[3], 0.0)
+            weights[0] = min(weights[0], 16 * fall)
+            weights[4] = min(weights[4], 16 * rise)
             delta = float(np.dot(np.arange(-2, 3), weights) / weights.sum())
         else:
             delta = 0.5 * (values[3] - values[1]) / (2 * values[2] - values[1] - values[3])
