@@ -855,6 +855,32 @@ so both bins give the window ``y[i-1] .. y[i+2]`` as long as the other drops exc
 outer weights. A tie broken the other way by rounding then moves the result by a small amount
 only.
 
+A channel with ``s_c > 0`` (see Adaptive shot counts) shares the outer centroid weights between
+the two sides by the drops instead of limiting them. Such a channel takes fewer shots, so its
+filtered values have flat tops on which the drops next to a tie are often below 1/16 of the outer
+weights. The shared weights keep the centroid continuous at a tie whatever the drops. A channel
+with ``s_c = 0`` keeps the limits above.
+
+With the rise ``r = y[i] - y[i-1]`` (positive at a candidate), the fall ``f = y[i] - y[i+1]`` and
+the outer weights capped at the peak weight, ``v[j] = min(w[j], w[0])`` for j = -2 and 2, the
+weights are
+
+- ``u[-2] = v[-2] * f / (r + f)`` and ``u[2] = v[2] * r / (r + f)``;
+- ``u[j] = w[j]`` for j from -1 to 1.
+
+At a tie f is 0, so bin i gives the window ``y[i-1] .. y[i+2]`` with ``u[2] = v[2]``, and bin
+i + 1, whose rise tends to 0, gives the same window. With the cap, ``delta`` lies within -64 to 64.
+
+The block evaluates these weights on reduced operands and divides once:
+
+- r and f are shifted right by the fewest bits that bring both below 2^15, giving r' and f';
+- every weight, with ``v[j]`` for the outer two, is shifted right by the fewest bits that bring
+  ``w[0]`` below 2^16, giving ``w'[j]``;
+- with ``d = r' + f'``, ``U[-2] = f' w'[-2]``, ``U[2] = r' w'[2]`` and ``U[j] = d w'[j]`` for j
+  from -1 to 1, ``delta = round(64 * sum(j * U[j]) / sum(U[j]))``.
+
+The divisor is positive because d and ``w'[0]`` are.
+
 Distance, intensity and confidence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
