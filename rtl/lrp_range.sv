@@ -41,6 +41,11 @@ module lrp_range
   localparam int unsigned TrackShiftWidth = OffsetWidth + 1;  // o_t << 6 of an offset
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
   localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
+  localparam int unsigned DropBits = 15;  // reduced drops of the shared weights
+  localparam int unsigned ReducedWidth = 16;  // reduced weights, set by the peak weight
+  localparam int unsigned ReductionWidth = $clog2(DiffWidth);
+  localparam int unsigned SharedWidth = 2 * ReducedWidth;  // one product of the shared weights
+  localparam int unsigned SharedSumWidth = SharedWidth + 3;  // five products
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
   localparam int unsigned PeakIndex = NeighbourCount / 2;
   localparam int unsigned HalfWidth = 16;  // one multiplier operand
@@ -78,6 +83,11 @@ module lrp_range
   typedef logic [SqrtWidth-1:0] sigma_t;
   typedef logic [IntensityWidth-1:0] intensity_t;
   typedef logic [ConfidenceWidth-1:0] confidence_t;
+  typedef logic [ReductionWidth-1:0] reduction_t;
+  typedef logic [DropBits-1:0] reduced_drop_t;
+  typedef logic [ReducedWidth-1:0] reduced_weight_t;
+  typedef logic [SharedWidth-1:0] shared_product_t;
+  typedef logic signed [SharedSumWidth-1:0] shared_sum_t;
 
   // STAGE RECORDS
   // Each stage carries only the fields that a later stage or the output reads.
@@ -129,30 +139,52 @@ module lrp_range
     weight_t [NeighbourCount-1:0] weight;
   } difference_stage_t;
 
+  // A channel with s_c > 0 shares the outer centroid weights by the drops. Its outer weights are
+  // capped at the peak weight here, and the drops and weights are reduced a stage later.
   typedef struct packed {
-    item_t                     item;
-    interp_e                   interp;
-    sigma_t                    sigma;
-    local_bin_t                local_bin;
-    intensity_t                intensity;
-    weight_t                   peak_weight;
-    numerator_t                numerator;
-    denominator_t              denominator;
-    logic signed [DiffWidth:0] moment_inner;  // w[1] - w[-1]
-    logic signed [DiffWidth:0] moment_outer;  // w[2] - w[-2]
-    logic [WeightWidth:0]      weight_low;    // w[-2] + w[-1]
-    logic [WeightWidth:0]      weight_high;   // w[1] + w[2]
+    item_t                        item;
+    interp_e                      interp;
+    sigma_t                       sigma;
+    local_bin_t                   local_bin;
+    difference_t                  rise;
+    difference_t                  fall;
+    difference_t                  slope;
+    weight_t [NeighbourCount-1:0] weight;
+    logic                         shared;
+    reduction_t                   drop_shift;    // fewest bits that bring both drops below 2^15
+    reduction_t                   weight_shift;  // fewest bits that bring w[0] below 2^16
+  } limit_stage_t;
+
+  typedef struct packed {
+    item_t                                item;
+    interp_e                              interp;
+    sigma_t                               sigma;
+    local_bin_t                           local_bin;
+    intensity_t                           intensity;
+    weight_t                              peak_weight;
+    numerator_t                           numerator;
+    denominator_t                         denominator;
+    logic signed [DiffWidth:0]            moment_inner;    // w[1] - w[-1]
+    logic signed [DiffWidth:0]            moment_outer;    // w[2] - w[-2]
+    logic [WeightWidth:0]                 weight_low;      // w[-2] + w[-1]
+    logic [WeightWidth:0]                 weight_high;     // w[1] + w[2]
+    logic                                 shared;
+    reduced_drop_t                        rise_reduced;
+    reduced_drop_t                        fall_reduced;
+    reduced_weight_t [NeighbourCount-1:0] weight_reduced;
   } partial_stage_t;
 
   typedef struct packed {
-    item_t        item;
-    interp_e      interp;
-    sigma_t       sigma;
-    local_bin_t   local_bin;
-    intensity_t   intensity;
-    weight_t      peak_weight;
-    numerator_t   numerator;
-    denominator_t denominator;
+    item_t                                item;
+    interp_e                              interp;
+    sigma_t                               sigma;
+    local_bin_t                           local_bin;
+    intensity_t                           intensity;
+    weight_t                              peak_weight;
+    numerator_t                           numerator;
+    denominator_t                         denominator;
+    logic                                 shared;
+    shared_product_t [NeighbourCount-1:0] shared_weight;  // U[-2] .. U[2]
   } centroid_stage_t;
 
   typedef struct packed {
@@ -162,7 +194,7 @@ module lrp_range
     intensity_t                  intensity;
     weight_t                     peak_weight;
     numerator_t                  numerator;
-    logic                        centroid;
+    logic                        add_peak;          // the divisor still lacks the peak weight
     logic [DivisorLowWidth:0]    denominator_low;   // low half of the sum with its carry
     logic [DivisorHighWidth-1:0] denominator_high;  // high half before the peak weight
   } select_stage_t;
@@ -262,8 +294,8 @@ module lrp_range
   low_stage_t                        low_d;
   difference_stage_t                 difference_q;
   difference_stage_t                 difference_d;
-  difference_stage_t                 limit_q;
-  difference_stage_t                 limit_d;
+  limit_stage_t                      limit_q;
+  limit_stage_t                      limit_d;
   partial_stage_t                    partial_q;
   partial_stage_t                    partial_d;
   centroid_stage_t                   centroid_q;
@@ -513,10 +545,44 @@ module lrp_range
     return scaled < (DiffWidth + LimitShift)'(weight) ? WeightWidth'(scaled) : weight;
   endfunction
 
+  // SHARED WEIGHT REDUCTION
+  // Right shift that brings a non-negative value below 2^bits, from its leading one
+  function automatic reduction_t reduction(logic [DiffWidth-1:0] value, int unsigned bits);
+    reduction_t shift;
+    shift = '0;
+    for (int b = 0; b < DiffWidth; b++) begin
+      if (b >= bits && value[b]) begin
+        shift = reduction_t'(b - bits + 1);
+      end
+    end
+    return shift;
+  endfunction
+
+  function automatic weight_t capped(weight_t weight, weight_t peak_weight);
+    return weight > peak_weight ? peak_weight : weight;
+  endfunction
+
   always_comb begin
-    limit_d = difference_q;
-    limit_d.weight[PeakIndex-2] = limited(difference_q.weight[PeakIndex-2], difference_q.fall);
-    limit_d.weight[PeakIndex+2] = limited(difference_q.weight[PeakIndex+2], difference_q.rise);
+    weight_t peak_weight;
+    peak_weight = difference_q.weight[PeakIndex];
+    limit_d.item = difference_q.item;
+    limit_d.interp = difference_q.interp;
+    limit_d.sigma = difference_q.sigma;
+    limit_d.local_bin = difference_q.local_bin;
+    limit_d.rise = difference_q.rise;
+    limit_d.fall = difference_q.fall;
+    limit_d.slope = difference_q.slope;
+    limit_d.weight = difference_q.weight;
+    limit_d.shared = difference_q.interp == InterpCentroid && difference_q.item.shift != '0;
+    if (limit_d.shared) begin
+      limit_d.weight[PeakIndex-2] = capped(difference_q.weight[PeakIndex-2], peak_weight);
+      limit_d.weight[PeakIndex+2] = capped(difference_q.weight[PeakIndex+2], peak_weight);
+    end else begin
+      limit_d.weight[PeakIndex-2] = limited(difference_q.weight[PeakIndex-2], difference_q.fall);
+      limit_d.weight[PeakIndex+2] = limited(difference_q.weight[PeakIndex+2], difference_q.rise);
+    end
+    limit_d.drop_shift   = reduction($unsigned(difference_q.rise | difference_q.fall), DropBits);
+    limit_d.weight_shift = reduction({1'b0, peak_weight}, ReducedWidth);
   end
 
   // PARTIAL SUMS
@@ -540,6 +606,33 @@ module lrp_range
         + (WeightWidth + 1)'(limit_q.weight[PeakIndex+2]);
     partial_d.intensity = (peak_weight >> ValueFracBits) > WeightWidth'(CountMax)
         ? IntensityWidth'(CountMax) : IntensityWidth'(peak_weight >> ValueFracBits);
+
+    partial_d.shared = limit_q.shared;
+    partial_d.rise_reduced = reduced_drop_t'($unsigned(limit_q.rise) >> limit_q.drop_shift);
+    partial_d.fall_reduced = reduced_drop_t'($unsigned(limit_q.fall) >> limit_q.drop_shift);
+    for (int n = 0; n < NeighbourCount; n++) begin
+      partial_d.weight_reduced[n] = reduced_weight_t'(limit_q.weight[n] >> limit_q.weight_shift);
+    end
+  end
+
+  // DROP SUM COPIES
+  // Each inner product of the shared weights loads its own copy of r' + f', because one register
+  // driving three multipliers was their longest path. The keep attribute stops synthesis from
+  // joining the copies again.
+  localparam int unsigned InnerCount = 3;
+
+  reduced_weight_t drop_sum;
+  (* keep *)
+  reduced_weight_t drop_sum_q[InnerCount];
+
+  assign drop_sum = ReducedWidth'(partial_d.rise_reduced) + ReducedWidth'(partial_d.fall_reduced);
+
+  always_ff @(posedge clk_i) begin
+    if (load[StagePartial]) begin
+      for (int k = 0; k < InnerCount; k++) begin
+        drop_sum_q[k] <= drop_sum;
+      end
+    end
   end
 
   // CENTROID SUMS
@@ -559,36 +652,64 @@ module lrp_range
       centroid_d.numerator   = partial_q.numerator;
       centroid_d.denominator = partial_q.denominator;
     end
+
+    centroid_d.shared = partial_q.shared;
+    centroid_d.shared_weight[PeakIndex-2] = SharedWidth'(partial_q.fall_reduced) *
+        SharedWidth'(partial_q.weight_reduced[PeakIndex-2]);
+    centroid_d.shared_weight[PeakIndex+2] = SharedWidth'(partial_q.rise_reduced) *
+        SharedWidth'(partial_q.weight_reduced[PeakIndex+2]);
+    for (int k = 0; k < InnerCount; k++) begin
+      centroid_d.shared_weight[PeakIndex-1+k] = SharedWidth'(drop_sum_q[k]) *
+          SharedWidth'(partial_q.weight_reduced[PeakIndex-1+k]);
+    end
   end
 
   // SELECT
   // The centroid divisor adds the peak weight in halves. The low half and its carry are
-  // registered here, and the magnitude stage adds the high half.
+  // registered here, and the magnitude stage adds the high half. The shared weights need no
+  // such add, because their sums fit in 35 bits.
   always_comb begin
     logic [DivisorLowWidth-1:0] addend_low;
+    shared_sum_t shared_moment;
+    denominator_t shared_total;
+    shared_moment = SharedSumWidth'(centroid_q.shared_weight[PeakIndex+1])
+        - SharedSumWidth'(centroid_q.shared_weight[PeakIndex-1])
+        + (SharedSumWidth'(centroid_q.shared_weight[PeakIndex+2]) <<< 1)
+        - (SharedSumWidth'(centroid_q.shared_weight[PeakIndex-2]) <<< 1);
+    shared_total = '0;
+    for (int n = 0; n < NeighbourCount; n++) begin
+      shared_total += DeltaDivisorWidth'(centroid_q.shared_weight[n]);
+    end
+
     select_d.item = centroid_q.item;
     select_d.sigma = centroid_q.sigma;
     select_d.local_bin = centroid_q.local_bin;
     select_d.intensity = centroid_q.intensity;
     select_d.peak_weight = centroid_q.peak_weight;
-    select_d.centroid = centroid_q.interp == InterpCentroid;
+    select_d.add_peak = centroid_q.interp == InterpCentroid && !centroid_q.shared;
     if (centroid_q.interp == InterpCentroid) begin
-      select_d.numerator = centroid_q.numerator <<< SubBinFracBits;
+      select_d.numerator = centroid_q.shared ? NumeratorWidth'(shared_moment) <<< SubBinFracBits
+          : centroid_q.numerator <<< SubBinFracBits;
       addend_low = DivisorLowWidth'(centroid_q.peak_weight);
     end else begin
       select_d.numerator = centroid_q.numerator;
       addend_low = '0;
     end
-    select_d.denominator_low = (DivisorLowWidth + 1)'(centroid_q.denominator[DivisorLowWidth-1:0])
-        + (DivisorLowWidth + 1)'(addend_low);
-    select_d.denominator_high = centroid_q.denominator[DeltaDivisorWidth-1:DivisorLowWidth];
+    if (centroid_q.shared) begin
+      select_d.denominator_low  = {1'b0, shared_total[DivisorLowWidth-1:0]};
+      select_d.denominator_high = shared_total[DeltaDivisorWidth-1:DivisorLowWidth];
+    end else begin
+      select_d.denominator_low = (DivisorLowWidth + 1)'(
+          centroid_q.denominator[DivisorLowWidth-1:0]) + (DivisorLowWidth + 1)'(addend_low);
+      select_d.denominator_high = centroid_q.denominator[DeltaDivisorWidth-1:DivisorLowWidth];
+    end
   end
 
   // MAGNITUDE
   always_comb begin
     logic [DivisorHighWidth-1:0] addend_high;
     logic [DivisorHighWidth-1:0] high;
-    addend_high = select_q.centroid ? DivisorHighWidth'(select_q.peak_weight >> DivisorLowWidth) :
+    addend_high = select_q.add_peak ? DivisorHighWidth'(select_q.peak_weight >> DivisorLowWidth) :
         '0;
     high = select_q.denominator_high + addend_high +
         DivisorHighWidth'(select_q.denominator_low[DivisorLowWidth]);
@@ -801,6 +922,22 @@ module lrp_range
       clk_i, rst_ni)
 
 `ifndef SYNTHESIS
+  // The reduced drops and weights keep their leading one and lose only low bits.
+  logic [DiffWidth-1:0] limit_drops;
+  logic                 limit_fits;
+
+  assign limit_drops = $unsigned(limit_q.rise | limit_q.fall) >> limit_q.drop_shift;
+  assign limit_fits = limit_drops < (1 << DropBits) &&
+      (limit_q.weight[PeakIndex] >> limit_q.weight_shift) < (1 << ReducedWidth);
+
+  `LRP_ASSERT(ReducedFit,
+              valid_q[StageLimit] && limit_q.item.kind == ItemEcho && limit_q.shared |-> limit_fits,
+              clk_i, rst_ni)
+  `LRP_ASSERT(
+      SharedDivisorPositive,
+      valid_q[StagePartial] && partial_q.item.kind == ItemEcho && partial_q.shared |-> drop_sum_q[1] != '0 && partial_q.weight_reduced[PeakIndex] != '0,
+      clk_i, rst_ni)
+
   // The distance stage sees the frame's offset exactly, unless the ingress aligned the channel.
   /* verilator lint_off UNUSEDSIGNAL */
   snapshot_t scale_snapshot;

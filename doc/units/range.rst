@@ -44,14 +44,18 @@ Pipeline
    * - difference
      - high 21 bits of the same differences, the weights ``w[j] = max(y[i+j] - Bc, 0)``
    * - limit
-     - outer centroid weights held to 16 times the drop on the far side of the peak
+     - outer centroid weights held to 16 times the drop on the far side of the peak, or capped
+       at the peak weight when the weights are shared, and the shifts that reduce the drops and
+       weights
    * - partial
-     - parabolic numerator and divisor, centroid partial sums, intensity
+     - parabolic numerator and divisor, centroid partial sums, intensity, the reduced drops and
+       weights and ``r' + f'``
    * - centroid
-     - centroid moment ``sum(j * w[j])`` and four of the five weights
+     - centroid moment ``sum(j * w[j])`` and four of the five weights, the five products
+       ``U[j]`` of the shared weights
    * - select
-     - centroid scale by 64, low half of the fifth weight's add with its carry, choice by the
-       profile's method
+     - centroid scale by 64, low half of the fifth weight's add with its carry, or the sums of
+       the shared weights, choice by the profile's method
    * - magnitude
      - sign and magnitude of the numerator, high half of the fifth weight's add
    * - divide
@@ -92,8 +96,8 @@ shift.
      - bits
      - cycles
    * - delta
-     - ``|32 (y[i+1] - y[i-1])|`` or ``|64 sum(j u[j])|``
-     - ``2 y[i] - y[i-1] - y[i+1]`` or ``sum(u[j])``
+     - ``|32 (y[i+1] - y[i-1])|``, ``|64 sum(j u[j])|`` or ``|64 sum(j U[j])|``
+     - ``2 y[i] - y[i-1] - y[i+1]``, ``sum(u[j])`` or ``sum(U[j])``
      - 48 / 43
      - 16
    * - confidence
@@ -154,6 +158,45 @@ input and output always ready, 128 channels of four echoes took 25,512 cycles in
 
 The track position is the distance before the zero offset, so a zoom track follows the raw tick
 time on which the ingress places windows (see the interface specification, Zoom tracks).
+
+Shared centroid weights
+-----------------------
+
+A channel with ``s_c > 0`` shares the outer centroid weights by the two drops, ``u[-2] = v[-2]
+f / (r + f)`` and ``u[2] = v[2] r / (r + f)`` with the outer weights capped at the peak weight
+(see the interface specification, Interpolation). Every other echo keeps the limits at 16 drops,
+so a frame with ADAPT OFF gives the results of release 1.2.
+
+We added the form because the limits failed at 16 selected shots. There the histograms hold a
+few counts per bin, and the dead-time correction makes two five-bin sums of the filtered values
+equal in exact arithmetic (for example 16 ln(9/3) and 16 ln(3/1)), so two neighbouring bins tie.
+Each corrected value is rounded to 1/256 count on its own, which breaks the tie by one step,
+and the fixed-point peak then falls on the other bin. The limits give both bins the same window
+only while the drops beside the tie exceed 1/16 of the outer weights, and on these flat tops they
+did not. In ``top_adapt_range_fine_fewest`` (128 shots, 16 selected at shift 3, run by ``make
+test``) four centroid echoes were 0.044 to 0.403 bin from the float64 estimator, and the 99.9th
+percentile was 0.033 bin over 3,318 peaks. With the shared weights a tie gives the same window
+from either bin whatever the drops, and the same case gives 0.00958 bin over 3,320 peaks with a
+detection agreement of 99.8%.
+
+The weights are not divided by ``r + f``. We multiply every weight by it instead and keep the one
+delta division. To keep the multipliers at 16 x 16, the limit stage finds the shift that brings
+both drops below 2^15 and the shift that brings the peak weight below 2^16, each from the leading
+one, and the partial stage applies them:
+
+- ``r'`` and ``f'`` are the drops shifted right by the first, ``d = r' + f'``;
+- ``w'[j]`` are the weights shifted right by the second, the outer two after the cap, so none
+  exceeds ``w'[0]``;
+- the centroid stage forms ``U[-2] = f' w'[-2]``, ``U[2] = r' w'[2]`` and ``U[j] = d w'[j]`` for
+  the inner three, each below 2^32;
+- the select stage forms ``sum(j * U[j])`` and ``sum(U[j])``, both within 35 bits, and scales
+  the moment by 64 as for the other centroid.
+
+The divisor is at least 1, because the larger drop keeps its leading one, or both drops are
+below 2^15 and the rise is at least 1, and the peak weight keeps its leading one in the same
+way. The sum needs no split add, so the pipeline keeps its fourteen stages,
+and the delta division and its bound (a shifted dividend below the divisor) are unchanged, because
+``|sum(j * U[j])| <= 2 sum(U[j])``. With the cap the delta lies within -64 to 64.
 
 Aligned channels
 ----------------
@@ -324,6 +367,35 @@ centroid stage's numerator add at +219 ps, which is also the worst of the block 
 and no endpoint of the block is below 150 ps. The layout estimate of that run is +104 ps, on a
 path of the background unit.
 
+We synthesized the unit alone (``make synth SYNTH_TOP=lrp_range``) with and without the shared
+centroid weights. With one register of ``r' + f'`` driving the three inner products, those
+products were the slowest path of the new logic at +100 ps by ideal clocks. Each product now
+loads its own copy, as the intensity products do, and the new logic's worst path is an inner
+product at +313 ps. In both runs every endpoint under our margin is an intensity product of the
+delta stage, a path that had +596 ps in the last whole-block run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - design
+     - cells
+     - registers
+     - worst slack, unbuffered
+     - worst slack, estimate
+     - endpoints under 150 ps
+   * - before the shared weights
+     - 18,371
+     - 3,925
+     - +54 ps
+     - +182 ps
+     - 6
+   * - with the shared weights (as built)
+     - 23,066
+     - 4,254
+     - +64 ps
+     - +185 ps
+     - 5
+
 Rules we fixed
 --------------
 
@@ -342,7 +414,9 @@ Rules we fixed
 Assertions
 ----------
 
-``lrp_range`` checks both handshakes and that neither drop is negative at an echo. In the scale
+``lrp_range`` checks both handshakes and that neither drop is negative at an echo. For shared
+weights it checks that the reduced drops and peak weight fit their widths and that ``d`` and
+``w'[0]`` are not 0. In the scale
 stage it checks against the frame's snapshot that an unaligned item carries the frame's offset
 with no track shift, and that an aligned item carries a remainder within -32 to 31 whose
 difference with the track shift is the offset.
@@ -362,6 +436,14 @@ fall exactly on a half, confidences next to 255, sigma up to the 35-bit maximum,
 offsets chosen so that distances land on -1, 0, 1 and on both sides of ``2^20 - 1``. Track
 positions are checked on every echo, including positions on both clamps. The model also checks
 that the parabolic delta of a sampled parabola is within 1.5/64 bin of its true vertex.
+
+Flat tops of a few hundred counts, as sparse histograms give, are added for the shared weights:
+a tie or a rise of one step, small drops, and outer values above the peak. Every run without
+``--full`` has one frame of them with the centroid method, and they also appear in the random
+frames. Since the shifts decide the centroid form, they are drawn before the zero offsets are
+aimed at the clamp edges. The model fails unless the shared weights of its run meet a tie, drops
+and weights that are reduced, weights that are not, an outer weight above the peak weight, and a
+rise that is reduced to 0.
 
 With ``--spatial`` (tests ``range_spatial``, ``range_spatial_reset`` and
 ``range_spatial_rate``) three in four frames set SPATIAL, and frames are added with offsets of
@@ -398,6 +480,23 @@ We applied five faults to copies of the RTL and ran ``range`` on each. All five 
      - 233
    * - the kept ratio not cleared at a frame end
      - 4
+
+Four more faults in the shared weights were applied the same way, with the vectors of
+``range`` after the flat tops were added. All four failed:
+
+.. list-table:: Deliberate test bugs in the shared weights, applied to copies only
+   :header-rows: 1
+
+   * - fault
+     - errors in 3,174 checks
+   * - rise and fall swapped in ``U[-2]``
+     - 331
+   * - ``w[-2]`` not capped at the peak weight
+     - 4
+   * - the drop shift taken from the rise alone
+     - 124
+   * - shared weights for every centroid channel, also at ``s_c = 0``
+     - 77
 
 The testbench drives items and the output ready at random rates, changes each buffer's
 snapshot and counts between frames, and resets the unit in traffic with ``+reset_cycle``. With

@@ -13,6 +13,8 @@ FILTERED_MAX = (1 << 39) - 1
 SIGMA_MAX = (1 << 35) - 1
 DISTANCE_MAX = (1 << 20) - 1
 LIMIT_SCALE = 16  # outer centroid weights at most 16 drops of the peak
+DROP_BITS = 15  # reduced drops of the shared weights
+WEIGHT_BITS = 16  # reduced weights, set by the peak weight
 POSITION_MAX = (1 << 14) - 1
 INTENSITY_MAX = 65535
 COUNT_MAX = 65535
@@ -40,6 +42,31 @@ def aligned(frame, item):
     return frame.get("spatial", False) and not item["windowed"]
 
 
+def reduction(value, bits):
+    """Right shift that brings a non-negative value below 2^bits."""
+    return max(0, value.bit_length() - bits)
+
+
+def shared_weights(hood, background):
+    """U[-2..2] of a channel with s_c > 0: outer weights capped at the peak weight and shared by
+    the drops, on drops reduced to 15 bits and weights reduced to 16 bits."""
+    weights = [max(v - background, 0) for v in hood]
+    weights[0] = min(weights[0], weights[2])
+    weights[4] = min(weights[4], weights[2])
+    rise, fall = hood[2] - hood[1], hood[2] - hood[3]
+    drop_shift = reduction(rise | fall, DROP_BITS)
+    rise, fall = rise >> drop_shift, fall >> drop_shift
+    weight_shift = reduction(weights[2], WEIGHT_BITS)
+    reduced = [w >> weight_shift for w in weights]
+    total = rise + fall
+    return [fall * reduced[0], total * reduced[1], total * reduced[2], total * reduced[3],
+            rise * reduced[4]]
+
+
+def channel_shift(frame, item):
+    return frame.get("shifts", [0] * NUM_CHANNELS)[item["channel"]]
+
+
 def point(frame, item):
     hood, background, sigma = item["hood"], item["background"], item["sigma"]
     peak = hood[2]
@@ -47,9 +74,12 @@ def point(frame, item):
         delta = round_half_away(Fraction(32 * (hood[3] - hood[1]),
                                          2 * peak - hood[1] - hood[3]))
     else:
-        weights = [max(v - background, 0) for v in hood]
-        weights[0] = min(weights[0], LIMIT_SCALE * (peak - hood[3]))
-        weights[4] = min(weights[4], LIMIT_SCALE * (peak - hood[1]))
+        if channel_shift(frame, item):
+            weights = shared_weights(hood, background)
+        else:
+            weights = [max(v - background, 0) for v in hood]
+            weights[0] = min(weights[0], LIMIT_SCALE * (peak - hood[3]))
+            weights[4] = min(weights[4], LIMIT_SCALE * (peak - hood[1]))
         delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)),
                                          sum(weights)))
     p = item["bin"] - frame["centre"]
@@ -110,6 +140,28 @@ def ratio_method_holds(rng, count):
         if min(INTENSITY_MAX, high) != min(INTENSITY_MAX, intensity * a // b):
             raise SystemExit(f"model: ratio method fails for I {intensity}, {a} / {b}")
     return len(triples)
+
+
+def shared_corners(item):
+    """The corners of the shared weights that an echo reaches."""
+    hood, background = item["hood"], item["background"]
+    weights = [max(v - background, 0) for v in hood]
+    rise, fall = hood[2] - hood[1], hood[2] - hood[3]
+    corners = set()
+    if fall == 0:
+        corners.add("tie")
+    if reduction(rise | fall, DROP_BITS):
+        corners.add("drops reduced")
+    if reduction(weights[2], WEIGHT_BITS):
+        corners.add("weights reduced")
+    else:
+        corners.add("weights whole")
+    if weights[0] > weights[2] or weights[4] > weights[2]:
+        corners.add("outer weight capped")
+    if (rise | fall) >> reduction(rise | fall, DROP_BITS) and not rise >> reduction(rise | fall,
+                                                                                    DROP_BITS):
+        corners.add("rise reduced to 0")
+    return corners
 
 
 def limit_acts(item):
@@ -208,7 +260,23 @@ def echo_tie(rng, stats):
     return echo_tie(rng, stats)
 
 
-SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway, echo_tie]
+def echo_flat(rng, stats):
+    """A flat top of a few hundred counts, as a sparse histogram gives: a tie or near tie, small
+    drops, and now and then an outer value above the peak, as a radius of 1 allows."""
+    peak = int(rng.integers(2000, 60000))
+    background = int(rng.integers(0, peak // 2))
+    rise = int(rng.choice([1, int(rng.integers(1, 64)), int(rng.integers(64, 4000))]))
+    fall = int(rng.choice([0, 1, int(rng.integers(1, 64)), int(rng.integers(64, 4000))]))
+    outer = [peak - rise - int(rng.integers(0, 4000)), peak - fall - int(rng.integers(0, 4000))]
+    for side in (0, 1):
+        if rng.random() < 0.2:
+            outer[side] = peak + int(rng.integers(1, 20000))
+    hood = [outer[0], peak - rise, peak, peak - fall, outer[1]]
+    return hood, background, ("flat", None)
+
+
+SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway, echo_tie,
+          echo_flat]
 
 
 def echo_with_intensity(rng, intensity):
@@ -280,7 +348,7 @@ SCALE_PLANS = [
 ]
 
 
-def make_frame(rng, index, plan):
+def make_frame(rng, index, plan, shots_rng):
     windowed_channels = set(int(c) for c in rng.choice(NUM_CHANNELS, 24, replace=False))
     frame = {
         "index": index,
@@ -334,6 +402,8 @@ def make_frame(rng, index, plan):
         frame["channels"].append({"channel": channel, "windowed": windowed, "echoes": echoes,
                                   "saturated": bool(rng.random() < 0.3),
                                   "pileup": bool(rng.random() < 0.3)})
+    # the shifts decide the centroid form, so they are known before any offset is aimed
+    assign_shots(shots_rng, frame, plan)
     if "targets" in plan:
         # Pick each channel's zero offset so its first echo lands exactly on a clamp edge.
         for number, channel in enumerate(frame["channels"]):
@@ -371,11 +441,12 @@ PLANS = [
     {"shapes": [2, 3], "interp": 0},
     {"shapes": [0, 1], "bin": 1, "centre": 15, "offset": -(1 << 15), "windowed": False},
     {"shapes": [0, 1], "bin": 1022, "bin_shift": 7, "offset": (1 << 15) - 1, "windowed": False},
-    {"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4},
+    {"shapes": [0, 1, 2, 3, 4, 5, 6], "channels": 64, "echoes": 4},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 0,
      "bin": 300, "centre": 0, "targets": [-1, 0, 1]},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 4,
      "bin": 1022, "centre": 0, "targets": [DISTANCE_MAX - 1, DISTANCE_MAX, DISTANCE_MAX + 1]},
+    {"shapes": [6], "interp": 1, "channels": 32, "echoes": 4},
 ]
 
 
@@ -410,7 +481,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5]}] * max(0, args.frames - len(PLANS))
+    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5, 6]}] * max(0, args.frames - len(PLANS))
     if args.full:
         plans = [{"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4}] * args.frames
     else:
@@ -418,13 +489,12 @@ def main():
     if args.spatial:
         plans = [dict(plan, spatial=plan.get("spatial", index % 4 != 3))
                  for index, plan in enumerate(plans + SPATIAL_PLANS)]
-    frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
     shots_rng = np.random.default_rng(args.seed + 1000)
+    frames = [make_frame(rng, index, plan, shots_rng) for index, plan in enumerate(plans)]
     method_checks = ratio_method_holds(np.random.default_rng(args.seed + 2000), 20000)
-    for frame, plan in zip(frames, plans):
-        assign_shots(shots_rng, frame, plan)
     configs, channel_lines, items, expected = [], [], [], []
     scale_seen = set()
+    shared_seen = set()
     stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0, "limited": 0,
              "aligned": 0, "aligned_edges": 0,
              "worst_parabola": 0.0,
@@ -477,7 +547,10 @@ def main():
                 stats["aligned"] += aligned(frame, echo)
                 stats["aligned_edges"] += aligned(frame, echo) and position in (0, POSITION_MAX)
                 stats["deltas"].add(delta)
-                stats["limited"] += frame["interp"] == 1 and limit_acts(echo)
+                if frame["interp"] == 1 and shift:
+                    shared_seen |= shared_corners(echo)
+                else:
+                    stats["limited"] += frame["interp"] == 1 and limit_acts(echo)
                 kind, truth = echo["truth"]
                 if kind == "parabola" and frame["interp"] == 0:
                     stats["worst_parabola"] = max(stats["worst_parabola"],
@@ -511,6 +584,10 @@ def main():
     if any(frame["interp"] == 1 for frame in frames) and not stats["limited"]:
         raise SystemExit("model: no centroid had a limited outer weight")
     if not args.full:
+        wanted = {"tie", "drops reduced", "weights reduced", "weights whole", "outer weight capped",
+                  "rise reduced to 0"}
+        if wanted - shared_seen:
+            raise SystemExit(f"model: shared centroid corners not reached: {sorted(wanted - shared_seen)}")
         wanted = {"unscaled", "unscaled without shots", "no shots", "saturated",
                   "I at its maximum saturated", "whole quotient from an inexact ratio",
                   "exactly the maximum", "scaled", "ratio of one", "ratio below one"}
@@ -527,7 +604,7 @@ def main():
     print(f"model: {len(frames)} frames, {stats['echoes']} echoes, {stats['negative']} negative "
           f"and {stats['saturated']} saturating distances, {stats['position_edges']} positions on "
           f"a clamp, {stats['limited']} centroids with a limited outer weight, delta from {min(stats['deltas'])} to "
-          f"{max(stats['deltas'])}, parabolic vertex error at most "
+          f"{max(stats['deltas'])}, shared centroid corners {len(shared_seen)}, parabolic vertex error at most "
           f"{stats['worst_parabola'] * 64:.3f}/64 bin, {stats['aligned']} aligned echoes "
           f"({stats['aligned_edges']} with the position on a clamp), ratio method checked on "
           f"{method_checks} triples")
