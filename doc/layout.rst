@@ -24,8 +24,11 @@ left without a wire in any of them. Each routed netlist was proved equal to the 
 by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
 keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again, with six
 cores on a quiet machine, from the synthesis of the final RTL after its intensity products were
-split into halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on
-a machine shared with other runs.
+split into halves, and its routed netlist was proved equal to that RTL. ``lrp_bgest`` was laid
+out again on 2026-12-21 from the block's netlist after its pre-window rate job moved its snapshot
+reads to the read step, and its routed netlist was proved equal to that RTL. That proof ran on a
+machine with a load of about 28 on 8 cores and took eight times as long as the one of the
+previous layout (265 s). Times are wall-clock on a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -87,13 +90,13 @@ a machine shared with other runs.
      - 863
      - 187
    * - ``lrp_bgest``
-     - 50%, 56.4%
-     - 85,183
-     - +926.7
-     - +17.7
+     - 50%, 55.7%
+     - 88,992
+     - +887.7
+     - +17.3
      - 0
-     - 637
-     - 265
+     - 655
+     - 2,089
 
 The worst setup paths of ``lrp_adapt`` and ``lrp_zoom`` run from ``boundary_buffer_i`` to
 ``auto_shifts_o`` and ``auto_windows_o`` through logic alone, so both port delays of 900 ps fall
