@@ -284,8 +284,9 @@ writes of profile A, MODE, CTRL and COMMIT, which shortens the search but not th
 reached a boundary of a second frame at step 31, an ingress close at step 34, a histogram update
 at step 35 and a boundary in the cycle of an accepted commit at step 36, in 26 minutes. The
 traces show that frames, updates and commits in the boundary cycle all occur under the
-harness's assumptions. The cover task has not been run again since the slot selection was
-added. A frame with a nonzero shift needs at least 16 shots under validation, so no cover of
+harness's assumptions. Run again on 2026-12-21 with the slot selection, the gates and the shot
+counts in the units, it reached the same four covers at the same steps, in 63 minutes on a
+loaded machine. A frame with a nonzero shift needs at least 16 shots under validation, so no cover of
 such a frame was attempted.
 
 Planted bugs
