@@ -372,7 +372,9 @@ centroid weights. With one register of ``r' + f'`` driving the three inner produ
 products were the slowest path of the new logic at +100 ps by ideal clocks. Each product now
 loads its own copy, as the intensity products do, and the new logic's worst path is an inner
 product at +313 ps. In both runs every endpoint under our margin is an intensity product of the
-delta stage, a path that had +596 ps in the last whole-block run.
+delta stage, a path that had +596 ps in the last whole-block run. The netlist of the run with the
+shared weights was proved equal to the RTL (``make equiv EQUIV_TOPS=lrp_range`` with that
+netlist and its stages).
 
 .. list-table::
    :header-rows: 1
