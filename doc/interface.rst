@@ -383,8 +383,9 @@ channel and its histogram, out-of-window count N and pre-window counts are 0. Ev
 gives 0 (corrected values, ambient levels and pre-window shares), and the channel has no echo.
 
 Intensity is reported for the frame's full shot count, see Distance, intensity and confidence.
-Distance, confidence and the threshold use the channel's own histogram and need no scaling. A
-histogram dump holds the raw counts, which firmware scales with the latched counts
+Distance, confidence and the threshold use the channel's own histogram and need no scaling. The
+centroid of a channel with ``s_c`` above 0 shares its outer weights by the drops on both sides of
+the peak (see Interpolation). A histogram dump holds the raw counts, which firmware scales with the latched counts
 ``LF_SHIFT_SHOTS``.
 
 AUTO state

@@ -538,18 +538,23 @@ and traffic are unchanged.
      - limit
    * - ``top_adapt_range_plain``, all frames
      - 5,376
-     - 0.007796
+     - 0.007784
      - 1.00000
      - 0.015625, 0.99
    * - ``top_adapt_range_pileup``, all frames
      - 5,376
-     - 0.007885
+     - 0.007827
      - 1.00000
      - 0.015625, 0.99
    * - ``top_adapt_range_fine``, all frames
      - 3,328
-     - 0.009011
+     - 0.008722
      - 1.00000
+     - 0.015625, 0.99
+   * - ``top_adapt_range_fine_fewest``, all frames
+     - 3,320
+     - 0.009577
+     - 0.99820
      - 0.015625, 0.99
 
 Each of the first two cases also meets the targets per interpolation method, with 2,816 parabolic
@@ -558,13 +563,16 @@ last point against the limit of 20,000.
 
 ``top_adapt_range_fine`` runs 400 shots (50 selected at shift 3), as the other fine-window cases
 do. ``top_adapt_range_fine_fewest`` runs the same case at 128 shots, so a channel at shift 3 takes
-the 16 selected shots that validation accepts at least. It misses the range target with a 99.9th
-percentile of 0.033 bins over 3,318 peaks (agreement 99.7%), and an earlier seed gave 0.114 bins
-over 3,314 peaks. The peaks past the limit are at shift 3, where the histograms hold a few counts
-per bin and the filtered values form plateaus on which fixed point and float64 pick neighbouring
-bins. All four peaks past the limit in the committed seed are centroid echoes, and the parabolic
-echoes of the same case keep 0.0085 bins. The RTL matches the model bit for bit there. The case
-stays in the suite as a known failure.
+the 16 selected shots that validation accepts at least. Before the shared centroid weights of
+channels with a shift above 0 (interface specification, Interpolation), this case missed the
+range target with a 99.9th percentile of 0.033 bins over 3,318 peaks. All four peaks past the
+limit were centroid echoes at shift 3, on flat tops where the float64 values of two neighbouring
+bins tie exactly and the rounding of the fixed-point corrected values puts the right bin one LSB
+higher. The limits at 16 drops then gave the two bins different windows. The float estimator also
+broke exact ties by float64 rounding, against the lower-bin rule of Peak search, and now takes
+values within a relative 1e-12 of each other as equal. With both changes the case meets the
+target (table above). Eight further seeds of it, replayed on the model alone, gave 0.0084 to
+0.0103 bins, with a single peak past 1/64 (0.021 bins) over all of them.
 
 A Verilator run of three cases alone (``dv/scripts/coverage.py`` with ``--only
 top_adapt_unselected top_adapt_auto_steady top_adapt_reasons``) hit ``adapt_unselected_event``
