@@ -132,3 +132,39 @@ for {set row 0} {$row < $rows} {incr row} {
   create_blockage -region [list [expr {$block_left / double($dbu)}] [expr {$low / double($dbu)}] \
     [expr {$right / double($dbu)}] [expr {$high / double($dbu)}]] -soft
 }
+
+# PIN BUFFERS
+# Each pin of a bus named in MACRO_PIN_BUFFERS whose net also reaches another pin of the same
+# macro is given a buffer of its own, so that it ends a net of two pins. The router left faults at
+# pin edges where it joined such nets. The buffers are marked dont_touch, because global placement
+# removes buffers.
+if {![info exists ::env(MACRO_PIN_BUFFERS)] || $::env(MACRO_PIN_BUFFERS) eq ""} {
+  return
+}
+set buffer_cell BUFx2_ASAP7_75t_R
+set buffer_count 0
+foreach inst $macros {
+  set shared [dict create]
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if {$net eq "NULL" || [$net getSigType] ne "SIGNAL"} {
+      continue
+    }
+    set bus [regsub {\[\d+\]$} [[$iterm getMTerm] getName] ""]
+    if {$bus in $::env(MACRO_PIN_BUFFERS)} {
+      dict lappend shared [$net getName] $iterm
+    }
+  }
+  dict for {name iterms} $shared {
+    if {[llength $iterms] < 2} {
+      continue
+    }
+    foreach iterm $iterms {
+      set buffer [insert_buffer -buffer_cell $buffer_cell -load_pins [sta::db_to_sta_pin $iterm] \
+        -buffer_name macro_pin_buffer -net_name macro_pin_net]
+      set_dont_touch $buffer
+      incr buffer_count
+    }
+  }
+}
+puts "$buffer_count macro pins of $::env(MACRO_PIN_BUFFERS) given a buffer of their own"
