@@ -127,6 +127,9 @@ macro placer:
   is added.
 - Rows of pairs alternate between the top and the bottom of the core, ``MACRO_ROWS_HALO_Y``
   (2 um) apart.
+- Every pin of a bus named in ``MACRO_PIN_BUFFERS`` whose net reaches another pin of the same
+  macro is given a buffer of its own, marked dont_touch. Only ``lrp_hist`` names one
+  (``wdata_in``).
 
 Before detailed route, ``syn/macro_pin_access.tcl`` (``PRE_DETAIL_ROUTE_TCL``) finds the access
 points of every wired macro pin and writes them to ``5_macro_pin_access.rpt``. A pin without one
@@ -171,9 +174,45 @@ was proved equal to the version 1.3 RTL.
      - 444
      - 42
 
-``lrp_hist`` was not laid out again. A run from its 8-channel netlist of version 1.3 (32,777
-cells) still had 3,952 faults after 19 minutes of detailed route, and was stopped there to free
-the machine for other runs.
+``lrp_hist`` was laid out twice on 2026-12-21 from its 8-channel netlist of the version 1.3 RTL
+(32,777 cells after synthesis). The first run used the settings then committed, and the second
+added a buffer in front of every write data pin of the macros (``MACRO_PIN_BUFFERS_lrp_hist``),
+which is now committed. Every macro pin had an access point in both runs. Neither layout meets
+the targets, because router faults are left after the three calls of detailed route. In the
+first, extraction stops on the shorts of 4 nets, so it has no timing after route. The second has
+no short and meets setup at WC and hold at BC. In it no net with two or more pins is left without
+a wire (``syn/routed_nets.py``), and its routed netlist was proved equal to the version 1.3 RTL with the stages of its
+synthesis as hints. It was not tried without them. The first call of detailed route took
+43 minutes of CPU time in 39 minutes in the first run and 29 in 15 in the second, so the layout
+times do not compare the settings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lrp_hist`` run
+     - utilization, set and final
+     - cells after global route
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - layout (s)
+     - equivalence (s)
+   * - settings before the pin buffers
+     - 25%, 26.5% at global route
+     - 44,972
+     - not measured
+     - not measured
+     - 36
+     - 2,554
+     - not run
+   * - with a buffer for each write data pin
+     - 25%, 26.8%
+     - 46,765
+     - +1,336.8
+     - +14.9
+     - 14
+     - 1,096
+     - 22
 
 What the placement changed
 --------------------------
@@ -181,7 +220,9 @@ What the placement changed
 Each line is one ``make pnr`` run, with the setting named changed on the command line or in a
 copy of the placement script. The ``lrp_out`` lines are from its RTL before the timing changes to
 the DMA modifier sums and the packer. The DRC count is that of ``5_route_drc.rpt`` after the 20
-passes of one call of detailed route, except in the last line.
+passes of one call of detailed route. The line on further calls of version 1.1, and the second
+figure of the version 1.3 lines, give it after the two further calls of ``syn/route_again.tcl``.
+The version 1.3 lines are from 2026-12-21.
 
 .. list-table::
    :header-rows: 1
@@ -215,30 +256,55 @@ passes of one call of detailed route, except in the last line.
      - script, pin edges on M5 tracks, 4 um channels
      - 0
      - yes
-   * - ``lrp_hist`` (8 channels)
+   * - ``lrp_hist`` (8 channels, version 1.1)
      - script, three rows stacked from the top, 30% utilization
      - 24
      - yes
-   * - ``lrp_hist`` (8 channels)
+   * - ``lrp_hist`` (8 channels, version 1.1)
      - script, rows at the top and the bottom, 25% utilization
      - 77
      - no, extraction stops on shorts
-   * - ``lrp_hist`` (8 channels)
+   * - ``lrp_hist`` (8 channels, version 1.1)
      - the same, with two further calls of detailed route (``syn/route_again.tcl``)
      - 50
      - no, extraction stops on shorts
+   * - ``lrp_hist`` (8 channels, version 1.3)
+     - script, rows at the top and the bottom, 25% utilization
+     - 52, then 36
+     - no, extraction stops on shorts of 4 nets
+   * - ``lrp_hist`` (8 channels, version 1.3)
+     - the same, with a buffer for each write data pin
+     - 46, then 14
+     - yes
 
 The automatic placer's faults all lie on M4 at macro pins. In ``lrp_shot`` they are at the one
 macro whose M5 track ran through its pins (Tools, Router faults at the register-file pins). In
 ``lrp_out`` the placer also turned macros to R180 and MX, off both track grids, and we did not
 trace each fault. With the pin edges on M5 tracks the router drops a V4 via on every
-pin edge, which the checker accepts. The faults left in ``lrp_hist`` lie within 0.2 um of a pin
-edge, on V4 and M5, where the router reports more nets than tracks. Most are on the write data
-pins, where each data bit of a bank drives four pins of a macro 2.3 um apart (one per lane of the
-64-bit word), which the router has to join close to the pin edge. We take this to be the cause,
-but did not test it by a change. The further calls of detailed
-route took under a minute each in trials, against some 35 minutes for the first call on a loaded
-machine.
+pin edge, which the checker accepts.
+
+In ``lrp_hist`` each write data bit of a bank drives four pins of a macro 2.3 um apart (one per
+lane of the 64-bit word). On version 1.1 the faults left lay within 0.2 um of a pin edge, on V4
+and M5, where the router reports more nets than tracks, and most were on the write data pins. On
+version 1.3 every fault left lies within 0.05 um of a pin edge, on the M5 track of the edge or on
+V4, and every one is at a macro placed MY. All but two of the 50 in the two runs are at the four
+MY macros whose pin edges lie at x = 57.852, 111.852, 165.852 and 219.852 um. The faults left
+after the further calls were counted with the DRC reader of ``syn/read_reports.py``, which in the
+first run stops at the missing corner report before it counts them, so it was called on the DRC
+report alone there. Their nets were looked up in the database after global route:
+
+- Settings before the pin buffers: 27 of the 36 faults, both shorts among them, are on write
+  data nets, 8 lie between ``rdata_out[42]`` and ``rdata_out[43]`` of the four macros in the top
+  row, and one lies between two write address pins.
+- With a buffer for each write data pin: 6 faults are left between ``wdata_in[13]`` and
+  ``wdata_in[14]`` of three of those macros, each now a net of two pins, and the 8 on the read
+  data pins are unchanged. They lie at 6.21 um and 11.58 um above the macro origin, where the
+  first run left faults too.
+
+The buffers thus removed 21 of the 27 faults on write data nets, and the shorts, but after the
+first call of detailed route they left 46 faults against 52. We tried no change aimed at the
+14 faults left. The further calls of detailed route took under a minute each, against 15 to 39
+minutes for the first call.
 
 Closing the M4 strip inside the macro outline between pins with routing obstructions left the
 faults of the passes in ``lrp_shot`` near 400, against near 500 without, and is not used.
