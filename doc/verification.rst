@@ -1090,7 +1090,7 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.csv``) holds deliberate test bugs. Each row is one RTL
 line changed by one operator from a fixed list, on a line drawn with shuf, and names the unit
-whose tests must catch it. 32 of the 66 rows are in control logic. ``make mutants`` applies each
+whose tests must catch it. 35 of the 70 rows are in control logic. ``make mutants`` applies each
 row to a copy of the tree and runs every test of its unit. Only a failing check of the
 testbench, an assertion or the cycle watchdog kills a mutant, and a build error or a wall-clock
 time-out does not. A survivor is proved equivalent by ``make mutants-equiv`` or gets a test
