@@ -268,40 +268,149 @@ shots. The checker replays the same markers through the model's attribution and 
 SPAD gates in the TDC model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A SPAD detects nothing while its gate is low, so the TDC model withholds an event of an S block of
-``shots.txt`` when it judges the channel's gate closed for that shot. The rule is:
+A SPAD detects nothing while its gate is low, so the TDC model withholds every event of an S
+block of ``shots.txt`` whose channel's gate stayed closed for its shot. The rule is:
 
 - The model ORs ``spad_gate_o`` over every cycle from the shot's trigger cycle T up to the cycle
-  before the event's lane cycle (the shot's gates), and over every cycle since the frame's
-  boundary (the frame's gates).
-- An event of channel c is withheld when bit c of the shot's gates is clear and bit c of the
-  frame's gates is set, that is when the channel's gate opened for an earlier shot of the frame
-  but not for this one. Its lane stays empty, and the other events keep their cycles. The model
-  writes one line ``<epoch> <frame> <ordinal> <channel> <time>`` per withheld event to
+  before the event's lane cycle (the shot's gates).
+- An event of channel c is withheld when bit c of the shot's gates is clear. This holds in every
+  frame and whatever closed the gate: a channel disabled in the mask, a slot that the channel's
+  shift does not select, or a shot before the channel's first selected slot of the frame fires.
+  The withheld event's lane stays empty, and the other events keep their cycles. The model writes
+  one line ``<epoch> <frame> <ordinal> <channel> <time>`` per withheld event to
   ``obs/tdc_withheld.txt``, which is written in every run and is empty when nothing is withheld.
-- Every other S-block event goes out. A channel disabled in the mask never opens its gate, so its
-  events still reach the block, which gates and counts them as before. So do the events of a
-  channel before its first selected slot of the frame has fired, and the block must gate them.
-- Events of ``X`` and ``G`` lines are never withheld, so a case can put an event on a slot that
-  its channel does not select, and the block must gate it.
+- Events of ``X`` and ``G`` lines are never withheld. They are the only way for a case to present
+  an event on a gated channel, and the block must gate it.
 
 S-block events start in cycle T + 1 + ``marker_delay`` and a gate opens in T + ``spad_on``, so the
 rule sees every gate that opens for the shot as long as ``spad_on`` is at most ``marker_delay`` + 1.
-Every case uses ``spad_on`` = 2 and ``marker_delay`` = 2. A gate that opens for a channel after an
-event of that channel was withheld in the same shot fails the run, so a case outside that bound
-cannot pass with wrong withholding. A copy of the script of ``top_adapt_unselected`` with
-``spad_on`` raised to 5 failed this way in its first frame, at the first shot after slot 0 that
-carried events of the scene.
+Every case uses ``spad_on`` = 2 and ``marker_delay`` = 2. Two checks of the testbench fail the run
+when the rule goes wrong:
 
-With ADAPT OFF every enabled channel's gate opens for every fired shot, and a disabled channel's
-gate for none, so the existing cases withhold nothing. We ran ``top_coarse_basic``,
-``top_zoom_auto``, ``top_zoom_offsets``, ``top_zoom_reacquire``, ``top_range_plain``,
-``top_start_markers``, ``top_safety_dither``, ``top_gate_edges``, ``top_commit_storm`` and
-``top_spatial_grid`` with this rule. The last two carry events of disabled channels, and each case
-printed 0 withheld events and passed. A rule on the shot's gates alone would withhold those
-events, which is why the frame's gates are part of it.
+- A gate opens for a channel after an event of that channel was withheld in the same shot. A case
+  outside the bound above therefore cannot pass with wrong withholding.
+- An S-block event reaches the TDC pins while its channel's gate stayed closed for its shot. For
+  this check the model takes the shot's gates a second time from the pins, apart from the rule.
 
-Because the gated channels now change from slot to slot, the laser monitor compares only the on
+Five cases present events on gated channels on purpose, so that the block's own gate is tested:
+
+- ``top_adapt_unselected`` puts ``X`` lines on slots that their channels do not select, in the
+  marker's cycle, at the shot's close and after it.
+- ``top_spatial_grid`` disables channel 27 in every frame.
+- ``top_commit_storm``, ``top_spatial_storm`` and ``top_adapt_storm`` commit random masks under
+  traffic. Between them the accepted commits disable every channel except channel 0, and which
+  frame runs which mask is not known when the case is generated.
+
+In the last four the generator gives every shot that carries an event of a disabled channel as
+``X`` lines (``CaseBuilder.deliberate``), at the cycles and lanes that its S block would have
+used. In practice that is every shot of these cases. We generated each case before and after the
+change and compared the schedule of every shot. The events, cycles and lanes are the same, and so
+are ``apb.txt``, ``case.json`` and ``plusargs.txt``. ``top_commit_storm``, ``top_spatial_grid`` and
+``top_spatial_storm`` also gave the same records, register reads and gates as before. In
+``top_adapt_storm`` the ``X`` lines also carry the events of unselected slots that the earlier
+rule withheld, so the block now gates them, and 4 of its 10 ``LF_GATED`` reads are higher.
+
+Before this rule the model withheld an event only when the channel's gate had opened for an
+earlier shot of the same frame. The events of disabled channels and those before a channel's
+first selected slot therefore reached the block. The table gives the withheld events of each
+case with both rules, from ``obs/tdc_withheld.txt`` of ``make test-unit``.
+
+.. list-table:: Withheld events per case
+   :header-rows: 1
+
+   * - case
+     - earlier rule
+     - this rule
+   * - ``top_adapt_auto_steady``
+     - 1,972,116
+     - 1,972,116
+   * - ``top_adapt_commit_boundary``
+     - 126,907
+     - 126,907
+   * - ``top_adapt_fewest_shots``
+     - 414,359
+     - 414,359
+   * - ``top_adapt_interleave``
+     - 348,765
+     - 348,765
+   * - ``top_adapt_latency``
+     - 52,634
+     - 52,634
+   * - ``top_adapt_long_frame``
+     - 5,831
+     - 5,831
+   * - ``top_adapt_range_fine``
+     - 1,512,210
+     - 1,512,210
+   * - ``top_adapt_range_fine_fewest``
+     - 1,030,823
+     - 1,030,823
+   * - ``top_adapt_range_pileup``
+     - 261,276
+     - 261,276
+   * - ``top_adapt_range_plain``
+     - 257,324
+     - 257,324
+   * - ``top_adapt_reset_mid_traffic``
+     - 1,110,440
+     - 1,110,440
+   * - ``top_adapt_reasons``
+     - 21,255
+     - 21,255
+   * - ``top_adapt_safety_dither``
+     - 124,230
+     - 125,199
+   * - ``top_adapt_unselected``
+     - 65,474
+     - 65,474
+   * - ``top_adapt_zoom_fallback``
+     - 132,719
+     - 132,719
+   * - ``top_adapt_storm``
+     - 30,092
+     - 0
+   * - ``top_commit_storm``, ``top_spatial_grid``, ``top_spatial_storm``
+     - 0
+     - 0
+
+In ``top_adapt_safety_dither`` the limiter lets frame 10 fire only slots 119 and 121 to 124, so
+the gates of the channels whose shifts select none of them never open in that frame. The earlier
+rule let their 969 events through, and the frame's ``LF_GATED`` read falls from 969 to 0. The earlier rule let 40,050 events of disabled channels through in
+``top_commit_storm``, 4,588 in ``top_spatial_grid``, 42,914 in ``top_spatial_storm`` and
+134,258 in ``top_adapt_storm``. With this rule they are ``X`` lines. The other 60 top-level cases
+withheld nothing with this rule, so they withheld nothing with the earlier one either.
+
+Every case in the table passed with this rule, and so did ``top_coarse_basic``,
+``top_safety_dither``, ``top_gate_edges``, ``top_zoom_auto``, ``top_start_markers`` and
+``top_reset_mid_traffic``. Four-state runs (``TOP_FOUR_STATE=1``) of ``top_adapt_unselected``,
+``top_adapt_safety_dither``, ``top_commit_storm``, ``top_spatial_grid`` and
+``top_reset_mid_traffic`` passed with the same counts.
+
+To show that the checks can fail, we applied the deliberate test bugs below to copies of the
+testbench and of one case script in a scratch folder under ``build/``.
+
+.. list-table:: Deliberate test bugs of the TDC model
+   :header-rows: 1
+
+   * - copy
+     - case
+     - result
+   * - the model withholds nothing
+     - ``top_adapt_unselected``
+     - FAIL, 65,474 S-block events on the pins with their gates closed, the first in shot 3 of
+       frame 0, the first shot whose scene events fall on unselected channels
+   * - the earlier rule, on the frame's gates
+     - ``top_adapt_safety_dither``
+     - FAIL, 969 S-block events on the pins with their gates closed, all of frame 10
+   * - the case script with ``spad_on`` raised to 5
+     - ``top_adapt_unselected``
+     - FAIL, 538 gates open after events of their shot were withheld, from the first shot of
+       frame 0 on
+   * - none
+     - both cases
+     - PASS
+
+Because the gated channels change from slot to slot, the laser monitor compares only the on
 and off cycles of each shot's gate with the first gated shot of its frame. The checker judges the
 mask of every shot bit by bit.
 

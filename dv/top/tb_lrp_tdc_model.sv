@@ -67,10 +67,14 @@ module tb_lrp_tdc_model
 
   // GATES OF THE SHOT IN FLIGHT
   logic          [ NumChannels-1:0] gate_seen;
-  logic          [ NumChannels-1:0] frame_gates;  // gates seen since the frame's boundary
   logic          [ NumChannels-1:0] withheld_channels;
   int                               withheld_fd;
   int                               withheld_count;
+
+  // PRESENTED EVENTS
+  logic          [    NumLanes-1:0] ev_judged;  // lanes on the pins that came from an S block
+  logic          [ NumChannels-1:0] presented_gates;
+  longint                           presented_count;
 
   function automatic longint shot_key(int epoch, int frame_number, int shot);
     return (longint'(epoch) << 48) | (longint'(frame_number) << 24) | longint'(shot);
@@ -274,14 +278,11 @@ module tb_lrp_tdc_model
 
   // SPAD GATES
   // An S-block event of channel c is withheld when spad_gate_o[c] stayed low from the shot's
-  // trigger up to the cycle before the event, but was high for an earlier shot of the frame. A
-  // channel disabled in the mask never opens its gate, so its events still go out and are gated
-  // by the block, as before. A gate that opens after an event of its channel was withheld means
-  // the rule misjudged the shot (spad_on above marker_delay + 1).
+  // trigger up to the cycle before the event. A gate that opens after an event of its channel was
+  // withheld means the rule misjudged the shot (spad_on above marker_delay + 1).
   function automatic beat_t apply_gates(beat_t beat);
     for (int lane = 0; lane < NumLanes; lane++) begin
-      if (beat.valid[lane] && beat.judged[lane] && !gate_seen[beat.channel[lane]] &&
-          frame_gates[beat.channel[lane]]) begin
+      if (beat.valid[lane] && beat.judged[lane] && !gate_seen[beat.channel[lane]]) begin
         $fdisplay(withheld_fd, "%0d %0d %0d %0d %0d", beat.shot_epoch, beat.shot_frame,
                   beat.shot_ordinal, beat.channel[lane], beat.time_tick[lane]);
         withheld_channels[beat.channel[lane]] = 1'b1;
@@ -295,7 +296,6 @@ module tb_lrp_tdc_model
   endfunction
 
   function automatic void follow_gates();
-    frame_gates = frame_sync_i ? spad_gate_i : (frame_gates | spad_gate_i);
     if (laser_trig_i) begin
       gate_seen         = spad_gate_i;
       withheld_channels = '0;
@@ -319,13 +319,13 @@ module tb_lrp_tdc_model
       last_event_cycle = -1;
       rst_seen_low     = 1'b1;
       gate_seen         = '0;
-      frame_gates       = '0;
       withheld_channels = '0;
       tdc_start_valid_o <= 1'b0;
       tdc_start_time_o  <= '0;
       tdc_ev_valid_o    <= '0;
       tdc_ev_channel_o  <= '0;
       tdc_ev_time_o     <= '0;
+      ev_judged         <= '0;
     end else begin
       if (rst_seen_low) begin
         rst_seen_low = 1'b0;
@@ -350,6 +350,28 @@ module tb_lrp_tdc_model
       tdc_ev_valid_o    <= beat.valid;
       tdc_ev_channel_o  <= beat.channel;
       tdc_ev_time_o     <= beat.time_tick;
+      ev_judged         <= beat.valid & beat.judged;
+    end
+  end
+
+  // PRESENTED EVENTS AGAINST THE GATES
+  // Kept apart from apply_gates and taken from the pins, so that an S-block event that reaches the
+  // block while its channel's gate stayed closed for the shot fails the run whatever the rule did.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      presented_gates = '0;
+    end else if (active_i) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (tdc_ev_valid_o[lane] && ev_judged[lane]) begin
+          presented_count++;
+          score::check(presented_gates[tdc_ev_channel_o[lane]], $sformatf(
+                       "TDC event of channel %0d in cycle %0d, its gate closed for the shot",
+                       tdc_ev_channel_o[lane],
+                       cycle_i
+                       ));
+        end
+      end
+      presented_gates = laser_trig_i ? spad_gate_i : (presented_gates | spad_gate_i);
     end
   end
 
@@ -360,9 +382,10 @@ module tb_lrp_tdc_model
     last_event_cycle = -1;
     rst_seen_low = 1'b0;
     gate_seen = '0;
-    frame_gates = '0;
     withheld_channels = '0;
     withheld_count = 0;
+    presented_gates = '0;
+    presented_count = 0;
     withheld_fd = open_log("tdc_withheld.txt");
     load_shots();
   end
@@ -373,7 +396,8 @@ module tb_lrp_tdc_model
     foreach (shot_first[key]) if (!shot_played.exists(key)) unplayed++;
     $display("tb_lrp_top: %0d of %0d shots in shots.txt were not fired", unplayed,
              shot_first.num());
-    $display("tb_lrp_top: %0d events of shots.txt withheld outside their gates", withheld_count);
+    $display("tb_lrp_top: %0d events of shots.txt withheld outside their gates, %0d presented",
+             withheld_count, presented_count);
     $fclose(withheld_fd);
   end
 

@@ -14,6 +14,7 @@ from .regmap import Profile
 CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases")
 RELEASE_IDLE = 333400  # one safety window after reset release, with margin
 TICKS_PER_CYCLE = 24
+LANES = 4  # TDC events per cycle
 
 
 def seed_of(name):
@@ -237,6 +238,19 @@ class CaseBuilder:
             raise ValueError(f"{self.name}: {len(events)} events exceed the {capacity} a shot can carry")
         self.epochs[self.epoch]["shots"][(frame, ordinal)] = {"start_time": start, "events": list(events),
                                                              "close": close, "raw": list(raw)}
+
+    def deliberate(self, channels):
+        """Events of `channels` in the shots of the current epoch that reach the block whatever the
+        gates, for the block to gate. A shot that carries one goes out wholly as X lines at the cycles
+        and lanes its S block gave, so the other events keep their cycles."""
+        channels = set(channels)
+        first = 1 + self.plusargs["marker_delay"]
+        for entry in self.epochs[self.epoch]["shots"].values():
+            if any(channel in channels for channel, _ in entry["events"]):
+                lines = [("E", first + index // LANES, channel, time)
+                         for index, (channel, time) in enumerate(entry["events"])]
+                entry["raw"] = lines + entry["raw"]
+                entry["events"] = []
 
     def write_out(self, out_dir):
         os.makedirs(out_dir, exist_ok=True)

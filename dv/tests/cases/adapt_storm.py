@@ -64,6 +64,7 @@ def build(case):
     targets = {c: [(float(rng.uniform(500, 7500)), float(rng.uniform(0.3, 6.0)))] for c in range(64)}
     fill(case, range(FRAMES), replace(profile, shots=SHOTS_MAX), ChannelScene(ambient, targets, sigma_ticks=8.0))
 
+    disabled = 0
     for number in range(COMMITS):
         mode = int(rng.integers(0, 3))
         a = random_adaptive(rng, mode != 0)
@@ -78,6 +79,8 @@ def build(case):
             case.program_profile(b, "B")
         if number % 20 == 19:
             case.program_shots([int(rng.integers(0, 8)) for _ in range(64)])
+        if fault is None:
+            disabled |= ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
         case.commit(reason=0 if fault is None else fault[0])
         case.idle(int(rng.integers(150, 450)))
         if number % 100 == 99:
@@ -90,3 +93,6 @@ def build(case):
     case.commit(reason=0)
     case.idle(40000)
     case.finish()
+
+    # events of disabled channels, so that the block's own gate is tested under the storm
+    case.deliberate(c for c in range(64) if disabled >> c & 1)

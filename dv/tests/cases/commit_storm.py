@@ -59,6 +59,7 @@ def build(case):
     case.scene(range(FRAMES), replace(profile, shots=40), Scene(ambient=0.0003, targets=targets), shots=40)
 
     accepted = 1
+    disabled = 0
     for number in range(COMMITS):
         mode = int(rng.integers(0, 3))
         a = random_profile(rng, mode != 0)
@@ -73,6 +74,7 @@ def build(case):
             case.program_profile(b, "B")
         if fault is None:
             accepted += 1
+            disabled |= ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
             case.commit(reason=0)
         else:
             case.commit(reason=fault[0])
@@ -84,3 +86,6 @@ def build(case):
     case.commit(reason=0)
     case.idle(40000)
     case.finish()
+
+    # events of disabled channels, so that the block's own gate is tested under the storm
+    case.deliberate(c for c in range(64) if disabled >> c & 1)

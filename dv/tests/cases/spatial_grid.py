@@ -72,6 +72,9 @@ def build(case):
     case.read_last_frame()
     case.finish()
 
+    # events of the disabled channel, so that the block's own gate is tested
+    case.deliberate([DISABLED])
+
 
 def judge(frames, case, verdict):
     reported = sum(1 for frame in frames for point in frame.points if point["channel"] == DISABLED)

@@ -51,6 +51,7 @@ def build(case):
     targets = {channel: [(float(rng.uniform(500, 7500)), 1.0)] for channel in range(64)}
     case.scene(range(FRAMES), replace(profile, shots=40), Scene(ambient=0.0003, targets=targets), shots=40)
 
+    disabled = 0
     for number in range(COMMITS):
         mode = int(rng.integers(0, 3))
         cols = (1, 2, 4, 8)[int(rng.integers(0, 4))]
@@ -66,6 +67,8 @@ def build(case):
             case.program_profile(b, "B")
         if number % 50 == 49:
             case.program_offsets([int(rng.integers(-1600, 1600)) for _ in range(64)])
+        if fault is None:
+            disabled |= ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
         case.commit(reason=0 if fault is None else fault[0])
         case.idle(int(rng.integers(150, 450)))
         if number % 100 == 99:
@@ -75,3 +78,6 @@ def build(case):
     case.commit(reason=0)
     case.idle(40000)
     case.finish()
+
+    # events of disabled channels, so that the block's own gate is tested under the storm
+    case.deliberate(c for c in range(64) if disabled >> c & 1)
