@@ -5,7 +5,7 @@ from dataclasses import replace
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from adapt_scenes import ChannelScene, fewest_shots, fill, short_slot_profile  # noqa: E402
-from commit_storm import CENTRES, FAULTS, KERNELS, random_profile  # noqa: E402
+from commit_storm import FAULTS, random_profile, setup  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
 
 SEED = "adapt_commit_storm_1000_random"
@@ -48,17 +48,7 @@ def build(case):
     case.plusargs["max_cycles"] = 3000000
     rng = case.rng
     profile = short_slot_profile()
-
-    case.startup()
-    for index, taps in enumerate(KERNELS):
-        case.program_kernel(index, taps, CENTRES[index])
-    windows = [((1, int(rng.integers(0, 2000))), (int(rng.integers(0, 2)), int(rng.integers(2000, 4000))))
-               for _ in range(64)]
-    case.program_windows(windows)
-    case.program_shots([int(rng.integers(0, 8)) for _ in range(64)])
-    case.program_profile(profile)
-    case.commit(reason=0, cfg_id=1)
-    case.enable()
+    setup(case, profile, shots_table=True)
 
     ambient = {c: 0.0003 for c in range(64)}
     targets = {c: [(float(rng.uniform(500, 7500)), float(rng.uniform(0.3, 6.0)))] for c in range(64)}

@@ -38,22 +38,29 @@ FAULTS = (
 )
 
 
-def build(case):
-    case.targets = ["ids", "drops"]
-    case.notes = [f"{COMMITS} commits, one every 150 to 450 cycles under traffic, over about 18 frames"]
-    case.plusargs["max_cycles"] = 3000000
+def setup(case, profile, shots_table=False):
+    """Kernels, windows, a random SHOTS table when asked, then `profile` committed as ID 1 and ENABLE."""
     rng = case.rng
-    profile = base_profile()
-
     case.startup()
     for index, taps in enumerate(KERNELS):
         case.program_kernel(index, taps, CENTRES[index])
     windows = [((1, int(rng.integers(0, 2000))), (int(rng.integers(0, 2)), int(rng.integers(2000, 4000))))
                for _ in range(64)]
     case.program_windows(windows)
+    if shots_table:
+        case.program_shots([int(rng.integers(0, 8)) for _ in range(64)])
     case.program_profile(profile)
     case.commit(reason=0, cfg_id=1)
     case.enable()
+
+
+def build(case):
+    case.targets = ["ids", "drops"]
+    case.notes = [f"{COMMITS} commits, one every 150 to 450 cycles under traffic, over about 18 frames"]
+    case.plusargs["max_cycles"] = 3000000
+    rng = case.rng
+    profile = base_profile()
+    setup(case, profile)
 
     targets = {channel: [(float(rng.uniform(500, 7500)), 1.0)] for channel in range(64)}
     case.scene(range(FRAMES), replace(profile, shots=40), Scene(ambient=0.0003, targets=targets), shots=40)
