@@ -297,8 +297,10 @@ def main(argv):
         return 2
     builder = generate(argv[1], argv[2])
     shots = sum(len(book["shots"]) for book in builder.epochs.values())
-    events = sum(len(entry["events"]) for book in builder.epochs.values() for entry in book["shots"].values())
-    print(f"generated {argv[1]}: {len(builder.ops)} ops, {shots} shots, {events} events, seed "
+    entries = [entry for book in builder.epochs.values() for entry in book["shots"].values()]
+    events = sum(len(entry["events"]) for entry in entries)
+    lines = sum(1 for entry in entries for line in entry["raw"] if line[0] == "E")
+    print(f"generated {argv[1]}: {len(builder.ops)} ops, {shots} shots, {events} events, {lines} X lines, seed "
           f"'{builder.seed_name}' = {builder.seed}")
     return 0
 
