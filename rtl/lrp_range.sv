@@ -44,8 +44,7 @@ module lrp_range
   localparam int unsigned DropBits = 15;  // reduced drops of the shared weights
   localparam int unsigned ReducedWidth = 16;  // reduced weights, set by the peak weight
   localparam int unsigned ReductionWidth = $clog2(DiffWidth);
-  localparam int unsigned SharedWidth = 2 * ReducedWidth;  // one product of the shared weights
-  localparam int unsigned SharedSumWidth = SharedWidth + 3;  // five products
+  localparam int unsigned SharedSumWidth = 2 * ReducedWidth + 3;  // five 16 x 16 products
   localparam int unsigned NeighbourCount = $size(neighbourhood_t);
   localparam int unsigned PeakIndex = NeighbourCount / 2;
   localparam int unsigned HalfWidth = 16;  // one multiplier operand
@@ -55,6 +54,8 @@ module lrp_range
   localparam int unsigned ProductWidth = IntensityWidth + HalfWidth;
   localparam int unsigned HalfProductWidth = IntensityWidth + QuarterWidth;
   localparam int unsigned PartialWidth = ProductWidth + 1;
+  localparam int unsigned SharedHalfWidth = ReducedWidth + QuarterWidth;  // one 16 x 8 product
+  localparam int unsigned HalfSumWidth = SharedHalfWidth + 4;  // signed, five half products
 
   // STAGES
   typedef enum int unsigned {
@@ -86,7 +87,8 @@ module lrp_range
   typedef logic [ReductionWidth-1:0] reduction_t;
   typedef logic [DropBits-1:0] reduced_drop_t;
   typedef logic [ReducedWidth-1:0] reduced_weight_t;
-  typedef logic [SharedWidth-1:0] shared_product_t;
+  typedef logic [SharedHalfWidth-1:0] shared_half_t;
+  typedef logic signed [HalfSumWidth-1:0] half_sum_t;
   typedef logic signed [SharedSumWidth-1:0] shared_sum_t;
 
   // STAGE RECORDS
@@ -175,16 +177,17 @@ module lrp_range
   } partial_stage_t;
 
   typedef struct packed {
-    item_t                                item;
-    interp_e                              interp;
-    sigma_t                               sigma;
-    local_bin_t                           local_bin;
-    intensity_t                           intensity;
-    weight_t                              peak_weight;
-    numerator_t                           numerator;
-    denominator_t                         denominator;
-    logic                                 shared;
-    shared_product_t [NeighbourCount-1:0] shared_weight;  // U[-2] .. U[2]
+    item_t                             item;
+    interp_e                           interp;
+    sigma_t                            sigma;
+    local_bin_t                        local_bin;
+    intensity_t                        intensity;
+    weight_t                           peak_weight;
+    numerator_t                        numerator;
+    denominator_t                      denominator;
+    logic                              shared;
+    shared_half_t [NeighbourCount-1:0] shared_low;   // U[-2] .. U[2] by bits 7:0 of w'[j]
+    shared_half_t [NeighbourCount-1:0] shared_high;  // the same by bits 15:8
   } centroid_stage_t;
 
   typedef struct packed {
@@ -197,6 +200,13 @@ module lrp_range
     logic                        add_peak;          // the divisor still lacks the peak weight
     logic [DivisorLowWidth:0]    denominator_low;   // low half of the sum with its carry
     logic [DivisorHighWidth-1:0] denominator_high;  // high half before the peak weight
+    logic                        shared;
+    half_sum_t                   moment_low;        // sum(j * U[j]) of the low halves
+    half_sum_t                   moment_high;       // the same of the high halves
+    half_sum_t                   negated_low;       // -sum(j * U[j]) of the low halves
+    half_sum_t                   negated_high;
+    half_sum_t                   total_low;         // sum(U[j]) of the low halves
+    half_sum_t                   total_high;
   } select_stage_t;
 
   // Magnitude and divide stages
@@ -637,6 +647,7 @@ module lrp_range
 
   // CENTROID SUMS
   always_comb begin
+    reduced_weight_t [NeighbourCount-1:0] multiplier;  // f', d, d, d, r'
     centroid_d.item        = partial_q.item;
     centroid_d.interp      = partial_q.interp;
     centroid_d.sigma       = partial_q.sigma;
@@ -653,62 +664,86 @@ module lrp_range
       centroid_d.denominator = partial_q.denominator;
     end
 
+    // Shared weight products in 16 x 8 halves
     centroid_d.shared = partial_q.shared;
-    centroid_d.shared_weight[PeakIndex-2] = SharedWidth'(partial_q.fall_reduced) *
-        SharedWidth'(partial_q.weight_reduced[PeakIndex-2]);
-    centroid_d.shared_weight[PeakIndex+2] = SharedWidth'(partial_q.rise_reduced) *
-        SharedWidth'(partial_q.weight_reduced[PeakIndex+2]);
+    multiplier[PeakIndex-2] = ReducedWidth'(partial_q.fall_reduced);
+    multiplier[PeakIndex+2] = ReducedWidth'(partial_q.rise_reduced);
     for (int k = 0; k < InnerCount; k++) begin
-      centroid_d.shared_weight[PeakIndex-1+k] = SharedWidth'(drop_sum_q[k]) *
-          SharedWidth'(partial_q.weight_reduced[PeakIndex-1+k]);
+      multiplier[PeakIndex-1+k] = drop_sum_q[k];
+    end
+    for (int n = 0; n < NeighbourCount; n++) begin
+      centroid_d.shared_low[n] = SharedHalfWidth'(multiplier[n]) *
+          SharedHalfWidth'(partial_q.weight_reduced[n][QuarterWidth-1:0]);
+      centroid_d.shared_high[n] = SharedHalfWidth'(multiplier[n]) *
+          SharedHalfWidth'(partial_q.weight_reduced[n][ReducedWidth-1:QuarterWidth]);
     end
   end
 
   // SELECT
   // The centroid divisor adds the peak weight in halves. The low half and its carry are
-  // registered here, and the magnitude stage adds the high half. The shared weights need no
-  // such add, because their sums fit in 35 bits.
+  // registered here, and the magnitude stage adds the high half.
+  function automatic half_sum_t half_moment(shared_half_t [NeighbourCount-1:0] half);
+    return HalfSumWidth'(half[PeakIndex+1]) - HalfSumWidth'(half[PeakIndex-1])
+        + (HalfSumWidth'(half[PeakIndex+2]) <<< 1) - (HalfSumWidth'(half[PeakIndex-2]) <<< 1);
+  endfunction
+
+  function automatic half_sum_t half_negated(shared_half_t [NeighbourCount-1:0] half);
+    return HalfSumWidth'(half[PeakIndex-1]) - HalfSumWidth'(half[PeakIndex+1])
+        + (HalfSumWidth'(half[PeakIndex-2]) <<< 1) - (HalfSumWidth'(half[PeakIndex+2]) <<< 1);
+  endfunction
+
+  function automatic half_sum_t half_total(shared_half_t [NeighbourCount-1:0] half);
+    half_sum_t total;
+    total = '0;
+    for (int n = 0; n < NeighbourCount; n++) begin
+      total += HalfSumWidth'(half[n]);
+    end
+    return total;
+  endfunction
+
   always_comb begin
     logic [DivisorLowWidth-1:0] addend_low;
-    shared_sum_t shared_moment;
-    denominator_t shared_total;
-    shared_moment = SharedSumWidth'(centroid_q.shared_weight[PeakIndex+1])
-        - SharedSumWidth'(centroid_q.shared_weight[PeakIndex-1])
-        + (SharedSumWidth'(centroid_q.shared_weight[PeakIndex+2]) <<< 1)
-        - (SharedSumWidth'(centroid_q.shared_weight[PeakIndex-2]) <<< 1);
-    shared_total = '0;
-    for (int n = 0; n < NeighbourCount; n++) begin
-      shared_total += DeltaDivisorWidth'(centroid_q.shared_weight[n]);
-    end
-
     select_d.item = centroid_q.item;
     select_d.sigma = centroid_q.sigma;
     select_d.local_bin = centroid_q.local_bin;
     select_d.intensity = centroid_q.intensity;
     select_d.peak_weight = centroid_q.peak_weight;
-    select_d.add_peak = centroid_q.interp == InterpCentroid && !centroid_q.shared;
+    select_d.add_peak = centroid_q.interp == InterpCentroid;
     if (centroid_q.interp == InterpCentroid) begin
-      select_d.numerator = centroid_q.shared ? NumeratorWidth'(shared_moment) <<< SubBinFracBits
-          : centroid_q.numerator <<< SubBinFracBits;
+      select_d.numerator = centroid_q.numerator <<< SubBinFracBits;
       addend_low = DivisorLowWidth'(centroid_q.peak_weight);
     end else begin
       select_d.numerator = centroid_q.numerator;
       addend_low = '0;
     end
-    if (centroid_q.shared) begin
-      select_d.denominator_low  = {1'b0, shared_total[DivisorLowWidth-1:0]};
-      select_d.denominator_high = shared_total[DeltaDivisorWidth-1:DivisorLowWidth];
-    end else begin
-      select_d.denominator_low = (DivisorLowWidth + 1)'(
-          centroid_q.denominator[DivisorLowWidth-1:0]) + (DivisorLowWidth + 1)'(addend_low);
-      select_d.denominator_high = centroid_q.denominator[DeltaDivisorWidth-1:DivisorLowWidth];
-    end
+    select_d.denominator_low = (DivisorLowWidth + 1)'(centroid_q.denominator[DivisorLowWidth-1:0])
+        + (DivisorLowWidth + 1)'(addend_low);
+    select_d.denominator_high = centroid_q.denominator[DeltaDivisorWidth-1:DivisorLowWidth];
+
+    // Shared weight sums, kept in halves until the magnitude stage
+    select_d.shared = centroid_q.shared;
+    select_d.moment_low = half_moment(centroid_q.shared_low);
+    select_d.moment_high = half_moment(centroid_q.shared_high);
+    select_d.negated_low = half_negated(centroid_q.shared_low);
+    select_d.negated_high = half_negated(centroid_q.shared_high);
+    select_d.total_low = half_total(centroid_q.shared_low);
+    select_d.total_high = half_total(centroid_q.shared_high);
   end
 
   // MAGNITUDE
+  // A shared moment is joined twice, once negated, so that its magnitude is a choice by the
+  // sign and needs no negate behind the join.
+  function automatic shared_sum_t joined_sum(half_sum_t low, half_sum_t high);
+    return SharedSumWidth'(low) + (SharedSumWidth'(high) <<< QuarterWidth);
+  endfunction
+
   always_comb begin
     logic [DivisorHighWidth-1:0] addend_high;
     logic [DivisorHighWidth-1:0] high;
+    shared_sum_t shared_moment;
+    shared_sum_t shared_negated;
+    shared_sum_t shared_magnitude;
+    denominator_t shared_total;
     addend_high = select_q.add_peak ? DivisorHighWidth'(select_q.peak_weight >> DivisorLowWidth) :
         '0;
     high = select_q.denominator_high + addend_high +
@@ -718,10 +753,21 @@ module lrp_range
     magnitude_d.local_bin = select_q.local_bin;
     magnitude_d.intensity = select_q.intensity;
     magnitude_d.peak_weight = select_q.peak_weight;
-    magnitude_d.denominator = {high, select_q.denominator_low[DivisorLowWidth-1:0]};
-    magnitude_d.negative = select_q.numerator < 0;
-    magnitude_d.magnitude = DeltaDividendWidth'(select_q.numerator < 0 ? -select_q.numerator :
-        select_q.numerator);
+    shared_moment = joined_sum(select_q.moment_low, select_q.moment_high);
+    shared_negated = joined_sum(select_q.negated_low, select_q.negated_high);
+    shared_magnitude = shared_moment < 0 ? shared_negated : shared_moment;
+    shared_total = DeltaDivisorWidth'($unsigned(select_q.total_low)) +
+        (DeltaDivisorWidth'($unsigned(select_q.total_high)) << QuarterWidth);
+    if (select_q.shared) begin
+      magnitude_d.denominator = shared_total;
+      magnitude_d.negative = shared_moment < 0;
+      magnitude_d.magnitude = DeltaDividendWidth'($unsigned(shared_magnitude)) << SubBinFracBits;
+    end else begin
+      magnitude_d.denominator = {high, select_q.denominator_low[DivisorLowWidth-1:0]};
+      magnitude_d.negative = select_q.numerator < 0;
+      magnitude_d.magnitude = DeltaDividendWidth'(select_q.numerator < 0 ? -select_q.numerator :
+          select_q.numerator);
+    end
   end
 
   // ROUND AND RATIO
