@@ -52,12 +52,13 @@ Pipeline
        weights and ``r' + f'``
    * - centroid
      - centroid moment ``sum(j * w[j])`` and four of the five weights, the five products
-       ``U[j]`` of the shared weights
+       ``U[j]`` of the shared weights, each in two 16 x 8 halves
    * - select
-     - centroid scale by 64, low half of the fifth weight's add with its carry, or the sums of
-       the shared weights, choice by the profile's method
+     - centroid scale by 64, low half of the fifth weight's add with its carry, choice by the
+       profile's method, and the sums of the shared weights over each set of halves
    * - magnitude
-     - sign and magnitude of the numerator, high half of the fifth weight's add
+     - sign and magnitude of the numerator, high half of the fifth weight's add, or the shared
+       sums joined from their halves
    * - divide
      - the delta and confidence divisions, 53 cycles, and the intensity ratio when the echo
        needs a new one
@@ -188,15 +189,20 @@ one, and the partial stage applies them:
 - ``w'[j]`` are the weights shifted right by the second, the outer two after the cap, so none
   exceeds ``w'[0]``;
 - the centroid stage forms ``U[-2] = f' w'[-2]``, ``U[2] = r' w'[2]`` and ``U[j] = d w'[j]`` for
-  the inner three, each below 2^32;
-- the select stage forms ``sum(j * U[j])`` and ``sum(U[j])``, both within 35 bits, and scales
-  the moment by 64 as for the other centroid.
+  the inner three, each below 2^32, as two 16 x 8 halves ``U[j] = L[j] + (H[j] << 8)`` with
+  ``L[j]`` and ``H[j]`` taken on bits 7 to 0 and 15 to 8 of ``w'[j]``;
+- the select stage forms ``sum(j * L[j])``, ``-sum(j * L[j])`` and ``sum(L[j])``, and the same
+  three sums of ``H[j]``, each within 28 bits;
+- the magnitude stage joins each pair as ``low + (high << 8)``, which gives ``sum(j * U[j])``,
+  its negation and ``sum(U[j])`` within 35 bits, takes the moment or its negation by the sign,
+  and scales it by 64 as for the other centroid.
 
 The divisor is at least 1, because the larger drop keeps its leading one, or both drops are
 below 2^15 and the rise is at least 1, and the peak weight keeps its leading one in the same
-way. The sum needs no split add, so the pipeline keeps its fourteen stages,
-and the delta division and its bound (a shifted dividend below the divisor) are unchanged, because
-``|sum(j * U[j])| <= 2 sum(U[j])``. With the cap the delta lies within -64 to 64.
+way. The halves are exact, so the divisor and moment are those of the full products. The
+pipeline keeps its fourteen stages, and the delta division and its bound (a shifted dividend
+below the divisor) are unchanged, because ``|sum(j * U[j])| <= 2 sum(U[j])``. With the cap the
+delta lies within -64 to 64.
 
 Aligned channels
 ----------------
@@ -391,12 +397,54 @@ netlist and its stages).
      - +54 ps
      - +182 ps
      - 6
-   * - with the shared weights (as built)
+   * - with the shared weights, 16 x 16 products
      - 23,066
      - 4,254
      - +64 ps
      - +185 ps
      - 5
+
+The first whole-block run with the shared weights (``make synth``) found seven endpoints of
+this unit below our margin, and the unit's worst path had +132 ps by ideal clocks. Two were
+16 x 16 products of the shared weights into the centroid stage (+132 and +140 ps), and five
+were the select stage's 35-bit sums of those products (+134 to +139 ps). We now form each
+product in two 16 x 8 halves, sum each set of halves in the select stage and join the sums in
+the magnitude stage, which had +802 ps in that run. To keep a negate behind the join out of
+that stage, the select stage also sums the negated moment, and the magnitude stage chooses by
+the sign. The stages and cycle counts are unchanged, and ``range_rate`` again took 25,512
+cycles.
+
+.. list-table:: Whole-block runs (``make synth``)
+   :header-rows: 1
+
+   * - design
+     - unit cells
+     - unit registers
+     - unit worst slack, unbuffered
+     - block worst slack, unbuffered
+     - block worst slack, estimate
+     - unit endpoints under 150 ps
+   * - shared weight products of 16 x 16
+     - 26,693
+     - 4,254
+     - +132 ps
+     - +132 ps
+     - +148 ps
+     - 7
+   * - shared weight products in 16 x 8 halves (as built)
+     - 27,776
+     - 4,487
+     - +193 ps
+     - +193 ps
+     - +197 ps
+     - 0
+
+In the second run the unit's worst path is the limit-to-partial path, whose logic did not
+change, at +193 ps against +231 ps in the first run. The worst endpoints of the new logic are a
+half product at +554 ps, a sum of halves at +621 ps and a join at +738 ps. The centroid stage's
+worst endpoint is the numerator add of the other centroid at +228 ps. The unit's netlist of
+the second run was proved equal to the RTL in 47 s (``make equiv EQUIV_TOPS=lrp_range`` with
+that netlist and no stages).
 
 Rules we fixed
 --------------
