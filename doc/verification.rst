@@ -292,6 +292,13 @@ when the rule goes wrong:
 - An S-block event reaches the TDC pins while its channel's gate stayed closed for its shot. For
   this check the model takes the shot's gates a second time from the pins, apart from the rule.
 
+The checker holds the same rule from its side. It takes the gates of every shot from the model
+(the frame's mask and shifts and the shot's slot), which it also compares with ``spad_gate_o`` in
+every cycle, and fails every frame in which an S-block event that ``obs/tdc_withheld.txt`` does
+not list falls on a closed gate. On a copy of a passing run of
+``top_adapt_unselected`` with that file emptied, as a deliberate test bug, the checker failed 9
+frames.
+
 Five cases present events on gated channels on purpose, so that the block's own gate is tested:
 
 - ``top_adapt_unselected`` puts ``X`` lines on slots that their channels do not select, in the

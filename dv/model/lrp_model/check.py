@@ -126,7 +126,7 @@ def check_gates(replay, log):
             log.fail(f"epoch {epoch.index}: spad_gate_o differs in {bad} of the cycles where it can change")
 
 
-def check_withheld(replay, log, judged_gated):
+def check_withheld(replay, log):
     """The TDC model's withheld events against the gates of the model: each one is of a channel whose
     gate stays closed for its shot, and each presented event of such a channel counts as gated."""
     for epoch in replay.epochs:
@@ -145,9 +145,8 @@ def check_withheld(replay, log, judged_gated):
                                f"{shot['slot']}): event {channel} {time} withheld, but the gate of channel "
                                f"{channel} opens for this shot")
                 presented_closed += sum(1 for channel, _ in shot["presented"] if not gates >> channel & 1)
-            if presented_closed and (epoch.index, frame.number) not in judged_gated:
-                log.note(f"epoch {epoch.index} frame {frame.number}: {presented_closed} presented events of "
-                         f"closed gates, LF_GATED of the frame never read")
+            log.expect(presented_closed == 0, f"epoch {epoch.index} frame {frame.number}: {presented_closed} "
+                                              f"S-block events presented while their channel's gate was closed")
 
 
 def check_safety(replay, log):
@@ -171,14 +170,10 @@ def check_safety(replay, log):
 
 # REGISTER READ-BACK
 def check_reads(replay, log):
-    """Every register read; returns the frames whose LF_GATED was judged, by (epoch, number)."""
-    judged = set()
     for epoch in replay.epochs:
         model = ReadModel(replay, epoch)
         for cycle, addr, data, err in epoch.reads:
             model.check(log, cycle, addr, data, err)
-        judged |= {(epoch.index, number) for number in model.judged_gated}
-    return judged
 
 
 # DMA MEMORY IMAGE
@@ -560,8 +555,8 @@ def main(argv):
         check_records(replay, log, case)
         check_gates(replay, log)
         check_safety(replay, log)
-        judged_gated = check_reads(replay, log)
-        check_withheld(replay, log, judged_gated)
+        check_reads(replay, log)
+        check_withheld(replay, log)
         check_memory(replay, obs, log, case)
         check_dma_errors(replay, obs, log, case)
         check_irq(replay, obs, log)

@@ -164,7 +164,6 @@ class ReadModel:
         self.events = irq_events(replay, replay.obs, epoch)
         self.errors = error_responses(replay.obs, epoch)
         self.hold = None
-        self.judged_gated = set()
 
     # FRAMES
     def done_frames(self, setup):
@@ -382,8 +381,6 @@ class ReadModel:
             self.hold = done[-1] if done else None
         if is_lf_hold(addr):
             expected = self.lf_set(self.hold)[addr]
-            if addr == rm.LF_GATED and self.hold is not None:
-                self.judged_gated.add(self.hold.number)
             names = "none" if self.hold is None else str(self.hold.number)
             log.expect(data == expected, f"{where}: {data:08x}, expected {expected:08x} from the hold set of "
                                          f"frame {names}")
