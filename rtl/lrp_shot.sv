@@ -23,6 +23,7 @@ module lrp_shot
     output logic          [   NumChannels-1:0] spad_gate_o,
     output logic                               frame_sync_o,
     output logic                               boundary_o,
+    output logic                               zoom_boundary_o,      // copy of boundary_o
     output buffer_t                            boundary_buffer_o,
     output logic                               held_o,
     output logic                               shot_push_o,
@@ -71,6 +72,7 @@ module lrp_shot
   logic free_next;
   logic boundary_q;
   logic boundary_d;
+  logic zoom_boundary_q;
   logic held_q;
   logic held_d;
   logic boundary;
@@ -309,6 +311,19 @@ module lrp_shot
     end
   end
 
+  // ZOOM BOUNDARY
+  // The zoom tracks get their own copy of the boundary register, because their apply feeds the
+  // auto windows of the snapshot written in the same cycle. Behind the shared register and its
+  // wide fan-out that path had too little slack. The keep stops synthesis joining the copies.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zoom_boundary_q <= 1'b0;
+    end else begin
+      zoom_boundary_q <= boundary_d;
+    end
+  end
+
   // GATES AND CLOSES
   // The close of a slot comes before the next slot, so one counter serves both.
   assign closing_now = slot || closing_q;
@@ -365,6 +380,7 @@ module lrp_shot
   assign spad_gate_o = gates_q;
   assign frame_sync_o = boundary_q;
   assign boundary_o = boundary_q;
+  assign zoom_boundary_o = zoom_boundary_q;
   assign boundary_buffer_o = next_buffer_q;
   assign held_o = held_q;
   assign shot_push_o = trigger;
@@ -396,6 +412,7 @@ module lrp_shot
   `LRP_ASSERT(LfsrNonZero, lfsr_q != '0, clk_i, rst_ni)
   `LRP_ASSERT(PushIsTrigger, shot_push_o == laser_trig_o, clk_i, rst_ni)
   `LRP_ASSERT(TriggerPermitted, laser_trig_o |-> permit && slot, clk_i, rst_ni)
+  `LRP_ASSERT(ZoomBoundaryCopy, zoom_boundary_o == boundary_o, clk_i, rst_ni)
   `LRP_ASSERT(BoundaryWaited, boundary_o |-> candidate_q, clk_i, rst_ni)
   `LRP_ASSERT(BoundaryOnFree, boundary_o |-> buffer_state_i[next_buffer_q] == BufferFree, clk_i,
               rst_ni)

@@ -71,6 +71,7 @@ module lrp_top
 
   // FRAME CONTROL
   logic                                                              boundary;
+  logic                                                              zoom_boundary;
   buffer_t                                                           boundary_buffer;
   logic                                                              held;
   buffer_state_e          [      NumBuffers-1:0]                     buffer_state;
@@ -215,6 +216,7 @@ module lrp_top
       .spad_gate_o        (spad_gate_o),
       .frame_sync_o       (frame_sync_o),
       .boundary_o         (boundary),
+      .zoom_boundary_o    (zoom_boundary),
       .boundary_buffer_o  (boundary_buffer),
       .held_o             (held),
       .shot_push_o        (shot_push),
@@ -363,7 +365,7 @@ module lrp_top
       .point_valid_i    (point_valid && point_ready),
       .point_i          (point_item),
       .next_profile_i   (next_profile),
-      .boundary_i       (boundary),
+      .boundary_i       (zoom_boundary),
       .boundary_buffer_i(boundary_buffer),
       .auto_windows_o   (auto_windows)
   );

@@ -83,6 +83,9 @@ Port timing
    * - ``frame_sync_o``, ``boundary_o``
      - B
      - flop, decided in B - 1
+   * - ``zoom_boundary_o``
+     - B
+     - flop of its own, decided in B - 1 with the same value
    * - ``boundary_buffer_o``
      - B
      - flop
@@ -110,6 +113,13 @@ Port timing
 
 The trigger flop drives ``fire_i`` of the limiter, so the ring records exactly the pulses on the
 pin.
+
+Only ``lrp_zoom`` reads ``zoom_boundary_o``. The zoom unit applies its tracks in the boundary
+cycle, and the auto windows of the new snapshot are computed from the applied tracks in the
+same cycle. Driven from the shared boundary flop and its wide fan-out, that path had
+too little slack by the layout estimate of synthesis, so the zoom unit gets a copy of the flop.
+The copy's block carries the ``keep`` attribute, because synthesis would otherwise join the two
+equal flops.
 
 Decisions
 ---------

@@ -156,6 +156,7 @@ module lrp_cfgchain_formal
       .spad_gate_o        (spad_gate),
       .frame_sync_o       (frame_sync),
       .boundary_o         (boundary),
+      .zoom_boundary_o    (),
       .boundary_buffer_o  (boundary_buffer),
       .held_o             (held),
       .shot_push_o        (shot_push),

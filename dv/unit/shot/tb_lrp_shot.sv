@@ -23,6 +23,7 @@ module tb_lrp_shot;
   logic          [   NumChannels-1:0] spad_gate;
   logic                               frame_sync;
   logic                               boundary;
+  logic                               zoom_boundary;
   buffer_t                            boundary_buffer;
   logic                               held;
   logic                               shot_push;
@@ -47,6 +48,7 @@ module tb_lrp_shot;
       .spad_gate_o        (spad_gate),
       .frame_sync_o       (frame_sync),
       .boundary_o         (boundary),
+      .zoom_boundary_o    (zoom_boundary),
       .boundary_buffer_o  (boundary_buffer),
       .held_o             (held),
       .shot_push_o        (shot_push),
@@ -378,6 +380,7 @@ module tb_lrp_shot;
     check(frame_sync == exp_boundary, $sformatf(
           "frame_sync %0b, expected %0b", frame_sync, exp_boundary));
     check(boundary == exp_boundary, "boundary_o differs from the model");
+    check(zoom_boundary == exp_boundary, "zoom_boundary_o differs from the model");
     check(!exp_boundary || boundary_buffer == slot_buffer, "boundary buffer");
     check(held == exp_held, $sformatf("held %0b, expected %0b", held, exp_held));
     check(laser_trig == fire, $sformatf("laser_trig %0b, expected %0b", laser_trig, fire));
