@@ -740,8 +740,9 @@ the first boundary on their buffer after it. They would change 3 entries at the 
 7 at the second.
 
 The interface specification (Clock and reset) releases the internal reset two cycles after
-``rst_ni`` rises and ignores TDC inputs until then. The register model of the checker used to
-count unattributed events and stray markers in those two cycles. It now drops them. A scratch
+``rst_ni`` rises and ignores TDC inputs until then. The checker's replay used to pass the lane
+inputs of those two cycles to its ingress model, which counted them as unattributed events and
+stray markers. It now drops every lane input before the release. A scratch
 case with events 1, 2, 3 and 6 cycles after the rise showed the block counting three of them,
 and the checker expecting four before the change.
 

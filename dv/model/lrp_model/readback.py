@@ -83,12 +83,6 @@ def saturation_cycles(frame):
     return cycles
 
 
-def after_release(epoch, cycles):
-    """Lane cycles that the block sees. Inputs in the two cycles between the rise of rst_ni and the
-    release fall in the internal reset, which ignores them."""
-    return [cycle for cycle in cycles if cycle >= epoch.release]
-
-
 def irq_events(replay, obs, epoch):
     """First-read spans (earliest, latest) of the events of each interrupt status bit."""
     events = {bit: [] for bit in range(rm.IRQ_DMA_REFUSED + 1)}
@@ -114,7 +108,7 @@ def irq_events(replay, obs, epoch):
         add(rm.IRQ_FRAME_HELD, first + HELD_READ)
     for cycle, accepted, *_ in epoch.commits:
         add(rm.IRQ_COMMIT_DONE if accepted else rm.IRQ_COMMIT_REFUSED, cycle + WRITE_READ)
-    for cycle in after_release(epoch, epoch.ingress.stray + epoch.ingress.unattributed):
+    for cycle in epoch.ingress.stray + epoch.ingress.unattributed:
         add(rm.IRQ_INGRESS_ERROR, cycle + LANE_READ)
     for (_, _, _, reason), (earliest, latest) in zip(epoch.dma_loads, epoch.load_results):
         if reason:
@@ -342,11 +336,9 @@ class ReadModel:
             committed_id = accepted[-1][4] if accepted else 0
             return last[2] | (not last[1]) << 4 | last[3] << 5 | committed_id << 8 | bool(accepted) << 16
         if addr == rm.UNATTRIBUTED:
-            return count_since([t + LANE_READ for t in after_release(epoch, epoch.ingress.unattributed)],
-                               epoch.counter_clears, setup)
+            return count_since([t + LANE_READ for t in epoch.ingress.unattributed], epoch.counter_clears, setup)
         if addr == rm.STRAY_MARKERS:
-            return count_since([t + LANE_READ for t in after_release(epoch, epoch.ingress.stray)],
-                               epoch.counter_clears, setup)
+            return count_since([t + LANE_READ for t in epoch.ingress.stray], epoch.counter_clears, setup)
         if addr == rm.HELD_CYCLES:
             return held_count(epoch.holds, epoch.counter_clears, setup)
         if rm.RUN_PROFILE <= addr < rm.RUN_PROFILE + 4 * len(rm.PROFILE_MASKS):

@@ -383,7 +383,8 @@ class Replay:
             order += 1
         epoch.unmatched_withheld += [(frame, ordinal, channel, time) for (frame, ordinal), rows in withheld.items()
                                      for channel, time in rows]
-        inputs = [item for item in inputs if item[0] < epoch.end]
+        # the internal reset ignores the lanes until its release, two cycles after rst_ni rises
+        inputs = [item for item in inputs if epoch.release <= item[0] < epoch.end]
         epoch.ingress = Ingress()
         epoch.ingress.run(shots, inputs)
 
