@@ -70,7 +70,8 @@ are kept.
      - use
    * - ``boundary_i``
      - ``logic``
-     - boundary cycle B, which applies
+     - boundary cycle B, which applies, from ``zoom_boundary_o`` of ``lrp_shot``, a kept copy of
+       the boundary flop, because the track apply alone loads the boundary with some 500 pins
    * - ``boundary_buffer_i``
      - ``buffer_t``
      - the buffer that B takes, whose staged updates are applied
