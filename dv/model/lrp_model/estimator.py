@@ -108,30 +108,11 @@ def channel_float(channel, h, snapshot, shots, out_of_window, pre_window):
     return c, ambient_float(c, snapshot.profile, windowed, channel_windows(snapshot, channel), out_of_window, shots)
 
 
-def candidates_float(y, radius, windowed):
-    """The candidate rule of candidates() with values within the tie tolerance taken as equal."""
-    found = []
-    for low, high in segments(windowed):
-        seg = y[low:high]
-        n = high - low
-        ok = np.zeros(n, dtype=bool)
-        ok[1:n - 1] = True
-        for j in range(1, radius + 1):
-            scale = TIE_TOLERANCE * np.maximum(1.0, np.maximum(np.abs(seg[j:]), np.abs(seg[:-j])))
-            left = np.ones(n, dtype=bool)
-            left[j:] = seg[j:] - seg[:-j] > scale
-            right = np.ones(n, dtype=bool)
-            right[:-j] = seg[:-j] - seg[j:] >= -scale
-            ok &= left & right
-        found.extend(int(i) + low for i in np.nonzero(ok)[0])
-    return found
-
-
 def ranked_float(y, radius, windowed):
     """Candidates by y descending, and equal y (within the tolerance) by lower bin first."""
     ranked = []
     group = []
-    for i in sorted(candidates_float(y, radius, windowed), key=lambda i: -y[i]):
+    for i in sorted(candidates(y, radius, windowed, TIE_TOLERANCE), key=lambda i: -y[i]):
         if group and y[group[0]] - y[i] > TIE_TOLERANCE * max(1.0, abs(y[group[0]]), abs(y[i])):
             ranked += sorted(group)
             group = []

@@ -297,8 +297,9 @@ def threshold(ambient, taps, k, variance_level=None):
     return background, sigma, background + ((k * sigma) >> 4)
 
 
-def candidates(y, radius, windowed):
-    """Candidate bins in segment order by the NMS rule."""
+def candidates(y, radius, windowed, tolerance=0.0):
+    """Candidate bins in segment order by the NMS rule. With a tolerance, two values within it of
+    each other, relative to the larger magnitude, count as equal."""
     found = []
     for low, high in segments(windowed):
         seg = y[low:high]
@@ -306,10 +307,12 @@ def candidates(y, radius, windowed):
         ok = np.zeros(n, dtype=bool)
         ok[1:n - 1] = True
         for j in range(1, radius + 1):
+            rise = seg[j:] - seg[:-j]
+            scale = tolerance * np.maximum(1.0, np.maximum(np.abs(seg[j:]), np.abs(seg[:-j]))) if tolerance else 0
             left = np.ones(n, dtype=bool)
-            left[j:] = seg[j:] > seg[:-j]
+            left[j:] = rise > scale
             right = np.ones(n, dtype=bool)
-            right[:-j] = seg[:-j] >= seg[j:]
+            right[:-j] = rise <= scale
             ok &= left & right
         found.extend(int(i) + low for i in np.nonzero(ok)[0])
     return found
