@@ -154,6 +154,17 @@ def run(command, folder, log, timeout=TIMEOUT):
             return "timeout"
 
 
+def yosys_script(folder, name, script, timeout):
+    """Writes and runs NAME.ys with its log in NAME.log; returns the exit code and the log's text."""
+    log = os.path.join(folder, f"{name}.log")
+    if os.path.exists(log):
+        os.remove(log)
+    with open(os.path.join(folder, f"{name}.ys"), "w") as handle:
+        handle.write(script)
+    code = run(["yosys", "-q", "-l", f"{name}.log", f"{name}.ys"], folder, f"{name}.out", timeout)
+    return code, open(log).read() if os.path.exists(log) else ""
+
+
 IDENTIFIER = r"[A-Za-z_]\w*"
 LVALUE = re.compile(rf"({IDENTIFIER})(?:\s*\[[^\[\]]*\]|\s*\.\s*{IDENTIFIER})*\s*$")
 OPERATOR = re.compile(r"===|!==|==|!=|<<<=|>>>=|<<=|>>=|<=|>=|[-+*/%&|^]=|\+\+|--|=")
@@ -287,14 +298,8 @@ def prove_assigned(signals, folder, gold, gate, top):
                        for name in sorted(wanted) for side in ("gold", "gate"))
     sides = [ASSIGNED_SIDE.format(read=read, checks=checks, signals=selection, top=top, name=name)
              for read, name in ((gold, "gold"), (gate, "gate"))]
-    log = os.path.join(folder, "assigned.log")
-    if os.path.exists(log):
-        os.remove(log)
-    with open(os.path.join(folder, "assigned.ys"), "w") as handle:
-        handle.write(ASSIGNED.format(gold=sides[0], gate=sides[1], outputs=outputs))
-    code = run(["yosys", "-q", "-l", "assigned.log", "assigned.ys"], folder, "assigned.out",
-               ASSIGNED_TIMEOUT)
-    text = open(log).read() if os.path.exists(log) else ""
+    code, text = yosys_script(folder, "assigned", ASSIGNED.format(gold=sides[0], gate=sides[1], outputs=outputs),
+                              ASSIGNED_TIMEOUT)
     names = " ".join(sorted(wanted))
     if code == 0 and "SAT proof finished - no model found: SUCCESS!" in text:
         return f"proved, assigned signals equal ({names})"
@@ -338,15 +343,11 @@ def prove(row, folder, sources, rtl, methods=METHODS):
     # WHOLE MODULE
     decided = False
     if "combinational" in methods:
-        with open(os.path.join(folder, "combinational.ys"), "w") as handle:
-            handle.write(COMBINATIONAL.format(gold=gold, gate=gate, top=top))
-        if run(["yosys", "-q", "-l", "combinational.log", "combinational.ys"], folder,
-               "combinational.out", COMBINATIONAL_TIMEOUT) == 0:
-            with open(os.path.join(folder, "combinational.log")) as handle:
-                if "SAT proof finished - no model found: SUCCESS!" in handle.read():
-                    return "proved, next-state functions equal"
-        log = os.path.join(folder, "combinational.log")
-        decided = os.path.exists(log) and "model found: FAIL!" in open(log).read()
+        code, text = yosys_script(folder, "combinational", COMBINATIONAL.format(gold=gold, gate=gate, top=top),
+                                  COMBINATIONAL_TIMEOUT)
+        if code == 0 and "SAT proof finished - no model found: SUCCESS!" in text:
+            return "proved, next-state functions equal"
+        decided = "model found: FAIL!" in text
         verdict = "not proved, next-state functions differ" if decided else \
             "not proved, next-state functions undecided"
 
@@ -355,13 +356,10 @@ def prove(row, folder, sources, rtl, methods=METHODS):
     # These proofs are small but many, so they get a longer limit. A counterexample above
     # already refutes the same claim.
     if not decided and "structural" in methods:
-        with open(os.path.join(folder, "structural.ys"), "w") as handle:
-            handle.write(STRUCTURAL.format(gold=gold, gate=gate, top=top))
-        if run(["yosys", "-q", "-l", "structural.log", "structural.ys"], folder,
-               "structural.out", STRUCTURAL_TIMEOUT) == 0:
-            with open(os.path.join(folder, "structural.log")) as handle:
-                if "Equivalence successfully proven!" in handle.read():
-                    return "proved, every matched signal equal"
+        code, text = yosys_script(folder, "structural", STRUCTURAL.format(gold=gold, gate=gate, top=top),
+                                  STRUCTURAL_TIMEOUT)
+        if code == 0 and "Equivalence successfully proven!" in text:
+            return "proved, every matched signal equal"
         verdict = "not proved, matched signals not all equal"
 
     # SEQUENTIAL MITER
