@@ -444,7 +444,10 @@ change, at +193 ps against +231 ps in the first run. The worst endpoints of the 
 half product at +554 ps, a sum of halves at +621 ps and a join at +738 ps. The centroid stage's
 worst endpoint is the numerator add of the other centroid at +228 ps. The unit's netlist of
 the second run was proved equal to the RTL in 47 s (``make equiv EQUIV_TOPS=lrp_range`` with
-that netlist and no stages).
+that netlist and no stages). A proof of this RTL against a netlist of the RTL before the split
+(``make synth SYNTH_TOP=lrp_range``, again 23,066 cells) found no relation between the registers
+within the checker's budget, so the equal outputs rest on the unit's tests and the argument
+above.
 
 Rules we fixed
 --------------
