@@ -22,9 +22,9 @@ the pins. Every unit met setup at WC and hold at BC with no DRC fault after the 
 detailed route. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more pins
 left without a wire in any of them. Each routed netlist was proved equal to the version 1.3 RTL
 by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
-keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again, with six
-cores on a quiet machine, from the synthesis of the final RTL after its intensity products were
-split into halves, and its routed netlist was proved equal to that RTL. ``lrp_bgest`` was laid
+keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again from the
+block's netlist of the final RTL, with the shared centroid weights and their products split into
+halves, and its routed netlist was proved equal to that RTL. ``lrp_bgest`` was laid
 out again on 2026-12-21 from the block's netlist after its pre-window rate job moved its snapshot
 reads to the read step, and its routed netlist was proved equal to that RTL. That proof ran on a
 machine with a load of about 28 on 8 cores and took eight times as long as the one of the
@@ -58,13 +58,13 @@ previous layout (265 s). Times are wall-clock on a machine shared with other run
      - 516
      - 205
    * - ``lrp_range``
-     - 16%, 20.5%
-     - 34,351
-     - +603.5
-     - +17.0
+     - 16%, 19.8%
+     - 41,273
+     - +602.4
+     - +18.7
      - 0
-     - 72
-     - 11
+     - 118
+     - 105
    * - ``lrp_peak`` (version 1.2)
      - 18%, 20.2%
      - 22,003
@@ -138,7 +138,8 @@ stops the run.
 the first of them.
 
 ``lrp_shot`` and ``lrp_out`` were laid out again on 2026-12-21 from the block's netlist of the
-version 1.3 RTL (``make pnr PNR_TOP=<unit>``) with the committed settings. Every macro pin had an
+version 1.3 RTL (``make pnr PNR_TOP=<unit>``) with the committed settings, ``lrp_shot`` last
+after it gained the zoom unit's copy of the boundary register. Every macro pin had an
 access point. Both units met setup at WC and hold at BC with no DRC fault after the first call
 of detailed route, no net with two or more pins is left without a wire, and each routed netlist
 was proved equal to the version 1.3 RTL.
@@ -156,14 +157,14 @@ was proved equal to the version 1.3 RTL.
      - layout (s)
      - equivalence (s)
    * - ``lrp_shot``
-     - 45%, 53.3%
-     - 9,992
+     - 45%, 52.4%
+     - 9,547
      - 4
-     - +736.8
-     - +14.6
+     - +672.8
+     - +19.6
      - 0
-     - 401
-     - 5
+     - 103
+     - 2
    * - ``lrp_out``
      - 35%, 39.2%
      - 69,834
