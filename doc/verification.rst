@@ -135,7 +135,7 @@ The figures below come from the run that the coverage list was made from, the fi
 one of its 168 tests. The three unit tests of ``lrp_adapt`` failed in that run on a testbench
 fault (its scanf left elements of a packed array unwritten in Verilator) and were run again into
 the same folder once it was fixed. ``out_reset_order`` came later and is always run. Every other
-test passed apart from the known failure ``top_adapt_range_fine_fewest``, whose data is
+test passed apart from ``top_adapt_range_fine_fewest``, then a known failure, whose data is
 included, and every one of the 86 cover points was hit. That run wrote no ``run.txt``, and the
 selection script of the time dated and named the run by its own time and HEAD, so those header
 lines of the list were corrected after it ran.
