@@ -77,10 +77,11 @@ make elab             # synthesis front end: no latch, loop, undriven or multipl
                       # and no read past an array end
 make test             # unit and top-level tests on fixed seeds, with assertions on
 make test-four-state  # every top-level case again, started unreset from the unknown state
-make mutants          # the 66 planted one-line faults, each against its unit's tests
+make mutants          # the 70 planted one-line faults, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
 make formal-bugs      # deliberate test bugs against the proofs and their testbenches
+make regs-bugs        # deliberate test bugs against the register file's unit testbench
 make coverage         # line, branch and cover-point coverage with Verilator, listed tests
 make coverage-select  # every test in Verilator, then the list of tests that reach the same points
 make synth            # synthesis of the whole block or of one unit (SYNTH_TOP)
@@ -102,13 +103,13 @@ every test: all unit tests and 16 of the 78 top-level cases reach the same cover
 branches and cover points as the whole suite, and a test added after that run is always run.
 `make synth` (about 2.5 minutes), `make pnr`, `make equiv` and `make gls` run outside CI.
 
-One `.ci/run` on a clean clone of commit e4734a5 took 33 minutes (1,995 s) on 8 cores, while
-one stray proof job of an earlier, stopped run held one more core for all but the last few
-minutes: `make test` 1,995 s, coverage 1,992 s, the four-state run 1,954 s, mutants 1,078 s, the
-proofs 798 s, the mutant proofs 85 s, lint 34 s and the elaboration check 1 s, all started
-together, with 431 passed and 3 failed (the one known failure in each of the three runs that
-run it). Before the coverage list, a run of the version 1.2 tree took 26.5 to 28 minutes on an
-idle machine and 47 minutes beside another job, with coverage the last step.
+One `.ci/run` on a clean clone of commit cf70c93 took 42 minutes (2,496 s) on 8 cores, while the
+two gate-level cases and one equivalence proof held three more cores all the way through:
+coverage 2,496 s, `make test` 2,422 s, the four-state run 2,206 s, the proofs 1,100 s, mutants
+980 s, the mutant proofs 114 s, lint 34 s and the elaboration check 1 s, all started together,
+with 441 passed and 0 failed. The run before it, of commit e4734a5 with one stray proof job
+beside it, took 33 minutes, and a run of the version 1.2 tree took 26.5 to 28 minutes on an idle
+machine.
 
 ## Measured results
 
@@ -143,9 +144,9 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | true echoes on a weak wall, model, 256 channel frames | more with the filter | 132 without the filter, 234 with it | `make test` (model_selftest) |
 | echoes at a bright sign's range in its 8 neighbours, 2,000 counts beside sky at 0.5 counts per bin | 0 with the gate | 56 in 7 frames with the gate off, 0 in 6 frames with it on | `make test` (top_spatial_gate) |
 | distance error of a wall with zero offsets 24 ticks apart between neighbours, SPATIAL | reported | mean 0.68 ticks, worst 2.73 ticks over 1,152 echoes | `make test` (top_spatial_align) |
-| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 2, pile-up off / on | 1/64 bin | 0.0078 / 0.0079 bin over 5,376 peaks each | `make test` (top_adapt_range_plain, top_adapt_range_pileup) |
-| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 3, zoom frames with FINE_PILEUP, 400 / 128 shots | 1/64 bin | 0.0090 bin over 3,328 peaks at 400 shots; 0.033 bin over 3,318 peaks at 128 shots (16 selected at shift 3), missed | `make test` (top_adapt_range_fine, top_adapt_range_fine_fewest) |
-| detection agreement, same ADAPT modes | 99% | 100% in each, 99.7% at 128 shots | same tests |
+| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 2, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 5,376 peaks each | `make test` (top_adapt_range_plain, top_adapt_range_pileup) |
+| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 3, zoom frames with FINE_PILEUP, 400 / 128 shots | 1/64 bin | 0.0087 bin over 3,328 peaks at 400 shots; 0.0096 bin over 3,320 peaks at 128 shots (16 selected at shift 3) | `make test` (top_adapt_range_fine, top_adapt_range_fine_fewest) |
+| detection agreement, same ADAPT modes | 99% | 100% in each, 99.82% at 128 shots | same tests |
 | AUTO on saturating, steady and dark channels, model, 24 frames of 512 shots | fewer saturated channels and gate-on shot-channels | saturated channels per frame 8.00 without AUTO, 1.33 with it (0 in the last 12 frames); SPAD gate-on shot-channels per frame 32,768 without, 24,416 with (23,168 in the last 12); no channel moved both up and down, dark channels stayed at 0 | `make test` (model_selftest) |
 | AUTO state against the model, frame by frame | equal, no oscillation | every ADAPT_STATE read and every point equal to the model; saturating channels 0 to 3, weak channels 3 to 0, no channel rose and fell in turn, stray counts at zero ambient never raised a shift | `make test` (top_adapt_auto_steady) |
 | fewest shots accepted with ADAPT at SHIFT_MAX 7 | 16 selected slots | 1,921 shots accepted and run, 1,920 refused with reason 14 | `make test` (top_adapt_fewest_shots) |
@@ -156,26 +157,26 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring and of the AUTO tables | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench | `make formal-bugs` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines (1,592 of 1,594), 99.9% of branches (1,904 of 1,906), 86 of 86 cover points hit, `lrp_adapt` at 100%, over every test of version 1.3 | `make coverage-select` (its full run) |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 66 rows: 59 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +219 ps by ideal clocks and fan-out wires, every endpoint above 150 ps (worst in `lrp_range`, the centroid numerator add; `lrp_out` at +324 ps); +104 ps by the layout estimate, with four paths of `lrp_bgest` from its input register under 150 ps | `make synth` |
-| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.3 RTL for `lrp_adapt` (+306 ps setup, +30.1 ps hold), `lrp_range` (+604, +17.0, on the final RTL), `lrp_zoom` (+116, +20.2), `lrp_bgest` (+927, +17.7), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
-| clock after layout, units with register-file macros | the same | met for `lrp_shot` (+737 ps setup, +14.6 ps hold) and `lrp_out` (+713 ps, +14.6 ps) with zero DRC on version 1.3 RTL; missed for `lrp_hist` at 8 channels (50 DRC faults at the macro pin edges) and for `lrp_spatial` with a ring of 7 slots and 28 macros (20 DRC faults at the macro pin edges), neither with timing after route | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal, from a synthesis run of version 1.3 RTL before the last change to `lrp_range`, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget), and `lrp_range` again from the final run; routed netlists of `lrp_adapt`, `lrp_range` (final RTL), `lrp_zoom`, `lrp_bgest`, `lrp_ingress`, `lrp_regs`, `lrp_shot` and `lrp_out` proved on version 1.3 RTL, `lrp_peak` and `lrp_spatial` (7 slots) on version 1.2 RTL, `lrp_mf` and `lrp_hist` (8 channels) on release 1.1 RTL | `make equiv` |
-| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist of version 1.3 RTL before the last change to `lrp_range` (not run again after it), from the unknown state, with no unknown output after reset | `make gls` |
-| area, whole block | | 488,690 cells (94,514 registers) and 342 register-file macros, 167,225 um2 | `make synth` |
+| deliberate test bugs against the register file's unit testbench | each caught | 28 of 28 | `make regs-bugs` |
+| line and branch coverage of the RTL | 90% | 99.9% of lines (1,606 of 1,608), 99.9% of branches (1,918 of 1,920), 86 of 86 cover points hit, `lrp_adapt` and `lrp_range` at 100%, with the tests of the coverage list on the final RTL; 99.9% of lines and branches over every test of version 1.3 before the last changes | `make coverage`, `make coverage-select` (its full run) |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 70 rows: 63 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +216 ps by ideal clocks and fan-out wires and +318 ps by the layout estimate, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the centroid numerator add; by the estimate from `lrp_regs`'s next profile into a snapshot) | `make synth` |
+| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
+| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on the final RTL and `lrp_out` (+713 ps, +14.6 ps) on version 1.3 RTL; missed for `lrp_hist` at 8 channels on version 1.3 RTL (best of two attempts 14 DRC faults at macro pin edges, with +1,337 ps setup and +14.9 ps hold after route) and for `lrp_spatial` with a ring of 7 slots and 28 macros (20 DRC faults at the macro pin edges, no timing after route) | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs` and `lrp_out` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, second attempt) on version 1.3 RTL with hints, `lrp_peak` and `lrp_spatial` (7 slots) on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL | `make equiv` |
+| gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist of the final RTL, from the unknown state, with no unknown output after reset | `make gls` |
+| area, whole block | | 494,999 cells (95,068 registers) and 342 register-file macros, 168,017 um2 | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
 are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
 `lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
 `lrp_spatial` was laid out with a ring of 7 slots (28 macros) rather than 19 (76 macros). The
-figures of `lrp_adapt`, of the units that adaptive shot counts changed and of the synthesized
-netlists were taken on 2026-12-21 on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version
-1.2 RTL, and `lrp_mf` and `lrp_hist` on release 1.1 RTL. The version 1.3 layout of `lrp_hist`
-was stopped after 19 minutes of detailed route with 3,952 faults left, to free the machine, so
-it has no result. Each layout took 3 to 14 minutes per unit, each netlist's equivalence proof 5 s
-to 36 minutes, and the gate-level cases 66 and 29 minutes, on a loaded machine.
+figures of `lrp_adapt`, of the units that adaptive shot counts changed, of `lrp_hist` and of the
+synthesized netlists were taken on 2026-12-21 on version 1.3 RTL, `lrp_peak` and `lrp_spatial`
+on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL. Each layout took 2 to 18 minutes per unit
+(43 minutes for the first `lrp_hist` attempt on a loaded machine), each netlist's equivalence
+proof 2 s to 50 minutes, and the gate-level cases 46 minutes each, run side by side beside CI.
 
 ### Synthesis by unit
 
@@ -184,25 +185,25 @@ Slack is by ideal clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 78,474 | 13,159 | 20,612 | 0 | 315 |
-| lrp_shot | 5,187 | 1,871 | 946 | 4 | 310 |
-| lrp_ingress | 53,345 | 8,168 | 9,013 | 0 | 824 |
-| lrp_hist | 50,774 | 77,475 | 7,776 | 256 | 699 |
-| lrp_bgest | 73,442 | 9,976 | 11,585 | 0 | 248 |
-| lrp_spatial | 46,779 | 27,663 | 7,946 | 76 | 345 |
-| lrp_mf | 51,733 | 7,258 | 7,741 | 0 | 673 |
-| lrp_peak | 16,871 | 2,761 | 3,574 | 0 | 258 |
-| lrp_range | 21,924 | 3,065 | 3,925 | 0 | 219 |
-| lrp_zoom | 29,235 | 4,751 | 6,786 | 0 | 264 |
-| lrp_adapt | 7,380 | 925 | 652 | 0 | 1,185 |
-| lrp_out | 53,536 | 10,153 | 13,956 | 6 | 324 |
-| whole block | 488,690 | 167,225 | 94,514 | 342 | 219 |
+| lrp_regs | 78,344 | 13,160 | 20,612 | 0 | 331 |
+| lrp_shot | 5,212 | 1,872 | 947 | 4 | 531 |
+| lrp_ingress | 54,160 | 8,198 | 9,013 | 0 | 816 |
+| lrp_hist | 50,667 | 77,475 | 7,776 | 256 | 638 |
+| lrp_bgest | 72,877 | 9,954 | 11,576 | 0 | 294 |
+| lrp_spatial | 46,776 | 27,662 | 7,946 | 76 | 330 |
+| lrp_mf | 51,826 | 7,262 | 7,741 | 0 | 749 |
+| lrp_peak | 16,782 | 2,752 | 3,574 | 0 | 233 |
+| lrp_range | 27,767 | 3,835 | 4,487 | 0 | 216 |
+| lrp_zoom | 29,256 | 4,747 | 6,786 | 0 | 362 |
+| lrp_adapt | 7,499 | 929 | 652 | 0 | 1,156 |
+| lrp_out | 53,823 | 10,168 | 13,956 | 6 | 260 |
+| whole block | 494,999 | 168,017 | 95,068 | 342 | 216 |
 
 The pre-window counts double the ingress (4,096 more flops), and the fine-window pass adds about
 12,000 cells to `lrp_bgest`. The spatial filter's ring holds 76 register-file macros, and its
 alignment adds about 45 flops to each ingress lane. Adaptive shot counts add the AUTO tables of
-`lrp_adapt`, the per-shift counts of the sequencer and the register file, and the ratio divider
-and scaling products of `lrp_range` (about 3,600 cells).
+`lrp_adapt`, the per-shift counts of the sequencer and the register file, and the ratio divider,
+scaling products and shared centroid weights of `lrp_range` (about 9,400 cells).
 
 ### Output pins
 
@@ -232,20 +233,8 @@ histogram dumps, ECC on the histogram SRAM and coded shot sequences.
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason. One test fails, and it is listed in `dv/known_failures.txt`.
+review or a probe, with its reason. No test fails, so `dv/known_failures.txt` lists none.
 
-- Failing test: `top_adapt_range_fine_fewest` runs the fine-window range case at 128 shots, so
-  a channel at shift 3 takes the 16 selected shots that validation accepts at least. Its
-  99.9th-percentile range error is 0.033 bin against 1/64 over 3,318 peaks (agreement 99.7%),
-  and an earlier seed gave 0.114 bin. The four peaks past the limit are centroid echoes on the
-  flat tops of sparse filtered histograms, where the fixed-point and float64 peaks fall in
-  neighbouring bins (the parabolic echoes of the case keep 0.0085 bin). The RTL
-  matches the reference model bit for bit there. The same case at 400 shots (50 selected)
-  meets the target, so the target holds only above the fewest accepted shots.
-- Adaptive shot counts: in a frame where a channel's first selected slot fires after slot 0 is
-  refused, the testbench's TDC model still presents that channel's events of earlier shots, and
-  the block gates them. The model withholds an event only once the channel's gate has opened
-  earlier in the frame (see the verification note, SPAD gates in the TDC model).
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
   firmware.
@@ -261,28 +250,46 @@ review or a probe, with its reason. One test fails, and it is listed in `dv/know
 - Adaptive shot counts: the commit storm runs 1,002 commits over 16 frames, so only about 16 of
   its accepted settings run a frame. In the simulation of the proof across units, the adaptive
   profiles make frames longer, so only 2 and 6 boundaries per seed meet an accepted commit.
+- Adaptive shot counts: the range target at the fewest selected shots (16 at shift 3) is met only
+  since channels with a shift above 0 share their outer centroid weights by the drops (interface
+  specification, Interpolation). Over eight further seeds of that case, replayed on the model
+  alone, one centroid peak reached 0.021 bin, and one seed of the 400-shot case gave a parabolic
+  peak on a three-bin flat top at 0.031 bin. Both are single peaks, within the 0.1% that the
+  target allows. The float estimator takes values within a relative 1e-12 of each other as equal,
+  so that an exact tie goes to the lower bin. The range unit's own accuracy script still breaks
+  such ties by float64 rounding.
+- Adaptive shot counts: the TDC model withholds every event of a shot whose channel's gate stayed
+  closed. The storm cases and `top_spatial_grid` present the events of disabled channels on
+  purpose, as deliberate lines, so the block's gate is still tested. In those four cases the
+  testbench's checks that apply only to scheduled events (a shot ending after its close, events
+  running into the next trigger) and the withholding itself are not exercised, and
+  `top_adapt_storm` also presents the events of unselected slots, which the block gates.
+- Resets: the TDC model stops its lanes while `rst_ni` is low, so no case presents an event
+  during the reset itself. The AUTO reset case presents events in the last cycle of the internal
+  reset and in the first cycle after it.
 - Zoom tracks: a frame's track updates now wait for the boundary two frames later. A frame that
   completes before the next boundary (a long frame) no longer reaches that next frame's windows,
   which changes AUTO zoom windows against version 1.2 in that case only. No earlier case runs
   such frames in AUTO zoom.
 
-- Timing: the final synthesis keeps the 150 ps margin on every endpoint by ideal clocks (+219
-  ps), but its layout estimate gives +104 ps, with four paths of `lrp_bgest` from its input
-  register (`in_q[75]`, +103.5 to +133.1 ps) under the margin. The estimate moves from run to
-  run, because synthesis trades spare slack for area (a run of the RTL before the last change
-  to `lrp_range` gave +164 ps), and the layout of `lrp_bgest` met +927 ps. No RTL change was
-  tried for these paths. The AXI write-address path of `lrp_out`, which missed before, now
-  reaches only the address registers (+324 ps), and the intensity scaling products of
-  `lrp_range`, which missed by 22 ps when first built, were split into 16 x 8 halves.
-- Layout: `lrp_hist` at 8 channels keeps 50 DRC faults (V4 cut spacing, M5 end-of-line and 10 M5
-  shorts) within 0.2 um of register-file pin edges, so extraction stops and it has no timing
-  after route. The cause seen is the write-data nets, each of which drives four pins of one macro
-  2.3 um apart, so more nets than tracks reach a pin edge. Its best layout had 24 faults, from an
-  earlier placement with three macro rows stacked from the top that the committed settings no
-  longer use. One of two `lrp_out` runs on release 1.1 RTL ended with 24 faults and the other
-  with none. Neither the whole block nor `lrp_hist` at full size was laid out. `lrp_hist` was not
-  laid out on version 1.3 RTL, whose change there is the per-shift shot counts it keeps per
-  buffer (a run was stopped in detailed route with 3,952 faults left).
+- Timing: synthesis trades spare slack for area, so the worst figures move from run to run by up
+  to about 150 ps on unchanged paths. The frame boundary's path into the zoom tracks' auto windows
+  of the new snapshot gave +301 ps in one run and +148 ps in the next by the layout estimate, and
+  now has its own copy of the boundary register in `lrp_shot` (kept by an attribute). The
+  pre-window rate job of `lrp_bgest` now reads its snapshot fields in its read step, which moved
+  its paths from the input register from +104 ps to above +300 ps by the estimate. The shared
+  centroid weights of `lrp_range` first missed the margin by ideal clocks (+132 ps) and were split
+  into 16 x 8 halves. The final run keeps every endpoint above 150 ps by both measures.
+- Layout: `lrp_hist` at 8 channels misses the zero-DRC target in two attempts on version 1.3 RTL.
+  With the committed settings of version 1.2 it kept 36 faults (2 shorts, so no timing after
+  route). With one buffer per write-data pin of the register files (`MACRO_PIN_BUFFERS`), since
+  each write-data net otherwise reaches four pins of one macro 2.3 um apart, it keeps 14, all M5
+  end-of-line keep-out faults within 0.05 um of the pin edges of the top-row macros placed MY,
+  between `wdata_in[13]` and `wdata_in[14]` (6) and between `rdata_out[42]` and `rdata_out[43]`
+  (8). That layout has no short, meets setup at WC (+1,337 ps) and hold at BC (+14.9 ps), and its
+  routed netlist was proved equal to the RTL with the synthesis stages as hints. No change aimed
+  at the last 14 was tried. One of two `lrp_out` runs on release 1.1 RTL ended with 24 faults and
+  the other with none. Neither the whole block nor `lrp_hist` at full size was laid out.
 - Layout: `lrp_spatial` was laid out only with a ring of 7 slots (28 macros), in two attempts.
   The better one (4 um channels, 30% utilization) keeps 20 DRC faults on the M5 tracks of
   second-column macro pin edges, on tied-off write-data pins and two shared write-data bits, so
@@ -292,26 +299,27 @@ review or a probe, with its reason. One test fails, and it is listed in `dv/know
   +521 ps setup at WC and a -20.9 ps hold estimate at WC from `in_i` to a macro's write data.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
   one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The
-  synthesized `lrp_bgest` of version 1.3 was undecided within its budget (61 compare points
-  open after 36 minutes) and was proved only with the synthesis stages as hints, as was the
-  routed `lrp_hist` at 8 channels. The routed netlists of `lrp_mf` and `lrp_hist` were proved on
-  release 1.1 RTL, and those of `lrp_peak` and `lrp_spatial` on version 1.2 RTL.
+  synthesized `lrp_bgest` of version 1.3 was undecided within the 3,000 s budget in two runs,
+  before and after its pre-window read step moved, and was proved only with the synthesis stages
+  as hints, as was the routed `lrp_hist` at 8 channels. The routed netlist of `lrp_mf` was proved
+  on release 1.1 RTL, and those of `lrp_peak` and `lrp_spatial` on version 1.2 RTL.
 - Formal: the proof across `lrp_regs`, `lrp_shot` and `lrp_ingress` runs with a 4-cycle frame
   length limit and an 8-cycle safety window and models the histogram by its buffer states. It
   checks an update's channel mask and slot selection but not its bin against the profile, and
-  leaves out the pre-window counts. Its cover task needs 36 steps and 26 minutes, runs outside
-  `make formal`, and was not run again with the shifts. The planted bugs fail its induction step, and a counterexample from reset is
+  leaves out the pre-window counts. Its cover task needs 36 steps, took 63 minutes on a loaded
+  machine with the shifts in the units, and runs outside `make formal`. It reaches no frame with
+  a nonzero shift. The planted bugs fail its induction step, and a counterexample from reset is
   known only for the late snapshot.
 - Formal: the histogram proof runs at 4 banks, because the unit does not build at 2. No cover
   reaches saturation with 16-bit counts; the induction step and `hist_formal_sim` cover it.
 - Formal: the DMA burst proof is bounded at 14 steps with two bursts outstanding. The limit of
   eight outstanding bursts and a second whole pass after an error are checked only in
   simulation.
-- CI: one `.ci/run` took 33 minutes on 8 cores (with one stray job on another core), against
-  the requirements' aim of half an hour. Coverage no longer runs the top-level cases that add
-  nothing, so `make test`, coverage and the four-state run now end together, and the suite's
-  own length decides the total. Each top-level case still runs twice in the simulator (once
-  reset, once from the unknown state).
+- CI: one `.ci/run` took 42 minutes on 8 cores beside three other jobs, and 33 minutes before
+  with one, against the requirements' aim of half an hour. Coverage no longer runs the top-level
+  cases that add nothing, so `make test`, coverage and the four-state run end together, and the
+  suite's own length decides the total. Each top-level case still runs twice in the simulator
+  (once reset, once from the unknown state).
 - Formal: the spatial proof runs at 16 channels and 4 groups per channel with rings of 7 and 11
   slots, so COLS 8 and the full ring of 19 slots are proved only in simulation. It cuts the
   unit's info path (gate levels, ambient and variance levels, flags) at its ports under a
