@@ -5,7 +5,7 @@ from dataclasses import replace
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from adapt_scenes import ChannelScene, fewest_shots, fill, short_slot_profile  # noqa: E402
-from commit_storm import FAULTS, random_profile, setup  # noqa: E402
+from commit_storm import FAULTS, disabled_channels, random_profile, setup  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
 
 SEED = "adapt_commit_storm_1000_random"
@@ -70,7 +70,7 @@ def build(case):
         if number % 20 == 19:
             case.program_shots([int(rng.integers(0, 8)) for _ in range(64)])
         if fault is None:
-            disabled |= ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
+            disabled |= disabled_channels(a, b, mode)
         case.commit(reason=0 if fault is None else fault[0])
         case.idle(int(rng.integers(150, 450)))
         if number % 100 == 99:

@@ -38,8 +38,9 @@ FAULTS = (
 )
 
 
-def setup(case, profile, shots_table=False):
-    """Kernels, windows, a random SHOTS table when asked, then `profile` committed as ID 1 and ENABLE."""
+def setup(case, profile, shots_table=False, offsets=False):
+    """Kernels, windows, a random SHOTS table or random zero offsets when asked, then `profile`
+    committed as ID 1 and ENABLE."""
     rng = case.rng
     case.startup()
     for index, taps in enumerate(KERNELS):
@@ -49,9 +50,16 @@ def setup(case, profile, shots_table=False):
     case.program_windows(windows)
     if shots_table:
         case.program_shots([int(rng.integers(0, 8)) for _ in range(64)])
+    if offsets:
+        case.program_offsets([int(rng.integers(-1600, 1600)) for _ in range(64)])
     case.program_profile(profile)
     case.commit(reason=0, cfg_id=1)
     case.enable()
+
+
+def disabled_channels(a, b, mode):
+    """Channels that a commit of profiles a and b disables in the frames it runs, as a bit mask."""
+    return ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
 
 
 def build(case):
@@ -81,7 +89,7 @@ def build(case):
             case.program_profile(b, "B")
         if fault is None:
             accepted += 1
-            disabled |= ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
+            disabled |= disabled_channels(a, b, mode)
             case.commit(reason=0)
         else:
             case.commit(reason=fault[0])

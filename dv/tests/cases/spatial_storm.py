@@ -4,7 +4,7 @@ from dataclasses import replace
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from commit_storm import CENTRES, FAULTS, KERNELS, random_profile  # noqa: E402
+from commit_storm import FAULTS, disabled_channels, random_profile, setup  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
 from spatial_scenes import processing_cycles  # noqa: E402
@@ -36,17 +36,7 @@ def build(case):
     case.plusargs["max_cycles"] = 3000000
     rng = case.rng
     profile = base_profile(shots=24)
-
-    case.startup()
-    for index, taps in enumerate(KERNELS):
-        case.program_kernel(index, taps, CENTRES[index])
-    windows = [((1, int(rng.integers(0, 2000))), (int(rng.integers(0, 2)), int(rng.integers(2000, 4000))))
-               for _ in range(64)]
-    case.program_windows(windows)
-    case.program_offsets([int(rng.integers(-1600, 1600)) for _ in range(64)])
-    case.program_profile(profile)
-    case.commit(reason=0, cfg_id=1)
-    case.enable()
+    setup(case, profile, offsets=True)
 
     targets = {channel: [(float(rng.uniform(500, 7500)), 1.0)] for channel in range(64)}
     case.scene(range(FRAMES), replace(profile, shots=40), Scene(ambient=0.0003, targets=targets), shots=40)
@@ -68,7 +58,7 @@ def build(case):
         if number % 50 == 49:
             case.program_offsets([int(rng.integers(-1600, 1600)) for _ in range(64)])
         if fault is None:
-            disabled |= ~a.channel_mask | (~b.channel_mask if mode == 2 else 0)
+            disabled |= disabled_channels(a, b, mode)
         case.commit(reason=0 if fault is None else fault[0])
         case.idle(int(rng.integers(150, 450)))
         if number % 100 == 99:
