@@ -104,6 +104,7 @@ package lrp_pkg;
   localparam int unsigned NumDmaDims = 4;
   localparam int unsigned NumDmaMods = 4;
   localparam int unsigned DmaSizeWidth = 16;
+  localparam int unsigned DumpLengthWidth = 16;  // beats of a dump frame, 8,389 at most
   localparam int unsigned DmaCountWidth = 16;
   localparam int unsigned MinDumpInnerSize = 8;  // elements of the unit-stride inner dimension
 
@@ -227,8 +228,14 @@ package lrp_pkg;
     DmaReasonInnerStride = 3'd1,
     DmaReasonInnerSize   = 3'd2,
     DmaReasonDims        = 3'd3,
-    DmaReasonModTarget   = 3'd4
+    DmaReasonModTarget   = 3'd4,
+    DmaReasonPackedAlign = 3'd5
   } dma_reason_e;
+
+  typedef enum logic {
+    DumpRaw    = 1'b0,
+    DumpPacked = 1'b1
+  } dump_format_e;
 
   // CONFIGURATION BANKS
   typedef struct packed {
@@ -448,7 +455,8 @@ package lrp_pkg;
 
   typedef struct packed {
     logic          trailer;        // 1
-    logic [7:0]    reserved;
+    logic [6:0]    reserved;
+    logic          dump_cut;       // packed dump cut by a short pattern
     logic          dma_error;
     logic          dump;
     logic          profile_b;
@@ -499,6 +507,10 @@ package lrp_pkg;
     buffer_t buffer;
     logic [8:0] point_count;
     logic    dma_error;
+    logic    dump_written;                   // histogram stream wrote this frame
+    dump_format_e dump_format;
+    logic    dump_cut;
+    logic [DumpLengthWidth-1:0] dump_length; // beats of the whole dump frame
   } frame_done_t;
 
   typedef struct packed {
@@ -551,6 +563,7 @@ package lrp_pkg;
     logic        last;
     logic [2:0]  num_dims;
     logic [2:0]  num_mods;
+    dump_format_e format;  // histogram stream only, with the last beat
   } dma_desc_t;
 
   typedef struct packed {
@@ -588,5 +601,61 @@ package lrp_pkg;
   function automatic logic [BankAddrWidth-1:0] addr_of(channel_t channel, bin_t bin);
     return {channel, bin[BinWidth-1:4]};
   endfunction
+
+
+  // PACKED HISTOGRAM DUMPS
+  localparam int unsigned PackedVersion = 1;
+  localparam int unsigned PackedBeatWidth = 128;
+  localparam int unsigned PackedGroupBins = 16;
+  localparam int unsigned PackedWidthBits = 5;      // group width field, 0 to 16
+  localparam int unsigned PackedHeaderBeats = 4;
+  localparam int unsigned PackedMinBeats = 197;     // every bin zero
+  localparam int unsigned PackedMaxBeats = 8389;    // every group at width 16
+  localparam int unsigned RawDumpBeats = 8192;
+
+  // Header beat 0, bit 0 first in the stream
+  typedef struct packed {
+    logic [15:0]               reserved_top;  // 127:112
+    logic [15:0]               shots;         // profile's shots per frame
+    logic [15:0]               bin_count;     // 1,024
+    logic [15:0]               channel_count; // 64
+    logic [1:0]                reserved_mode;
+    logic [ZoomShiftWidth-1:0] zoom_shift;    // 61:60
+    logic                      reserved_shift;
+    logic [BinShiftWidth-1:0]  bin_shift;     // 58:56
+    logic                      reserved_flags;
+    logic                      fine_pileup;   // 54
+    logic                      pileup;        // 53
+    logic                      spatial;       // 52
+    adapt_e                    adapt;         // 51:50
+    binning_e                  binning;       // 49
+    logic                      profile_b;     // 48
+    frame_number_t             frame_number;  // 47:16
+    cfg_id_t                   cfg_id;        // 15:8
+    logic [7:0]                version;       // 7:0
+  } packed_header_t;
+
+  typedef struct packed {
+    logic [63:0]                reserved;
+    logic [DumpLengthWidth-1:0] length;       // 63:48, beats from header to trailer
+    frame_number_t              frame_number; // 47:16
+    cfg_id_t                    cfg_id;       // 15:8
+    logic [7:0]                 version;      // 7:0
+  } packed_trailer_t;
+
+  // What the packer needs of a dump frame, sampled at its pass start
+  typedef struct packed {
+    packed_header_t header;
+    shift_counts_t  fired;   // header beat 1
+    shift_table_t   shifts;  // header beats 2 and 3, 4 bits per channel
+  } packed_frame_info_t;
+
+  // Packer output: a raw readout word or a packed beat
+  typedef struct packed {
+    buffer_t                    buffer;
+    logic                       wide;  // packed beat of 8 elements, else 4 elements in 63:0
+    logic [PackedBeatWidth-1:0] data;
+    logic                       last;  // last element of the frame
+  } dump_element_t;
 
 endpackage

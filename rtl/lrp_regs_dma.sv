@@ -194,6 +194,7 @@ module lrp_regs_dma
     desc_o.last = beat_index_q == beat_index_t'(NumBeats - 1);
     desc_o.num_dims = load_num_dims_q;
     desc_o.num_mods = load_num_mods_q;
+    desc_o.format = DumpRaw;
   end
 
   // STATUS
