@@ -156,6 +156,7 @@ ci-%:
 	@mkdir -p $(BUILD)/ci && rm -f $(BUILD)/ci/$*.status
 	@start=$$(date +%s); $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; \
 		status=$$?; echo "$$status $$start $$(date +%s)" > $(BUILD)/ci/$*.status; \
+		times >> $(BUILD)/ci/$*.status; \
 		echo "$* ended with exit $$status after $$(( $$(date +%s) - start )) s"
 
 clean:

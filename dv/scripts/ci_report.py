@@ -6,6 +6,17 @@ import re
 import sys
 
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\b")
+CLOCK = re.compile(r"(\d+)m([\d.]+)s")
+
+
+def cpu_seconds(lines):
+    """User and system time of the step's processes, from the shell's times line of its children."""
+    if len(lines) < 2:
+        return None
+    clocks = CLOCK.findall(lines[1])
+    if len(clocks) != 2:
+        return None
+    return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in clocks)
 
 
 def main():
@@ -25,10 +36,12 @@ def main():
         print(f"## {step}")
         print(text.rstrip("\n"))
         print()
-        status = start = end = None
+        status = start = end = cpu = None
         if os.path.exists(status_path):
             with open(status_path) as handle:
-                status, start, end = (int(word) for word in handle.read().split())
+                lines = handle.read().splitlines()
+            status, start, end = (int(word) for word in lines[0].split())
+            cpu = cpu_seconds(lines)
         counts = [COUNT.match(line) for line in text.splitlines()]
         counts = [match for match in counts if match]
         step_passed, step_failed = (int(counts[-1].group(1)), int(counts[-1].group(2))) if counts \
@@ -40,19 +53,23 @@ def main():
             broken.append(step if status is not None else f"{step} (no status, did not end)")
         passed += step_passed
         failed += step_failed
-        rows.append((step, status, start, end, step_passed, step_failed))
+        rows.append((step, status, start, end, cpu, step_passed, step_failed))
 
     ended = [row for row in rows if row[2] is not None]
-    print(f"{'step':16s} {'exit':>4s} {'start':>6s} {'time':>6s} {'passed':>7s} {'failed':>7s}")
+    print(f"{'step':16s} {'exit':>4s} {'start':>6s} {'time':>6s} {'CPU':>7s} {'passed':>7s} "
+          f"{'failed':>7s}")
     first = min((row[2] for row in ended), default=0)
-    for step, status, start, end, step_passed, step_failed in rows:
+    for step, status, start, end, cpu, step_passed, step_failed in rows:
+        cpu_text = "-" if cpu is None else f"{cpu:.0f}s"
         if start is None:
-            print(f"{step:16s} {'-':>4s} {'-':>6s} {'-':>6s} {step_passed:7d} {step_failed:7d}")
+            print(f"{step:16s} {'-':>4s} {'-':>6s} {'-':>6s} {cpu_text:>7s} {step_passed:7d} "
+                  f"{step_failed:7d}")
         else:
-            print(f"{step:16s} {status:4d} {start - first:5d}s {end - start:5d}s "
+            print(f"{step:16s} {status:4d} {start - first:5d}s {end - start:5d}s {cpu_text:>7s} "
                   f"{step_passed:7d} {step_failed:7d}")
     if ended:
-        print(f"wall time {max(row[3] for row in ended) - first} s")
+        print(f"wall time {max(row[3] for row in ended) - first} s, CPU time "
+              f"{sum(row[4] or 0 for row in ended):.0f} s, on {os.cpu_count()} cores")
     for step in broken:
         print(f"FAILED step {step}")
     print(f"{passed} passed, {failed} failed")

@@ -91,16 +91,16 @@ def build_bench(top, bench, obj_root, jobs):
     if timescale:
         command += ["--timescale", timescale]
     os.makedirs(obj, exist_ok=True)
-    start = time.time()
     with open(os.path.join(obj, "build.log"), "w") as log:
-        code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
+        code, seconds, cpu = run_tests.run_timed(command, BUILD_TIMEOUT, cwd=ROOT, stdout=log,
+                                                 stderr=subprocess.STDOUT)
     binary = os.path.join(obj, "V" + top)
     if code != 0 or not os.path.exists(binary):
         # A binary left from an earlier build must not run in place of this one
         if os.path.exists(binary):
             os.remove(binary)
         raise CoverageError(f"Verilator build of {top} failed, log {obj}/build.log")
-    return top, time.time() - start
+    return top, seconds, cpu
 
 
 # SIMULATOR STAND-IN
@@ -324,6 +324,7 @@ def stand_in(obj_root):
 # Each testbench's tests become ready when its build is done, and the ready jobs start longest
 # first. A failed build fails the target, while the other testbenches still run and are reported.
 BUILD_SECONDS = 150  # assumed for a unit testbench build, which no file records
+BUILD_TIMEOUT = 3600
 
 
 def build_and_run(tests, obj_root, runs, jobs, timeout):
@@ -342,6 +343,7 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
     ready = [(float("inf") if top == top_bench else BUILD_SECONDS, "build", top)
              for top in benches]
     built, problems, results, pending, seconds_taken = {}, [], {}, {}, {}
+    cpu_taken = {}
     waiting = dict(needs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         while ready or pending:
@@ -365,17 +367,19 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
                 kind, job = pending.pop(future)
                 if kind == "build":
                     try:
-                        _, seconds = future.result()
+                        _, seconds, cpu = future.result()
                         built[job] = True
-                        print(f"built   {job} ({seconds:.0f} s)", flush=True)
+                        cpu_taken["build " + job] = cpu
+                        print(f"built   {job} ({seconds:.0f} s, CPU {cpu:.0f} s)", flush=True)
                     except CoverageError as error:
                         built[job] = False
                         print(f"FAILED  {error}", flush=True)
                         problems.append(str(error))
                     continue
-                name, passed, code, seconds, log_path, text = future.result()
+                name, passed, code, seconds, log_path, text, cpu = future.result()
                 results[name] = "ok" if passed else "FAILED"
                 seconds_taken[name] = seconds
+                cpu_taken[name] = cpu
                 if passed:
                     print(f"ok      {name} ({seconds:.0f} s)", flush=True)
                 else:
@@ -395,7 +399,9 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
     with open(os.path.join(runs, "results.txt"), "w") as handle:
         handle.writelines(f"{name} {results.get(name, 'FAILED')}\n" for name, _ in tests)
     with open(os.path.join(runs, "times.txt"), "w") as handle:
-        handle.writelines(f"{name} {seconds:.0f}\n" for name, seconds in seconds_taken.items())
+        handle.writelines(f"{name} {seconds:.0f} {cpu_taken[name]:.0f}\n"
+                          for name, seconds in seconds_taken.items())
+    print(f"CPU time of the builds and tests: {sum(cpu_taken.values()):.0f} s", flush=True)
     return problems
 
 

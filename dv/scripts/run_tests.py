@@ -38,8 +38,8 @@ def read_known(path):
 
 TIMES = os.path.join(ROOT, "dv", "scripts", "test_times.txt")
 TIMES_HEADER = ("# Seconds per test of one run, written by dv/scripts/run_tests.py as times.txt in its\n"
-                "# build folder. test_times.txt is the file of a make test run, and the runners only\n"
-                "# order their jobs by it.\n")
+                "# build folder: name, wall seconds, CPU seconds. test_times.txt is the file of a\n"
+                "# make test run, and the runners only order their jobs by its wall seconds.\n")
 # Seconds assumed for a test missing from the times file, by kind: a top-level case, a model
 # program, a unit test that generates vectors, any other test
 DEFAULT_SECONDS = (120, 60, 10, 5)
@@ -51,7 +51,7 @@ def read_times(path=TIMES):
         with open(path) as handle:
             for line in handle:
                 fields = line.split("#", 1)[0].split()
-                if len(fields) == 2:
+                if len(fields) >= 2:
                     times[fields[0]] = float(fields[1])
     return times
 
@@ -72,24 +72,42 @@ def longest_first(tests, times=None):
     return sorted(tests, key=lambda test: -expected_seconds(test[0], test[1], times))
 
 
+def run_timed(command, timeout, **options):
+    """Run a command and return its exit code (or "timeout"), wall seconds and CPU seconds.
+
+    The CPU time is the user and system time of the command and every process it waited for,
+    so it hardly depends on the load of the machine, unlike the wall time."""
+    start = time.time()
+    proc = subprocess.Popen(command, **options)
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            code = proc.returncode
+            break
+        if time.time() - start > timeout:
+            proc.kill()
+            _, _, usage = os.wait4(proc.pid, 0)
+            proc.returncode = -9
+            code = "timeout"
+            break
+        time.sleep(0.2)
+    return code, time.time() - start, usage.ru_utime + usage.ru_stime
+
+
 def run_one(name, command, build, timeout):
     folder = os.path.join(build, name)
     os.makedirs(folder, exist_ok=True)
     log_path = os.path.join(folder, "run.log")
     env = dict(os.environ, TEST_DIR=folder, ROOT=ROOT)
-    start = time.time()
-    try:
-        with open(log_path, "w") as log:
-            # A runaway log is cut at 1 GB, which fails the test.
-            proc = subprocess.run(["bash", "-c", f"ulimit -f 1048576; {command}"], cwd=ROOT, env=env, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    with open(log_path, "w") as log:
+        # A runaway log is cut at 1 GB, which fails the test.
+        code, seconds, cpu = run_timed(["bash", "-c", f"ulimit -f 1048576; {command}"], timeout,
+                                       cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
     with open(log_path, errors="replace") as log:
         text = log.read()
     passed = code == 0 and "\nPASS " in "\n" + text and "\nFAIL" not in "\n" + text
-    return name, passed, code, time.time() - start, log_path, text
+    return name, passed, code, seconds, log_path, text, cpu
 
 
 def main():
@@ -108,13 +126,14 @@ def main():
     known = read_known(args.known)
     passed = failed = known_failed = 0
     slots = Slots(args.jobs)
-    seconds_taken = {}
+    seconds_taken, cpu_taken = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(slots.run, 1, run_one, n, c, args.build, args.timeout)
                    for n, c in longest_first(tests)]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, code, seconds, log_path, text = future.result()
+            name, ok, code, seconds, log_path, text, cpu = future.result()
             seconds_taken[name] = seconds
+            cpu_taken[name] = cpu
             for line in text.splitlines():
                 if line.startswith("TARGET "):
                     print(f"  {name}: {line}")
@@ -132,7 +151,9 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     with open(os.path.join(args.build, "times.txt"), "w") as handle:
         handle.write(TIMES_HEADER)
-        handle.writelines(f"{name} {seconds_taken[name]:.0f}\n" for name, _ in tests)
+        handle.writelines(f"{name} {seconds_taken[name]:.0f} {cpu_taken[name]:.0f}\n"
+                          for name, _ in tests)
+    print(f"CPU time of the tests: {sum(cpu_taken.values()):.0f} s")
     print(f"failures listed as known issues: {known_failed}, unexpected failures: {failed}")
     print(f"{passed} passed, {failed + known_failed} failed")
     return 1 if failed or not tests else 0
