@@ -8,7 +8,8 @@ TOP := lrp_top
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
 
-.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state elab formal \
+.PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state \
+	test-four-state-full elab formal \
 	formal-bugs regs-bugs mutants mutants-equiv coverage coverage-select synth pnr equiv gls clean ci
 
 all: lint elab test
@@ -34,12 +35,18 @@ test-unit:
 		--only $(TESTS)
 
 # FOUR-STATE TOP LEVEL
-# Every top-level case again, started unreset from the unknown state
+# Top-level cases again, started unreset from the unknown state: in CI the cases of the list,
+# before a release every top-level case
 TOP_TESTS = $(shell awk '/^top_/ {print $$1}' dv/tests.txt)
+FOUR_STATE_TESTS = $(shell awk '/^top_/ {print $$1}' dv/four_state_tests.txt)
 
 test-four-state:
 	TOP_FOUR_STATE=1 $(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) \
-		--build $(BUILD)/four-state --only $(TOP_TESTS)
+		--build $(BUILD)/four-state --only $(FOUR_STATE_TESTS) --require
+
+test-four-state-full:
+	TOP_FOUR_STATE=1 $(PYTHON) dv/scripts/run_tests.py dv/tests.txt --jobs $(JOBS) \
+		--build $(BUILD)/four-state-full --only $(TOP_TESTS)
 
 # ELABORATION CHECK
 elab:

@@ -27,6 +27,12 @@ def read_list(path):
     return entries
 
 
+CAUGHT = os.path.join(ROOT, "dv", "mutants", "caught_by.txt")
+CAUGHT_HEADER = ("# The test that killed each mutant, written by dv/mutants/run_mutants.py as caught_by.txt\n"
+                 "# in its build folder. This copy is of a make mutants run, and the runner only puts\n"
+                 "# that test first.\n")
+
+
 def manifest_tests(unit):
     # Tests that already fail on the product cannot catch anything, so they are left out.
     known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
@@ -83,18 +89,22 @@ def run_mutant(row, work):
     with open(path) as handle:
         lines = handle.readlines()
     if not apply_mutant(lines, row):
-        return row, "line gone", ""
+        return row, "line gone", "", None
     with open(path, "w") as handle:
         handle.writelines(lines)
     tests = manifest_tests(row["test"])
     if not tests:
-        return row, "no test", ""
+        return row, "no test", "", None
     build = subprocess.run(["slang", "--top", "lrp_top", "-F", "rtl/lrp.f"], cwd=copy,
                            capture_output=True, text=True)
     if build.returncode != 0:
-        return row, "does not build", build.stdout[-2000:] + build.stderr[-2000:]
-    # The unit's tests run one at a time, and the first failure kills the mutant.
-    verdict, output = "survived", ""
+        return row, "does not build", build.stdout[-2000:] + build.stderr[-2000:], None
+    # The unit's tests run one at a time, and the first failure kills the mutant. The test that
+    # caught the mutant in a recorded run goes first; the order changes no verdict.
+    caught = read_list(CAUGHT).get(row["id"])
+    if caught in tests:
+        tests = [caught] + [test for test in tests if test != caught]
+    verdict, output, killer = "survived", "", None
     for test in tests:
         result = subprocess.run([sys.executable, os.path.join(copy, "dv", "scripts", "run_tests.py"),
                                  os.path.join(copy, "dv", "tests.txt"), "--jobs", "1",
@@ -106,10 +116,10 @@ def run_mutant(row, work):
             verdict = "timed out"
             break
         if result.returncode != 0:
-            verdict = "killed"
+            verdict, killer = "killed", test
             break
     shutil.rmtree(copy, ignore_errors=True)
-    return row, verdict, output
+    return row, verdict, output, killer
 
 
 def main():
@@ -137,6 +147,7 @@ def main():
     work = tempfile.mkdtemp(dir=args.build)
     bad = 0
     killed = 0
+    caught_by = {}
     # Mutants of units with the longest tests first, since a survivor runs every one of them
     times = read_times()
     rows.sort(key=lambda r: -sum(times.get(name, 10) for name in manifest_tests(r["test"])))
@@ -144,11 +155,12 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(slots.run, 1, run_mutant, row, work) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, output = future.result()
+            row, verdict, output, killer = future.result()
             label = f"mutant {row['id']:>2} {row['unit']:<8} {row['file']}:{row['line']}"
             if verdict == "killed":
                 killed += 1
-                print(f"ok      {label} killed", flush=True)
+                caught_by[row["id"]] = killer
+                print(f"ok      {label} killed by {killer}", flush=True)
             elif verdict == "survived" and row["id"] in equivalent:
                 killed += 1
                 print(f"ok      {label} survived, proved equivalent: {equivalent[row['id']]}")
@@ -160,6 +172,9 @@ def main():
                 for line in output.splitlines()[-10:]:
                     print(f"    {line}")
     shutil.rmtree(work, ignore_errors=True)
+    with open(os.path.join(args.build, "caught_by.txt"), "w") as handle:
+        handle.write(CAUGHT_HEADER)
+        handle.writelines(f"{key} {caught_by[key]}\n" for key in sorted(caught_by, key=int))
     print(f"mutants: {killed} killed or proved equivalent of {len(rows)}")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad or not rows else 0

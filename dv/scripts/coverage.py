@@ -351,10 +351,11 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
             while ready and len(pending) < jobs:
                 _, kind, job = ready.pop(0)
                 if kind == "build":
-                    # Only the top-level build, which the longest tests wait for, takes two slots.
-                    # A job that waits for a second slot loses the race for free slots to the
-                    # jobs that need one.
-                    threads = 2 if job == top_bench else 1
+                    # Only the top-level build, which the longest tests wait for, takes two slots,
+                    # and only where there are four or more. A job that waits for a second slot
+                    # loses the race for free slots to the jobs that need one, and on two cores it
+                    # held one slot idle until every other runner had ended.
+                    threads = 2 if job == top_bench and jobs >= 4 else 1
                     future = pool.submit(slots.run, threads, build_bench, job, benches[job],
                                          obj_root, threads)
                 else:

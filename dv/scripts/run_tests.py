@@ -118,9 +118,17 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1200)
     parser.add_argument("--only", nargs="*")
+    parser.add_argument("--require", action="store_true",
+                        help="fail when a name of --only is not in the manifest")
     args = parser.parse_args()
 
     tests = read_manifest(args.manifest)
+    if args.require:
+        missing = sorted(set(args.only or []) - {name for name, _ in tests})
+        if missing or not args.only:
+            print(f"FAILED  not in the manifest: {' '.join(missing) or 'no test named'}")
+            print("0 passed, 1 failed")
+            return 1
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
     known = read_known(args.known)
