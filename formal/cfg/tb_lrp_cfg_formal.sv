@@ -268,7 +268,11 @@ module tb_lrp_cfg_formal;
         valid: done,
         buffer: done_buffer,
         point_count: 9'(random_word()),
-        dma_error: 1'(random_word())
+        dma_error: 1'(random_word()),
+        dump_written: 1'b0,
+        dump_format: DumpRaw,
+        dump_cut: 1'b0,
+        dump_length: '0
     };
     for (int unsigned bit_index = 0; bit_index < $bits(window_bits); bit_index += 32) begin
       window_bits[bit_index+:32] <= random_word();

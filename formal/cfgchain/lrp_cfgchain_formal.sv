@@ -225,7 +225,11 @@ module lrp_cfgchain_formal
           valid: frame_done_valid_i,
           buffer: frame_done_buffer_i,
           point_count: '0,
-          dma_error: 1'b0
+          dma_error: 1'b0,
+          dump_written: 1'b0,
+          dump_format: DumpRaw,
+          dump_cut: 1'b0,
+          dump_length: '0
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
