@@ -22,6 +22,7 @@ lrp_isqrt.sv
 lrp_log2.sv
 lrp_log2_table.sv
 lrp_mf.sv
+lrp_out_compress.sv
 lrp_out.sv
 lrp_out_agu.sv
 lrp_out_axi.sv
@@ -34,6 +35,7 @@ lrp_out_path.sv
 lrp_out_slots.sv
 lrp_out_stream.sv
 lrp_out_table.sv
+lrp_out_wide.sv
 lrp_peak.sv
 lrp_peak_detect.sv
 lrp_peak_list.sv

@@ -15,6 +15,7 @@ module lrp_out_agu
 
     // PASS START
     input  logic                    start_i,
+    input  logic                    start_packed_i,   // format the pass takes
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [AxiAddrWidth-1:0] base_i,           // bits 3:0 are zero
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,6 +29,7 @@ module lrp_out_agu
     input logic [NumDmaDims-1:0][DmaSizeWidth-1:0] size_m1_i,
     input logic                                    unit_i,
     input logic [           1:0]                   outer_i,
+    input logic                                    packed_i,
 
     // MODIFIER SEQUENCER
     input  logic                                    seq_ready_i,
@@ -37,6 +39,12 @@ module lrp_out_agu
     input  logic                                    head_unit_i,
     output logic [NumDmaDims-1:0]                   seq_pop_o,
 
+    // PACKED BEATS
+    input  logic token_valid_i,  // a packed beat waits for its iteration
+    input  logic token_last_i,
+    output logic token_take_o,
+    output logic cut_o,          // pattern ended before the packed frame
+
     // ITERATIONS
     output logic                 iter_valid_o,
     input  logic                 iter_ready_i,
@@ -44,6 +52,7 @@ module lrp_out_agu
     output logic [ LaneBits-1:0] iter_lane_o,
     output logic [   LaneBits:0] iter_count_o,
     output logic                 iter_join_o,
+    output logic                 iter_wide_o,
     output logic                 iter_pass_end_o,
     output logic                 iter_short_o,
 
@@ -53,7 +62,7 @@ module lrp_out_agu
 );
   `include "lrp_assert.svh"
 
-  localparam int unsigned EntryWidth = LineWidth + LaneBits + LaneBits + 1 + 3;
+  localparam int unsigned EntryWidth = LineWidth + LaneBits + LaneBits + 1 + 4;
   localparam int unsigned IterCountWidth = $clog2(IterDepth + 1);
 
   typedef logic [AxiAddrWidth-1:0] word_t;
@@ -72,6 +81,8 @@ module lrp_out_agu
   // PASS START
   logic start_pending_q;
   logic start_swap_q;
+  logic start_packed_q;
+  logic pass_packed_q;
   logic [AxiAddrWidth-1:4] start_base_q;  // bases are 16-byte aligned
   word_t pass_base_q;
 
@@ -109,6 +120,10 @@ module lrp_out_agu
   logic [NumDmaDims-1:0][DmaSizeWidth-1:0] remaining_next;
   logic unit_next;
   logic [ElemCountWidth-1:0] elements_left_next;
+  logic last_take;
+  logic pass_end_now;
+  logic short_now;
+  logic [NumDmaDims-1:0] reload_now;
 
   // ADDRESS PIPELINE
   logic valid_1_q;
@@ -131,6 +146,10 @@ module lrp_out_agu
   logic [1:0] flags_1_q;
   logic [1:0] flags_2_q;
   logic [1:0] flags_3_q;
+  logic wide_1_q;
+  logic wide_2_q;
+  logic wide_3_q;
+  logic [LaneBits:0] count_push;
   logic [IterCountWidth-1:0] iter_count;
   logic iter_empty;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -156,12 +175,15 @@ module lrp_out_agu
       state_q         <= StateInit;
       start_pending_q <= 1'b0;
       start_swap_q    <= 1'b0;
+      start_packed_q  <= 1'b0;
+      pass_packed_q   <= 1'b0;
       start_base_q    <= '0;
       pass_base_q     <= '0;
     end else begin
       if (start_i) begin
         start_pending_q <= 1'b1;
         start_swap_q    <= table_pending_i;
+        start_packed_q  <= start_packed_i;
         start_base_q    <= base_i[AxiAddrWidth-1:4];
       end
       unique case (state_q)
@@ -169,6 +191,7 @@ module lrp_out_agu
         StateIdle: begin
           if (start_pending_q) begin
             start_pending_q <= 1'b0;
+            pass_packed_q   <= start_packed_q;
             pass_base_q     <= {start_base_q, 4'h0};
             state_q         <= start_swap_q ? StateSwap : StateLoad;
           end
@@ -184,7 +207,7 @@ module lrp_out_agu
         end
         StateLoad: state_q <= StateRun;
         StateRun: begin
-          if (fire && decision_q.pass_end) begin
+          if (fire && pass_end_now) begin
             state_q <= StateIdle;
           end
         end
@@ -199,14 +222,32 @@ module lrp_out_agu
   // ITERATION
   assign credit = (32'(iter_count) + 32'(head_valid_q) + 32'(valid_1_q) + 32'(valid_2_q) +
                    32'(valid_3_q)) < IterDepth;
-  assign fire = (state_q == StateRun) && credit && seq_ready_i;
-  assign stall_for_params = (state_q == StateRun) && credit && !seq_ready_i;
+  // A packed pass takes an iteration only for a beat that is already there, so its trailer beat
+  // ends the pass without any iteration beyond it.
+  assign fire = (state_q == StateRun) && credit && seq_ready_i && (!pass_packed_q || token_valid_i);
+  assign stall_for_params = (state_q == StateRun) && credit && !seq_ready_i &&
+      (!pass_packed_q || token_valid_i);
+
+  // PACKED PASS END
+  // The trailer beat ends the pass like a frame end. A pattern that wraps on the trailer is not
+  // a cut.
+  assign last_take = pass_packed_q && token_last_i;
+  assign pass_end_now = decision_q.pass_end || last_take;
+  assign short_now = decision_q.short_end && !last_take;
+  always_comb begin
+    for (int d = 0; d < NumDmaDims; d++) begin
+      reload_now[d] = decision_q.reload[d] || (last_take && 2'(d) == outer_i);
+    end
+  end
+
+  assign token_take_o = fire && pass_packed_q;
+  assign cut_o = fire && pass_packed_q && short_now;
 
   // One iteration of a loop state: the lane and element count of its beat, the dimensions that
   // wrap and reload, and whether the pass ends.
   function automatic decision_t decide(
       logic [NumDmaDims-1:0][LaneBits-1:0] low, logic [NumDmaDims-1:0][DmaSizeWidth-1:0] remaining,
-      logic unit, logic [ElemCountWidth-1:0] elements_left, logic [1:0] outer);
+      logic unit, logic [ElemCountWidth-1:0] elements_left, logic [1:0] outer, logic packed_pass);
     decision_t result;
     logic [LaneBits:0] room;
     logic [LaneBits:0] row_left_low;
@@ -236,7 +277,8 @@ module lrp_out_agu
       last_inner = row_short && (row_left_low == room);
     end
 
-    frame_end = (elements_left[ElemCountWidth-1:LaneBits+1] == '0) &&
+    // A packed frame's length is known only at its trailer beat
+    frame_end = !packed_pass && (elements_left[ElemCountWidth-1:LaneBits+1] == '0) &&
         (elements_left[LaneBits:0] <= count_geometric);
     result.count = frame_end ? elements_left[LaneBits:0] : count_geometric;
 
@@ -258,7 +300,7 @@ module lrp_out_agu
 
   always_comb begin
     for (int d = 0; d < NumDmaDims; d++) begin
-      pop[d] = fire && decision_q.reload[d];
+      pop[d] = fire && reload_now[d];
     end
   end
 
@@ -294,9 +336,10 @@ module lrp_out_agu
     unit_next = decision_q.reload[0] ? head_unit_i : cur_unit_q;
     elements_left_next = elements_left_q - ElemCountWidth'(decision_q.count);
 
-    decision_next = decide(low_next, remaining_next, unit_next, elements_left_next, outer_i);
-    decision_load =
-        decide(low_load, cur_size_m1_q, cur_unit_q, ElemCountWidth'(FrameElements), outer_i);
+    decision_next =
+        decide(low_next, remaining_next, unit_next, elements_left_next, outer_i, pass_packed_q);
+    decision_load = decide(low_load, cur_size_m1_q, cur_unit_q, ElemCountWidth'(FrameElements),
+                           outer_i, pass_packed_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -327,11 +370,11 @@ module lrp_out_agu
           if (fire) begin
             term_q          <= term_next;
             remaining_q     <= remaining_next;
-            cur_unit_q      <= unit_next;
+            cur_unit_q      <= reload_now[0] ? head_unit_i : cur_unit_q;
             elements_left_q <= elements_left_next;
             decision_q      <= decision_next;
             for (int d = 0; d < NumDmaDims; d++) begin
-              if (decision_q.reload[d]) begin
+              if (reload_now[d]) begin
                 cur_offset_q[d]  <= head_offset_i[d];
                 cur_stride_q[d]  <= head_stride_i[d];
                 cur_size_m1_q[d] <= head_size_m1_i[d];
@@ -363,19 +406,25 @@ module lrp_out_agu
     base_1_q   <= pass_base_q;
     lane_1_q   <= decision_q.lane;
     count_1_q  <= decision_q.count;
-    flags_1_q  <= {decision_q.pass_end, decision_q.short_end};
+    flags_1_q  <= {pass_end_now, short_now};
+    wide_1_q   <= pass_packed_q;
 
     sum_q      <= sum_low_q + sum_high_q;
     base_2_q   <= base_1_q;
     lane_2_q   <= lane_1_q;
     count_2_q  <= count_1_q;
     flags_2_q  <= flags_1_q;
+    wide_2_q   <= wide_1_q;
 
     address_q  <= base_2_q + (sum_q << ElemShift);
     lane_3_q   <= lane_2_q;
     count_3_q  <= count_2_q;
     flags_3_q  <= flags_2_q;
+    wide_3_q   <= wide_2_q;
   end
+
+  // A packed beat takes no element from the packer's store
+  assign count_push = wide_3_q ? '0 : count_3_q;
 
   // JOIN
   // An iteration joins the previous one when it starts in the same line at the lane right after
@@ -404,7 +453,7 @@ module lrp_out_agu
       .rst_ni (rst_ni),
       .flush_i(1'b0),
       .push_i (valid_3_q),
-      .data_i ({address_q[AxiAddrWidth-1:4], lane_3_q, count_3_q, join_3, flags_3_q}),
+      .data_i ({address_q[AxiAddrWidth-1:4], lane_3_q, count_push, join_3, wide_3_q, flags_3_q}),
       .pop_i  (iter_pop),
       .data_o (iter_data),
       .empty_o(iter_empty),
@@ -432,8 +481,8 @@ module lrp_out_agu
   end
 
   assign iter_valid_o = head_valid_q;
-  assign {iter_line_o, iter_lane_o, iter_count_o, iter_join_o, iter_pass_end_o, iter_short_o} =
-      head_q;
+  assign {iter_line_o, iter_lane_o, iter_count_o, iter_join_o, iter_wide_o, iter_pass_end_o,
+          iter_short_o} = head_q;
 
   // EFFICIENCY COUNTERS
   // A cycle in which the loop had room but waited for rolled-over parameters is an iteration
@@ -474,7 +523,19 @@ module lrp_out_agu
   end
 
   `LRP_ASSERT(DecisionMatchesState, state_q == StateRun |-> decision_q == decide(
-                                    low_now, remaining_q, cur_unit_q, elements_left_q, outer_i),
-              clk_i, rst_ni)
+                                    low_now, remaining_q, cur_unit_q, elements_left_q, outer_i,
+                                    pass_packed_q), clk_i, rst_ni)
+
+  // Packed passes
+  `LRP_ASSERT(FormatConstantInPass, state_q == StateRun |-> pass_packed_q == packed_i, clk_i,
+              rst_ni)
+  `LRP_ASSERT(PackedBeatFillsLine, fire && pass_packed_q |->
+              decision_q.lane == '0 && decision_q.count == (LaneBits + 1)'(Lanes), clk_i, rst_ni)
+  `LRP_ASSERT(WideIterationLineAligned, valid_3_q && wide_3_q |->
+              lane_3_q == '0 && count_3_q == (LaneBits + 1)'(Lanes) && !join_3, clk_i, rst_ni)
+  `LRP_ASSERT(CutEndsPass, cut_o |=> state_q == StateIdle, clk_i, rst_ni)
+  `LRP_COVER(PackedPass, fire && pass_packed_q && pass_end_now, clk_i, rst_ni)
+  `LRP_COVER(PackedCut, cut_o, clk_i, rst_ni)
+  `LRP_COVER(PackedLongPattern, fire && last_take && !decision_q.wrap[outer_i], clk_i, rst_ni)
 
 endmodule

@@ -26,11 +26,16 @@ module lrp_out_dma
 
     // HISTOGRAM ELEMENTS
     input  logic                                       hist_start_i,
+    output dump_format_e                               hist_format_o,  // taken by a start now
     input  logic                                       hist_valid_i,
     output logic                                       hist_ready_o,
     input  logic    [BinsPerGroup-1:0][CountWidth-1:0] hist_data_i,
+    input  logic                                       hist_wide_i,
+    input  logic    [      AxiDataWidth-1:0]           hist_wide_data_i,
     input  buffer_t                                    hist_buffer_i,
     input  logic                                       hist_last_i,
+    output logic                                       hist_cut_o,
+    output buffer_t                                    hist_cut_buffer_o,
 
     // POINT SLOTS
     input  logic                          points_start_i,
@@ -93,6 +98,11 @@ module lrp_out_dma
   logic [NumStreams-1:0][NumBuffers-1:0] abort;
   logic [NumStreams-1:0][NumBuffers-1:0] responded;
   logic [NumStreams-1:0][NumBuffers-1:0] discarded;
+  /* verilator lint_off UNUSEDSIGNAL */
+  dump_format_e points_format;  // the point stream is always raw
+  logic points_cut;
+  buffer_t points_cut_buffer;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // FRAME ACCOUNTING
   logic [NumStreams-1:0][NumBuffers-1:0][BurstCountWidth-1:0] bursts_q;
@@ -115,7 +125,8 @@ module lrp_out_dma
       .InElems      (BinsPerGroup),
       .Capacity     (4 * BinsPerGroup),
       .FrameElements(HistElems),
-      .BeatDepth    (BeatDepth)
+      .BeatDepth    (BeatDepth),
+      .Wide         (1'b1)
   ) u_hist (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -125,12 +136,17 @@ module lrp_out_dma
       .result_valid_o (result_valid[StreamHist]),
       .result_o       (result[StreamHist]),
       .start_i        (hist_start_i),
+      .start_format_o (hist_format_o),
       .base_i         (dma_ctrl_i.hist_base),
       .elem_valid_i   (hist_valid_i),
       .elem_ready_o   (hist_ready_o),
       .elem_data_i    (hist_data_i),
+      .elem_wide_i    (hist_wide_i),
+      .wide_data_i    (hist_wide_data_i),
       .elem_buffer_i  (hist_buffer_i),
       .elem_last_i    (hist_last_i),
+      .cut_o          (hist_cut_o),
+      .cut_buffer_o   (hist_cut_buffer_o),
       .abort_i        (abort[StreamHist]),
       .closed_o       (closed[StreamHist]),
       .closed_buffer_o(closed_buffer[StreamHist]),
@@ -165,12 +181,17 @@ module lrp_out_dma
       .result_valid_o (result_valid[StreamPoints]),
       .result_o       (result[StreamPoints]),
       .start_i        (points_start_i),
+      .start_format_o (points_format),
       .base_i         (dma_ctrl_i.points_base),
       .elem_valid_i   (points_valid_i),
       .elem_ready_o   (points_ready_o),
       .elem_data_i    (points_data_i),
+      .elem_wide_i    (1'b0),
+      .wide_data_i    ('0),
       .elem_buffer_i  (points_buffer_i),
       .elem_last_i    (points_last_i),
+      .cut_o          (points_cut),
+      .cut_buffer_o   (points_cut_buffer),
       .abort_i        (abort[StreamPoints]),
       .closed_o       (closed[StreamPoints]),
       .closed_buffer_o(closed_buffer[StreamPoints]),

@@ -27,8 +27,18 @@ module lrp_out_pack
     input  logic [ LaneBits-1:0] iter_lane_i,
     input  logic [   LaneBits:0] iter_count_i,
     input  logic                 iter_join_i,
+    input  logic                 iter_wide_i,
     input  logic                 iter_pass_end_i,
     input  logic                 iter_short_i,
+
+    // PACKED BEATS
+    input  logic                       wide_valid_i,
+    output logic                       wide_pop_o,
+    input  logic    [AxiDataWidth-1:0] wide_data_i,
+    input  buffer_t                    wide_buffer_i,
+    input  logic                       wide_last_i,
+    output logic                       cut_o,
+    output buffer_t                    cut_buffer_o,
 
     // BEATS
     output logic                       out_valid_o,
@@ -48,6 +58,7 @@ module lrp_out_pack
   buffer_t [Capacity-1:0] tag_q;
   logic [LevelWidth-1:0] count_q;
   logic discard_q;
+  logic wide_discard_q;  // dropping the rest of a cut packed frame
 
   logic push;
   logic out_free;
@@ -99,7 +110,8 @@ module lrp_out_pack
   assign in_ready_o = (count_q <= LevelWidth'(Capacity - InElems));
   assign push = in_valid_i && in_ready_o;
   assign out_free = !skid_valid_q;
-  assign available = !discard_q && iter_valid_i && (count_q >= LevelWidth'(iter_count_i));
+  assign available = iter_wide_i ? (iter_valid_i && wide_valid_i && !wide_discard_q) :
+      (!discard_q && iter_valid_i && (count_q >= LevelWidth'(iter_count_i)));
   assign complete = open_pass_end_q || (open_end_q == (LaneBits + 1)'(Lanes));
   assign move = open_valid_q && out_free && (complete || (available && !iter_join_i));
   assign emit = available && (!open_valid_q || iter_join_i || move);
@@ -210,11 +222,28 @@ module lrp_out_pack
       discard_q <= 1'b0;
     end else begin
       count_q <= kept + (push ? LevelWidth'(InElems) : '0);
-      if (emit && iter_pass_end_i && iter_short_i) begin
+      if (emit && !iter_wide_i && iter_pass_end_i && iter_short_i) begin
         discard_q <= 1'b1;
       end else if (discard_q && discard_end) begin
         discard_q <= 1'b0;
       end
+    end
+  end
+
+  // PACKED BEATS
+  // A packed beat fills a whole line from its own queue. After a cut, the rest of the frame's
+  // beats are dropped up to the trailer, one per cycle, as fast as the packer can send them.
+  assign cut_o = emit && iter_wide_i && iter_pass_end_i && iter_short_i;
+  assign cut_buffer_o = wide_buffer_i;
+  assign wide_pop_o = (emit && iter_wide_i) || (wide_discard_q && wide_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wide_discard_q <= 1'b0;
+    end else if (cut_o) begin
+      wide_discard_q <= 1'b1;
+    end else if (wide_discard_q && wide_valid_i && wide_last_i) begin
+      wide_discard_q <= 1'b0;
     end
   end
 
@@ -226,7 +255,8 @@ module lrp_out_pack
       open_pass_end_q <= 1'b0;
     end else if (emit) begin
       open_valid_q    <= 1'b1;
-      open_end_q      <= (LaneBits + 1)'(iter_lane_i) + iter_count_i;
+      open_end_q      <= iter_wide_i ? (LaneBits + 1)'(Lanes) :
+          (LaneBits + 1)'(iter_lane_i) + iter_count_i;
       open_pass_end_q <= iter_pass_end_i;
     end else if (move) begin
       open_valid_q <= 1'b0;
@@ -234,7 +264,12 @@ module lrp_out_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (emit) begin
+    if (emit && iter_wide_i) begin
+      open_line_q   <= iter_line_i;
+      open_buffer_q <= wide_buffer_i;
+      open_data_q   <= wide_data_i;
+      open_strb_q   <= '1;
+    end else if (emit) begin
       open_line_q <= iter_line_i;
       if (!iter_join_i) begin
         open_buffer_q <= tag_q[0];
@@ -318,8 +353,18 @@ module lrp_out_pack
 
   `LRP_ASSERT(LastOnlyAtPassEnd, emit && consumed_last |-> iter_pass_end_i && !iter_short_i, clk_i,
               rst_ni)
-  `LRP_ASSERT(PassEndTakesLast,
-              emit && iter_pass_end_i && !iter_short_i |-> last_q[iter_count_i-1], clk_i, rst_ni)
+  `LRP_ASSERT(PassEndTakesLast, emit && !iter_wide_i && iter_pass_end_i && !iter_short_i |->
+              last_q[iter_count_i-1], clk_i, rst_ni)
+  `LRP_ASSERT(WideLastOnlyAtPassEnd, emit && iter_wide_i && wide_last_i |->
+              iter_pass_end_i && !iter_short_i, clk_i, rst_ni)
+  `LRP_ASSERT(WidePassEndTakesTrailer, emit && iter_wide_i && iter_pass_end_i && !iter_short_i |->
+              wide_last_i, clk_i, rst_ni)
+  `LRP_ASSERT(WideBeatWaiting, iter_valid_i && iter_wide_i && !wide_discard_q |-> wide_valid_i,
+              clk_i, rst_ni)
+  `LRP_ASSERT(WideBeatFillsLine, iter_valid_i && iter_wide_i |->
+              iter_lane_i == '0 && iter_count_i == '0 && !iter_join_i, clk_i, rst_ni)
+  `LRP_ASSERT(WideBeatFullStrobes, emit && iter_wide_i |=>
+              open_strb_q == '1 && open_end_q == (LaneBits + 1)'(Lanes), clk_i, rst_ni)
   `LRP_ASSERT(
       JoinContinuesOpenBeat,
       iter_valid_i && iter_join_i |-> open_valid_q && !complete && iter_line_i == open_line_q && (LaneBits + 1)'(iter_lane_i) == open_end_q,

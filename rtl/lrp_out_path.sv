@@ -10,6 +10,8 @@ module lrp_out_path
     parameter int unsigned BeatDepth = 32,
     parameter int unsigned QueueDepth = 8,
     parameter int unsigned MaxBurst = AxiMaxBurst,
+    parameter bit Wide = 1'b0,  // takes packed beats
+    parameter int unsigned WideDepth = 8,
     localparam int unsigned LaneBits = $clog2(AxiDataWidth / ElemWidth),
     localparam int unsigned ElemShift = $clog2(ElemWidth / 8),
     localparam int unsigned LineWidth = AxiAddrWidth - 4,
@@ -27,12 +29,19 @@ module lrp_out_path
 
     // ELEMENTS
     input  logic                                      start_i,
+    output dump_format_e                              start_format_o,
     input  logic    [AxiAddrWidth-1:0]                base_i,
     input  logic                                      elem_valid_i,
     output logic                                      elem_ready_o,
     input  logic    [     InElems-1:0][ElemWidth-1:0] elem_data_i,
+    input  logic                                      elem_wide_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    [AxiDataWidth-1:0]                wide_data_i,  // only with Wide
+    /* verilator lint_on UNUSEDSIGNAL */
     input  buffer_t                                   elem_buffer_i,
     input  logic                                      elem_last_i,
+    output logic                                      cut_o,
+    output buffer_t                                   cut_buffer_o,
 
     // PASS STATE
     input  logic    [NumBuffers-1:0] abort_i,
@@ -70,6 +79,8 @@ module lrp_out_path
   logic [NumDmaMods-1:0] mod_valid;
   dma_mod_t [NumDmaMods-1:0] mods;
   logic [1:0] outer;
+  dump_format_e format;
+  dump_format_e start_format;
 
   // SEQUENCER
   logic seq_ready;
@@ -86,6 +97,7 @@ module lrp_out_path
   logic [LaneBits-1:0] iter_lane;
   logic [LaneBits:0] iter_count;
   logic iter_join;
+  logic iter_wide;
   logic iter_pass_end;
   logic iter_short;
 
@@ -97,6 +109,23 @@ module lrp_out_path
   logic [AxiStrbWidth-1:0] beat_strb;
   buffer_t beat_buffer;
   logic beat_pass_end;
+
+  // PACKED BEATS
+  logic pack_valid;
+  logic pack_ready;
+  logic token_valid;
+  logic token_last;
+  logic wide_in_ready;
+  logic wide_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic token_take;  // only with Wide
+  logic agu_cut;
+  logic wide_in_valid;
+  logic wide_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AxiDataWidth-1:0] wide_data;
+  buffer_t wide_buffer;
+  logic wide_last;
 
   lrp_out_table #(
       .Stream(Stream)
@@ -111,6 +140,7 @@ module lrp_out_path
       .result_o          (result_o),
       .activate_i        (activate),
       .pending_o         (pending),
+      .start_format_o    (start_format),
       .offset_o          (offset),
       .stride_o          (stride),
       .one_minus_stride_o(one_minus_stride),
@@ -118,8 +148,11 @@ module lrp_out_path
       .unit_o            (unit),
       .mod_valid_o       (mod_valid),
       .mod_o             (mods),
-      .outer_o           (outer)
+      .outer_o           (outer),
+      .format_o          (format)
   );
+
+  assign start_format_o = start_format;
 
   lrp_out_modseq u_modseq (
       .clk_i             (clk_i),
@@ -147,6 +180,7 @@ module lrp_out_path
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (start_i),
+      .start_packed_i (start_format == DumpPacked),
       .base_i         (base_i),
       .table_pending_i(pending),
       .activate_o     (activate),
@@ -156,18 +190,24 @@ module lrp_out_path
       .size_m1_i      (size_m1),
       .unit_i         (unit),
       .outer_i        (outer),
+      .packed_i       (format == DumpPacked),
       .seq_ready_i    (seq_ready),
       .head_offset_i  (head_offset),
       .head_stride_i  (head_stride),
       .head_size_m1_i (head_size_m1),
       .head_unit_i    (head_unit),
       .seq_pop_o      (seq_pop),
+      .token_valid_i  (token_valid),
+      .token_last_i   (token_last),
+      .token_take_o   (token_take),
+      .cut_o          (agu_cut),
       .iter_valid_o   (iter_valid),
       .iter_ready_i   (iter_ready),
       .iter_line_o    (iter_line),
       .iter_lane_o    (iter_lane),
       .iter_count_o   (iter_count),
       .iter_join_o    (iter_join),
+      .iter_wide_o    (iter_wide),
       .iter_pass_end_o(iter_pass_end),
       .iter_short_o   (iter_short),
       .age_lower_o    (age_lower_o),
@@ -182,8 +222,8 @@ module lrp_out_path
   ) u_pack (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .in_valid_i     (elem_valid_i),
-      .in_ready_o     (elem_ready_o),
+      .in_valid_i     (pack_valid),
+      .in_ready_o     (pack_ready),
       .in_data_i      (elem_data_i),
       .in_buffer_i    (elem_buffer_i),
       .in_last_i      (elem_last_i),
@@ -193,8 +233,16 @@ module lrp_out_path
       .iter_lane_i    (iter_lane),
       .iter_count_i   (iter_count),
       .iter_join_i    (iter_join),
+      .iter_wide_i    (iter_wide),
       .iter_pass_end_i(iter_pass_end),
       .iter_short_i   (iter_short),
+      .wide_valid_i   (wide_valid),
+      .wide_pop_o     (wide_pop),
+      .wide_data_i    (wide_data),
+      .wide_buffer_i  (wide_buffer),
+      .wide_last_i    (wide_last),
+      .cut_o          (cut_o),
+      .cut_buffer_o   (cut_buffer_o),
       .out_valid_o    (beat_valid),
       .out_ready_i    (beat_ready),
       .out_line_o     (beat_line),
@@ -203,6 +251,42 @@ module lrp_out_path
       .out_buffer_o   (beat_buffer),
       .out_pass_end_o (beat_pass_end)
   );
+
+  // PACKED BEATS
+  assign pack_valid = elem_valid_i && !elem_wide_i;
+  assign wide_in_valid = elem_valid_i && elem_wide_i;
+  assign elem_ready_o = elem_wide_i ? wide_in_ready : pack_ready;
+
+  if (Wide) begin : gen_wide
+    lrp_out_wide #(
+        .Depth(WideDepth)
+    ) u_wide (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .in_valid_i   (wide_in_valid),
+        .in_ready_o   (wide_in_ready),
+        .in_data_i    (wide_data_i),
+        .in_buffer_i  (elem_buffer_i),
+        .in_last_i    (elem_last_i),
+        .token_valid_o(token_valid),
+        .token_last_o (token_last),
+        .token_take_i (token_take),
+        .cut_i        (agu_cut),
+        .out_valid_o  (wide_valid),
+        .out_pop_i    (wide_pop),
+        .out_data_o   (wide_data),
+        .out_buffer_o (wide_buffer),
+        .out_last_o   (wide_last)
+    );
+  end else begin : gen_narrow
+    assign wide_in_ready = 1'b0;
+    assign token_valid = 1'b0;
+    assign token_last = 1'b0;
+    assign wide_valid = 1'b0;
+    assign wide_data = '0;
+    assign wide_buffer = '0;
+    assign wide_last = 1'b0;
+  end
 
   lrp_out_burst #(
       .BeatDepth (BeatDepth),
@@ -237,5 +321,6 @@ module lrp_out_path
   // ASSERTIONS
   `LRP_ASSERT(ElementStable, elem_valid_i && !elem_ready_o |=> elem_valid_i && $stable(elem_data_i),
               clk_i, rst_ni)
+  `LRP_ASSERT(WideOnlyWhenAllowed, elem_valid_i |-> Wide || !elem_wide_i, clk_i, rst_ni)
 
 endmodule

@@ -22,8 +22,11 @@ module lrp_out_stream
     output logic [StreamDataWidth-1:0] slot_record_o,
 
     // DMA STATE
-    input logic [NumBuffers-1:0] drained_i,
-    input logic [NumBuffers-1:0] dma_error_i,
+    input logic         [NumBuffers-1:0]                      drained_i,
+    input logic         [NumBuffers-1:0]                      dma_error_i,
+    input dump_format_e [NumBuffers-1:0]                      dump_format_i,
+    input logic         [NumBuffers-1:0]                      dump_cut_i,
+    input logic         [NumBuffers-1:0][DumpLengthWidth-1:0] dump_length_i,
 
     // COMPLETION
     output frame_done_t frame_done_o,
@@ -37,7 +40,9 @@ module lrp_out_stream
   `include "lrp_assert.svh"
 
   localparam int unsigned PointCountWidth = 9;
-  localparam int unsigned EntryWidth = StreamDataWidth + 1 + $bits(buffer_t) + PointCountWidth + 1;
+  localparam int unsigned DumpWidth = 3 + DumpLengthWidth;
+  localparam int unsigned EntryWidth =
+      StreamDataWidth + 1 + $bits(buffer_t) + PointCountWidth + 1 + DumpWidth;
 
   // TRAILER FIELDS
   localparam int unsigned TrailerIdLsb = 32;
@@ -48,6 +53,7 @@ module lrp_out_stream
   localparam int unsigned TrailerProfileBit = 52;
   localparam int unsigned TrailerDumpBit = 53;
   localparam int unsigned TrailerDmaErrorBit = 54;
+  localparam int unsigned TrailerDumpCutBit = 55;
   localparam int unsigned TrailerFlagBit = 63;
 
   logic trailer_wait_q;
@@ -83,6 +89,11 @@ module lrp_out_stream
   buffer_t out_buffer;
   logic [PointCountWidth-1:0] out_count;
   logic out_dma_error;
+  logic [DumpWidth-1:0] trailer_dump;
+  logic out_dump_written;
+  dump_format_e out_dump_format;
+  logic out_dump_cut;
+  logic [DumpLengthWidth-1:0] out_dump_length;
 
   // RECORD
   always_comb begin
@@ -145,6 +156,7 @@ module lrp_out_stream
     trailer                                   = '0;
     trailer[TrailerFlagBit]                   = 1'b1;
     trailer[TrailerDmaErrorBit]               = dma_error_i[trailer_buffer_q];
+    trailer[TrailerDumpCutBit]                = trailer_dump[DumpLengthWidth];
     trailer[TrailerDumpBit]                   = trailer_snapshot.dump;
     trailer[TrailerProfileBit]                = trailer_snapshot.profile_b;
     trailer[TrailerIngressBit]                = trailer_flags.ingress_error;
@@ -155,11 +167,21 @@ module lrp_out_stream
     trailer[FrameNumberWidth-1:0]             = trailer_snapshot.frame_number;
   end
 
+  // Dump results of frames that the histogram stream did not write read as zero
+  always_comb begin
+    trailer_dump = '0;
+    if (trailer_snapshot.dump && trailer_snapshot.dma_hist) begin
+      trailer_dump = {1'b1, dump_format_i[trailer_buffer_q], dump_cut_i[trailer_buffer_q],
+                      dump_length_i[trailer_buffer_q]};
+    end
+  end
+
   always_comb begin
     if (push_trailer) begin
-      fifo_in = {trailer, 1'b1, trailer_buffer_q, trailer_count_q, dma_error_i[trailer_buffer_q]};
+      fifo_in = {trailer, 1'b1, trailer_buffer_q, trailer_count_q, dma_error_i[trailer_buffer_q],
+                 trailer_dump};
     end else begin
-      fifo_in = {record, 1'b0, point_i.buffer, point_count_q, 1'b0};
+      fifo_in = {record, 1'b0, point_i.buffer, point_count_q, 1'b0, DumpWidth'(0)};
     end
   end
 
@@ -180,7 +202,8 @@ module lrp_out_stream
       .count_o(fifo_count)
   );
 
-  assign {out_data, out_last, out_buffer, out_count, out_dma_error} = fifo_out;
+  assign {out_data, out_last, out_buffer, out_count, out_dma_error, out_dump_written,
+          out_dump_format, out_dump_cut, out_dump_length} = fifo_out;
   assign m_axis_tvalid_o = !fifo_empty;
 
   // Idle payload reads zero, so the unreset FIFO storage never reaches the pins
@@ -198,6 +221,10 @@ module lrp_out_stream
         frame_done_q.buffer      <= out_buffer;
         frame_done_q.point_count <= out_count;
         frame_done_q.dma_error   <= out_dma_error;
+        frame_done_q.dump_written <= out_dump_written;
+        frame_done_q.dump_format <= out_dump_format;
+        frame_done_q.dump_cut    <= out_dump_cut;
+        frame_done_q.dump_length <= out_dump_length;
       end
     end
   end

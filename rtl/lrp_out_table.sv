@@ -16,8 +16,9 @@ module lrp_out_table
     output dma_load_result_t result_o,
 
     // ACTIVATION
-    input  logic activate_i,
-    output logic pending_o,
+    input  logic         activate_i,
+    output logic         pending_o,
+    output dump_format_e start_format_o,  // format a pass starting now takes
 
     // ACTIVE TABLE
     output logic     [  NumDmaDims-1:0][AxiAddrWidth-1:0] offset_o,
@@ -27,7 +28,8 @@ module lrp_out_table
     output logic                                          unit_o,
     output logic     [  NumDmaMods-1:0]                   mod_valid_o,
     output dma_mod_t [  NumDmaMods-1:0]                   mod_o,
-    output logic     [             1:0]                   outer_o
+    output logic     [             1:0]                   outer_o,
+    output dump_format_e                                  format_o
 );
   `include "lrp_assert.svh"
 
@@ -45,6 +47,7 @@ module lrp_out_table
     dma_mod_t [NumDmaMods-1:0]               mods;
     logic [2:0]                              num_dims;
     logic [2:0]                              num_mods;
+    dump_format_e                            format;
   } table_t;
 
   // One dimension of size 65,536 and unit stride, so a stream without a load writes its frame
@@ -64,6 +67,11 @@ module lrp_out_table
   logic pending_q;
   logic checking_q;
   logic inner_stride_bad_q;
+  logic [NumDmaDims-1:0] offset_odd_q;  // not a multiple of 8 elements
+  logic [NumDmaDims-1:0] stride_odd_q;
+  logic row_odd_q;
+  logic [NumDmaMods-1:0] displacement_odd_q;  // offset or stride modifier
+  logic align_bad;
   logic inner_size_bad;
   logic result_valid_q;
   dma_load_result_t result_q;
@@ -80,6 +88,10 @@ module lrp_out_table
     if (!rst_ni) begin
       inactive_q         <= reset_table();
       inner_stride_bad_q <= 1'b0;
+      offset_odd_q       <= '0;
+      stride_odd_q       <= '0;
+      row_odd_q          <= 1'b0;
+      displacement_odd_q <= '0;
     end else if (beat_fire) begin
       // Unused dimensions have size 1 and never move the address
       if (desc_i.dim_valid) begin
@@ -97,10 +109,18 @@ module lrp_out_table
         inactive_q.one_minus_stride <= AxiAddrWidth'(1) - desc_i.dim.stride;
         inactive_q.unit             <= desc_i.dim_valid && (desc_i.dim.stride == 32'sd1);
         inner_stride_bad_q          <= (desc_i.dim.stride != 32'sd1);
+        row_odd_q                   <= !desc_i.dim_valid || (desc_i.dim.size[2:0] != '0);
       end
+
+      // Alignment of a packed pass, flagged per beat and judged with the count fields
+      offset_odd_q[index] <= desc_i.dim_valid && (desc_i.dim.offset[2:0] != '0);
+      stride_odd_q[index] <= desc_i.dim_valid && (desc_i.dim.stride[2:0] != '0);
+      displacement_odd_q[index] <= desc_i.mod.param inside {ParamOffset, ParamStride} &&
+          (desc_i.mod.displacement[2:0] != '0);
       if (desc_i.last) begin
         inactive_q.num_dims <= desc_i.num_dims;
         inactive_q.num_mods <= desc_i.num_mods;
+        inactive_q.format   <= IsHist ? desc_i.format : DumpRaw;
       end
     end
   end
@@ -112,6 +132,27 @@ module lrp_out_table
     logic [DmaSizeWidth:0] row_length;
     row_length = {1'b0, inactive_q.size_m1[0]} + 1'b1;
     inner_size_bad = (row_length < (DmaSizeWidth + 1)'(MinDumpInnerSize));
+  end
+
+  // PACKED ALIGNMENT
+  // Every packed beat must fill one 16-byte line, so dimension 0's size, the offsets, the outer
+  // strides and the offset and stride displacements are multiples of 8 elements.
+  always_comb begin
+    align_bad = IsHist && (inactive_q.format == DumpPacked) && row_odd_q;
+    for (int d = 0; d < NumDmaDims; d++) begin
+      if (3'(d) < inactive_q.num_dims) begin
+        align_bad = align_bad || (IsHist && inactive_q.format == DumpPacked && offset_odd_q[d]);
+        if (d > 0) begin
+          align_bad = align_bad || (IsHist && inactive_q.format == DumpPacked && stride_odd_q[d]);
+        end
+      end
+    end
+    for (int m = 0; m < NumDmaMods; m++) begin
+      if (inactive_q.mod_valid[m] && 3'(m) < inactive_q.num_mods) begin
+        align_bad = align_bad ||
+            (IsHist && inactive_q.format == DumpPacked && displacement_odd_q[m]);
+      end
+    end
   end
 
   // CHECK
@@ -136,6 +177,8 @@ module lrp_out_table
       reason = DmaReasonInnerSize;
     end else if (target_bad) begin
       reason = DmaReasonModTarget;
+    end else if (align_bad) begin
+      reason = DmaReasonPackedAlign;
     end else begin
       reason = DmaReasonNone;
     end
@@ -175,6 +218,8 @@ module lrp_out_table
   // A beat of a new load in the same cycle as a pass start cancels the waiting table first,
   // because that beat already overwrites it.
   assign pending_o          = pending_q && !beat_fire;
+  assign start_format_o     = pending_o ? inactive_q.format : active_q.format;
+  assign format_o           = active_q.format;
   assign result_valid_o     = result_valid_q;
   assign result_o           = result_q;
   assign offset_o           = active_q.offset;
@@ -195,6 +240,7 @@ module lrp_out_table
   // ASSERTIONS
   `LRP_ASSERT(ActivateOnlyPending, activate_i |-> pending_q, clk_i, rst_ni)
   `LRP_ASSERT(NoBeatWhileBlocked, block_i |-> !beat_fire, clk_i, rst_ni)
+  `LRP_ASSERT(PointsStayRaw, !IsHist |-> active_q.format == DumpRaw, clk_i, rst_ni)
   `LRP_ASSERT(ActiveDimsInRange, active_q.num_dims inside {[3'd1 : 3'(NumDmaDims)]}, clk_i, rst_ni)
   `LRP_ASSERT(DescStable, desc_valid_i && !desc_ready_o |=> desc_valid_i && $stable(desc_i), clk_i,
               rst_ni)

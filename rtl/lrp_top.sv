@@ -389,6 +389,7 @@ module lrp_top
       .rst_ni             (rst_n),
       .snapshots_i        (snapshots),
       .frame_flags_i      (frame_flags),
+      .frame_shots_i      (frame_shots),
       .point_valid_i      (point_valid),
       .point_ready_o      (point_ready),
       .point_i            (point_item),

@@ -6,6 +6,8 @@
 ../../../rtl/lrp_out_modseq.sv
 ../../../rtl/lrp_out_agu.sv
 ../../../rtl/lrp_out_pack.sv
+../../../rtl/lrp_out_wide.sv
+../../../rtl/lrp_out_compress.sv
 ../../../rtl/lrp_out_burst.sv
 ../../../rtl/lrp_out_axi.sv
 ../../../rtl/lrp_out_path.sv

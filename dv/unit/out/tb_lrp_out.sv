@@ -21,6 +21,7 @@ module tb_lrp_out;
   // DUT PORTS
   snapshot_t [NumBuffers-1:0] snapshots;
   frame_flags_t [NumBuffers-1:0] frame_flags;
+  frame_shots_t [NumBuffers-1:0] frame_shots;
   logic point_valid;
   logic point_ready;
   point_item_t point;
@@ -63,6 +64,7 @@ module tb_lrp_out;
       .rst_ni             (rst_n),
       .snapshots_i        (snapshots),
       .frame_flags_i      (frame_flags),
+      .frame_shots_i      (frame_shots),
       .point_valid_i      (point_valid),
       .point_ready_o      (point_ready),
       .point_i            (point),
@@ -1607,6 +1609,7 @@ module tb_lrp_out;
     void'($urandom(seed));
     snapshots = '0;
     frame_flags = '0;
+    frame_shots = '0;
     point_valid = 1'b0;
     point = '0;
     dump_valid = 1'b0;
