@@ -8,7 +8,7 @@ module tb_lrp_out;
   localparam int unsigned HistElems = NumChannels * NumBins;
   localparam int unsigned PointElems = NumChannels * NumEchoes;
   localparam int unsigned GroupsPerChannel = NumBins / BinsPerGroup;
-  localparam int unsigned MaxFrames = 16;
+  localparam int unsigned MaxFrames = 48;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam logic [31:0] HistBase = 32'h1000_0000;
   localparam logic [31:0] PointsBase = 32'h4000_0000;
@@ -151,6 +151,7 @@ module tb_lrp_out;
     mmod_t mods[4];
     int    num_dims;
     int    num_mods;
+    bit    packed_format;  // FORMAT PACKED, histogram stream only
   } mtable_t;
 
   mtable_t active_table[2];
@@ -180,6 +181,7 @@ module tb_lrp_out;
     t.dims[0].size = 0;
     t.num_dims = 1;
     t.num_mods = 0;
+    t.packed_format = 0;
     return t;
   endfunction
 
@@ -253,10 +255,94 @@ module tb_lrp_out;
   logic [15:0] hist_values[MaxFrames][];
   logic [63:0] slot_values[MaxFrames][];
 
+  // PACKED REFERENCE
+  // The packed image of a frame, written from the format's description field by field: a bit
+  // string filled from bit 0 of each beat, every field least significant bit first.
+  logic [127:0] packed_image[MaxFrames][$];
+  int packed_length[MaxFrames];
+  bit frame_packed[MaxFrames];  // format the model gave the frame at its pass start
+  bit frame_cut[MaxFrames];
+  logic [127:0] reference_beat;
+  int reference_position;
+
+  function automatic void reference_put(int k, logic [31:0] value, int width);
+    for (int i = 0; i < width; i++) begin
+      reference_beat[reference_position] = value[i];
+      reference_position++;
+      if (reference_position == 128) begin
+        packed_image[k].push_back(reference_beat);
+        reference_beat = '0;
+        reference_position = 0;
+      end
+    end
+  endfunction
+
+  function automatic void reference_pad(int k);
+    if (reference_position != 0) begin
+      packed_image[k].push_back(reference_beat);
+      reference_beat = '0;
+      reference_position = 0;
+    end
+  endfunction
+
+  function automatic void pack_reference(int k);
+    logic [127:0] header;
+    logic [255:0] shift_bits;
+    logic [127:0] trailer;
+    packed_image[k].delete();
+    reference_beat = '0;
+    reference_position = 0;
+
+    header = '0;
+    header[7:0] = 8'd1;
+    header[15:8] = frames[k].cfg_id;
+    header[47:16] = 32'(k + 100);
+    header[48] = frames[k].profile_b;
+    header[49] = frames[k].binning;
+    header[51:50] = frames[k].adapt;
+    header[52] = frames[k].spatial;
+    header[53] = frames[k].pileup;
+    header[54] = frames[k].fine_pileup;
+    header[58:56] = frames[k].bin_shift;
+    header[61:60] = frames[k].zoom_shift;
+    header[79:64] = 16'd64;
+    header[95:80] = 16'd1024;
+    header[111:96] = frames[k].shots;
+    packed_image[k].push_back(header);
+    header = '0;
+    for (int i = 0; i < 8; i++) header[16*i+:16] = frames[k].fired[i];
+    packed_image[k].push_back(header);
+    shift_bits = '0;
+    for (int c = 0; c < NumChannels; c++) shift_bits[4*c+:3] = frames[k].shifts[c];
+    packed_image[k].push_back(shift_bits[127:0]);
+    packed_image[k].push_back(shift_bits[255:128]);
+
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int g = 0; g < 64; g++) begin
+        logic [15:0] all = '0;
+        int width = 0;
+        for (int i = 0; i < 16; i++) all |= hist_values[k][c*NumBins+g*16+i];
+        for (int b = 0; b < 16; b++) if (all[b]) width = b + 1;
+        reference_put(k, 32'(width), 5);
+        for (int i = 0; i < 16; i++) reference_put(k, 32'(hist_values[k][c*NumBins+g*16+i]), width);
+      end
+      reference_pad(k);
+    end
+
+    trailer = '0;
+    trailer[7:0] = 8'd1;
+    trailer[15:8] = frames[k].cfg_id;
+    trailer[47:16] = 32'(k + 100);
+    trailer[63:48] = 16'(packed_image[k].size() + 1);
+    packed_image[k].push_back(trailer);
+    packed_length[k] = packed_image[k].size();
+  endfunction
+
   // One pass of stream s over frame k, walked index by index as the stream table describes it
   function automatic void model_pass(int s, int k, logic [31:0] base);
     automatic int esize = (s == 0) ? 2 : 8;
     automatic int lanes = 16 / esize;
+    automatic bit packed_pass = (s == 0) && active_table[0].packed_format;
     automatic int elements = (s == 0) ? HistElems : PointElems;
     automatic int outer = active_table[s].num_dims - 1;
     longint unsigned index[4];
@@ -273,6 +359,14 @@ module tb_lrp_out;
 
     pass_aborted[s][pass_id] = 0;
     for (int d = 0; d < 4; d++) index[d] = 0;
+    if (s == 0) begin
+      frame_packed[k] = packed_pass;
+      frame_cut[k] = 0;
+    end
+    if (packed_pass) begin
+      pack_reference(k);
+      elements = 8 * packed_length[k];
+    end
 
     for (int e = 0; e < elements; e++) begin
       logic [63:0] sum = 0;
@@ -285,7 +379,8 @@ module tb_lrp_out;
         sum = sum + 64'(effective(s, d, 0)) + 64'(index[d]) * 64'(effective(s, d, 1));
       end
       address = base + 32'(sum) * esize;
-      value = (s == 0) ? 64'(hist_values[k][e]) : slot_values[k][e];
+      value = packed_pass ? 64'(packed_image[k][e/8][(e%8)*16+:16]) :
+          (s == 0) ? 64'(hist_values[k][e]) : slot_values[k][e];
       unit = (effective(s, 0, 1) == 32'd1);
       lane = (address[3:0]) / esize;
 
@@ -323,6 +418,8 @@ module tb_lrp_out;
         end
       end
       if (carry) begin
+        // A packed frame longer than the pattern is cut
+        if (packed_pass && e < elements - 1) frame_cut[k] = 1;
         break;
       end
       if (e == elements - 1) begin
@@ -354,6 +451,19 @@ module tb_lrp_out;
   endfunction
 
   // LOAD CHECK MODEL
+  // A packed load must put every beat of 8 elements in one line. Size displacements are free.
+  function automatic bit packed_aligned(mtable_t t);
+    if (count_of(t.dims[0].size) % 8 != 0) return 0;
+    for (int d = 0; d < t.num_dims; d++) begin
+      if (t.dims[d].offset % 8 != 0) return 0;
+      if (d > 0 && t.dims[d].stride % 8 != 0) return 0;
+    end
+    for (int m = 0; m < t.num_mods && m < 4; m++) begin
+      if (t.mods[m].valid && t.mods[m].param != 2 && t.mods[m].displacement % 8 != 0) return 0;
+    end
+    return 1;
+  endfunction
+
   // Histogram rows need at least 8 elements, a size of 0 standing for 65,536
   function automatic bit rows_keep_up(mtable_t t);
     return count_of(t.dims[0].size) >= 8;
@@ -371,6 +481,7 @@ module tb_lrp_out;
     if (s == 0 && t.dims[0].stride != 32'd1) return DmaReasonInnerStride;
     if (s == 0 && !rows_keep_up(t)) return DmaReasonInnerSize;
     if (target_bad) return DmaReasonModTarget;
+    if (s == 0 && t.packed_format && !packed_aligned(t)) return DmaReasonPackedAlign;
     return DmaReasonNone;
   endfunction
 
@@ -383,6 +494,17 @@ module tb_lrp_out;
     logic dma_points;
     frame_flags_t flags;
     int echo_count[NumChannels];
+    // Header fields of a packed dump
+    logic binning;
+    logic [1:0] adapt;
+    logic spatial;
+    logic pileup;
+    logic fine_pileup;
+    logic [2:0] bin_shift;
+    logic [1:0] zoom_shift;
+    logic [15:0] shots;
+    logic [2:0] shifts[NumChannels];
+    logic [15:0] fired[8];
   } frame_cfg_t;
 
   frame_cfg_t frames[MaxFrames];
@@ -428,6 +550,17 @@ module tb_lrp_out;
     frames[k].cfg_id = 8'(k * 7 + 3);
     frames[k].profile_b = k[0];
     frames[k].flags = frame_flags_t'($urandom_range(7));
+    // Header fields follow the frame index here, and packed tests draw them at random
+    frames[k].binning = k[1];
+    frames[k].adapt = 2'(k % 3);
+    frames[k].spatial = k[2];
+    frames[k].pileup = k[0];
+    frames[k].fine_pileup = k[1];
+    frames[k].bin_shift = 3'(k);
+    frames[k].zoom_shift = 2'(k + 1);
+    frames[k].shots = 16'(1000 + k);
+    for (int c = 0; c < NumChannels; c++) frames[k].shifts[c] = 3'(c + k);
+    for (int i = 0; i < 8; i++) frames[k].fired[i] = 16'((1000 + k) >> i);
     for (int c = 0; c < NumChannels; c++) begin
       automatic int n = 0;
       if (max_echoes > 0 && percent_chance(echo_pct)) n = $urandom_range(max_echoes, 1);
@@ -474,6 +607,7 @@ module tb_lrp_out;
       d.last = (i == 3);
       d.num_dims = 3'(t.num_dims);
       d.num_mods = 3'(t.num_mods);
+      d.format = t.packed_format ? DumpPacked : DumpRaw;
       desc_valid = 1'b1;
       desc = d;
       #0.1;
@@ -492,12 +626,16 @@ module tb_lrp_out;
   // DESCRIPTOR AND PASS MONITOR
   int load_results_seen = 0;
   int load_refusals_seen = 0;
+  int refusal_reasons[dma_reason_e];
   bit hist_frame_open;
   bit points_frame_open;
 
   always @(posedge clk) begin
     if (rst_n && !kill) begin
       // Load results come first, then cancelling beats, then pass starts, as in one cycle
+      if (load_result_valid && load_result.stream == StreamHist && sweep_frame >= 0) begin
+        sweep_result_cycle[sweep_frame] = cycle;
+      end
       if (load_result_valid) begin
         automatic int s = int'(load_result.stream);
         automatic dma_reason_e reason = expected_reason(s, receive_table[s]);
@@ -515,6 +653,7 @@ module tb_lrp_out;
           pending_valid[s] = 1;
         end else begin
           load_refusals_seen++;
+          refusal_reasons[reason]++;
         end
       end
       if (desc_valid && desc_ready) begin
@@ -542,11 +681,13 @@ module tb_lrp_out;
         if (desc.last) begin
           receive_table[s].num_dims = int'(desc.num_dims);
           receive_table[s].num_mods = int'(desc.num_mods);
+          receive_table[s].packed_format = (s == 0) && (desc.format == DumpPacked);
         end
       end
       if (dump_valid && dump_ready) begin
         automatic int k = buffer_frame[dump.buffer];
         if (frames[k].dump && frames[k].dma_hist && !hist_frame_open) begin
+          hist_start_cycle[k] = cycle;
           start_pass(0, k, dma_ctrl.hist_base);
         end
         if (frames[k].dump && frames[k].dma_hist) hist_frame_open = !dump.last_in_frame;
@@ -563,12 +704,44 @@ module tb_lrp_out;
 
   int buffer_frame[NumBuffers];
 
+  // LOAD SWEEP
+  // A frame's load is placed so that its result lands a chosen number of cycles from the
+  // frame's first dump word. The load's own latency is measured on the frames before.
+  localparam int unsigned SweepReach = 20;
+  localparam int unsigned SweepSettle = 80;
+  localparam int unsigned SweepDumpDelay = 40;
+  bit sweep_load[MaxFrames];
+  int sweep_frame = -1;
+  longint sweep_result_cycle[MaxFrames];
+  longint hist_start_cycle[MaxFrames];
+  bit sweep_seen[int];
+  int sweep_latency = 6;
+
+  function automatic int sweep_offset(int k);
+    return int'(sweep_result_cycle[k] - hist_start_cycle[k]);
+  endfunction
+
+  // A load that lands after its frame's start is still waiting at the next start, which claims it
+  // and holds the descriptor port for a few cycles. Positive and negative offsets therefore
+  // alternate, so that every positive offset is tried on a start that claims nothing.
+  bit sweep_previous_late = 0;
+
+  function automatic int sweep_next_target();
+    for (int o = -int'(SweepReach); o <= int'(SweepReach); o++) begin
+      if (!sweep_seen.exists(o) && (o <= 0) == sweep_previous_late) return o;
+    end
+    for (int o = -int'(SweepReach); o <= int'(SweepReach); o++) begin
+      if (!sweep_seen.exists(o)) return o;
+    end
+    return $urandom_range(2 * SweepReach) - int'(SweepReach);
+  endfunction
+
   function automatic void start_pass(int s, int k, logic [31:0] base);
     if (pending_valid[s]) begin
       active_table[s]  = pending_table[s];
       pending_valid[s] = 0;
       for (int m = 0; m < 4; m++) applied[s][m] = 0;
-      if (race_load[k] && s == 0) activations_new++;
+      if ((race_load[k] || sweep_load[k]) && s == 0) activations_new++;
     end else if (race_load[k] && s == 0) begin
       activations_old_race++;
     end
@@ -588,12 +761,22 @@ module tb_lrp_out;
       snapshots[b].dump = frames[k].dump;
       snapshots[b].dma_hist = frames[k].dma_hist;
       snapshots[b].dma_points = frames[k].dma_points;
+      snapshots[b].binning = binning_e'(frames[k].binning);
+      snapshots[b].profile.adapt = adapt_e'(frames[k].adapt);
+      snapshots[b].profile.spatial = frames[k].spatial;
+      snapshots[b].profile.pileup_enable = frames[k].pileup;
+      snapshots[b].profile.fine_pileup = frames[k].fine_pileup;
+      snapshots[b].profile.bin_shift = frames[k].bin_shift;
+      snapshots[b].profile.zoom_shift = frames[k].zoom_shift;
+      snapshots[b].profile.shots = frames[k].shots;
+      for (int c = 0; c < NumChannels; c++) snapshots[b].shifts[c] = frames[k].shifts[c];
+      for (int i = 0; i < 8; i++) frame_shots[b].fired[i] = frames[k].fired[i];
       frame_flags[b] = frames[k].flags;
       buffer_frame[b] = k;
       @(negedge clk);
       started[k] = 1;
       frame_hook(k);
-      if (!race_load[k]) dump_released[k] = 1;
+      if (!race_load[k] && !sweep_load[k]) dump_released[k] = 1;
     end
   endtask
 
@@ -604,7 +787,36 @@ module tb_lrp_out;
   task automatic frame_hook(int k);
     for (int s = 0; s < 2; s++) begin
       if (hook_load[k][s]) begin
-        if (race_load[k] && s == 0) begin
+        if (sweep_load[k] && s == 0) begin
+          int target;
+          int load_delay;
+          while (!kill && k > 0 && !dump_finished[k-1]) @(negedge clk);
+          repeat (SweepSettle) @(negedge clk);
+          target = sweep_next_target();
+          load_delay = int'(SweepDumpDelay) + target - sweep_latency;
+          if (load_delay < 0) load_delay = 0;
+          sweep_frame = k;
+          fork
+            begin
+              repeat (load_delay) @(negedge clk);
+              load(s, hook_table[k][s], 0);
+            end
+            begin
+              repeat (SweepDumpDelay) @(negedge clk);
+              dump_released[k] = 1;
+            end
+          join
+          while (!kill && dump_beats_sent[k] == 0) @(negedge clk);
+          repeat (4) @(negedge clk);
+          $display("tb_lrp_out %s: frame %0d load lead %0d, target %0d, result %0d cycles from the first word",
+                   test_name, k, load_delay - int'(SweepDumpDelay), target, sweep_offset(k));
+          // The load's latency, measured where no claimed table held the descriptor port
+          if (!sweep_previous_late || sweep_offset(k) <= 0) begin
+            sweep_latency = sweep_offset(k) - (load_delay - int'(SweepDumpDelay));
+          end
+          sweep_seen[sweep_offset(k)] = 1;
+          sweep_previous_late = (sweep_offset(k) > 0);
+        end else if (race_load[k] && s == 0) begin
           while (!kill && k > 0 && !dump_finished[k-1]) @(negedge clk);
           fork
             begin
@@ -755,6 +967,7 @@ module tb_lrp_out;
           t[52] = frames[k].profile_b;
           t[53] = frames[k].dump;
           t[54] = frame_dma_error[k];
+          t[55] = frame_cut[k];
           check(tdata == 64'(t), $sformatf("frame %0d trailer %h, expected %h", k, tdata, t));
           check(frame_records_seen == total_points(k), $sformatf(
                 "frame %0d trailer after %0d of %0d records", k, frame_records_seen, total_points(k)
@@ -778,6 +991,7 @@ module tb_lrp_out;
             frame_done.point_count,
             frame_done.dma_error
             ));
+        if (k < num_frames) check_dump_result(k);
         done_seen[k] = 1;
         next_done_frame++;
       end
@@ -785,6 +999,24 @@ module tb_lrp_out;
       tready <= 1'b0;
     end
   end
+
+  // Dump fields of frame completion; frames that the histogram stream did not write read zero
+  function automatic void check_dump_result(int k);
+    automatic bit written = frames[k].dump && frames[k].dma_hist;
+    automatic int length = !written ? 0 : frame_packed[k] ? packed_length[k] : 8192;
+    check(frame_done.dump_written == written &&
+          frame_done.dump_format == (written && frame_packed[k] ? DumpPacked : DumpRaw) &&
+          frame_done.dump_cut == (written && frame_cut[k]) &&
+          int'(frame_done.dump_length) == length, $sformatf(
+          "frame done %0d dump written %0d format %0d cut %0d length %0d, expected %0d %0d %0d %0d",
+          k, frame_done.dump_written, frame_done.dump_format, frame_done.dump_cut,
+          frame_done.dump_length, written, frame_packed[k], frame_cut[k], length));
+    if (written && frame_packed[k]) packed_frames_done++;
+    if (written && frame_cut[k]) cut_frames_done++;
+  endfunction
+
+  int packed_frames_done = 0;
+  int cut_frames_done = 0;
 
   function automatic int total_points(int k);
     int n = 0;
@@ -1099,6 +1331,9 @@ module tb_lrp_out;
       done_seen[k] = 0;
       trailer_seen[k] = 0;
       frame_dma_error[k] = 0;
+      frame_packed[k] = 0;
+      frame_cut[k] = 0;
+      sweep_load[k] = 0;
       race_load[k] = 0;
       race_twice[k] = 0;
       hook_load[k][0] = 0;
@@ -1600,6 +1835,327 @@ module tb_lrp_out;
              test_name, start_lead);
   endtask
 
+  // PACKED FRAMES
+  typedef enum int {
+    ShapeWidths,  // every group at a random width of 0 to 16
+    ShapeZeros,
+    ShapeNarrow,  // widths of 0 to 3
+    ShapeFull     // every group at width 16, with saturated bins
+  } shape_e;
+
+  function automatic void shape_frame(int k, shape_e shape);
+    for (int c = 0; c < NumChannels; c++) begin
+      for (int g = 0; g < 64; g++) begin
+        int width;
+        case (shape)
+          ShapeWidths: width = $urandom_range(16);
+          ShapeZeros:  width = 0;
+          ShapeNarrow: width = $urandom_range(3);
+          default:     width = 16;
+        endcase
+        for (int i = 0; i < 16; i++) begin
+          logic [16:0] value = 17'($urandom) & ((17'd1 << width) - 1);
+          if (shape == ShapeFull && percent_chance(10)) value = 17'h0FFFF;
+          hist_values[k][c*NumBins+g*16+i] = value[15:0];
+        end
+        // One count of the group reaches the width
+        if (width > 0) begin
+          automatic int i = $urandom_range(15);
+          hist_values[k][c*NumBins+g*16+i][width-1] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void randomize_header(int k);
+    frames[k].binning = 1'($urandom);
+    frames[k].adapt = 2'($urandom_range(2));
+    frames[k].spatial = 1'($urandom);
+    frames[k].pileup = 1'($urandom);
+    frames[k].fine_pileup = 1'($urandom);
+    frames[k].bin_shift = 3'($urandom);
+    frames[k].zoom_shift = 2'($urandom);
+    frames[k].shots = 16'($urandom);
+    for (int c = 0; c < NumChannels; c++) frames[k].shifts[c] = 3'($urandom);
+    for (int i = 0; i < 8; i++) frames[k].fired[i] = 16'($urandom);
+  endfunction
+
+  function automatic void packed_frames(int n, shape_e shape, int max_echoes, int echo_pct);
+    set_frames(n, 1, 1, 1, max_echoes, echo_pct);
+    for (int k = 0; k < n; k++) begin
+      randomize_header(k);
+      shape_frame(k, shape);
+    end
+  endfunction
+
+  // Four slots of 66 rows of 1,024 elements, room for the longest packed frame
+  localparam int unsigned PackedSlotElements = 67584;
+
+  function automatic mtable_t packed_rotation_table();
+    mtable_t t = rotation_table();
+    t.dims[1].size = 66;
+    t.mods[0].displacement = PackedSlotElements;
+    t.packed_format = 1;
+    return t;
+  endfunction
+
+  function automatic mtable_t random_packed_table();
+    mtable_t t = default_table();
+    t.packed_format = 1;
+    t.num_dims = $urandom_range(4, 1);
+    t.num_mods = (t.num_dims > 1) ? $urandom_range(4) : 0;
+    t.dims[0].offset = 8 * $urandom_range(125);
+    t.dims[0].stride = 1;
+    t.dims[0].size = 16'(8 * $urandom_range(128, 1));
+    for (int d = 1; d < 4; d++) begin
+      t.dims[d].offset = (d < t.num_dims) ? 8 * $urandom_range(64) : 0;
+      t.dims[d].stride = (d < t.num_dims) ? 8 * $urandom_range(600) : 0;
+      t.dims[d].size = (d < t.num_dims) ? 16'($urandom_range(12, 1)) : 1;
+    end
+    for (int m = 0; m < 4; m++) begin
+      t.mods[m].valid = (m < t.num_mods);
+      t.mods[m].target = (t.num_dims > 1) ? $urandom_range(t.num_dims - 1, 1) : 1;
+      t.mods[m].param = $urandom_range(2);
+      t.mods[m].subtract = percent_chance(30) && t.mods[m].param == 2;
+      t.mods[m].displacement = (t.mods[m].param == 2) ? $urandom_range(3) : 8 * $urandom_range(32);
+      t.mods[m].count = $urandom_range(5);
+    end
+    return t;
+  endfunction
+
+  // The packed image of frame k from its beat 0 at byte address base, up to beats
+  function automatic void check_packed_slot(int k, logic [31:0] base, int beats, string what);
+    automatic int bad = 0;
+    for (int b = 0; b < beats && b < packed_length[k]; b++) begin
+      for (int j = 0; j < 16; j++) begin
+        automatic logic [31:0] a = base + 32'(16 * b + j);
+        if (!memory.exists(a) || memory[a] !== packed_image[k][b][8*j+:8]) bad++;
+      end
+    end
+    check(bad == 0, $sformatf("%s: frame %0d image differs in %0d bytes", what, k, bad));
+  endfunction
+
+  function automatic logic [31:0] packed_slot_base(int slot);
+    return HistBase + 32'(slot * PackedSlotElements * 2);
+  endfunction
+
+  task automatic test_packed_rotation();
+    load(0, packed_rotation_table(), 20);
+    load(1, table_1d(0, 1, 256), 20);
+    packed_frames(6, ShapeWidths, 4, 40);
+    // Later frames are shorter, so older bytes stay behind them in the slots
+    shape_frame(4, ShapeNarrow);
+    shape_frame(5, ShapeZeros);
+    run_frames();
+    for (int k = 2; k < 6; k++) check_packed_slot(k, packed_slot_base(k % 4), 1 << 30, "rotation");
+    check(packed_length[5] == 197, $sformatf("frame of zeros is %0d beats", packed_length[5]));
+    check(packed_frames_done == 6 && cut_frames_done == 0, $sformatf(
+          "%0d packed and %0d cut frames", packed_frames_done, cut_frames_done));
+  endtask
+
+  task automatic test_packed_patterns();
+    mtable_t four = default_table();
+    mtable_t three = default_table();
+    four.packed_format = 1;
+    four.dims[0].offset = 16;
+    four.dims[0].stride = 1;
+    four.dims[0].size = 64;
+    four.dims[1].offset = 8;
+    four.dims[1].stride = 136;
+    four.dims[1].size = 12;
+    four.dims[2].stride = 2048;
+    four.dims[2].size = 9;
+    four.dims[3].stride = 32768;
+    four.dims[3].size = 3;
+    four.mods[0] = '{1, 1, 1, 0, 8, 3};
+    four.mods[1] = '{1, 2, 0, 0, 64, 2};
+    four.mods[2] = '{1, 3, 2, 1, 1, 2};
+    four.mods[3] = '{1, 2, 2, 0, 1, 4};
+    four.num_dims = 4;
+    four.num_mods = 4;
+    three.packed_format = 1;
+    three.dims[0].stride = 1;
+    three.dims[0].size = 256;
+    three.dims[1].offset = 8;
+    three.dims[1].stride = 264;
+    three.dims[1].size = 40;
+    three.dims[2].stride = 16384;
+    three.dims[2].size = 8;
+    three.mods[0] = '{1, 1, 0, 0, 16, 3};
+    three.mods[1] = '{1, 2, 1, 1, 8, 2};
+    three.num_dims = 3;
+    three.num_mods = 2;
+    load(0, four, 0);
+    packed_frames(12, ShapeWidths, 3, 40);
+    shape_frame(1, ShapeNarrow);
+    hook_table[3][0] = three;
+    hook_load[3][0] = 1;
+    shape_frame(4, ShapeZeros);
+    for (int k = 6; k < 12; k++) begin
+      hook_load[k][0] = percent_chance(70);
+      hook_table[k][0] = percent_chance(70) ? random_packed_table() : random_table(0);
+      if (percent_chance(30)) shape_frame(k, ShapeNarrow);
+    end
+    run_frames();
+    check(packed_frames_done >= 6 && cut_frames_done > 0, $sformatf(
+          "%0d packed and %0d cut frames", packed_frames_done, cut_frames_done));
+  endtask
+
+  // Rows of 1,024 elements, 16 rows to a slot: 2,048 beats, far short of a full-width frame
+  task automatic test_packed_cut();
+    mtable_t t = packed_rotation_table();
+    t.dims[1].size = 16;
+    t.mods[0].displacement = 16384;
+    t.mods[0].count = 3;
+    dump_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 30;
+    load(0, t, 0);
+    packed_frames(5, ShapeFull, 3, 40);
+    shape_frame(2, ShapeZeros);
+    run_frames();
+    for (int k = 0; k < 5; k++) begin
+      $display("tb_lrp_out %s: frame %0d of %0d beats, cut %0d, dump took %0d cycles", test_name,
+               k, packed_length[k], frame_cut[k], dump_cycles[k]);
+      check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
+            "frame %0d dump took %0d cycles", k, dump_cycles[k]));
+    end
+    check(cut_frames_done == 4 && !frame_cut[2], $sformatf("%0d cut frames", cut_frames_done));
+    check(packed_length[0] == 8389, $sformatf("full-width frame is %0d beats", packed_length[0]));
+    for (int k = 2; k < 5; k++) check_packed_slot(k, HistBase + 32'((k % 3) * 16384 * 2), 2048, "cut");
+  endtask
+
+  // A pattern of 25,600 beats per slot against frames of a few hundred
+  task automatic test_packed_long();
+    mtable_t t = packed_rotation_table();
+    t.dims[1].size = 200;
+    t.mods[0].displacement = 204800;
+    t.mods[0].count = 3;
+    load(0, t, 0);
+    load(1, table_1d(0, 1, 256), 0);
+    packed_frames(6, ShapeNarrow, 3, 40);
+    shape_frame(1, ShapeZeros);
+    run_frames();
+    for (int k = 3; k < 6; k++) check_packed_slot(k, HistBase + 32'((k % 3) * 204800 * 2), 1 << 30, "long");
+    check(cut_frames_done == 0 && packed_frames_done == 6, $sformatf(
+          "%0d packed and %0d cut frames", packed_frames_done, cut_frames_done));
+  endtask
+
+  task automatic test_packed_refusals();
+    mtable_t good = packed_rotation_table();
+    mtable_t tables[10];
+    foreach (tables[i]) tables[i] = packed_rotation_table();
+    tables[0].dims[0].size = 1020;          // row not a whole number of beats
+    tables[1].dims[0].offset = 4;           // dimension 0 offset
+    tables[2].dims[1].offset = 3;           // outer offset
+    tables[3].dims[1].stride = 1028;        // outer stride
+    tables[4].mods[0].displacement = 67588; // offset displacement
+    tables[5].mods[0].param = 1;            // stride displacement
+    tables[5].mods[0].displacement = 12;
+    tables[6].mods[0].param = 2;            // size displacement, accepted
+    tables[6].mods[0].displacement = 3;
+    tables[6].mods[0].count = 2;
+    tables[7] = rotation_table();           // raw rows off the beat grid, accepted
+    tables[7].dims[0].offset = 4;
+    tables[7].dims[0].size = 1020;
+    tables[8].mods[0].target = 0;           // modifier target is reported first
+    tables[8].dims[0].offset = 4;
+    tables[9] = good;
+    load(0, good, 10);
+    packed_frames(11, ShapeWidths, 2, 30);
+    for (int i = 0; i < 10; i++) begin
+      hook_table[i+1][0] = tables[i];
+      hook_load[i+1][0]  = 1;
+    end
+    run_frames();
+    check(load_refusals_seen == 7, $sformatf("%0d refusals", load_refusals_seen));
+    check(load_results_seen == 11, $sformatf("%0d load results", load_results_seen));
+    check(refusal_reasons[DmaReasonPackedAlign] == 6 && refusal_reasons[DmaReasonModTarget] == 1,
+          $sformatf("%0d alignment and %0d target refusals", refusal_reasons[DmaReasonPackedAlign],
+                    refusal_reasons[DmaReasonModTarget]));
+  endtask
+
+  task automatic test_packed_load_sweep();
+    automatic int frames_run = MaxFrames - 2;
+    automatic int missing = 0;
+    dump_gap_pct = 0;
+    load(0, packed_rotation_table(), 0);
+    packed_frames(frames_run, ShapeWidths, 2, 20);
+    for (int k = 0; k < frames_run; k++) begin
+      mtable_t t;
+      if (k % 2 == 1) begin
+        t = packed_rotation_table();
+        t.dims[0].offset = 32'(8 * (k % 7));
+      end else begin
+        t = rotation_table();
+        t.dims[0].offset = 32'(k);
+        t.dims[0].size = 1024 - 32;
+      end
+      hook_table[k][0] = t;
+      hook_load[k][0] = (k > 0);
+      sweep_load[k] = (k > 0);
+      if (k % 4 == 3) shape_frame(k, ShapeNarrow);
+    end
+    run_frames();
+    for (int o = -int'(SweepReach); o <= int'(SweepReach); o++) begin
+      if (!sweep_seen.exists(o)) begin
+        missing++;
+        $display("tb_lrp_out %s: no load result %0d cycles from a first word", test_name, o);
+      end
+    end
+    check(missing == 0, $sformatf("%0d offsets of the sweep not reached", missing));
+    check(activations_new > 0, "no load used by the pass it raced");
+  endtask
+
+  task automatic test_packed_slverr();
+    load(0, packed_rotation_table(), 0);
+    load(1, table_1d(0, 1, 256), 0);
+    packed_frames(6, ShapeWidths, 3, 40);
+    bad_lo   = packed_slot_base(1) + 32'h0000_4000;
+    bad_hi   = bad_lo + 32'h10;
+    bad_resp = 2'b10;
+    run_frames();
+    check(errors_returned == 1 && frame_dma_error[1] && !frame_dma_error[2], $sformatf(
+          "errors %0d", errors_returned));
+    for (int k = 2; k < 6; k++) check_packed_slot(k, packed_slot_base(k % 4), 1 << 30, "slverr");
+  endtask
+
+  task automatic test_packed_backpressure();
+    tready_pct = 30;
+    awready_pct = 30;
+    wready_pct = 25;
+    b_latency_max = 60;
+    point_gap_pct = 50;
+    load(0, packed_rotation_table(), 0);
+    load(1, table_1d(0, 1, 256), 0);
+    packed_frames(5, ShapeWidths, 4, 60);
+    shape_frame(3, ShapeFull);
+    run_frames();
+    for (int k = 1; k < 5; k++) check_packed_slot(k, packed_slot_base(k % 4), 1 << 30, "backpressure");
+    check(pack_hold_cycles > 1000, $sformatf("beat held in %0d cycles", pack_hold_cycles));
+  endtask
+
+  // Full-width frames, every readout word offered at once and the slave always ready
+  task automatic test_packed_throughput();
+    dump_gap_pct = 0;
+    tready_pct = 100;
+    awready_pct = 100;
+    wready_pct = 100;
+    b_latency_max = 60;
+    load(0, packed_rotation_table(), 0);
+    packed_frames(4, ShapeFull, 4, 30);
+    shape_frame(1, ShapeWidths);
+    run_frames();
+    for (int k = 0; k < 4; k++) begin
+      $display("tb_lrp_out %s: frame %0d of %0d packed beats, dump took %0d cycles", test_name, k,
+               packed_length[k], dump_cycles[k]);
+      check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
+            "frame %0d dump took %0d cycles", k, dump_cycles[k]));
+    end
+  endtask
+
   initial begin
     start_checks("tb_lrp_out");
     report_cycle   = 1'b1;
@@ -1645,15 +2201,25 @@ module tb_lrp_out;
       "odd_rows": test_odd_rows();
       "slow_writes": test_slow_writes();
       "reset_order": test_reset_order();
+      "packed_rotation": test_packed_rotation();
+      "packed_patterns": test_packed_patterns();
+      "packed_cut": test_packed_cut();
+      "packed_long": test_packed_long();
+      "packed_refusals": test_packed_refusals();
+      "packed_load_sweep": test_packed_load_sweep();
+      "packed_slverr": test_packed_slverr();
+      "packed_backpressure": test_packed_backpressure();
+      "packed_throughput": test_packed_throughput();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
     check(bursts_checked > 0 || test_name == "empty", "no burst was checked");
 
     $display(
-        "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old, address skid full %0d cycles",
+        "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old, address skid full %0d cycles, %0d packed and %0d cut frames",
         test_name, bursts_checked, pass_count[0], pass_count[1], errors_returned,
-        load_refusals_seen, activations_new, activations_old_race, aw_skid_cycles);
+        load_refusals_seen, activations_new, activations_old_race, aw_skid_cycles,
+        packed_frames_done, cut_frames_done);
     finish_checks();
   end
 
