@@ -240,7 +240,9 @@ module lrp_out_table
   // ASSERTIONS
   `LRP_ASSERT(ActivateOnlyPending, activate_i |-> pending_q, clk_i, rst_ni)
   `LRP_ASSERT(NoBeatWhileBlocked, block_i |-> !beat_fire, clk_i, rst_ni)
-  `LRP_ASSERT(PointsStayRaw, !IsHist |-> active_q.format == DumpRaw, clk_i, rst_ni)
+  if (!IsHist) begin : gen_points_raw
+    `LRP_ASSERT(PointsStayRaw, active_q.format == DumpRaw, clk_i, rst_ni)
+  end
   `LRP_ASSERT(ActiveDimsInRange, active_q.num_dims inside {[3'd1 : 3'(NumDmaDims)]}, clk_i, rst_ni)
   `LRP_ASSERT(DescStable, desc_valid_i && !desc_ready_o |=> desc_valid_i && $stable(desc_i), clk_i,
               rst_ni)
