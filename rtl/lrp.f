@@ -22,6 +22,7 @@ lrp_isqrt.sv
 lrp_log2.sv
 lrp_log2_table.sv
 lrp_mf.sv
+lrp_out_compress.sv
 lrp_out.sv
 lrp_out_agu.sv
 lrp_out_axi.sv
