@@ -28,18 +28,34 @@ module lrp_out_compress
 );
   `include "lrp_assert.svh"
 
+  // Tokens a word is cut into, so that a token with the width field stays below a beat. Each
+  // token can then complete one beat at most. The product sizes keep whole words.
+  function automatic int unsigned split_of(int unsigned width_bits, int unsigned word_bins,
+                                           int unsigned count_width, int unsigned beat_width);
+    int unsigned split = 1;
+    while (split < word_bins && width_bits + (word_bins / split) * count_width >= beat_width) begin
+      split = split * 2;
+    end
+    return split;
+  endfunction
+
   localparam int unsigned WordsPerGroup = GroupBins / WordBins;
   localparam int unsigned WidthBits = $clog2(CountWidth + 1);
   localparam int unsigned WordWidth = WordBins * CountWidth;
-  localparam int unsigned ChunkWidth = WidthBits + WordWidth;  // width field and one word
+  localparam int unsigned Split = split_of(WidthBits, WordBins, CountWidth, BeatWidth);
+  localparam int unsigned TokenBins = WordBins / Split;
+  localparam int unsigned TokenWidth = TokenBins * CountWidth;
+  localparam int unsigned GroupTokens = WordsPerGroup * Split;
+  localparam int unsigned ChunkWidth = WidthBits + TokenWidth;  // width field and one token
   localparam int unsigned WindowWidth = BeatWidth + ChunkWidth - 1;
-  localparam int unsigned Levels = $clog2(WordBins);
+  localparam int unsigned Levels = $clog2(TokenBins);
   localparam int unsigned OffsetBits = $clog2(BeatWidth);
   localparam int unsigned FineBits = (OffsetBits + 1) / 2;
   localparam int unsigned LengthBits = $clog2(ChunkWidth + 1);
   localparam int unsigned SumBits = OffsetBits + 1;
   localparam int unsigned IndexBits = (WordsPerGroup > 1) ? $clog2(WordsPerGroup) : 1;
-  localparam int unsigned LeftBits = $clog2(WordsPerGroup + 1);
+  localparam int unsigned LeftBits = $clog2(GroupTokens + 1);
+  localparam int unsigned WaitBits = (Split > 1) ? $clog2(Split) : 1;
   localparam int unsigned SlotCount = (WordsPerGroup > 1) ? WordsPerGroup - 1 : 1;
   localparam int unsigned HeaderBits = PackedHeaderBeats * PackedBeatWidth;
   localparam int unsigned HeaderLeftBits = $clog2(PackedHeaderBeats + 1);
@@ -50,7 +66,7 @@ module lrp_out_compress
   localparam int unsigned RawWidth = BinsPerGroup * $bits(count_t);
 
   localparam logic [IndexBits-1:0] LastIndex = IndexBits'(WordsPerGroup - 1);
-  localparam logic [LeftBits-1:0] GroupWords = LeftBits'(WordsPerGroup);
+  localparam logic [LeftBits-1:0] GroupTokensLeft = LeftBits'(GroupTokens);
   localparam logic [DumpLengthWidth-1:0] FrameBeatsBase = DumpLengthWidth'(PackedHeaderBeats + 1);
 
   typedef logic [CountWidth-1:0] narrow_count_t;
@@ -77,8 +93,10 @@ module lrp_out_compress
   logic [QueueCountBits-1:0] queue_count;
   logic [QueueCountBits:0] queue_next;
 
+  logic [WaitBits-1:0] wait_q;  // cycles before the next word, while a split word's tokens go
+
   assign advance = !stall_q;
-  assign in_ready_o = !stall_q;
+  assign in_ready_o = !stall_q && (wait_q == '0);
   assign accept = in_valid_i && in_ready_o;
 
   // FRAME STATE
@@ -103,6 +121,16 @@ module lrp_out_compress
         info_q         <= info_i;
       end
       next_index_q <= (in_index == LastIndex) ? '0 : in_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (accept) begin
+      wait_q <= WaitBits'(Split - 1);
+    end else if (advance && wait_q != '0) begin
+      wait_q <= wait_q - 1'b1;
     end
   end
 
@@ -173,22 +201,22 @@ module lrp_out_compress
       hold_frame_end_q   <= 1'b0;
     end else if (advance) begin
       if (hold_left_q != '0) begin
-        hold_words_q <= hold_words_q >> WordWidth;
+        hold_words_q <= hold_words_q >> TokenWidth;
         hold_left_q  <= hold_left_q - 1'b1;
       end
       if (packed_valid && !group_end) begin
-        for (int i = 0; i < WordsPerGroup - 1; i++) begin
+        for (int i = 0; i < int'(WordsPerGroup) - 1; i++) begin
           if (in_index_q == IndexBits'(i)) slot_q[i] <= in_word;
         end
         slot_or_q <= slot_or_q | in_word_or;
       end
       if (packed_valid && group_end) begin
-        for (int i = 0; i < WordsPerGroup - 1; i++) begin
+        for (int i = 0; i < int'(WordsPerGroup) - 1; i++) begin
           hold_words_q[i] <= slot_q[i];
         end
         hold_words_q[WordsPerGroup-1] <= in_word;
         hold_or_q          <= slot_or_q | in_word_or;
-        hold_left_q        <= GroupWords;
+        hold_left_q        <= GroupTokensLeft;
         hold_channel_end_q <= in_channel_end_q;
         hold_frame_end_q   <= in_frame_end_q;
         slot_or_q          <= '0;
@@ -202,7 +230,7 @@ module lrp_out_compress
   // the word's counts back to back from bit 0. Bits above the width are zero in every count,
   // which lets each join be an OR.
   logic [Levels:0] level_valid_q;
-  logic [Levels:0][WordWidth-1:0] level_data_q;
+  logic [Levels:0][TokenWidth-1:0] level_data_q;
   width_t [Levels:0] level_width_q;
   logic [Levels:0] level_first_q;  // first word of its group, carries the width field
   logic [Levels:0] level_channel_end_q;
@@ -220,9 +248,9 @@ module lrp_out_compress
       level_length_q[0]      <= '0;
     end else if (advance) begin
       level_valid_q[0]       <= (hold_left_q != '0);
-      level_data_q[0]        <= hold_words_q[0];
+      level_data_q[0]        <= hold_words_q[0][TokenWidth-1:0];
       level_width_q[0]       <= bit_length(hold_or_q);
-      level_first_q[0]       <= (hold_left_q == GroupWords);
+      level_first_q[0]       <= (hold_left_q == GroupTokensLeft);
       level_channel_end_q[0] <= (hold_left_q == LeftBits'(1)) && hold_channel_end_q;
       level_frame_end_q[0]   <= (hold_left_q == LeftBits'(1)) && hold_frame_end_q;
       level_length_q[0]      <= '0;
@@ -231,10 +259,10 @@ module lrp_out_compress
 
   for (genvar l = 0; l < Levels; l++) begin : g_level
     localparam int unsigned PartWidth = CountWidth << l;
-    localparam int unsigned Parts = WordBins >> (l + 1);
+    localparam int unsigned Parts = TokenBins >> (l + 1);
     localparam int unsigned AmountBits = WidthBits + l;
 
-    logic [WordWidth-1:0] joined;
+    logic [TokenWidth-1:0] joined;
     logic [LengthBits-1:0] length;
 
     always_comb begin
@@ -530,7 +558,7 @@ module lrp_out_compress
 
   // ASSERTIONS
   `LRP_ASSERT_INIT(WholeGroups, GroupBins % WordBins == 0 && WordsPerGroup >= 1)
-  `LRP_ASSERT_INIT(PairedCounts, WordBins >= 2 && (1 << Levels) == WordBins)
+  `LRP_ASSERT_INIT(PairedCounts, TokenBins >= 2 && (1 << Levels) == TokenBins)
   `LRP_ASSERT_INIT(ChunkInBeat, ChunkWidth < BeatWidth && (1 << OffsetBits) == BeatWidth)
   `LRP_ASSERT_INIT(BeatFits, BeatWidth <= PackedBeatWidth && WordWidth <= RawWidth)
   `LRP_ASSERT_INIT(CountFits, CountWidth <= $bits(count_t) && Channels <= NumChannels)

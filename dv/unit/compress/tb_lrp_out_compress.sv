@@ -1,13 +1,14 @@
 // Unit testbench of the dump packer against a bit-string reference of the packed format.
 module tb_lrp_out_compress #(
-    parameter bit Small = 1'b0  // the reduced sizes of the proof
+    parameter bit Small = 1'b0,  // the reduced sizes of the proof
+    parameter int unsigned SmallWordBins = 4
 );
   import lrp_pkg::*;
   import tb_lrp_pkg::*;
 
   localparam int unsigned DutCountWidth = Small ? 4 : 16;
   localparam int unsigned DutGroupBins = Small ? 4 : 16;
-  localparam int unsigned DutWordBins = Small ? 2 : 4;
+  localparam int unsigned DutWordBins = Small ? SmallWordBins : 4;
   localparam int unsigned DutChannels = Small ? 2 : 64;
   localparam int unsigned DutGroups = Small ? 2 : 64;
   localparam int unsigned DutBeatWidth = Small ? 16 : 128;
