@@ -95,7 +95,8 @@ and nothing is lost or reordered.
    * - first word accepted to the first header beat at the output
      - 2
    * - frame's last word accepted to its trailer at the output, ``out_ready_i`` high
-     - 13, or 14 after a padded rest
+     - 14 in the frames of zeros and of saturated bins, one less where the last block
+       ends on a full beat
    * - trailer accepted to ``idle_o`` high
      - 1
 
