@@ -164,7 +164,7 @@ module lrp_out_compress
 
   // GROUP COLLECTION
   // The first words of a group wait in their slots. The group's last word moves the whole group
-  // and the OR of its counts to the hold register, which sends one word a cycle down the pipe
+  // and the OR of its counts to the hold register, which sends one token a cycle down the pipe
   // while the next group collects.
   logic packed_valid;
   logic [WordWidth-1:0] in_word;
@@ -225,14 +225,14 @@ module lrp_out_compress
   end
 
   // WORD TOKENS AND COMPACTION
-  // Level 0 is the word as it leaves the hold register with its group's width. Level l + 1
+  // Level 0 is the token as it leaves the hold register with its group's width. Level l + 1
   // joins pairs of level-l parts, each holding 2^l counts at the width, so the last level holds
-  // the word's counts back to back from bit 0. Bits above the width are zero in every count,
+  // the token's counts back to back from bit 0. Bits above the width are zero in every count,
   // which lets each join be an OR.
   logic [Levels:0] level_valid_q;
   logic [Levels:0][TokenWidth-1:0] level_data_q;
   width_t [Levels:0] level_width_q;
-  logic [Levels:0] level_first_q;  // first word of its group, carries the width field
+  logic [Levels:0] level_first_q;  // first token of its group, carries the width field
   logic [Levels:0] level_channel_end_q;
   logic [Levels:0] level_frame_end_q;
   logic [Levels:0][LengthBits-1:0] level_length_q;  // from level 1 on
@@ -274,7 +274,7 @@ module lrp_out_compress
       end
     end
 
-    // Word length, first at level 1 so that the bit length and the add sit in separate stages
+    // Chunk length, first at level 1 so that the bit length and the add sit in separate stages
     if (l == 0) begin : g_length
       assign length = (LengthBits'(level_width_q[0]) << Levels) +
           (level_first_q[0] ? LengthBits'(WidthBits) : '0);
@@ -304,7 +304,7 @@ module lrp_out_compress
   end
 
   // OFFSETS
-  // Each word's chunk gets its bit offset in the open beat. A channel's last chunk restarts the
+  // Each token's chunk gets its bit offset in the open beat. A channel's last chunk restarts the
   // offset at zero and asks for the padded rest of its beat.
   logic [OffsetBits-1:0] offset_q;
   logic [SumBits-1:0] offset_sum;

@@ -61,11 +61,13 @@ while the next group collects.
      - the width field put in front of a group's first word, the bit offset in the open beat
        (one 8-bit add), whether the chunk completes the beat and whether a channel end leaves
        a partial beat
-   * - shift
+   * - coarse shift
      - the chunk (up to 69 bits) shifted by the offset's upper three bits into a 196-bit
        window
+   * - fine shift
+     - the window shifted by the offset's lower four bits
    * - merge
-     - the window shifted by the offset's lower four bits, then ORed into the open beat
+     - the window ORed into the open beat, a full beat pushed into the queue
    * - queue
      - four entries of ``dump_element_t`` (``lrp_out_fifo``)
 
