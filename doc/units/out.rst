@@ -2,8 +2,9 @@ lrp_out
 =======
 
 ``lrp_out`` turns point items into records on the AXI4-Stream port, ends each frame with its
-trailer, and writes the histogram dump and the point table through the AXI4 write master. It
-reports a frame complete once the trailer has left and every write of the frame is answered.
+trailer, and writes the histogram dump and the point table through the AXI4 write master. A dump
+frame is written raw or packed, as the histogram stream's table says. The unit reports a frame
+complete once the trailer has left and every write of the frame is answered.
 
 Structure
 ---------
@@ -17,10 +18,12 @@ Structure
      - point records, trailer, frame completion, two-entry output queue
    * - ``lrp_out_slots``
      - the 256 point slots of a frame, all ones where no echo arrived
+   * - ``lrp_out_compress``
+     - the dump packer: raw words through, or packed beats (see its own unit note)
    * - ``lrp_out_dma``
      - two stream paths, the shared AXI master and per-frame write accounting
    * - ``lrp_out_path``
-     - one stream: table, modifier sequencer, address generator, packer, burst former
+     - one stream: table, modifier sequencer, address generator, beat assembly, burst former
    * - ``lrp_out_table``
      - inactive and active stream table, descriptor receive and load check
    * - ``lrp_out_modseq``
@@ -31,6 +34,9 @@ Structure
    * - ``lrp_out_pack``
      - element store, beat assembly with byte strobes, joining of iterations that continue one
        another, and a two-register beat output
+   * - ``lrp_out_wide``
+     - the histogram stream's queue of packed beats and the tokens that let the address
+       generator take them
    * - ``lrp_out_burst``
      - burst forming, beat buffer (``lrp_ram_1r1w``, 32 x 144 bits) and burst queue
    * - ``lrp_out_axi``
@@ -53,13 +59,23 @@ slot per cycle and takes the next item in the cycle it finishes.
 DMA streams
 -----------
 
-The histogram stream takes the dump beats of frames whose snapshot has both ``dump`` and
-``dma_hist`` set. Beats of any other frame are taken at once and dropped. The point stream
-takes the slots of frames whose snapshot has ``dma_points`` set.
+The histogram stream takes the dump words of frames whose snapshot has both ``dump`` and
+``dma_hist`` set. Words of any other frame are taken at once and dropped. The dump words pass
+through the packer (``lrp_out_compress``) before they reach the stream. The point stream takes
+the slots of frames whose snapshot has ``dma_points`` set.
 
 A pass starts in the cycle the frame's first input is accepted at the unit: the first dump
-beat for the histogram stream, the first point item for the point stream. The base address is
-sampled in that cycle.
+word at the packer's input for the histogram stream, the first point item for the point stream.
+The base address is sampled in that cycle.
+
+The packer must know a frame's format at its first word, so the histogram stream's pass start
+sits at the packer's input. A dump frame's first word is taken only while the packer's
+``idle_o`` is high, that is once every element of the previous dump frame has left it. In the
+start cycle the waiting table, FORMAT included, becomes active, and the packer takes the format
+that the table will have (``start_format_o`` of the table). A frame is therefore never part raw
+and part packed, and it is laid out by the table whose format it was packed in. The first word
+waits only when the tail of the previous frame is still in the packer, which is a few cycles at
+most. Later words of a frame are taken whenever the packer is ready.
 
 Stream tables
 ~~~~~~~~~~~~~
@@ -75,14 +91,22 @@ cycle after the last beat, and ``load_result_valid_o`` follows one cycle later. 
 - Once a pass start has claimed the waiting table, ``desc_ready_o`` stays low until the table
   is copied, which is at most a few cycles.
 - The reasons are checked in the order NUM_DIMS, inner stride, inner size, modifier targets,
-  and the first failing one is reported. NUM_MODS above 4 is reported as a modifier target
+  packed alignment, and the first failing one is reported. NUM_MODS above 4 is reported as a modifier target
   fault. The inner checks look at dimension 0 only when NUM_DIMS is valid.
 - Dimensions at or above NUM_DIMS hold offset 0, stride 0 and size 1.
 - A size of 0 and a modifier count of 0 both act as 65,536.
 - Until the first accepted load, a stream runs one dimension of stride 1 and size 65,536, so it
-  writes its frame contiguously from its base.
+  writes its frame contiguously from its base, and the histogram stream writes RAW.
 
 Activation resets every modifier to its loaded value and count.
+
+FORMAT is taken from the last descriptor beat of a histogram load and moves with the table. The
+point stream's table is always RAW. A PACKED load is refused for alignment (reason 5) when
+dimension 0's size, the offset of one of the first NUM_DIMS dimensions, the stride of one of
+dimensions 1 to NUM_DIMS-1, or the displacement of an offset or stride modifier among the first
+NUM_MODS is not a multiple of 8 elements. Like the inner stride, these are flagged per
+descriptor beat in registers, and the check in the cycle after the last beat only masks the
+flags by NUM_DIMS, NUM_MODS and FORMAT.
 
 Address generation
 ~~~~~~~~~~~~~~~~~~
@@ -118,6 +142,14 @@ applied exactly once per pass: when the pattern ends, or at the frame's end if t
 longer. A pattern shorter than the frame ends its pass, and the packer drops the rest of the
 frame's elements.
 
+In a packed pass the generator takes an iteration only for a packed beat that has already
+arrived, so it always knows whether the beat is the frame's trailer. Each arriving beat puts a
+token into ``lrp_out_wide``, next to the beat itself, and each iteration takes one. The token
+count is a register, so the loop's fire condition stays on registers. A packed frame's length is
+known only at its trailer, so the element count of the frame plays no part in a packed pass.
+The trailer's token ends the pass as a frame end does, and the outer dimension takes its next
+parameters. A pattern that wraps its outer dimension on the trailer's iteration is complete.
+
 Beat assembly
 ~~~~~~~~~~~~~
 
@@ -142,6 +174,32 @@ entries by comparing the pointer with each constant index. No read can pass the 
 array, whatever the pointer holds. The number of elements that leave the store in a cycle is
 also kept one-hot, and an insert position is found by matching that count and the held count
 against constants, so no subtract stands in front of the element selects.
+
+Packed beats
+~~~~~~~~~~~~
+
+A packed beat holds 8 elements, and the alignment check puts them in one line, so a packed beat
+is exactly one iteration at lane 0 with every strobe set. It is never joined to another, and
+``AGE_HIGHER`` stays zero. The iteration's element count is queued as zero, so the element
+store is not touched, and the open beat is loaded whole from the head of the beat queue. RAW
+frames take the element store as before and give the release 1.3 image bit for bit.
+
+A pattern longer than the packed frame ends its pass with the trailer beat, the remaining
+addresses are skipped, and the next pass starts with the modifiers advanced once. A pattern
+shorter than the frame cuts it. The cutting iteration ends the pass, and then:
+
+- ``lrp_out_wide`` skips the frame's remaining tokens up to the trailer's, so the next pass
+  starts on its own beats;
+- the beat assembly drops the frame's remaining beats, trailer included, one per cycle, so the
+  packer is never held;
+- the frame is marked cut for its buffer.
+
+The packed beat queue holds 8 beats. A beat stays in it for six cycles from its arrival to its
+iteration at the head of the iteration queue, so by that count the stream takes one packed beat
+per cycle while the burst stage takes them. The packer gives about one beat every two cycles at
+most, so the unit tests do not offer beats back to back for long. In ``out_packed_throughput``
+and ``out_packed_cut`` the queue held at most 5 beats and never refused one. A SLVERR or DECERR
+in a packed pass aborts the rest of the pass as in a raw pass.
 
 Bursts and responses
 ~~~~~~~~~~~~~~~~~~~~
@@ -178,6 +236,31 @@ On SLVERR or DECERR the unit:
   complete pass;
 - sets the frame's DMA error flag for its trailer and ``frame_done_o``.
 
+Frame completion
+----------------
+
+``frame_done_o`` carries the dump results of the frame. The fields are zero for a frame that
+the histogram stream did not write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``dump_written``
+     - the frame's snapshot has ``dump`` and ``dma_hist``
+   * - ``dump_format``
+     - the FORMAT the frame took at its pass start
+   * - ``dump_cut``
+     - a packed frame whose pattern ended before its trailer
+   * - ``dump_length``
+     - 8,192 beats for RAW, the length from the trailer beat (bits 63:48) for PACKED, also
+       when cut
+
+The cut is also bit 55 (DUMP_CUT) of the trailer record. Because a cut pass can finish while the
+frame's trailer beat is still in the packer, a packed frame completes only once its trailer beat
+has left the packer. RAW frames complete exactly as before.
+
 Throughput
 ----------
 
@@ -200,6 +283,11 @@ responses up to 60 cycles late, took these numbers of cycles (``make test``). Th
    * - 13 elements from lane 5, groups of 16 rows with gaps of 3 elements
      - ``out_odd_rows``
      - 16,390 to 16,397
+
+Packed frames at every group width 16 (8,389 beats) took 16,384 to 16,398 cycles in
+``out_packed_throughput`` and in ``out_packed_cut``, whose pattern cuts the frame after 2,048
+beats. The packer and the packed beat path therefore do not hold the readout while the slave
+takes a beat per cycle.
 
 Before beats were joined, the eight-element rows took about 53,000 cycles, because every row
 needed two beats and usually two bursts. Rows that do not meet in consecutive lines still end a
@@ -253,6 +341,11 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - 13,956
      - +591 ps (histogram dump input to packer element store)
      - +399 ps (packer count to element store)
+   * - packed dumps: dump packer, packed beat queue and tokens, FORMAT and alignment check
+     - 66,382
+     - 17,479
+     - +473 ps (active table to modifier queue)
+     - +539 ps (modifier displacements)
 
 The beat buffers are six 128 x 64 register files in every row. In a synthesis of the whole block
 (``make synth``) with the unit as released, its worst paths by ideal clocks were the modifier pair
@@ -293,7 +386,7 @@ Verification
 ------------
 
 ``dv/unit/out/tb_lrp_out.sv`` holds a model of the stream tables written from the interface
-specification. It walks each pass index by index, computes every effective parameter as the
+specification, and a reference of the packed image written field by field from the format. It walks each pass index by index, computes every effective parameter as the
 loaded value plus the application count times the displacement, and forms beats and greedy
 bursts from the element sequence. A beat takes elements while each lands right after the
 previous one in the same line, and the model counts iterations apart from beats. The AXI memory model checks held payloads, AWSIZE, AWBURST,
@@ -345,11 +438,40 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - first bursts of both streams offered in one cycle after reset, address ready held low
        until both burst queues are full; the histogram address must come first and the first
        20 addresses must alternate between the streams
+   * - ``packed_rotation``
+     - rotation of dimension 0 {0, 1, 1,024}, dimension 1 {0, 1,024, 66} and a modifier
+       {dimension 1, offset, add, 67,584, count 4} over six packed frames, later frames shorter,
+       slot images checked
+   * - ``packed_patterns``
+     - four and three dimensions with modifiers on every parameter, then random aligned packed
+       and random raw loads, with cut and long frames
+   * - ``packed_cut``
+     - 2,048-beat slots against full-width frames, dump rate, cut flags and slot images
+   * - ``packed_long``
+     - 25,600-beat slots against frames of a few hundred beats, next frames in their slots
+   * - ``packed_refusals``
+     - each kind of alignment refusal, a size displacement and a raw load off the beat grid
+       accepted, a modifier target fault reported before alignment
+   * - ``packed_load_sweep``
+     - raw and packed loads whose results land in every cycle from 20 before to 20 after a
+       dump frame's first word
+   * - ``packed_slverr``
+     - SLVERR in the middle of a packed dump, later frames checked in their slots
+   * - ``packed_backpressure``
+     - write ready on a quarter of cycles, address and stream ready on 30%
+   * - ``packed_throughput``
+     - dump rate of full-width packed frames with the slave always ready
 
 The two streams reach their burst queues through different front ends, so ``reset_order``
 searches for the start times. It starts the point items from 40 cycles behind to 40 cycles
 ahead of the dump, each try from reset, and keeps the first try in which the arbiter's burst
 inputs rise together. The test fails when no try brings them together.
+
+The load sweep places each load by the latency it measured on earlier frames. A load that
+lands after its frame's start is still waiting at the next start, which claims it and holds the
+descriptor port for a few cycles, so positive and negative offsets alternate. The test fails
+when an offset is missing. Every frame's completion fields and trailer are compared with the
+model, which decides each frame's format and cut from the table active at its pass start.
 
 Every test ends by checking that each expected burst was written or belonged to an aborted
 pass, that the memory is idle, that ``AGE_LOWER`` equals the model's iteration count and that

@@ -1685,6 +1685,18 @@ module tb_lrp_out;
     if (rst_n && dut.u_dma.u_axi.skid_valid_q) aw_skid_cycles++;
   end
 
+  // Cycles in which the histogram stream refused a packed beat of the packer, and the fullest the
+  // packed beat queue became
+  int wide_refused_cycles = 0;
+  int wide_queue_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.element_valid && dut.element.wide && !dut.element_ready) wide_refused_cycles++;
+    if (rst_n && int'(dut.u_dma.u_hist.gen_wide.u_wide.u_beats.count_q) > wide_queue_peak) begin
+      wide_queue_peak = int'(dut.u_dma.u_hist.gen_wide.u_wide.u_beats.count_q);
+    end
+  end
+
   task automatic test_slow_writes();
     mtable_t rows = rotation_table();
     rows.dims[0].offset = 3;
@@ -2023,6 +2035,10 @@ module tb_lrp_out;
             "frame %0d dump took %0d cycles", k, dump_cycles[k]));
     end
     check(cut_frames_done == 4 && !frame_cut[2], $sformatf("%0d cut frames", cut_frames_done));
+    $display("tb_lrp_out %s: packed beats refused in %0d cycles, beat queue peak %0d", test_name,
+             wide_refused_cycles, wide_queue_peak);
+    check(wide_refused_cycles == 0, $sformatf(
+          "the stream refused packed beats in %0d cycles", wide_refused_cycles));
     check(packed_length[0] == 8389, $sformatf("full-width frame is %0d beats", packed_length[0]));
     for (int k = 2; k < 5; k++) check_packed_slot(k, HistBase + 32'((k % 3) * 16384 * 2), 2048, "cut");
   endtask
@@ -2154,6 +2170,10 @@ module tb_lrp_out;
       check(dump_cycles[k] <= HistElems / BinsPerGroup + DumpSlackCycles, $sformatf(
             "frame %0d dump took %0d cycles", k, dump_cycles[k]));
     end
+    $display("tb_lrp_out %s: packed beats refused in %0d cycles, beat queue peak %0d", test_name,
+             wide_refused_cycles, wide_queue_peak);
+    check(wide_refused_cycles == 0, $sformatf(
+          "the stream refused packed beats in %0d cycles", wide_refused_cycles));
   endtask
 
   initial begin
