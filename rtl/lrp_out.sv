@@ -4,7 +4,7 @@ module lrp_out
 (
     input logic clk_i,
     input logic rst_ni,
-  
+
     // FRAME CONTEXT
     input snapshot_t    [NumBuffers-1:0] snapshots_i,
     input frame_flags_t [NumBuffers-1:0] frame_flags_i,
@@ -312,11 +312,13 @@ module lrp_out
   `LRP_ASSERT(FrameDoneOneCycle, frame_done_o.valid |=> !frame_done_o.valid, clk_i, rst_ni)
   `LRP_ASSERT(DescHandshakeKnown, desc_valid_i |-> !$isunknown(desc_ready_o), clk_i, rst_ni)
   `LRP_ASSERT(FirstWordOnlyIdle, compress_valid && !hist_open_q |-> compress_idle, clk_i, rst_ni)
-  `LRP_ASSERT(CutEndsPackedPass, hist_cut |-> dump_format_q[hist_cut_buffer] == DumpPacked,
-              clk_i, rst_ni)
+  `LRP_ASSERT(CutEndsPackedPass, hist_cut |-> dump_format_q[hist_cut_buffer] == DumpPacked, clk_i,
+              rst_ni)
   `LRP_ASSERT(OneCutPerFrame, hist_cut |-> !dump_cut_q[hist_cut_buffer], clk_i, rst_ni)
-  `LRP_ASSERT(CutFrameCompletes, frame_done_o.valid && frame_done_o.dump_cut |->
-              frame_done_o.dump_format == DumpPacked, clk_i, rst_ni)
+  `LRP_ASSERT(
+      CutFrameCompletes,
+      frame_done_o.valid && frame_done_o.dump_cut |-> frame_done_o.dump_format == DumpPacked,
+      clk_i, rst_ni)
   `LRP_COVER(PackedPassStart, hist_start && hist_format == DumpPacked, clk_i, rst_ni)
   `LRP_COVER(LoadAtPassStart, hist_start && load_result_valid_o, clk_i, rst_ni)
   `LRP_COVER(PackedFrameCut, frame_done_o.valid && frame_done_o.dump_cut, clk_i, rst_ni)

@@ -529,10 +529,14 @@ module lrp_out_agu
   // Packed passes
   `LRP_ASSERT(FormatConstantInPass, state_q == StateRun |-> pass_packed_q == packed_i, clk_i,
               rst_ni)
-  `LRP_ASSERT(PackedBeatFillsLine, fire && pass_packed_q |->
-              decision_q.lane == '0 && decision_q.count == (LaneBits + 1)'(Lanes), clk_i, rst_ni)
-  `LRP_ASSERT(WideIterationLineAligned, valid_3_q && wide_3_q |->
-              lane_3_q == '0 && count_3_q == (LaneBits + 1)'(Lanes) && !join_3, clk_i, rst_ni)
+  `LRP_ASSERT(
+      PackedBeatFillsLine,
+      fire && pass_packed_q |-> decision_q.lane == '0 && decision_q.count == (LaneBits + 1)'(Lanes),
+      clk_i, rst_ni)
+  `LRP_ASSERT(
+      WideIterationLineAligned,
+      valid_3_q && wide_3_q |-> lane_3_q == '0 && count_3_q == (LaneBits + 1)'(Lanes) && !join_3,
+      clk_i, rst_ni)
   `LRP_ASSERT(CutEndsPass, cut_o |=> state_q == StateIdle, clk_i, rst_ni)
   `LRP_COVER(PackedPass, fire && pass_packed_q && pass_end_now, clk_i, rst_ni)
   `LRP_COVER(PackedCut, cut_o, clk_i, rst_ni)

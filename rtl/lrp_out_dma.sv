@@ -25,17 +25,17 @@ module lrp_out_dma
     output dma_load_result_t load_result_o,
 
     // HISTOGRAM ELEMENTS
-    input  logic                                       hist_start_i,
-    output dump_format_e                               hist_format_o,  // taken by a start now
-    input  logic                                       hist_valid_i,
-    output logic                                       hist_ready_o,
-    input  logic    [BinsPerGroup-1:0][CountWidth-1:0] hist_data_i,
-    input  logic                                       hist_wide_i,
-    input  logic    [      AxiDataWidth-1:0]           hist_wide_data_i,
-    input  buffer_t                                    hist_buffer_i,
-    input  logic                                       hist_last_i,
-    output logic                                       hist_cut_o,
-    output buffer_t                                    hist_cut_buffer_o,
+    input logic hist_start_i,
+    output dump_format_e hist_format_o,  // taken by a start now
+    input logic hist_valid_i,
+    output logic hist_ready_o,
+    input logic [BinsPerGroup-1:0][CountWidth-1:0] hist_data_i,
+    input logic hist_wide_i,
+    input logic [AxiDataWidth-1:0] hist_wide_data_i,
+    input buffer_t hist_buffer_i,
+    input logic hist_last_i,
+    output logic hist_cut_o,
+    output buffer_t hist_cut_buffer_o,
 
     // POINT SLOTS
     input  logic                          points_start_i,

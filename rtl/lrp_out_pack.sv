@@ -86,6 +86,7 @@ module lrp_out_pack
   logic [AxiDataWidth-1:0] open_data_q;
   logic [AxiStrbWidth-1:0] open_strb_q;
   logic [LaneBits:0] open_end_q;  // lane after the last element, Lanes once full
+  logic [LaneBits:0] open_end_next;
   buffer_t open_buffer_q;
   logic open_pass_end_q;
 
@@ -248,6 +249,9 @@ module lrp_out_pack
   end
 
   // BEAT ASSEMBLY
+  assign open_end_next = iter_wide_i ? (LaneBits + 1)'(Lanes) :
+      (LaneBits + 1)'(iter_lane_i) + iter_count_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_valid_q    <= 1'b0;
@@ -255,8 +259,7 @@ module lrp_out_pack
       open_pass_end_q <= 1'b0;
     end else if (emit) begin
       open_valid_q    <= 1'b1;
-      open_end_q      <= iter_wide_i ? (LaneBits + 1)'(Lanes) :
-          (LaneBits + 1)'(iter_lane_i) + iter_count_i;
+      open_end_q      <= open_end_next;
       open_pass_end_q <= iter_pass_end_i;
     end else if (move) begin
       open_valid_q <= 1'b0;
@@ -353,18 +356,24 @@ module lrp_out_pack
 
   `LRP_ASSERT(LastOnlyAtPassEnd, emit && consumed_last |-> iter_pass_end_i && !iter_short_i, clk_i,
               rst_ni)
-  `LRP_ASSERT(PassEndTakesLast, emit && !iter_wide_i && iter_pass_end_i && !iter_short_i |->
-              last_q[iter_count_i-1], clk_i, rst_ni)
-  `LRP_ASSERT(WideLastOnlyAtPassEnd, emit && iter_wide_i && wide_last_i |->
-              iter_pass_end_i && !iter_short_i, clk_i, rst_ni)
-  `LRP_ASSERT(WidePassEndTakesTrailer, emit && iter_wide_i && iter_pass_end_i && !iter_short_i |->
-              wide_last_i, clk_i, rst_ni)
+  `LRP_ASSERT(PassEndTakesLast,
+              emit && !iter_wide_i && iter_pass_end_i && !iter_short_i |-> last_q[iter_count_i-1],
+              clk_i, rst_ni)
+  `LRP_ASSERT(WideLastOnlyAtPassEnd,
+              emit && iter_wide_i && wide_last_i |-> iter_pass_end_i && !iter_short_i, clk_i,
+              rst_ni)
+  `LRP_ASSERT(WidePassEndTakesTrailer,
+              emit && iter_wide_i && iter_pass_end_i && !iter_short_i |-> wide_last_i, clk_i,
+              rst_ni)
   `LRP_ASSERT(WideBeatWaiting, iter_valid_i && iter_wide_i && !wide_discard_q |-> wide_valid_i,
               clk_i, rst_ni)
-  `LRP_ASSERT(WideBeatFillsLine, iter_valid_i && iter_wide_i |->
-              iter_lane_i == '0 && iter_count_i == '0 && !iter_join_i, clk_i, rst_ni)
-  `LRP_ASSERT(WideBeatFullStrobes, emit && iter_wide_i |=>
-              open_strb_q == '1 && open_end_q == (LaneBits + 1)'(Lanes), clk_i, rst_ni)
+  `LRP_ASSERT(
+      WideBeatFillsLine,
+      iter_valid_i && iter_wide_i |-> iter_lane_i == '0 && iter_count_i == '0 && !iter_join_i,
+      clk_i, rst_ni)
+  `LRP_ASSERT(WideBeatFullStrobes,
+              emit && iter_wide_i |=> open_strb_q == '1 && open_end_q == (LaneBits + 1)'(Lanes),
+              clk_i, rst_ni)
   `LRP_ASSERT(
       JoinContinuesOpenBeat,
       iter_valid_i && iter_join_i |-> open_valid_q && !complete && iter_line_i == open_line_q && (LaneBits + 1)'(iter_lane_i) == open_end_q,

@@ -28,20 +28,20 @@ module lrp_out_path
     output dma_load_result_t result_o,
 
     // ELEMENTS
-    input  logic                                      start_i,
-    output dump_format_e                              start_format_o,
-    input  logic    [AxiAddrWidth-1:0]                base_i,
-    input  logic                                      elem_valid_i,
-    output logic                                      elem_ready_o,
-    input  logic    [     InElems-1:0][ElemWidth-1:0] elem_data_i,
-    input  logic                                      elem_wide_i,
+    input  logic                                           start_i,
+    output dump_format_e                                   start_format_o,
+    input  logic         [AxiAddrWidth-1:0]                base_i,
+    input  logic                                           elem_valid_i,
+    output logic                                           elem_ready_o,
+    input  logic         [     InElems-1:0][ElemWidth-1:0] elem_data_i,
+    input  logic                                           elem_wide_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    [AxiDataWidth-1:0]                wide_data_i,  // only with Wide
+    input  logic         [AxiDataWidth-1:0]                wide_data_i,     // only with Wide
     /* verilator lint_on UNUSEDSIGNAL */
-    input  buffer_t                                   elem_buffer_i,
-    input  logic                                      elem_last_i,
-    output logic                                      cut_o,
-    output buffer_t                                   cut_buffer_o,
+    input  buffer_t                                        elem_buffer_i,
+    input  logic                                           elem_last_i,
+    output logic                                           cut_o,
+    output buffer_t                                        cut_buffer_o,
 
     // PASS STATE
     input  logic    [NumBuffers-1:0] abort_i,

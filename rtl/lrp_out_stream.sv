@@ -41,8 +41,9 @@ module lrp_out_stream
 
   localparam int unsigned PointCountWidth = 9;
   localparam int unsigned DumpWidth = 3 + DumpLengthWidth;
+  localparam int unsigned BufferWidth = $bits(buffer_t);
   localparam int unsigned EntryWidth =
-      StreamDataWidth + 1 + $bits(buffer_t) + PointCountWidth + 1 + DumpWidth;
+      StreamDataWidth + 1 + BufferWidth + PointCountWidth + 1 + DumpWidth;
 
   // TRAILER FIELDS
   localparam int unsigned TrailerIdLsb = 32;
@@ -171,15 +172,25 @@ module lrp_out_stream
   always_comb begin
     trailer_dump = '0;
     if (trailer_snapshot.dump && trailer_snapshot.dma_hist) begin
-      trailer_dump = {1'b1, dump_format_i[trailer_buffer_q], dump_cut_i[trailer_buffer_q],
-                      dump_length_i[trailer_buffer_q]};
+      trailer_dump = {
+        1'b1,
+        dump_format_i[trailer_buffer_q],
+        dump_cut_i[trailer_buffer_q],
+        dump_length_i[trailer_buffer_q]
+      };
     end
   end
 
   always_comb begin
     if (push_trailer) begin
-      fifo_in = {trailer, 1'b1, trailer_buffer_q, trailer_count_q, dma_error_i[trailer_buffer_q],
-                 trailer_dump};
+      fifo_in = {
+        trailer,
+        1'b1,
+        trailer_buffer_q,
+        trailer_count_q,
+        dma_error_i[trailer_buffer_q],
+        trailer_dump
+      };
     end else begin
       fifo_in = {record, 1'b0, point_i.buffer, point_count_q, 1'b0, DumpWidth'(0)};
     end
@@ -218,13 +229,13 @@ module lrp_out_stream
     end else begin
       frame_done_q.valid <= pop && out_last;
       if (pop && out_last) begin
-        frame_done_q.buffer      <= out_buffer;
-        frame_done_q.point_count <= out_count;
-        frame_done_q.dma_error   <= out_dma_error;
+        frame_done_q.buffer       <= out_buffer;
+        frame_done_q.point_count  <= out_count;
+        frame_done_q.dma_error    <= out_dma_error;
         frame_done_q.dump_written <= out_dump_written;
-        frame_done_q.dump_format <= out_dump_format;
-        frame_done_q.dump_cut    <= out_dump_cut;
-        frame_done_q.dump_length <= out_dump_length;
+        frame_done_q.dump_format  <= out_dump_format;
+        frame_done_q.dump_cut     <= out_dump_cut;
+        frame_done_q.dump_length  <= out_dump_length;
       end
     end
   end

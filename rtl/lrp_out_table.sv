@@ -18,18 +18,18 @@ module lrp_out_table
     // ACTIVATION
     input  logic         activate_i,
     output logic         pending_o,
-    output dump_format_e start_format_o,  // format a pass starting now takes
+    output dump_format_e start_format_o, // format a pass starting now takes
 
     // ACTIVE TABLE
-    output logic     [  NumDmaDims-1:0][AxiAddrWidth-1:0] offset_o,
-    output logic     [  NumDmaDims-1:0][AxiAddrWidth-1:0] stride_o,
-    output logic     [AxiAddrWidth-1:0]                   one_minus_stride_o,
-    output logic     [  NumDmaDims-1:0][DmaSizeWidth-1:0] size_m1_o,
-    output logic                                          unit_o,
-    output logic     [  NumDmaMods-1:0]                   mod_valid_o,
-    output dma_mod_t [  NumDmaMods-1:0]                   mod_o,
-    output logic     [             1:0]                   outer_o,
-    output dump_format_e                                  format_o
+    output logic         [  NumDmaDims-1:0][AxiAddrWidth-1:0] offset_o,
+    output logic         [  NumDmaDims-1:0][AxiAddrWidth-1:0] stride_o,
+    output logic         [AxiAddrWidth-1:0]                   one_minus_stride_o,
+    output logic         [  NumDmaDims-1:0][DmaSizeWidth-1:0] size_m1_o,
+    output logic                                              unit_o,
+    output logic         [  NumDmaMods-1:0]                   mod_valid_o,
+    output dma_mod_t     [  NumDmaMods-1:0]                   mod_o,
+    output logic         [             1:0]                   outer_o,
+    output dump_format_e                                      format_o
 );
   `include "lrp_assert.svh"
 

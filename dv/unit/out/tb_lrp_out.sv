@@ -771,7 +771,7 @@ module tb_lrp_out;
       snapshots[b].profile.shots = frames[k].shots;
       for (int c = 0; c < NumChannels; c++) snapshots[b].shifts[c] = frames[k].shifts[c];
       for (int i = 0; i < 8; i++) frame_shots[b].fired[i] = frames[k].fired[i];
-      frame_flags[b] = frames[k].flags;
+      frame_flags[b]  = frames[k].flags;
       buffer_frame[b] = k;
       @(negedge clk);
       started[k] = 1;
@@ -808,8 +808,9 @@ module tb_lrp_out;
           join
           while (!kill && dump_beats_sent[k] == 0) @(negedge clk);
           repeat (4) @(negedge clk);
-          $display("tb_lrp_out %s: frame %0d load lead %0d, target %0d, result %0d cycles from the first word",
-                   test_name, k, load_delay - int'(SweepDumpDelay), target, sweep_offset(k));
+          $display(
+              "tb_lrp_out %s: frame %0d load lead %0d, target %0d, result %0d cycles from the first word",
+              test_name, k, load_delay - int'(SweepDumpDelay), target, sweep_offset(k));
           // The load's latency, measured where no claimed table held the descriptor port
           if (!sweep_previous_late || sweep_offset(k) <= 0) begin
             sweep_latency = sweep_offset(k) - (load_delay - int'(SweepDumpDelay));
@@ -898,11 +899,9 @@ module tb_lrp_out;
         while (!kill && !(started[k] && (k == 0 || trailer_queued(k - 1)))) @(negedge clk);
         if (k == 0) repeat (point_start_cycles) @(negedge clk);
       end else begin
-        while (!kill && !(dump_beats_sent[k] > 0 && (k == 0 || trailer_queued(
-            k - 1
-        )))) begin
-          @(negedge clk);
-        end
+        while (!kill &&
+               !(dump_beats_sent[k] > 0 && (k == 0 || trailer_queued(k - 1)))) begin @(negedge clk);
+            end
       end
       for (int c = 0; c < NumChannels && !kill; c++) begin
         while (!kill && !points_unpaced && dump_beats_sent[k] < (c + 1) * GroupsPerChannel) begin
@@ -1004,13 +1003,23 @@ module tb_lrp_out;
   function automatic void check_dump_result(int k);
     automatic bit written = frames[k].dump && frames[k].dma_hist;
     automatic int length = !written ? 0 : frame_packed[k] ? packed_length[k] : 8192;
-    check(frame_done.dump_written == written &&
+    check(
+        frame_done.dump_written == written &&
           frame_done.dump_format == (written && frame_packed[k] ? DumpPacked : DumpRaw) &&
           frame_done.dump_cut == (written && frame_cut[k]) &&
-          int'(frame_done.dump_length) == length, $sformatf(
-          "frame done %0d dump written %0d format %0d cut %0d length %0d, expected %0d %0d %0d %0d",
-          k, frame_done.dump_written, frame_done.dump_format, frame_done.dump_cut,
-          frame_done.dump_length, written, frame_packed[k], frame_cut[k], length));
+          int'(frame_done.dump_length) == length,
+        $sformatf(
+        "frame done %0d dump written %0d format %0d cut %0d length %0d, expected %0d %0d %0d %0d",
+        k,
+        frame_done.dump_written,
+        frame_done.dump_format,
+        frame_done.dump_cut,
+        frame_done.dump_length,
+        written,
+        frame_packed[k],
+        frame_cut[k],
+        length
+        ));
     if (written && frame_packed[k]) packed_frames_done++;
     if (written && frame_cut[k]) cut_frames_done++;
   endfunction
@@ -1807,7 +1816,7 @@ module tb_lrp_out;
         begin
           while (!first_offer_seen) @(negedge clk);
           if (first_offer == 2'b11) begin
-            coincided = 1;
+            coincided  = 1;
             start_lead = lead;
             repeat (QueueFillCycles) @(negedge clk);
             awready_hold = 0;
@@ -1822,7 +1831,8 @@ module tb_lrp_out;
     kill = 0;
     check(coincided, $sformatf(
           "no start lead within %0d cycles brought both first bursts to the arbiter together",
-          MaxStartLead));
+          MaxStartLead
+          ));
     if (!coincided) return;
 
     // Histogram first, then alternation
@@ -1840,7 +1850,9 @@ module tb_lrp_out;
             "address %0d (%h) from stream %0d while both streams offered",
             i,
             aw_order[i],
-            address_stream(aw_order[i])
+            address_stream(
+                aw_order[i]
+            )
             ));
     end
     $display("tb_lrp_out %s: both first bursts offered together with the points %0d cycles ahead",
@@ -1922,7 +1934,7 @@ module tb_lrp_out;
     for (int d = 1; d < 4; d++) begin
       t.dims[d].offset = (d < t.num_dims) ? 8 * $urandom_range(64) : 0;
       t.dims[d].stride = (d < t.num_dims) ? 8 * $urandom_range(600) : 0;
-      t.dims[d].size = (d < t.num_dims) ? 16'($urandom_range(12, 1)) : 1;
+      t.dims[d].size   = (d < t.num_dims) ? 16'($urandom_range(12, 1)) : 1;
     end
     for (int m = 0; m < 4; m++) begin
       t.mods[m].valid = (m < t.num_mods);
@@ -2001,10 +2013,10 @@ module tb_lrp_out;
     packed_frames(12, ShapeWidths, 3, 40);
     shape_frame(1, ShapeNarrow);
     hook_table[3][0] = three;
-    hook_load[3][0] = 1;
+    hook_load[3][0]  = 1;
     shape_frame(4, ShapeZeros);
     for (int k = 6; k < 12; k++) begin
-      hook_load[k][0] = percent_chance(70);
+      hook_load[k][0]  = percent_chance(70);
       hook_table[k][0] = percent_chance(70) ? random_packed_table() : random_table(0);
       if (percent_chance(30)) shape_frame(k, ShapeNarrow);
     end
@@ -2040,7 +2052,8 @@ module tb_lrp_out;
     check(wide_refused_cycles == 0, $sformatf(
           "the stream refused packed beats in %0d cycles", wide_refused_cycles));
     check(packed_length[0] == 8389, $sformatf("full-width frame is %0d beats", packed_length[0]));
-    for (int k = 2; k < 5; k++) check_packed_slot(k, HistBase + 32'((k % 3) * 16384 * 2), 2048, "cut");
+    for (int k = 2; k < 5; k++)
+      check_packed_slot(k, HistBase + 32'((k % 3) * 16384 * 2), 2048, "cut");
   endtask
 
   // A pattern of 25,600 beats per slot against frames of a few hundred
@@ -2054,7 +2067,8 @@ module tb_lrp_out;
     packed_frames(6, ShapeNarrow, 3, 40);
     shape_frame(1, ShapeZeros);
     run_frames();
-    for (int k = 3; k < 6; k++) check_packed_slot(k, HistBase + 32'((k % 3) * 204800 * 2), 1 << 30, "long");
+    for (int k = 3; k < 6; k++)
+      check_packed_slot(k, HistBase + 32'((k % 3) * 204800 * 2), 1 << 30, "long");
     check(cut_frames_done == 0 && packed_frames_done == 6, $sformatf(
           "%0d packed and %0d cut frames", packed_frames_done, cut_frames_done));
   endtask
@@ -2063,22 +2077,22 @@ module tb_lrp_out;
     mtable_t good = packed_rotation_table();
     mtable_t tables[10];
     foreach (tables[i]) tables[i] = packed_rotation_table();
-    tables[0].dims[0].size = 1020;          // row not a whole number of beats
-    tables[1].dims[0].offset = 4;           // dimension 0 offset
-    tables[2].dims[1].offset = 3;           // outer offset
-    tables[3].dims[1].stride = 1028;        // outer stride
-    tables[4].mods[0].displacement = 67588; // offset displacement
-    tables[5].mods[0].param = 1;            // stride displacement
+    tables[0].dims[0].size         = 1020;  // row not a whole number of beats
+    tables[1].dims[0].offset       = 4;  // dimension 0 offset
+    tables[2].dims[1].offset       = 3;  // outer offset
+    tables[3].dims[1].stride       = 1028;  // outer stride
+    tables[4].mods[0].displacement = 67588;  // offset displacement
+    tables[5].mods[0].param        = 1;  // stride displacement
     tables[5].mods[0].displacement = 12;
-    tables[6].mods[0].param = 2;            // size displacement, accepted
+    tables[6].mods[0].param        = 2;  // size displacement, accepted
     tables[6].mods[0].displacement = 3;
-    tables[6].mods[0].count = 2;
-    tables[7] = rotation_table();           // raw rows off the beat grid, accepted
-    tables[7].dims[0].offset = 4;
-    tables[7].dims[0].size = 1020;
-    tables[8].mods[0].target = 0;           // modifier target is reported first
-    tables[8].dims[0].offset = 4;
-    tables[9] = good;
+    tables[6].mods[0].count        = 2;
+    tables[7]                      = rotation_table();  // raw rows off the beat grid, accepted
+    tables[7].dims[0].offset       = 4;
+    tables[7].dims[0].size         = 1020;
+    tables[8].mods[0].target       = 0;  // modifier target is reported first
+    tables[8].dims[0].offset       = 4;
+    tables[9]                      = good;
     load(0, good, 10);
     packed_frames(11, ShapeWidths, 2, 30);
     for (int i = 0; i < 10; i++) begin
@@ -2089,8 +2103,11 @@ module tb_lrp_out;
     check(load_refusals_seen == 7, $sformatf("%0d refusals", load_refusals_seen));
     check(load_results_seen == 11, $sformatf("%0d load results", load_results_seen));
     check(refusal_reasons[DmaReasonPackedAlign] == 6 && refusal_reasons[DmaReasonModTarget] == 1,
-          $sformatf("%0d alignment and %0d target refusals", refusal_reasons[DmaReasonPackedAlign],
-                    refusal_reasons[DmaReasonModTarget]));
+          $sformatf(
+          "%0d alignment and %0d target refusals",
+          refusal_reasons[DmaReasonPackedAlign],
+          refusal_reasons[DmaReasonModTarget]
+          ));
   endtask
 
   task automatic test_packed_load_sweep();
@@ -2149,7 +2166,8 @@ module tb_lrp_out;
     packed_frames(5, ShapeWidths, 4, 60);
     shape_frame(3, ShapeFull);
     run_frames();
-    for (int k = 1; k < 5; k++) check_packed_slot(k, packed_slot_base(k % 4), 1 << 30, "backpressure");
+    for (int k = 1; k < 5; k++)
+      check_packed_slot(k, packed_slot_base(k % 4), 1 << 30, "backpressure");
     check(pack_hold_cycles > 1000, $sformatf("beat held in %0d cycles", pack_hold_cycles));
   endtask
 
