@@ -446,7 +446,9 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - four and three dimensions with modifiers on every parameter, then random aligned packed
        and random raw loads, with cut and long frames
    * - ``packed_cut``
-     - 2,048-beat slots against full-width frames, dump rate, cut flags and slot images
+     - 2,048-beat slots against full-width frames, dump rate, cut flags and slot images, with
+       point items that do not wait for the dump, so a frame's trailer is ready long before its
+       dump's trailer beat has left the packer
    * - ``packed_long``
      - 25,600-beat slots against frames of a few hundred beats, next frames in their slots
    * - ``packed_refusals``
@@ -461,6 +463,8 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - write ready on a quarter of cycles, address and stream ready on 30%
    * - ``packed_throughput``
      - dump rate of full-width packed frames with the slave always ready
+   * - ``packed_reset``
+     - reset in the middle of a packed dump, then three packed frames from a new load
 
 The two streams reach their burst queues through different front ends, so ``reset_order``
 searches for the start times. It starts the point items from 40 cycles behind to 40 cycles

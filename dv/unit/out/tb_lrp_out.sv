@@ -1755,6 +1755,29 @@ module tb_lrp_out;
     run_frames();
   endtask
 
+  // Reset in the middle of a packed dump, then packed frames from a new load
+  task automatic test_packed_reset();
+    load(0, packed_rotation_table(), 0);
+    packed_frames(3, ShapeWidths, 3, 40);
+    fork
+      run_frames();
+      begin
+        while (dump_beats_sent[1] < 5000) @(negedge clk);
+        kill = 1;
+      end
+    join
+    reset_dut(3);
+    model_reset();
+    clear_run_state();
+    kill = 0;
+    packed_frames_done = 0;
+    load(0, packed_rotation_table(), 0);
+    packed_frames(3, ShapeWidths, 3, 40);
+    run_frames();
+    for (int k = 0; k < 3; k++) check_packed_slot(k, packed_slot_base(k % 4), 1 << 30, "reset");
+    check(packed_frames_done == 3, $sformatf("%0d packed frames after reset", packed_frames_done));
+  endtask
+
   // FIRST OFFERS AFTER RESET
   // The arbiter's inputs are sampled at the edge, so the value is the one it chose from.
   logic [1:0] first_offer;
@@ -2025,12 +2048,14 @@ module tb_lrp_out;
           "%0d packed and %0d cut frames", packed_frames_done, cut_frames_done));
   endtask
 
-  // Rows of 1,024 elements, 16 rows to a slot: 2,048 beats, far short of a full-width frame
+  // Rows of 1,024 elements, 16 rows to a slot: 2,048 beats, far short of a full-width frame. The
+  // point items do not wait for the dump, so a frame's trailer is ready long before its dump ends.
   task automatic test_packed_cut();
     mtable_t t = packed_rotation_table();
     t.dims[1].size = 16;
     t.mods[0].displacement = 16384;
     t.mods[0].count = 3;
+    points_unpaced = 1;
     dump_gap_pct = 0;
     tready_pct = 100;
     awready_pct = 100;
@@ -2248,6 +2273,7 @@ module tb_lrp_out;
       "packed_slverr": test_packed_slverr();
       "packed_backpressure": test_packed_backpressure();
       "packed_throughput": test_packed_throughput();
+      "packed_reset": test_packed_reset();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
