@@ -348,9 +348,10 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - +539 ps (modifier displacements)
 
 The packer and the packed beat queue account for most of the cells added with packed dumps.
-Their paths, and the new parts of the table, the address generator and the beat assembly, kept
-at least +700 ps by ideal clocks in that run (the beat assembly's element store at +765 ps, the
-packed beat queue at +1,052 ps). The worst paths stayed in the modifier sequencer.
+Their paths, and the new parts of the table, the address generator, the beat assembly and the
+output queue, kept at least +699 ps by ideal clocks in that run (the output queue, wider by the
+dump fields, at +699 ps, the element store at +765 ps, the packed beat queue at +1,052 ps). The
+worst paths stayed in the modifier sequencer.
 
 The beat buffers are six 128 x 64 register files in every row. In a synthesis of the whole block
 (``make synth``) with the unit as released, its worst paths by ideal clocks were the modifier pair
