@@ -196,7 +196,9 @@ shorter than the frame cuts it. The cutting iteration ends the pass, and then:
 
 The packed beat queue holds 8 beats. A beat stays in it for six cycles from its arrival to its
 iteration at the head of the iteration queue, so by that count the stream takes one packed beat
-per cycle while the burst stage takes them. The packer gives about one beat every two cycles at
+per cycle while its pass runs and the burst stage takes them. At a pass start the beats wait in
+the queue until the generator has taken its table and loaded its loop, a few cycles, and the
+packer's own beat queue covers that wait. The packer gives about one beat every two cycles at
 most, so the unit tests do not offer beats back to back for long. In ``out_packed_throughput``
 and ``out_packed_cut`` the queue held at most 5 beats and never refused one. A SLVERR or DECERR
 in a packed pass aborts the rest of the pass as in a raw pass.
