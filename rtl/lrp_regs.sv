@@ -99,9 +99,9 @@ module lrp_regs
   // LOCAL REGISTERS
   logic                               enable_q;
   logic                               enable_next;
-  logic          [       NumIrqs-1:0] irq_status_q;
-  logic          [       NumIrqs-1:0] irq_enable_q;
-  logic          [       NumIrqs-1:0] irq_events;
+  logic          [    NumIrqBits-1:0] irq_status_q;
+  logic          [    NumIrqBits-1:0] irq_enable_q;
+  logic          [    NumIrqBits-1:0] irq_events;
   logic                               irq_q;
   logic                               held_q;
   logic          [SafetyCapWidth-1:0] cap_q;
@@ -117,6 +117,7 @@ module lrp_regs
   logic                               commit_accepted;
   logic                               commit_refused;
   logic                               running;
+  logic                               dump_cut;
 
   // APB4 TRANSFERS
   // A transfer is sampled in its setup phase and answered from flops in the access phase, so
@@ -213,7 +214,11 @@ module lrp_regs
         || ingress_global_counts_i.unattributed != '0 || ingress_counts_i.missed_marker;
     irq_events[IrqDmaError] = dma_error_i.valid;
     irq_events[IrqDmaRefused] = load_result_valid_i && load_result_i.refused;
+    irq_events[IrqDumpCut] = dump_cut;
   end
+
+  // A cut is reported when its frame completes, with FRAME_DONE
+  assign dump_cut = frame_done_i.valid && frame_done_i.dump_cut;
 
   // LOCAL REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,12 +234,12 @@ module lrp_regs
       held_q <= held_i;
       irq_q  <= |(irq_status_q & irq_enable_q);
       if (write_ok && word_q == RegIrqStatus) begin
-        irq_status_q <= (irq_status_q & ~wdata_q[NumIrqs-1:0]) | irq_events;
+        irq_status_q <= (irq_status_q & ~wdata_q[NumIrqBits-1:0]) | irq_events;
       end else begin
         irq_status_q <= irq_status_q | irq_events;
       end
       if (write_ok && word_q == RegIrqEnable) begin
-        irq_enable_q <= wdata_q[NumIrqs-1:0];
+        irq_enable_q <= wdata_q[NumIrqBits-1:0];
       end
       enable_q <= enable_next;
       if (write_ok && word_q == RegSafetyCap) begin
@@ -257,8 +262,8 @@ module lrp_regs
         local_read_data[5:4] = buffer_state_i[0];
         local_read_data[7:6] = buffer_state_i[1];
       end
-      RegIrqStatus: local_read_data[NumIrqs-1:0] = irq_status_q;
-      RegIrqEnable: local_read_data[NumIrqs-1:0] = irq_enable_q;
+      RegIrqStatus: local_read_data[NumIrqBits-1:0] = irq_status_q;
+      RegIrqEnable: local_read_data[NumIrqBits-1:0] = irq_enable_q;
       RegSafetyCap: begin
         local_read_data[SafetyCapWidth-1:0] = cap_q;
         local_read_data[CapLockBit] = cap_lock_q;
@@ -346,6 +351,7 @@ module lrp_regs
       .load_result_valid_i(load_result_valid_i),
       .load_result_i      (load_result_i),
       .dma_error_i        (dma_error_i),
+      .dump_cut_i         (dump_cut),
       .age_lower_hist_i   (age_lower_hist_i),
       .age_higher_hist_i  (age_higher_hist_i),
       .age_lower_points_i (age_lower_points_i),

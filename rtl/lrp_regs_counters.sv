@@ -1,4 +1,4 @@
-// Per-frame and global event counters with the last-frame latch.
+// Per-frame and global event counters with the last-frame and last-dump latches.
 module lrp_regs_counters
   import lrp_pkg::*;
   import lrp_regs_pkg::*;
@@ -52,6 +52,10 @@ module lrp_regs_counters
   last_frame_t                         latched_q;
   last_frame_t                         hold_d;
   last_frame_t                         hold_q;
+
+  // LAST DUMP
+  last_dump_t                          dump_d;
+  last_dump_t                          dump_q;
 
   // GLOBAL COUNTERS
   counter_t                            frames_started_q;
@@ -156,8 +160,25 @@ module lrp_regs_counters
       latched_d.dump = snapshots_i[frame_done_i.buffer].dump;
       latched_d.point_count = frame_done_i.point_count;
       latched_d.counters = frame_d[frame_done_i.buffer];
+      latched_d.shifts = snapshots_i[frame_done_i.buffer].shifts;
     end
     hold_d = hold_load ? latched_q : hold_q;
+  end
+
+  // LAST DUMP LATCH
+  // Only a frame that the histogram stream wrote replaces the set, and there is no hold set.
+  always_comb begin
+    dump_d = dump_q;
+    if (frame_done_i.valid && frame_done_i.dump_written) begin
+      dump_d.valid = 1'b1;
+      dump_d.number = snapshots_i[frame_done_i.buffer].frame_number;
+      dump_d.cfg_id = snapshots_i[frame_done_i.buffer].cfg_id;
+      dump_d.format = frame_done_i.dump_format;
+      dump_d.cut = frame_done_i.dump_cut;
+      dump_d.dma_error = frame_done_i.dma_error;
+      dump_d.length = frame_done_i.dump_length;
+      dump_d.shifts = snapshots_i[frame_done_i.buffer].shifts;
+    end
   end
 
   assign in_flight_d = in_flight_q + InFlightWidth'(boundary_i)
@@ -182,6 +203,7 @@ module lrp_regs_counters
       flags_q <= '0;
       latched_q <= '0;
       hold_q <= '0;
+      dump_q <= '0;
       frames_started_q <= '0;
       frames_done_q <= '0;
       held_cycles_q <= '0;
@@ -193,6 +215,7 @@ module lrp_regs_counters
       flags_q <= flags_d;
       latched_q <= latched_d;
       hold_q <= hold_d;
+      dump_q <= dump_d;
       if (boundary_i) begin
         frames_started_q <= frames_started_next;
       end
@@ -236,6 +259,15 @@ module lrp_regs_counters
       RegLfMissed: read_data_o = hold_q.counters.missed;
       RegLfDropped: read_data_o = hold_q.counters.dropped;
       RegLfSatLost: read_data_o = hold_q.counters.saturation_lost;
+      RegLdNumber: read_data_o = dump_q.number;
+      RegLdInfo: begin
+        read_data_o[CfgIdWidth-1:0] = dump_q.cfg_id;
+        read_data_o[8] = dump_q.format;
+        read_data_o[9] = dump_q.cut;
+        read_data_o[10] = dump_q.dma_error;
+        read_data_o[11] = dump_q.valid;
+      end
+      RegLdLength: read_data_o[DumpLengthWidth-1:0] = dump_q.length;
       default: read_data_o = '0;
     endcase
     for (int n = 0; n < LfShiftShotsWords; n++) begin
@@ -243,14 +275,19 @@ module lrp_regs_counters
         read_data_o = {hold_q.counters.fired[2*n+1], hold_q.counters.fired[2*n]};
       end
     end
+    for (int j = 0; j < StateWords; j++) begin
+      if (read_word_i == RegLfShifts + word_addr_t'(j)) begin
+        read_data_o = state_word(hold_q.shifts, j);
+      end
+      if (read_word_i == RegLdShifts + word_addr_t'(j)) begin
+        read_data_o = state_word(dump_q.shifts, j);
+      end
+    end
   end
 
-  // LF_NUMBER reads the latched number itself, so the held copy of it has no reader. The DMA
-  // error of a completed frame goes to its trailer only.
+  // LF_NUMBER reads the latched number itself, so the held copy of it has no reader
   logic unused_hold_number;
-  logic unused_done_error;
   assign unused_hold_number = ^hold_q.number;
-  assign unused_done_error = frame_done_i.dma_error;
 
   assign frame_flags_o = flags_q;
   assign running_o = in_flight_q != '0;
@@ -263,6 +300,14 @@ module lrp_regs_counters
               clk_i, rst_ni)
   `LRP_ASSERT(DoneNeedsFrame, frame_done_i.valid |-> in_flight_q != '0, clk_i, rst_ni)
   `LRP_ASSERT(InFlightBounded, in_flight_q <= InFlightWidth'(NumBuffers), clk_i, rst_ni)
+  `LRP_ASSERT(
+      DumpWrittenNeedsDumpFrame,
+      frame_done_i.valid && frame_done_i.dump_written |-> snapshots_i[frame_done_i.buffer].dump && snapshots_i[frame_done_i.buffer].dma_hist,
+      clk_i, rst_ni)
+  `LRP_ASSERT(
+      CutNeedsPackedDump,
+      frame_done_i.valid && frame_done_i.dump_cut |-> frame_done_i.dump_written && frame_done_i.dump_format == DumpPacked,
+      clk_i, rst_ni)
   `LRP_ASSERT(DoneNotAtBoundaryOfBuffer,
               frame_done_i.valid && boundary_i |-> frame_done_i.buffer != boundary_buffer_i, clk_i,
               rst_ni)

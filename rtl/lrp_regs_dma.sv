@@ -22,6 +22,7 @@ module lrp_regs_dma
     input  logic                                   load_result_valid_i,
     input  dma_load_result_t                       load_result_i,
     input  dma_error_t                             dma_error_i,
+    input  logic                                   dump_cut_i,
     input  logic             [AgeCounterWidth-1:0] age_lower_hist_i,
     input  logic             [AgeCounterWidth-1:0] age_higher_hist_i,
     input  logic             [AgeCounterWidth-1:0] age_lower_points_i,
@@ -40,49 +41,55 @@ module lrp_regs_dma
   typedef logic [DescCountWidth-1:0] desc_count_t;
 
   // CONTROL
-  logic                                           hist_enable_q;
-  logic                                           points_enable_q;
-  logic        [   BaseWidth-1:0]                 hist_base_q;
-  logic        [   BaseWidth-1:0]                 points_base_q;
+  logic                                            hist_enable_q;
+  logic                                            points_enable_q;
+  logic         [   BaseWidth-1:0]                 hist_base_q;
+  logic         [   BaseWidth-1:0]                 points_base_q;
 
   // STAGING
-  dma_stream_e                                    sel_stream_q;
-  beat_index_t                                    sel_index_q;
-  dma_dim_t    [  NumStreams-1:0][NumDmaDims-1:0] dims_d;
-  dma_dim_t    [  NumStreams-1:0][NumDmaDims-1:0] dims_q;
-  dma_mod_t    [  NumStreams-1:0][NumDmaMods-1:0] mods_d;
-  dma_mod_t    [  NumStreams-1:0][NumDmaMods-1:0] mods_q;
-  desc_count_t [  NumStreams-1:0]                 num_dims_d;
-  desc_count_t [  NumStreams-1:0]                 num_dims_q;
-  desc_count_t [  NumStreams-1:0]                 num_mods_d;
-  desc_count_t [  NumStreams-1:0]                 num_mods_q;
+  dma_stream_e                                     sel_stream_q;
+  beat_index_t                                     sel_index_q;
+  dma_dim_t     [  NumStreams-1:0][NumDmaDims-1:0] dims_d;
+  dma_dim_t     [  NumStreams-1:0][NumDmaDims-1:0] dims_q;
+  dma_mod_t     [  NumStreams-1:0][NumDmaMods-1:0] mods_d;
+  dma_mod_t     [  NumStreams-1:0][NumDmaMods-1:0] mods_q;
+  desc_count_t  [  NumStreams-1:0]                 num_dims_d;
+  desc_count_t  [  NumStreams-1:0]                 num_dims_q;
+  desc_count_t  [  NumStreams-1:0]                 num_mods_d;
+  desc_count_t  [  NumStreams-1:0]                 num_mods_q;
+  dump_format_e                                    format_d;  // histogram stream only
+  dump_format_e                                    format_q;
 
   // LOAD
   // The stream's staging entries are copied at the DMA_LOAD write, so firmware may edit them
   // while the beats are still moving.
-  logic                                           load_start;
-  dma_stream_e                                    load_stream_q;
-  dma_dim_t    [  NumDmaDims-1:0]                 load_dims_q;
-  dma_mod_t    [  NumDmaMods-1:0]                 load_mods_q;
-  desc_count_t                                    load_num_dims_q;
-  desc_count_t                                    load_num_mods_q;
-  beat_index_t                                    beat_index_q;
-  logic                                           sending_q;
-  logic                                           waiting_q;
-  logic                                           beat_accepted;
-  logic                                           last_accepted;
+  logic                                            load_start;
+  dma_stream_e                                     load_stream_q;
+  dma_dim_t     [  NumDmaDims-1:0]                 load_dims_q;
+  dma_mod_t     [  NumDmaMods-1:0]                 load_mods_q;
+  desc_count_t                                     load_num_dims_q;
+  desc_count_t                                     load_num_mods_q;
+  dump_format_e                                    load_format_q;
+  beat_index_t                                     beat_index_q;
+  logic                                            sending_q;
+  logic                                            waiting_q;
+  logic                                            beat_accepted;
+  logic                                            last_accepted;
 
   // STATUS
-  logic                                           error_q;
-  dma_stream_e                                    error_stream_q;
-  logic        [             1:0]                 error_resp_q;
-  logic        [AxiAddrWidth-1:0]                 error_addr_q;
-  logic        [  NumStreams-1:0]                 loaded_q;
-  dma_reason_e [  NumStreams-1:0]                 load_reason_q;
-  logic                                           error_clear;
+  logic                                            error_q;
+  dma_stream_e                                     error_stream_q;
+  logic         [             1:0]                 error_resp_q;
+  logic         [AxiAddrWidth-1:0]                 error_addr_q;
+  logic         [  NumStreams-1:0]                 loaded_q;
+  dma_reason_e  [  NumStreams-1:0]                 load_reason_q;
+  logic                                            error_clear;
+  logic                                            dump_cut_q;
+  logic                                            dump_cut_clear;
 
   assign load_start = write_i && word_i == RegDmaLoad;
   assign error_clear = write_i && word_i == RegDmaStatus && wdata_i[0];
+  assign dump_cut_clear = write_i && word_i == RegDmaStatus && wdata_i[DumpCutBit];
   assign beat_accepted = sending_q && desc_ready_i;
   assign last_accepted = beat_accepted && beat_index_q == beat_index_t'(NumBeats - 1);
 
@@ -92,6 +99,7 @@ module lrp_regs_dma
     mods_d = mods_q;
     num_dims_d = num_dims_q;
     num_mods_d = num_mods_q;
+    format_d = format_q;
     if (write_i) begin
       unique case (word_i)
         RegDimOffset: dims_d[sel_stream_q][sel_index_q].offset = wdata_i;
@@ -107,6 +115,9 @@ module lrp_regs_dma
         RegDescCount: begin
           num_dims_d[sel_stream_q] = wdata_i[DescCountWidth-1:0];
           num_mods_d[sel_stream_q] = wdata_i[4+:DescCountWidth];
+          if (sel_stream_q == StreamHist) begin
+            format_d = dump_format_e'(wdata_i[DescFormatBit]);
+          end
         end
         default: begin
         end
@@ -127,11 +138,13 @@ module lrp_regs_dma
       mods_q <= '0;
       num_dims_q <= '0;
       num_mods_q <= '0;
+      format_q <= DumpRaw;
     end else begin
       dims_q <= dims_d;
       mods_q <= mods_d;
       num_dims_q <= num_dims_d;
       num_mods_q <= num_mods_d;
+      format_q <= format_d;
       if (write_i && word_i == RegDmaCtrl) begin
         hist_enable_q   <= wdata_i[0];
         points_enable_q <= wdata_i[1];
@@ -158,6 +171,7 @@ module lrp_regs_dma
       load_mods_q <= '0;
       load_num_dims_q <= '0;
       load_num_mods_q <= '0;
+      load_format_q <= DumpRaw;
       beat_index_q <= '0;
       sending_q <= 1'b0;
       waiting_q <= 1'b0;
@@ -168,6 +182,7 @@ module lrp_regs_dma
         load_mods_q <= mods_q[wdata_i[0]];
         load_num_dims_q <= num_dims_q[wdata_i[0]];
         load_num_mods_q <= num_mods_q[wdata_i[0]];
+        load_format_q <= (dma_stream_e'(wdata_i[0]) == StreamHist) ? format_q : DumpRaw;
         beat_index_q <= '0;
         sending_q <= 1'b1;
       end else if (beat_accepted) begin
@@ -194,12 +209,13 @@ module lrp_regs_dma
     desc_o.last = beat_index_q == beat_index_t'(NumBeats - 1);
     desc_o.num_dims = load_num_dims_q;
     desc_o.num_mods = load_num_mods_q;
-    desc_o.format = DumpRaw;
+    desc_o.format = load_format_q;
   end
 
   // STATUS
-  // An error in the cycle of a clearing write keeps ERROR set. The address and response are
-  // taken only while ERROR is clear, so they describe the first failure since the last clear.
+  // An error or a cut in the cycle of a clearing write keeps its bit set. The address and
+  // response are taken only while ERROR is clear, so they describe the first failure since the
+  // last clear.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       error_q <= 1'b0;
@@ -208,8 +224,10 @@ module lrp_regs_dma
       error_addr_q <= '0;
       loaded_q <= '0;
       load_reason_q <= {NumStreams{DmaReasonNone}};
+      dump_cut_q <= 1'b0;
     end else begin
       error_q <= (error_q && !error_clear) || dma_error_i.valid;
+      dump_cut_q <= (dump_cut_q && !dump_cut_clear) || dump_cut_i;
       if (dma_error_i.valid && !error_q) begin
         error_stream_q <= dma_error_i.stream;
         error_resp_q   <= dma_error_i.resp;
@@ -241,6 +259,7 @@ module lrp_regs_dma
         read_data_o[10:8] = load_reason_q[StreamHist];
         read_data_o[14:12] = load_reason_q[StreamPoints];
         read_data_o[16] = load_busy_o;
+        read_data_o[DumpCutBit] = dump_cut_q;
       end
       RegDmaErrAddr: read_data_o = error_addr_q;
       RegDmaHistBase: read_data_o = {hist_base_q, BaseAlignBits'(0)};
@@ -258,7 +277,8 @@ module lrp_regs_dma
       RegModDisp: read_data_o = mods_q[sel_stream_q][sel_index_q].displacement;
       RegDescCount: begin
         read_data_o[DescCountWidth-1:0] = num_dims_q[sel_stream_q];
-        read_data_o[4+:DescCountWidth]  = num_mods_q[sel_stream_q];
+        read_data_o[4+:DescCountWidth] = num_mods_q[sel_stream_q];
+        read_data_o[DescFormatBit] = (sel_stream_q == StreamHist) ? format_q : DumpRaw;
       end
       RegAgeLowerHist: read_data_o = age_lower_hist_i;
       RegAgeHigherHist: read_data_o = age_higher_hist_i;
@@ -286,5 +306,18 @@ module lrp_regs_dma
   `LRP_ASSERT(ResultMatchesStream, load_result_valid_i |-> load_result_i.stream == load_stream_q,
               clk_i, rst_ni)
   `LRP_ASSERT(NotSendingAndWaiting, !(sending_q && waiting_q), clk_i, rst_ni)
+  `LRP_ASSERT(PointsDescRaw,
+              desc_valid_o && desc_o.stream == StreamPoints |-> desc_o.format == DumpRaw, clk_i,
+              rst_ni)
+  `LRP_ASSERT(
+      ReasonMatchesRefusal,
+      load_result_valid_i |-> load_result_i.refused == (load_result_i.reason != DmaReasonNone),
+      clk_i, rst_ni)
+  `LRP_ASSERT(ReasonKnown, load_result_valid_i |-> load_result_i.reason <= DmaReasonPackedAlign,
+              clk_i, rst_ni)
+  `LRP_ASSERT(
+      AlignOnlyHist,
+      load_result_valid_i && load_result_i.reason == DmaReasonPackedAlign |-> load_result_i.stream == StreamHist,
+      clk_i, rst_ni)
 
 endmodule

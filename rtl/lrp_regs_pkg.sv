@@ -17,8 +17,13 @@ package lrp_regs_pkg;
   typedef logic [ProfileIndexWidth-1:0] profile_index_t;
   typedef logic [WordAddrWidth-ProfileIndexWidth-1:0] block_t;
 
-  // ID word: "LRP" in 31:8, version 1.3 in 7:4 (major) and 3:0 (minor)
-  localparam word_t BlockId = 32'h4C52_5013;
+  // ID word: "LRP" in 31:8, version 1.4 in 7:4 (major) and 3:0 (minor)
+  localparam word_t BlockId = 32'h4C52_5014;
+
+  // INTERRUPTS
+  // DUMP_CUT follows the ten interrupts of the package's irq_e
+  localparam int unsigned IrqDumpCut = NumIrqs;
+  localparam int unsigned NumIrqBits = NumIrqs + 1;
 
   // ADDRESS MAP
   localparam word_addr_t RegId = 10'h000;
@@ -53,6 +58,7 @@ package lrp_regs_pkg;
   localparam word_addr_t RegLfDropped = 10'h04F;
   localparam word_addr_t RegLfSatLost = 10'h050;
   localparam word_addr_t RegLfShiftShots = 10'h051;  // four words, two counts each
+  localparam word_addr_t RegLfShifts = 10'h058;  // eight words, a nibble per channel
   localparam word_addr_t RegAdaptStateA = 10'h060;  // eight words per profile
   localparam word_addr_t RegAdaptStateB = 10'h068;
   localparam int unsigned LfShiftShotsWords = NumShifts / 2;
@@ -76,6 +82,14 @@ package lrp_regs_pkg;
   localparam word_addr_t RegAgeHigherHist = 10'h08E;
   localparam word_addr_t RegAgeLowerPoints = 10'h08F;
   localparam word_addr_t RegAgeHigherPoints = 10'h090;
+  localparam word_addr_t RegLdNumber = 10'h0A0;
+  localparam word_addr_t RegLdInfo = 10'h0A1;
+  localparam word_addr_t RegLdLength = 10'h0A2;
+  localparam word_addr_t RegLdShifts = 10'h0A4;  // eight words, a nibble per channel
+
+  // DMA FIELDS
+  localparam int unsigned DescFormatBit = 8;  // DESC_COUNT.FORMAT
+  localparam int unsigned DumpCutBit = 17;  // DMA_STATUS.DUMP_CUT
 
   // PROFILE BLOCK WORDS
   localparam profile_index_t ProfileBinning = 4'd0;
@@ -122,7 +136,20 @@ package lrp_regs_pkg;
     logic                       dump;
     logic [PointCountWidth-1:0] point_count;
     frame_counters_t            counters;
+    shift_table_t               shifts;
   } last_frame_t;
+
+  // Latched set of the last completed dump frame
+  typedef struct packed {
+    logic                       valid;      // a dump frame has completed since reset
+    frame_number_t              number;
+    cfg_id_t                    cfg_id;
+    dump_format_e               format;
+    logic                       cut;
+    logic                       dma_error;
+    logic [DumpLengthWidth-1:0] length;
+    shift_table_t               shifts;
+  } last_dump_t;
 
   localparam block_t BlockProfileA = block_t'(RegProfileA >> ProfileIndexWidth);
   localparam block_t BlockProfileB = block_t'(RegProfileB >> ProfileIndexWidth);
@@ -142,8 +169,10 @@ package lrp_regs_pkg;
     reg_access_t access;
     logic read_only_range;
     read_only_range = in_range(word, RegLfShiftShots, word_addr_t'(LfShiftShotsWords)) ||
+        in_range(word, RegLfShifts, word_addr_t'(StateWords)) ||
         in_range(word, RegAdaptStateA, word_addr_t'(StateWords)) ||
-        in_range(word, RegAdaptStateB, word_addr_t'(StateWords));
+        in_range(word, RegAdaptStateB, word_addr_t'(StateWords)) ||
+        in_range(word, RegLdShifts, word_addr_t'(StateWords));
     if (in_block(word, BlockProfileA) || in_block(word, BlockProfileB)) begin
       access = '{exists: 1'b1, readable: 1'b1, writable: 1'b1};
     end else if (in_block(word, BlockRunProfile) || read_only_range) begin
@@ -160,7 +189,7 @@ package lrp_regs_pkg;
         RegHeldCycles, RegUnattributed, RegStrayMarkers, RegLfNumber, RegLfInfo, RegLfShots,
         RegLfAccepted, RegLfGated, RegLfOutOfWindow, RegLfMissed, RegLfDropped, RegLfSatLost,
         RegDmaErrAddr, RegAgeLowerHist, RegAgeHigherHist, RegAgeLowerPoints,
-        RegAgeHigherPoints: begin
+        RegAgeHigherPoints, RegLdNumber, RegLdInfo, RegLdLength: begin
           access = '{exists: 1'b1, readable: 1'b1, writable: 1'b0};
         end
         RegCommit, RegCounterClear, RegDmaLoad: begin
@@ -314,6 +343,16 @@ package lrp_regs_pkg;
       end
     endcase
     return result;
+  endfunction
+
+  // One word of a shift table, channel 8j + k in bits 4k+2:4k
+  function automatic word_t state_word(shift_table_t shifts, int unsigned index);
+    word_t word;
+    word = '0;
+    for (int k = 0; k < ChannelsPerStateWord; k++) begin
+      word[StateFieldWidth*k+:ShiftWidth] = shifts[ChannelsPerStateWord*index+k];
+    end
+    return word;
   endfunction
 
   // SATURATING ADDS
