@@ -34,6 +34,7 @@ module tb_lrp_regs;
   localparam int ALfAccepted = 'h12C;
   localparam int ALfSatLost = 'h140;
   localparam int ALfShiftShots = 'h144;
+  localparam int ALfShifts = 'h160;
   localparam int AAdaptStateA = 'h180;
   localparam int AAdaptStateB = 'h1A0;
   localparam int ADmaCtrl = 'h200;
@@ -51,6 +52,10 @@ module tb_lrp_regs;
   localparam int ADmaLoad = 'h230;
   localparam int AAgeLowerHist = 'h234;
   localparam int AAgeHigherPoints = 'h240;
+  localparam int ALdNumber = 'h280;
+  localparam int ALdInfo = 'h284;
+  localparam int ALdLength = 'h288;
+  localparam int ALdShifts = 'h290;
 
   // Profile word masks, in block order
   localparam int NumProfileWords = 16;
@@ -73,7 +78,9 @@ module tb_lrp_regs;
       'h0000_FF73,
       'hFFFF_FFFF
   };
-  localparam int unsigned IdValue = 'h4C52_5013;
+  localparam int unsigned IdValue = 'h4C52_5014;
+  localparam int IrqBitDumpCut = 10;
+  localparam int DmaStatusDumpCut = 17;
 
   localparam int KindNone = 0;
   localparam int KindRw = 1;
@@ -267,6 +274,13 @@ module tb_lrp_regs;
   int unsigned m_lf_number;
   int unsigned m_lf_info;
   int unsigned m_hold_info;
+  shift_table_t m_lf_shifts;
+  shift_table_t m_hold_shifts;
+  // Last-dump set, no hold set
+  int unsigned m_ld_number;
+  int unsigned m_ld_info;
+  int unsigned m_ld_length;
+  shift_table_t m_ld_shifts;
   longint      m_frames_started;
   longint      m_frames_done;
   longint      m_held_cycles;
@@ -284,6 +298,7 @@ module tb_lrp_regs;
   int unsigned m_mod_ctrl                  [  2] [ 4];
   int unsigned m_mod_disp                  [  2] [ 4];
   int unsigned m_desc_count                [  2];
+  int unsigned m_format;  // FORMAT staged for the histogram stream
   dma_desc_t   m_beats                     [  $];
   bit          m_sending;
   bit          m_waiting;
@@ -294,6 +309,7 @@ module tb_lrp_regs;
   int unsigned m_dma_error_addr;
   bit          m_loaded                    [  2];
   int unsigned m_load_reason               [  2];
+  bit          m_dump_cut;
 
   // Statistics that show the directed cases really happened
   int unsigned seen_commit_accepted = 0;
@@ -312,6 +328,14 @@ module tb_lrp_regs;
   int unsigned seen_shift_source           [  3];
   int unsigned seen_state_reads = 0;
   int unsigned seen_shift_reads = 0;
+  int unsigned seen_ld_latches = 0;
+  int unsigned seen_ld_held = 0;
+  int unsigned seen_cuts = 0;
+  int unsigned seen_cut_kept = 0;
+  int unsigned seen_align_refusals = 0;
+  int unsigned seen_lf_shifts_reads = 0;
+  int unsigned seen_ld_reads = 0;
+  int unsigned seen_packed_beats = 0;
 
   // MODEL FUNCTIONS
   function automatic int kind_of(int address);
@@ -322,6 +346,8 @@ module tb_lrp_regs;
       return KindRw;
     if (a >= ARunProfile && a < ARunProfile + ProfileBytes) return KindRo;
     if (a >= AAdaptStateA && a < AAdaptStateB + 32) return KindRo;
+    if (a >= ALfShifts && a < ALfShifts + 32) return KindRo;
+    if (a >= ALdShifts && a < ALdShifts + 32) return KindRo;
     case (a)
       ACtrl, AIrqStatus, AIrqEnable, ASafetyCap, ACalAddr, ACalData, AMode, 'h030, 'h034, 'h038,
       'h03C, ADmaCtrl, ADmaStatus, ADmaHistBase, ADmaPointsBase, ADescSel, ADimOffset,
@@ -329,7 +355,8 @@ module tb_lrp_regs;
       return KindRw;
       AId, AStatus, AActiveId, ACommitStatus, AFramesStarted, AFramesDone, AHeldCycles,
       AUnattributed, AStrayMarkers, 'h120, 'h124, 'h128, 'h12C, 'h130, 'h134, 'h138, 'h13C,
-      'h140, 'h144, 'h148, 'h14C, 'h150, ADmaErrAddr, 'h234, 'h238, 'h23C, 'h240:
+      'h140, 'h144, 'h148, 'h14C, 'h150, ADmaErrAddr, 'h234, 'h238, 'h23C, 'h240, ALdNumber,
+      ALdInfo, ALdLength:
       return KindRo;
       ACommit, ACounterClear, ADmaLoad: return KindWo;
       default: return KindNone;
@@ -535,6 +562,14 @@ module tb_lrp_regs;
     endcase
   endfunction
 
+  // Channel 8j + k of a shift table in bits 4k+2:4k of word j
+  function automatic int unsigned shift_word(shift_table_t shifts, int unsigned j);
+    int unsigned word;
+    word = 0;
+    for (int k = 0; k < 8; k++) word |= int'(shifts[8*j+k]) << (4 * k);
+    return word;
+  endfunction
+
   function automatic int unsigned model_read(int address);
     int a;
     a = address & 'hFFC;
@@ -542,6 +577,8 @@ module tb_lrp_regs;
     if (a >= AProfileB && a < AProfileB + ProfileBytes) return m_prof[1][(a-AProfileB)/4];
     if (a >= ARunProfile && a < ARunProfile + ProfileBytes)
       return m_snap_words[m_active][(a-ARunProfile)/4];
+    if (a >= ALfShifts && a < ALfShifts + 32) return shift_word(m_hold_shifts, (a - ALfShifts) / 4);
+    if (a >= ALdShifts && a < ALdShifts + 32) return shift_word(m_ld_shifts, (a - ALdShifts) / 4);
     if (a >= AAdaptStateA && a < AAdaptStateB + 32) begin
       int unsigned word, profile, first;
       profile = (a >= AAdaptStateB);
@@ -586,7 +623,7 @@ module tb_lrp_regs;
       ADmaStatus:
       return m_dma_error | (m_dma_error_stream << 1) | (m_dma_error_resp << 2) | (m_loaded[0] << 4)
           | (m_loaded[1] << 5) | (m_load_reason[0] << 8) | (m_load_reason[1] << 12)
-          | ((m_sending || m_waiting) << 16);
+          | ((m_sending || m_waiting) << 16) | (m_dump_cut << DmaStatusDumpCut);
       ADmaErrAddr: return m_dma_error_addr;
       ADmaHistBase: return m_hist_base;
       ADmaPointsBase: return m_points_base;
@@ -596,11 +633,15 @@ module tb_lrp_regs;
       ADimSize: return m_dim_size[m_desc_sel&1][m_desc_sel>>1];
       AModCtrl: return m_mod_ctrl[m_desc_sel&1][m_desc_sel>>1];
       AModDisp: return m_mod_disp[m_desc_sel&1][m_desc_sel>>1];
-      ADescCount: return m_desc_count[m_desc_sel&1];
+      ADescCount:
+      return m_desc_count[m_desc_sel&1] | (((m_desc_sel & 1) == 0) ? (m_format << 8) : 0);
       'h234: return age_lower_hist_i;
       'h238: return age_higher_hist_i;
       'h23C: return age_lower_points_i;
       'h240: return age_higher_points_i;
+      ALdNumber: return m_ld_number;
+      ALdInfo: return m_ld_info;
+      ALdLength: return m_ld_length;
       default: return 0;
     endcase
   endfunction
@@ -685,6 +726,14 @@ module tb_lrp_regs;
     m_lf_number = 0;
     m_lf_info = 0;
     m_hold_info = 0;
+    m_lf_shifts = '0;
+    m_hold_shifts = '0;
+    m_ld_number = 0;
+    m_ld_info = 0;
+    m_ld_length = 0;
+    m_ld_shifts = '0;
+    m_format = 0;
+    m_dump_cut = 0;
     m_frames_started = 0;
     m_frames_done = 0;
     m_held_cycles = 0;
@@ -729,7 +778,7 @@ module tb_lrp_regs;
       m_prof[1][(a-AProfileB)/4] = data & ProfileMask[(a-AProfileB)/4];
     case (a)
       ACtrl: m_enable = data[0];
-      AIrqEnable: m_irq_enable = data & 'h3FF;
+      AIrqEnable: m_irq_enable = data & 'h7FF;
       ASafetyCap: begin
         m_cap  = data & 'h7FF;
         m_lock = data[31];
@@ -772,7 +821,10 @@ module tb_lrp_regs;
       ADimSize: m_dim_size[m_desc_sel&1][m_desc_sel>>1] = data & 'hFFFF;
       AModCtrl: m_mod_ctrl[m_desc_sel&1][m_desc_sel>>1] = data & 'hFFFF_0133;
       AModDisp: m_mod_disp[m_desc_sel&1][m_desc_sel>>1] = data;
-      ADescCount: m_desc_count[m_desc_sel&1] = data & 'h77;
+      ADescCount: begin
+        m_desc_count[m_desc_sel&1] = data & 'h77;
+        if ((m_desc_sel & 1) == 0) m_format = data[8];
+      end
       ADmaLoad: begin
         int unsigned s;
         s = data & 1;
@@ -794,6 +846,7 @@ module tb_lrp_regs;
           beat.last = k == 3;
           beat.num_dims = m_desc_count[s][2:0];
           beat.num_mods = m_desc_count[s][6:4];
+          beat.format = (s == 0) ? dump_format_e'(m_format[0]) : DumpRaw;
           m_beats.push_back(beat);
         end
         m_sending = 1;
@@ -809,7 +862,7 @@ module tb_lrp_regs;
   // edge, then advances the model to the state after the next one.
   function automatic void model_step();
     bit access, complete, commit_access, commit_done, err, accepted, lf_read, counter_clear;
-    bit dma_clear, w1c;
+    bit dma_clear, cut_clear, w1c;
     int address;
     int unsigned expected_data, events, reason, profile, new_id, b;
     snapshot_t next_snapshot, old_snap[2];
@@ -818,6 +871,7 @@ module tb_lrp_regs;
     int unsigned old_lf_number, old_lf_info;
     longint old_lf_count[8];
     longint old_lf_shift[8];
+    shift_table_t old_lf_shifts;
     longint increment;
 
     if (!rst_ni) begin
@@ -903,6 +957,7 @@ module tb_lrp_regs;
     err = 0;
     w1c = 0;
     dma_clear = 0;
+    cut_clear = 0;
     lf_read = 0;
     counter_clear = 0;
     address = m_address;
@@ -914,7 +969,10 @@ module tb_lrp_regs;
       check(prdata_o === m_rdata, $sformatf(
             "prdata 0x%08h expected 0x%08h at 0x%03h", prdata_o, m_rdata, address));
       if (!err && m_write && (address & 'hFFC) == AIrqStatus) w1c = 1;
-      if (!err && m_write && (address & 'hFFC) == ADmaStatus) dma_clear = m_wdata[0];
+      if (!err && m_write && (address & 'hFFC) == ADmaStatus) begin
+        dma_clear = m_wdata[0];
+        cut_clear = m_wdata[DmaStatusDumpCut];
+      end
       if (!err && m_write && (address & 'hFFC) == ACounterClear) counter_clear = m_wdata[0];
     end else begin
       check(pslverr_o === 1'b0 && prdata_o === '0, "response outside a completion");
@@ -937,6 +995,12 @@ module tb_lrp_regs;
       if (!m_err && !pwrite_i && (m_address & 'hFFC) >= ALfShiftShots
           && (m_address & 'hFFC) <= ALfShiftShots + 12 && m_rdata != 0)
         seen_shift_reads++;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) >= ALfShifts
+          && (m_address & 'hFFC) < ALfShifts + 32 && m_rdata != 0)
+        seen_lf_shifts_reads++;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) >= ALdNumber
+          && (m_address & 'hFFC) < ALdShifts + 32 && m_rdata != 0)
+        seen_ld_reads++;
       if (!penable_i) seen_setup_samples++;
       else seen_late_samples++;
       m_ready = !m_commit;
@@ -952,6 +1016,7 @@ module tb_lrp_regs;
     old_lf_info = m_lf_info;
     old_lf_count = m_lf_count;
     old_lf_shift = m_lf_shift;
+    old_lf_shifts = m_lf_shifts;
 
     // COMMIT
     accepted = 0;
@@ -1006,6 +1071,9 @@ module tb_lrp_regs;
         || ingress_counts_i.missed_marker;
     events[8] = dma_error_i.valid;
     events[9] = load_result_valid_i && load_result_i.refused;
+    events[IrqBitDumpCut] = frame_done_i.valid && frame_done_i.dump_cut;
+    if (events[IrqBitDumpCut]) seen_cuts++;
+    if (events[IrqBitDumpCut] && w1c && m_wdata[IrqBitDumpCut]) seen_cut_kept++;
     m_irq = (m_irq_status & m_irq_enable) != 0;
     m_held_prev = held_i;
     if (w1c) m_irq_status = (m_irq_status & ~m_wdata) | events;
@@ -1014,6 +1082,7 @@ module tb_lrp_regs;
     // DESCRIPTOR HANDSHAKE
     if (m_sending && desc_ready_i) begin
       seen_beats++;
+      if (m_beats[0].format == DumpPacked) seen_packed_beats++;
       if (m_beats[0].last) begin
         m_sending = 0;
         m_waiting = 1;
@@ -1101,13 +1170,26 @@ module tb_lrp_regs;
           | (old_snap[b].dump << 10) | (frame_done_i.point_count << 16);
       m_lf_count = old_count[b];
       m_lf_shift = old_shift_count[b];
+      m_lf_shifts = old_snap[b].shifts;
       m_frames_done = add_sat(m_frames_done, 1, Max32);
       m_in_flight--;
+      // Only a frame that the histogram stream wrote replaces the last-dump set
+      if (frame_done_i.dump_written) begin
+        seen_ld_latches++;
+        m_ld_number = old_snap[b].frame_number;
+        m_ld_info = old_snap[b].cfg_id | (frame_done_i.dump_format << 8)
+            | (frame_done_i.dump_cut << 9) | (frame_done_i.dma_error << 10) | (1 << 11);
+        m_ld_length = frame_done_i.dump_length;
+        m_ld_shifts = old_snap[b].shifts;
+      end else if (m_ld_info[11]) begin
+        seen_ld_held++;
+      end
     end
     if (lf_read) begin
       m_hold_info  = old_lf_info;
       m_hold_count = old_lf_count;
       m_hold_shift = old_lf_shift;
+      m_hold_shifts = old_lf_shifts;
     end
 
     // GLOBAL COUNTERS
@@ -1123,6 +1205,8 @@ module tb_lrp_regs;
     // DMA STATUS
     if (load_result_valid_i) begin
       m_waiting = 0;
+      if (load_result_i.refused && load_result_i.reason == DmaReasonPackedAlign)
+        seen_align_refusals++;
       m_loaded[load_result_i.stream] = !load_result_i.refused;
       m_load_reason[load_result_i.stream] = load_result_i.refused ? load_result_i.reason : 0;
     end
@@ -1132,6 +1216,7 @@ module tb_lrp_regs;
       m_dma_error_addr   = dma_error_i.addr;
     end
     m_dma_error = (m_dma_error && !dma_clear) || dma_error_i.valid;
+    m_dump_cut = (m_dump_cut && !cut_clear) || (frame_done_i.valid && frame_done_i.dump_cut);
   endfunction
 
   always @(negedge clk_i) begin
@@ -1160,6 +1245,11 @@ module tb_lrp_regs;
   bit          req_done = 0;
   int unsigned req_done_buffer = 0;
   int unsigned req_point_count = 0;
+  dump_format_e req_dump_format = DumpRaw;
+  bit          req_dump_cut = 0;
+  int unsigned req_dump_length = 0;
+  bit          req_dma_error = 0;
+  int          req_result_reason = -1;  // the next load result's reason, drawn when negative
   bit          req_events = 0;
   bit          req_suppress = 0;
   bit          req_slot = 0;
@@ -1179,9 +1269,11 @@ module tb_lrp_regs;
     result_delay = -1;
   endfunction
 
+  // The unit that completes frames holds the other fields of frame_done_i between completions,
+  // so they are left stale here as well.
   always @(posedge clk_i) begin
     boundary_i <= 1'b0;
-    frame_done_i <= '0;
+    frame_done_i.valid <= 1'b0;
     shot_counts_i <= '0;
     ingress_counts_i <= '0;
     ingress_global_counts_i <= '0;
@@ -1209,20 +1301,37 @@ module tb_lrp_regs;
         tb_in_flight.push_back(tb_next_buffer);
         tb_next_buffer ^= 1;
       end
+      // A frame is dumped when its snapshot has dump and dma_hist set. The model's snapshot is
+      // already the one of the cycle in which frame_done_i is valid.
       if (req_done) begin
+        bit written;
+        written = m_snap[req_done_buffer].dump && m_snap[req_done_buffer].dma_hist;
         frame_done_i.valid <= 1'b1;
         frame_done_i.buffer <= buffer_t'(req_done_buffer);
         frame_done_i.point_count <= 9'(req_point_count);
-        frame_done_i.dma_error <= 1'b0;
+        frame_done_i.dma_error <= req_dma_error;
+        frame_done_i.dump_written <= written;
+        frame_done_i.dump_format <= req_dump_format;
+        frame_done_i.dump_cut <= written && req_dump_format == DumpPacked && req_dump_cut;
+        frame_done_i.dump_length <= 16'(req_dump_length);
         if (tb_in_flight.size() > 0) void'(tb_in_flight.pop_front());
         req_done = 0;
       end else if (auto_frames && flight_before > 0 && next_random(
               rng_drive
           ) % done_odds == 0) begin
+        int unsigned r;
+        bit written;
+        written = m_snap[tb_in_flight[0]].dump && m_snap[tb_in_flight[0]].dma_hist;
         frame_done_i.valid <= 1'b1;
         frame_done_i.buffer <= buffer_t'(tb_in_flight[0]);
         frame_done_i.point_count <= 9'(next_random(rng_drive) % 257);
         frame_done_i.dma_error <= 1'(next_random(rng_drive));
+        r = next_random(rng_drive);
+        frame_done_i.dump_written <= written;
+        frame_done_i.dump_format <= dump_format_e'(r[0]);
+        frame_done_i.dump_cut <= written && r[0] && r[2:1] == 0;
+        frame_done_i.dump_length <= r[0] ? 16'(PackedMinBeats + (r >> 3) % (PackedMaxBeats
+            - PackedMinBeats + 1)) : 16'(RawDumpBeats);
         void'(tb_in_flight.pop_front());
       end
 
@@ -1303,16 +1412,23 @@ module tb_lrp_regs;
 
       // Descriptor sink: random ready, and a result some cycles after the last beat
       if (auto_dma) begin
-        desc_ready_i <= next_random(rng_dma) % ready_odds == 0;
+        desc_ready_i <= ready_odds != 0 && next_random(rng_dma) % ready_odds == 0;
         if (desc_valid_o && desc_ready_i && desc_o.last) begin
           result_delay = int'(next_random(rng_dma) % 6);
         end else if (result_delay == 0) begin
+          // PACKED_ALIGN comes from the histogram stream only
           int unsigned r;
+          dma_reason_e reason;
           r = next_random(rng_dma);
+          reason = r[0] ? dma_reason_e'(1 + (r >> 1) % (m_load_stream[0] ? 4 : 5)) : DmaReasonNone;
+          if (req_result_reason >= 0) begin
+            reason = dma_reason_e'(req_result_reason);
+            req_result_reason = -1;
+          end
           load_result_valid_i   <= 1'b1;
           load_result_i.stream  <= m_load_stream[0] ? StreamPoints : StreamHist;
-          load_result_i.refused <= r[0];
-          load_result_i.reason  <= r[0] ? dma_reason_e'(1 + (r >> 1) % 4) : DmaReasonNone;
+          load_result_i.refused <= reason != DmaReasonNone;
+          load_result_i.reason  <= reason;
           result_delay = -1;
         end else if (result_delay > 0) begin
           result_delay--;
@@ -1520,6 +1636,10 @@ module tb_lrp_regs;
     for (int a = ADmaCtrl; a <= AAgeHigherPoints; a += 4) begin
       if (a != ADmaLoad) expect_read(a, 0, "DMA");
     end
+    for (int a = ALfShifts; a < ALfShifts + 32; a += 4) expect_read(a, 0, "LF_SHIFTS");
+    for (int a = ALdNumber; a < ALdShifts + 32; a += 4) begin
+      if (a != 'h28C) expect_read(a, 0, "last-dump set");
+    end
     // Every word of the map, against the model, errors included
     for (int a = 0; a < 4096; a += 4) begin
       apb(a, 0, 0, 0, data, err);
@@ -1532,7 +1652,8 @@ module tb_lrp_regs;
     expect_error('h3F0, 0, 0, 0, 1, "read of a hole");
     expect_error('h154, 1, 0, 'hF, 1, "write past LF_SHIFT_SHOTS");
     expect_error('h154, 0, 0, 0, 1, "read past LF_SHIFT_SHOTS");
-    expect_error('h17C, 0, 0, 0, 1, "read before ADAPT_STATE_A");
+    expect_error('h15C, 0, 0, 0, 1, "read before LF_SHIFTS");
+    expect_error('h17C, 0, 0, 0, 0, "read of LF_SHIFTS 7, next to ADAPT_STATE_A");
     expect_error('h1C0, 0, 0, 0, 1, "read past ADAPT_STATE_B");
     expect_error(ALfShiftShots + 4, 1, 0, 'hF, 1, "write to LF_SHIFT_SHOTS");
     expect_error(AAdaptStateA + 8, 1, 0, 'hF, 1, "write to ADAPT_STATE_A");
@@ -1561,6 +1682,21 @@ module tb_lrp_regs;
     expect_read(ASafetyCap, 'h8000_0200, "SAFETY_CAP still locked");
     expect_error('h003, 0, 0, 0, 0, "ID with low address bits");
     expect_error(ADmaStatus, 1, 0, 'hF, 0, "DMA_STATUS write");
+    expect_error(ADmaStatus, 1, 1 << DmaStatusDumpCut, 'hF, 0, "DMA_STATUS write of DUMP_CUT");
+    // Registers of packed dumps
+    for (int j = 0; j < 8; j++) begin
+      expect_error(ALfShifts + 4 * j, 1, 0, 'hF, 1, "write to LF_SHIFTS");
+      expect_error(ALdShifts + 4 * j, 1, 0, 'hF, 1, "write to LD_SHIFTS");
+    end
+    expect_error(ALdNumber, 1, 0, 'hF, 1, "write to LD_NUMBER");
+    expect_error(ALdInfo, 1, 0, 'hF, 1, "write to LD_INFO");
+    expect_error(ALdLength, 1, 0, 'hF, 1, "write to LD_LENGTH");
+    expect_error('h28C, 0, 0, 0, 1, "read between LD_LENGTH and LD_SHIFTS");
+    expect_error('h28C, 1, 0, 'hF, 1, "write between LD_LENGTH and LD_SHIFTS");
+    expect_error('h27C, 0, 0, 0, 1, "read before LD_NUMBER");
+    expect_error('h2B0, 0, 0, 0, 1, "read past LD_SHIFTS");
+    expect_error('h244, 0, 0, 0, 1, "read past AGE_HIGHER_POINTS");
+    expect_error(ADescCount, 1, 'h177, 'h3, 1, "DESC_COUNT with partial strobe");
   endtask
 
   task automatic test_commit_wait();
@@ -2836,6 +2972,308 @@ module tb_lrp_regs;
     ready_odds = 2;
   endtask
 
+  // PACKED HISTOGRAM DUMPS
+  task automatic expect_beats(input dump_format_e format, input string what);
+    int unsigned seen;
+    seen = 0;
+    for (int k = 0; k < 200 && (m_sending || seen == 0); k++) begin
+      @(negedge clk_i);
+      if (desc_valid_o && desc_ready_i) begin
+        check(desc_o.format == format, $sformatf("%s: beat %0d format %0d", what, desc_o.index,
+                                                 desc_o.format));
+        seen++;
+      end
+      @(posedge clk_i);
+    end
+    check(seen == 4, $sformatf("%s: %0d beats", what, seen));
+  endtask
+
+  // Beats are held back while the load is written, so every beat is seen
+  task automatic load_and_expect(input int unsigned stream, input dump_format_e format,
+                                 input string what);
+    ready_odds = 0;
+    write_reg(ADmaLoad, stream);
+    ready_odds = 1;
+    expect_beats(format, what);
+    wait_result();
+  endtask
+
+  task automatic wait_result();
+    for (int k = 0; k < 100 && (m_sending || m_waiting); k++) @(posedge clk_i);
+    check(!m_sending && !m_waiting, "load result arrived");
+  endtask
+
+  task automatic test_format();
+    int unsigned status;
+    $display("test format");
+    do_reset(3);
+    // STAGING
+    write_reg(ADescSel, 0);
+    write_reg(ADescCount, 'hFFFF_FFFF);
+    expect_read(ADescCount, 'h177, "histogram DESC_COUNT with FORMAT and reserved bits");
+    write_reg(ADescSel, 1);
+    expect_read(ADescCount, 0, "point DESC_COUNT untouched by the histogram stream");
+    write_reg(ADescCount, 'h0000_0134);
+    expect_read(ADescCount, 'h34, "point DESC_COUNT reads FORMAT 0");
+    write_reg(ADescSel, 0);
+    expect_read(ADescCount, 'h177, "histogram FORMAT kept across a point write");
+    write_reg(ADescCount, 'h0000_0012);
+    expect_read(ADescCount, 'h12, "histogram FORMAT back to RAW");
+    write_reg(ADescSel, 1);
+    write_reg(ADescCount, 'h0000_0111);
+    write_reg(ADescSel, 0);
+    expect_read(ADescCount, 'h12, "point write of bit 8 leaves histogram RAW");
+    write_reg(ADescSel, 6);
+    expect_read(ADescCount, 'h12, "FORMAT staged per stream, not per index");
+    write_reg(ADescCount, 'h0000_0112);
+
+    // LOADS
+    load_and_expect(0, DumpPacked, "PACKED histogram load");
+    load_and_expect(1, DumpRaw, "point load while the histogram stream is PACKED");
+    // FORMAT is copied at DMA_LOAD, so an edit while the beats move changes only the next load
+    write_reg(ADescSel, 0);
+    write_reg(ADescCount, 'h0000_0011);
+    ready_odds = 0;
+    write_reg(ADmaLoad, 0);
+    write_reg(ADescCount, 'h0000_0111);
+    ready_odds = 1;
+    expect_beats(DumpRaw, "RAW load with FORMAT set while moving");
+    wait_result();
+    ready_odds = 0;
+    write_reg(ADmaLoad, 0);
+    write_reg(ADescCount, 'h0000_0011);
+    ready_odds = 1;
+    expect_beats(DumpPacked, "PACKED load with FORMAT cleared while moving");
+    wait_result();
+
+    // REASON 5
+    for (int n = 0; n < 3; n++) begin
+      write_reg(AIrqStatus, 'h7FF);
+      req_result_reason = DmaReasonPackedAlign;
+      write_reg(ADescCount, 'h0000_0111);
+      write_reg(ADmaLoad, 0);
+      wait_result();
+      read_reg(ADmaStatus, status);
+      check(((status >> 8) & 7) == DmaReasonPackedAlign && !status[4],
+            $sformatf("DMA_STATUS 0x%08h after a PACKED_ALIGN refusal", status));
+      read_reg(AIrqStatus, status);
+      check(status[IrqDmaRefused], "PACKED_ALIGN raises DMA_REFUSED");
+      // An accepted load then clears the reason
+      req_result_reason = DmaReasonNone;
+      write_reg(ADmaLoad, 0);
+      wait_result();
+      read_reg(ADmaStatus, status);
+      check(((status >> 8) & 7) == 0 && status[4], $sformatf(
+            "DMA_STATUS 0x%08h after an accepted PACKED load", status));
+    end
+    ready_odds = 2;
+  endtask
+
+  // One dump frame or ordinary frame, completed with the given dump fields
+  task automatic finish_frame(input int unsigned buffer, input dump_format_e format, input bit cut,
+                              input bit dma_error);
+    req_dump_format = format;
+    req_dump_cut = cut;
+    req_dma_error = dma_error;
+    req_dump_length = (format == DumpPacked) ? PackedMinBeats + rnd(PackedMaxBeats - PackedMinBeats
+        + 1) : RawDumpBeats;
+    request_done(buffer, rnd(257));
+  endtask
+
+  task automatic expect_shift_words(input int address, input shift_table_t shifts,
+                                    input string what);
+    for (int j = 0; j < 8; j++) begin
+      expect_read(address + 4 * j, shift_word(shifts, j), $sformatf("%s %0d", what, j));
+    end
+  endtask
+
+  // Frames 8 to 11 run with the histogram stream off, so their dumps are not written
+  function automatic bit hist_on(int unsigned frame);
+    return !(frame >= 8 && frame < 12);
+  endfunction
+
+  task automatic test_last_dump();
+    int unsigned number, status, id, frame_number, dump_number, dump_info, dump_length;
+    shift_table_t shifts[2], dump_shifts, lf_shifts;
+    $display("test last_dump");
+    do_reset(3);
+    // AUTO takes each frame's shifts from auto_shifts_i, and every other frame dumps
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h04, 2000);
+    write_reg(AProfileA + 'h38, 2 | ('h30 << 8));
+    write_reg(AProfileA + 'h2C, 2);
+    commit_expect(0, 0, "AUTO with dumps");
+    read_reg(ACommitStatus, status);
+    id = (status >> 8) & 'hFF;
+    dump_number = 0;
+    dump_info   = 0;
+    dump_length = 0;
+    dump_shifts = '0;
+    for (int f = 0; f < 24; f++) begin
+      int unsigned buffer;
+      bit cut, dma_error;
+      dump_format_e format;
+      frame_number = f;
+      buffer = f % 2;
+      write_reg(ADmaCtrl, hist_on(f) ? 3 : 2);
+      auto_shifts_i = random_shifts();
+      shifts[buffer] = auto_shifts_i;
+      request_boundary(buffer);
+      idle(2 + rnd(10));
+      format = dump_format_e'(rnd(2));
+      cut = format == DumpPacked && rnd(2);
+      dma_error = rnd(2);
+      finish_frame(buffer, format, cut, dma_error);
+      // A read set up in the cycle after the completion still returns the older set
+      read_reg(ALdNumber, number);
+      check(number == dump_number, $sformatf("frame %0d: LD_NUMBER %0d at A + 1", f, number));
+      if (f % 2 == 0 && hist_on(f)) begin
+        dump_number = frame_number;
+        dump_info = id | (format << 8) | (cut << 9) | (dma_error << 10) | (1 << 11);
+        dump_length = req_dump_length;
+        dump_shifts = shifts[buffer];
+      end
+      expect_read(ALdNumber, dump_number, $sformatf("frame %0d: LD_NUMBER", f));
+      expect_read(ALdInfo, dump_info, $sformatf("frame %0d: LD_INFO", f));
+      expect_read(ALdLength, dump_length, $sformatf("frame %0d: LD_LENGTH", f));
+      expect_shift_words(ALdShifts, dump_shifts, $sformatf("frame %0d: LD_SHIFTS", f));
+
+      // LF_SHIFTS of every frame, through the hold set
+      expect_read(ALfNumber, frame_number, "LF_NUMBER");
+      lf_shifts = shifts[buffer];
+      if (f % 3 == 1) begin
+        // The next frame completes between LF_NUMBER and the shift reads
+        f++;
+        frame_number = f;
+        write_reg(ADmaCtrl, hist_on(f) ? 3 : 2);
+        auto_shifts_i = random_shifts();
+        shifts[buffer^1] = auto_shifts_i;
+        request_boundary(buffer ^ 1);
+        idle(2);
+        finish_frame(buffer ^ 1, DumpRaw, 0, 0);
+        if (f % 2 == 0 && hist_on(f)) begin
+          dump_number = frame_number;
+          dump_info = id | (1 << 11);
+          dump_length = RawDumpBeats;
+          dump_shifts = shifts[buffer^1];
+        end
+        idle(1);
+      end
+      expect_shift_words(ALfShifts, lf_shifts, $sformatf("frame %0d: LF_SHIFTS held", f));
+      expect_read(ALfNumber, frame_number, "LF_NUMBER after the shift reads");
+      expect_shift_words(ALfShifts, shifts[frame_number%2], $sformatf("frame %0d: LF_SHIFTS", f));
+      expect_read(ALdNumber, dump_number, $sformatf("frame %0d: LD_NUMBER held", f));
+      expect_read(ALdInfo, dump_info, $sformatf("frame %0d: LD_INFO held", f));
+      expect_shift_words(ALdShifts, dump_shifts, $sformatf("frame %0d: LD_SHIFTS held", f));
+    end
+    req_dump_format = DumpRaw;
+    req_dump_cut = 0;
+    req_dma_error = 0;
+  endtask
+
+  task automatic test_dump_cut();
+    int unsigned status, dma_status;
+    $display("test dump_cut");
+    do_reset(3);
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h2C, 1);
+    write_reg(ADmaCtrl, 1);
+    commit_expect(0, 0, "every frame dumps");
+    write_reg(AIrqEnable, 1 << IrqBitDumpCut);
+    for (int trial = 0; trial < 12; trial++) begin
+      int unsigned buffer;
+      buffer = trial % 2;
+      request_boundary(buffer);
+      idle(3);
+      case (trial % 4)
+        0: begin
+          // Not cut, then a RAW frame, neither sets the bit
+          finish_frame(buffer, DumpPacked, 0, 0);
+          idle(2);
+          read_reg(AIrqStatus, status);
+          read_reg(ADmaStatus, dma_status);
+          check(!status[IrqBitDumpCut] && !dma_status[DmaStatusDumpCut], "uncut frame");
+          request_boundary(buffer ^ 1);
+          idle(2);
+          finish_frame(buffer ^ 1, DumpRaw, 0, 0);
+          idle(2);
+          read_reg(AIrqStatus, status);
+          read_reg(ADmaStatus, dma_status);
+          check(!status[IrqBitDumpCut] && !dma_status[DmaStatusDumpCut], "RAW frame");
+        end
+        1: begin
+          // First read at A + 2: a read set up at A + 1 misses the cut, one at A + 2 sees it
+          finish_frame(buffer, DumpPacked, 1, trial % 3 == 0);
+          read_reg(AIrqStatus, status);
+          check(!status[IrqBitDumpCut], "IRQ_STATUS.DUMP_CUT at A + 1");
+          read_reg(AIrqStatus, status);
+          check(status[IrqBitDumpCut], "IRQ_STATUS.DUMP_CUT at A + 2");
+          read_reg(ADmaStatus, dma_status);
+          check(dma_status[DmaStatusDumpCut], "DMA_STATUS.DUMP_CUT");
+          @(negedge clk_i);
+          check(irq_o == 1'b1, "irq_o from DUMP_CUT");
+          @(posedge clk_i);
+        end
+        2: begin
+          // The W1C write completes in W and the cut's first read is W + 1, so the bits stay set
+          fork
+            write_reg(AIrqStatus, 1 << IrqBitDumpCut);
+            begin
+              @(negedge clk_i);
+              req_dump_format = DumpPacked;
+              req_dump_cut = 1;
+              req_dump_length = PackedMaxBeats;
+              req_done = 1;
+              req_done_buffer = buffer;
+            end
+          join
+          read_reg(AIrqStatus, status);
+          check(status[IrqBitDumpCut], "cut with first read W + 1 keeps IRQ_STATUS.DUMP_CUT");
+          request_boundary(buffer ^ 1);
+          idle(2);
+          fork
+            write_reg(ADmaStatus, 1 << DmaStatusDumpCut);
+            begin
+              @(negedge clk_i);
+              req_dump_format = DumpPacked;
+              req_dump_cut = 1;
+              req_done = 1;
+              req_done_buffer = buffer ^ 1;
+            end
+          join
+          read_reg(ADmaStatus, dma_status);
+          check(dma_status[DmaStatusDumpCut], "cut with first read W + 1 keeps DMA_STATUS.DUMP_CUT");
+          // ERROR's bit alone leaves DUMP_CUT set
+          write_reg(ADmaStatus, 1);
+          read_reg(ADmaStatus, dma_status);
+          check(dma_status[DmaStatusDumpCut], "a W1C of ERROR leaves DUMP_CUT");
+        end
+        default: begin
+          // A cut whose first read is W is cleared by the write completing in W
+          finish_frame(buffer, DumpPacked, 1, 0);
+          write_reg(AIrqStatus, 1 << IrqBitDumpCut);
+          read_reg(AIrqStatus, status);
+          check(!status[IrqBitDumpCut], "cut with first read W cleared from IRQ_STATUS");
+          request_boundary(buffer ^ 1);
+          idle(2);
+          finish_frame(buffer ^ 1, DumpPacked, 1, 0);
+          write_reg(ADmaStatus, 1 << DmaStatusDumpCut);
+          read_reg(ADmaStatus, dma_status);
+          check(!dma_status[DmaStatusDumpCut], "cut with first read W cleared from DMA_STATUS");
+        end
+      endcase
+      write_reg(AIrqStatus, 'h7FF);
+      write_reg(ADmaStatus, 1 | (1 << DmaStatusDumpCut));
+      idle(3);
+      @(negedge clk_i);
+      check(irq_o == 1'b0, "irq_o low after the clears");
+      @(posedge clk_i);
+    end
+    write_reg(AIrqEnable, 0);
+    req_dump_format = DumpRaw;
+    req_dump_cut = 0;
+  endtask
+
   task automatic test_random(input int transfers);
     int unsigned data;
     bit err;
@@ -2856,9 +3294,12 @@ module tb_lrp_regs;
         write_reg(AIrqStatus, next_random(rng_main));
       end else if (r < 13 && n > transfers / 2) begin
         do_reset(1 + rnd(3));
+      end else if (r < 15) begin
+        write_reg(ADmaCtrl, rnd(4));
       end else begin
         if (rnd(10) == 0) address = rnd(4096);
         else if (rnd(2) == 0) address = AProfileA + 4 * rnd(64) + rnd(4);
+        else if (rnd(8) == 0) address = ALdNumber + 4 * rnd(12);
         else address = 4 * rnd('h92);
         if (address == ACommit || address == ASafetyCap || address == ADmaLoad) address = ACtrl;
         apb(address, rnd(2), next_random(rng_main), (rnd(8) == 0) ? rnd(16) : 'hF, data, err);
@@ -2890,7 +3331,7 @@ module tb_lrp_regs;
     if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
                             "reset_access", "calibration", "dma", "id_skip",
                             "commit_at_boundary", "interleave", "lf_tear", "saturation", "fine_pileup",
-                            "spatial", "adapt", "random"})) begin
+                            "spatial", "adapt", "format", "last_dump", "dump_cut", "random"})) begin
       $display("FAIL tb_lrp_regs unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
@@ -2916,6 +3357,9 @@ module tb_lrp_regs;
     if (test_name == "all" || test_name == "fine_pileup") test_fine_pileup();
     if (test_name == "all" || test_name == "spatial") test_spatial();
     if (test_name == "all" || test_name == "adapt") test_adapt();
+    if (test_name == "all" || test_name == "format") test_format();
+    if (test_name == "all" || test_name == "last_dump") test_last_dump();
+    if (test_name == "all" || test_name == "dump_cut") test_dump_cut();
     if (test_name == "all" || test_name == "random") test_random(4000);
     idle(20);
 
@@ -2932,7 +3376,16 @@ module tb_lrp_regs;
     $display(
         "coverage: %0d transfers sampled in setup, %0d in access after a reset, %0d commits with first gates",
         seen_setup_samples, seen_late_samples, seen_first_gates);
+    $display(
+        "coverage: %0d last-dump latches, %0d held, %0d cuts (%0d in the cycle of their W1C), %0d PACKED_ALIGN refusals, %0d packed beats",
+        seen_ld_latches, seen_ld_held, seen_cuts, seen_cut_kept, seen_align_refusals,
+        seen_packed_beats);
+    $display("coverage: nonzero reads of LF_SHIFTS %0d, of the last-dump set %0d",
+             seen_lf_shifts_reads, seen_ld_reads);
     if (test_name == "all") begin
+      check(seen_ld_latches > 20 && seen_ld_held > 20 && seen_cuts > 10 && seen_cut_kept > 0
+              && seen_align_refusals > 3 && seen_packed_beats > 8, "packed dump events exercised");
+      check(seen_lf_shifts_reads > 0 && seen_ld_reads > 0, "packed dump registers exercised");
       check(seen_late_samples > 0, "no access set up in reset");
       check(seen_first_gates > 0, "no accepted commit with gates in the trigger cycle");
       for (int i = 1; i <= 15; i++) check(seen_reason[i] > 0, $sformatf("reason %0d exercised", i));
