@@ -36,6 +36,7 @@
 #define LRP_LF_DROPPED         0x13Cu
 #define LRP_LF_SAT_LOST        0x140u
 #define LRP_LF_SHIFT_SHOTS(n)  (0x144u + 4u * (uint32_t)(n))
+#define LRP_LF_SHIFTS(j)       (0x160u + 4u * (uint32_t)(j))
 #define LRP_ADAPT_STATE_A(j)   (0x180u + 4u * (uint32_t)(j))
 #define LRP_ADAPT_STATE_B(j)   (0x1A0u + 4u * (uint32_t)(j))
 #define LRP_DMA_CTRL           0x200u
@@ -55,8 +56,12 @@
 #define LRP_AGE_HIGHER_HIST    0x238u
 #define LRP_AGE_LOWER_POINTS   0x23Cu
 #define LRP_AGE_HIGHER_POINTS  0x240u
+#define LRP_LD_NUMBER          0x280u
+#define LRP_LD_INFO            0x284u
+#define LRP_LD_LENGTH          0x288u
+#define LRP_LD_SHIFTS(j)       (0x290u + 4u * (uint32_t)(j))
 
-#define LRP_ID_VALUE           0x4C525013u
+#define LRP_ID_VALUE           0x4C525014u
 
 /* ID */
 #define LRP_ID_BLOCK_SHIFT     8
@@ -142,8 +147,9 @@
 #define LRP_IRQ_INGRESS_ERROR   7
 #define LRP_IRQ_DMA_ERROR       8
 #define LRP_IRQ_DMA_REFUSED     9
+#define LRP_IRQ_DUMP_CUT        10
 #define LRP_IRQ_BIT(irq)        (1u << (irq))
-#define LRP_IRQ_ALL_MASK        0x000003FFu
+#define LRP_IRQ_ALL_MASK        0x000007FFu
 
 /* SAFETY_CAP */
 #define LRP_SAFETY_CAP_CAP_SHIFT   0
@@ -349,11 +355,30 @@
 #define LRP_LF_SHIFT_SHOTS_GET(word, s) \
   (((uint32_t)(word) >> (16u * ((uint32_t)(s) & 1u))) & 0xFFFFu)
 
-/* ADAPT_STATE_A(j) and ADAPT_STATE_B(j): the shift of channel 8j + k in bits 4k+2:4k */
+/* ADAPT_STATE_A(j), ADAPT_STATE_B(j), LF_SHIFTS(j) and LD_SHIFTS(j): the shift of channel
+   8j + k in bits 4k+2:4k; the LRP_SHIFTS_ names are the same layout */
 #define LRP_ADAPT_STATE_WORDS          8u
 #define LRP_ADAPT_STATE_WORD(channel)  ((uint32_t)(channel) >> 3)
 #define LRP_ADAPT_STATE_GET(word, channel) \
   (((uint32_t)(word) >> (4u * ((uint32_t)(channel) & 7u))) & 0x7u)
+#define LRP_SHIFTS_WORDS               LRP_ADAPT_STATE_WORDS
+#define LRP_SHIFTS_WORD(channel)       LRP_ADAPT_STATE_WORD(channel)
+#define LRP_SHIFTS_GET(word, channel)  LRP_ADAPT_STATE_GET(word, channel)
+
+/* LD_INFO and LD_LENGTH, the last dump frame; LD_NUMBER holds its frame number */
+#define LRP_LD_INFO_ID_SHIFT         0
+#define LRP_LD_INFO_ID_MASK          0x000000FFu
+#define LRP_LD_INFO_FORMAT_SHIFT     8
+#define LRP_LD_INFO_FORMAT_MASK      0x00000100u
+#define LRP_LD_INFO_CUT_SHIFT        9
+#define LRP_LD_INFO_CUT_MASK         0x00000200u
+#define LRP_LD_INFO_DMA_ERROR_SHIFT  10
+#define LRP_LD_INFO_DMA_ERROR_MASK   0x00000400u
+#define LRP_LD_INFO_VALID_SHIFT      11
+#define LRP_LD_INFO_VALID_MASK       0x00000800u
+
+#define LRP_LD_LENGTH_BEATS_SHIFT    0
+#define LRP_LD_LENGTH_BEATS_MASK     0x0000FFFFu
 
 /* DMA_CTRL */
 #define LRP_DMA_CTRL_HIST_ENABLE_SHIFT    0
@@ -361,7 +386,7 @@
 #define LRP_DMA_CTRL_POINTS_ENABLE_SHIFT  1
 #define LRP_DMA_CTRL_POINTS_ENABLE_MASK   0x00000002u
 
-/* DMA_STATUS, bit 0 is write-one-to-clear */
+/* DMA_STATUS, bits 0 and 17 are write-one-to-clear */
 #define LRP_DMA_STATUS_ERROR_SHIFT               0
 #define LRP_DMA_STATUS_ERROR_MASK                0x00000001u
 #define LRP_DMA_STATUS_ERROR_STREAM_SHIFT        1
@@ -378,6 +403,8 @@
 #define LRP_DMA_STATUS_POINTS_LOAD_REASON_MASK   0x00007000u
 #define LRP_DMA_STATUS_LOAD_BUSY_SHIFT           16
 #define LRP_DMA_STATUS_LOAD_BUSY_MASK            0x00010000u
+#define LRP_DMA_STATUS_DUMP_CUT_SHIFT            17
+#define LRP_DMA_STATUS_DUMP_CUT_MASK             0x00020000u
 
 #define LRP_DMA_BASE_MASK  0xFFFFFFF0u
 
@@ -410,6 +437,12 @@
 #define LRP_DESC_COUNT_NUM_DIMS_MASK   0x00000007u
 #define LRP_DESC_COUNT_NUM_MODS_SHIFT  4
 #define LRP_DESC_COUNT_NUM_MODS_MASK   0x00000070u
+#define LRP_DESC_COUNT_FORMAT_SHIFT    8
+#define LRP_DESC_COUNT_FORMAT_MASK     0x00000100u
+
+/* FORMAT of the histogram stream; the point stream reads RAW */
+#define LRP_FORMAT_RAW     0u
+#define LRP_FORMAT_PACKED  1u
 
 #define LRP_DMA_LOAD_STREAM_SHIFT  0
 #define LRP_DMA_LOAD_STREAM_MASK   0x00000001u
@@ -419,6 +452,7 @@
 #define LRP_DMA_REASON_INNER_SIZE    2u
 #define LRP_DMA_REASON_DIMS          3u
 #define LRP_DMA_REASON_MOD_TARGET    4u
+#define LRP_DMA_REASON_PACKED_ALIGN  5u
 
 /* Field helpers, for masks that are already shifted into place */
 #define LRP_FIELD_GET(value, field) (((uint32_t)(value) & field##_MASK) >> field##_SHIFT)
