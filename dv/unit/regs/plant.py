@@ -9,7 +9,8 @@ import plant_bugs
 
 SEEDS = (1, 2)
 
-# Deliberate test bugs of adaptive shot counts, each a list of (file under rtl, text, replacement)
+# Deliberate test bugs of adaptive shot counts and of the packed dump registers, each a list of
+# (file under rtl, text, replacement)
 BUGS = {
     "manual_unclamped": [
         ("lrp_regs_bank.sv",
@@ -63,13 +64,12 @@ BUGS = {
          "&& word[ProfileIndexWidth-1:0] < ProfileIndexWidth'(ProfileWords);")],
     "state_b_missing": [
         ("lrp_regs_pkg.sv",
-         "in_range(word, RegAdaptStateA, word_addr_t'(StateWords)) ||\n"
-         "        in_range(word, RegAdaptStateB, word_addr_t'(StateWords));",
-         "in_range(word, RegAdaptStateA, word_addr_t'(StateWords));")],
+         "in_range(word, RegAdaptStateB, word_addr_t'(StateWords)) ||\n",
+         "")],
     "old_version": [
         ("lrp_regs_pkg.sv",
-         "localparam word_t BlockId = 32'h4C52_5013;",
-         "localparam word_t BlockId = 32'h4C52_5012;")],
+         "localparam word_t BlockId = 32'h4C52_5014;",
+         "localparam word_t BlockId = 32'h4C52_5013;")],
     "adapt_shots_strict": [
         ("lrp_regs_validate.sv",
          "&& profile[p].shots <= (FewestShots << profile[p].shift_max);",
@@ -118,6 +118,104 @@ BUGS = {
         ("lrp_regs.sv",
          "state_read_data[StateFieldWidth*k+:ShiftWidth] = adapt_state_i[p][",
          "state_read_data[StateFieldWidth*k+:ShiftWidth] = adapt_state_i[0][")],
+    # Packed histogram dumps
+    "format_from_points": [
+        ("lrp_regs_dma.sv",
+         "if (sel_stream_q == StreamHist) begin\n            format_d",
+         "if (1'b1) begin\n            format_d")],
+    "format_read_on_points": [
+        ("lrp_regs_dma.sv",
+         "read_data_o[DescFormatBit] = (sel_stream_q == StreamHist) ? format_q : DumpRaw;",
+         "read_data_o[DescFormatBit] = format_q;")],
+    "format_on_point_loads": [
+        ("lrp_regs_dma.sv",
+         "load_format_q <= (dma_stream_e'(wdata_i[0]) == StreamHist) ? format_q : DumpRaw;",
+         "load_format_q <= format_q;")],
+    "format_not_copied": [
+        ("lrp_regs_dma.sv", "desc_o.format = load_format_q;", "desc_o.format = format_q;")],
+    "align_reason_dropped": [
+        ("lrp_regs_dma.sv",
+         "load_reason_q[load_result_i.stream] <= load_result_i.refused ? load_result_i.reason",
+         "load_reason_q[load_result_i.stream] <= load_result_i.refused\n"
+         "          && load_result_i.reason != DmaReasonPackedAlign ? load_result_i.reason")],
+    "align_no_interrupt": [
+        ("lrp_regs.sv",
+         "irq_events[IrqDmaRefused] = load_result_valid_i && load_result_i.refused;",
+         "irq_events[IrqDmaRefused] = load_result_valid_i && load_result_i.refused\n"
+         "        && load_result_i.reason <= DmaReasonModTarget;")],
+    "cut_status_clear_wins": [
+        ("lrp_regs_dma.sv",
+         "dump_cut_q <= (dump_cut_q && !dump_cut_clear) || dump_cut_i;",
+         "dump_cut_q <= (dump_cut_q || dump_cut_i) && !dump_cut_clear;")],
+    "cut_cleared_with_error": [
+        ("lrp_regs_dma.sv",
+         "&& wdata_i[DumpCutBit];",
+         "&& wdata_i[0];")],
+    "cut_without_valid": [
+        ("lrp_regs.sv",
+         "assign dump_cut = frame_done_i.valid && frame_done_i.dump_cut;",
+         "assign dump_cut = frame_done_i.dump_cut;")],
+    "cut_from_every_dump": [
+        ("lrp_regs.sv",
+         "assign dump_cut = frame_done_i.valid && frame_done_i.dump_cut;",
+         "assign dump_cut = frame_done_i.valid && frame_done_i.dump_written;")],
+    "cut_one_cycle_late": [
+        ("lrp_regs_dma.sv",
+         "dump_cut_q <= (dump_cut_q && !dump_cut_clear) || dump_cut_i;",
+         "dump_cut_late_q <= dump_cut_i;\n"
+         "      dump_cut_q <= (dump_cut_q && !dump_cut_clear) || dump_cut_late_q;"),
+        ("lrp_regs_dma.sv",
+         "  logic                                            dump_cut_clear;\n",
+         "  logic                                            dump_cut_clear;\n"
+         "  logic dump_cut_late_q = 1'b0;\n")],
+    "dump_set_every_frame": [
+        ("lrp_regs_counters.sv",
+         "if (frame_done_i.valid && frame_done_i.dump_written) begin",
+         "if (frame_done_i.valid) begin")],
+    "dump_number_of_last_frame": [
+        ("lrp_regs_counters.sv",
+         "dump_d.number = snapshots_i[frame_done_i.buffer].frame_number;",
+         "dump_d.number = latched_q.number;")],
+    "dump_format_from_cut": [
+        ("lrp_regs_counters.sv",
+         "dump_d.format = frame_done_i.dump_format;",
+         "dump_d.format = dump_format_e'(frame_done_i.dump_cut);")],
+    "dump_error_from_cut": [
+        ("lrp_regs_counters.sv",
+         "dump_d.dma_error = frame_done_i.dma_error;",
+         "dump_d.dma_error = frame_done_i.dump_cut;")],
+    "dump_valid_bit_missing": [
+        ("lrp_regs_counters.sv",
+         "read_data_o[11] = dump_q.valid;",
+         "read_data_o[11] = 1'b0;")],
+    "dump_length_13_bits": [
+        ("lrp_regs_counters.sv",
+         "RegLdLength: read_data_o[DumpLengthWidth-1:0] = dump_q.length;",
+         "RegLdLength: read_data_o[12:0] = dump_q.length[12:0];")],
+    "dump_shifts_of_last_frame": [
+        ("lrp_regs_counters.sv",
+         "read_data_o = state_word(dump_q.shifts, j);",
+         "read_data_o = state_word(latched_q.shifts, j);")],
+    "lf_shifts_not_held": [
+        ("lrp_regs_counters.sv",
+         "read_data_o = state_word(hold_q.shifts, j);",
+         "read_data_o = state_word(latched_q.shifts, j);")],
+    "lf_shifts_other_buffer": [
+        ("lrp_regs_counters.sv",
+         "latched_d.shifts = snapshots_i[frame_done_i.buffer].shifts;",
+         "latched_d.shifts = snapshots_i[~frame_done_i.buffer].shifts;")],
+    "shift_word_index": [
+        ("lrp_regs_pkg.sv",
+         "word[StateFieldWidth*k+:ShiftWidth] = shifts[ChannelsPerStateWord*index+k];",
+         "word[StateFieldWidth*k+:ShiftWidth] = shifts[index+k];")],
+    "dump_hole_answers": [
+        ("lrp_regs_pkg.sv",
+         "RegAgeHigherPoints, RegLdNumber, RegLdInfo, RegLdLength: begin",
+         "RegAgeHigherPoints, RegLdNumber, RegLdInfo, RegLdLength, RegLdLength + 10'd1: begin")],
+    "lf_shifts_missing": [
+        ("lrp_regs_pkg.sv",
+         "in_range(word, RegLfShifts, word_addr_t'(StateWords)) ||\n",
+         "")],
 }
 
 
