@@ -3,10 +3,10 @@ lrp_regs
 
 ``lrp_regs`` is the APB4 slave of the block. It holds the four configuration copies, validates
 and commits the shadow bank, writes a frame's snapshot at its boundary, keeps the interrupt,
-counter and last-frame registers, and stages DMA descriptors for ``lrp_out``. For adaptive shot
-counts it also chooses each frame's shifts, gives ``lrp_adapt`` what it needs of the committed
-bank, and reads back the AUTO state tables that ``lrp_adapt`` keeps. Every register is a flop, so
-no RAM wrapper is used.
+counter, last-frame and last-dump registers, and stages DMA descriptors and the histogram
+stream's dump format for ``lrp_out``. For adaptive shot counts it also chooses each frame's
+shifts, gives ``lrp_adapt`` what it needs of the committed bank, and reads back the AUTO state
+tables that ``lrp_adapt`` keeps. Every register is a flop, so no RAM wrapper is used.
 
 Structure
 ---------
@@ -25,9 +25,9 @@ Structure
      - the commit checks of both profiles, five stages
    * - ``lrp_regs_counters``
      - per-buffer frame counters and flags, the eight per-shift shot counts, last-frame latch and
-       hold set, global counters
+       hold set, last-dump set, global counters
    * - ``lrp_regs_dma``
-     - DMA_CTRL, bases, descriptor staging, the descriptor beats, DMA_STATUS
+     - DMA_CTRL, bases, descriptor staging with FORMAT, the descriptor beats, DMA_STATUS
    * - ``lrp_regs_pkg``
      - word addresses, access kinds, profile word packing, saturating adds
 
@@ -198,6 +198,75 @@ of LF_NUMBER copies the latched set into the hold set in its setup cycle, the sa
 latched number it returns.
 ``frame_flags_o`` are sticky per-buffer flags that a boundary clears.
 
+Packed histogram dumps
+----------------------
+
+Version 1.4 adds the registers of packed dumps, and the ID reads 0x4C52_5014. Every register
+that the version adds answered with PSLVERR in version 1.3. With FORMAT left at RAW, DESC_COUNT
+bit 8 is the only other difference.
+
+.. list-table:: Registers for packed dumps
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - register
+     - held in
+     - read path
+   * - DESC_COUNT.FORMAT (bit 8)
+     - ``lrp_regs_dma``, one bit for the histogram stream
+     - 0 whenever DESC_SEL selects the point stream
+   * - DMA_STATUS.DUMP_CUT (bit 17)
+     - ``lrp_regs_dma``
+     - W1C, like ERROR
+   * - IRQ_STATUS and IRQ_ENABLE bit 10 (DUMP_CUT)
+     - ``lrp_regs``
+     - as the other interrupts
+   * - LF_SHIFTS 0 to 7 (0x160)
+     - ``last_frame_t.shifts``, in the latch and in the hold set
+     - ``lrp_regs_counters``, from the hold set
+   * - LD_NUMBER, LD_INFO, LD_LENGTH, LD_SHIFTS 0 to 7 (0x280 to 0x2AC)
+     - ``last_dump_t`` in ``lrp_regs_counters``
+     - straight from the set, which has no hold set
+
+FORMAT is written with DESC_COUNT when DESC_SEL selects the histogram stream and is ignored
+otherwise. A DMA_LOAD of the histogram stream copies it with the staging entries, and every
+descriptor beat of that load carries it in ``dma_desc_t.format``. A point-stream load sends RAW.
+FORMAT resets to RAW.
+
+Load reason 5 (PACKED_ALIGN) needs no new path. HIST_LOAD_REASON is three bits wide and takes
+whatever reason the result brings, and any refused result raises DMA_REFUSED.
+
+Both shift sets come from the snapshot of the completing frame's buffer, in the cycle in which
+``frame_done_i.valid`` is high, so their first read is A + 2 like the rest of the LF set.
+LF_SHIFTS is latched with every frame and read through the hold set that a read of LF_NUMBER
+loads. The last-dump set is latched only when ``frame_done_i.dump_written`` is also set, and it
+is then kept over any number of frames that dump nothing.
+
+.. list-table:: Last-dump fields
+   :header-rows: 1
+   :widths: 30 70
+
+   * - field
+     - source
+   * - LD_NUMBER
+     - frame number of the snapshot
+   * - LD_INFO 7:0 ID
+     - configuration ID of the snapshot
+   * - LD_INFO 8 FORMAT, 9 CUT
+     - ``frame_done_i.dump_format`` and ``frame_done_i.dump_cut``
+   * - LD_INFO 10 DMA_ERROR
+     - ``frame_done_i.dma_error``, the frame's trailer flag
+   * - LD_INFO 11 VALID
+     - set by the first dump frame after reset
+   * - LD_LENGTH 15:0
+     - ``frame_done_i.dump_length``
+   * - LD_SHIFTS j
+     - the snapshot's shifts, channel 8j + k in bits 4k+2:4k
+
+DUMP_CUT is set in DMA_STATUS and IRQ_STATUS by ``frame_done_i.valid`` together with
+``frame_done_i.dump_cut``, so its first read is A + 2, as for FRAME_DONE. A W1C of either bit
+that completes in the cycle in which ``frame_done_i`` reports the cut leaves the bit set.
+
 Decisions
 ---------
 
@@ -248,7 +317,16 @@ The interface specification leaves these cases open. We chose the following rule
   counts. LOAD_BUSY is set from the write until the load result arrives.
 - A DMA_LOAD write clears the stream's LOADED bit and load reason. The result sets LOADED when
   accepted, or the reason when refused.
-- Only bit 0 of a DMA_STATUS write has an effect. MOD_CTRL PARAM 3 is stored and forwarded.
+- Only bits 0 and 17 of a DMA_STATUS write have an effect. MOD_CTRL PARAM 3 is stored and
+  forwarded.
+- FORMAT is one bit for the histogram stream, whatever index DESC_SEL holds. It travels on all
+  four descriptor beats of a histogram load, and the table takes it with the last.
+- DUMP_CUT follows ``frame_done_i.dump_cut`` alone. An assertion checks that a cut frame was
+  written PACKED, and another that a frame reported as written is a dump frame with
+  ``dma_hist`` set in its snapshot.
+- The ten interrupts of ``irq_e`` in ``lrp_pkg`` stop at DMA_REFUSED, so the DUMP_CUT bit
+  (``IrqDumpCut``) and the width of the status and enable registers are given in
+  ``lrp_regs_pkg``.
 
 Timing
 ------
@@ -267,6 +345,10 @@ snapshots raised the fan-out of ``frame_done_i`` and ``boundary_i``, and took th
 108 ps. FRAMES_STARTED and FRAMES_DONE therefore select an increment kept as a net of its own,
 like the frame number, and the events no longer enter the carry chains.
 
+These figures are of version 1.3. The packed dump registers add about 640 flops (two shift
+tables of 192 bits in the LF latch and hold set, one in the last-dump set, and its other
+fields) and raise the fan-out of ``frame_done_i`` again. Synthesis was not rerun for them.
+
 Verification
 ------------
 
@@ -277,7 +359,12 @@ completed transfer. The random streams come from per-process generators seeded b
 The model checks ``adapt_next_o`` and the shifts of ``next_snapshot_o`` and of both snapshots in
 every cycle, and the run fails unless boundaries with nonzero shifts under MANUAL and AUTO, an
 OFF boundary with nonzero AUTO input, nonzero ADAPT_STATE and LF_SHIFT_SHOTS reads and every
-reason code from 1 to 15 were seen. The directed cases are selected with ``+test=NAME`` and run
+reason code from 1 to 15 were seen. For packed dumps it also needs more than 20 last-dump
+latches and as many non-dump completions that keep the set, more than 10 cuts with one in the
+cycle of its W1C write, PACKED_ALIGN refusals, PACKED descriptor beats and nonzero reads of
+LF_SHIFTS and of the last-dump set. The driver of ``frame_done_i`` sets ``dump_written`` exactly
+for frames whose snapshot has ``dump`` and ``dma_hist``, sets a cut only on PACKED frames, and
+leaves every field but ``valid`` stale between completions, as ``lrp_out`` does. The directed cases are selected with ``+test=NAME`` and run
 in this order by default:
 
 .. list-table::
@@ -286,11 +373,13 @@ in this order by default:
    * - test
      - covers
    * - ``reset_values``
-     - reset value of every named register, LF_SHIFT_SHOTS and ADAPT_STATE included, and PSLVERR
-       over the whole map
+     - reset value of every named register, LF_SHIFT_SHOTS, ADAPT_STATE, LF_SHIFTS and the
+       last-dump set included, and PSLVERR over the whole map
    * - ``pslverr``
-     - holes (also around LF_SHIFT_SHOTS and ADAPT_STATE), read-only writes (RUN_PROFILE ADAPT,
-       LF_SHIFT_SHOTS, ADAPT_STATE among them), strobes, SAFETY_CAP raise and lock
+     - holes (also around LF_SHIFT_SHOTS, LF_SHIFTS, ADAPT_STATE and the last-dump set, and
+       0x28C), read-only writes (RUN_PROFILE ADAPT, LF_SHIFT_SHOTS, ADAPT_STATE, LF_SHIFTS and
+       every last-dump register among them), strobes, SAFETY_CAP raise and lock, a DMA_STATUS
+       write of DUMP_CUT
    * - ``commit_wait``
      - eight wait states, a COMMIT write of 0
    * - ``validation``
@@ -341,18 +430,36 @@ in this order by default:
        ``adapt_next_o`` per frame, all sixteen ADAPT_STATE words, a read that returns the state
        of its setup cycle, and the eight shot counts of two interleaved frames through the hold
        set
+   * - ``format``
+     - FORMAT read back with the reserved bits of DESC_COUNT, per stream and independent of the
+       index, point writes of bit 8 ignored, the format on every beat of histogram and point
+       loads, FORMAT edited while the beats move, PACKED_ALIGN in HIST_LOAD_REASON with
+       DMA_REFUSED, and an accepted load that clears it
+   * - ``last_dump``
+     - 24 AUTO frames with random shifts, every other one a dump and four of them with the
+       histogram stream off: LD_NUMBER at A + 1 and after it, LD_INFO, LD_LENGTH and LD_SHIFTS
+       against the last written dump, the set held across non-dump frames, LF_SHIFTS of every
+       frame through the hold set, also with a frame completing between LF_NUMBER and the shift
+       reads
+   * - ``dump_cut``
+     - cut and uncut PACKED frames and RAW frames, DUMP_CUT at A + 1 and A + 2 in both
+       registers, ``irq_o``, W1C writes whose cut has its first read at W (cleared) and at W + 1
+       (kept), and a W1C of ERROR alone
    * - ``random``
      - random transfers, commits, frames, counter traffic and resets, with drawn COLS, filtered
-       profiles, drawn ADAPT settings, per-shift fired slots and changing AUTO inputs
+       profiles, drawn ADAPT settings, per-shift fired slots and changing AUTO inputs, DMA_CTRL
+       writes, dump frames with drawn format, cut, length and DMA error, reads of the last-dump
+       set, and load results with reasons 1 to 5 (5 on the histogram stream only)
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/unit/regs/plant.py`` applies deliberate test bugs in the adaptive shot count logic, each
-to a copy of the RTL in a build folder, and runs the testbench with seeds 1 and 2 and then the
-``regs_pins`` checks until one fails. The product RTL is never changed. It needs ``SIM`` set to
-the simulator command of the make include in ``tools/``. The 28 bugs are listed in the script.
-In the run for this version every one was caught:
+``dv/unit/regs/plant.py`` applies deliberate test bugs in the adaptive shot count logic and in
+the packed dump registers, each to a copy of the RTL in a build folder, and runs the testbench
+with seeds 1 and 2 and then the ``regs_pins`` checks until one fails. The product RTL is never
+changed. It needs ``SIM`` set to the simulator command of the make include in ``tools/``, which
+``make regs-bugs`` does. The 51 bugs are listed in the script. In the run of ``make regs-bugs``
+for version 1.4 every one was caught, each by seed 1:
 
 .. list-table::
    :header-rows: 1
@@ -379,7 +486,27 @@ In the run for this version every one was caught:
    * - LF_SHIFT_SHOTS (halves swapped, counts from bit 0, no saturation, count 7 latched a
        cycle late) and the ADAPT_STATE word and profile select
      - 6
-     - PRDATA, seed 1, except the late count 7, seed 2
+     - PRDATA
+   * - FORMAT (taken from point-stream writes, read on the point stream, sent on point loads,
+       sent live instead of copied at DMA_LOAD)
+     - 4
+     - the descriptor beat check in ``dma``, or PRDATA in ``format``
+   * - PACKED_ALIGN (reason dropped from DMA_STATUS, no DMA_REFUSED for it)
+     - 2
+     - PRDATA in ``dma`` and in ``format``
+   * - DUMP_CUT (the W1C wins over a cut in its cycle, cleared by a W1C of ERROR, taken without
+       ``valid``, taken from every dump frame, one cycle late)
+     - 5
+     - PRDATA or ``irq_o`` in ``dump_cut``
+   * - the last-dump set (latched by every frame, number of the previous frame, format or DMA
+       error from the cut flag, no VALID, 13-bit length, shifts of the last frame) and LF_SHIFTS
+       (read from the latch instead of the hold set, from the other buffer's snapshot, the word
+       index of the shift tables)
+     - 10
+     - PRDATA in ``last_dump``
+   * - the map (0x28C answering, LF_SHIFTS missing)
+     - 2
+     - PSLVERR in ``reset_values``
 
 Configuration proof
 ~~~~~~~~~~~~~~~~~~~
