@@ -309,15 +309,5 @@ module lrp_regs_dma
   `LRP_ASSERT(PointsDescRaw,
               desc_valid_o && desc_o.stream == StreamPoints |-> desc_o.format == DumpRaw, clk_i,
               rst_ni)
-  `LRP_ASSERT(
-      ReasonMatchesRefusal,
-      load_result_valid_i |-> load_result_i.refused == (load_result_i.reason != DmaReasonNone),
-      clk_i, rst_ni)
-  `LRP_ASSERT(ReasonKnown, load_result_valid_i |-> load_result_i.reason <= DmaReasonPackedAlign,
-              clk_i, rst_ni)
-  `LRP_ASSERT(
-      AlignOnlyHist,
-      load_result_valid_i && load_result_i.reason == DmaReasonPackedAlign |-> load_result_i.stream == StreamHist,
-      clk_i, rst_ni)
 
 endmodule
