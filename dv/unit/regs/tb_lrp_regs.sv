@@ -3007,6 +3007,7 @@ module tb_lrp_regs;
     int unsigned status;
     $display("test format");
     do_reset(3);
+
     // STAGING
     write_reg(ADescSel, 0);
     write_reg(ADescCount, 'hFFFF_FFFF);
