@@ -184,17 +184,20 @@ module lrp_regs_counters
   assign in_flight_d = in_flight_q + InFlightWidth'(boundary_i)
       - InFlightWidth'(frame_done_i.valid);
 
-  // FRAME COUNTS
-  // The incremented counts are nets of their own, so the boundary and the completion only select
-  // them. Both events fan out to every snapshot and latch bit, and as a carry in they missed the
-  // timing margin.
+  // FRAME AND HELD COUNTS
+  // The incremented counts are nets of their own, so the boundary, the completion and held_i
+  // only select them. The two events fan out to every snapshot and latch bit, and held_i comes
+  // late from the sequencer. As a carry in, each of them missed the timing margin.
   (* keep *)
   counter_t frames_started_next;
   (* keep *)
   counter_t frames_done_next;
+  (* keep *)
+  counter_t held_cycles_next;
 
   assign frames_started_next = add_saturating(frames_started_q, counter_t'(1));
   assign frames_done_next = add_saturating(frames_done_q, counter_t'(1));
+  assign held_cycles_next = add_saturating(held_cycles_q, counter_t'(1));
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -222,9 +225,11 @@ module lrp_regs_counters
       if (frame_done_i.valid) begin
         frames_done_q <= frames_done_next;
       end
-      held_cycles_q <= clear ? counter_t'(held_i) : add_saturating(
-          held_cycles_q, counter_t'(held_i)
-      );
+      if (clear) begin
+        held_cycles_q <= counter_t'(held_i);
+      end else if (held_i) begin
+        held_cycles_q <= held_cycles_next;
+      end
       unattributed_q <= clear ? counter_t'(ingress_global_counts_i.unattributed) : add_saturating(
           unattributed_q, counter_t'(ingress_global_counts_i.unattributed)
       );
