@@ -29,7 +29,7 @@ Structure
    * - ``lrp_regs_dma``
      - DMA_CTRL, bases, descriptor staging with FORMAT, the descriptor beats, DMA_STATUS
    * - ``lrp_regs_pkg``
-     - word addresses, access kinds, profile word packing, saturating adds
+     - word addresses, access kinds, profile word packing, shift table words, saturating adds
 
 Each unit decodes its own words from the setup-phase word address and returns zero for words it
 does not own, so the read data is the OR of five small multiplexers (the four units and the
@@ -333,21 +333,26 @@ Timing
 
 Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``, with ``SYNTH_LISTS`` naming
 only the register file's sources and the ASAP7 list) at the slow ASAP7 corner (RVT cells, 3.0 ns
-clock, 0.6 ns input and output delays) gave 78,010 cells, 20,612 of them flops. It met the clock
-with 409 ps to spare by the synthesis estimate of the layout, and with 158 ps by ideal clocks
-and fan-out wires, so every path keeps the 150 ps margin. The latest path runs from ``held_i``
-into HELD_CYCLES. The APB read path ends at the PRDATA flops. ``make equiv EQUIV_TOPS=lrp_regs``,
-given that netlist and the same lists, found it equal to the RTL. This was not placed or routed.
+clock, 0.6 ns input and output delays) gave 80,146 cells for version 1.4, 21,253 of them flops.
+It met the clock with 294 ps to spare by the synthesis estimate of the layout, and with 245 ps by
+ideal clocks and fan-out wires, so every path keeps the 150 ps margin. By ideal clocks the latest
+path runs from ``ingress_global_counts_i`` into STRAY_MARKERS, and by the estimate from the APB
+pending flag to ``first_gates_next_o``. The APB read path ends at the PRDATA flops.
+``make equiv EQUIV_TOPS=lrp_regs``, given that netlist and the same lists, found it equal to the
+RTL. This was not placed or routed.
+
+The packed dump registers add 641 flops, most of them the three shift tables of the LF latch,
+the LF hold set and the last-dump set. The first run with them gave 116 ps by ideal clocks, from
+``held_i`` into HELD_CYCLES, the path that was already the latest in version 1.3 (158 ps).
+HELD_CYCLES therefore selects an increment kept as a net of its own, like the frame counts
+below. The version 1.3 sources, synthesized again with the same settings, gave 77,750 cells,
+310 ps by ideal clocks and 178 ps by the estimate.
 
 The same run on the release 1.2 sources gave 71,236 cells and 139 ps by ideal clocks, from
 ``frame_done_i`` into FRAMES_DONE. The per-shift counts in the latch and the shifts in the
 snapshots raised the fan-out of ``frame_done_i`` and ``boundary_i``, and took those paths to
 108 ps. FRAMES_STARTED and FRAMES_DONE therefore select an increment kept as a net of its own,
 like the frame number, and the events no longer enter the carry chains.
-
-These figures are of version 1.3. The packed dump registers add about 640 flops (two shift
-tables of 192 bits in the LF latch and hold set, one in the last-dump set, and its other
-fields) and raise the fan-out of ``frame_done_i`` again. Synthesis was not rerun for them.
 
 Verification
 ------------
