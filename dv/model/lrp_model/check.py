@@ -9,7 +9,9 @@ from . import regmap as rm
 from .adapt import gate_mask
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
+from .packed import TRUNCATED, PackedError, decode_frame, header_from_frame
 from .records import decode_point, decode_trailer, describe
+from .regmap import FORMAT_PACKED
 from .process import NUM_CHANNELS, filtered_channels, is_windowed, out_of_window_span, process_frame
 from .readback import ReadModel, error_responses, irq_events, irq_status_at
 from .replay import Replay
@@ -206,19 +208,27 @@ def memory_faults(replay, obs, passes):
     return expected, bad
 
 
+def choose_dma_order(replay, obs):
+    """The first order of passes that explains the memory image, else the one closest to it. The
+    dump fields of every frame follow the order chosen."""
+    best = None
+    for passes in replay.dma_orders:
+        expected, bad = memory_faults(replay, obs, passes)
+        if best is None or len(bad) < len(best[2]):
+            best = (passes, expected, bad)
+        if not bad:
+            break
+    if best is not None:
+        replay.apply_order(best[0])
+        replay.memory_result = best[1:]
+    return best
+
+
 def check_memory(replay, obs, log, case):
     if not replay.dma_passes:
         log.expect(not obs.memory, f"memory written ({len(obs.memory)} bytes) with no DMA pass in the model")
         return
-    # the first order that explains the image wins, else the one closest to it is reported
-    best = None
-    for passes in replay.dma_orders:
-        expected, bad = memory_faults(replay, obs, passes)
-        if best is None or len(bad) < len(best[1]):
-            best = (expected, bad)
-        if not bad:
-            break
-    expected, bad = best
+    expected, bad = replay.memory_result
     if len(replay.dma_orders) > 1:
         log.note(f"{len(replay.dma_orders)} orders of DMA loads and pass starts fit the port timing, "
                  f"judged by the memory image")
@@ -229,6 +239,142 @@ def check_memory(replay, obs, log, case):
     log.checks += len(expected)
     if bad:
         log.fail(f"{len(bad)} memory bytes differ in all")
+
+
+# PACKED DUMPS
+def axi_bursts(obs, epoch):
+    """Bursts written in the epoch, in address order, as lists of (line address, data, strobe)."""
+    aws = [f for f in obs.axi if f[0] == "AW" and epoch.high <= int(f[1]) < epoch.end]
+    ws = [f for f in obs.axi if f[0] == "W" and epoch.high <= int(f[1]) < epoch.end]
+    bursts = []
+    position = 0
+    for aw in aws:
+        address, count = int(aw[2], 16), int(aw[3]) + 1
+        beats = ws[position:position + count]
+        if len(beats) < count:
+            break
+        position += count
+        bursts.append([(address + 16 * i, int(w[2], 16), int(w[3], 16)) for i, w in enumerate(beats)])
+    return bursts
+
+
+def pass_beats(dma_pass):
+    """(line, strobe) of each beat of a pass in order. A beat is a run of elements at consecutive
+    element addresses within one line."""
+    esize = dma_pass["esize"]
+    addresses = np.array([-1 if a is None else a for a in dma_pass["addresses"]], dtype=np.int64)
+    addresses = addresses[addresses >= 0]
+    if not len(addresses):
+        return []
+    lines = addresses & ~0xF
+    starts = np.ones(len(addresses), dtype=bool)
+    starts[1:] = (addresses[1:] != addresses[:-1] + esize) | (lines[1:] != lines[:-1])
+    first = np.flatnonzero(starts)
+    strobes = np.zeros(len(first), dtype=np.int64)
+    beat = np.cumsum(starts) - 1
+    np.bitwise_or.at(strobes, beat, ((1 << esize) - 1) << (addresses & 0xF))
+    return list(zip(lines[first].tolist(), strobes.tolist()))
+
+
+def written_dumps(replay, obs, epoch, passes, log):
+    """Observed beats of each histogram pass, by the pass's position in `passes`. The histogram
+    stream's bursts follow its passes in order; an aborted pass stops at its first missing beat."""
+    frames = {(f.epoch, f.number): f for f in epoch.frames}
+    expected = [pass_beats(p) for p in passes]
+    hist_lines = {line for beats in expected for line, _ in beats}
+    point_lines = {address & ~0xF for p in replay.dma_passes if p["epoch"] == epoch.index and p["stream"] == 1
+                   for address in p["addresses"] if address is not None}
+    flat = [(index, beat) for index, beats in enumerate(expected) for beat in beats]
+    seen = []
+    for burst in axi_bursts(obs, epoch):
+        line = burst[0][0]
+        upcoming = flat[len(seen)][1][0] if len(seen) < len(flat) else None
+        if line in hist_lines and (line not in point_lines or line == upcoming):
+            seen += burst
+    written = [[] for _ in passes]
+    position = 0
+    for index, (dma_pass, beats) in enumerate(zip(passes, expected)):
+        aborted = frames[(dma_pass["epoch"], dma_pass["frame"])].dma_error
+        for number, (line, strobe) in enumerate(beats):
+            if position < len(seen) and seen[position][0] == line:
+                written[index].append(seen[position])
+                position += 1
+                continue
+            if not aborted:
+                observed = f"{seen[position][0]:08x}" if position < len(seen) else "nothing"
+                log.fail(f"epoch {epoch.index} frame {dma_pass['frame']}: histogram beat {number} of "
+                         f"{len(beats)} at line {line:08x}, the bus wrote {observed}")
+            break
+    return written
+
+
+def compare_decoded(decoded, frame, where, log):
+    header = header_from_frame(frame.snapshot, frame.counts_by_shift)
+    log.expect(decoded.header == header, f"{where}: decoded header {decoded.header}, expected {header}")
+    wrong = np.argwhere(decoded.bins != np.asarray(frame.hist))
+    if len(wrong):
+        channel, index = wrong[0]
+        log.fail(f"{where}: {len(wrong)} decoded bins differ from the model, first channel {channel} bin "
+                 f"{index}: {decoded.bins[channel, index]}, expected {frame.hist[channel][index]}")
+    log.expect(decoded.length == frame.dump_length, f"{where}: walked {decoded.length} beats, the model "
+                                                    f"{frame.dump_length}")
+    log.checks += decoded.bins.size
+
+
+def compare_partial(error, frame, where, log):
+    done = error.channels
+    if done and error.bins is not None:
+        log.expect(np.array_equal(error.bins[:done], np.asarray(frame.hist)[:done]),
+                   f"{where}: the {done} channels decoded before the frame ends differ from the model")
+
+
+def check_packed(replay, obs, log):
+    """Decodes every packed frame as the bus wrote it, and every packed frame that the final image
+    still holds whole, back to the model's bins and header."""
+    for epoch in replay.epochs:
+        passes = [p for p in replay.dma_passes if p["epoch"] == epoch.index and p["stream"] == 0]
+        if not any(p["format"] == FORMAT_PACKED for p in passes):
+            continue
+        if not log.expect(bool(obs.axi), f"epoch {epoch.index}: packed dumps but no axi.txt to decode"):
+            continue
+        frames = {f.number: f for f in epoch.frames}
+        written = written_dumps(replay, obs, epoch, passes, log)
+        for dma_pass, beats in zip(passes, written):
+            if dma_pass["format"] != FORMAT_PACKED:
+                continue
+            frame = frames[dma_pass["frame"]]
+            where = f"epoch {epoch.index} frame {frame.number} packed dump as written"
+            image = b"".join(data.to_bytes(16, "little") for _, data, _ in beats)
+            try:
+                decoded = decode_frame(image)
+            except PackedError as error:
+                if frame.dump_cut or frame.dma_error:
+                    log.expect(error.code == TRUNCATED or frame.dma_error, f"{where}: {error}")
+                    compare_partial(error, frame, where, log)
+                else:
+                    log.fail(f"{where}: {error}")
+                continue
+            log.expect(not frame.dump_cut, f"{where}: decoded whole, but the model cuts it")
+            compare_decoded(decoded, frame, where, log)
+        check_final_dumps(passes, frames, obs, epoch, log)
+
+
+def check_final_dumps(passes, frames, obs, epoch, log):
+    """Packed frames whose bytes no later pass overwrote, decoded from the final memory image."""
+    later = set()
+    for dma_pass in reversed(passes):
+        addresses = [a for a in dma_pass["addresses"] if a is not None]
+        lines = {a & ~0xF for a in addresses}
+        frame = frames[dma_pass["frame"]]
+        whole = dma_pass["format"] == FORMAT_PACKED and not frame.dump_cut and not frame.dma_error
+        if whole and not lines & later:
+            image = bytes(obs.memory.get(a + b, 0) for a in addresses for b in range(2))
+            where = f"epoch {epoch.index} frame {frame.number} packed dump in the final image"
+            try:
+                compare_decoded(decode_frame(image), frame, where, log)
+            except PackedError as error:
+                log.fail(f"{where}: {error}")
+        later |= lines
 
 
 def check_dma_errors(replay, obs, log, case):
@@ -246,7 +392,7 @@ def irq_line(replay, epoch, events, cycle):
     """Expected irq_o in `cycle`: True, False or None where an event's first read is free."""
     setup = cycle - 1
     enables = [d for c, a, d, err in epoch.writes if a == rm.IRQ_ENABLE and not err and c < setup]
-    enable = enables[-1] & 0x3FF if enables else 0
+    enable = enables[-1] & rm.IRQ_BITS if enables else 0
     value, unknown = irq_status_at(epoch, events, setup)
     if value & enable:
         return True
@@ -259,7 +405,7 @@ def check_irq(replay, obs, log):
         enabled = 0
         for c, a, d, err in epoch.writes:
             if a == rm.IRQ_ENABLE and not err:
-                enabled |= d & 0x3FF
+                enabled |= d & rm.IRQ_BITS
         events = {bit: spans for bit, spans in irq_events(replay, obs, epoch).items() if enabled >> bit & 1}
         changes = [(c, level) for c, level in obs.irqs if epoch.high <= c < epoch.end]
         # both lines are steady between these cycles
@@ -552,12 +698,14 @@ def main(argv):
         obs = Observations(case_dir)
         apb_writes = parse_apb_writes(os.path.join(case_dir, "apb.txt"))
         replay = Replay(obs, shots, case, log, apb_writes).run()
+        choose_dma_order(replay, obs)
         check_records(replay, log, case)
         check_gates(replay, log)
         check_safety(replay, log)
         check_reads(replay, log)
         check_withheld(replay, log)
         check_memory(replay, obs, log, case)
+        check_packed(replay, obs, log)
         check_dma_errors(replay, obs, log, case)
         check_irq(replay, obs, log)
         check_coverage(replay, log, case)

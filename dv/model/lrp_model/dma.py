@@ -1,6 +1,6 @@
 import numpy as np
 
-from .regmap import signed
+from .regmap import FORMAT_PACKED, FORMAT_RAW, signed
 
 HIST_ELEMENTS = 65536
 POINT_ELEMENTS = 256
@@ -12,6 +12,8 @@ REASON_INNER_STRIDE = 1
 REASON_INNER_SIZE = 2
 REASON_DIMS = 3
 REASON_MOD_TARGET = 4
+REASON_PACKED_ALIGN = 5
+PACKED_ALIGN = 8  # elements of one packed beat
 FULL_COUNT = 65536  # a size or modifier count of 0
 
 
@@ -30,19 +32,37 @@ def check_load(stream, staging):
         mods = staging["mods"][:min(num_mods, 4)]
         if num_mods > 4 or any((ctrl & 3) == 0 or (ctrl & 3) >= num_dims for ctrl, _ in mods):
             return REASON_MOD_TARGET
+        if staging.get("format", FORMAT_RAW) == FORMAT_PACKED and not packed_aligned(staging):
+            return REASON_PACKED_ALIGN
     elif num_mods > 4 or any((ctrl & 3) >= num_dims for ctrl, _ in staging["mods"][:num_mods]):
         return REASON_MOD_TARGET
     return REASON_NONE
 
 
+def packed_aligned(staging):
+    """Every packed beat of the pattern falls in one 16-byte line. Size displacements do not move
+    the lines, so they are not checked."""
+    num_dims = staging["count"] & 7
+    num_mods = staging["count"] >> 4 & 7
+    dims = staging["dims"][:num_dims]
+    if (dims[0][2] & 0xFFFF) % PACKED_ALIGN:
+        return False
+    if any(offset % PACKED_ALIGN for offset, _, _ in dims):
+        return False
+    if any(stride % PACKED_ALIGN for _, stride, _ in dims[1:]):
+        return False
+    return not any((ctrl >> 4 & 3) in (0, 1) and disp % PACKED_ALIGN for ctrl, disp in staging["mods"][:num_mods])
+
+
 def default_staging(stream):
     """Table in force before any load: the whole frame from the base, one dimension of stride 1."""
-    return {"count": 1, "dims": [[0, 1, FRAME_ELEMENTS[stream] & 0xFFFF]], "mods": []}
+    return {"count": 1, "dims": [[0, 1, FRAME_ELEMENTS[stream] & 0xFFFF]], "mods": [], "format": FORMAT_RAW}
 
 
 class StreamTable:
     def __init__(self, staging):
         self.num_dims = staging["count"] & 7
+        self.format = staging.get("format", FORMAT_RAW)
         num_mods = staging["count"] >> 4 & 7
         self.loaded = [[dim[0] & 0xFFFFFFFF, signed(dim[1], 32), dim[2] & 0xFFFF]
                        for dim in staging["dims"][:self.num_dims]]

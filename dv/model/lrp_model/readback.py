@@ -21,7 +21,9 @@ FREE, ACCUMULATING, DRAINING, PROCESSING = range(4)
 COUNTER_MAX = 0xFFFFFFFF
 
 
-LF_ADDRESSES = list(range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)) + [rm.LF_SHIFT_SHOTS + 4 * n for n in range(4)]
+LF_ADDRESSES = list(range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)) + [rm.LF_SHIFT_SHOTS + 4 * n for n in range(4)] \
+    + [rm.LF_SHIFTS + 4 * j for j in range(8)]
+LD_ADDRESSES = [rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH] + [rm.LD_SHIFTS + 4 * j for j in range(8)]
 ADAPT_STATE_ADDRESSES = {base + 4 * j: (which, j) for which, base in enumerate((rm.ADAPT_STATE_A, rm.ADAPT_STATE_B))
                          for j in range(8)}
 
@@ -85,7 +87,7 @@ def saturation_cycles(frame):
 
 def irq_events(replay, obs, epoch):
     """First-read spans (earliest, latest) of the events of each interrupt status bit."""
-    events = {bit: [] for bit in range(rm.IRQ_DMA_REFUSED + 1)}
+    events = {bit: [] for bit in range(rm.IRQ_DUMP_CUT + 1)}
 
     def add(bit, earliest, latest=None):
         latest = earliest if latest is None else latest
@@ -95,6 +97,8 @@ def irq_events(replay, obs, epoch):
     for frame in epoch.frames:
         if frame.done is not None:
             add(rm.IRQ_FRAME_DONE, frame.done + TRAILER_READ)
+            if frame.dump_cut:
+                add(rm.IRQ_DUMP_CUT, frame.done + TRAILER_READ)
         if frame.sat_lost:
             for cycle in saturation_cycles(frame):
                 add(rm.IRQ_SATURATION, cycle + SATURATION_READ[0], cycle + SATURATION_READ[1])
@@ -172,6 +176,7 @@ class ReadModel:
         counts = frame.counts
         shifts = frame.counts_by_shift
         words = {rm.LF_SHIFT_SHOTS + 4 * n: shifts[2 * n] | shifts[2 * n + 1] << 16 for n in range(4)}
+        words |= {rm.LF_SHIFTS + 4 * j: state_word(frame.snapshot.shifts, j) for j in range(8)}
         return words | {
             rm.LF_NUMBER: frame.number & 0xFFFFFFFF,
             rm.LF_INFO: frame.cfg_id | frame.profile_b << 8 | frame.buffer << 9 | frame.dump << 10
@@ -183,6 +188,19 @@ class ReadModel:
             rm.LF_MISSED: counts.missed,
             rm.LF_DROPPED: 0,
             rm.LF_SAT_LOST: frame.sat_lost,
+        }
+
+    def ld_set(self, setup):
+        """Last-dump set of the latest dump frame complete by `setup`; no hold set."""
+        dumps = [f for f in self.done_frames(setup) if f.dump_written]
+        if not dumps:
+            return {a: 0 for a in LD_ADDRESSES}
+        frame = dumps[-1]
+        words = {rm.LD_SHIFTS + 4 * j: state_word(frame.snapshot.shifts, j) for j in range(8)}
+        return words | {
+            rm.LD_NUMBER: frame.number & 0xFFFFFFFF,
+            rm.LD_INFO: frame.cfg_id | frame.dump_format << 8 | frame.dump_cut << 9 | frame.dma_error << 10 | 1 << 11,
+            rm.LD_LENGTH: frame.dump_length,
         }
 
     def buffer_states(self, setup):
@@ -260,8 +278,15 @@ class ReadModel:
         epoch = self.epoch
         clears = [c for c, a, d, err in epoch.writes if a == rm.DMA_STATUS and d & 1 and not err]
         value = 0
-        mask = 0x17731
+        mask = 0x37731
         error = set_at([(r["cycle"] + RESPONSE_READ,) * 2 for r in self.errors], clears, setup)
+        cut_clears = [c for c, a, d, err in epoch.writes if a == rm.DMA_STATUS and d >> 17 & 1 and not err]
+        cuts = [(f.done + TRAILER_READ,) * 2 for f in epoch.frames if f.dump_cut and f.done is not None]
+        cut = set_at(cuts, cut_clears, setup)
+        if cut is None:
+            mask &= ~(1 << 17)
+        else:
+            value |= int(cut) << 17
         if error is None:
             mask &= ~1
         else:
@@ -349,6 +374,8 @@ class ReadModel:
         if addr == rm.LF_NUMBER:
             done = self.done_frames(setup)
             return self.lf_set(done[-1] if done else None)[rm.LF_NUMBER]
+        if addr in LD_ADDRESSES:
+            return self.ld_set(setup)[addr]
         if addr in ADAPT_STATE_ADDRESSES:
             # seeding and apply take effect in the boundary cycle, first read B + 1
             which, index = ADAPT_STATE_ADDRESSES[addr]

@@ -11,7 +11,7 @@ def point_record(echo, cfg_id):
 
 
 def trailer_record(frame_number, cfg_id, point_count, dropped=False, saturated=False, ingress_error=False,
-                   profile_b=False, dump=False, dma_error=False):
+                   profile_b=False, dump=False, dma_error=False, dump_cut=False):
     return ((frame_number & 0xFFFFFFFF)
             | cfg_id << 32
             | point_count << 40
@@ -21,6 +21,7 @@ def trailer_record(frame_number, cfg_id, point_count, dropped=False, saturated=F
             | int(profile_b) << 52
             | int(dump) << 53
             | int(dma_error) << 54
+            | int(dump_cut) << 55
             | 1 << 63)
 
 
@@ -50,7 +51,8 @@ def decode_trailer(word):
         "profile_b": word >> 52 & 1,
         "dump": word >> 53 & 1,
         "dma_error": word >> 54 & 1,
-        "reserved": word >> 55 & 0xFF,
+        "dump_cut": word >> 55 & 1,
+        "reserved": word >> 56 & 0x7F,
         "trailer": word >> 63 & 1,
     }
 

@@ -52,8 +52,13 @@ AGE_LOWER_HIST = 0x234
 AGE_HIGHER_HIST = 0x238
 AGE_LOWER_POINTS = 0x23C
 AGE_HIGHER_POINTS = 0x240
+LF_SHIFTS = 0x160  # eight words, eight channels of 4 bits each
+LD_NUMBER = 0x280
+LD_INFO = 0x284
+LD_LENGTH = 0x288
+LD_SHIFTS = 0x290  # eight words, eight channels of 4 bits each
 
-ID_VALUE = 0x4C525013
+ID_VALUE = 0x4C525014
 COMMIT_CYCLES = 9
 SAFETY_WINDOW = 333333
 INIT_SWEEP_CYCLES = 4096
@@ -93,7 +98,7 @@ ADAPT_SHOTS_MIN = 16  # selected slots of a channel at SHIFT_MAX
 
 RW_MASKS = {
     CTRL: 0x1,
-    IRQ_ENABLE: 0x3FF,
+    IRQ_ENABLE: 0x7FF,
     CAL_ADDR: 0x3FF,
     MODE: 0x33,
     DMA_CTRL: 0x3,
@@ -105,7 +110,7 @@ RW_MASKS = {
     DIM_SIZE: 0xFFFF,
     MOD_CTRL: 0xFFFF0133,
     MOD_DISP: 0xFFFFFFFF,
-    DESC_COUNT: 0x77,
+    DESC_COUNT: 0x177,
 }
 for _n in range(4):
     RW_MASKS[KERNEL_META + 4 * _n] = 0x00000F1F
@@ -120,6 +125,8 @@ RO_REGS = {ID, STATUS, ACTIVE_ID, COMMIT_STATUS, FRAMES_STARTED, FRAMES_DONE, HE
 RO_REGS |= {RUN_PROFILE + offset for offset in PROFILE_MASKS}
 RO_REGS |= {LF_SHIFT_SHOTS + 4 * n for n in range(4)}
 RO_REGS |= {base + 4 * j for base in (ADAPT_STATE_A, ADAPT_STATE_B) for j in range(8)}
+RO_REGS |= {LD_NUMBER, LD_INFO, LD_LENGTH}
+RO_REGS |= {base + 4 * j for base in (LF_SHIFTS, LD_SHIFTS) for j in range(8)}
 WO_REGS = {COMMIT, COUNTER_CLEAR, DMA_LOAD}
 SPECIAL_REGS = {IRQ_STATUS, SAFETY_CAP, CAL_DATA, DMA_STATUS}
 ALL_REGS = set(RW_MASKS) | RO_REGS | WO_REGS | SPECIAL_REGS
@@ -157,6 +164,12 @@ IRQ_FRAME_HELD = 6
 IRQ_INGRESS_ERROR = 7
 IRQ_DMA_ERROR = 8
 IRQ_DMA_REFUSED = 9
+IRQ_DUMP_CUT = 10
+IRQ_BITS = 0x7FF
+
+# DUMP FORMATS
+FORMAT_RAW = 0
+FORMAT_PACKED = 1
 
 
 def signed(value, bits):
@@ -372,7 +385,7 @@ class Shadow:
         self.safety_cap = 1024
         self.safety_lock = 0
         self.staging = {stream: {"dims": [[0, 0, 0] for _ in range(4)],
-                                 "mods": [[0, 0] for _ in range(4)], "count": 0}
+                                 "mods": [[0, 0] for _ in range(4)], "count": 0, "format": FORMAT_RAW}
                         for stream in (0, 1)}
 
     def access_error(self, addr, data, strobe=0xF):
@@ -404,6 +417,9 @@ class Shadow:
                 stage["mods"][index][1] = data
             elif addr == DESC_COUNT:
                 stage["count"] = data & 0x77
+                # the point stream has no FORMAT
+                if stream == 0:
+                    stage["format"] = data >> 8 & 1
         elif addr == SAFETY_CAP:
             self.safety_cap = data & 0x7FF
             self.safety_lock = data >> 31 & 1
@@ -436,7 +452,8 @@ class Shadow:
             stage = self.staging[stream]
             return {DIM_OFFSET: stage["dims"][index][0], DIM_STRIDE: stage["dims"][index][1],
                     DIM_SIZE: stage["dims"][index][2], MOD_CTRL: stage["mods"][index][0],
-                    MOD_DISP: stage["mods"][index][1], DESC_COUNT: stage["count"]}[addr]
+                    MOD_DISP: stage["mods"][index][1],
+                    DESC_COUNT: stage["count"] | stage.get("format", FORMAT_RAW) << 8}[addr]
         if addr in RW_MASKS:
             return self.regs[addr]
         return None

@@ -5,10 +5,10 @@ from dataclasses import dataclass, field
 
 from . import regmap as rm
 from .adapt import AdaptState, frame_shifts, shift_counts, stage
-from .dma import (ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, default_staging, hist_elements,
-                  point_elements)
+from .dma import ELEMENT_SIZE, StreamTable, check_load, default_staging, hist_elements, point_elements
 from .ingress import FrameCounts, Ingress, accumulate
 from .markers import own_marker_cycle
+from .packed import BEAT_ELEMENTS, RAW_BEATS, header_from_frame, image_elements, pack_frame
 from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
 from .records import point_record, trailer_record
 from .sequencer import LFSR_SEED, Limiter, frame_slots
@@ -56,6 +56,24 @@ class Frame:
     counts_by_shift: tuple = (0,) * 8  # count[s] of the close
     adapt_tables: tuple = None  # AUTO state of profiles A and B after the boundary
     staged: object = None
+    trailer_base: int = 0  # trailer without the flags of the DMA order
+    dump_written: bool = False
+    dump_format: int = 0
+    dump_cut: bool = False
+    dump_length: int = 0
+    raw_values: list = None
+    packed_image: bytes = None
+
+    def dump_values(self, dump_format):
+        """Elements of the frame's dump in the given format."""
+        if dump_format == rm.FORMAT_PACKED:
+            if self.packed_image is None:
+                header = header_from_frame(self.snapshot, self.counts_by_shift)
+                self.packed_image = pack_frame(self.hist, header)
+            return image_elements(self.packed_image)
+        if self.raw_values is None:
+            self.raw_values = hist_elements(self.hist)
+        return self.raw_values
 
     @property
     def fired_slots(self):
@@ -423,6 +441,8 @@ class Replay:
             frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
                                            saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,
                                            profile_b=frame.profile_b, dump=frame.dump, dma_error=False)
+            frame.trailer_base = frame.trailer
+            frame.dump_written = frame.dump and frame.dma_hist
             self.collect_dma(epoch, frame)
 
     # DMA PASSES
@@ -431,7 +451,8 @@ class Replay:
             slots = {echo.channel * 4 + echo.rank: word for echo, word in zip(frame.echoes, frame.records)}
             epoch.dma_work.append((frame, 1, point_elements(slots)))
         if frame.dma_hist and frame.dump:
-            epoch.dma_work.append((frame, 0, hist_elements(frame.hist)))
+            # the format comes from the table active at the pass start
+            epoch.dma_work.append((frame, 0, None))
 
     def time_loads(self, epoch):
         """Result cycles of the loads, and the pslverr of every DMA_LOAD write against them. A result
@@ -500,6 +521,22 @@ class Replay:
             groups = [options[:1] for options in groups]
         self.dma_orders = [[item for passes in choice for item in passes] for choice in itertools.product(*groups)]
         self.dma_passes = self.dma_orders[0] if self.dma_orders else []
+        self.apply_order(self.dma_passes)
+
+    def apply_order(self, passes):
+        """Dump fields of frame completion and the trailer's cut flag under one order of passes."""
+        self.dma_passes = passes
+        frames = {(f.epoch, f.number): f for e in self.epochs for f in e.frames}
+        for frame in frames.values():
+            frame.dump_format, frame.dump_cut, frame.dump_length = rm.FORMAT_RAW, False, 0
+        for dma_pass in passes:
+            if dma_pass["stream"] == 0:
+                frame = frames[(dma_pass["epoch"], dma_pass["frame"])]
+                frame.dump_format = dma_pass["format"]
+                frame.dump_cut = dma_pass["cut"]
+                frame.dump_length = dma_pass["length"]
+        for frame in frames.values():
+            frame.trailer = frame.trailer_base | int(frame.dump_cut) << 55
 
     def run_stream(self, epoch, stream, work, tables, table_counts, bases, base_counts):
         esize = ELEMENT_SIZE[stream]
@@ -512,9 +549,16 @@ class Replay:
                 table = StreamTable(tables[table_count - 1][2])
                 loaded = table_count
             base = bases[base_count - 1][2] if base_count else 0
-            addresses = table.run_pass(base, esize, FRAME_ELEMENTS[stream])
+            dump_format = table.format if stream == 0 else rm.FORMAT_RAW
+            if stream == 0:
+                values = frame.dump_values(dump_format)
+            addresses = table.run_pass(base, esize, len(values))
+            # a packed frame that its pattern cannot hold is cut and flagged, a raw one is not
+            cut = dump_format == rm.FORMAT_PACKED and addresses[-1] is None
+            length = len(values) // BEAT_ELEMENTS if dump_format == rm.FORMAT_PACKED else RAW_BEATS
             passes.append({"epoch": epoch.index, "frame": frame.number, "stream": stream,
-                           "addresses": addresses, "values": values, "esize": esize})
+                           "addresses": addresses, "values": values, "esize": esize, "format": dump_format,
+                           "cut": cut, "length": length})
         return passes
 
     # READ-BACK HELPERS
