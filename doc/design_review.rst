@@ -415,3 +415,66 @@ requirements. Each fix below is part of the specification.
      - ``top_adapt_safety_dither`` (125 shots, suppressed selected slots), ``top_adapt_storm``
        (random shot counts), ``top_adapt_range_plain``, each point and ``LF_SHIFT_SHOTS`` read
        against the model
+
+Packed histogram dumps
+----------------------
+
+The plan of packed dumps was read against the requirements, and cases were worked through its
+new section. The block and frame sizes, the element counts and the rates were recomputed and
+held. Every finding below was fixed in the plan before the RTL was written, and the reason
+code 5 and the last-dump registers come from these fixes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - CR-1
+     - A load result that arrived after a frame's first readout word and before its first
+       element reached the address generator. The packer had chosen the frame's format at the
+       first word and the generator switched tables at the first element, so the frame went
+       out as 8,192 raw beats through a packed pattern, or as a packed bit string through a raw
+       pattern that had never passed the alignment check.
+     - major
+     - The histogram stream's pass start moves to the packer's input. A dump frame's first word
+       is taken only when the previous frame has left the packer, and in that cycle the pending
+       table becomes active with its FORMAT and BASE is sampled.
+     - ``top_packed_load_sweep`` (load results in every cycle from 20 before to 20 after a dump
+       frame's first word), ``top_packed_storm`` (random RAW and PACKED loads under traffic)
+   * - CR-2
+     - The PACKED check wanted every stride to be a multiple of 8, but a histogram load must
+       have stride 1 in dimension 0, so no PACKED load could pass. The plan's rotation example
+       put its modifier on dimension 0, which the histogram stream refuses, and the plan said
+       nothing of displacements, so a modifier could move a slot off its line.
+     - major
+     - Dimension 0 keeps stride 1 and no modifier. Its size, every offset, every outer stride
+       and every offset or stride displacement must be multiples of 8 elements, else the load
+       is refused with reason 5 (PACKED_ALIGN), checked last. Size displacements of outer
+       dimensions cannot move a line boundary and are not checked. The rotation example
+       modifies dimension 1.
+     - ``top_packed_refusals`` (each refusal), ``top_packed_rotation`` (four slots)
+   * - CR-3
+     - An AUTO frame's dump could not be scaled. The header gave the eight shot counts but not
+       the shift of each channel, and the AUTO state has moved on long before a rotated slot is
+       read. Raw dumps of AUTO frames had the same gap.
+     - medium
+     - Header beats 2 and 3 hold the frame's 64 shifts, and ``LF_SHIFTS`` and ``LD_SHIFTS``
+       latch them.
+     - ``top_packed_modes`` (raw and packed dumps of an AUTO frame with mixed shifts, scaled
+       from the header and from the registers against the model)
+   * - CR-4
+     - A footer of block lengths could not be trusted in a dump read late. The frame's length
+       was only in the LAST_FRAME set, which the next frame overwrites, and past a short frame
+       the slot still held an older dump whose footer looked valid, so a jump to channel c
+       could decode another frame's bins.
+     - medium
+     - No footer. A one-beat trailer repeats the version, frame number and ID and gives the
+       length, so a decoder that walks the widths knows it ended on this frame's trailer. The
+       last-dump registers hold the length, format and flags until the histogram stream's next
+       frame completes.
+     - ``top_packed_rotation`` (slots read back after later dumps of other lengths),
+       ``sw_decoder`` (a walk that ends on a stale trailer is refused)

@@ -4,8 +4,9 @@ Dalim-LRP interface specification
 Dalim-LRP is a 64-channel direct time-of-flight histogramming and ranging processor. It takes up
 to four TDC events per cycle, accumulates 1,024 bins of 16 bits per channel in one of two
 histogram buffers, and turns each finished buffer into up to four echoes per channel. Echoes
-leave as 64-bit point records on an AXI4-Stream port, and an AXI4 write master dumps raw
-histograms and point tables to memory. Firmware configures and watches the block through APB4.
+leave as 64-bit point records on an AXI4-Stream port, and an AXI4 write master dumps
+histograms, raw or packed, and point tables to memory. Firmware configures and watches the
+block through APB4.
 
 This document is what the block does at its ports. It is written so that a reference model and
 tests can be built from it without reading the RTL. The package ``lrp_pkg`` holds the constants
@@ -386,7 +387,8 @@ Intensity is reported for the frame's full shot count, see Distance, intensity a
 Distance, confidence and the threshold use the channel's own histogram and need no scaling. The
 centroid of a channel with ``s_c`` above 0 shares its outer weights by the drops on both sides of
 the peak (see Interpolation). A histogram dump holds the raw counts, which firmware scales with the latched counts
-``LF_SHIFT_SHOTS``.
+``LF_SHIFT_SHOTS`` and shifts ``LF_SHIFTS``, or with the counts and shifts in the header of a
+packed dump (see Packed dumps).
 
 AUTO state
 ~~~~~~~~~~
@@ -995,7 +997,9 @@ follows the frame's last point, with ``tlast`` set. Frames leave in the order th
      - dump frame
    * - 54
      - a DMA error hit this frame
-   * - 62:55
+   * - 55
+     - the frame's packed dump was cut by its pattern (see Packed dumps)
+   * - 62:56
      - 0
    * - 63
      - 1
@@ -1003,8 +1007,10 @@ follows the frame's last point, with ``tlast`` set. Frames leave in the order th
 DMA
 ---
 
-Two streams share the AXI4 write master. The histogram stream writes the raw bins of each dump
-frame, 65,536 elements of 2 bytes in readout order (channel-major, bins ascending). The point
+Two streams share the AXI4 write master. The histogram stream writes each dump frame whose
+boundary found HIST_ENABLE set. In the RAW format it writes the frame's bins, 65,536 elements of
+2 bytes in readout order (channel-major, bins ascending). In the PACKED format it writes the
+bins as a lossless bit string of 2-byte elements (see Packed dumps). The point
 stream writes, for every frame, 256 elements of 8 bytes, slot ``channel * 4 + echo``, holding
 the point record, or all ones for an empty slot. A stream is active only while its enable bit in
 ``DMA_CTRL`` is set at the frame's boundary.
@@ -1022,10 +1028,11 @@ element address of index vector ``(i0, .., i3)`` is
 with esize 2 for the histogram stream and 8 for the point stream, computed modulo 2^32.
 
 A pass walks the index vector in order, dimension 0 fastest, and each frame of the stream is one
-pass. A pass starts when the frame's first element reaches the DMA, and the base address is
-sampled then. A size of 0 and a modifier count of 0 both mean 65,536. Unused dimensions act as
-offset 0, stride 0 and size 1. Before any load a stream writes each frame contiguously from its
-base, as one dimension of stride 1. A modifier is applied each time its target dimension completes a pass of its own: when its
+pass. A point-stream pass starts when the frame's first element reaches the DMA. A
+histogram-stream pass starts when the DMA takes the frame's first readout word (see Packed
+dumps). The base address is sampled at the pass start. A size of 0 and a modifier count of 0
+both mean 65,536. Unused dimensions act as offset 0, stride 0 and size 1. Before any load a
+stream writes each frame contiguously from its base, as one dimension of stride 1. A modifier is applied each time its target dimension completes a pass of its own: when its
 index wraps to 0, and for the outermost dimension exactly once when the stream finishes a frame. After
 ``count`` applications the parameter returns to its loaded value and the modifier's count starts
 again. Modifier state is kept across passes. Example: dimension 0 {offset 0, stride 1, size
@@ -1085,6 +1092,14 @@ reason.
      - NUM_MODS is above 4, or one of the first NUM_MODS modifiers targets a dimension at or
        above NUM_DIMS, or, on the histogram stream, dimension 0
      - both
+   * - 5
+     - PACKED_ALIGN
+     - FORMAT is PACKED and one of these is not a multiple of 8 (bits 2:0 not zero): the size
+       of dimension 0, where 0 means 65,536, the offset of one of the first NUM_DIMS dimensions,
+       the stride of one of dimensions 1 to NUM_DIMS - 1, or the displacement of one of the
+       first NUM_MODS modifiers whose PARAM is offset or stride. Size displacements are not
+       checked, and a RAW load is never refused for alignment
+     - histogram
 
 A dump that passes the check needs at most one beat per cycle. Where rows do not meet in
 consecutive lines, every row of n elements ends a burst, and eight outstanding bursts then keep
@@ -1125,15 +1140,229 @@ line. Iterations that continue one another share a beat, so ``AGE_LOWER`` can ex
 of beats. The block produces an address on every iteration, rollovers and modifier
 applications included, so ``AGE_HIGHER`` stays zero and the efficiency is exactly 1.0.
 
+Packed dumps
+~~~~~~~~~~~~
+
+Most bins of a dump frame hold ambient counts of a few bits, so a raw dump spends most of its
+128 KB on leading zeros. In the PACKED format the histogram stream writes each dump frame as a
+bit string from which firmware recovers every bin exactly. A packed frame is 197 to 8,389
+beats, against the 8,192 beats of a raw frame. RAW is the reset format, and a RAW frame is
+written exactly as in version 1.3.
+
+The stream fills each 128-bit beat from bit 0 upward, and every field is written least
+significant bit first. Element k of a packed frame is stream bits 16k + 15 to 16k, so beat b
+holds elements 8b to 8b + 7 with element 8b in bits 15:0. A packed frame in a contiguous slot is
+therefore the bit string read upward from the slot's first byte, in the byte order of raw bins.
+
+A packed frame is four header beats, 64 channel blocks in channel order and one trailer beat.
+Every channel has a block, enabled or not, so the layout never depends on the configuration.
+The header and trailer fields come from the frame's snapshot and shot counts, and every bit not
+named is zero.
+
+.. list-table:: Packed header beat 0
+   :header-rows: 1
+   :widths: 14 86
+
+   * - bits
+     - field
+   * - 7:0
+     - format version, 1
+   * - 15:8
+     - configuration ID of the frame
+   * - 47:16
+     - frame number
+   * - 48
+     - frame ran profile B
+   * - 49
+     - binning, 1 for zoom
+   * - 51:50
+     - ADAPT of the profile
+   * - 52
+     - SPATIAL
+   * - 53
+     - pile-up ENABLE
+   * - 54
+     - FINE_PILEUP
+   * - 58:56
+     - BIN_SHIFT
+   * - 61:60
+     - ZOOM_SHIFT
+   * - 79:64
+     - channel count, 64
+   * - 95:80
+     - bins per channel, 1,024
+   * - 111:96
+     - shots per frame of the profile
+
+Header beat 1 holds the frame's eight shot counts, ``count[s]`` in bits 16s + 15:16s (see
+Triggers and gates). Header beats 2 and 3 hold the frame's 64 shifts, ``s_c`` of channel c in
+stream bits 256 + 4c + 2:256 + 4c with bit 256 + 4c + 3 zero. Read as 32-bit words, beats 2 and
+3 therefore have the layout of ``ADAPT_STATE_A`` 0 to 7.
+
+A channel's block is its 64 groups in order, where group g holds bins 16g to 16g + 15. A group
+is a 5-bit width w followed by its 16 counts of w bits each, bins ascending. The width is the
+bit length of the OR of the group's 16 counts, from 0 for a group of zeros, which is its width
+alone, to 16 for a group with bit 15 set in some count. A saturated count (0xFFFF) is kept
+exactly. The block is padded with zero bits up to the next beat, so every block starts on a
+beat. A block holds 320 + 16 W_c bits, where W_c is the sum of the channel's 64 widths, so it
+is ``ceil((20 + W_c) / 8)`` beats and the frame is ``5 + sum over c of ceil((20 + W_c) / 8)``
+beats.
+
+.. list-table:: Packed trailer beat
+   :header-rows: 1
+   :widths: 14 86
+
+   * - bits
+     - field
+   * - 7:0
+     - format version, 1
+   * - 15:8
+     - configuration ID of the frame
+   * - 47:16
+     - frame number
+   * - 63:48
+     - LENGTH, the frame's beats from header beat 0 to the trailer inclusive
+   * - 127:64
+     - 0
+
+The bounds follow from the block size:
+
+- A block of zeros is 3 beats, because its 64 widths take 320 bits, so the shortest frame is
+  4 + 64 x 3 + 1 = 197 beats.
+- A block whose groups all have width 16 is 131 beats, because 64 x (5 + 16 x 16) = 16,704
+  bits fill 130.5 beats, so the longest frame is 4 + 64 x 131 + 1 = 8,389 beats.
+- The longest frame is 8,389 x 8 = 67,112 elements (134,224 bytes), 2.4% above the 65,536
+  elements of a raw frame.
+
+A group of 16 bins arrives in four readout cycles and makes at most 261 bits, about 0.51 beats
+per cycle, and a small queue absorbs the five header and trailer beats. Packing therefore never
+stalls the readout while the AXI port accepts a beat per cycle. The point stream and the
+latency from a frame's last shot to its last point do not depend on the format.
+
+Format and pass start
+.....................
+
+The histogram stream's table has a FORMAT field, RAW (0) or PACKED (1). Firmware stages it in
+``DESC_COUNT`` bit 8 while ``DESC_SEL`` selects the histogram stream. ``DMA_LOAD`` moves it into
+the inactive table with the descriptors, and it becomes active with them at a pass start, so a
+pass never runs the descriptors of one load with the format of another. The table is RAW after
+reset and until a load sets PACKED. The point stream has no FORMAT: bit 8 reads 0 and ignores
+writes while ``DESC_SEL`` selects it.
+
+A frame's format is the FORMAT of the table active at its pass start. The histogram stream's pass
+start is the cycle in which the DMA takes the frame's first readout word, which is in front of
+the packer. The DMA takes a dump frame's first word only once every element of the previous
+dump frame has left the packer for the address generator. The readout therefore waits a few
+cycles when a dump frame follows closely on the tail of another. In the pass start cycle the
+pending table, FORMAT included, becomes active, BASE is sampled and the packer takes the
+format. A frame is therefore never part raw and part packed, and it is laid out by the table
+whose format it was packed in.
+
+Note that in version 1.3 a histogram pass started when the frame's first element reached the
+address generator, a few cycles after its first readout word. A load result that arrives in
+those few cycles now waits for the next pass. Frames written RAW are otherwise unchanged, and a
+dump frame's first word waits only behind a packed or raw frame still in the packer.
+
+Placement
+.........
+
+A packed frame's elements fill the pattern of its pass as raw bins do, element k at the pass's
+k-th element address. The load check (reason 5, PACKED_ALIGN) makes the size of dimension 0,
+every offset, every outer stride and every offset or stride displacement a multiple of 8
+elements, and ``DMA_HIST_BASE`` bits 3:0 are always zero. Elements 8b to 8b + 7 therefore lie at
+consecutive addresses in one 16-byte line, and packed beat b is one iteration of the address
+generator and one AXI beat with ``wstrb`` all ones. A packed pass without an error counts one
+``AGE_LOWER_HIST`` iteration per beat, and ``AGE_HIGHER_HIST`` stays zero.
+
+A pattern longer than the frame ends the pass with the trailer beat, and its remaining addresses
+are skipped. A pattern with fewer elements than the frame cuts it: the beats past the pattern's
+end, the trailer included, are consumed and discarded without stalling the readout. Either way
+the next pass starts with the modifiers advanced once. A cut frame is reported when it completes,
+in trailer record bit 55, ``DMA_STATUS.DUMP_CUT``, interrupt DUMP_CUT and ``LD_INFO.CUT``.
+Whether a frame is cut depends only on the lengths of its pattern and of its packed stream. A RAW
+frame is never flagged, and a pattern shorter than a raw frame still discards the rest silently.
+Firmware that gives each slot at least 67,112 elements never sees a cut. Example: dimension 0
+{offset 0, stride 1, size 1,024}, dimension 1 {offset 0, stride 1,024, size 66} and a modifier
+{dimension 1, offset, add, 67,584, count 4} write packed or raw frames to four slots of 67,584
+elements in rotation.
+
+Last dump
+.........
+
+When a frame that the histogram stream wrote completes, the last-dump registers (``LD_NUMBER``,
+``LD_INFO``, ``LD_LENGTH`` and ``LD_SHIFTS``) latch its frame number, ID, format, cut and DMA
+error flags, length and 64 shifts. The length is 8,192 for a RAW frame and the trailer's LENGTH
+for a PACKED frame, also when the frame was cut or hit a DMA error, so firmware learns the slot
+size that a cut frame needed. Other frames leave the set unchanged, so firmware has until the
+histogram stream's next frame completes to read it. The set has no hold copy. Firmware that
+must not mix two frames reads ``LD_NUMBER`` first and last and reads again when the two differ.
+
+Errors and reset
+................
+
+A SLVERR or DECERR response in a packed pass aborts the rest of the pass as in a raw pass (see
+Errors). The rest of the packed stream, trailer included, is consumed and discarded, and the
+next pass lands in its slot. The frame's trailer record carries the DMA error flag, and
+``LD_INFO.DMA_ERROR`` follows it. A cut frame that also hits an error reports both.
+
+Reset clears the packer with the rest of the block. FORMAT is RAW, and the LD registers and
+``LF_SHIFTS`` read zero. ``LD_INFO.VALID`` stays clear until the first frame that the histogram
+stream wrote completes.
+
+Decoding a packed frame
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware's decoder and the reference model's decoder follow these rules. The decoder is given
+the beats of a slot from header beat 0 and the number of beats the slot holds. It makes each
+check as its walk reaches the field concerned and stops at the first that fails, which names the
+frame malformed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - check
+     - the frame is malformed when
+   * - HEADER
+     - header beat 0 has a version other than 1, a channel count other than 64, bins per
+       channel other than 1,024 or a reserved bit set, or bit 256 + 4c + 3 is set for some
+       channel c
+   * - OVERRUN
+     - a header beat, a field of the walk or the trailer beat lies past the slot's last beat
+   * - WIDTH
+     - a group's width is above 16, or a group of width w above 0 has no count with bit w - 1
+       set
+   * - PADDING
+     - a padding bit at the end of a block is set
+   * - TRAILER
+     - the beat after the last block has a version, ID or frame number that differs from
+       header beat 0, a LENGTH that differs from the walked length (its own index plus one), or
+       a bit of 127:64 set
+
+The walk starts at stream bit 512 (beat 4). For each channel in order it reads 64 groups, each a
+5-bit width w and then 16 counts of w bits, and moves to the next beat after the block's
+padding. The count j of group g of block c is bin 16g + j of channel c. Only a frame that passes
+every check yields its 65,536 bins, its header fields, its eight shot counts and its 64 shifts.
+Firmware scales channel c with ``count[0] / count[s_c]`` as for intensity. Because the packer
+writes exactly this encoding, a frame that passes every check decodes to one set of bins, and
+encoding those bins again gives the same beats.
+
+The trailer check catches a walk that runs into an older dump. Past a frame shorter than the
+slot, the slot still holds the tail of an earlier, longer frame, whose trailer repeats an older
+frame number and its own length. A cut frame has no trailer in the slot, so its walk fails one of
+the checks.
+
 Frame completion
 ----------------
 
 A frame is complete when its trailer has been accepted on the point stream and every DMA
 response of the frame has arrived. The trailer itself waits for the frame's last DMA response,
-so its error flag is final. Then its buffer becomes FREE, its counters are latched into
-the LAST_FRAME registers, ``FRAMES_DONE`` increments and ``IrqFrameDone`` is raised. Its zoom
-track updates and AUTO results wait for the next boundary on its buffer (see Zoom tracks and AUTO
-state). Frames complete in the order they started.
+so its error and cut flags are final. Then its buffer becomes FREE, its counters and its 64
+shifts are latched into the LAST_FRAME registers, ``FRAMES_DONE`` increments and
+``IrqFrameDone`` is raised. A frame that the histogram stream wrote also updates the last-dump
+registers, and a cut packed frame sets ``DMA_STATUS.DUMP_CUT`` and raises ``IrqDumpCut`` (see
+Packed dumps). Its zoom track updates and AUTO results wait for the next boundary on its buffer
+(see Zoom tracks and AUTO state). Frames complete in the order they started.
 
 Point-stream backpressure stalls processing, and processing stalls the readout. A stalled
 readout delays the buffer's return to FREE, which holds the next boundary. Nothing is dropped on
@@ -1168,6 +1397,12 @@ and ignored writes, now holds its entries and advances ``CAL_ADDR`` like the oth
 ``ADAPT_STATE`` shows the seeded tables after the first boundary even with ADAPT OFF. These are
 the only register differences with ADAPT OFF.
 
+The registers that version 1.4 adds (``LF_SHIFTS`` and the last-dump registers ``LD_NUMBER``,
+``LD_INFO``, ``LD_LENGTH`` and ``LD_SHIFTS``) answered with ``pslverr`` in version 1.3 and
+complete normally now, and ``DESC_COUNT`` bit 8, reserved in version 1.3, holds the histogram
+stream's FORMAT. With FORMAT RAW these and the ID are the only register differences, and
+reason 5, ``DMA_STATUS.DUMP_CUT`` and interrupt bit 10 stay zero.
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1183,10 +1418,10 @@ Register map
    * - 0x000
      - ID
      - RO
-     - 0x4C52_5013
-     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.3. Version 1.1
-       added fine-window pile-up correction to version 1.0, version 1.2 the spatial filter, and
-       version 1.3 adds adaptive shot counts.
+     - 0x4C52_5014
+     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.4. Version 1.1
+       added fine-window pile-up correction to version 1.0, version 1.2 the spatial filter,
+       version 1.3 adaptive shot counts, and version 1.4 adds packed histogram dumps.
    * - 0x004
      - CTRL
      - RW
@@ -1345,6 +1580,11 @@ Register map
      - RO
      - 0
      - 15:0 ``count[2n]``, 31:16 ``count[2n+1]``, for n from 0 to 3 (see Triggers and gates)
+   * - 0x160 + 4 j
+     - LF_SHIFTS j
+     - RO
+     - 0
+     - the frame's shifts, bits ``4k+2:4k`` the shift of channel ``8j + k``, for j from 0 to 7
    * - 0x180 + 4 j
      - ADAPT_STATE_A j
      - RO
@@ -1363,10 +1603,11 @@ Register map
      - 0 HIST_ENABLE, 1 POINTS_ENABLE
    * - 0x204
      - DMA_STATUS
-     - RO, bit 0 W1C
+     - RO, bits 0 and 17 W1C
      - 0
      - 0 ERROR, 1 ERROR_STREAM, 3:2 ERROR_RESP, 4 HIST_LOADED, 5 POINTS_LOADED, 10:8
-       HIST_LOAD_REASON, 14:12 POINTS_LOAD_REASON, 16 LOAD_BUSY
+       HIST_LOAD_REASON, 14:12 POINTS_LOAD_REASON, 16 LOAD_BUSY, 17 DUMP_CUT (a packed frame
+       was cut by its pattern)
    * - 0x208
      - DMA_ERR_ADDR
      - RO
@@ -1416,7 +1657,8 @@ Register map
      - DESC_COUNT
      - RW
      - 0
-     - 2:0 NUM_DIMS, 6:4 NUM_MODS, of the stream selected by DESC_SEL
+     - 2:0 NUM_DIMS, 6:4 NUM_MODS, 8 FORMAT (RAW 0, PACKED 1, histogram stream only), of the
+       stream selected by DESC_SEL
    * - 0x230
      - DMA_LOAD
      - WO
@@ -1442,6 +1684,27 @@ Register map
      - RO
      - 0
      - rollover-only iterations, point stream
+   * - 0x280
+     - LD_NUMBER
+     - RO
+     - 0
+     - frame number of the last frame that the histogram stream wrote
+   * - 0x284
+     - LD_INFO
+     - RO
+     - 0
+     - 7:0 ID, 8 FORMAT, 9 CUT, 10 DMA_ERROR (the trailer's DMA error flag), 11 VALID (such a
+       frame has completed since reset)
+   * - 0x288
+     - LD_LENGTH
+     - RO
+     - 0
+     - 15:0 beats of the dump, 8,192 for RAW, the trailer's LENGTH for PACKED
+   * - 0x290 + 4 j
+     - LD_SHIFTS j
+     - RO
+     - 0
+     - the dumped frame's shifts, layout of LF_SHIFTS, for j from 0 to 7
 
 Profile block
 ~~~~~~~~~~~~~
@@ -1566,6 +1829,10 @@ before that cycle do not see the event. The cycles are named in Update cycles be
      - DMA_REFUSED
      - a descriptor load was refused, for the ``DMA_LOAD`` write that completes in cycle W
      - W + 7, or later (see Update cycles)
+   * - 10
+     - DUMP_CUT
+     - a packed frame cut by its pattern completed, with its trailer accepted in cycle A
+     - A + 2
 
 The delay of SATURATION depends on the bank queue that the update waits in and on in-flight
 combining with an earlier update of the same bin, so the first read is free within the stated
@@ -1584,9 +1851,10 @@ Counters
 Every counter is 32 bits and saturates at its maximum, except the frame numbers, which wrap, and
 the 16-bit shot counts of LF_SHOTS and LF_SHIFT_SHOTS, which cannot exceed the frame's shots.
 Per-frame counters accumulate under the frame's buffer tag, start from zero at the frame's
-boundary, and are latched as one set into the LF registers when the frame completes. A read of
-``LF_NUMBER`` copies the latched set into a hold set, and the other LF registers read the hold
-set, so a read of LF_NUMBER followed by the others never mixes two frames.
+boundary, and are latched as one set into the LF registers when the frame completes, together
+with the frame's shifts from its snapshot (``LF_SHIFTS``). A read of ``LF_NUMBER`` copies the
+latched set into a hold set, and the other LF registers read the hold set, so a read of
+LF_NUMBER followed by the others never mixes two frames.
 
 A per-frame count belongs to the frame of the shot or slot that caused it, never to the frame
 running in the cycle it is counted:
@@ -1659,8 +1927,11 @@ the register with the event applied. Reads set up earlier return it without the 
    * - STRAY_MARKERS
      - stray marker in lane cycle t
      - t + 3
-   * - LF_NUMBER and the LF set, LF_SHIFT_SHOTS included
+   * - LF_NUMBER and the LF set, LF_SHIFT_SHOTS and LF_SHIFTS included
      - trailer accepted in A
+     - A + 2
+   * - LD_NUMBER, LD_INFO, LD_LENGTH and LD_SHIFTS
+     - trailer accepted in A, of a frame that the histogram stream wrote
      - A + 2
    * - ADAPT_STATE_A and ADAPT_STATE_B
      - seeding or apply at boundary B
@@ -1689,6 +1960,9 @@ the register with the event applied. Reads set up earlier return it without the 
    * - DMA_STATUS.ERROR
      - SLVERR or DECERR response accepted in E
      - E + 2
+   * - DMA_STATUS.DUMP_CUT
+     - trailer accepted in A, of a cut packed frame
+     - A + 2
    * - DMA_STATUS.LOAD_BUSY set, LOADED and reason of the stream cleared
      - ``DMA_LOAD`` write completing in W
      - W + 1
@@ -1736,7 +2010,8 @@ A SLVERR or DECERR response accepted in cycle E sets ``DMA_STATUS.ERROR`` for re
 E + 2 or later, and a W1C write of ERROR follows the rule of ``IRQ_STATUS``. The response's
 address, stream and code are taken into ``DMA_ERR_ADDR``, ERROR_STREAM and ERROR_RESP only when
 a read set up in E + 1 would return ERROR clear, so those fields keep the first failure after
-the last clear.
+the last clear. A W1C write of DUMP_CUT follows the same rule. Each of the two bits is cleared
+only by a 1 in its own position.
 
 The result of a descriptor load lands at W + 7 when none of its descriptor beats waits. The
 beats wait only while the same stream has a pass start that is about to make an earlier accepted
@@ -1782,6 +2057,20 @@ Where requests meet
      - combined, every one counted
    * - a descriptor load during a pass
      - goes into the inactive table, active at the next pass start
+   * - a histogram load result in the cycle in which the DMA takes a dump frame's first
+       readout word
+     - that cycle is the pass start, so the frame takes the new table's FORMAT and
+       descriptors
+   * - a histogram load result while the previous dump frame's tail is still in the packer
+     - the previous frame keeps its table and format, and the next dump frame's first word,
+       which waits for the tail, takes the new table
+   * - a packed frame cut by its pattern that also hits a SLVERR or DECERR
+     - both are reported: trailer bits 54 and 55, ``DMA_STATUS`` ERROR and DUMP_CUT, both
+       interrupts and ``LD_INFO`` CUT and DMA_ERROR
+   * - a frame that the histogram stream wrote completes while firmware reads the last-dump
+       registers
+     - reads set up in A + 2 or later return the new frame, earlier ones the old, so a
+       sequence of reads can mix two frames. Reading ``LD_NUMBER`` first and last shows it
    * - histogram and point bursts ready in one cycle
      - order free; each stream keeps its own order
    * - a limiter refusal on a frame's last slot
@@ -1827,3 +2116,10 @@ Errors and limits
      - rest of that pass discarded, address captured, IrqDmaError, next pass in its slot
    * - descriptors that fail the load check, histogram descriptors that cannot keep up among them
      - load refused with a reason, old descriptors kept, IrqDmaRefused
+   * - PACKED load whose pattern can put a packed beat across two lines
+     - load refused with reason 5 (PACKED_ALIGN), old descriptors kept, IrqDmaRefused
+   * - pattern with fewer elements than a packed frame
+     - rest of the frame discarded, trailer bit 55, ``DMA_STATUS.DUMP_CUT``, IrqDumpCut,
+       ``LD_INFO.CUT``, next pass in its slot
+   * - packed frame that does not decode
+     - the decoder names the first failing check (see Decoding a packed frame)

@@ -173,3 +173,46 @@ A write to ``DMA_LOAD`` makes ``lrp_regs`` send four descriptor beats (index 0 t
 ``desc_valid``/``desc_ready``, each with one dimension and one modifier, ``dim_valid`` and
 ``mod_valid`` set below the stream's counts, and ``last`` on index 3 with the counts.
 ``lrp_out`` checks the set and answers with one ``load_result_valid`` pulse.
+
+Packed dumps
+------------
+
+The packer ``lrp_out_compress`` sits in ``lrp_out`` between the dump input (``dump_valid``,
+``dump_ready``, ``dump_i``) and the histogram stream's element path, so the rest of the DMA sees
+a stream of elements as before. In a RAW frame every readout word leaves as one element of four
+bins. In a PACKED frame the packer holds each group's four words while it ORs them, writes the
+width and the counts into a bit accumulator and sends whole beats of eight elements through a
+small beat queue. A packed element has ``wide`` set and carries ``last`` only on the trailer. The
+insertion of up to 69 bits at any of 128 positions is split over stages, and each stage holds at
+most one 7-bit add or one shift network.
+
+The pass start of the histogram stream moved from the address generator's input to the
+packer's input. ``lrp_out`` offers a dump frame's first word to the packer only while
+``idle_o`` is high, that is once every element of the previous frame has left the packer. In
+the cycle the packer accepts that word, the histogram table switches to a pending load,
+``DMA_HIST_BASE`` is sampled, and the packer takes the active FORMAT and the frame's
+``packed_frame_info_t``. The address generator lays out the frame with that table and base.
+The point stream keeps its pass start at its first element.
+
+``lrp_out`` builds ``packed_frame_info_t`` from the frame's snapshot and from
+``frame_shots_i``, the same ``frame_shots_t`` that ``lrp_hist`` gives ``lrp_bgest``. It reads the
+length of a packed frame from its trailer beat and the cut from its pass, and reports both in
+``frame_done_t`` (``dump_written``, ``dump_format``, ``dump_cut``, ``dump_length``), from which
+``lrp_regs`` latches the last-dump set, ``DMA_STATUS.DUMP_CUT`` and ``IrqDumpCut``. The trailer
+record takes ``dump_cut`` as bit 55. ``lrp_regs`` latches ``LF_SHIFTS`` from the frame's snapshot
+with the LF set and stages FORMAT in the histogram stream's descriptor beats
+(``dma_desc_t.format``, taken with the last beat).
+
+.. list-table:: New and changed connections
+   :header-rows: 1
+
+   * - unit
+     - ports
+   * - ``lrp_out``
+     - ``frame_shots_i`` (``frame_shots_t [NumBuffers-1:0]``), ``frame_done_o`` with the dump
+       fields
+   * - ``lrp_out_compress``
+     - ``in_valid_i``, ``in_ready_o``, ``in_i``, ``in_first_i``, ``format_i``, ``info_i``,
+       ``idle_o``, ``out_valid_o``, ``out_ready_i``, ``out_o`` (``dump_element_t``)
+   * - ``lrp_regs``
+     - ``frame_done_i`` with the dump fields, ``desc_o`` with ``format``
