@@ -21,14 +21,18 @@ FORMAT_RAW = 0
 FORMAT_PACKED = 1
 
 # DECODER REFUSALS
+# Each code is one of the specification's checks: TRUNCATED is OVERRUN, BAD_VERSION and BAD_HEADER
+# are HEADER, STALE_TRAILER and LENGTH_MISMATCH are TRAILER.
 TRUNCATED = 1
 BAD_VERSION = 2
-BAD_WIDTH = 3
-STALE_TRAILER = 4
-LENGTH_MISMATCH = 5
-BAD_HEADER = 6
-ERROR_NAMES = {TRUNCATED: "truncated", BAD_VERSION: "bad version", BAD_WIDTH: "width above 16",
-               STALE_TRAILER: "stale trailer", LENGTH_MISMATCH: "length mismatch", BAD_HEADER: "bad header"}
+BAD_HEADER = 3
+BAD_WIDTH = 4
+BAD_PADDING = 5
+STALE_TRAILER = 6
+LENGTH_MISMATCH = 7
+ERROR_NAMES = {TRUNCATED: "truncated", BAD_VERSION: "bad version", BAD_HEADER: "bad header",
+               BAD_WIDTH: "bad width", BAD_PADDING: "padding set", STALE_TRAILER: "stale trailer",
+               LENGTH_MISMATCH: "length mismatch"}
 
 # Header beat 0 bits that hold no field
 HEADER_RESERVED = (1 << 55 | 1 << 59 | 3 << 62 | 0xFFFF << 112)
@@ -181,48 +185,61 @@ def image_elements(image):
 
 # DECODER
 def decode_frame(data):
-    """Bins and header of a packed frame at the start of `data`, which may run on past the frame.
-    Raises PackedError for a frame that cannot be this block's packed dump."""
+    """Bins and header of a packed frame at the start of `data`, the whole beats of a slot, which may
+    run on past the frame. Raises PackedError at the first check that fails, in walk order."""
     data = bytes(data)
-    if len(data) < HEADER_BEATS * BEAT_BYTES:
-        raise PackedError(TRUNCATED, f"{len(data)} bytes hold no header")
+    beats = len(data) // BEAT_BYTES
+    if beats < 1:
+        raise PackedError(TRUNCATED, "no header beat 0")
+    beat0 = int.from_bytes(data[:BEAT_BYTES], "little")
+    if beat0 & 0xFF != VERSION:
+        raise PackedError(BAD_VERSION, f"version {beat0 & 0xFF}")
+    if beat0 >> 64 & 0xFFFF != CHANNELS or beat0 >> 80 & 0xFFFF != BINS or beat0 & HEADER_RESERVED:
+        raise PackedError(BAD_HEADER, f"{beat0 >> 64 & 0xFFFF} channels of {beat0 >> 80 & 0xFFFF} bins, "
+                                      f"reserved bits {beat0 & HEADER_RESERVED:x}")
+    if beats < HEADER_BEATS:
+        raise PackedError(TRUNCATED, f"{beats} beats hold no whole header")
     header, reserved = parse_header([int.from_bytes(data[BEAT_BYTES * b:BEAT_BYTES * (b + 1)], "little")
                                      for b in range(HEADER_BEATS)])
-    if header.version != VERSION:
-        raise PackedError(BAD_VERSION, f"version {header.version}")
-    if header.channels != CHANNELS or header.bins != BINS or reserved:
-        raise PackedError(BAD_HEADER, f"{header.channels} channels of {header.bins} bins, reserved bits "
-                                      f"{'set' if reserved else 'clear'}")
-    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little")
+    if reserved:
+        raise PackedError(BAD_HEADER, "a spare bit of the shifts is set")
+    bits = np.unpackbits(np.frombuffer(data[:beats * BEAT_BYTES], dtype=np.uint8), bitorder="little")
     weights = 1 << np.arange(MAX_WIDTH, dtype=np.int64)
     bins = np.zeros((CHANNELS, BINS), dtype=np.int64)
     widths = np.zeros((CHANNELS, GROUPS), dtype=np.int64)
     position = HEADER_BEATS * BEAT_BITS
     for channel in range(CHANNELS):
         for group in range(GROUPS):
+            where = f"channel {channel} group {group}"
             if position + WIDTH_BITS > len(bits):
-                raise PackedError(TRUNCATED, f"ends in channel {channel} group {group}", channel, bins)
+                raise PackedError(TRUNCATED, f"ends in the width of {where}", channel, bins)
             width = int(bits[position:position + WIDTH_BITS] @ weights[:WIDTH_BITS])
             position += WIDTH_BITS
             if width > MAX_WIDTH:
-                raise PackedError(BAD_WIDTH, f"width {width} in channel {channel} group {group}", channel, bins)
+                raise PackedError(BAD_WIDTH, f"width {width} in {where}", channel, bins)
             widths[channel, group] = width
             if width:
                 span = GROUP_BINS * width
                 if position + span > len(bits):
-                    raise PackedError(TRUNCATED, f"ends in channel {channel} group {group}", channel, bins)
+                    raise PackedError(TRUNCATED, f"ends in the counts of {where}", channel, bins)
                 counts = bits[position:position + span].reshape(GROUP_BINS, width) @ weights[:width]
+                if not np.any(counts >> (width - 1)):
+                    raise PackedError(BAD_WIDTH, f"width {width} in {where} is more than its counts need",
+                                      channel, bins)
                 bins[channel, GROUP_BINS * group:GROUP_BINS * (group + 1)] = counts
                 position += span
-        position += -position % BEAT_BITS
+        padding = -position % BEAT_BITS
+        if bits[position:position + padding].any():
+            raise PackedError(BAD_PADDING, f"after channel {channel}", channel, bins)
+        position += padding
     walked = position // BEAT_BITS + 1
-    if len(data) < walked * BEAT_BYTES:
-        raise PackedError(TRUNCATED, f"no trailer beat within {len(data)} bytes", CHANNELS, bins)
-    trailer = int.from_bytes(data[BEAT_BYTES * (walked - 1):BEAT_BYTES * walked], "little")
-    own = trailer_beat(header, 0)
-    if trailer & ~(0xFFFF << 48) != own:
-        raise PackedError(STALE_TRAILER, f"beat {walked - 1} is no trailer of frame {header.frame_number}",
+    if beats < walked:
+        raise PackedError(TRUNCATED, f"the trailer beat {walked - 1} lies past the slot's {beats} beats",
                           CHANNELS, bins)
+    trailer = int.from_bytes(data[BEAT_BYTES * (walked - 1):BEAT_BYTES * walked], "little")
+    if trailer & ~(0xFFFF << 48) != trailer_beat(header, 0):
+        raise PackedError(STALE_TRAILER, f"beat {walked - 1} is no trailer of frame {header.frame_number} "
+                                         f"ID {header.cfg_id}", CHANNELS, bins)
     length = trailer >> 48 & 0xFFFF
     if length != walked:
         raise PackedError(LENGTH_MISMATCH, f"trailer gives {length} beats, the walk {walked}", CHANNELS, bins)

@@ -223,6 +223,8 @@ class Bench:
         with open(os.path.join(obs, "mem.txt"), "w") as handle:
             for address in sorted(memory):
                 handle.write(f"{address:08x} {memory[address]:02x}\n")
+        with open(os.path.join(obs, "axi.txt"), "w") as handle:
+            handle.writelines(bus_log(replay))
         with open(os.path.join(obs, "records.txt"), "w") as handle:
             for cycle, word, last in sorted(records):
                 handle.write(f"{cycle} {word:016x}{' L' if last else ''}\n")
@@ -279,3 +281,41 @@ def run(case_dir):
     bench = Bench(case_dir).run()
     bench.write_obs()
     return bench
+
+
+def pass_bursts(dma_pass):
+    """Beats of one pass as the DMA forms them, grouped into bursts of up to 16 consecutive lines
+    within a 4 KB page: lists of (line, data, strobe)."""
+    esize = dma_pass["esize"]
+    beats = []
+    previous = None
+    for address, value in zip(dma_pass["addresses"], dma_pass["values"]):
+        if address is None:
+            continue
+        line, offset = address & ~0xF, address & 0xF
+        if previous is None or address != previous + esize or line != beats[-1][0]:
+            beats.append([line, 0, 0])
+        beats[-1][1] |= value << (8 * offset)
+        beats[-1][2] |= ((1 << esize) - 1) << offset
+        previous = address
+    bursts = []
+    for line, data, strobe in beats:
+        last = bursts[-1][-1][0] if bursts else None
+        if last is not None and line == last + 16 and line % 4096 and len(bursts[-1]) < 16:
+            bursts[-1].append((line, data, strobe))
+        else:
+            bursts.append([(line, data, strobe)])
+    return bursts
+
+
+def bus_log(replay):
+    """AW and W lines of every pass of the model, each burst stamped with its frame's close."""
+    frames = {(f.epoch, f.number): f for e in replay.epochs for f in e.frames}
+    lines = []
+    for dma_pass in replay.dma_passes:
+        cycle = frames[(dma_pass["epoch"], dma_pass["frame"])].close
+        for burst in pass_bursts(dma_pass):
+            lines.append(f"AW {cycle} {burst[0][0]:08x} {len(burst) - 1}\n")
+            for index, (_, data, strobe) in enumerate(burst):
+                lines.append(f"W {cycle} {data:032x} {strobe:04x} {int(index == len(burst) - 1)}\n")
+    return lines
