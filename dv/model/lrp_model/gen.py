@@ -212,6 +212,29 @@ class CaseBuilder:
         for j in range(8):
             self.read(base + 4 * j)
 
+    def load_descriptors(self, stream, dims, mods=(), packed=False):
+        """Stages and loads a stream table. dims: (offset, stride, size); mods: (target, param,
+        subtract, displacement, count). Every entry is written, unused ones as zero."""
+        for index in range(4):
+            self.write(rm.DESC_SEL, stream | index << 1)
+            offset, stride, size = dims[index] if index < len(dims) else (0, 0, 0)
+            self.write(rm.DIM_OFFSET, offset)
+            self.write(rm.DIM_STRIDE, stride)
+            self.write(rm.DIM_SIZE, size)
+            target, param, subtract, displacement, count = mods[index] if index < len(mods) else (0, 0, 0, 0, 0)
+            self.write(rm.MOD_CTRL, target | param << 4 | subtract << 8 | count << 16)
+            self.write(rm.MOD_DISP, displacement)
+        self.write(rm.DESC_SEL, stream)
+        self.write(rm.DESC_COUNT, len(dims) | len(mods) << 4 | int(packed) << 8)
+        self.write(rm.DMA_LOAD, stream)
+
+    def read_last_dump(self):
+        """The last-dump set, which has no hold copy, and the LF_SHIFTS of the hold set."""
+        for addr in [rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH] + [rm.LD_SHIFTS + 4 * j for j in range(8)]:
+            self.read(addr)
+        for j in range(8):
+            self.read(rm.LF_SHIFTS + 4 * j)
+
     def finish(self):
         self.enable(False)
         self.idle(64)

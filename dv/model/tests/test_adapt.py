@@ -39,7 +39,7 @@ def test_adapt_words_round_trip():
 
 def test_new_registers_and_id():
     shadow = rm.Shadow()
-    assert shadow.read_static(rm.ID) == 0x4C525013
+    assert shadow.read_static(rm.ID) == 0x4C525014
     for base in (rm.PROFILE_A, rm.PROFILE_B):
         assert not shadow.access_error(base + rm.ADAPT, 0)
         assert not shadow.access_error(base + rm.MARKS, 0)

@@ -15,22 +15,6 @@ ROTATION = ([(0, 1, 1024), (0, 1024, 66)], [(1, 0, 0, 67584, 4)])
 SHORT = ([(0, 1, 8), (0, 8, 8)], [])
 
 
-def load_stream(case, stream, dims, mods, packed=False):
-    for index in range(4):
-        case.write(rm.DESC_SEL, stream | index << 1)
-        offset, stride, size = dims[index] if index < len(dims) else (0, 0, 0)
-        case.write(rm.DIM_OFFSET, offset)
-        case.write(rm.DIM_STRIDE, stride)
-        case.write(rm.DIM_SIZE, size)
-        target, param, subtract, displacement, count = mods[index] if index < len(mods) else (0, 0, 0, 0, 0)
-        case.write(rm.MOD_CTRL, target | param << 4 | subtract << 8 | count << 16)
-        case.write(rm.MOD_DISP, displacement)
-    case.write(rm.DESC_SEL, stream)
-    case.write(rm.DESC_COUNT, len(dims) | len(mods) << 4 | int(packed) << 8)
-    case.write(rm.DMA_LOAD, stream)
-    case.idle(16)
-
-
 def build(case, pattern, levels):
     profile = base_profile(dump_interval=1, adapt=rm.ADAPT_MANUAL, shift_max=2, shots=64)
     case.startup()
@@ -38,7 +22,8 @@ def build(case, pattern, levels):
     case.program_shots([c % 3 for c in range(64)])
     case.write(rm.DMA_HIST_BASE, HIST_BASE)
     case.write(rm.DMA_POINTS_BASE, POINTS_BASE)
-    load_stream(case, 0, *pattern, packed=True)
+    case.load_descriptors(0, *pattern, packed=True)
+    case.idle(16)
     case.read(rm.DESC_COUNT, len(pattern[0]) | len(pattern[1]) << 4 | 1 << 8, 0xFFFFFFFF)
     case.read(rm.DMA_STATUS, 0x10, 0x710)
     case.read(rm.LD_INFO, 0, 0xFFFFFFFF)
@@ -51,10 +36,7 @@ def build(case, pattern, levels):
     for frame in range(1, FRAMES + 1):
         case.wait_frames(frame)
         case.read_last_frame()
-        for j in range(8):
-            case.read(rm.LF_SHIFTS + 4 * j)
-        for addr in [rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH] + [rm.LD_SHIFTS + 4 * j for j in range(8)]:
-            case.read(addr)
+        case.read_last_dump()
         case.read(rm.DMA_STATUS)
         case.read(rm.IRQ_STATUS)
         case.write(rm.DMA_STATUS, 1 << 17)
