@@ -97,6 +97,21 @@ def parse_apb_writes(path):
     return epochs
 
 
+def parse_apb_preloads(path):
+    """PRELOAD ops of apb.txt per reset epoch, as (channel, 1,024 counts) in script order."""
+    epochs = [[]]
+    for fields in read_lines(path):
+        if fields[0] == "PRELOAD":
+            digits = fields[2]
+            if len(digits) != 4 * 1024:
+                raise CaseError(f"apb.txt: PRELOAD of channel {fields[1]} has {len(digits)} hex digits")
+            counts = [int(digits[4 * n:4 * n + 4], 16) for n in range(1024)]
+            epochs[-1].append((int(fields[1]), counts))
+        elif fields[0] == "RESET":
+            epochs.append([])
+    return epochs
+
+
 def parse_plusargs(path):
     args = {}
     for fields in read_lines(path, required=False):
@@ -128,6 +143,9 @@ class Observations:
         self.memory = {int(f[0], 16): int(f[1], 16) for f in read_lines(os.path.join(obs, "mem.txt"),
                                                                              required=False)}
         # S-block events that the TDC model held back while their channel's gate stayed closed
+        # channels whose counts the testbench forced into both histogram buffers
+        self.preloads = [(int(f[0]), int(f[1])) for f in read_lines(os.path.join(obs, "preload.txt"),
+                                                                   required=False)]
         self.withheld = [tuple(int(v) for v in f) for f in read_lines(os.path.join(obs, "tdc_withheld.txt"))]
         if any(len(f) != 5 for f in self.withheld):
             raise CaseError("tdc_withheld.txt: expected '<epoch> <frame> <ordinal> <channel> <time>' lines")

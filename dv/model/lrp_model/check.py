@@ -7,7 +7,7 @@ import numpy as np
 
 from . import regmap as rm
 from .adapt import gate_mask
-from .casefiles import CaseError, Observations, load_case_json, parse_apb_writes, parse_shots
+from .casefiles import CaseError, Observations, load_case_json, parse_apb_preloads, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
 from .packed import TRUNCATED, PackedError, decode_frame, header_from_frame
 from .records import decode_point, decode_trailer, describe
@@ -697,7 +697,8 @@ def main(argv):
         shots = parse_shots(os.path.join(case_dir, "shots.txt"))
         obs = Observations(case_dir)
         apb_writes = parse_apb_writes(os.path.join(case_dir, "apb.txt"))
-        replay = Replay(obs, shots, case, log, apb_writes).run()
+        apb_preloads = parse_apb_preloads(os.path.join(case_dir, "apb.txt"))
+        replay = Replay(obs, shots, case, log, apb_writes, apb_preloads).run()
         choose_dma_order(replay, obs)
         check_records(replay, log, case)
         check_gates(replay, log)

@@ -3,6 +3,8 @@ import copy
 import itertools
 from dataclasses import dataclass, field
 
+import numpy as np
+
 from . import regmap as rm
 from .adapt import AdaptState, frame_shifts, shift_counts, stage
 from .dma import ELEMENT_SIZE, StreamTable, check_load, default_staging, hist_elements, point_elements
@@ -152,9 +154,10 @@ class Replay:
     """Rebuilds what the block must have done from the firmware writes and the observed boundaries,
     triggers and inputs."""
 
-    def __init__(self, obs, shots_book, case, log, apb_writes=None):
+    def __init__(self, obs, shots_book, case, log, apb_writes=None, apb_preloads=None):
         self.obs = obs
         self.apb_writes = apb_writes
+        self.apb_preloads = apb_preloads or []
         self.shots_book = shots_book
         self.case = case
         self.log = log
@@ -433,6 +436,7 @@ class Replay:
             frame.counts_by_shift = shift_counts(frame.fired_slots)
             frame.counts = accumulate(frame.shots, frame.snapshot, FrameCounts())
             frame.hist, frame.sat_lost, saturated = frame.counts.histogram()
+            frame.hist = self.preloaded(epoch, frame, frame.hist)
             frame.echoes = process_frame(frame.hist, frame.snapshot, frame.counts_by_shift,
                                          frame.counts.oow_channel, saturated, frame.counts.pre_window)
             frame.staged = stage(frame.cfg_id, frame.profile, frame.profile_b, shifts, frame.counts_by_shift,
@@ -444,6 +448,31 @@ class Replay:
             frame.trailer_base = frame.trailer
             frame.dump_written = frame.dump and frame.dma_hist
             self.collect_dma(epoch, frame)
+
+    def preloads_of(self, epoch):
+        """(cycle, channel, counts) of the testbench's preloads in the epoch: the PRELOAD ops of the
+        script in order, at the cycles of obs/preload.txt."""
+        ops = self.apb_preloads[epoch.index] if epoch.index < len(self.apb_preloads) else []
+        cycles = [(cycle, channel) for cycle, channel in self.obs.preloads if epoch.high <= cycle < epoch.end]
+        if not ops and not cycles:
+            return []
+        if not self.log.expect([channel for channel, _ in ops] == [channel for _, channel in cycles],
+                               f"epoch {epoch.index}: preload.txt does not follow the PRELOAD ops of apb.txt"):
+            return []
+        return [(cycle, channel, counts) for (cycle, channel), (_, counts) in zip(cycles, ops)]
+
+    def preloaded(self, epoch, frame, hist):
+        """Counts of a frame with the preloads it starts from. A preload fills both buffers, so the
+        first frame on each buffer after it adds its events to the preloaded counts."""
+        preloads = self.preloads_of(epoch)
+        if not preloads:
+            return hist
+        hist = np.array(hist, dtype=np.int64)
+        for cycle, channel, counts in preloads:
+            first = next((f for f in epoch.frames if f.buffer == frame.buffer and f.boundary > cycle), None)
+            if first is frame:
+                hist[channel] = np.minimum(hist[channel] + np.array(counts, dtype=np.int64), 0xFFFF)
+        return hist
 
     # DMA PASSES
     def collect_dma(self, epoch, frame):

@@ -403,3 +403,36 @@ def test_rotation_through_four_slots():
     # frames written to the slot earlier decode from their own pass's bytes as the bus carried them
     for frame, dma_pass in zip(frames, passes):
         assert dma_pass["addresses"][0] == 0x40000000 + 2 * ROTATION_SLOT * (frame.number % 4)
+
+
+# PRELOADED BUFFERS
+def test_preload_goes_to_the_first_frame_on_each_buffer(tmp_path):
+    from types import SimpleNamespace
+
+    from lrp_model.casefiles import parse_apb_preloads
+    from lrp_model.check import Log
+    from lrp_model.replay import Replay
+
+    counts = [(7 * n) & 0xFFFF for n in range(1024)]
+    script = tmp_path / "apb.txt"
+    script.write_text("R 000 4c525014 ffffffff\nPRELOAD 5 " + "".join(f"{v:04x}" for v in counts) + "\nEND\n")
+    preloads = parse_apb_preloads(str(script))
+    assert preloads == [[(5, counts)]]
+    log = Log("preload")
+    replay = Replay.__new__(Replay)
+    replay.apb_preloads = preloads
+    replay.log = log
+    replay.obs = SimpleNamespace(preloads=[(1000, 5)])
+    frames = [SimpleNamespace(buffer=n % 2, boundary=2000 + 500 * n) for n in range(4)]
+    epoch = SimpleNamespace(index=0, high=0, end=float("inf"), frames=frames)
+    base = np.ones((64, 1024), dtype=np.int64)
+    for frame in frames:
+        hist = replay.preloaded(epoch, frame, base)
+        expected = base.copy()
+        if frame.boundary < 3000:
+            expected[5] = np.minimum(1 + np.array(counts), 0xFFFF)
+        assert np.array_equal(hist, expected)
+    assert not log.failures
+    replay.obs = SimpleNamespace(preloads=[(1000, 6)])
+    replay.preloaded(epoch, frames[0], base)
+    assert log.failures
