@@ -87,13 +87,14 @@ static int read_header(const uint8_t *data, uint32_t beats, struct lrp_dump_head
 }
 
 /* CHANNEL BLOCKS */
-static int read_block(struct bit_reader *reader, uint16_t counts[LRP_DUMP_BINS])
+/* Walks one block; counts may be NULL to skip the channel. */
+static int read_block(struct bit_reader *reader, uint16_t *counts)
 {
   uint32_t group;
   uint32_t padding;
 
   for (group = 0; group < GROUPS; group++) {
-    uint16_t *slot = counts + GROUP_BINS * group;
+    uint16_t *slot = counts != NULL ? counts + GROUP_BINS * group : NULL;
     uint32_t width;
     uint32_t merged = 0;
     uint32_t bin;
@@ -104,15 +105,17 @@ static int read_block(struct bit_reader *reader, uint16_t counts[LRP_DUMP_BINS])
     if (width > MAX_WIDTH)
       return LRP_DUMP_BAD_WIDTH;
     if (width == 0) {
-      for (bin = 0; bin < GROUP_BINS; bin++)
+      for (bin = 0; slot != NULL && bin < GROUP_BINS; bin++)
         slot[bin] = 0;
       continue;
     }
     if (!fits(reader, GROUP_BINS * width))
       return LRP_DUMP_TRUNCATED;
     for (bin = 0; bin < GROUP_BINS; bin++) {
-      slot[bin] = (uint16_t)take_bits(reader, width);
-      merged |= slot[bin];
+      uint32_t count = take_bits(reader, width);
+      if (slot != NULL)
+        slot[bin] = (uint16_t)count;
+      merged |= count;
     }
     /* the packer always writes the least width, so any other width is not its output */
     if ((merged >> (width - 1u)) == 0)
@@ -130,8 +133,9 @@ static int read_block(struct bit_reader *reader, uint16_t counts[LRP_DUMP_BINS])
 }
 
 /* DECODER */
-int lrp_dump_decode(const uint8_t *data, size_t size, struct lrp_dump_header *header,
-                    uint16_t bins[LRP_DUMP_CHANNELS][LRP_DUMP_BINS])
+/* Walks the whole frame, storing every channel (all_bins) or one (wanted, one_bin) */
+static int walk(const uint8_t *data, size_t size, struct lrp_dump_header *header,
+                uint16_t (*all_bins)[LRP_DUMP_BINS], unsigned wanted, uint16_t *one_bin)
 {
   /* a slot longer than any frame is read only as far as the longest frame */
   uint32_t beats = size / LRP_DUMP_BEAT_BYTES > LRP_DUMP_MAX_BEATS
@@ -152,7 +156,8 @@ int lrp_dump_decode(const uint8_t *data, size_t size, struct lrp_dump_header *he
   reader.limit = beats * BEAT_BITS;
   reader.position = HEADER_BEATS * BEAT_BITS;
   for (channel = 0; channel < LRP_DUMP_CHANNELS; channel++) {
-    status = read_block(&reader, bins[channel]);
+    uint16_t *counts = all_bins != NULL ? all_bins[channel] : (channel == wanted ? one_bin : NULL);
+    status = read_block(&reader, counts);
     if (status != LRP_DUMP_OK)
       return status;
   }
@@ -171,6 +176,20 @@ int lrp_dump_decode(const uint8_t *data, size_t size, struct lrp_dump_header *he
   if (header->length != walked)
     return LRP_DUMP_LENGTH_MISMATCH;
   return LRP_DUMP_OK;
+}
+
+int lrp_dump_decode(const uint8_t *data, size_t size, struct lrp_dump_header *header,
+                    uint16_t bins[LRP_DUMP_CHANNELS][LRP_DUMP_BINS])
+{
+  return walk(data, size, header, bins, 0, NULL);
+}
+
+int lrp_dump_decode_channel(const uint8_t *data, size_t size, unsigned channel,
+                            struct lrp_dump_header *header, uint16_t bins[LRP_DUMP_BINS])
+{
+  if (channel >= LRP_DUMP_CHANNELS)
+    return LRP_DUMP_BAD_HEADER;
+  return walk(data, size, header, NULL, channel, bins);
 }
 
 const char *lrp_dump_status_name(int status)

@@ -55,6 +55,14 @@ struct lrp_dump_header {
 int lrp_dump_decode(const uint8_t *data, size_t size, struct lrp_dump_header *header,
                     uint16_t bins[LRP_DUMP_CHANNELS][LRP_DUMP_BINS]);
 
+/*
+ * Decodes one channel's 1,024 bins by walking the widths of the blocks before it. The walk still
+ * goes on to the trailer and makes every check of lrp_dump_decode, so a refused frame gives the
+ * same status here, but only the wanted channel's counts are stored.
+ */
+int lrp_dump_decode_channel(const uint8_t *data, size_t size, unsigned channel,
+                            struct lrp_dump_header *header, uint16_t bins[LRP_DUMP_BINS]);
+
 const char *lrp_dump_status_name(int status);
 
 #endif

@@ -69,6 +69,29 @@ static int compare_header(const char *name, const struct lrp_dump_header *header
   return bad;
 }
 
+/* Each channel decoded on its own must give the same bins and status as the whole frame */
+static int compare_channels(const char *name, size_t size, int code)
+{
+  static uint16_t one[LRP_DUMP_BINS];
+  struct lrp_dump_header header;
+  unsigned channel;
+  int bad = 0;
+
+  for (channel = 0; channel < LRP_DUMP_CHANNELS; channel++) {
+    int status = lrp_dump_decode_channel(image, size, channel, &header, one);
+    if (status != code) {
+      printf("FAIL %s: channel %u alone gives %s, the frame %s\n", name, channel, lrp_dump_status_name(status),
+             lrp_dump_status_name(code));
+      return 1;
+    }
+    if (code == LRP_DUMP_OK && memcmp(one, bins[channel], sizeof one) != 0) {
+      printf("FAIL %s: channel %u alone decodes to other bins\n", name, channel);
+      bad = 1;
+    }
+  }
+  return bad;
+}
+
 static int compare_bins(const char *name)
 {
   unsigned channel;
@@ -145,6 +168,8 @@ int main(int argc, char **argv)
         printf("FAIL %s: decoder gives %s, the model refuses it as %s\n", name, lrp_dump_status_name(status),
                lrp_dump_status_name(code));
         failures++;
+      } else if (compare_channels(name, (size_t)size, code)) {
+        failures++;
       } else {
         refused++;
       }
@@ -175,7 +200,8 @@ int main(int argc, char **argv)
       failures++;
       continue;
     }
-    if (compare_header(name, &header, want, shifts) | compare_bins(name))
+    if (compare_header(name, &header, want, shifts) | compare_bins(name) |
+        compare_channels(name, (size_t)size, LRP_DUMP_OK))
       failures++;
     else
       decoded++;
@@ -191,7 +217,7 @@ int main(int argc, char **argv)
     printf("FAIL sw_decoder: %d of %d images wrong\n", failures, images);
     return 1;
   }
-  printf("PASS sw_decoder %d images, %d decoded to the model's bins and header, %d refused with the model's code\n",
-         images, decoded, refused);
+  printf("PASS sw_decoder %d images, %d decoded to the model's bins and header, %d refused with the model's code, "
+         "each also channel by channel\n", images, decoded, refused);
   return 0;
 }
