@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 
 from lrp_model import dma, packed, regmap as rm
-from lrp_model.dma import StreamTable, check_load
+from lrp_model.dma import check_load
 from lrp_model.packed import Header, PackedError, decode_frame, pack_frame
 
 ROTATION_SLOT = 67584

@@ -68,7 +68,7 @@ def cut_case(tmp_path_factory):
     return folder
 
 
-def run_check(folder, capsys=None):
+def run_check(folder):
     return check.main(["check", folder])
 
 
