@@ -87,6 +87,7 @@ module lrp_out_compress
 
   logic push;
   dump_element_t push_element;
+  dump_element_t queue_head;
   logic pop;
   logic queue_empty;
   logic queue_full;
@@ -530,12 +531,14 @@ module lrp_out_compress
       .push_i (push),
       .data_i (push_element),
       .pop_i  (pop),
-      .data_o (out_o),
+      .data_o (queue_head),
       .empty_o(queue_empty),
       .full_o (queue_full),
       .count_o(queue_count)
   );
 
+  // An empty queue shows zeros, because its entries are not reset
+  assign out_o = queue_empty ? '0 : queue_head;
   assign out_valid_o = !queue_empty;
   assign pop = out_valid_o && out_ready_i;
   assign queue_next = (QueueCountBits + 1)'(queue_count) + (QueueCountBits + 1)'(push) -
@@ -623,7 +626,7 @@ module lrp_out_compress
               out_beats_q < PackedHeaderBeats + Channels *
               ((GroupsPerChannel * (WidthBits + GroupBins * CountWidth) + BeatWidth - 1) /
                BeatWidth) + 1, clk_i, rst_ni)
-  `LRP_ASSERT_KNOWN(OutputKnown, {out_valid_o, in_ready_o, idle_o}, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(OutputKnown, {out_valid_o, in_ready_o, idle_o, out_o}, clk_i, rst_ni)
 
   `LRP_COVER(StoppedByQueue, stall_q, clk_i, rst_ni)
   `LRP_COVER(TrailerOut, pop && out_o.wide && out_o.last, clk_i, rst_ni)

@@ -180,7 +180,10 @@ packed frame. It was zero in every test with ``out_ready_i`` always high (``make
 Synthesis
 ---------
 
-``make synth SYNTH_TOP=lrp_out_compress`` gives 9,189 cells, 2,373 registers and 1,516 um2 at
-the product sizes, with a worst slack of +1,098 ps by ideal clocks and +838 ps by the layout
-estimate. The worst path runs from the stop register to the enables of the hold register. The
-reduced sizes of the proof (``SYNTH_PARAMETERS`` as above) give 2,199 cells and 578 registers.
+``make synth SYNTH_TOP=lrp_out_compress`` gives 9,104 cells, 2,373 registers and 1,514 um2 at
+the product sizes, with a worst slack of +1,146 ps by ideal clocks and +804 ps by the layout
+estimate, against the 150 ps margin. The worst path by ideal clocks runs from ``in_valid_i``
+(900 ps input delay) to the frame's beat counter. The reduced sizes of the proof
+(``SYNTH_PARAMETERS="CountWidth=4 GroupBins=4 Channels=2 GroupsPerChannel=2 BeatWidth=16"``)
+give 2,208 cells and 578 registers. ``make equiv EQUIV_TOPS=lrp_out_compress``, with
+``EQUIV_NETLIST`` set to the product netlist, proved it equal to the RTL.
