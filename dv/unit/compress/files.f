@@ -5,3 +5,5 @@
 ../../common/tb_lrp_stream_if.sv
 ../../common/tb_lrp_pkg.sv
 tb_lrp_out_compress.sv
+tb_lrp_out_compress_small.sv
+tb_lrp_out_compress_pairs.sv

@@ -18,7 +18,7 @@ module tb_lrp_out_compress #(
   localparam int unsigned ChannelWords = ChannelBins / DutWordBins;
   localparam int unsigned FrameWords = DutChannels * ChannelWords;
   localparam int unsigned CountMask = (1 << DutCountWidth) - 1;
-  localparam longint unsigned WatchdogCycles = 4_000_000;
+  localparam int unsigned WatchdogCycles = 4_000_000;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -149,8 +149,10 @@ module tb_lrp_out_compress #(
         for (int i = 0; i < DutGroupBins; i++) group_or |= counts[c*ChannelBins+g*DutGroupBins+i];
         width = bit_length(group_or);
         widths_seen[width]++;
-        put(width, WidthField);
-        for (int i = 0; i < DutGroupBins; i++) put(counts[c*ChannelBins+g*DutGroupBins+i], width);
+        put(PackedBeatWidth'(width), WidthField);
+        for (int i = 0; i < DutGroupBins; i++) begin
+          put(PackedBeatWidth'(counts[c*ChannelBins+g*DutGroupBins+i]), width);
+        end
       end
       pad();
     end
@@ -439,7 +441,7 @@ module tb_lrp_out_compress #(
       "reset": begin
         ready_pct = 60;
         gap_pct = 10;
-        for (int i = 0; i < 6; i++) begin
+        for (int i = 0; i < (Small ? 300 : 6); i++) begin
           fill(FillRandom);
           drive_frame(dump_format_e'(i % 2 == 0), $urandom_range(FrameWords - 1, 1));
           repeat ($urandom_range(20)) @(negedge clk);
