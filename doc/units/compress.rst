@@ -169,10 +169,13 @@ unit clears them.
      - resets at random words of raw and packed frames, each followed by a whole frame
    * - ``compress_random_seed1``, ``compress_random_seed2``
      - random formats, contents (3% saturated bins), ready, gaps and ready holds
-   * - ``compress_small_seed1``, ``compress_small_seed2``, ``compress_small_reset``
-     - the reduced sizes with ``WordBins=4``, 3,000 random frames with resets
+   * - ``compress_small_seed1``, ``compress_small_seed2``
+     - the reduced sizes with ``WordBins=4`` (top ``tb_lrp_out_compress_small``), 3,000 random
+       frames with occasional resets
+   * - ``compress_small_reset``
+     - the reduced sizes, 300 resets at random words
    * - ``compress_small_pairs``
-     - the reduced sizes with ``WordBins=2``
+     - the reduced sizes with ``WordBins=2`` (top ``tb_lrp_out_compress_pairs``)
 
 The stall count is the number of cycles with ``in_valid_i`` high and ``in_ready_o`` low in a
 packed frame. It was zero in every test with ``out_ready_i`` always high (``make test-unit``).
