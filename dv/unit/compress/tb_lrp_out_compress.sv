@@ -141,20 +141,20 @@ module tb_lrp_out_compress #(
     for (int c = 0; c < NumChannels; c++) header[2+c/32][4*(c%32)+:4] = {1'b0, frame.shifts[c]};
     for (int b = 0; b < 4; b++) expect_beat(header[b], 1'b0, buffer);
 
+    // One loop over all groups, because Verilator unrolls nested loops of constant bounds and
+    // took over ten minutes to compile 65,536 copies of the body
     stream.delete();
-    for (int c = 0; c < DutChannels; c++) begin
-      for (int g = 0; g < DutGroups; g++) begin
-        int unsigned group_or = 0;
-        int unsigned width;
-        for (int i = 0; i < DutGroupBins; i++) group_or |= counts[c*ChannelBins+g*DutGroupBins+i];
-        width = bit_length(group_or);
-        widths_seen[width]++;
-        put(PackedBeatWidth'(width), WidthField);
-        for (int i = 0; i < DutGroupBins; i++) begin
-          put(PackedBeatWidth'(counts[c*ChannelBins+g*DutGroupBins+i]), width);
-        end
+    for (int n = 0; n < DutChannels * DutGroups; n++) begin
+      int unsigned group_or = 0;
+      int unsigned width;
+      for (int i = 0; i < DutGroupBins; i++) group_or |= counts[n*DutGroupBins+i];
+      width = bit_length(group_or);
+      widths_seen[width]++;
+      put(PackedBeatWidth'(width), WidthField);
+      for (int i = 0; i < DutGroupBins; i++) begin
+        put(PackedBeatWidth'(counts[n*DutGroupBins+i]), width);
       end
-      pad();
+      if (n % DutGroups == DutGroups - 1) pad();
     end
     data_beats = stream.size() / DutBeatWidth;
     for (int b = 0; b < data_beats; b++) begin
