@@ -354,9 +354,8 @@ module tb_lrp_out_compress #(
     while (!idle || expected.size() != 0) @(negedge clk);
   endtask
 
-  task automatic run_frame(dump_format_e kind, fill_e contents);
-    fill(contents);
-    drive_frame(kind);
+  // Holds out_ready_i low after a frame's last word, while idle_o must stay low
+  task automatic hold_ready();
     if (hold_low_cycles != 0) begin
       @(negedge clk);
       hold_low = hold_low_cycles;
@@ -367,107 +366,115 @@ module tb_lrp_out_compress #(
     end
   endtask
 
-  task automatic check_no_stalls();
-    $display("tb_lrp_out_compress: %0d readout stall cycles in packed frames", stall_cycles);
-    check(stall_cycles == 0, $sformatf("%0d readout stall cycles with out_ready_i high",
-                                       stall_cycles));
-  endtask
+  // TEST PLANS
+  // Each test is a list of frames, run by one loop, so that the frame tasks have one caller.
+  typedef struct {
+    dump_format_e kind;
+    fill_e        contents;
+    int unsigned  ready;
+    int unsigned  gap;
+    int unsigned  hold;
+    int unsigned  cut;  // words driven before a reset, 0 for the whole frame
+  } step_t;
 
-  initial begin
-    int unsigned frames;
-    void'($value$plusargs("test=%s", test_name));
-    void'($value$plusargs("seed=%d", seed));
-    process::self().srandom(seed);
-    start_checks($sformatf("tb_lrp_out_compress %s", test_name), 20);
-    report_cycle = 1'b1;
+  step_t plan[$];
 
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    @(negedge clk);
+  function automatic void add(dump_format_e kind, fill_e contents, int unsigned ready = 100,
+                              int unsigned gap = 0, int unsigned hold = 0, int unsigned cut = 0);
+    plan.push_back('{kind, contents, ready, gap, hold, cut});
+  endfunction
 
+  function automatic void make_plan();
     unique case (test_name)
-      "raw": begin
-        ready_pct = 70;
-        gap_pct = 10;
-        repeat (3) run_frame(DumpRaw, FillRandom);
-      end
-      "zeros": begin
-        run_frame(DumpPacked, FillZero);
-        finish_frames();
-        check(Small || last_length == PackedMinBeats, $sformatf(
-              "zero frame of %0d beats", last_length));
-        check_no_stalls();
-      end
-      "worst": begin
-        run_frame(DumpPacked, FillSaturated);
-        finish_frames();
-        check(Small || last_length == PackedMaxBeats, $sformatf(
-              "worst frame of %0d beats", last_length));
-        check_no_stalls();
-      end
-      "widths": begin
-        run_frame(DumpPacked, FillWidths);
-        finish_frames();
-        for (int w = 0; w <= DutCountWidth; w++) begin
-          check(widths_seen[w] != 0, $sformatf("no group of width %0d", w));
-        end
-        check_no_stalls();
-      end
+      "raw": repeat (3) add(DumpRaw, FillRandom, 70, 10);
+      "zeros": add(DumpPacked, FillZero);
+      "worst": add(DumpPacked, FillSaturated);
+      "widths": add(DumpPacked, FillWidths);
       "rate": begin
-        repeat (2) run_frame(DumpPacked, FillRandom);
-        run_frame(DumpPacked, FillSaturated);
-        run_frame(DumpRaw, FillRandom);
-        run_frame(DumpPacked, FillWidths);
-        finish_frames();
-        check_no_stalls();
+        repeat (2) add(DumpPacked, FillRandom);
+        add(DumpPacked, FillSaturated);
+        add(DumpRaw, FillRandom);
+        add(DumpPacked, FillWidths);
       end
       "backpressure": begin
-        ready_pct = 30;
-        run_frame(DumpPacked, FillRandom);
-        ready_pct = 80;
-        run_frame(DumpPacked, FillSaturated);
-        ready_pct = 50;
-        gap_pct = 20;
-        run_frame(DumpPacked, FillWidths);
+        add(DumpPacked, FillRandom, 30);
+        add(DumpPacked, FillSaturated, 80);
+        add(DumpPacked, FillWidths, 50, 20);
       end
       "idle": begin
-        hold_low_cycles = 200;
-        ready_pct = 90;
-        run_frame(DumpPacked, FillZero);
-        run_frame(DumpRaw, FillRandom);
-        run_frame(DumpPacked, FillRandom);
-        run_frame(DumpPacked, FillWidths);
+        add(DumpPacked, FillZero, 90, 0, 200);
+        add(DumpRaw, FillRandom, 90, 0, 200);
+        add(DumpPacked, FillRandom, 90, 0, 200);
+        add(DumpPacked, FillWidths, 90, 0, 200);
       end
       "reset": begin
-        ready_pct = 60;
-        gap_pct = 10;
         for (int i = 0; i < (Small ? 300 : 6); i++) begin
-          fill(FillRandom);
-          drive_frame(dump_format_e'(i % 2 == 0), $urandom_range(FrameWords - 1, 1));
-          repeat ($urandom_range(20)) @(negedge clk);
-          reset_now();
-          run_frame(dump_format_e'(i % 3 == 0), FillRandom);
+          add(dump_format_e'(i % 2 == 0), FillRandom, 60, 10, 0, $urandom_range(FrameWords - 1, 1));
+          add(dump_format_e'(i % 3 == 0), FillRandom, 60, 10);
         end
       end
       "random": begin
-        frames = Small ? 3000 : 5;
-        for (int i = 0; i < frames; i++) begin
-          ready_pct = percent_chance(30) ? 100 : $urandom_range(100, 5);
-          gap_pct = percent_chance(50) ? 0 : $urandom_range(40);
-          hold_low_cycles = percent_chance(10) ? $urandom_range(50, 2) : 0;
-          run_frame(dump_format_e'($urandom_range(1)), fill_e'($urandom_range(3)));
+        for (int i = 0; i < (Small ? 3000 : 5); i++) begin
+          add(dump_format_e'($urandom_range(1)), fill_e'($urandom_range(3)),
+              percent_chance(30) ? 100 : $urandom_range(100, 5),
+              percent_chance(50) ? 0 : $urandom_range(40),
+              percent_chance(10) ? $urandom_range(50, 2) : 0);
           if (Small && percent_chance(5)) begin
-            fill(FillRandom);
-            drive_frame(dump_format_e'($urandom_range(1)), $urandom_range(FrameWords - 1, 1));
-            repeat ($urandom_range(6)) @(negedge clk);
-            reset_now();
+            add(dump_format_e'($urandom_range(1)), FillRandom, 50, 10, 0,
+                $urandom_range(FrameWords - 1, 1));
           end
         end
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
+  endfunction
 
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    start_checks($sformatf("tb_lrp_out_compress %s", test_name), 20);
+    report_cycle = 1'b1;
+    make_plan();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    foreach (plan[i]) begin
+      ready_pct = plan[i].ready;
+      gap_pct = plan[i].gap;
+      hold_low_cycles = plan[i].hold;
+      fill(plan[i].contents);
+      if (plan[i].cut != 0) begin
+        drive_frame(plan[i].kind, plan[i].cut);
+        repeat ($urandom_range(20)) @(negedge clk);
+        reset_now();
+      end else begin
+        drive_frame(plan[i].kind);
+        hold_ready();
+      end
+    end
     finish_frames();
+
+    // Results of the whole test
+    if (test_name == "zeros" && !Small) begin
+      check(last_length == PackedMinBeats, $sformatf("zero frame of %0d beats", last_length));
+    end
+    if (test_name == "worst" && !Small) begin
+      check(last_length == PackedMaxBeats, $sformatf("worst frame of %0d beats", last_length));
+    end
+    if (test_name == "widths") begin
+      for (int w = 0; w <= DutCountWidth; w++) begin
+        check(widths_seen[w] != 0, $sformatf("no group of width %0d", w));
+      end
+    end
+    $display("tb_lrp_out_compress: %0d readout stall cycles in packed frames", stall_cycles);
+    if (test_name inside {"zeros", "worst", "widths", "rate"}) begin
+      check(stall_cycles == 0, $sformatf("%0d readout stall cycles with out_ready_i high",
+                                         stall_cycles));
+    end
+
     repeat (5) @(negedge clk);
     check(expected.size() == 0, $sformatf("%0d elements never came out", expected.size()));
     $display("tb_lrp_out_compress %s: %0d elements in %0d cycles", test_name, elements_seen, cycle);
