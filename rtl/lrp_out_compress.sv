@@ -215,12 +215,12 @@ module lrp_out_compress
         for (int i = 0; i < int'(WordsPerGroup) - 1; i++) begin
           hold_words_q[i] <= slot_q[i];
         end
+        hold_or_q                     <= slot_or_q | in_word_or;
+        hold_left_q                   <= GroupTokensLeft;
+        hold_channel_end_q            <= in_channel_end_q;
+        hold_frame_end_q              <= in_frame_end_q;
+        slot_or_q                     <= '0;
         hold_words_q[WordsPerGroup-1] <= in_word;
-        hold_or_q          <= slot_or_q | in_word_or;
-        hold_left_q        <= GroupTokensLeft;
-        hold_channel_end_q <= in_channel_end_q;
-        hold_frame_end_q   <= in_frame_end_q;
-        slot_or_q          <= '0;
       end
     end
   end
@@ -354,11 +354,16 @@ module lrp_out_compress
   logic shift_flush_q;
   logic shift_frame_end_q;
 
+  logic [WindowWidth-1:0] coarse_window;
+
   logic merge_valid_q;
   logic [WindowWidth-1:0] merge_window_q;
   logic merge_complete_q;
   logic merge_flush_q;
   logic merge_frame_end_q;
+
+  assign coarse_window = WindowWidth'(place_chunk_q) <<
+      {place_offset_q[OffsetBits-1:FineBits], FineBits'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,8 +380,7 @@ module lrp_out_compress
       merge_frame_end_q <= 1'b0;
     end else if (advance) begin
       shift_valid_q     <= place_valid_q;
-      shift_window_q    <= WindowWidth'(place_chunk_q) <<
-          {place_offset_q[OffsetBits-1:FineBits], FineBits'(0)};
+      shift_window_q    <= coarse_window;
       shift_fine_q      <= place_offset_q[FineBits-1:0];
       shift_complete_q  <= place_complete_q;
       shift_flush_q     <= place_flush_q;
@@ -572,7 +576,15 @@ module lrp_out_compress
   int unsigned channel_word_q;
   int unsigned channel_q;
   int unsigned out_beats_q;
+  localparam int unsigned MaxBlockBits = GroupsPerChannel * (WidthBits + GroupBins * CountWidth);
+  localparam int unsigned MaxFrameBeats =
+      PackedHeaderBeats + Channels * ((MaxBlockBits + BeatWidth - 1) / BeatWidth) + 1;
+
   int unsigned push_sources;
+  int unsigned word_in_channel;
+  int unsigned channel_index;
+  logic packed_inside;
+  logic [DumpLengthWidth-1:0] out_length;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -593,48 +605,51 @@ module lrp_out_compress
 
   assign push_sources = int'(raw_push) + int'(header_push) + int'(beat_push) +
       int'(flush_push) + int'(trailer_push);
+  assign word_in_channel = in_first_i ? 0 : channel_word_q;
+  assign channel_index = in_first_i ? 0 : channel_q;
+  assign packed_inside = (hold_left_q != '0) || (level_valid_q != '0) || merge_valid_q ||
+      (header_left_q != '0) || trailer_pending_q;
+  assign out_length = out_o.data[TrailerLengthLsb+:DumpLengthWidth];
 
   // Input rules
-  `LRP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i) &&
-              $stable(in_first_i), clk_i, rst_ni)
+  `LRP_ASSERT(InputHeld, in_valid_i && !in_ready_o |=> in_valid_i && $stable({in_i, in_first_i}),
+              clk_i, rst_ni)
   `LRP_ASSERT(FirstWhileIdle, in_valid_i && in_first_i |-> idle_o, clk_i, rst_ni)
   `LRP_ASSERT(ChannelEndAtGroupEnd, accept && in_i.last_in_channel |-> in_index == LastIndex,
               clk_i, rst_ni)
-  `LRP_ASSERT(ChannelLength, accept && in_i.last_in_channel |->
-              (in_first_i ? 0 : channel_word_q) == ChannelWords - 1, clk_i, rst_ni)
-  `LRP_ASSERT(FrameEndAtLastChannel, accept && in_i.last_in_frame |->
-              in_i.last_in_channel && (in_first_i ? 0 : channel_q) == Channels - 1, clk_i, rst_ni)
+  `LRP_ASSERT(ChannelLength, accept && in_i.last_in_channel |-> word_in_channel == ChannelWords - 1,
+              clk_i, rst_ni)
+  `LRP_ASSERT(
+      FrameEndAtLastChannel,
+      accept && in_i.last_in_frame |-> in_i.last_in_channel && channel_index == Channels - 1,
+      clk_i, rst_ni)
 
   // Output and queue
-  `LRP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o),
-              clk_i, rst_ni)
+  `LRP_ASSERT(OutputHeld, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o), clk_i,
+              rst_ni)
   `LRP_ASSERT(OneSourcePerCycle, advance |-> push_sources <= 1, clk_i, rst_ni)
   `LRP_ASSERT(NoPushWhenFull, push |-> !queue_full, clk_i, rst_ni)
   `LRP_ASSERT(NoPushWhileStopped, !advance |-> !push, clk_i, rst_ni)
-  `LRP_ASSERT(FlushNotWithBeat, flush_pending_q && merge_valid_q |-> !merge_complete_q,
-              clk_i, rst_ni)
-  `LRP_ASSERT(SingleFormatInside, in_valid_q && format_q == DumpRaw |->
-              hold_left_q == '0 && level_valid_q == '0 && !merge_valid_q && header_left_q == '0 &&
-              !trailer_pending_q, clk_i, rst_ni)
+  `LRP_ASSERT(FlushNotWithBeat, flush_pending_q && merge_valid_q |-> !merge_complete_q, clk_i,
+              rst_ni)
+  `LRP_ASSERT(SingleFormatInside, in_valid_q && format_q == DumpRaw |-> !packed_inside, clk_i,
+              rst_ni)
   `LRP_ASSERT(IdleMeansEmpty, idle_o |-> !out_valid_o && !push, clk_i, rst_ni)
-  `LRP_ASSERT(LastOnlyOnTrailer, push && push_element.wide && push_element.last |->
-              trailer_push, clk_i, rst_ni)
-  `LRP_ASSERT(TrailerLength, pop && out_o.wide && out_o.last |->
-              out_o.data[TrailerLengthLsb+:DumpLengthWidth] ==
-              DumpLengthWidth'(out_beats_q + 1), clk_i, rst_ni)
-  `LRP_ASSERT(PackedFrameBound, pop && out_o.wide |->
-              out_beats_q < PackedHeaderBeats + Channels *
-              ((GroupsPerChannel * (WidthBits + GroupBins * CountWidth) + BeatWidth - 1) /
-               BeatWidth) + 1, clk_i, rst_ni)
+  `LRP_ASSERT(LastOnlyOnTrailer, push && push_element.wide && push_element.last |-> trailer_push,
+              clk_i, rst_ni)
+  `LRP_ASSERT(TrailerLength,
+              pop && out_o.wide && out_o.last |-> out_length == DumpLengthWidth'(out_beats_q + 1),
+              clk_i, rst_ni)
+  `LRP_ASSERT(PackedFrameBound, pop && out_o.wide |-> out_beats_q < MaxFrameBeats, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(OutputKnown, {out_valid_o, in_ready_o, idle_o, out_o}, clk_i, rst_ni)
 
   `LRP_COVER(StoppedByQueue, stall_q, clk_i, rst_ni)
   `LRP_COVER(TrailerOut, pop && out_o.wide && out_o.last, clk_i, rst_ni)
   `LRP_COVER(RawLastOut, pop && !out_o.wide && out_o.last, clk_i, rst_ni)
-  `LRP_COVER(FullWidthGroup, level_valid_q[0] && level_width_q[0] == WidthBits'(CountWidth),
-             clk_i, rst_ni)
-  `LRP_COVER(EmptyGroup, level_valid_q[0] && level_first_q[0] && level_width_q[0] == '0,
-             clk_i, rst_ni)
+  `LRP_COVER(FullWidthGroup, level_valid_q[0] && level_width_q[0] == WidthBits'(CountWidth), clk_i,
+             rst_ni)
+  `LRP_COVER(EmptyGroup, level_valid_q[0] && level_first_q[0] && level_width_q[0] == '0, clk_i,
+             rst_ni)
   `LRP_COVER(BeatThenFlush, merge_valid_q && merge_complete_q && merge_flush_q, clk_i, rst_ni)
   `LRP_COVER(FlushThenTrailer, flush_pending_q && trailer_pending_q, clk_i, rst_ni)
 `endif

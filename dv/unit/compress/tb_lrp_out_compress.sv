@@ -163,7 +163,7 @@ module tb_lrp_out_compress #(
       expect_beat(beat, 1'b0, buffer);
     end
 
-    length = 4 + data_beats + 1;
+    length  = 4 + data_beats + 1;
     trailer = '0;
     if (Small) begin
       trailer[15:0] = 16'(length);
@@ -178,7 +178,7 @@ module tb_lrp_out_compress #(
 
   function automatic readout_beat_t word_of(int unsigned index, buffer_t buffer);
     readout_beat_t word = '0;
-    int unsigned channel = index / ChannelWords;
+    int unsigned   channel = index / ChannelWords;
     for (int i = 0; i < BinsPerGroup; i++) begin
       // Lanes past the packed word carry junk, which a raw frame passes and a packed one drops
       word.counts[i] = (i < DutWordBins) ? count_t'(counts[index*DutWordBins+i]) :
@@ -253,6 +253,12 @@ module tb_lrp_out_compress #(
   // DRIVER
   // Words change at falling edges. A frame's first word waits for idle, as the parent does.
 
+  function automatic int unsigned gap_length();
+    int unsigned length = 0;
+    while (percent_chance(gap_pct)) length++;
+    return length;
+  endfunction
+
   task automatic drive_frame(dump_format_e kind, int unsigned stop_after = FrameWords);
     buffer_t buffer = buffer_t'($urandom);
     packed_frame_info_t frame = random_info();
@@ -266,7 +272,7 @@ module tb_lrp_out_compress #(
     else expect_raw(buffer);
 
     for (int unsigned w = 0; w < FrameWords && w < stop_after; w++) begin
-      while (percent_chance(gap_pct)) begin
+      repeat (gap_length()) begin
         in_valid = 1'b0;
         in_word  = readout_beat_t'($urandom);
         in_first = 1'b0;
@@ -292,7 +298,7 @@ module tb_lrp_out_compress #(
     in_valid = 1'b0;
     expected.delete();
     repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     between = 1'b1;
     check(idle && !out_valid && in_ready, "after reset: idle, empty and ready");
   endtask
@@ -328,12 +334,15 @@ module tb_lrp_out_compress #(
           check(1'b0, $sformatf("unexpected element %h", out));
         end else begin
           element_t want;
+          string got;
+          string wanted;
           want = expected.pop_front();
-          check(out.wide == want.wide && out.data == want.data && out.last == want.last &&
-                out.buffer == want.buffer, $sformatf(
-                "element %0d: got wide %0b last %0b buffer %0d data %h, expected wide %0b last %0b buffer %0d data %h",
-                elements_seen, out.wide, out.last, out.buffer, out.data, want.wide, want.last,
-                want.buffer, want.data));
+          got = $sformatf("wide %0b last %0b buffer %0d data %h", out.wide, out.last, out.buffer,
+                          out.data);
+          wanted = $sformatf("wide %0b last %0b buffer %0d data %h", want.wide, want.last,
+                             want.buffer, want.data);
+          check(got == wanted, $sformatf(
+                "element %0d: got %s, expected %s", elements_seen, got, wanted));
           if (out.wide && out.last) begin
             last_length = Small ? int'(out.data[15:0]) : int'(out.data[63:48]);
           end
@@ -374,7 +383,7 @@ module tb_lrp_out_compress #(
     int unsigned  ready;
     int unsigned  gap;
     int unsigned  hold;
-    int unsigned  cut;  // words driven before a reset, 0 for the whole frame
+    int unsigned  cut;       // words driven before a reset, 0 for the whole frame
   } step_t;
 
   step_t plan[$];
@@ -409,19 +418,20 @@ module tb_lrp_out_compress #(
       end
       "reset": begin
         for (int i = 0; i < (Small ? 300 : 6); i++) begin
-          add(dump_format_e'(i % 2 == 0), FillRandom, 60, 10, 0, $urandom_range(FrameWords - 1, 1));
+          int unsigned cut = $urandom_range(FrameWords - 1, 1);
+          add(dump_format_e'(i % 2 == 0), FillRandom, 60, 10, 0, cut);
           add(dump_format_e'(i % 3 == 0), FillRandom, 60, 10);
         end
       end
       "random": begin
         for (int i = 0; i < (Small ? 3000 : 5); i++) begin
-          add(dump_format_e'($urandom_range(1)), fill_e'($urandom_range(3)),
-              percent_chance(30) ? 100 : $urandom_range(100, 5),
-              percent_chance(50) ? 0 : $urandom_range(40),
-              percent_chance(10) ? $urandom_range(50, 2) : 0);
+          int unsigned ready = percent_chance(30) ? 100 : $urandom_range(100, 5);
+          int unsigned gap = percent_chance(50) ? 0 : $urandom_range(40);
+          int unsigned hold = percent_chance(10) ? $urandom_range(50, 2) : 0;
+          add(dump_format_e'($urandom_range(1)), fill_e'($urandom_range(3)), ready, gap, hold);
           if (Small && percent_chance(5)) begin
-            add(dump_format_e'($urandom_range(1)), FillRandom, 50, 10, 0,
-                $urandom_range(FrameWords - 1, 1));
+            int unsigned cut = $urandom_range(FrameWords - 1, 1);
+            add(dump_format_e'($urandom_range(1)), FillRandom, 50, 10, 0, cut);
           end
         end
       end
@@ -471,8 +481,7 @@ module tb_lrp_out_compress #(
     end
     $display("tb_lrp_out_compress: %0d readout stall cycles in packed frames", stall_cycles);
     if (test_name inside {"zeros", "worst", "widths", "rate"}) begin
-      check(stall_cycles == 0, $sformatf("%0d readout stall cycles with out_ready_i high",
-                                         stall_cycles));
+      check(stall_cycles == 0, "readout stall cycles with out_ready_i high");
     end
 
     repeat (5) @(negedge clk);
