@@ -164,9 +164,6 @@ module lrp_out_compress
   end
 
   // GROUP COLLECTION
-  // The first words of a group wait in their slots. The group's last word moves the whole group
-  // and the OR of its counts to the hold register, which sends one token a cycle down the pipe
-  // while the next group collects.
   logic packed_valid;
   logic [WordWidth-1:0] in_word;
   narrow_count_t in_word_or;
@@ -305,8 +302,6 @@ module lrp_out_compress
   end
 
   // OFFSETS
-  // Each token's chunk gets its bit offset in the open beat. A channel's last chunk restarts the
-  // offset at zero and asks for the padded rest of its beat.
   logic [OffsetBits-1:0] offset_q;
   logic [SumBits-1:0] offset_sum;
   logic [ChunkWidth-1:0] chunk;
@@ -345,8 +340,7 @@ module lrp_out_compress
   end
 
   // PLACEMENT
-  // The chunk is shifted to its offset in two steps, by the offset's upper bits and then by its
-  // lower bits, into a window of one beat and one chunk.
+  // The shift to the offset is split over two stages for timing, upper offset bits first.
   logic shift_valid_q;
   logic [WindowWidth-1:0] shift_window_q;
   logic [FineBits-1:0] shift_fine_q;
