@@ -606,11 +606,7 @@ package lrp_pkg;
   // PACKED HISTOGRAM DUMPS
   localparam int unsigned PackedVersion = 1;
   localparam int unsigned PackedBeatWidth = 128;
-  localparam int unsigned PackedGroupBins = 16;
-  localparam int unsigned PackedWidthBits = 5;      // group width field, 0 to 16
   localparam int unsigned PackedHeaderBeats = 4;
-  localparam int unsigned PackedMinBeats = 197;     // every bin zero
-  localparam int unsigned PackedMaxBeats = 8389;    // every group at width 16
   localparam int unsigned RawDumpBeats = 8192;
 
   // Header beat 0, bit 0 first in the stream
@@ -647,7 +643,7 @@ package lrp_pkg;
   typedef struct packed {
     packed_header_t header;
     shift_counts_t  fired;   // header beat 1
-    shift_table_t   shifts;  // header beats 2 and 3, 4 bits per channel
+    shift_table_t   shifts;  // header beats 2 and 3
   } packed_frame_info_t;
 
   // Packer output: a raw readout word or a packed beat
