@@ -2,26 +2,30 @@ module tb_lrp_apb_driver
   import lrp_pkg::*;
   import tb_lrp_top_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  longint                    cycle_i,
-    input  logic                      frame_sync_i,
-    input  int                        frames_started_i,
-    input  int                        trailers_i,
-    input  int                        outstanding_i,
-    output logic                      psel_o,
-    output logic                      penable_o,
-    output logic                      pwrite_o,
-    output logic   [ApbAddrWidth-1:0] paddr_o,
-    output logic   [ApbDataWidth-1:0] pwdata_o,
-    output logic   [             3:0] pstrb_o,
-    output logic   [             2:0] pprot_o,
-    input  logic                      pready_i,
-    input  logic   [ApbDataWidth-1:0] prdata_i,
-    input  logic                      pslverr_i,
-    output logic                      reset_request_o,
-    output int                        reset_cycles_o,
-    output logic                      done_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  longint                                    cycle_i,
+    input  logic                                      frame_sync_i,
+    input  int                                        frames_started_i,
+    input  int                                        trailers_i,
+    input  int                                        outstanding_i,
+    output logic                                      psel_o,
+    output logic                                      penable_o,
+    output logic                                      pwrite_o,
+    output logic   [ApbAddrWidth-1:0]                 paddr_o,
+    output logic   [ApbDataWidth-1:0]                 pwdata_o,
+    output logic   [             3:0]                 pstrb_o,
+    output logic   [             2:0]                 pprot_o,
+    input  logic                                      pready_i,
+    input  logic   [ApbDataWidth-1:0]                 prdata_i,
+    input  logic                                      pslverr_i,
+    output logic                                      reset_request_o,
+    output int                                        reset_cycles_o,
+    output logic                                      preload_request_o,
+    output logic   [ChannelWidth-1:0]                 preload_channel_o,
+    output logic   [     NumBins-1:0][CountWidth-1:0] preload_counts_o,
+    input  logic                                      preload_done_i,
+    output logic                                      done_o
 );
 
   localparam logic [ApbAddrWidth-1:0] CommitAddr = 12'h010;
@@ -163,6 +167,23 @@ module tb_lrp_apb_driver
     reset_request_o = 1'b0;
   endtask
 
+  // Counts of bins 0 to 1,023, four hex digits each, written into both buffers while idle
+  task automatic preload_channel(channel_t channel, string counts, string where);
+    if (counts.len() != 4 * NumBins) begin
+      score::fail($sformatf(
+                  "%s: PRELOAD needs %0d hex digits, got %0d", where, 4 * NumBins, counts.len()));
+      return;
+    end
+    for (int bin = 0; bin < NumBins; bin++) begin
+      preload_counts_o[bin] = CountWidth'(number(counts.substr(4 * bin, 4 * bin + 3), 1'b1, where));
+    end
+    preload_channel_o = channel;
+    preload_request_o = 1'b1;
+    do @(posedge clk_i); while (!preload_done_i);
+    preload_request_o = 1'b0;
+    do @(posedge clk_i); while (preload_done_i);
+  endtask
+
   function automatic string trim(string text);
     int last;
     last = text.len() - 1;
@@ -184,7 +205,7 @@ module tb_lrp_apb_driver
 
   function automatic int arguments(string op);
     case (op)
-      "W", "WE": return 3;
+      "W", "WE", "PRELOAD": return 3;
       "R": return 4;
       "RE", "I", "WAITF", "WAITID", "WAITSYNC", "RESET": return 2;
       default: return 1;
@@ -246,6 +267,7 @@ module tb_lrp_apb_driver
           align_delta   = int'(count);
         end
         "RESET": reset_design(int'(count));
+        "PRELOAD": preload_channel(channel_t'(number(words[1], 1'b0, where)), words[2], where);
         "MARK": $fdisplay(marks_fd, "%0d %s", cycle_i, trim(line.substr(5, line.len() - 1)));
         "END": begin
           if (align_pending) score::fail({where, ": WAITSYNC before END"});
@@ -261,22 +283,25 @@ module tb_lrp_apb_driver
   endtask
 
   initial begin
-    psel_o          = 1'b0;
-    penable_o       = 1'b0;
-    pwrite_o        = 1'b0;
-    paddr_o         = '0;
-    pwdata_o        = '0;
-    pstrb_o         = '0;
-    pprot_o         = '0;
-    reset_request_o = 1'b0;
-    reset_cycles_o  = 0;
-    done_o          = 1'b0;
-    align_pending   = 1'b0;
-    bus_held        = 1'b0;
-    reads_fd        = open_log("reads.txt");
-    writes_fd       = open_log("writes.txt");
-    marks_fd        = open_log("marks.txt");
-    script_fd       = $fopen({case_dir(), "/apb.txt"}, "r");
+    psel_o            = 1'b0;
+    penable_o         = 1'b0;
+    pwrite_o          = 1'b0;
+    paddr_o           = '0;
+    pwdata_o          = '0;
+    pstrb_o           = '0;
+    pprot_o           = '0;
+    reset_request_o   = 1'b0;
+    reset_cycles_o    = 0;
+    preload_request_o = 1'b0;
+    preload_channel_o = '0;
+    preload_counts_o  = '0;
+    done_o            = 1'b0;
+    align_pending     = 1'b0;
+    bus_held          = 1'b0;
+    reads_fd          = open_log("reads.txt");
+    writes_fd         = open_log("writes.txt");
+    marks_fd          = open_log("marks.txt");
+    script_fd         = $fopen({case_dir(), "/apb.txt"}, "r");
     if (script_fd == 0) begin
       score::fail("cannot open apb.txt");
       done_o = 1'b1;

@@ -47,12 +47,14 @@ module tb_lrp_axi_memory
     logic [1:0] resp;
   } response_t;
 
-  logic      [ 7:0] memory      [logic [AxiAddrWidth-1:0]];
-  address_t         addresses   [$];
-  beat_t            beats       [$];
-  response_t        responses   [$];
+  logic      [ 7:0] memory       [logic [AxiAddrWidth-1:0]];
+  address_t         addresses    [$];
+  beat_t            beats        [$];
+  response_t        responses    [$];
 
   int               axi_fd;
+  int               dma_fd;
+  bit               full_strobes;
   int               aw_percent;
   int               w_percent;
   int               b_delay_max;
@@ -69,6 +71,7 @@ module tb_lrp_axi_memory
     beat_t          beat;
     logic     [1:0] resp;
     bit             hist;
+    beat_t          written[$];
     while (addresses.size() > 0 && beats.size() > int'(addresses[0].len)) begin
       burst = addresses.pop_front();
       hist  = burst.addr >= hist_lo && burst.addr < hist_hi;
@@ -85,11 +88,22 @@ module tb_lrp_axi_memory
         for (int b = 0; b < BeatBytes; b++) begin
           if (beat.strb[b]) memory[burst.addr+i*BeatBytes+b] = beat.data[8*b+:8];
         end
+        written.push_back(beat);
+        if (hist && full_strobes) begin
+          score::check(
+              &beat.strb, $sformatf(
+              "histogram beat %0d of the burst at %08h has wstrb %04h", i, burst.addr, beat.strb));
+        end
         if (hist) begin
           hist_beats++;
           if (hist_beats == error_beat) resp = error_resp;
         end
       end
+      foreach (written[i]) begin
+        $fdisplay(dma_fd, "%0d %08h %04h %032h %0d", cycle_i, burst.addr + i * BeatBytes,
+                  written[i].strb, written[i].data, resp);
+      end
+      written.delete();
       random_q = next_random(random_q);
       responses.push_back('{due: cycle_i + 1 + longint'(random_q[40:9] % 32'(b_delay_max + 1)),
                           resp: resp});
@@ -152,11 +166,12 @@ module tb_lrp_axi_memory
   end
 
   initial begin
-    aw_percent  = plusarg_int("awready_pct", 100);
-    w_percent   = plusarg_int("wready_pct", 100);
+    aw_percent = plusarg_int("awready_pct", 100);
+    w_percent = plusarg_int("wready_pct", 100);
     b_delay_max = plusarg_int("bdelay_max", 0);
-    error_beat  = plusarg_int("bresp_err_beat", 0);
-    error_resp  = (plusarg_int("bresp_decerr", 0) != 0) ? RespDecerr : RespSlverr;
+    error_beat = plusarg_int("bresp_err_beat", 0);
+    error_resp = (plusarg_int("bresp_decerr", 0) != 0) ? RespDecerr : RespSlverr;
+    full_strobes = plusarg_int("hist_full_strobes", 0) != 0;
     if (!$value$plusargs("hist_addr_lo=%h", hist_lo)) hist_lo = '0;
     if (!$value$plusargs("hist_addr_hi=%h", hist_hi)) hist_hi = '1;
     hist_beats    = 0;
@@ -167,6 +182,7 @@ module tb_lrp_axi_memory
     bvalid_o      = 1'b0;
     bresp_o       = RespOkay;
     axi_fd        = open_log("axi.txt");
+    dma_fd        = open_log("dma.txt");
   end
 
   // MEMORY IMAGE
@@ -176,6 +192,7 @@ module tb_lrp_axi_memory
     foreach (memory[addr]) $fdisplay(fd, "%08h %02h", addr, memory[addr]);
     $fclose(fd);
     $fclose(axi_fd);
+    $fclose(dma_fd);
   end
 
 endmodule

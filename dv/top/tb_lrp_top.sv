@@ -17,6 +17,10 @@ module tb_lrp_top;
   int                                             shots_fired;
   int                                             trailers;
   int                                             outstanding;
+  logic                                           preload_request;
+  logic   [   ChannelWidth-1:0]                   preload_channel;
+  logic   [        NumBins-1:0][  CountWidth-1:0] preload_counts;
+  logic                                           preload_done;
 
   // DESIGN PORTS
   logic   [   ApbAddrWidth-1:0]                   paddr;
@@ -123,26 +127,40 @@ module tb_lrp_top;
 
   // PEERS AND MODELS
   tb_lrp_apb_driver u_apb_driver (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .cycle_i         (cycle),
-      .frame_sync_i    (frame_sync),
-      .frames_started_i(frames_started),
-      .trailers_i      (trailers),
-      .outstanding_i   (outstanding),
-      .psel_o          (psel),
-      .penable_o       (penable),
-      .pwrite_o        (pwrite),
-      .paddr_o         (paddr),
-      .pwdata_o        (pwdata),
-      .pstrb_o         (pstrb),
-      .pprot_o         (pprot),
-      .pready_i        (pready),
-      .prdata_i        (prdata),
-      .pslverr_i       (pslverr),
-      .reset_request_o (reset_request),
-      .reset_cycles_o  (reset_cycles),
-      .done_o          (done)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cycle_i          (cycle),
+      .frame_sync_i     (frame_sync),
+      .frames_started_i (frames_started),
+      .trailers_i       (trailers),
+      .outstanding_i    (outstanding),
+      .psel_o           (psel),
+      .penable_o        (penable),
+      .pwrite_o         (pwrite),
+      .paddr_o          (paddr),
+      .pwdata_o         (pwdata),
+      .pstrb_o          (pstrb),
+      .pprot_o          (pprot),
+      .pready_i         (pready),
+      .prdata_i         (prdata),
+      .pslverr_i        (pslverr),
+      .reset_request_o  (reset_request),
+      .reset_cycles_o   (reset_cycles),
+      .preload_request_o(preload_request),
+      .preload_channel_o(preload_channel),
+      .preload_counts_o (preload_counts),
+      .preload_done_i   (preload_done),
+      .done_o           (done)
+  );
+
+  // HISTOGRAM PRELOAD
+  tb_lrp_hist_preload u_hist_preload (
+      .clk_i    (clk),
+      .cycle_i  (cycle),
+      .request_i(preload_request),
+      .channel_i(preload_channel),
+      .counts_i (preload_counts),
+      .done_o   (preload_done)
   );
 
   tb_lrp_tdc_model u_tdc_model (
@@ -260,36 +278,36 @@ module tb_lrp_top;
 
   // FUNCTIONAL COVERAGE
   tb_lrp_coverage u_coverage (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cycle_i        (cycle),
-      .active_i       (active),
-      .psel_i         (psel),
-      .penable_i      (penable),
-      .pwrite_i       (pwrite),
-      .paddr_i        (paddr),
-      .pwdata_i       (pwdata),
-      .pstrb_i        (pstrb),
-      .pready_i       (pready),
-      .prdata_i       (prdata),
-      .pslverr_i      (pslverr),
-      .laser_trig_i   (laser_trig),
-      .frame_sync_i   (frame_sync),
-      .spad_gate_i    (spad_gate),
-      .tdc_ev_valid_i (tdc_ev_valid),
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cycle_i         (cycle),
+      .active_i        (active),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (pstrb),
+      .pready_i        (pready),
+      .prdata_i        (prdata),
+      .pslverr_i       (pslverr),
+      .laser_trig_i    (laser_trig),
+      .frame_sync_i    (frame_sync),
+      .spad_gate_i     (spad_gate),
+      .tdc_ev_valid_i  (tdc_ev_valid),
       .tdc_ev_channel_i(tdc_ev_channel),
-      .m_axis_tvalid_i(m_axis_tvalid),
-      .m_axis_tready_i(m_axis_tready),
-      .m_axis_tdata_i (m_axis_tdata),
-      .m_axis_tlast_i (m_axis_tlast),
-      .m_axi_awvalid_i(m_axi_awvalid),
-      .m_axi_awready_i(m_axi_awready),
-      .m_axi_awaddr_i (m_axi_awaddr),
-      .m_axi_wvalid_i (m_axi_wvalid),
-      .m_axi_wready_i (m_axi_wready),
-      .m_axi_bvalid_i (m_axi_bvalid),
-      .m_axi_bready_i (m_axi_bready),
-      .m_axi_bresp_i  (m_axi_bresp)
+      .m_axis_tvalid_i (m_axis_tvalid),
+      .m_axis_tready_i (m_axis_tready),
+      .m_axis_tdata_i  (m_axis_tdata),
+      .m_axis_tlast_i  (m_axis_tlast),
+      .m_axi_awvalid_i (m_axi_awvalid),
+      .m_axi_awready_i (m_axi_awready),
+      .m_axi_awaddr_i  (m_axi_awaddr),
+      .m_axi_wvalid_i  (m_axi_wvalid),
+      .m_axi_wready_i  (m_axi_wready),
+      .m_axi_bvalid_i  (m_axi_bvalid),
+      .m_axi_bready_i  (m_axi_bready),
+      .m_axi_bresp_i   (m_axi_bresp)
   );
 
   // END OF RUN
