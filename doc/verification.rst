@@ -774,6 +774,114 @@ passing run.
 ``top_reset_mid_traffic`` and ``top_adapt_auto_steady``, which passed again with the changed
 register model. ``make test-four-state`` with ``TOP_TESTS`` set to the case passed in 115 s.
 
+Packed histogram dumps
+----------------------
+
+The top-level cases of packed dumps are named ``top_packed_*`` in the test manifest. Each builds
+its script and traffic through the model's generator like every other case, so the checker judges
+every point, trailer, gate and register read against the model as before. The cases add their
+own expected values, taken from the interface specification and not from the model, to the reads
+of ``ID``, ``DESC_COUNT``, ``DMA_STATUS``, ``IRQ_STATUS``, the last-dump set and ``LF_SHIFTS``
+wherever the case alone can know them. A field that depends on the model's processing (a length
+of a frame with AUTO results or zoom windows, the shifts of a frame that ran AUTO results) is read
+with a zero mask and left to the checker.
+
+Testbench
+~~~~~~~~~
+
+The AXI memory writes ``obs/dma.txt``, one line per beat in the order in which bursts complete:
+the cycle, the beat's address, ``wstrb``, the data and the burst's response. The final image
+(``obs/mem.txt``) holds only the last write of each byte, so a frame that a later frame overwrites
+in a rotation can be judged only from this log. Decoding each packed frame back to the model's
+raw bins is the checker's part.
+
+With ``+hist_full_strobes=1`` the memory fails every beat of a burst that starts inside
+``hist_addr_lo`` to ``hist_addr_hi`` whose ``wstrb`` is not all ones, which a packed pass must
+give (a packed beat is eight elements of one line). The cases set the range to their packed slots
+only.
+
+Every group at width 16 needs a count of 32,768 or more in each of 4,096 groups, far beyond the
+events that fit in simulation time, so the testbench can preload the histogram buffers. We chose
+the bank RAMs over the dump input of ``lrp_out``, because a preloaded frame then runs the whole
+readout, processing included, on the same counts that the dump writes, and the DMA side keeps
+its own timing. A ``PRELOAD c HEX`` line of ``apb.txt`` gives the 1,024 counts of channel c, four
+hex digits each, bin 0 first. The APB driver passes them to ``tb_lrp_hist_preload``, which forces
+the write port of the ``lrp_ram_1r1w`` of every bank of both buffers for 64 cycles, one address a
+cycle, with each bin at ``bank_of`` and ``addr_of`` of ``lrp_pkg``, and releases the ports after
+it. It logs each channel's start cycle to ``obs/preload.txt``. Both buffers take the same counts,
+so the first frame on each buffer afterwards starts from them and adds its own events. A case
+preloads only after its startup idle, when no frame has run and the buffers are clear, and its
+preloaded frames carry no events. The port forcing adds no flag, so a preloaded 0xFFFF sets no
+saturation flag or counter. The checker must add the counts of the ``PRELOAD`` lines to those
+frames.
+
+A scratch copy of ``top_packed_worst`` with the FORMAT bit and the reads of the new registers
+removed ran on the release 1.3 RTL. Both frames were dumped raw, and the two slots of the memory
+image held exactly the preloaded counts.
+
+Cases
+~~~~~
+
+Each case loads the histogram stream's table through the descriptor registers, with FORMAT in
+``DESC_COUNT`` read back, and checks the load result in ``DMA_STATUS``. Unless the list says
+otherwise the table is the rotation of the interface specification, dimension 0 {0, 1, 1,024},
+dimension 1 {0, 1,024, 66} and a modifier {dimension 1, offset, add, 67,584, count 4}, so every
+frame keeps its own slot. The expected packed lengths are computed by the case from its own
+events with the layout of the interface specification (four header beats, a block per channel
+of 5 + 16w bits per group padded to whole beats, the trailer).
+
+.. list-table:: Top-level cases of packed dumps
+   :header-rows: 1
+   :widths: 24 76
+
+   * - case
+     - what it does and what it checks
+   * - ``top_packed_zeros``
+     - two frames with no events, each 197 beats: ``LD_NUMBER``, ``LD_INFO`` (ID, PACKED, no cut, no
+       error, VALID), ``LD_LENGTH`` and ``LD_SHIFTS`` and ``LF_SHIFTS`` at zero, the ID of version 1.4
+   * - ``top_packed_worst``
+     - both buffers preloaded with random counts and one saturated bin in every group, channel 0
+       saturated throughout, and no events, so frames 0 and 1 pack to 8,389 beats, the stated
+       bound, and fit their slots uncut
+   * - ``top_packed_widths``
+     - one frame of 48 shots whose 66,548 events give one group of each width 1 to 16 (the
+       largest count of widths up to 10, the smallest of 11 to 16) and width 0 everywhere else,
+       then a frame of zeros. The case fails at generation unless the widths of its histogram
+       are exactly 0 to 16. ``LD_LENGTH`` of both frames.
+   * - ``top_packed_modes``
+     - AUTO at SHIFT_MAX 2 with the SHOTS seeds c mod 3: frame 0 dumped raw (length 8,192), then
+       a PACKED load after its trailer, so frame 1 is packed. Both run the seeds, which
+       ``LF_SHIFTS`` and ``LD_SHIFTS`` must show. Frame 2 runs the first AUTO results and is judged
+       by the model. Then a zoom profile with channels 8 to 15 and 40 to 47 disabled, whose frames
+       are packed with a block for every channel. The packed frames go to five slots after the
+       raw frame's.
+   * - ``top_packed_cut``
+     - a PACKED pattern of 2,048 elements (256 beats): frame 0 is cut, and ``DMA_STATUS.DUMP_CUT``,
+       ``IRQ_STATUS`` bit 10 with the interrupt enabled, ``LD_INFO.CUT`` and the full packed length
+       in ``LD_LENGTH`` must show it. Both bits are cleared by writing 1. Frame 1, of zeros, fits
+       and must not set them. A RAW load of the same pattern then runs frame 2, which is cut
+       silently and must not set them either.
+   * - ``top_packed_long``
+     - a pattern of 131,072 elements a slot in three slots, so each frame ends its pass early and
+       the next starts at the top of the next slot. Frames of 791, 197 and 511 beats, and
+       ``AGE_HIGHER`` at zero.
+   * - ``top_packed_rotation``
+     - the rotation through four slots with six frames of 733, 197, 1,075, 443, 349 and 913 beats
+       under AXI ready and response delays, so slots 0 and 1 are overwritten by a shorter and a
+       longer frame, and ``LD_LENGTH`` of each frame
+   * - ``top_packed_compat``
+     - release 1.3 firmware: no FORMAT write, frame 0 on the table of reset at a base of its own,
+       then the release 1.3 rotation (64 rows, modifier of 65,536) from frame 2, every other frame
+       dumped. Its raw images must equal the model's, and only the ID and ``DESC_COUNT`` bit 8
+       (read as 0) are read beyond what release 1.3 firmware reads.
+
+A load between frames is made after the trailer of a dump frame, while the next dump frame still
+accumulates, so each frame's format is known to the case. ``top_packed_cut`` and
+``top_packed_modes`` run frames of 42 and 64 shots for this, and ``top_packed_compat`` dumps every
+other frame.
+
+We have made no deliberate test bugs for these cases yet.
+
 Unit test vectors
 -----------------
 
