@@ -35,6 +35,7 @@ lrp_out_path.sv
 lrp_out_slots.sv
 lrp_out_stream.sv
 lrp_out_table.sv
+lrp_out_wide.sv
 lrp_peak.sv
 lrp_peak_detect.sv
 lrp_peak_list.sv
