@@ -789,11 +789,9 @@ with a zero mask and left to the checker.
 Testbench
 ~~~~~~~~~
 
-The AXI memory writes ``obs/dma.txt``, one line per beat in the order in which bursts complete:
-the cycle, the beat's address, ``wstrb``, the data and the burst's response. The final image
-(``obs/mem.txt``) holds only the last write of each byte, so a frame that a later frame overwrites
-in a rotation can be judged only from this log. Decoding each packed frame back to the model's
-raw bins is the checker's part.
+The checker decodes each packed frame from ``obs/axi.txt``, the log of every address, data and
+response handshake, because the final image (``obs/mem.txt``) holds only the last write of each
+byte and a frame that a later frame overwrites in a rotation can be judged only from the log.
 
 With ``+hist_full_strobes=1`` the memory fails every beat of a burst that starts inside
 ``hist_addr_lo`` to ``hist_addr_hi`` whose ``wstrb`` is not all ones, which a packed pass must
@@ -816,8 +814,9 @@ saturation flag or counter. The checker must add the counts of the ``PRELOAD`` l
 frames.
 
 A scratch copy of ``top_packed_worst`` with the FORMAT bit and the reads of the new registers
-removed ran on the release 1.3 RTL. Both frames were dumped raw, and the two slots of the memory
-image held exactly the preloaded counts.
+removed ran on the release 1.3 RTL, once in the simulator and once in a Verilator build of the
+testbench. In both runs the two frames were dumped raw, and the two slots of the memory image held
+exactly the preloaded counts.
 
 Cases
 ~~~~~

@@ -53,7 +53,6 @@ module tb_lrp_axi_memory
   response_t        responses    [$];
 
   int               axi_fd;
-  int               dma_fd;
   bit               full_strobes;
   int               aw_percent;
   int               w_percent;
@@ -71,7 +70,6 @@ module tb_lrp_axi_memory
     beat_t          beat;
     logic     [1:0] resp;
     bit             hist;
-    beat_t          written[$];
     while (addresses.size() > 0 && beats.size() > int'(addresses[0].len)) begin
       burst = addresses.pop_front();
       hist  = burst.addr >= hist_lo && burst.addr < hist_hi;
@@ -88,7 +86,6 @@ module tb_lrp_axi_memory
         for (int b = 0; b < BeatBytes; b++) begin
           if (beat.strb[b]) memory[burst.addr+i*BeatBytes+b] = beat.data[8*b+:8];
         end
-        written.push_back(beat);
         if (hist && full_strobes) begin
           score::check(
               &beat.strb, $sformatf(
@@ -99,11 +96,6 @@ module tb_lrp_axi_memory
           if (hist_beats == error_beat) resp = error_resp;
         end
       end
-      foreach (written[i]) begin
-        $fdisplay(dma_fd, "%0d %08h %04h %032h %0d", cycle_i, burst.addr + i * BeatBytes,
-                  written[i].strb, written[i].data, resp);
-      end
-      written.delete();
       random_q = next_random(random_q);
       responses.push_back('{due: cycle_i + 1 + longint'(random_q[40:9] % 32'(b_delay_max + 1)),
                           resp: resp});
@@ -182,7 +174,6 @@ module tb_lrp_axi_memory
     bvalid_o      = 1'b0;
     bresp_o       = RespOkay;
     axi_fd        = open_log("axi.txt");
-    dma_fd        = open_log("dma.txt");
   end
 
   // MEMORY IMAGE
@@ -192,7 +183,6 @@ module tb_lrp_axi_memory
     foreach (memory[addr]) $fdisplay(fd, "%08h %02h", addr, memory[addr]);
     $fclose(fd);
     $fclose(axi_fd);
-    $fclose(dma_fd);
   end
 
 endmodule
