@@ -853,7 +853,8 @@ of 5 + 16w bits per group padded to whole beats, the trailer).
        ``LF_SHIFTS`` and ``LD_SHIFTS`` must show. Frame 2 runs the first AUTO results and is judged
        by the model. Then a zoom profile with channels 8 to 15 and 40 to 47 disabled, whose frames
        are packed with a block for every channel. The packed frames go to five slots after the
-       raw frame's.
+       raw frame's. The case file, run as a script after the checker, scales frames 0 to 2 (see
+       below).
    * - ``top_packed_cut``
      - a PACKED pattern of 2,048 elements (256 beats): frame 0 is cut, and ``DMA_STATUS.DUMP_CUT``,
        ``IRQ_STATUS`` bit 10 with the interrupt enabled, ``LD_INFO.CUT`` and the full packed length
@@ -879,7 +880,31 @@ accumulates, so each frame's format is known to the case. ``top_packed_cut`` and
 ``top_packed_modes`` run frames of 42 and 64 shots for this, and ``top_packed_compat`` dumps every
 other frame.
 
-We have made no deliberate test bugs for these cases yet.
+The scaling judge of ``top_packed_modes`` replays the model and takes each judged frame from the
+final memory image: the raw bins of frame 0, and frames 1 and 2 decoded by a walk of its own from
+the layout of the interface specification. It scales every channel with ``count[0] / count[s_c]``
+three ways where they exist, with the header's counts and shifts, with ``LF_SHIFT_SHOTS`` and
+``LF_SHIFTS``, and with ``LF_SHIFT_SHOTS`` and ``LD_SHIFTS`` read after the frame, and each result
+must equal the model's bins scaled with the model's counts and shifts. It also fails a judged frame
+whose shifts are not mixed. To show that it can fail, we changed copies of the observations of a
+passing run. These are deliberate test bugs.
+
+.. list-table:: Deliberate test bugs of the scaling judge, in copies of the observations
+   :header-rows: 1
+   :widths: 45 55
+
+   * - change in the copy
+     - judge result
+   * - none
+     - PASS, 3 dumps scaled
+   * - bit 0 of the first ``LD_SHIFTS`` word read after frame 1 flipped
+     - FAIL: frame 1 scaled from ``LD_SHIFTS``
+   * - the shift of channel 1 in header beat 2 of frame 1 changed from 1 to 0
+     - FAIL: frame 1 scaled from the header
+   * - one byte of a raw bin of frame 0 changed
+     - FAIL: frame 0 scaled from ``LF_SHIFTS`` and from ``LD_SHIFTS``
+
+No other deliberate test bugs were made for these cases.
 
 Unit test vectors
 -----------------

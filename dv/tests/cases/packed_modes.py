@@ -1,13 +1,19 @@
 import os
 import sys
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from adapt_scenes import ChannelScene, auto, fill  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
+from lrp_model.casefiles import Observations, load_case_json, parse_apb_writes, parse_shots  # noqa: E402
+from lrp_model.check import Log  # noqa: E402
+from lrp_model.replay import Replay  # noqa: E402
 from lrp_model.gen import Scene  # noqa: E402
 from lrp_model.gen import base_profile  # noqa: E402
-from packed_zeros import (HIST_BASE, ID_PACKED, RAW_BEATS, ROTATION_DIMS, SLOT, load_hist,  # noqa: E402
+from packed_zeros import (BEAT_BITS, GROUP_BINS, HIST_BASE, ID_PACKED, LD_NUMBER, LD_SHIFTS,  # noqa: E402
+                          LF_SHIFTS, PACKED_MAX_BEATS, RAW_BEATS, ROTATION_DIMS, SLOT, load_hist,
                           read_frame_shifts, read_last_dump)
 from range_scenes import ZOOM_KERNEL, tick_rate, zoom_layout, zoom_profile  # noqa: E402
 
@@ -86,3 +92,137 @@ def build(case):
     read_frame_shifts(case, [0] * 64)
     read_last_dump(case, 3, 2, True, shifts=[0] * 64)
     case.finish()
+
+
+# SCALING JUDGE
+# Run as a script on the case folder after the checker: the raw dump of frame 0 and the packed
+# dumps of frames 1 and 2 are scaled channel by channel with count[0] / count[s_c], from the header
+# and from the registers read after each frame, and must equal the model's bins scaled with its own
+# counts and shifts. The packed frames are decoded here from the interface specification's layout.
+JUDGED = {0: False, 1: True, 2: True}  # frame: packed
+
+
+def slot_bytes(memory, slot, beats):
+    start = HIST_BASE + 2 * SLOT * slot
+    return bytes(memory.get(start + i, 0) for i in range(16 * beats))
+
+
+def decode_packed(data):
+    """Header counts and shifts, bins and length of a packed frame, or a reason it is malformed."""
+    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
+
+    def field(position, width):
+        return int(bits[position:position + width] @ (1 << np.arange(width, dtype=np.int64))) if width else 0
+
+    counts = [field(BEAT_BITS + 16 * s, 16) for s in range(8)]
+    shifts = [field(2 * BEAT_BITS + 4 * c, 3) for c in range(64)]
+    bins = np.zeros((64, 1024), dtype=np.int64)
+    position = 4 * BEAT_BITS
+    for channel in range(64):
+        for group in range(1024 // GROUP_BINS):
+            width = field(position, 5)
+            position += 5
+            if width > 16:
+                return None, f"channel {channel} group {group} has width {width}"
+            for j in range(GROUP_BINS):
+                bins[channel, GROUP_BINS * group + j] = field(position, width)
+                position += width
+        position = -(-position // BEAT_BITS) * BEAT_BITS
+    trailer = position // BEAT_BITS
+    length = field(position + 48, 16)
+    if field(position, 48) != field(0, 48) or length != trailer + 1:
+        return None, f"trailer at beat {trailer} does not match the header (length {length})"
+    return (counts, shifts, bins, length), None
+
+
+def scaled(bins, counts, shifts):
+    if any(counts[s] == 0 for s in shifts):
+        return None
+    factors = np.array([counts[0] / counts[s] for s in shifts])
+    return np.asarray(bins, dtype=np.float64) * factors[:, None]
+
+
+def register_sets(reads):
+    """Per frame number: LF_SHIFT_SHOTS counts and LF_SHIFTS from the LF hold set, LD_SHIFTS from
+    the last-dump set, each from the reads that follow the frame's LF_NUMBER or LD_NUMBER read."""
+    sets = {}
+    lf = ld = None
+    for _, addr, data, err in reads:
+        if err:
+            continue
+        if addr == rm.LF_NUMBER:
+            lf = sets.setdefault(data, {})
+        elif addr == LD_NUMBER:
+            ld = sets.setdefault(data, {})
+        elif lf is not None and rm.LF_SHIFT_SHOTS <= addr < rm.LF_SHIFT_SHOTS + 16:
+            n = (addr - rm.LF_SHIFT_SHOTS) // 4
+            lf.setdefault("counts", [None] * 8)[2 * n:2 * n + 2] = [data & 0xFFFF, data >> 16]
+        elif lf is not None and LF_SHIFTS <= addr < LF_SHIFTS + 32:
+            j = (addr - LF_SHIFTS) // 4
+            lf.setdefault("lf_shifts", [None] * 64)[8 * j:8 * j + 8] = [data >> 4 * k & 7 for k in range(8)]
+        elif ld is not None and LD_SHIFTS <= addr < LD_SHIFTS + 32:
+            j = (addr - LD_SHIFTS) // 4
+            ld.setdefault("ld_shifts", [None] * 64)[8 * j:8 * j + 8] = [data >> 4 * k & 7 for k in range(8)]
+    return sets
+
+
+def judge(case_dir):
+    case = load_case_json(case_dir)
+    obs = Observations(case_dir)
+    replay = Replay(obs, parse_shots(os.path.join(case_dir, "shots.txt")), case, Log(case["name"]),
+                    parse_apb_writes(os.path.join(case_dir, "apb.txt"))).run()
+    frames = {f.number: f for f in replay.epochs[0].frames}
+    sets = register_sets(obs.reads)
+    failures = []
+    for number, packed in JUDGED.items():
+        where = f"frame {number}"
+        frame, registers = frames.get(number), sets.get(number, {})
+        if frame is None or not all(key in registers for key in ("counts", "lf_shifts", "ld_shifts")):
+            failures.append(f"{where}: no model frame or no register reads to scale it")
+            continue
+        model_shifts = list(frame.snapshot.shifts)
+        if len(set(model_shifts)) < 2:
+            failures.append(f"{where}: shifts {sorted(set(model_shifts))} are not mixed")
+        want = scaled(frame.hist, frame.counts_by_shift, model_shifts)
+        if want is None:
+            failures.append(f"{where}: a channel's shift has no fired count in the model")
+            continue
+        ways = {"LF_SHIFTS": registers["lf_shifts"], "LD_SHIFTS": registers["ld_shifts"]}
+        if packed:
+            decoded, reason = decode_packed(slot_bytes(obs.memory, number, PACKED_MAX_BEATS))
+            if decoded is None:
+                failures.append(f"{where}: packed dump does not decode: {reason}")
+                continue
+            counts, header_shifts, bins, _ = decoded
+            sources = [("header", counts, header_shifts)]
+        else:
+            raw = np.frombuffer(slot_bytes(obs.memory, number, RAW_BEATS), dtype="<u2")
+            bins = raw.reshape(64, 1024)
+            sources = []
+        sources += [(name, registers["counts"], shifts) for name, shifts in ways.items()]
+        for name, counts, shifts in sources:
+            got = scaled(bins, counts, shifts)
+            if got is None:
+                failures.append(f"{where}: a shift of {name} has no fired count")
+            elif not np.array_equal(got, want):
+                bad = np.argwhere(got != want)[0]
+                failures.append(f"{where}: scaled from {name}, channel {bad[0]} bin {bad[1]} is "
+                                f"{got[tuple(bad)]}, the model's {want[tuple(bad)]}")
+    return case["name"], failures
+
+
+def main(argv):
+    if len(argv) != 2:
+        print("usage: packed_modes.py <case_dir>")
+        return 2
+    name, failures = judge(argv[1])
+    for failure in failures:
+        print(f"FAIL {name}: {failure}")
+    if failures:
+        return 1
+    print(f"PASS {name} scaled {len(JUDGED)} dumps from their header and registers")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))
