@@ -841,7 +841,9 @@ of 5 + 16w bits per group padded to whole beats, the trailer).
    * - ``top_packed_worst``
      - both buffers preloaded with random counts and one saturated bin in every group, channel 0
        saturated throughout, and no events, so frames 0 and 1 pack to 8,389 beats, the stated
-       bound, and fit their slots uncut
+       bound, and fit their slots uncut. The case file, run as a script after the checker, decodes
+       both slots of the final image with the walk of the scaling judge below and fails unless they
+       hold the preloaded counts at 8,389 beats.
    * - ``top_packed_widths``
      - one frame of 48 shots whose 66,548 events give one group of each width 1 to 16 (the
        largest count of widths up to 10, the smallest of 11 to 16) and width 0 everywhere else,
@@ -903,6 +905,9 @@ passing run. These are deliberate test bugs.
      - FAIL: frame 1 scaled from the header
    * - one byte of a raw bin of frame 0 changed
      - FAIL: frame 0 scaled from ``LF_SHIFTS`` and from ``LD_SHIFTS``
+
+In the same way, one bit changed in a copy of the final image of ``top_packed_worst`` (a count in
+the block of channel 30 of frame 1) made its judge fail on that bin, and the unchanged copy passed.
 
 No other deliberate test bugs were made for these cases.
 

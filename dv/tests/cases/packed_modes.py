@@ -12,9 +12,9 @@ from lrp_model.check import Log  # noqa: E402
 from lrp_model.replay import Replay  # noqa: E402
 from lrp_model.gen import Scene  # noqa: E402
 from lrp_model.gen import base_profile  # noqa: E402
-from packed_zeros import (BEAT_BITS, GROUP_BINS, HIST_BASE, ID_PACKED, LD_NUMBER, LD_SHIFTS,  # noqa: E402
-                          LF_SHIFTS, PACKED_MAX_BEATS, RAW_BEATS, ROTATION_DIMS, SLOT, load_hist,
-                          read_frame_shifts, read_last_dump)
+from packed_zeros import (HIST_BASE, ID_PACKED, LD_NUMBER, LD_SHIFTS, LF_SHIFTS,  # noqa: E402
+                          PACKED_MAX_BEATS, RAW_BEATS, ROTATION_DIMS, SLOT, decode_packed, load_hist,
+                          read_frame_shifts, read_last_dump, slot_bytes)
 from range_scenes import ZOOM_KERNEL, tick_rate, zoom_layout, zoom_profile  # noqa: E402
 
 SEED = "packed_modes_zoom_auto_disabled"
@@ -100,39 +100,6 @@ def build(case):
 # and from the registers read after each frame, and must equal the model's bins scaled with its own
 # counts and shifts. The packed frames are decoded here from the interface specification's layout.
 JUDGED = {0: False, 1: True, 2: True}  # frame: packed
-
-
-def slot_bytes(memory, slot, beats):
-    start = HIST_BASE + 2 * SLOT * slot
-    return bytes(memory.get(start + i, 0) for i in range(16 * beats))
-
-
-def decode_packed(data):
-    """Header counts and shifts, bins and length of a packed frame, or a reason it is malformed."""
-    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
-
-    def field(position, width):
-        return int(bits[position:position + width] @ (1 << np.arange(width, dtype=np.int64))) if width else 0
-
-    counts = [field(BEAT_BITS + 16 * s, 16) for s in range(8)]
-    shifts = [field(2 * BEAT_BITS + 4 * c, 3) for c in range(64)]
-    bins = np.zeros((64, 1024), dtype=np.int64)
-    position = 4 * BEAT_BITS
-    for channel in range(64):
-        for group in range(1024 // GROUP_BINS):
-            width = field(position, 5)
-            position += 5
-            if width > 16:
-                return None, f"channel {channel} group {group} has width {width}"
-            for j in range(GROUP_BINS):
-                bins[channel, GROUP_BINS * group + j] = field(position, width)
-                position += width
-        position = -(-position // BEAT_BITS) * BEAT_BITS
-    trailer = position // BEAT_BITS
-    length = field(position + 48, 16)
-    if field(position, 48) != field(0, 48) or length != trailer + 1:
-        return None, f"trailer at beat {trailer} does not match the header (length {length})"
-    return (counts, shifts, bins, length), None
 
 
 def scaled(bins, counts, shifts):

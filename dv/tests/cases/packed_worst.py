@@ -5,9 +5,11 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+from lrp_model.casefiles import Observations, read_lines  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
-from packed_zeros import (GROUP_BINS, ID_PACKED, PACKED_MAX_BEATS, packed_length, preload,  # noqa: E402
-                          read_frame_shifts, read_last_dump, setup_packed, strobe_plusargs)
+from packed_zeros import (GROUP_BINS, ID_PACKED, PACKED_MAX_BEATS, decode_packed, packed_length,  # noqa: E402
+                          preload, read_frame_shifts, read_last_dump, setup_packed, slot_bytes,
+                          strobe_plusargs)
 from lrp_model import regmap as rm  # noqa: E402
 
 SEED = "packed_worst_every_group_full_width"
@@ -51,3 +53,43 @@ def build(case):
         read_frame_shifts(case, [0] * 64)
         read_last_dump(case, frame, 1, True, PACKED_MAX_BEATS, shifts=[0] * 64)
     case.finish()
+
+
+# PRELOAD JUDGE
+# Run as a script on the case folder after the checker: the two preloaded frames, decoded from
+# their slots of the final image by the walk of the interface specification's layout, must hold
+# the counts of the PRELOAD lines and be exactly the stated bound long.
+def main(argv):
+    if len(argv) != 2:
+        print("usage: packed_worst.py <case_dir>")
+        return 2
+    case_dir = argv[1]
+    hist = np.zeros((64, 1024), dtype=np.int64)
+    for fields in read_lines(os.path.join(case_dir, "apb.txt")):
+        if fields[0] == "PRELOAD":
+            hist[int(fields[1])] = [int(fields[2][4 * i:4 * i + 4], 16) for i in range(1024)]
+    memory = Observations(case_dir).memory
+    failures = []
+    for frame in range(FRAMES):
+        decoded, reason = decode_packed(slot_bytes(memory, frame, PACKED_MAX_BEATS))
+        if decoded is None:
+            failures.append(f"frame {frame}: packed dump does not decode: {reason}")
+            continue
+        _, _, bins, length = decoded
+        if length != PACKED_MAX_BEATS:
+            failures.append(f"frame {frame}: {length} beats, expected {PACKED_MAX_BEATS}")
+        wrong = np.argwhere(bins != hist)
+        if len(wrong):
+            channel, index = wrong[0]
+            failures.append(f"frame {frame}: {len(wrong)} bins differ from the preload, first channel "
+                            f"{channel} bin {index}: {bins[channel, index]}, preloaded {hist[channel, index]}")
+    for failure in failures:
+        print(f"FAIL packed_worst: {failure}")
+    if failures:
+        return 1
+    print(f"PASS packed_worst {FRAMES} frames decode to the preload at {PACKED_MAX_BEATS} beats")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv))

@@ -122,6 +122,40 @@ def preload(case, hist):
         case.ops.append(f"PRELOAD {channel} " + "".join(f"{int(v):04x}" for v in row))
 
 
+def slot_bytes(memory, slot, beats):
+    """Bytes of a slot of the rotation in the final memory image."""
+    start = HIST_BASE + 2 * SLOT * slot
+    return bytes(memory.get(start + i, 0) for i in range(16 * beats))
+
+
+def decode_packed(data):
+    """Header counts and shifts, bins and length of a packed frame, or a reason it is malformed."""
+    bits = np.unpackbits(np.frombuffer(data, dtype=np.uint8), bitorder="little").astype(np.int64)
+
+    def field(position, width):
+        return int(bits[position:position + width] @ (1 << np.arange(width, dtype=np.int64))) if width else 0
+
+    counts = [field(BEAT_BITS + 16 * s, 16) for s in range(8)]
+    shifts = [field(2 * BEAT_BITS + 4 * c, 3) for c in range(64)]
+    bins = np.zeros((64, 1024), dtype=np.int64)
+    position = 4 * BEAT_BITS
+    for channel in range(64):
+        for group in range(1024 // GROUP_BINS):
+            width = field(position, 5)
+            position += 5
+            if width > 16:
+                return None, f"channel {channel} group {group} has width {width}"
+            for j in range(GROUP_BINS):
+                bins[channel, GROUP_BINS * group + j] = field(position, width)
+                position += width
+        position = -(-position // BEAT_BITS) * BEAT_BITS
+    trailer = position // BEAT_BITS
+    length = field(position + 48, 16)
+    if field(position, 48) != field(0, 48) or length != trailer + 1:
+        return None, f"trailer at beat {trailer} does not match the header (length {length})"
+    return (counts, shifts, bins, length), None
+
+
 def build(case):
     case.targets = ["drops"]
     strobe_plusargs(case)
