@@ -267,7 +267,8 @@ review or a probe, with its reason. `dv/known_failures.txt` lists the failing te
 - Packed dumps: `top_packed_worst` fails in the checker, which does not yet add the counts that
   the case preloads into the histogram buffers (its `PRELOAD` lines) to the frames that start from
   them. The case's own reads of `LD_LENGTH` see both preloaded frames at the stated bound of 8,389
-  beats, and every histogram beat with all strobes set.
+  beats and every histogram beat with all strobes set, and its decode of both slots, which the
+  manifest runs only after the checker, passed when run by hand on the same run.
 - Resets: the TDC model stops its lanes while `rst_ni` is low, so no case presents an event
   during the reset itself. The AUTO reset case presents events in the last cycle of the internal
   reset and in the first cycle after it.
