@@ -61,11 +61,13 @@ while the next group collects.
      - the width field put in front of a group's first word, the bit offset in the open beat
        (one 8-bit add), whether the chunk completes the beat and whether a channel end leaves
        a partial beat
-   * - shift
+   * - coarse shift
      - the chunk (up to 69 bits) shifted by the offset's upper three bits into a 196-bit
        window
+   * - fine shift
+     - the window shifted by the offset's lower four bits
    * - merge
-     - the window shifted by the offset's lower four bits, then ORed into the open beat
+     - the window ORed into the open beat, a full beat pushed into the queue
    * - queue
      - four entries of ``dump_element_t`` (``lrp_out_fifo``)
 
@@ -167,10 +169,13 @@ unit clears them.
      - resets at random words of raw and packed frames, each followed by a whole frame
    * - ``compress_random_seed1``, ``compress_random_seed2``
      - random formats, contents (3% saturated bins), ready, gaps and ready holds
-   * - ``compress_small_seed1``, ``compress_small_seed2``, ``compress_small_reset``
-     - the reduced sizes with ``WordBins=4``, 3,000 random frames with resets
+   * - ``compress_small_seed1``, ``compress_small_seed2``
+     - the reduced sizes with ``WordBins=4`` (top ``tb_lrp_out_compress_small``), 3,000 random
+       frames with occasional resets
+   * - ``compress_small_reset``
+     - the reduced sizes, 300 resets at random words
    * - ``compress_small_pairs``
-     - the reduced sizes with ``WordBins=2``
+     - the reduced sizes with ``WordBins=2`` (top ``tb_lrp_out_compress_pairs``)
 
 The stall count is the number of cycles with ``in_valid_i`` high and ``in_ready_o`` low in a
 packed frame. It was zero in every test with ``out_ready_i`` always high (``make test-unit``).
@@ -178,7 +183,10 @@ packed frame. It was zero in every test with ``out_ready_i`` always high (``make
 Synthesis
 ---------
 
-``make synth SYNTH_TOP=lrp_out_compress`` gives 9,189 cells, 2,373 registers and 1,516 um2 at
-the product sizes, with a worst slack of +1,098 ps by ideal clocks and +838 ps by the layout
-estimate. The worst path runs from the stop register to the enables of the hold register. The
-reduced sizes of the proof (``SYNTH_PARAMETERS`` as above) give 2,199 cells and 578 registers.
+``make synth SYNTH_TOP=lrp_out_compress`` gives 9,104 cells, 2,373 registers and 1,514 um2 at
+the product sizes, with a worst slack of +1,146 ps by ideal clocks and +804 ps by the layout
+estimate, against the 150 ps margin. The worst path by ideal clocks runs from ``in_valid_i``
+(900 ps input delay) to the frame's beat counter. The reduced sizes of the proof
+(``SYNTH_PARAMETERS="CountWidth=4 GroupBins=4 Channels=2 GroupsPerChannel=2 BeatWidth=16"``)
+give 2,208 cells and 578 registers. ``make equiv EQUIV_TOPS=lrp_out_compress``, with
+``EQUIV_NETLIST`` set to the product netlist, proved it equal to the RTL.
