@@ -18,18 +18,18 @@ module lrp_out_table
     // ACTIVATION
     input  logic         activate_i,
     output logic         pending_o,
-    output dump_format_e start_format_o,  // format a pass starting now takes
+    output dump_format_e start_format_o, // format a pass starting now takes
 
     // ACTIVE TABLE
-    output logic     [  NumDmaDims-1:0][AxiAddrWidth-1:0] offset_o,
-    output logic     [  NumDmaDims-1:0][AxiAddrWidth-1:0] stride_o,
-    output logic     [AxiAddrWidth-1:0]                   one_minus_stride_o,
-    output logic     [  NumDmaDims-1:0][DmaSizeWidth-1:0] size_m1_o,
-    output logic                                          unit_o,
-    output logic     [  NumDmaMods-1:0]                   mod_valid_o,
-    output dma_mod_t [  NumDmaMods-1:0]                   mod_o,
-    output logic     [             1:0]                   outer_o,
-    output dump_format_e                                  format_o
+    output logic         [  NumDmaDims-1:0][AxiAddrWidth-1:0] offset_o,
+    output logic         [  NumDmaDims-1:0][AxiAddrWidth-1:0] stride_o,
+    output logic         [AxiAddrWidth-1:0]                   one_minus_stride_o,
+    output logic         [  NumDmaDims-1:0][DmaSizeWidth-1:0] size_m1_o,
+    output logic                                              unit_o,
+    output logic         [  NumDmaMods-1:0]                   mod_valid_o,
+    output dma_mod_t     [  NumDmaMods-1:0]                   mod_o,
+    output logic         [             1:0]                   outer_o,
+    output dump_format_e                                      format_o
 );
   `include "lrp_assert.svh"
 
@@ -240,7 +240,9 @@ module lrp_out_table
   // ASSERTIONS
   `LRP_ASSERT(ActivateOnlyPending, activate_i |-> pending_q, clk_i, rst_ni)
   `LRP_ASSERT(NoBeatWhileBlocked, block_i |-> !beat_fire, clk_i, rst_ni)
-  `LRP_ASSERT(PointsStayRaw, !IsHist |-> active_q.format == DumpRaw, clk_i, rst_ni)
+  if (!IsHist) begin : gen_points_raw
+    `LRP_ASSERT(PointsStayRaw, active_q.format == DumpRaw, clk_i, rst_ni)
+  end
   `LRP_ASSERT(ActiveDimsInRange, active_q.num_dims inside {[3'd1 : 3'(NumDmaDims)]}, clk_i, rst_ni)
   `LRP_ASSERT(DescStable, desc_valid_i && !desc_ready_o |=> desc_valid_i && $stable(desc_i), clk_i,
               rst_ni)
