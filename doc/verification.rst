@@ -810,8 +810,8 @@ it. It logs each channel's start cycle to ``obs/preload.txt``. Both buffers take
 so the first frame on each buffer afterwards starts from them and adds its own events. A case
 preloads only after its startup idle, when no frame has run and the buffers are clear, and its
 preloaded frames carry no events. The port forcing adds no flag, so a preloaded 0xFFFF sets no
-saturation flag or counter. The checker must add the counts of the ``PRELOAD`` lines to those
-frames.
+saturation flag or counter. The checker adds the counts of the ``PRELOAD`` lines, at the cycles of
+``obs/preload.txt``, to the first frame on each buffer after them.
 
 A scratch copy of ``top_packed_worst`` with the FORMAT bit and the reads of the new registers
 removed ran on the release 1.3 RTL, once in the simulator and once in a Verilator build of the

@@ -233,7 +233,7 @@ histogram dumps, ECC on the histogram SRAM and coded shot sequences.
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason. `dv/known_failures.txt` lists the failing tests.
+review or a probe, with its reason. No test fails, so `dv/known_failures.txt` lists none.
 
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
@@ -264,11 +264,6 @@ review or a probe, with its reason. `dv/known_failures.txt` lists the failing te
   testbench's checks that apply only to scheduled events (a shot ending after its close, events
   running into the next trigger) and the withholding itself are not exercised, and
   `top_adapt_storm` also presents the events of unselected slots, which the block gates.
-- Packed dumps: `top_packed_worst` fails in the checker, which does not yet add the counts that
-  the case preloads into the histogram buffers (its `PRELOAD` lines) to the frames that start from
-  them. The case's own reads of `LD_LENGTH` see both preloaded frames at the stated bound of 8,389
-  beats and every histogram beat with all strobes set, and its decode of both slots, which the
-  manifest runs only after the checker, passed when run by hand on the same run.
 - Resets: the TDC model stops its lanes while `rst_ni` is low, so no case presents an event
   during the reset itself. The AUTO reset case presents events in the last cycle of the internal
   reset and in the first cycle after it.
