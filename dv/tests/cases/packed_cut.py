@@ -5,9 +5,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
-from packed_zeros import (DUMP_CUT_IRQ, DUMP_CUT_STATUS, HIST_BASE, ID_PACKED, PACKED_MIN_BEATS,  # noqa: E402
-                          RAW_BEATS, frame_hist, load_hist, packed_length, read_frame_shifts, read_last_dump,
-                          setup_packed)
+from packed_zeros import (DUMP_CUT_IRQ, DUMP_CUT_STATUS, ID_PACKED, PACKED_MIN_BEATS, RAW_BEATS,  # noqa: E402
+                          frame_hist, load_hist, packed_length, read_frame_shifts, read_last_dump, setup_packed,
+                          strobe_plusargs)
 
 SEED = "packed_cut_short_pattern"
 SHORT_DIMS = [(0, 1, 1024), (0, 1024, 2)]  # 256 beats, room for a frame of zeros only
@@ -18,7 +18,7 @@ SHOTS = 42  # a frame twice the readout, so a load after a trailer is active at 
 def build(case):
     case.targets = ["drops", "latency"]
     profile = base_profile(dump_interval=1, shots=SHOTS)
-    case.plusargs.update({"hist_addr_lo": f"{HIST_BASE:08x}", "hist_addr_hi": f"{HIST_BASE + 4096:08x}"})
+    strobe_plusargs(case, 2048)
 
     # frame 0 is cut, frame 1 of zeros fits, and frames 2 on are raw through the same pattern
     targets = {channel: [(1500 + 50 * channel, 1.5)] for channel in range(64)}
