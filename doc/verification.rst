@@ -909,7 +909,19 @@ passing run. These are deliberate test bugs.
 In the same way, one bit changed in a copy of the final image of ``top_packed_worst`` (a count in
 the block of channel 30 of frame 1) made its judge fail on that bin, and the unchanged copy passed.
 
+The strobe check failed, as it must, on a scratch copy of the script of ``top_packed_zeros`` in
+which the table was loaded RAW with dimension 0 at offset 3, so that every row starts in the
+middle of a line: the first beat of each row's burst carried ``wstrb`` 0xFFC0, the last 0x003F.
+
 No other deliberate test bugs were made for these cases.
+
+``make test-unit`` with two jobs ran the eight cases and ``top_coarse_basic``,
+``top_dma_rotation`` and ``top_dma_slverr`` on the testbench with the preload, and all 11
+passed, ``top_packed_cut`` again after its strobe check was added. Each packed case simulates
+402,000 to 490,000 cycles, 333,400 of them the startup idle that every case has, against 377,000
+to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall times of 96 to 213 s
+were taken at a load average near 39. We ran neither ``make test-four-state`` nor ``make coverage``
+on these cases.
 
 Unit test vectors
 -----------------
