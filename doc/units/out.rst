@@ -196,7 +196,9 @@ shorter than the frame cuts it. The cutting iteration ends the pass, and then:
 
 The packed beat queue holds 8 beats. A beat stays in it for six cycles from its arrival to its
 iteration at the head of the iteration queue, so by that count the stream takes one packed beat
-per cycle while the burst stage takes them. The packer gives about one beat every two cycles at
+per cycle while its pass runs and the burst stage takes them. At a pass start the beats wait in
+the queue until the generator has taken its table and loaded its loop, a few cycles, and the
+packer's own beat queue covers that wait. The packer gives about one beat every two cycles at
 most, so the unit tests do not offer beats back to back for long. In ``out_packed_throughput``
 and ``out_packed_cut`` the queue held at most 5 beats and never refused one. A SLVERR or DECERR
 in a packed pass aborts the rest of the pass as in a raw pass.
@@ -347,6 +349,12 @@ tree and port buffers. Our margin is 150 ps, 5% of the period, on both.
      - +473 ps (active table to modifier queue)
      - +539 ps (modifier displacements)
 
+The packer and the packed beat queue account for most of the cells added with packed dumps.
+Their paths, and the new parts of the table, the address generator, the beat assembly and the
+output queue, kept at least +699 ps by ideal clocks in that run (the output queue, wider by the
+dump fields, at +699 ps, the element store at +765 ps, the packed beat queue at +1,052 ps). The
+worst paths stayed in the modifier sequencer.
+
 The beat buffers are six 128 x 64 register files in every row. In a synthesis of the whole block
 (``make synth``) with the unit as released, its worst paths by ideal clocks were the modifier pair
 sums (active table, select decode and a 32-bit ripple add), at +105 ps, with three endpoints under
@@ -446,7 +454,9 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - four and three dimensions with modifiers on every parameter, then random aligned packed
        and random raw loads, with cut and long frames
    * - ``packed_cut``
-     - 2,048-beat slots against full-width frames, dump rate, cut flags and slot images
+     - 2,048-beat slots against full-width frames, dump rate, cut flags and slot images, with
+       point items that do not wait for the dump, so a frame's trailer is ready long before its
+       dump's trailer beat has left the packer
    * - ``packed_long``
      - 25,600-beat slots against frames of a few hundred beats, next frames in their slots
    * - ``packed_refusals``
@@ -461,6 +471,8 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - write ready on a quarter of cycles, address and stream ready on 30%
    * - ``packed_throughput``
      - dump rate of full-width packed frames with the slave always ready
+   * - ``packed_reset``
+     - reset in the middle of a packed dump, then three packed frames from a new load
 
 The two streams reach their burst queues through different front ends, so ``reset_order``
 searches for the start times. It starts the point items from 40 cycles behind to 40 cycles
