@@ -95,10 +95,8 @@ def build(case):
 
 
 # SCALING JUDGE
-# Run as a script on the case folder after the checker: the raw dump of frame 0 and the packed
-# dumps of frames 1 and 2 are scaled channel by channel with count[0] / count[s_c], from the header
-# and from the registers read after each frame, and must equal the model's bins scaled with its own
-# counts and shifts. The packed frames are decoded here from the interface specification's layout.
+# Run as a script on the case folder after the checker. The packed frames are decoded by a walk of
+# their own, not the model's decoder.
 JUDGED = {0: False, 1: True, 2: True}  # frame: packed
 
 
@@ -134,6 +132,8 @@ def register_sets(reads):
 
 
 def judge(case_dir):
+    """Each judged frame scaled with count[0] / count[s_c] from its header and from the registers
+    read after it must equal the model's bins scaled with the model's counts and shifts."""
     case = load_case_json(case_dir)
     obs = Observations(case_dir)
     replay = Replay(obs, parse_shots(os.path.join(case_dir, "shots.txt")), case, Log(case["name"]),

@@ -56,10 +56,10 @@ def build(case):
 
 
 # PRELOAD JUDGE
-# Run as a script on the case folder after the checker: the two preloaded frames, decoded from
-# their slots of the final image by the walk of the interface specification's layout, must hold
-# the counts of the PRELOAD lines and be exactly the stated bound long.
+# Run as a script on the case folder after the checker
 def main(argv):
+    """The preloaded frames, decoded from their slots of the final image, hold the preloaded counts
+    and are exactly the stated bound long."""
     if len(argv) != 2:
         print("usage: packed_worst.py <case_dir>")
         return 2

@@ -6,7 +6,7 @@ from lrp_model.gen import Scene, base_profile
 SEED = "packed_zeros_empty_frames"
 FRAMES = 2
 
-# PACKED DUMPS, FROM THE INTERFACE SPECIFICATION
+# PACKED DUMP REGISTERS AND SIZES
 ID_PACKED = 0x4C525014
 FORMAT_BIT = 1 << 8  # DESC_COUNT
 DUMP_CUT_STATUS = 1 << 17  # DMA_STATUS
