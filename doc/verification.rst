@@ -919,8 +919,9 @@ No other deliberate test bugs were made for these cases.
 ``top_dma_rotation`` and ``top_dma_slverr`` on the testbench with the preload, and all 11
 passed, ``top_packed_cut`` again after its strobe check was added. Each packed case simulates
 402,000 to 490,000 cycles, 333,400 of them the startup idle that every case has, against 377,000
-to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall times of 96 to 213 s
-were taken at a load average near 39. We ran neither ``make test-four-state`` nor ``make coverage``
+to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall times were 96 to
+213 s at a load average near 39, and 59 to 132 s when all 11 passed again after a later change of
+the packer. We ran neither ``make test-four-state`` nor ``make coverage``
 on these cases.
 
 Unit test vectors
