@@ -47,12 +47,13 @@ module tb_lrp_axi_memory
     logic [1:0] resp;
   } response_t;
 
-  logic      [ 7:0] memory      [logic [AxiAddrWidth-1:0]];
-  address_t         addresses   [$];
-  beat_t            beats       [$];
-  response_t        responses   [$];
+  logic      [ 7:0] memory       [logic [AxiAddrWidth-1:0]];
+  address_t         addresses    [$];
+  beat_t            beats        [$];
+  response_t        responses    [$];
 
   int               axi_fd;
+  bit               full_strobes;
   int               aw_percent;
   int               w_percent;
   int               b_delay_max;
@@ -84,6 +85,11 @@ module tb_lrp_axi_memory
                      ));
         for (int b = 0; b < BeatBytes; b++) begin
           if (beat.strb[b]) memory[burst.addr+i*BeatBytes+b] = beat.data[8*b+:8];
+        end
+        if (hist && full_strobes) begin
+          score::check(
+              &beat.strb, $sformatf(
+              "histogram beat %0d of the burst at %08h has wstrb %04h", i, burst.addr, beat.strb));
         end
         if (hist) begin
           hist_beats++;
@@ -152,11 +158,12 @@ module tb_lrp_axi_memory
   end
 
   initial begin
-    aw_percent  = plusarg_int("awready_pct", 100);
-    w_percent   = plusarg_int("wready_pct", 100);
+    aw_percent = plusarg_int("awready_pct", 100);
+    w_percent = plusarg_int("wready_pct", 100);
     b_delay_max = plusarg_int("bdelay_max", 0);
-    error_beat  = plusarg_int("bresp_err_beat", 0);
-    error_resp  = (plusarg_int("bresp_decerr", 0) != 0) ? RespDecerr : RespSlverr;
+    error_beat = plusarg_int("bresp_err_beat", 0);
+    error_resp = (plusarg_int("bresp_decerr", 0) != 0) ? RespDecerr : RespSlverr;
+    full_strobes = plusarg_int("hist_full_strobes", 0) != 0;
     if (!$value$plusargs("hist_addr_lo=%h", hist_lo)) hist_lo = '0;
     if (!$value$plusargs("hist_addr_hi=%h", hist_hi)) hist_hi = '1;
     hist_beats    = 0;
