@@ -607,6 +607,8 @@ package lrp_pkg;
   localparam int unsigned PackedVersion = 1;
   localparam int unsigned PackedBeatWidth = 128;
   localparam int unsigned PackedHeaderBeats = 4;
+  localparam int unsigned PackedMinBeats = 197;   // every bin zero
+  localparam int unsigned PackedMaxBeats = 8389;  // every group at width 16
   localparam int unsigned RawDumpBeats = 8192;
 
   // Header beat 0, bit 0 first in the stream

@@ -7,3 +7,7 @@ lint_off -rule SYNCASYNCNET
 // The bank hash and its address use only part of each operand by design.
 lint_off -rule UNUSEDSIGNAL -file "*/lrp_pkg.sv" -match "*bank_of*"
 lint_off -rule UNUSEDSIGNAL -file "*/lrp_pkg.sv" -match "*addr_of*"
+
+// The bounds of a packed frame are checked by the testbenches, and the packer derives its own
+// bound from its parameters, which the reduced proof sizes change.
+lint_off -rule UNUSEDPARAM -file "*/lrp_pkg.sv" -match "*PackedM*Beats*"
