@@ -499,11 +499,15 @@ module lrp_out_compress_formal
       assume (watch_word_i == watch_word_q);
     end
     if (started_formal_q && rst_ni) begin
+`ifndef FORMAL_NO_ELEMENTS
       assert (element_ok);
       assert (idle_ok);
       assert (progress_ok);
       assert (stall_ok);
+`endif
+`ifndef FORMAL_NO_WALK
       assert (walk_ok);
+`endif
       cover (trailer_here && trailer_index > BeatBits'(HeaderBeats + Channels));
       cover (last_fire && frame_format == DumpRaw && watched_q);
     end
