@@ -8,8 +8,13 @@ from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
 from packed_loads import INFO_FORMAT, INFO_VALID, OFFSET, PACKED, RAW, check_result, read_last_dump, stage  # noqa: E402
 
-SEED = "packed_load_sweep_41_offsets"
-OFFSETS = range(-20, 21)  # load result against the dump frame's first word, in cycles
+# Load results against the dump frame's first word, in cycles. The checker cannot see a pass start,
+# so a load that lands after its frame's close allows two orders of tables and passes, and it tries
+# at most 256 orders in a run. The 41 offsets therefore run in five parts, each with at most eight
+# loads after a close, chosen by PACKED_SWEEP_PART.
+PARTS = (range(-20, -5), range(-5, 3), range(3, 11), range(11, 19), range(19, 21))
+PART = int(os.environ.get("PACKED_SWEEP_PART", "0"))
+SEED = f"packed_load_sweep_part_{PART}"
 REGION = 1 << 17  # elements per table, two passes of 65,536
 LOAD_RESULT = 7  # W + 7 (Update cycles)
 # The specification gives the move to PROCESSING only as a range, so the first word's cycle was
@@ -29,16 +34,19 @@ def table(index, form):
 
 
 def build(case):
+    if not 1 <= PART <= len(PARTS):
+        raise SystemExit(f"packed_load_sweep: set PACKED_SWEEP_PART to 1 to {len(PARTS)}")
+    offsets = PARTS[PART - 1]
     case.targets = ["drops"]
     case.notes = ["histogram loads landing from 20 cycles before to 20 after a dump frame's first word"]
     profile = base_profile(dither_enable=0, dither_amplitude=0, dump_interval=1)
     close = (profile.shots - 1) * profile.period_cyc + profile.spad_off + profile.tdc_bound
-    forms = [PACKED] + [(RAW, PACKED)[index % 2] for index in range(len(OFFSETS))]
+    forms = [PACKED] + [(RAW, PACKED)[index % 2] for index in range(len(offsets))]
 
     case.startup()
     case.program_kernel(0, [1, 2, 1], 1)
     case.write(rm.DMA_HIST_BASE, HIST_BASE)
-    stage(case, *table(len(OFFSETS), forms[0]), forms[0])
+    stage(case, *table(len(offsets), forms[0]), forms[0])
     case.write(rm.DMA_LOAD, 0)
     case.idle(8)
     check_result(case, 0)
@@ -48,7 +56,7 @@ def build(case):
 
     # returns early in the shot, so the last updates of a frame land long before its close
     targets = {channel: [(600 + 20 * channel, 1.0)] for channel in range(64)}
-    case.scene(range(2 * len(OFFSETS) + 2), profile, Scene(ambient=0.0002, targets=targets))
+    case.scene(range(2 * len(offsets) + 2), profile, Scene(ambient=0.0002, targets=targets))
 
     # A frame whose load lands at or before its first word takes the new table, any other the
     # table before. A load that lands late is left to become active in the next frame, which has
@@ -58,7 +66,7 @@ def build(case):
     case.idle(100)
     frames = [0]  # table of every frame, as an index of forms
     active = 0
-    for index, offset in enumerate(OFFSETS):
+    for index, offset in enumerate(offsets):
         case.wait_sync(close + FIRST_WORD + offset - LOAD_RESULT)
         case.write(rm.DMA_LOAD, 0)
         case.idle(LOAD_RESULT + 2)
@@ -66,7 +74,7 @@ def build(case):
         if offset <= 0:
             active = index + 1
         frames.append(active)
-        last = index + 1 == len(OFFSETS)
+        last = index + 1 == len(offsets)
         if last and offset <= 0:
             case.enable(False)
         read_last_dump(case, forms[frames[-2]] << 8 | INFO_VALID | 1, INFO_FORMAT | INFO_VALID | 0xFF)

@@ -1,11 +1,8 @@
 from lrp_model import regmap as rm
 
-RAW, PACKED = 0, 1
+RAW, PACKED = rm.FORMAT_RAW, rm.FORMAT_PACKED
 PACKED_ALIGN = 5
 OFFSET, STRIDE, SIZE = 0, 1, 2
-LD_NUMBER = 0x280
-LD_INFO = 0x284
-LD_LENGTH = 0x288
 INFO_FORMAT = 1 << 8
 INFO_CUT = 1 << 9
 INFO_DMA_ERROR = 1 << 10
@@ -54,7 +51,7 @@ def check_result(case, reason):
 
 def read_last_dump(case, info=None, mask=0):
     """LD_NUMBER first and last, so that a frame completing between the reads shows."""
-    case.read(LD_NUMBER)
-    case.read(LD_INFO, info or 0, mask)
-    case.read(LD_LENGTH)
-    case.read(LD_NUMBER)
+    case.read(rm.LD_NUMBER)
+    case.read(rm.LD_INFO, info or 0, mask)
+    case.read(rm.LD_LENGTH)
+    case.read(rm.LD_NUMBER)
