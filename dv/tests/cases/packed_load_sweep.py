@@ -18,9 +18,10 @@ SEED = f"packed_load_sweep_part_{PART}"
 REGION = 1 << 17  # elements per table, two passes of 65,536
 LOAD_RESULT = 7  # W + 7 (Update cycles)
 # The specification gives the move to PROCESSING only as a range, so the first word's cycle was
-# measured once: the sweep was run with a guess, and the LD_INFO reads showed the last offset that
-# still took the new table. A design whose readout starts at another cycle fails those reads.
-FIRST_WORD = 14  # after the frame's close
+# measured on the design: with dither off the close follows from the profile, and the LD_INFO reads
+# of a first run showed the last offset that still took the new table. The same sweep shifted by
+# one cycle either way fails those reads, and so would a design whose readout starts elsewhere.
+FIRST_WORD = 14  # cycles after the frame's close
 
 
 def table(index, form):
