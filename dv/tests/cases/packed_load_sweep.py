@@ -55,9 +55,10 @@ def build(case):
     case.program_profile(profile)
     case.commit(reason=0, cfg_id=1)
 
-    # returns early in the shot, so the last updates of a frame land long before its close
+    # Returns early in the shot and no ambient, so the last updates of a frame land long before its
+    # close, and the packed frames stay short, which keeps the checker's orders cheap.
     targets = {channel: [(600 + 20 * channel, 1.0)] for channel in range(64)}
-    case.scene(range(2 * len(offsets) + 2), profile, Scene(ambient=0.0002, targets=targets))
+    case.scene(range(2 * len(offsets) + 2), profile, Scene(ambient=0.0, targets=targets))
 
     # A frame whose load lands at or before its first word takes the new table, any other the
     # table before. A load that lands late is left to become active in the next frame, which has
