@@ -9,10 +9,10 @@ from lrp_model.gen import Scene, base_profile  # noqa: E402
 from packed_loads import INFO_FORMAT, INFO_VALID, OFFSET, PACKED, RAW, check_result, read_last_dump, stage  # noqa: E402
 
 # Load results against the dump frame's first word, in cycles. The checker cannot see a pass start,
-# so a load that lands after its frame's close allows two orders of tables and passes, and it tries
-# at most 256 orders in a run. The 41 offsets therefore run in five parts, each with at most eight
-# loads after a close, chosen by PACKED_SWEEP_PART.
-PARTS = (range(-20, -5), range(-5, 3), range(3, 11), range(11, 19), range(19, 21))
+# so a load that lands after its frame's close allows two orders of tables and passes, and the
+# checker builds every order. The 41 offsets therefore run in seven parts, each with at most five
+# loads after a close (32 orders), chosen by PACKED_SWEEP_PART.
+PARTS = (range(-20, -8), range(-8, -3), range(-3, 2), range(2, 7), range(7, 12), range(12, 17), range(17, 21))
 PART = int(os.environ.get("PACKED_SWEEP_PART", "0"))
 SEED = f"packed_load_sweep_part_{PART}"
 REGION = 1 << 17  # elements per table, two passes of 65,536
