@@ -146,6 +146,8 @@ def build(case):
             spent += 2 * (len(case.ops) - start) + 40 + gap
             commits += 1
         trailers += 1
+    if loads < LOADS:
+        raise ValueError(f"packed_storm: {loads} loads, fewer than {LOADS}")
     case.write(rm.MODE, 0)
     case.program_profile(profile)
     case.commit(reason=0)
