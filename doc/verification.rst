@@ -789,11 +789,9 @@ with a zero mask and left to the checker.
 Testbench
 ~~~~~~~~~
 
-The AXI memory writes ``obs/dma.txt``, one line per beat in the order in which bursts complete:
-the cycle, the beat's address, ``wstrb``, the data and the burst's response. The final image
-(``obs/mem.txt``) holds only the last write of each byte, so a frame that a later frame overwrites
-in a rotation can be judged only from this log. Decoding each packed frame back to the model's
-raw bins is the checker's part.
+The checker decodes each packed frame from ``obs/axi.txt``, the log of every address, data and
+response handshake, because the final image (``obs/mem.txt``) holds only the last write of each
+byte and a frame that a later frame overwrites in a rotation can be judged only from the log.
 
 With ``+hist_full_strobes=1`` the memory fails every beat of a burst that starts inside
 ``hist_addr_lo`` to ``hist_addr_hi`` whose ``wstrb`` is not all ones, which a packed pass must
@@ -812,12 +810,13 @@ it. It logs each channel's start cycle to ``obs/preload.txt``. Both buffers take
 so the first frame on each buffer afterwards starts from them and adds its own events. A case
 preloads only after its startup idle, when no frame has run and the buffers are clear, and its
 preloaded frames carry no events. The port forcing adds no flag, so a preloaded 0xFFFF sets no
-saturation flag or counter. The checker must add the counts of the ``PRELOAD`` lines to those
-frames.
+saturation flag or counter. The checker adds the counts of the ``PRELOAD`` lines, at the cycles of
+``obs/preload.txt``, to the first frame on each buffer after them.
 
 A scratch copy of ``top_packed_worst`` with the FORMAT bit and the reads of the new registers
-removed ran on the release 1.3 RTL. Both frames were dumped raw, and the two slots of the memory
-image held exactly the preloaded counts.
+removed ran on the release 1.3 RTL, once in the simulator and once in a Verilator build of the
+testbench. In both runs the two frames were dumped raw, and the two slots of the memory image held
+exactly the preloaded counts.
 
 Cases
 ~~~~~
@@ -842,7 +841,9 @@ of 5 + 16w bits per group padded to whole beats, the trailer).
    * - ``top_packed_worst``
      - both buffers preloaded with random counts and one saturated bin in every group, channel 0
        saturated throughout, and no events, so frames 0 and 1 pack to 8,389 beats, the stated
-       bound, and fit their slots uncut
+       bound, and fit their slots uncut. The case file, run as a script after the checker, decodes
+       both slots of the final image with the walk of the scaling judge below and fails unless they
+       hold the preloaded counts at 8,389 beats.
    * - ``top_packed_widths``
      - one frame of 48 shots whose 66,548 events give one group of each width 1 to 16 (the
        largest count of widths up to 10, the smallest of 11 to 16) and width 0 everywhere else,
@@ -854,7 +855,8 @@ of 5 + 16w bits per group padded to whole beats, the trailer).
        ``LF_SHIFTS`` and ``LD_SHIFTS`` must show. Frame 2 runs the first AUTO results and is judged
        by the model. Then a zoom profile with channels 8 to 15 and 40 to 47 disabled, whose frames
        are packed with a block for every channel. The packed frames go to five slots after the
-       raw frame's.
+       raw frame's. The case file, run as a script after the checker, scales frames 0 to 2 (see
+       below).
    * - ``top_packed_cut``
      - a PACKED pattern of 2,048 elements (256 beats): frame 0 is cut, and ``DMA_STATUS.DUMP_CUT``,
        ``IRQ_STATUS`` bit 10 with the interrupt enabled, ``LD_INFO.CUT`` and the full packed length
@@ -880,7 +882,47 @@ accumulates, so each frame's format is known to the case. ``top_packed_cut`` and
 ``top_packed_modes`` run frames of 42 and 64 shots for this, and ``top_packed_compat`` dumps every
 other frame.
 
-We have made no deliberate test bugs for these cases yet.
+The scaling judge of ``top_packed_modes`` replays the model and takes each judged frame from the
+final memory image: the raw bins of frame 0, and frames 1 and 2 decoded by a walk of its own from
+the layout of the interface specification. It scales every channel with ``count[0] / count[s_c]``
+three ways where they exist, with the header's counts and shifts, with ``LF_SHIFT_SHOTS`` and
+``LF_SHIFTS``, and with ``LF_SHIFT_SHOTS`` and ``LD_SHIFTS`` read after the frame, and each result
+must equal the model's bins scaled with the model's counts and shifts. It also fails a judged frame
+whose shifts are not mixed. To show that it can fail, we changed copies of the observations of a
+passing run. These are deliberate test bugs.
+
+.. list-table:: Deliberate test bugs of the scaling judge, in copies of the observations
+   :header-rows: 1
+   :widths: 45 55
+
+   * - change in the copy
+     - judge result
+   * - none
+     - PASS, 3 dumps scaled
+   * - bit 0 of the first ``LD_SHIFTS`` word read after frame 1 flipped
+     - FAIL: frame 1 scaled from ``LD_SHIFTS``
+   * - the shift of channel 1 in header beat 2 of frame 1 changed from 1 to 0
+     - FAIL: frame 1 scaled from the header
+   * - one byte of a raw bin of frame 0 changed
+     - FAIL: frame 0 scaled from ``LF_SHIFTS`` and from ``LD_SHIFTS``
+
+In the same way, one bit changed in a copy of the final image of ``top_packed_worst`` (a count in
+the block of channel 30 of frame 1) made its judge fail on that bin, and the unchanged copy passed.
+
+The strobe check failed, as it must, on a scratch copy of the script of ``top_packed_zeros`` in
+which the table was loaded RAW with dimension 0 at offset 3, so that every row starts in the
+middle of a line: the first beat of each row's burst carried ``wstrb`` 0xFFC0, the last 0x003F.
+
+No other deliberate test bugs were made for these cases.
+
+``make test-unit`` with two jobs ran the eight cases and ``top_coarse_basic``,
+``top_dma_rotation`` and ``top_dma_slverr`` on the testbench with the preload, and all 11
+passed, ``top_packed_cut`` again after its strobe check was added. Each packed case simulates
+402,000 to 490,000 cycles, 333,400 of them the startup idle that every case has, against 377,000
+to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall times were 96 to
+213 s at a load average near 39, and 59 to 132 s when all 11 passed again after a later change of
+the packer. We ran neither ``make test-four-state`` nor ``make coverage``
+on these cases.
 
 Unit test vectors
 -----------------
