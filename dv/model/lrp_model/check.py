@@ -208,6 +208,17 @@ def memory_faults(replay, obs, passes):
     return expected, bad
 
 
+def take_dma_errors(replay, case):
+    """Each frame's DMA error flag from its observed trailer, where the case injects errors. The
+    order of passes is chosen from the memory image, which leaves an aborted pass unwritten, so the
+    flags must be known before it."""
+    if "bresp_err_beat" not in case.get("plusargs", {}):
+        return
+    for epoch in replay.epochs:
+        for frame, beats in zip(epoch.frames, epoch.observed_frames):
+            frame.dma_error = bool(decode_trailer(beats[-1][1])["dma_error"])
+
+
 def choose_dma_order(replay, obs):
     """The first order of passes that explains the memory image, else the one closest to it. The
     dump fields of every frame follow the order chosen."""
@@ -699,6 +710,7 @@ def main(argv):
         apb_writes = parse_apb_writes(os.path.join(case_dir, "apb.txt"))
         apb_preloads = parse_apb_preloads(os.path.join(case_dir, "apb.txt"))
         replay = Replay(obs, shots, case, log, apb_writes, apb_preloads).run()
+        take_dma_errors(replay, case)
         choose_dma_order(replay, obs)
         check_records(replay, log, case)
         check_gates(replay, log)
