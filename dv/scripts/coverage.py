@@ -80,7 +80,16 @@ def collect_benches(tests):
     return benches
 
 
-def build_bench(top, bench, obj_root, jobs):
+# C++ optimization of each testbench build, where it differs from the default -Os. The register
+# testbench is a long sequential program on which gcc spent 25 minutes of CPU at -Os, against 5
+# unoptimized, while each of its tests runs for half a minute unoptimized, so it is built that
+# way. Other unit testbenches took a quarter less to build at -O1 and ran about as fast. The
+# top-level testbench keeps -Os, because its cases run for minutes.
+BENCH_OPTIMIZATION = {"tb_lrp_regs": "-O0"}
+UNIT_OPTIMIZATION = "-O1"
+
+
+def build_bench(top, bench, obj_root, jobs, top_bench=None):
     file_list, timescale = bench
     obj = os.path.join(obj_root, top)
     # Keep case statements out of decision trees and split long functions, because gcc took
@@ -90,6 +99,9 @@ def build_bench(top, bench, obj_root, jobs):
                "-j", str(jobs), "--top-module", top, "-F", file_list, "-Mdir", obj]
     if timescale:
         command += ["--timescale", timescale]
+    level = BENCH_OPTIMIZATION.get(top, UNIT_OPTIMIZATION if top != top_bench else None)
+    if level:
+        command += ["-MAKEFLAGS", f"OPT_FAST={level}", "-MAKEFLAGS", f"OPT_GLOBAL={level}"]
     os.makedirs(obj, exist_ok=True)
     with open(os.path.join(obj, "build.log"), "w") as log:
         code, seconds, cpu = run_tests.run_timed(command, BUILD_TIMEOUT, cwd=ROOT, stdout=log,
@@ -357,7 +369,7 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
                     # held one slot idle until every other runner had ended.
                     threads = 2 if job == top_bench and jobs >= 4 else 1
                     future = pool.submit(slots.run, threads, build_bench, job, benches[job],
-                                         obj_root, threads)
+                                         obj_root, threads, top_bench)
                 else:
                     future = pool.submit(slots.run, 1, run_tests.run_one, job, commands[job],
                                          runs, timeout)
