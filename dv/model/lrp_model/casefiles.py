@@ -1,5 +1,6 @@
 import json
 import os
+import re
 
 from .markers import marker_lines, read_marker_line
 
@@ -17,30 +18,56 @@ def read_lines(path, required=True):
         return [line.split() for line in handle if line.strip() and not line.startswith("#")]
 
 
+EVENT_BLOCK = re.compile(r"(?:[0-9]+ [0-9]+\n)*")
+
+
+def event_block(lines, first, count, number):
+    """(channel, time) pairs of the `count` event lines from lines[first], the first being line
+    `number`."""
+    block = lines[first:first + count]
+    text = "\n".join(block) + "\n"
+    if len(block) == count and EVENT_BLOCK.fullmatch(text):
+        values = [int(v) for v in text.split()]
+        return list(zip(values[0::2], values[1::2]))
+    # lines out of the plain form are parsed one by one, to name the bad one
+    events = []
+    for offset, line in enumerate(block):
+        fields = line.split()
+        if len(fields) != 2:
+            raise CaseError(f"shots.txt line {number + offset}: expected '<channel> <time>'")
+        events.append((int(fields[0]), int(fields[1])))
+    return events
+
+
 def parse_shots(path):
     """Returns {epoch: {"shots": {(frame, ordinal): entry}, "global": [(cycle, channel, time)]}}."""
+    if not os.path.exists(path):
+        raise CaseError(f"missing file {os.path.basename(path)}")
+    with open(path) as handle:
+        lines = [line for line in handle.read().split("\n") if line.strip() and not line.startswith("#")]
     epochs = {}
     epoch = 0
     current = None
-    pending = 0
-    for number, fields in enumerate(read_lines(path), 1):
+    index = 0
+    while index < len(lines):
+        number = index + 1
+        fields = lines[index].split()
+        index += 1
         book = epochs.setdefault(epoch, {"shots": {}, "global": []})
         tag = fields[0]
-        if pending:
-            if len(fields) != 2:
-                raise CaseError(f"shots.txt line {number}: expected '<channel> <time>'")
-            current["events"].append((int(fields[0]), int(fields[1])))
-            pending -= 1
-            continue
         if tag == "E":
             epoch = int(fields[1])
             current = None
         elif tag == "S":
             frame, ordinal, start, count = (int(v) for v in fields[1:5])
             close = int(fields[5]) if len(fields) > 5 else None
-            current = {"start_time": start, "events": [], "close": close, "raw": []}
+            if count < 0 or index + count > len(lines):
+                event_block(lines, index, len(lines) - index, number + 1)
+                raise CaseError("shots.txt ends inside an S block")
+            events = event_block(lines, index, count, number + 1)
+            index += count
+            current = {"start_time": start, "events": events, "close": close, "raw": []}
             book["shots"][(frame, ordinal)] = current
-            pending = count
         elif tag == "X":
             if current is None:
                 raise CaseError(f"shots.txt line {number}: X outside an S block")
@@ -57,8 +84,6 @@ def parse_shots(path):
             book["global"].append((int(fields[1]), int(fields[2]), int(fields[3])))
         else:
             raise CaseError(f"shots.txt line {number}: unknown tag {tag}")
-    if pending:
-        raise CaseError("shots.txt ends inside an S block")
     return epochs
 
 
@@ -72,8 +97,7 @@ def write_shots(path, epochs):
                 close = entry.get("close")
                 tail = f" {close}" if close is not None else ""
                 handle.write(f"S {frame} {ordinal} {entry['start_time']} {len(entry['events'])}{tail}\n")
-                for channel, time in entry["events"]:
-                    handle.write(f"{channel} {time}\n")
+                handle.write("".join([f"{channel} {time}\n" for channel, time in entry["events"]]))
                 for kind, offset, a, b in entry.get("raw", []):
                     if kind == "E":
                         handle.write(f"X {offset} {a} {b}\n")

@@ -54,23 +54,30 @@ class Scene:
     def shot(self, rng, profile):
         start = int(rng.integers(0, self.start_max + 1))
         span = profile.gate_end - profile.gate_start
-        events = []
+        channels = [np.zeros(0, dtype=int)]
+        times = [np.zeros(0, dtype=int)]
         for channel in self.channels:
             count = rng.poisson(self.ambient * span) if self.ambient else 0
-            delays = list(rng.integers(profile.gate_start, profile.gate_end, size=count))
+            delays = [rng.integers(profile.gate_start, profile.gate_end, size=count)]
             for delay, photons in self.targets.get(channel, []):
                 hits = rng.poisson(photons)
                 if self.sigma_ticks:
-                    delays += list(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
+                    delays.append(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
                 else:
-                    delays += [int(delay)] * hits
+                    delays.append(np.full(hits, int(delay), dtype=int))
+            delays = np.concatenate(delays)
             if self.dead_ticks:
-                delays = self.detected(delays)
-            for delay in delays:
-                time = start + int(delay)
-                if 0 <= time < (1 << 14):
-                    events.append((channel, time))
-        events.sort(key=lambda item: item[1])
+                delays = np.array(self.detected(delays.tolist()), dtype=int)
+            time = start + delays
+            time = time[(time >= 0) & (time < (1 << 14))]
+            channels.append(np.full(len(time), channel, dtype=int))
+            times.append(time)
+
+        # time order, ties kept in channel order
+        channels = np.concatenate(channels)
+        times = np.concatenate(times)
+        order = np.argsort(times, kind="stable")
+        events = list(zip(channels[order].tolist(), times[order].tolist()))
         return start, events
 
 

@@ -1,4 +1,5 @@
 from dataclasses import dataclass, field
+from operator import itemgetter
 
 import numpy as np
 
@@ -73,7 +74,7 @@ class Ingress:
         """shots: dicts with trigger and close, in trigger order; inputs: (cycle, order, kind, a, b) with
         kind 'M' (a = start time) or 'E' (a = channel, b = time). Each shot gets start_time, events and
         missed."""
-        inputs = sorted(inputs, key=lambda item: (item[0], item[1]))
+        inputs = sorted(inputs, key=itemgetter(0, 1))
         for shot in shots:
             shot["events"] = []
             shot["start_time"] = None
@@ -95,11 +96,15 @@ class Ingress:
                     keep.append(shot)
             waiting[:] = keep
 
+        now = None
         for cycle, _, kind, a, b in inputs:
-            while shot_index < len(shots) and shots[shot_index]["trigger"] < cycle:
-                waiting.append(shots[shot_index])
-                shot_index += 1
-            expire(cycle)
+            # shots join and expire once per cycle, since a marker opens only a shot that is live
+            if cycle != now:
+                now = cycle
+                while shot_index < len(shots) and shots[shot_index]["trigger"] < cycle:
+                    waiting.append(shots[shot_index])
+                    shot_index += 1
+                expire(cycle)
             if kind == "M":
                 if waiting:
                     open_shot = waiting.pop(0)
@@ -139,26 +144,90 @@ def count_pre_window(counts, spans, channel, delay, slot, snapshot):
             counts.pre_window[channel, w] = min(COUNT_MAX, counts.pre_window[channel, w] + 1)
 
 
+# Outcome codes of classify_events, beside the bins
+GATED = -1
+OUT_OF_WINDOW = -2
+
+
+def classify_events(delay, channel, slot, snapshot):
+    """classify over arrays of events: the bin of each, or GATED or OUT_OF_WINDOW."""
+    profile = snapshot.profile
+    enabled = np.array([(profile.channel_mask >> c) & 1 for c in range(NUM_CHANNELS)], dtype=bool)
+    period = np.array([1 << shift for shift in snapshot.shifts], dtype=np.int64)
+    aligned_channel = np.array([is_aligned(snapshot, c) for c in range(NUM_CHANNELS)], dtype=bool)
+    ticks = np.array([offset_ticks(snapshot.offsets[c]) for c in range(NUM_CHANNELS)], dtype=np.int64)
+    windows = [channel_windows(snapshot, c) for c in range(NUM_CHANNELS)]
+    valid = np.array([[v for v, _ in row] for row in windows], dtype=bool)
+    start = np.array([[s for _, s in row] for row in windows], dtype=np.int64)
+    windowed = valid.any(axis=1)
+
+    outcome = np.full(delay.shape, GATED, dtype=np.int64)
+    live = (delay >= 0) & enabled[channel] & (slot % period[channel] == 0)
+    live &= (profile.gate_start <= delay) & (delay < profile.gate_end)
+
+    # aligned coarse channels of a SPATIAL frame
+    aligned = delay + ticks[channel]
+    take = live & aligned_channel[channel] & (aligned >= 0) & (aligned < profile.range_end)
+    outcome[take] = aligned[take] >> profile.bin_shift
+
+    # coarse channels
+    take = live & ~aligned_channel[channel] & ~windowed[channel]
+    outcome[take] = delay[take] >> profile.bin_shift
+
+    # windowed channels, the first window that holds the delay
+    rest = live & ~aligned_channel[channel] & windowed[channel]
+    outcome[rest] = OUT_OF_WINDOW
+    span = 512 << profile.zoom_shift
+    for w in reversed(range(NUM_WINDOWS)):
+        low = start[channel, w]
+        take = rest & valid[channel, w] & (low <= delay) & (delay < low + span)
+        outcome[take] = SEGMENT_BINS * w + ((delay[take] - low[take]) >> profile.zoom_shift)
+    return outcome
+
+
 def accumulate(shots, snapshot, counts=None):
     """Gating and binning of the attributed events of one frame's shots."""
     counts = counts or FrameCounts()
-    spans = pre_window_spans(snapshot)
+    channels, times, starts, slots = [], [], [], []
     for shot in shots:
         if shot["missed"]:
             counts.missed += 1
             continue
-        slot = shot.get("slot", 0)
-        for cycle, channel, time in shot["events"]:
-            count_pre_window(counts, spans, channel, time - shot["start_time"], slot, snapshot)
-            outcome = classify(time, shot["start_time"], channel, snapshot, slot)
-            if outcome == "gated":
-                counts.gated += 1
-            elif outcome == "oow":
-                counts.out_of_window += 1
-                counts.oow_channel[channel] += 1
-                if OUT_OF_WINDOW_IN_ACCEPTED:
-                    counts.accepted += 1
-            else:
-                counts.accepted += 1
-                counts.raw[channel, outcome] += 1
+        events = shot["events"]
+        if not events:
+            continue
+        _, channel, time = zip(*events)
+        channels += channel
+        times += time
+        starts.append(np.full(len(events), shot["start_time"], dtype=np.int64))
+        slots.append(np.full(len(events), shot.get("slot", 0), dtype=np.int64))
+    if not channels:
+        return counts
+    channel = np.array(channels, dtype=np.int64)
+    delay = np.array(times, dtype=np.int64) - np.concatenate(starts)
+    slot = np.concatenate(slots)
+
+    # pre-window counts, each saturating at 0xFFFF
+    period = np.array([1 << shift for shift in snapshot.shifts], dtype=np.int64)
+    chosen = slot % period[channel] == 0
+    low = np.zeros((NUM_CHANNELS, NUM_WINDOWS), dtype=np.int64)
+    high = np.zeros((NUM_CHANNELS, NUM_WINDOWS), dtype=np.int64)  # empty span where none
+    for c, row in enumerate(pre_window_spans(snapshot)):
+        for w, first, last in row:
+            low[c, w], high[c, w] = first, last
+    for w in range(NUM_WINDOWS):
+        inside = chosen & (low[channel, w] <= delay) & (delay < high[channel, w])
+        hits = np.bincount(channel[inside], minlength=NUM_CHANNELS)
+        counts.pre_window[:, w] = np.minimum(COUNT_MAX, counts.pre_window[:, w] + hits)
+
+    outcome = classify_events(delay, channel, slot, snapshot)
+    counts.gated += int(np.count_nonzero(outcome == GATED))
+    outside = outcome == OUT_OF_WINDOW
+    counts.out_of_window += int(np.count_nonzero(outside))
+    counts.oow_channel += np.bincount(channel[outside], minlength=NUM_CHANNELS)
+    if OUT_OF_WINDOW_IN_ACCEPTED:
+        counts.accepted += int(np.count_nonzero(outside))
+    binned = outcome >= 0
+    counts.accepted += int(np.count_nonzero(binned))
+    np.add.at(counts.raw, (channel[binned], outcome[binned]), 1)
     return counts

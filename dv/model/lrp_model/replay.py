@@ -364,16 +364,23 @@ class Replay:
                 order += 1
                 held = withheld.pop((frame.number, ordinal), [])
                 if entry:
-                    # a withheld event leaves its lane empty, so the others keep their cycles
-                    for j, (channel, time) in enumerate(entry["events"]):
-                        if (channel, time) in held:
-                            held.remove((channel, time))
-                            shot["withheld"].append((channel, time))
-                            epoch.withheld.append((frame.number, ordinal, channel, time))
-                            continue
-                        shot["presented"].append((channel, time))
-                        inputs.append((marker_cycle + j // 4, order, "E", channel, time))
-                        order += 1
+                    events = entry["events"]
+                    if not held:
+                        shot["presented"] = list(events)
+                        inputs += [(marker_cycle + j // 4, order + j, "E", channel, time)
+                                   for j, (channel, time) in enumerate(events)]
+                        order += len(events)
+                    else:
+                        # a withheld event leaves its lane empty, so the others keep their cycles
+                        for j, (channel, time) in enumerate(events):
+                            if (channel, time) in held:
+                                held.remove((channel, time))
+                                shot["withheld"].append((channel, time))
+                                epoch.withheld.append((frame.number, ordinal, channel, time))
+                                continue
+                            shot["presented"].append((channel, time))
+                            inputs.append((marker_cycle + j // 4, order, "E", channel, time))
+                            order += 1
                     for kind, offset, a, b in entry["raw"]:
                         inputs.append((trigger + offset, order if kind == "E" else -1, kind, a, b))
                         order += 1
