@@ -19,6 +19,7 @@ def read_lines(path, required=True):
 
 
 EVENT_BLOCK = re.compile(r"(?:[0-9]+ [0-9]+\n)*")
+BLANK_LINE = re.compile(r"^\s*$", re.MULTILINE)
 
 
 def event_block(lines, first, count, number):
@@ -27,7 +28,7 @@ def event_block(lines, first, count, number):
     block = lines[first:first + count]
     text = "\n".join(block) + "\n"
     if len(block) == count and EVENT_BLOCK.fullmatch(text):
-        values = [int(v) for v in text.split()]
+        values = list(map(int, text.split()))
         return list(zip(values[0::2], values[1::2]))
     # lines out of the plain form are parsed one by one, to name the bad one
     events = []
@@ -44,7 +45,12 @@ def parse_shots(path):
     if not os.path.exists(path):
         raise CaseError(f"missing file {os.path.basename(path)}")
     with open(path) as handle:
-        lines = [line for line in handle.read().split("\n") if line.strip() and not line.startswith("#")]
+        text = handle.read()
+    body = text[:-1] if text.endswith("\n") else text
+    if body and "#" not in body and not BLANK_LINE.search(body):
+        lines = body.split("\n")
+    else:
+        lines = [line for line in text.split("\n") if line.strip() and not line.startswith("#")]
     epochs = {}
     epoch = 0
     current = None

@@ -1,4 +1,5 @@
 from dataclasses import dataclass, field
+from itertools import chain
 from operator import itemgetter
 
 import numpy as np
@@ -188,24 +189,20 @@ def classify_events(delay, channel, slot, snapshot):
 def accumulate(shots, snapshot, counts=None):
     """Gating and binning of the attributed events of one frame's shots."""
     counts = counts or FrameCounts()
-    channels, times, starts, slots = [], [], [], []
+    attributed = []
     for shot in shots:
         if shot["missed"]:
             counts.missed += 1
-            continue
-        events = shot["events"]
-        if not events:
-            continue
-        _, channel, time = zip(*events)
-        channels += channel
-        times += time
-        starts.append(np.full(len(events), shot["start_time"], dtype=np.int64))
-        slots.append(np.full(len(events), shot.get("slot", 0), dtype=np.int64))
-    if not channels:
+        else:
+            attributed.append(shot)
+    sizes = [len(shot["events"]) for shot in attributed]
+    if not sum(sizes):
         return counts
-    channel = np.array(channels, dtype=np.int64)
-    delay = np.array(times, dtype=np.int64) - np.concatenate(starts)
-    slot = np.concatenate(slots)
+    rows = chain.from_iterable(chain.from_iterable(shot["events"] for shot in attributed))
+    events = np.fromiter(rows, dtype=np.int64, count=3 * sum(sizes)).reshape(-1, 3)  # cycle, channel, time
+    channel = events[:, 1]
+    delay = events[:, 2] - np.repeat([shot["start_time"] for shot in attributed], sizes)
+    slot = np.repeat([shot.get("slot", 0) for shot in attributed], sizes)
 
     # pre-window counts, each saturating at 0xFFFF
     period = np.array([1 << shift for shift in snapshot.shifts], dtype=np.int64)
