@@ -65,7 +65,7 @@ def classify(time, start_time, channel, snapshot, slot=0):
 
 
 class Ingress:
-    """Attribution of markers and events to fired shots, cycle by cycle."""
+    """Attribution of markers and events to fired shots, in (cycle, order) sequence."""
 
     def __init__(self):
         self.unattributed = []  # cycles
@@ -75,51 +75,58 @@ class Ingress:
         """shots: dicts with trigger and close, in trigger order; inputs: (cycle, order, kind, a, b) with
         kind 'M' (a = start time) or 'E' (a = channel, b = time). Each shot gets start_time, events and
         missed."""
-        inputs = sorted(inputs, key=itemgetter(0, 1))
+        markers = [item for item in inputs if item[2] == "M"]
+        columns = [item[:2] + item[3:] for item in inputs if item[2] != "M"]
+        events = np.array(columns, dtype=np.int64).reshape(-1, 4)
+        self.run_columns(shots, markers, *events.T)
+
+    def run_columns(self, shots, markers, cycle, order, channel, time):
+        """run with the events as arrays of cycle, order, channel and time. Only markers change which
+        shot is open, so they are replayed one by one and each event then goes to the shot of the last
+        marker before it, while that shot's close has not passed."""
         for shot in shots:
             shot["events"] = []
             shot["start_time"] = None
-            shot["missed"] = False
-            shot["marker_cycle"] = None
-        waiting = []
-        open_shot = None
-        shot_index = 0
-
-        def expire(cycle):
-            nonlocal open_shot
-            if open_shot is not None and open_shot["close"] < cycle:
-                open_shot = None
-            keep = []
-            for shot in waiting:
-                if shot["close"] < cycle:
-                    shot["missed"] = True
-                else:
-                    keep.append(shot)
-            waiting[:] = keep
-
-        now = None
-        for cycle, _, kind, a, b in inputs:
-            # shots join and expire once per cycle, since a marker opens only a shot that is live
-            if cycle != now:
-                now = cycle
-                while shot_index < len(shots) and shots[shot_index]["trigger"] < cycle:
-                    waiting.append(shots[shot_index])
-                    shot_index += 1
-                expire(cycle)
-            if kind == "M":
-                if waiting:
-                    open_shot = waiting.pop(0)
-                    open_shot["start_time"] = a
-                    open_shot["marker_cycle"] = cycle
-                else:
-                    self.stray.append(cycle)
-            elif open_shot is None:
-                self.unattributed.append(cycle)
-            else:
-                open_shot["events"].append((cycle, a, b))
-
-        for shot in waiting + shots[shot_index:]:
             shot["missed"] = True
+            shot["marker_cycle"] = None
+
+        # markers
+        waiting = []
+        shot_index = 0
+        opened = []  # (cycle, order, shot) of each marker that opened a shot
+        for marker_cycle, marker_order, _, start, _ in sorted(markers, key=itemgetter(0, 1)):
+            while shot_index < len(shots) and shots[shot_index]["trigger"] < marker_cycle:
+                waiting.append(shots[shot_index])
+                shot_index += 1
+            waiting = [shot for shot in waiting if shot["close"] >= marker_cycle]
+            if waiting:
+                shot = waiting.pop(0)
+                shot["start_time"] = start
+                shot["marker_cycle"] = marker_cycle
+                shot["missed"] = False
+                opened.append((marker_cycle, marker_order, shot))
+            else:
+                self.stray.append(marker_cycle)
+
+        # events, ordered by cycle then order as one key
+        if len(cycle) and (cycle.min() < 0 or cycle.max() >= 1 << 31 or order.min() < 0 or order.max() >= 1 << 32):
+            raise ValueError("ingress cycle or order out of the range of the sort key")
+        sequence = np.lexsort((order, cycle))
+        cycle, order, channel, time = cycle[sequence], order[sequence], channel[sequence], time[sequence]
+        keys = cycle << 32 | (order + 1)
+        marker_keys = np.array([c << 32 | (o + 1) for c, o, _ in opened], dtype=np.int64)
+        closes = np.array([shot["close"] for _, _, shot in opened], dtype=np.int64)
+        owner = np.searchsorted(marker_keys, keys, side="right") - 1
+        attributed = owner >= 0
+        attributed[attributed] = cycle[attributed] <= closes[owner[attributed]]
+        self.unattributed += cycle[~attributed].tolist()
+
+        # events of each opened shot, a run of the sequence
+        taken = np.flatnonzero(attributed)
+        bounds = np.searchsorted(owner[taken], np.arange(len(opened) + 1))
+        for k, (_, _, shot) in enumerate(opened):
+            rows = taken[bounds[k]:bounds[k + 1]]
+            shot["events"] = list(zip(cycle[rows].tolist(), channel[rows].tolist(), time[rows].tolist()))
 
 
 def pre_window_spans(snapshot):

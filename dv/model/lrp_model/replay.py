@@ -3,6 +3,8 @@ import copy
 import itertools
 from dataclasses import dataclass, field
 
+import numpy as np
+
 from . import regmap as rm
 from .adapt import AdaptState, frame_shifts, shift_counts, stage
 from .dma import (ELEMENT_SIZE, FRAME_ELEMENTS, StreamTable, check_load, default_staging, hist_elements,
@@ -345,6 +347,7 @@ class Replay:
                 withheld.setdefault((line[1], line[2]), []).append((line[3], line[4]))
         shots = []
         inputs = []
+        blocks = []  # (events, marker cycle, first order) of each S block presented whole
         order = 0
         for frame in epoch.frames:
             frame.shots = []
@@ -367,8 +370,7 @@ class Replay:
                     events = entry["events"]
                     if not held:
                         shot["presented"] = list(events)
-                        inputs += [(marker_cycle + j // 4, order + j, "E", channel, time)
-                                   for j, (channel, time) in enumerate(events)]
+                        blocks.append((events, marker_cycle, order))
                         order += len(events)
                     else:
                         # a withheld event leaves its lane empty, so the others keep their cycles
@@ -390,10 +392,27 @@ class Replay:
             order += 1
         epoch.unmatched_withheld += [(frame, ordinal, channel, time) for (frame, ordinal), rows in withheld.items()
                                      for channel, time in rows]
+        # S-block event j of a block is on a lane in cycle marker + j // 4
+        sizes = [len(events) for events, _, _ in blocks]
+        total = sum(sizes)
+        values = itertools.chain.from_iterable(itertools.chain.from_iterable(events for events, _, _ in blocks))
+        pairs = np.fromiter(values, dtype=np.int64, count=2 * total).reshape(-1, 2)
+        lane = np.arange(total) - np.repeat(np.cumsum([0] + sizes)[:-1], sizes)
+        cycle = np.repeat(np.array([first for _, first, _ in blocks], dtype=np.int64), sizes) + lane // 4
+        order = np.repeat(np.array([first for _, _, first in blocks], dtype=np.int64), sizes) + lane
+
+        # X lines and G lines, and S-block events around a withheld one
+        others = np.array([item[:2] + item[3:] for item in inputs if item[2] != "M"], dtype=np.int64).reshape(-1, 4)
+        cycle = np.concatenate((cycle, others[:, 0]))
+        order = np.concatenate((order, others[:, 1]))
+        channel = np.concatenate((pairs[:, 0], others[:, 2]))
+        time = np.concatenate((pairs[:, 1], others[:, 3]))
+
         # the internal reset ignores the lanes until its release, two cycles after rst_ni rises
-        inputs = [item for item in inputs if epoch.release <= item[0] < epoch.end]
+        live = (epoch.release <= cycle) & (cycle < epoch.end)
+        markers = [item for item in inputs if item[2] == "M" and epoch.release <= item[0] < epoch.end]
         epoch.ingress = Ingress()
-        epoch.ingress.run(shots, inputs)
+        epoch.ingress.run_columns(shots, markers, cycle[live], order[live], channel[live], time[live])
 
     # PROCESSING
     def process(self, epoch):

@@ -5,7 +5,7 @@ import pytest
 
 from lrp_model.casefiles import CaseError, parse_shots, write_shots
 from lrp_model.gen import Scene, base_profile
-from lrp_model.ingress import (COUNT_MAX, FrameCounts, accumulate, classify, count_pre_window,
+from lrp_model.ingress import (COUNT_MAX, FrameCounts, Ingress, accumulate, classify, count_pre_window,
                                pre_window_spans)
 from lrp_model.process import Snapshot
 
@@ -32,6 +32,36 @@ def accumulate_by_event(shots, snapshot):
                 counts.accepted += 1
                 counts.raw[channel, outcome] += 1
     return counts
+
+
+def run_by_input(shots, inputs):
+    """Ingress.run as one step per input, with the shots joining and expiring at every input."""
+    inputs = sorted(inputs, key=lambda item: (item[0], item[1]))
+    for shot in shots:
+        shot.update(events=[], start_time=None, missed=False, marker_cycle=None)
+    waiting, open_shot, shot_index, stray, unattributed = [], None, 0, [], []
+    for cycle, _, kind, a, b in inputs:
+        while shot_index < len(shots) and shots[shot_index]["trigger"] < cycle:
+            waiting.append(shots[shot_index])
+            shot_index += 1
+        if open_shot is not None and open_shot["close"] < cycle:
+            open_shot = None
+        for shot in waiting:
+            shot["missed"] |= shot["close"] < cycle
+        waiting = [shot for shot in waiting if shot["close"] >= cycle]
+        if kind == "M":
+            if waiting:
+                open_shot = waiting.pop(0)
+                open_shot.update(start_time=a, marker_cycle=cycle)
+            else:
+                stray.append(cycle)
+        elif open_shot is None:
+            unattributed.append(cycle)
+        else:
+            open_shot["events"].append((cycle, a, b))
+    for shot in waiting + shots[shot_index:]:
+        shot["missed"] = True
+    return stray, unattributed
 
 
 def shot_by_event(scene, rng, profile):
@@ -130,6 +160,47 @@ def test_accumulate_saturates_bins_and_pre_window_counts():
     assert fast.raw[5, 1] == COUNT_MAX + 3
     assert fast.histogram()[1] == 3
     assert_same_counts(fast, accumulate_by_event(shots, snapshot))
+
+
+# ATTRIBUTION
+def random_traffic(rng):
+    """Shots 40 cycles apart with a close 60 cycles on, and lane traffic with markers that come early,
+    late, twice or not at all."""
+    shots = [{"trigger": 100 + 40 * n, "close": 160 + 40 * n} for n in range(30)]
+    inputs = []
+    order = 0
+    for shot in shots:
+        for _ in range(int(rng.choice([0, 1, 1, 1, 2]))):
+            inputs.append((shot["trigger"] + int(rng.integers(-5, 70)), order, "M", int(rng.integers(0, 40)), 0))
+            order += 1
+        if rng.integers(0, 4) == 0:
+            inputs.append((shot["trigger"] + int(rng.integers(0, 60)), -1, "M", 7, 0))
+        first = shot["trigger"] + 3
+        for j in range(int(rng.integers(0, 200))):
+            inputs.append((first + j // 4, order, "E", int(rng.integers(0, 64)), int(rng.integers(0, 9000))))
+            order += 1
+    for _ in range(20):
+        inputs.append((int(rng.integers(0, 1400)), order, "E", 5, 6))
+        order += 1
+    rng.shuffle(inputs)
+    return shots, [tuple(item) for item in inputs]
+
+
+def test_ingress_matches_the_input_loop():
+    rng = np.random.default_rng(5)
+    seen = {"missed": 0, "stray": 0, "unattributed": 0}
+    for _ in range(20):
+        shots, inputs = random_traffic(rng)
+        reference = [dict(shot) for shot in shots]
+        stray, unattributed = run_by_input(reference, inputs)
+        ingress = Ingress()
+        ingress.run(shots, inputs)
+        assert shots == reference
+        assert (ingress.stray, ingress.unattributed) == (stray, unattributed)
+        seen["missed"] += sum(shot["missed"] for shot in shots)
+        seen["stray"] += len(stray)
+        seen["unattributed"] += len(unattributed)
+    assert min(seen.values()) > 0, seen
 
 
 # EVENT GENERATION
