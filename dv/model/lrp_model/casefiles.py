@@ -2,6 +2,8 @@ import json
 import os
 import re
 
+import numpy as np
+
 from .markers import marker_lines, read_marker_line
 
 
@@ -18,7 +20,7 @@ def read_lines(path, required=True):
         return [line.split() for line in handle if line.strip() and not line.startswith("#")]
 
 
-EVENT_BLOCK = re.compile(r"(?:[0-9]+ [0-9]+\n)*")
+EVENT_BLOCK = re.compile(r"(?:[0-9]{1,18} [0-9]{1,18}\n)*")  # within int64
 BLANK_LINE = re.compile(r"^\s*$", re.MULTILINE)
 
 
@@ -28,8 +30,8 @@ def event_block(lines, first, count, number):
     block = lines[first:first + count]
     text = "\n".join(block) + "\n"
     if len(block) == count and EVENT_BLOCK.fullmatch(text):
-        values = list(map(int, text.split()))
-        return list(zip(values[0::2], values[1::2]))
+        values = np.fromstring(text, dtype=np.int64, sep=" ")
+        return list(zip(values[0::2].tolist(), values[1::2].tolist()))
     # lines out of the plain form are parsed one by one, to name the bad one
     events = []
     for offset, line in enumerate(block):

@@ -54,31 +54,31 @@ class Scene:
     def shot(self, rng, profile):
         start = int(rng.integers(0, self.start_max + 1))
         span = profile.gate_end - profile.gate_start
-        channels = [np.zeros(0, dtype=int)]
-        times = [np.zeros(0, dtype=int)]
+        delays = []  # arrays of photon delays, each with its channel in owners
+        owners = []
         for channel in self.channels:
             count = rng.poisson(self.ambient * span) if self.ambient else 0
-            delays = [rng.integers(profile.gate_start, profile.gate_end, size=count)]
-            for delay, photons in self.targets.get(channel, []):
-                hits = rng.poisson(photons)
+            photons = [rng.integers(profile.gate_start, profile.gate_end, size=count)]
+            for delay, mean in self.targets.get(channel, []):
+                hits = rng.poisson(mean)
                 if self.sigma_ticks:
-                    delays.append(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
+                    photons.append(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
                 else:
-                    delays.append(np.full(hits, int(delay), dtype=int))
-            delays = np.concatenate(delays)
+                    photons.append(np.full(hits, int(delay), dtype=int))
             if self.dead_ticks:
-                delays = np.array(self.detected(delays.tolist()), dtype=int)
-            time = start + delays
-            time = time[(time >= 0) & (time < (1 << 14))]
-            channels.append(np.full(len(time), channel, dtype=int))
-            times.append(time)
+                photons = [np.array(self.detected(np.concatenate(photons).tolist()), dtype=int)]
+            delays += photons
+            owners += [channel] * len(photons)
+        if not delays:
+            return start, []
 
         # time order, ties kept in channel order
-        channels = np.concatenate(channels)
-        times = np.concatenate(times)
+        times = start + np.concatenate(delays)
+        channels = np.repeat(np.array(owners, dtype=int), [len(part) for part in delays])
+        inside = (times >= 0) & (times < (1 << 14))
+        times, channels = times[inside], channels[inside]
         order = np.argsort(times, kind="stable")
-        events = list(zip(channels[order].tolist(), times[order].tolist()))
-        return start, events
+        return start, list(zip(channels[order].tolist(), times[order].tolist()))
 
 
 class CaseBuilder:
