@@ -86,7 +86,8 @@ class Epoch:
     commits: list = field(default_factory=list)  # (cycle, accepted, reason, profile, id)
     cap_changes: list = field(default_factory=list)  # (cycle, cap)
     enable_changes: list = field(default_factory=list)  # (cycle, enable)
-    write_log: list = field(default_factory=list)  # (cycle, addr, data, shadow copy) for reads
+    write_log: list = field(default_factory=list)  # (cycle, addr, data, applied) for reads
+    shadows: dict = field(default_factory=dict)  # shadow after write_log[n], made when first read
     counter_clears: list = field(default_factory=list)
     dma_loads: list = field(default_factory=list)  # (cycle, stream, staging, reason)
     dma_bases: list = field(default_factory=list)  # (cycle, stream, base)
@@ -177,7 +178,8 @@ class Replay:
             strobes[:len(script)] = [strobe for _, _, strobe in script]
         events += [(w[0], 1, "write", w + (strobe,)) for w, strobe in zip(epoch.writes, strobes)]
         events.sort(key=lambda e: (e[0], e[1]))
-        epoch.write_log.append((epoch.high, None, None, copy.deepcopy(shadow)))
+        epoch.write_log.append((epoch.high, None, None, False))
+        epoch.shadows[0] = copy.deepcopy(shadow)
         dma_ctrl = 0
         for cycle, _, kind, item in events:
             if kind == "sync":
@@ -213,7 +215,7 @@ class Replay:
                 self.log.expect(bool(err) == expected_err,
                                 f"write {addr:03x}={data:08x} at {cycle}: pslverr {err}, expected {int(expected_err)}")
             if err:
-                epoch.write_log.append((cycle, addr, data, copy.deepcopy(shadow)))
+                epoch.write_log.append((cycle, addr, data, False))
                 continue
             shadow.write(addr, data)
             if addr == rm.COMMIT and data & 1:
@@ -249,7 +251,7 @@ class Replay:
                 stream = data & 1
                 staging = copy.deepcopy(shadow.staging[stream])
                 epoch.dma_loads.append((cycle, stream, staging, check_load(stream, staging)))
-            epoch.write_log.append((cycle, addr, data, copy.deepcopy(shadow)))
+            epoch.write_log.append((cycle, addr, data, True))
 
     def cap_at(self, epoch, cycle):
         cap = 1024
@@ -545,9 +547,19 @@ class Replay:
 
     # READ-BACK HELPERS
     def shadow_at(self, epoch, cycle):
+        """Shadow after the last write before `cycle`. It is rebuilt from the nearest shadow made
+        before it, since a copy after every write costs more than the reads need."""
         keys = [entry[0] for entry in epoch.write_log]
-        position = bisect.bisect_left(keys, cycle) - 1
-        return epoch.write_log[max(position, 0)][3]
+        position = max(bisect.bisect_left(keys, cycle) - 1, 0)
+        if position not in epoch.shadows:
+            made = sorted(epoch.shadows)
+            start = made[bisect.bisect_right(made, position) - 1]
+            shadow = copy.deepcopy(epoch.shadows[start])
+            for _, addr, data, applied in epoch.write_log[start + 1:position + 1]:
+                if applied:
+                    shadow.write(addr, data)
+            epoch.shadows[position] = shadow
+        return epoch.shadows[position]
 
 
 def in_place_choices(changes, windows):
