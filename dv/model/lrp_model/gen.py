@@ -54,31 +54,24 @@ class Scene:
     def shot(self, rng, profile):
         start = int(rng.integers(0, self.start_max + 1))
         span = profile.gate_end - profile.gate_start
-        delays = []  # arrays of photon delays, each with its channel in owners
-        owners = []
+        events = []
         for channel in self.channels:
             count = rng.poisson(self.ambient * span) if self.ambient else 0
-            photons = [rng.integers(profile.gate_start, profile.gate_end, size=count)]
-            for delay, mean in self.targets.get(channel, []):
-                hits = rng.poisson(mean)
+            delays = list(rng.integers(profile.gate_start, profile.gate_end, size=count))
+            for delay, photons in self.targets.get(channel, []):
+                hits = rng.poisson(photons)
                 if self.sigma_ticks:
-                    photons.append(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
+                    delays += list(np.rint(rng.normal(delay, self.sigma_ticks, size=hits)).astype(int))
                 else:
-                    photons.append(np.full(hits, int(delay), dtype=int))
+                    delays += [int(delay)] * hits
             if self.dead_ticks:
-                photons = [np.array(self.detected(np.concatenate(photons).tolist()), dtype=int)]
-            delays += photons
-            owners += [channel] * len(photons)
-        if not delays:
-            return start, []
-
-        # time order, ties kept in channel order
-        times = start + np.concatenate(delays)
-        channels = np.repeat(np.array(owners, dtype=int), [len(part) for part in delays])
-        inside = (times >= 0) & (times < (1 << 14))
-        times, channels = times[inside], channels[inside]
-        order = np.argsort(times, kind="stable")
-        return start, list(zip(channels[order].tolist(), times[order].tolist()))
+                delays = self.detected(delays)
+            for delay in delays:
+                time = start + int(delay)
+                if 0 <= time < (1 << 14):
+                    events.append((channel, time))
+        events.sort(key=lambda item: item[1])
+        return start, events
 
 
 class CaseBuilder:

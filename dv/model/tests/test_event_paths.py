@@ -4,7 +4,7 @@ import numpy as np
 import pytest
 
 from lrp_model.casefiles import CaseError, parse_shots, write_shots
-from lrp_model.gen import Scene, base_profile
+from lrp_model.gen import base_profile
 from lrp_model.ingress import (COUNT_MAX, FrameCounts, Ingress, accumulate, classify, count_pre_window,
                                pre_window_spans)
 from lrp_model.process import Snapshot
@@ -62,30 +62,6 @@ def run_by_input(shots, inputs):
     for shot in waiting + shots[shot_index:]:
         shot["missed"] = True
     return stray, unattributed
-
-
-def shot_by_event(scene, rng, profile):
-    """Scene.shot written with one list entry per photon."""
-    start = int(rng.integers(0, scene.start_max + 1))
-    span = profile.gate_end - profile.gate_start
-    events = []
-    for channel in scene.channels:
-        count = rng.poisson(scene.ambient * span) if scene.ambient else 0
-        delays = list(rng.integers(profile.gate_start, profile.gate_end, size=count))
-        for delay, photons in scene.targets.get(channel, []):
-            hits = rng.poisson(photons)
-            if scene.sigma_ticks:
-                delays += list(np.rint(rng.normal(delay, scene.sigma_ticks, size=hits)).astype(int))
-            else:
-                delays += [int(delay)] * hits
-        if scene.dead_ticks:
-            delays = scene.detected(delays)
-        for delay in delays:
-            time = start + int(delay)
-            if 0 <= time < (1 << 14):
-                events.append((channel, time))
-    events.sort(key=lambda item: item[1])
-    return start, events
 
 
 # SNAPSHOTS
@@ -201,25 +177,6 @@ def test_ingress_matches_the_input_loop():
         seen["stray"] += len(stray)
         seen["unattributed"] += len(unattributed)
     assert min(seen.values()) > 0, seen
-
-
-# EVENT GENERATION
-@pytest.mark.parametrize("dead_ticks,sigma", [(0, 8.0), (0, 0.0), (40, 8.0)])
-def test_scene_shot_matches_the_event_loop(dead_ticks, sigma):
-    profile = base_profile(gate_start=100, gate_end=8000)
-    targets = {c: [(200 + 90 * c, 1.5), (16300, 2.0)] for c in range(0, 64, 3)}
-    targets[1] = [(150.6, 3.0)]
-    scene = Scene(ambient=0.0008, targets=targets, sigma_ticks=sigma, dead_ticks=dead_ticks, start_max=60)
-    fast_rng = np.random.default_rng(11)
-    slow_rng = np.random.default_rng(11)
-    for _ in range(20):
-        assert scene.shot(fast_rng, profile) == shot_by_event(scene, slow_rng, profile)
-    assert fast_rng.integers(0, 1 << 62) == slow_rng.integers(0, 1 << 62)
-
-
-def test_scene_without_channels():
-    scene = Scene(channels=[])
-    assert scene.shot(np.random.default_rng(3), base_profile())[1] == []
 
 
 # SHOTS FILE
