@@ -104,7 +104,8 @@ class Epoch:
     commits: list = field(default_factory=list)  # (cycle, accepted, reason, profile, id)
     cap_changes: list = field(default_factory=list)  # (cycle, cap)
     enable_changes: list = field(default_factory=list)  # (cycle, enable)
-    write_log: list = field(default_factory=list)  # (cycle, addr, data, shadow copy) for reads
+    write_log: list = field(default_factory=list)  # (cycle, addr, data, applied) for reads
+    shadows: dict = field(default_factory=dict)  # shadow after write_log[n], made when first read
     counter_clears: list = field(default_factory=list)
     dma_loads: list = field(default_factory=list)  # (cycle, stream, staging, reason)
     dma_bases: list = field(default_factory=list)  # (cycle, stream, base)
@@ -196,7 +197,8 @@ class Replay:
             strobes[:len(script)] = [strobe for _, _, strobe in script]
         events += [(w[0], 1, "write", w + (strobe,)) for w, strobe in zip(epoch.writes, strobes)]
         events.sort(key=lambda e: (e[0], e[1]))
-        epoch.write_log.append((epoch.high, None, None, copy.deepcopy(shadow)))
+        epoch.write_log.append((epoch.high, None, None, False))
+        epoch.shadows[0] = copy.deepcopy(shadow)
         dma_ctrl = 0
         for cycle, _, kind, item in events:
             if kind == "sync":
@@ -232,7 +234,7 @@ class Replay:
                 self.log.expect(bool(err) == expected_err,
                                 f"write {addr:03x}={data:08x} at {cycle}: pslverr {err}, expected {int(expected_err)}")
             if err:
-                epoch.write_log.append((cycle, addr, data, copy.deepcopy(shadow)))
+                epoch.write_log.append((cycle, addr, data, False))
                 continue
             shadow.write(addr, data)
             if addr == rm.COMMIT and data & 1:
@@ -268,7 +270,7 @@ class Replay:
                 stream = data & 1
                 staging = copy.deepcopy(shadow.staging[stream])
                 epoch.dma_loads.append((cycle, stream, staging, check_load(stream, staging)))
-            epoch.write_log.append((cycle, addr, data, copy.deepcopy(shadow)))
+            epoch.write_log.append((cycle, addr, data, True))
 
     def cap_at(self, epoch, cycle):
         cap = 1024
@@ -366,6 +368,7 @@ class Replay:
                 withheld.setdefault((line[1], line[2]), []).append((line[3], line[4]))
         shots = []
         inputs = []
+        blocks = []  # (events, marker cycle, first order) of each S block presented whole
         order = 0
         for frame in epoch.frames:
             frame.shots = []
@@ -385,16 +388,22 @@ class Replay:
                 order += 1
                 held = withheld.pop((frame.number, ordinal), [])
                 if entry:
-                    # a withheld event leaves its lane empty, so the others keep their cycles
-                    for j, (channel, time) in enumerate(entry["events"]):
-                        if (channel, time) in held:
-                            held.remove((channel, time))
-                            shot["withheld"].append((channel, time))
-                            epoch.withheld.append((frame.number, ordinal, channel, time))
-                            continue
-                        shot["presented"].append((channel, time))
-                        inputs.append((marker_cycle + j // 4, order, "E", channel, time))
-                        order += 1
+                    events = entry["events"]
+                    if not held:
+                        shot["presented"] = list(events)
+                        blocks.append((events, marker_cycle, order))
+                        order += len(events)
+                    else:
+                        # a withheld event leaves its lane empty, so the others keep their cycles
+                        for j, (channel, time) in enumerate(events):
+                            if (channel, time) in held:
+                                held.remove((channel, time))
+                                shot["withheld"].append((channel, time))
+                                epoch.withheld.append((frame.number, ordinal, channel, time))
+                                continue
+                            shot["presented"].append((channel, time))
+                            inputs.append((marker_cycle + j // 4, order, "E", channel, time))
+                            order += 1
                     for kind, offset, a, b in entry["raw"]:
                         inputs.append((trigger + offset, order if kind == "E" else -1, kind, a, b))
                         order += 1
@@ -404,10 +413,27 @@ class Replay:
             order += 1
         epoch.unmatched_withheld += [(frame, ordinal, channel, time) for (frame, ordinal), rows in withheld.items()
                                      for channel, time in rows]
+        # S-block event j of a block is on a lane in cycle marker + j // 4
+        sizes = [len(events) for events, _, _ in blocks]
+        total = sum(sizes)
+        values = itertools.chain.from_iterable(itertools.chain.from_iterable(events for events, _, _ in blocks))
+        pairs = np.fromiter(values, dtype=np.int64, count=2 * total).reshape(-1, 2)
+        lane = np.arange(total) - np.repeat(np.cumsum([0] + sizes)[:-1], sizes)
+        cycle = np.repeat(np.array([first for _, first, _ in blocks], dtype=np.int64), sizes) + lane // 4
+        order = np.repeat(np.array([first for _, _, first in blocks], dtype=np.int64), sizes) + lane
+
+        # X lines and G lines, and S-block events around a withheld one
+        others = np.array([item[:2] + item[3:] for item in inputs if item[2] != "M"], dtype=np.int64).reshape(-1, 4)
+        cycle = np.concatenate((cycle, others[:, 0]))
+        order = np.concatenate((order, others[:, 1]))
+        channel = np.concatenate((pairs[:, 0], others[:, 2]))
+        time = np.concatenate((pairs[:, 1], others[:, 3]))
+
         # the internal reset ignores the lanes until its release, two cycles after rst_ni rises
-        inputs = [item for item in inputs if epoch.release <= item[0] < epoch.end]
+        live = (epoch.release <= cycle) & (cycle < epoch.end)
+        markers = [item for item in inputs if item[2] == "M" and epoch.release <= item[0] < epoch.end]
         epoch.ingress = Ingress()
-        epoch.ingress.run(shots, inputs)
+        epoch.ingress.run_columns(shots, markers, cycle[live], order[live], channel[live], time[live])
 
     # PROCESSING
     def process(self, epoch):
@@ -592,9 +618,19 @@ class Replay:
 
     # READ-BACK HELPERS
     def shadow_at(self, epoch, cycle):
+        """Shadow after the last write before `cycle`. It is rebuilt from the nearest shadow made
+        before it, since a copy after every write costs more than the reads need."""
         keys = [entry[0] for entry in epoch.write_log]
-        position = bisect.bisect_left(keys, cycle) - 1
-        return epoch.write_log[max(position, 0)][3]
+        position = max(bisect.bisect_left(keys, cycle) - 1, 0)
+        if position not in epoch.shadows:
+            made = sorted(epoch.shadows)
+            start = made[bisect.bisect_right(made, position) - 1]
+            shadow = copy.deepcopy(epoch.shadows[start])
+            for _, addr, data, applied in epoch.write_log[start + 1:position + 1]:
+                if applied:
+                    shadow.write(addr, data)
+            epoch.shadows[position] = shadow
+        return epoch.shadows[position]
 
 
 def in_place_choices(changes, windows):
