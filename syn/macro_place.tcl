@@ -9,7 +9,7 @@ set channel [to_dbu $::env(MACRO_ROWS_HALO_X)]
 set row_gap [to_dbu $::env(MACRO_ROWS_HALO_Y)]
 
 # M5 straps of the platform grid: offset 0.3 um from the core, 0.12 um wide, 0.072 um apart and
-# 5.4 um pitch. Pairs are placed on whole strap pitches, with a strap pair in each channel.
+# 5.4 um pitch. Slots are placed on whole strap pitches, with a strap pair in each channel.
 set strap_pitch [to_dbu 5.4]
 set strap_centre [to_dbu [expr {0.3 + (0.12 + 0.072) / 2.0}]]
 set back_gap_min [to_dbu 1.0]
@@ -50,28 +50,32 @@ set height [$master getHeight]
 # Pin centres sit 0.060 um above the origin, one M4 track above a multiple of the pitch.
 set pin_offset [to_dbu 0.060]
 
-# PAIRS
-# Register files go in rows of back-to-back pairs, so that each pin edge faces a channel free of
-# cells. Only R0 and MY are used, which keep the M4 pins horizontal.
+# SLOTS
+# Register files go in rows of slots, each with a channel free of cells on every pin edge. By
+# default a slot holds a back-to-back pair, R0 on the left and MY on the right. With
+# MACRO_SLOT_PAIRS set to 0 a slot holds one macro at R0, whose channel lies against the back of
+# its left neighbour. Only R0 and MY are used, which keep the M4 pins horizontal.
+set paired [expr {![info exists ::env(MACRO_SLOT_PAIRS)] || $::env(MACRO_SLOT_PAIRS) != 0}]
+set slot_size [expr {$paired ? 2 : 1}]
 set core [$block getCoreArea]
 set core_left [$core xMin]
 set core_right [$core xMax]
-set pair_width [expr {2 * $width + 2 * $channel + $back_gap_min}]
-set pair_pitch [expr {int(ceil(double($pair_width) / $strap_pitch)) * $strap_pitch}]
+set slot_width [expr {$slot_size * ($width + $channel) + $back_gap_min}]
+set slot_pitch [expr {int(ceil(double($slot_width) / $strap_pitch)) * $strap_pitch}]
 set first_strap [expr {$core_left + $strap_centre}]
-set pairs_per_row [expr {($core_right - $first_strap) / $pair_pitch}]
-if {$pairs_per_row < 1} {
-  error "a pair of macros with channels ([expr {$pair_pitch / double($dbu)}] um) is wider than the core"
+set slots_per_row [expr {($core_right - $first_strap) / $slot_pitch}]
+if {$slots_per_row < 1} {
+  error "a slot of macros with channels ([expr {$slot_pitch / double($dbu)}] um) is wider than the core"
 }
-set pair_count [expr {([llength $macros] + 1) / 2}]
-set rows [expr {($pair_count + $pairs_per_row - 1) / $pairs_per_row}]
-set used_pairs [expr {min($pair_count, $pairs_per_row)}]
+set slot_count [expr {([llength $macros] + $slot_size - 1) / $slot_size}]
+set rows [expr {($slot_count + $slots_per_row - 1) / $slots_per_row}]
+set used_slots [expr {min($slot_count, $slots_per_row)}]
 if {$rows * ($height + $row_gap) > [$core dy]} {
   error "$rows rows of macros do not fit the core height"
 }
 
-# The block of pairs is centred on the core, on a strap pitch.
-set spare [expr {$core_right - $first_strap - $used_pairs * $pair_pitch}]
+# The block of slots is centred on the core, on a strap pitch.
+set spare [expr {$core_right - $first_strap - $used_slots * $slot_pitch}]
 set block_left [expr {$first_strap + ($spare / 2 / $strap_pitch) * $strap_pitch}]
 
 # ROWS
@@ -94,19 +98,19 @@ for {set row 0} {$row < $rows} {incr row} {
 # PLACEMENT
 set index 0
 foreach inst $macros {
-  set pair [expr {$index / 2}]
-  set row [expr {$pair / $pairs_per_row}]
-  set column [expr {$pair % $pairs_per_row}]
-  set pair_left [expr {$block_left + $column * $pair_pitch}]
+  set slot [expr {$index / $slot_size}]
+  set row [expr {$slot / $slots_per_row}]
+  set column [expr {$slot % $slots_per_row}]
+  set slot_left [expr {$block_left + $column * $slot_pitch}]
 
-  # Left of a pair: pins on its left edge. Right of a pair: mirrored, pins on its right edge.
-  if {$index % 2 == 0} {
+  # Left of a slot: pins on its left edge. Right of a pair: mirrored, pins on its right edge.
+  if {$index % $slot_size == 0} {
     set orientation R0
-    set pin_edge [snap_down [expr {$pair_left + $channel}] $m5_origin $m5_step]
+    set pin_edge [snap_down [expr {$slot_left + $channel}] $m5_origin $m5_step]
     set x $pin_edge
   } else {
     set orientation MY
-    set pin_edge [snap_up [expr {$pair_left + $pair_pitch - $channel}] $m5_origin $m5_step]
+    set pin_edge [snap_up [expr {$slot_left + $slot_pitch - $channel}] $m5_origin $m5_step]
     set x [expr {$pin_edge - $width}]
   }
   set y [lindex $row_y $row]
@@ -124,47 +128,62 @@ foreach inst $macros {
 # rows there (MACRO_ROWS_HALO_X and MACRO_ROWS_HALO_Y). The blockages are soft, because a gap wider
 # than two halos keeps rows with fixed taps, which a hard blockage fails in detailed placement.
 for {set row 0} {$row < $rows} {incr row} {
-  set row_pairs [expr {min($pairs_per_row, $pair_count - $row * $pairs_per_row)}]
+  set row_slots [expr {min($slots_per_row, $slot_count - $row * $slots_per_row)}]
   set y [lindex $row_y $row]
   set low [expr {$row == 1 ? $core_bottom : max($y - $row_gap, $core_bottom)}]
   set high [expr {$row == 0 ? $core_top : min($y + $height + $row_gap, $core_top)}]
-  set right [expr {min($block_left + $row_pairs * $pair_pitch, $core_right)}]
+  set right [expr {min($block_left + $row_slots * $slot_pitch, $core_right)}]
   create_blockage -region [list [expr {$block_left / double($dbu)}] [expr {$low / double($dbu)}] \
     [expr {$right / double($dbu)}] [expr {$high / double($dbu)}]] -soft
 }
 
 # PIN BUFFERS
-# Each pin of a bus named in MACRO_PIN_BUFFERS whose net also reaches another pin of the same
-# macro is given a buffer of its own, so that it ends a net of two pins. The router left faults at
-# pin edges where it joined such nets. The buffers are marked dont_touch, because global placement
-# removes buffers.
+# Each pin of a bus named in MACRO_PIN_BUFFERS whose net also reaches another macro pin, of the
+# same macro or of another, is given a buffer of its own, so that it ends a net of two pins. The
+# router left faults at pin edges where it joined such nets. The buffers are marked dont_touch,
+# because global placement removes buffers.
 if {![info exists ::env(MACRO_PIN_BUFFERS)] || $::env(MACRO_PIN_BUFFERS) eq ""} {
   return
 }
+proc macro_iterms {net} {
+  set iterms {}
+  foreach iterm [$net getITerms] {
+    if {[[[$iterm getInst] getMaster] isBlock]} {
+      lappend iterms $iterm
+    }
+  }
+  return $iterms
+}
+
 set buffer_cell BUFx2_ASAP7_75t_R
-set buffer_count 0
+set shared {}
 foreach inst $macros {
-  set shared [dict create]
   foreach iterm [$inst getITerms] {
     set net [$iterm getNet]
     if {$net eq "NULL" || [$net getSigType] ne "SIGNAL"} {
       continue
     }
     set bus [regsub {\[\d+\]$} [[$iterm getMTerm] getName] ""]
-    if {$bus in $::env(MACRO_PIN_BUFFERS)} {
-      dict lappend shared [$net getName] $iterm
-    }
-  }
-  dict for {name iterms} $shared {
-    if {[llength $iterms] < 2} {
-      continue
-    }
-    foreach iterm $iterms {
-      set buffer [insert_buffer -buffer_cell $buffer_cell -load_pins [sta::db_to_sta_pin $iterm] \
-        -buffer_name macro_pin_buffer -net_name macro_pin_net]
-      set_dont_touch $buffer
-      incr buffer_count
+    if {$bus in $::env(MACRO_PIN_BUFFERS) && [llength [macro_iterms $net]] > 1} {
+      lappend shared $iterm
     }
   }
 }
-puts "$buffer_count macro pins of $::env(MACRO_PIN_BUFFERS) given a buffer of their own"
+foreach iterm $shared {
+  set buffer [insert_buffer -buffer_cell $buffer_cell -load_pins [sta::db_to_sta_pin $iterm] \
+    -buffer_name macro_pin_buffer -net_name macro_pin_net]
+  set_dont_touch $buffer
+}
+puts "[llength $shared] macro pins of $::env(MACRO_PIN_BUFFERS) given a buffer of their own"
+
+# Every other wired macro pin should now end a net of its own, tie-offs included.
+set joined 0
+foreach inst $macros {
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if {$net ne "NULL" && [$net getSigType] eq "SIGNAL" && [llength [macro_iterms $net]] > 1} {
+      incr joined
+    }
+  }
+}
+puts "$joined macro pins share a net with another macro pin"
