@@ -61,6 +61,9 @@ set core [$block getCoreArea]
 set core_left [$core xMin]
 set core_right [$core xMax]
 set slot_width [expr {$slot_size * ($width + $channel) + $back_gap_min}]
+if {[info exists ::env(MACRO_SLOT_PITCH)]} {
+  set slot_width [expr {max($slot_width, [to_dbu $::env(MACRO_SLOT_PITCH)])}]
+}
 set slot_pitch [expr {int(ceil(double($slot_width) / $strap_pitch)) * $strap_pitch}]
 set first_strap [expr {$core_left + $strap_centre}]
 set slots_per_row [expr {($core_right - $first_strap) / $slot_pitch}]
@@ -76,7 +79,22 @@ if {$rows * ($height + $row_gap) > [$core dy]} {
 
 # The block of slots is centred on the core, on a strap pitch.
 set spare [expr {$core_right - $first_strap - $used_slots * $slot_pitch}]
-set block_left [expr {$first_strap + ($spare / 2 / $strap_pitch) * $strap_pitch}]
+set first_slot_strap [expr {$spare / 2 / $strap_pitch}]
+
+# The M5 tracks come back to the same place against the straps every two strap pitches (10.8 um).
+# In the earlier layouts with 27 um pairs, the MY pin edges lay 1.4 um past a strap, and only
+# those past an even strap, counted from the first, kept faults. MACRO_MY_STRAP_PARITY moves the
+# block by a strap so that the first MY pin edge follows a strap of that parity, and a slot pitch
+# of a multiple of 10.8 um (MACRO_SLOT_PITCH) keeps every MY pin edge so.
+set slot_straps [expr {$slot_pitch / $strap_pitch}]
+if {[info exists ::env(MACRO_MY_STRAP_PARITY)]
+    && ($first_slot_strap + $slot_straps - 1) % 2 != $::env(MACRO_MY_STRAP_PARITY)} {
+  incr first_slot_strap [expr {$first_slot_strap > 0 ? -1 : 1}]
+}
+set block_left [expr {$first_strap + $first_slot_strap * $strap_pitch}]
+if {$block_left + $used_slots * $slot_pitch > $core_right} {
+  error "the slots moved for MACRO_MY_STRAP_PARITY do not fit the core width"
+}
 
 # ROWS
 # Rows of macros alternate between the top and the bottom of the core, so that the cells between
