@@ -108,10 +108,10 @@ at BC, +59.4 ps at WC).
 Register files
 --------------
 
-``lrp_shot``, ``lrp_out`` and ``lrp_hist`` hold ``fakeregfile_128x64`` macros. The macro is
-8.36 um by 33.6 um, and its 210 signal pins are squares of 0.024 um on M4 along its left edge, at
-a pitch of 0.144 um. Its M4 power rails are 0.096 um wide, repeat every 0.384 um and start
-0.048 um inside the pin edge, so a pin lies 0.024 um from the nearest rail.
+``lrp_shot``, ``lrp_out``, ``lrp_hist`` and ``lrp_spatial`` hold ``fakeregfile_128x64`` macros.
+The macro is 8.36 um by 33.6 um, and its 210 signal pins are squares of 0.024 um on M4 along its
+left edge, at a pitch of 0.144 um. Its M4 power rails are 0.096 um wide, repeat every 0.384 um
+and start 0.048 um inside the pin edge, so a pin lies 0.024 um from the nearest rail.
 
 The macros are placed by ``syn/macro_place.tcl`` (``MACRO_PLACEMENT_TCL``), not by the automatic
 macro placer:
@@ -120,22 +120,31 @@ macro placer:
 - The pin edge lies on an M5 track and the pin centres on M4 tracks. A V4 via on an M5 track
   that runs through the pin centre comes within 0.013 um of a rail. On the pin edge the via's M4
   end stays 0.025 um off the rail.
-- Macros stand back to back in pairs, with a channel of ``MACRO_ROWS_HALO_X`` (4 um) beside
-  every pin edge. tapcell cuts the rows there, and a soft blockage keeps global placement out.
-- Pairs are placed on whole pitches of the M5 straps (5.4 um), with a strap pair in the middle of
-  each channel between pairs, so no strap comes within 1 um of a pin edge. No routing blockage
-  is added.
-- Rows of pairs alternate between the top and the bottom of the core, ``MACRO_ROWS_HALO_Y``
+- Macros stand in slots, with a channel of ``MACRO_ROWS_HALO_X`` (4 um) beside every pin edge.
+  tapcell cuts the rows there, and a soft blockage keeps global placement out. A slot holds a
+  back-to-back pair, R0 on the left and MY on the right, or with ``MACRO_SLOT_PAIRS=0`` one
+  macro at R0, whose channel lies against the back of its left neighbour.
+- Slots are placed on whole pitches of the M5 straps (5.4 um), with a strap pair in each channel
+  between slots, so no strap comes within 1 um of a pin edge. No routing blockage is added. A
+  slot is as narrow as the macros, channels and a back gap of 1 um allow (27 um for a pair,
+  16.2 um for one macro), unless ``MACRO_SLOT_PITCH`` asks for more.
+- ``MACRO_MY_STRAP_PARITY`` moves the block of slots by one strap, so that the first MY pin edge
+  follows a strap of the parity given, counted from the first strap of the core. With a slot
+  pitch that is a multiple of 10.8 um, where the M5 tracks come back to the same place against
+  the straps, every MY pin edge does.
+- Rows of slots alternate between the top and the bottom of the core, ``MACRO_ROWS_HALO_Y``
   (2 um) apart.
-- Every pin of a bus named in ``MACRO_PIN_BUFFERS`` whose net reaches another pin of the same
-  macro is given a buffer of its own, marked dont_touch. Only ``lrp_hist`` names one
-  (``wdata_in``).
+- Every pin of a bus named in ``MACRO_PIN_BUFFERS`` whose net reaches another macro pin, of the
+  same macro or of another, is given a buffer of its own, marked dont_touch. ``lrp_hist`` and
+  ``lrp_spatial`` name ``wdata_in``. The script then counts the macro pins that still share a
+  net with another.
 
 Before detailed route, ``syn/macro_pin_access.tcl`` (``PRE_DETAIL_ROUTE_TCL``) finds the access
 points of every wired macro pin and writes them to ``5_macro_pin_access.rpt``. A pin without one
 stops the run.
 ``syn/read_reports.py pnr`` counts the DRC faults left after route by type and layer and lists
-the first of them.
+the first of them. ``syn/fault_places.py`` places each fault of a DRC report against the macro
+pin edges that the placement script logged, with the nearest pin.
 
 ``lrp_shot`` and ``lrp_out`` were laid out again on 2026-12-21 from the block's netlist of the
 version 1.3 RTL (``make pnr PNR_TOP=<unit>``) with the committed settings, ``lrp_shot`` last
@@ -356,10 +365,11 @@ estimate of the layout.
 Both sizes keep the 150 ps margin on every path. The worst path by ideal clocks ends in a product
 of the level unit, and by the estimate it runs from the FIFO count to ``in_ready_o``.
 
-The reduced netlist was laid out twice by ``make pnr PNR_TOP=lrp_spatial`` with ``PNR_NETLIST``
-set to it, with the macros placed by ``syn/macro_place.tcl`` in two rows of seven pairs. Every
-macro pin had an access point in both runs. The DRC count is that of ``5_route_drc.rpt`` after
-the first call of detailed route and after the two further calls of ``syn/route_again.tcl``.
+The reduced netlist was laid out three times by ``make pnr PNR_TOP=lrp_spatial`` with
+``PNR_NETLIST`` set to it, with the macros placed by ``syn/macro_place.tcl`` in two rows of seven
+pairs. Every macro pin had an access point in every run. The DRC count is that of
+``5_route_drc.rpt`` after the first call of detailed route and after the two further calls of
+``syn/route_again.tcl``.
 
 .. list-table::
    :header-rows: 1
@@ -376,11 +386,15 @@ the first call of detailed route and after the two further calls of ``syn/route_
      - 158, then 110
      - no, extraction stops on shorts of 12 nets
      - 12 minutes
+   * - the first setting, with a buffer for each write data pin
+     - 29, then 0 (21 after the second call)
+     - yes
+     - 32 minutes
 
 The machine was less loaded during the second run. The first setting is kept
-(``UTILIZATION_lrp_spatial``). Neither run meets the layout targets, and setup at WC and hold at
-BC were not measured after route. Before detailed route, the global route report of the first run
-gave a worst setup slack of +521 ps at WC.
+(``UTILIZATION_lrp_spatial``). Neither of the first two runs meets the layout targets, and setup
+at WC and hold at BC were not measured after route. Before detailed route, the global route report
+of the first run gave a worst setup slack of +521 ps at WC.
 
 The faults left lie at the pin edges of the macros, on the M5 track of the edge, and at every place
 that the router lists it reports more nets than tracks. Those of the first run and all but 4 of the
@@ -389,8 +403,46 @@ are at pin edges of second-column macros, on the nets of tied-off data pins and 
 data bits. The flow's tie repair gives every constant pin its own tie cell, 336 tie-low cells for
 the unused data pins and 1,923 tie-high cells, most of them for the write masks. In the second run
 the faults moved mostly to the first-column macros, on shared write data, tied mask pins and read
-data pins. We take the nets that reach many macro pins, shared or tied, to be the cause, as in
-``lrp_hist``, but did not test it by a change. The wider channels made it worse.
+data pins. We took the nets that reach many macro pins, shared or tied, to be the cause, as in
+``lrp_hist``. The wider channels made it worse.
+
+The third run, on 2026-12-21, tested that. Its netlist was synthesized again from the version 1.3
+RTL (``make synth SYNTH_TOP=lrp_spatial SYNTH_PARAMETERS=ColsLimit=2``), with 36,901 cells and a
+worst slack of +398 ps by ideal clocks. By the estimate of the layout the path from the FIFO count
+to ``in_ready_o`` now has +75 ps, under the 150 ps margin, where the netlist above had +283 ps.
+The placement script gave each of the 1,456 write data pins of the macros a buffer of its own
+(``MACRO_PIN_BUFFERS_lrp_spatial``, now committed). Tied pins needed no change, since the tie
+repair had already given each its own tie cell. After the buffers 504 macro pins, 18 of each
+macro, still shared a net with another, and in the routed netlist the pins that do are address
+and enable pins alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lrp_spatial`` run
+     - utilization, set and final
+     - cells
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - layout (s)
+     - equivalence (s)
+   * - reduced size, a buffer for each write data pin
+     - 30%, 32.9%
+     - 55,286
+     - +508.3
+     - +17.2
+     - 0
+     - 1,920
+     - 273
+
+The first call of detailed route still left 29 faults, 12 of them M5 end-of-line keep-out, and
+the router listed the MY pin edges at x = 57.852, 111.852 and 165.852 um as its worst places, the
+same edges as in ``lrp_hist``. The second call left 21 and the third none. So the buffers did not
+clear the first call, and from one run we cannot tell whether they, or the new start, let the
+further calls close. No net with two or more pins is left without a wire
+(``syn/routed_nets.py``). The first call of detailed route took 34 minutes of CPU time in 25 on a
+machine with a load of about 20 on 8 cores.
 
 Equivalence was proved by ``make equiv EQUIV_TOPS=lrp_spatial`` with ``EQUIV_NETLIST`` set to
 the netlist, ``EQUIV_PARAMETERS=ColsLimit=2`` for the reduced size and, where stated, the stages
@@ -419,5 +471,11 @@ of the same synthesis as hints (``EQUIV_STAGES``).
      - none
      - equal
      - 47 s
+   * - routed, third layout (``6_final.v``)
+     - none
+     - equal
+     - 273 s
 
-The routed netlist of the second layout was not proved.
+The routed netlist of the second layout was not proved. The time of the third layout's proof is
+that of the whole ``make equiv`` call, with the reference, on the loaded machine. Its routed
+netlist was not proved with the stages as hints.
