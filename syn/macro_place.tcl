@@ -55,7 +55,7 @@ set pin_offset [to_dbu 0.060]
 # default a slot holds a back-to-back pair, R0 on the left and MY on the right. With
 # MACRO_SLOT_PAIRS set to 0 a slot holds one macro at R0, whose channel lies against the back of
 # its left neighbour. Only R0 and MY are used, which keep the M4 pins horizontal.
-set paired [expr {![info exists ::env(MACRO_SLOT_PAIRS)] || $::env(MACRO_SLOT_PAIRS) != 0}]
+set paired [expr {![info exists ::env(MACRO_SLOT_PAIRS)] || $::env(MACRO_SLOT_PAIRS) ne "0"}]
 set slot_size [expr {$paired ? 2 : 1}]
 set core [$block getCoreArea]
 set core_left [$core xMin]
