@@ -184,11 +184,12 @@ was proved equal to the version 1.3 RTL.
      - 444
      - 42
 
-``lrp_hist`` was laid out twice on 2026-12-21 from its 8-channel netlist of the version 1.3 RTL
-(32,777 cells after synthesis). The first run used the settings then committed, and the second
-added a buffer in front of every write data pin of the macros (``MACRO_PIN_BUFFERS_lrp_hist``),
-which is now committed. Every macro pin had an access point in both runs. Neither layout meets
-the targets, because router faults are left after the three calls of detailed route. In the
+``lrp_hist`` was laid out three times on 2026-12-21 from its 8-channel netlist of the version 1.3
+RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the
+settings then committed, and the second added a buffer in front of every write data pin of the
+macros (``MACRO_PIN_BUFFERS_lrp_hist``), which is now committed. Every macro pin had an access
+point in both runs. Neither of the two layouts meets the targets, because router faults are left
+after the three calls of detailed route. In the
 first, extraction stops on the shorts of 4 nets, so it has no timing after route. The second has
 no short and meets setup at WC and hold at BC. In it no net with two or more pins is left without
 a wire (``syn/routed_nets.py``), and its routed netlist was proved equal to the version 1.3 RTL
@@ -223,6 +224,30 @@ second, so the layout times do not compare the settings.
      - 14
      - 1,096
      - 22
+   * - every macro at R0 in a slot of its own
+     - 19%, 20.5%
+     - 48,593
+     - +1,305.6
+     - +17.1
+     - 0
+     - 4,031
+     - 124
+
+Since the faults of both runs lay at MY macros, a third run on 2026-12-21 placed no macro MY. Each
+macro stands at R0 in a slot of its own, 16.2 um wide, with its 4 um channel against the back of
+its left neighbour and a strap pair in the channel (``MACRO_SLOT_PAIRS_lrp_hist``). The two rows
+of sixteen slots need a wider core, so the unit is set at 19% utilization. The write data pins
+keep their buffers. Its netlist was synthesized again from the version 1.3 RTL (32,771 cells).
+These settings are now committed. The first call of detailed route left 4 faults, all cut spacing
+on V5 within 0.05 um of the pin edges of the four ``gen_ram[1]`` macros of banks 11, 12, 14 and
+15 in the top row, 26.0 um above their origin. The second call left none. While it ran, the
+faults it reported lay on M4 at the write mask pins 16 to 30 of three of those macros, on nets
+that each reach several mask pins of one macro, as the write data nets did before their buffers.
+Every macro pin had an access point, no net with two or more pins is left without a wire, and
+the layout meets setup at WC and hold at BC. Its routed netlist was proved equal to the version
+1.3 RTL with the stages of its synthesis as hints, and was not tried without them. The first
+call of detailed route took 61 minutes of CPU time in 61 on a machine with a load of 25 to 35 on
+8 cores, so the layout time does not compare with the runs above.
 
 What the placement changed
 --------------------------
@@ -286,6 +311,15 @@ The version 1.3 lines are from 2026-12-21.
      - the same, with a buffer for each write data pin
      - 46, then 14
      - yes
+   * - ``lrp_hist`` (8 channels, version 1.3)
+     - every macro at R0 in a slot of its own (16.2 um), 19% utilization, a buffer for each write
+       data pin
+     - 4, then 0
+     - yes
+   * - ``lrp_spatial`` (7 slots, version 1.3)
+     - script, pairs, 30% utilization, a buffer for each write data pin
+     - 29, then 0
+     - yes
 
 The automatic placer's faults all lie on M4 at macro pins. In ``lrp_shot`` they are at the one
 macro whose M5 track ran through its pins (Tools, Router faults at the register-file pins). In
@@ -312,8 +346,9 @@ report alone there. Their nets were looked up in the database after global route
   first run left faults too.
 
 The buffers thus removed 21 of the 27 faults on write data nets, and the shorts, but after the
-first call of detailed route they left 46 faults against 52. We tried no change aimed at the
-14 faults left. The further calls of detailed route took under a minute each, against 15 to 39
+first call of detailed route they left 46 faults against 52. The third run, with no macro placed
+MY, is described above. It left 4 faults after the first call, at R0 pin edges, and none after
+the second. The further calls of detailed route took up to two minutes each, against 15 to 61
 minutes for the first call.
 
 Closing the M4 strip inside the macro outline between pins with routing obstructions left the
@@ -434,7 +469,7 @@ and enable pins alone.
      - +17.2
      - 0
      - 1,920
-     - 273
+     - 271
 
 The first call of detailed route still left 29 faults, 12 of them M5 end-of-line keep-out, and
 the router listed the MY pin edges at x = 57.852, 111.852 and 165.852 um as its worst places, the
@@ -474,8 +509,7 @@ of the same synthesis as hints (``EQUIV_STAGES``).
    * - routed, third layout (``6_final.v``)
      - none
      - equal
-     - 273 s
+     - 271 s
 
-The routed netlist of the second layout was not proved. The time of the third layout's proof is
-that of the whole ``make equiv`` call, with the reference, on the loaded machine. Its routed
-netlist was not proved with the stages as hints.
+The routed netlist of the second layout was not proved. The third layout's proof ran on the loaded
+machine, and was not repeated with the stages as hints.
