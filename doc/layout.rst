@@ -145,9 +145,9 @@ stops the run.
 ``syn/read_reports.py pnr`` counts the DRC faults left after route by type and layer and lists
 the first of them. ``syn/fault_places.py`` places each fault of a DRC report against the macro
 pin edges that the placement script logged, with the nearest pin. The reports that detailed route
-writes every five iterations still hold some 3,000 spacing faults at the macro pin edges, which
-the last pass of the call clears, so only the report at the end of a call counts (Tools, Router
-faults at the register-file pins).
+writes every five iterations still hold some 3,000 spacing faults at the macro pin edges. The
+last pass of the call clears all but a few of them, so only the report at the end of a call
+counts (Tools, Router faults at the register-file pins).
 
 ``lrp_shot`` and ``lrp_out`` were laid out again on 2026-12-21 from the block's netlist of the
 version 1.3 RTL (``make pnr PNR_TOP=<unit>``) with the committed settings, ``lrp_shot`` last
