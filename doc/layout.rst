@@ -192,11 +192,11 @@ RTL, the first two times from a netlist of 32,777 cells after synthesis. The fir
 settings then committed, and the second added a buffer in front of every write data pin of the
 macros (``MACRO_PIN_BUFFERS_lrp_hist``), which is now committed. Every macro pin had an access
 point in both runs. Neither of the two layouts meets the targets, because router faults are left
-after the three calls of detailed route. In the
-first, extraction stops on the shorts of 4 nets, so it has no timing after route. The second has
-no short and meets setup at WC and hold at BC. In it no net with two or more pins is left without
-a wire (``syn/routed_nets.py``), and its routed netlist was proved equal to the version 1.3 RTL
-with the stages of its synthesis as hints. It was not tried without them. The first call of
+after the three calls of detailed route. In the first, extraction stops on the shorts of 4 nets,
+so it has no timing after route. The second has no short and meets setup at WC and hold at BC.
+In it no net with two or more pins is left without a wire (``syn/routed_nets.py``), and its
+routed netlist was proved equal to the version 1.3 RTL with the stages of its synthesis as
+hints. It was not tried without them. The first call of
 detailed route took 43 minutes of CPU time in 39 minutes in the first run and 29 in 15 in the
 second, so the layout times do not compare the settings.
 
