@@ -196,9 +196,9 @@ after the three calls of detailed route. In the first, extraction stops on the s
 so it has no timing after route. The second has no short and meets setup at WC and hold at BC.
 In it no net with two or more pins is left without a wire (``syn/routed_nets.py``), and its
 routed netlist was proved equal to the version 1.3 RTL with the stages of its synthesis as
-hints. It was not tried without them. The first call of
-detailed route took 43 minutes of CPU time in 39 minutes in the first run and 29 in 15 in the
-second, so the layout times do not compare the settings.
+hints. It was not tried without them. The first call of detailed route took 43 minutes of CPU
+time in 39 minutes in the first run and 29 in 15 in the second, so the layout times do not
+compare the settings.
 
 .. list-table::
    :header-rows: 1
