@@ -1,9 +1,3 @@
-"""Place each router fault left after route against the register-file pin edges.
-
-Reads the macro placements from the log of the macro placement script, the pins from the macro
-LEF and the faults from 5_route_drc.rpt, and prints one line a fault.
-"""
-
 import re
 import sys
 from pathlib import Path
@@ -33,6 +27,8 @@ def read_lef(text):
         if "USE SIGNAL" not in match.group(2):
             continue
         rect = re.search(r"RECT ([\d.]+) ([\d.]+) ([\d.]+) ([\d.]+) ;", match.group(2))
+        if not rect:
+            raise ReportError(f"macro pin {match.group(1)} has no shape")
         pins.append((match.group(1), (float(rect.group(2)) + float(rect.group(4))) / 2))
     return float(size.group(1)), float(size.group(2)), pins
 
