@@ -513,6 +513,10 @@ of the same synthesis as hints (``EQUIV_STAGES``).
      - none
      - equal
      - 271 s
+   * - routed, third layout (``6_final.v``)
+     - stages
+     - equal
+     - 142 s
 
-The routed netlist of the second layout was not proved. The third layout's proof ran on the loaded
-machine, and was not repeated with the stages as hints.
+The routed netlist of the second layout was not proved. The proofs of the third layout ran on the
+loaded machine.
