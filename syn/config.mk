@@ -26,10 +26,13 @@ MACRO_PIN_BUFFERS_lrp_hist = wdata_in
 MACRO_PIN_BUFFERS_lrp_spatial = wdata_in
 export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
 
-# The histogram unit's MY macros kept router faults at their pin edges, so each of its macros is
-# placed at R0 in a slot of its own.
-MACRO_SLOT_PAIRS_lrp_hist = 0
+# The histogram unit's MY macros kept router faults at their pin edges where those followed an
+# even strap. Its pairs are placed 32.4 um apart, so that every MY pin edge follows an odd one.
+MACRO_SLOT_PITCH_lrp_hist = 32.4
+MACRO_MY_STRAP_PARITY_lrp_hist = 1
 export MACRO_SLOT_PAIRS ?= $(MACRO_SLOT_PAIRS_$(PNR_TOP))
+export MACRO_SLOT_PITCH ?= $(MACRO_SLOT_PITCH_$(PNR_TOP))
+export MACRO_MY_STRAP_PARITY ?= $(MACRO_MY_STRAP_PARITY_$(PNR_TOP))
 
 # CORNERS
 export CORNER = WC
@@ -41,8 +44,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The units carry the configuration snapshot on wide ports, so their die is sized by the pins that
 # its edge must hold rather than by cell area. lrp_adapt has 8,464 port bits but under 1,000 um2
 # of cells. At the default of 45% its edge would have tracks for about half of them, so it is set
-# at 4%. The reduced histogram unit is sized to hold its 32 register files in two rows of sixteen
-# slots of one macro, and the spatial filter with a ring of seven slots its 28 register files in
+# at 4%. The reduced histogram unit is sized to hold its 32 register files in two rows of eight
+# pairs 32.4 um apart, and the spatial filter with a ring of seven slots its 28 register files in
 # two rows of seven pairs.
 UTILIZATION_lrp_adapt = 4
 UTILIZATION_lrp_bgest = 50

@@ -4,6 +4,9 @@ set dbu [$tech getDbUnitsPerMicron]
 proc to_dbu {microns} {
   return [expr {round($microns * $::dbu)}]
 }
+proc setting {name} {
+  return [expr {[info exists ::env($name)] ? $::env($name) : ""}]
+}
 
 set channel [to_dbu $::env(MACRO_ROWS_HALO_X)]
 set row_gap [to_dbu $::env(MACRO_ROWS_HALO_Y)]
@@ -55,14 +58,14 @@ set pin_offset [to_dbu 0.060]
 # default a slot holds a back-to-back pair, R0 on the left and MY on the right. With
 # MACRO_SLOT_PAIRS set to 0 a slot holds one macro at R0, whose channel lies against the back of
 # its left neighbour. Only R0 and MY are used, which keep the M4 pins horizontal.
-set paired [expr {![info exists ::env(MACRO_SLOT_PAIRS)] || $::env(MACRO_SLOT_PAIRS) ne "0"}]
+set paired [expr {[setting MACRO_SLOT_PAIRS] ne "0"}]
 set slot_size [expr {$paired ? 2 : 1}]
 set core [$block getCoreArea]
 set core_left [$core xMin]
 set core_right [$core xMax]
 set slot_width [expr {$slot_size * ($width + $channel) + $back_gap_min}]
-if {[info exists ::env(MACRO_SLOT_PITCH)]} {
-  set slot_width [expr {max($slot_width, [to_dbu $::env(MACRO_SLOT_PITCH)])}]
+if {[setting MACRO_SLOT_PITCH] ne ""} {
+  set slot_width [expr {max($slot_width, [to_dbu [setting MACRO_SLOT_PITCH]])}]
 }
 set slot_pitch [expr {int(ceil(double($slot_width) / $strap_pitch)) * $strap_pitch}]
 set first_strap [expr {$core_left + $strap_centre}]
@@ -87,8 +90,8 @@ set first_slot_strap [expr {$spare / 2 / $strap_pitch}]
 # block by a strap so that the first MY pin edge follows a strap of that parity, and a slot pitch
 # of a multiple of 10.8 um (MACRO_SLOT_PITCH) keeps every MY pin edge so.
 set slot_straps [expr {$slot_pitch / $strap_pitch}]
-if {[info exists ::env(MACRO_MY_STRAP_PARITY)]
-    && ($first_slot_strap + $slot_straps - 1) % 2 != $::env(MACRO_MY_STRAP_PARITY)} {
+set parity [setting MACRO_MY_STRAP_PARITY]
+if {$parity ne "" && ($first_slot_strap + $slot_straps - 1) % 2 != $parity} {
   incr first_slot_strap [expr {$first_slot_strap > 0 ? -1 : 1}]
 }
 set block_left [expr {$first_strap + $first_slot_strap * $strap_pitch}]
@@ -160,7 +163,7 @@ for {set row 0} {$row < $rows} {incr row} {
 # same macro or of another, is given a buffer of its own, so that it ends a net of two pins. The
 # router left faults at pin edges where it joined such nets. The buffers are marked dont_touch,
 # because global placement removes buffers.
-if {![info exists ::env(MACRO_PIN_BUFFERS)] || $::env(MACRO_PIN_BUFFERS) eq ""} {
+if {[setting MACRO_PIN_BUFFERS] eq ""} {
   return
 }
 proc macro_iterms {net} {
