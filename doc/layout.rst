@@ -187,7 +187,7 @@ was proved equal to the version 1.3 RTL.
      - 444
      - 42
 
-``lrp_hist`` was laid out three times on 2026-12-21 from its 8-channel netlist of the version 1.3
+``lrp_hist`` was laid out four times on 2026-12-21 from its 8-channel netlist of the version 1.3
 RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the
 settings then committed, and the second added a buffer in front of every write data pin of the
 macros (``MACRO_PIN_BUFFERS_lrp_hist``), which is now committed. Every macro pin had an access
@@ -235,13 +235,21 @@ compare the settings.
      - 0
      - 4,031
      - 124
+   * - pairs 32.4 um apart, every MY pin edge after an odd strap
+     - 19%, 20.4%
+     - 48,369
+     - +1,206.6
+     - +15.5
+     - 0
+     - 3,524
+     - 49
 
 Since the faults of both runs lay at MY macros, a third run on 2026-12-21 placed no macro MY. Each
 macro stands at R0 in a slot of its own, 16.2 um wide, with its 4 um channel against the back of
-its left neighbour and a strap pair in the channel (``MACRO_SLOT_PAIRS_lrp_hist``). The two rows
-of sixteen slots need a wider core, so the unit is set at 19% utilization. The write data pins
-keep their buffers. Its netlist was synthesized again from the version 1.3 RTL (32,771 cells).
-These settings are now committed. The first call of detailed route left 4 faults, all cut spacing
+its left neighbour and a strap pair in the channel (``MACRO_SLOT_PAIRS=0``). The two rows of
+sixteen slots need a wider core, so the unit was set at 19% utilization. The write data pins keep
+their buffers. Its netlist was synthesized again from the version 1.3 RTL (32,771 cells), and the
+fourth run used the same netlist. The first call of detailed route left 4 faults, all cut spacing
 on V5 within 0.05 um of the pin edges of the four ``gen_ram[1]`` macros of banks 11, 12, 14 and
 15 in the top row, 26.0 um above their origin. The second call left none. While it ran, the
 faults it reported lay on M4 at the write mask pins 16 to 30 of three of those macros, on nets
@@ -251,6 +259,22 @@ the layout meets setup at WC and hold at BC. Its routed netlist was proved equal
 1.3 RTL with the stages of its synthesis as hints, and was not tried without them. The first
 call of detailed route took 61 minutes of CPU time in 61 on a machine with a load of 25 to 35 on
 8 cores, so the layout time does not compare with the runs above.
+
+The fourth run kept the pairs and moved the MY macros instead. In the first two runs, and in the
+first call of the third layout of ``lrp_spatial``, nearly all faults lay at the MY pin edges at
+x = 57.852, 111.852, 165.852 and 219.852 um. With pairs 27 um apart, which is five strap pitches, every MY pin edge lies 1.4 um
+past a strap, and these are the ones past an even strap, counted from the first. The M5 tracks
+stand half a track differently against an even strap and an odd one. The fourth run set the
+pairs 32.4 um apart (``MACRO_SLOT_PITCH``), six strap pitches, and moved the block by one strap
+so that every MY pin edge follows an odd strap (``MACRO_MY_STRAP_PARITY``), as the clean MY
+edges did, at 19% utilization as in the third run. The first call of detailed route left no
+fault, so no further call ran. Every macro pin had an access point, no net with two or more pins
+is left without a wire, and the layout meets setup at WC and hold at BC. Its routed netlist was
+proved equal to the version 1.3 RTL with the stages of its synthesis as hints. These settings
+are now committed (``MACRO_SLOT_PITCH_lrp_hist`` and ``MACRO_MY_STRAP_PARITY_lrp_hist``), because
+this layout closed in the first call and the third needed a second. Each setting was run once,
+so we cannot tell how much of the difference is the strap parity and how much the new start.
+The first call of detailed route took 58 minutes of CPU time in 47, on the same loaded machine.
 
 What the placement changed
 --------------------------
@@ -319,6 +343,11 @@ The version 1.3 lines are from 2026-12-21.
        data pin
      - 4, then 0
      - yes
+   * - ``lrp_hist`` (8 channels, version 1.3)
+     - pairs 32.4 um apart, every MY pin edge after an odd strap, 19% utilization, a buffer for
+       each write data pin
+     - 0
+     - yes
    * - ``lrp_spatial`` (7 slots, version 1.3)
      - script, pairs, 30% utilization, a buffer for each write data pin
      - 29, then 0
@@ -350,9 +379,10 @@ report alone there. Their nets were looked up in the database after global route
 
 The buffers thus removed 21 of the 27 faults on write data nets, and the shorts, but after the
 first call of detailed route they left 46 faults against 52. The third run, with no macro placed
-MY, is described above. It left 4 faults after the first call, at R0 pin edges, and none after
-the second. The further calls of detailed route took up to two minutes each, against 15 to 61
-minutes for the first call.
+MY, and the fourth, with every MY pin edge after an odd strap, are described above. The third
+left 4 faults after the first call, at R0 pin edges, and none after the second. The fourth left
+none after the first call. The further calls of detailed route took up to two minutes each,
+against 15 to 61 minutes for the first call.
 
 Closing the M4 strip inside the macro outline between pins with routing obstructions left the
 faults of the passes in ``lrp_shot`` near 400, against near 500 without, and is not used.
