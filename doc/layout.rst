@@ -262,13 +262,13 @@ call of detailed route took 61 minutes of CPU time in 61 on a machine with a loa
 
 The fourth run kept the pairs and moved the MY macros instead. In the first two runs, and in the
 first call of the third layout of ``lrp_spatial``, nearly all faults lay at the MY pin edges at
-x = 57.852, 111.852, 165.852 and 219.852 um. With pairs 27 um apart, which is five strap pitches, every MY pin edge lies 1.4 um
-past a strap, and these are the ones past an even strap, counted from the first. The M5 tracks
-stand half a track differently against an even strap and an odd one. The fourth run set the
-pairs 32.4 um apart (``MACRO_SLOT_PITCH``), six strap pitches, and moved the block by one strap
-so that every MY pin edge follows an odd strap (``MACRO_MY_STRAP_PARITY``), as the clean MY
-edges did, at 19% utilization as in the third run. The first call of detailed route left no
-fault, so no further call ran. Every macro pin had an access point, no net with two or more pins
+x = 57.852, 111.852, 165.852 and 219.852 um. With pairs 27 um apart, five strap pitches, every
+MY pin edge lies 1.4 um past a strap, and these are the ones past an even strap, counted from the
+first. The M5 tracks stand half a track differently against an even strap and an odd one. The
+fourth run set the pairs 32.4 um apart (``MACRO_SLOT_PITCH``), six strap pitches, and moved the
+block by one strap so that every MY pin edge follows an odd strap (``MACRO_MY_STRAP_PARITY``), as
+the clean MY edges did, at 19% utilization as in the third run. The first call of detailed route
+left no fault, so no further call ran. Every macro pin had an access point, no net with two or more pins
 is left without a wire, and the layout meets setup at WC and hold at BC. Its routed netlist was
 proved equal to the version 1.3 RTL with the stages of its synthesis as hints. These settings
 are now committed (``MACRO_SLOT_PITCH_lrp_hist`` and ``MACRO_MY_STRAP_PARITY_lrp_hist``), because
