@@ -268,13 +268,14 @@ first. The M5 tracks stand half a track differently against an even strap and an
 fourth run set the pairs 32.4 um apart (``MACRO_SLOT_PITCH``), six strap pitches, and moved the
 block by one strap so that every MY pin edge follows an odd strap (``MACRO_MY_STRAP_PARITY``), as
 the clean MY edges did, at 19% utilization as in the third run. The first call of detailed route
-left no fault, so no further call ran. Every macro pin had an access point, no net with two or more pins
-is left without a wire, and the layout meets setup at WC and hold at BC. Its routed netlist was
-proved equal to the version 1.3 RTL with the stages of its synthesis as hints. These settings
-are now committed (``MACRO_SLOT_PITCH_lrp_hist`` and ``MACRO_MY_STRAP_PARITY_lrp_hist``), because
-this layout closed in the first call and the third needed a second. Each setting was run once,
-so we cannot tell how much of the difference is the strap parity and how much the new start.
-The first call of detailed route took 58 minutes of CPU time in 47, on the same loaded machine.
+left no fault, so no further call ran. Every macro pin had an access point, no net with two or
+more pins is left without a wire, and the layout meets setup at WC and hold at BC. Its routed
+netlist was proved equal to the version 1.3 RTL with the stages of its synthesis as hints. These
+settings are now committed (``MACRO_SLOT_PITCH_lrp_hist`` and ``MACRO_MY_STRAP_PARITY_lrp_hist``),
+because this layout closed in the first call and the third needed a second. Each setting was run
+once, so we cannot tell how much of the difference is the strap parity and how much the new
+start. The first call of detailed route took 58 minutes of CPU time in 47, on the same loaded
+machine.
 
 What the placement changed
 --------------------------
