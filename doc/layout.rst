@@ -512,6 +512,8 @@ clear the first call, and from one run we cannot tell whether they, or the new s
 further calls close. No net with two or more pins is left without a wire
 (``syn/routed_nets.py``). The first call of detailed route took 34 minutes of CPU time in 25 on a
 machine with a load of about 20 on 8 cores.
+The strap parity of the fourth ``lrp_hist`` layout was not tried on ``lrp_spatial``, whose
+committed setting is that of this third run.
 
 Equivalence was proved by ``make equiv EQUIV_TOPS=lrp_spatial`` with ``EQUIV_NETLIST`` set to
 the netlist, ``EQUIV_PARAMETERS=ColsLimit=2`` for the reduced size and, where stated, the stages
