@@ -19,10 +19,20 @@ export MACRO_ROWS_HALO_X = 4
 export MACRO_ROWS_HALO_Y = 2
 export PRE_DETAIL_ROUTE_TCL = $(PNR_SYN_DIR)/macro_pin_access.tcl
 
-# Each write data bit of the histogram unit drives four pins of one macro, one a lane. The
-# placement script gives each of those pins a buffer of its own.
+# Each write data bit of the histogram unit drives four pins of one macro, one a lane, and each
+# of the spatial filter drives the same pin of every macro in its column. The placement script
+# gives each of those pins a buffer of its own.
 MACRO_PIN_BUFFERS_lrp_hist = wdata_in
+MACRO_PIN_BUFFERS_lrp_spatial = wdata_in
 export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
+
+# The histogram unit's MY macros kept router faults at their pin edges where those followed an
+# even strap. Its pairs are placed 32.4 um apart, so that every MY pin edge follows an odd one.
+MACRO_SLOT_PITCH_lrp_hist = 32.4
+MACRO_MY_STRAP_PARITY_lrp_hist = 1
+export MACRO_SLOT_PAIRS ?= $(MACRO_SLOT_PAIRS_$(PNR_TOP))
+export MACRO_SLOT_PITCH ?= $(MACRO_SLOT_PITCH_$(PNR_TOP))
+export MACRO_MY_STRAP_PARITY ?= $(MACRO_MY_STRAP_PARITY_$(PNR_TOP))
 
 # CORNERS
 export CORNER = WC
@@ -35,11 +45,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # its edge must hold rather than by cell area. lrp_adapt has 8,464 port bits but under 1,000 um2
 # of cells. At the default of 45% its edge would have tracks for about half of them, so it is set
 # at 4%. The reduced histogram unit is sized to hold its 32 register files in two rows of eight
-# pairs, and the spatial filter with a ring of seven slots its 28 register files in two rows of
-# seven pairs.
+# pairs 32.4 um apart, and the spatial filter with a ring of seven slots its 28 register files in
+# two rows of seven pairs.
 UTILIZATION_lrp_adapt = 4
 UTILIZATION_lrp_bgest = 50
-UTILIZATION_lrp_hist = 25
+UTILIZATION_lrp_hist = 19
 UTILIZATION_lrp_ingress = 30
 UTILIZATION_lrp_mf = 45
 UTILIZATION_lrp_out = 35
