@@ -421,6 +421,24 @@ Because the gated channels change from slot to slot, the laser monitor compares 
 and off cycles of each shot's gate with the first gated shot of its frame. The checker judges the
 mask of every shot bit by bit.
 
+What leaves CI
+~~~~~~~~~~~~~~
+
+- The four-state run of every top-level case leaves CI and runs before each release as ``make
+  test-four-state-full``. CI runs the cases of ``dv/four_state_tests.txt`` from the unknown
+  state: both reset paths in mid-traffic (``top_reset_mid_traffic``,
+  ``top_adapt_reset_mid_traffic``), the init sweep and the first reads of every counter after
+  reset (``top_update_cycles``), the limiter's refusal window after release
+  (``top_safety_dither``), the two gate-level cases (``top_coarse_basic``, ``top_dma_slverr``),
+  and the first frames of each feature (``top_zoom_auto``, ``top_fine_short_frame``,
+  ``top_spatial_short_frame``, ``top_adapt_unselected``, ``top_packed_zeros``). A four-state
+  run differs from the run of ``make test`` only up to the end of the first reset, after which
+  the port monitor requires every output known. The other cases add traffic after the first
+  frames but no other way out of reset, so their four-state runs now come only with a release.
+  The list names each case with its reason, and a name that the manifest lacks fails the step.
+- Nothing else leaves CI. Every test of the manifest still runs in ``make test``, no case was
+  shortened, and the coverage list, the mutants and the proofs are as before.
+
 Run time
 ~~~~~~~~
 
@@ -1435,12 +1453,13 @@ and the steps share the N job slots of make's job server.
    * - ``make coverage``
      - line, branch and cover-point coverage, from the tests that the coverage list marks
        ``run`` and every test it does not name, again in Verilator
-     - a build per testbench (the top-level one on two slots), a run per test
+     - a build per testbench (the top-level one on two slots where there are four or more), a
+       run per test
    * - ``make test``
      - every test of the manifest in the simulator with assertions on, the sign-off run
      - one per test
    * - ``make test-four-state``
-     - every top-level case again, unreset from the unknown state
+     - the top-level cases of ``dv/four_state_tests.txt`` again, unreset from the unknown state
      - one per case
    * - ``make mutants``
      - the mutants of the units in ``ci_units.txt``
@@ -1459,7 +1478,8 @@ Every runner takes a slot for each job it starts and gives it back when the job 
 steps together never run more than N jobs. A job that starts two processes takes two slots, and
 only the Verilator build of the top-level testbench does, because the longest coverage runs wait
 for it. A job that holds one slot and waits for a second loses the race for each slot that comes
-free to the jobs that need one. In the first whole run the proofs, whose jobs then took two
+free to the jobs that need one. On two cores that build held one of the two slots idle until
+``make test`` had ended, so it takes two slots only where there are four or more. In the first whole run the proofs, whose jobs then took two
 slots, did not start until the mutants had ended, 14 minutes in. The runners hide the job
 server from the jobs they start, because SymbiYosys would otherwise take further slots for its
 own tasks. Outside ``make -j`` a runner counts ``JOBS`` slots of its own,
@@ -1473,9 +1493,11 @@ for any other test. Mutants are ordered by the summed time of their unit's tests
 order the longest top-level cases, which stand last in the manifest, started last. Nothing is
 kept from one CI run to the next.
 
-Each step writes its output to ``build/ci/STEP.log`` and its exit status and times to
-``build/ci/STEP.status``. ``dv/scripts/ci_report.py`` prints the logs in the order of
-``CI_STEPS``, then a table of each step's exit status, start, duration and counts, a line
+Each step writes its output to ``build/ci/STEP.log`` and its exit status, times and the CPU
+time of its processes (the shell's ``times``) to ``build/ci/STEP.status``. The runners also write
+each job's CPU time beside its wall time into their ``times.txt``, from the resource use of the
+job's process tree, because the CPU time hardly depends on the load of the machine. ``dv/scripts/ci_report.py`` prints the logs in the order of
+``CI_STEPS``, then a table of each step's exit status, start, duration, CPU time and counts, a line
 ``FAILED step NAME`` for each step that failed, and last the line ``N passed, N failed``. The
 counts are the sums of the steps' closing lines. A step that fails without counting a failure
 (lint, the elaboration check, a coverage figure under its target, a crash) or that never ends
@@ -1490,9 +1512,9 @@ What runs more than once
   coverage``, see Test selection). The chosen tests reach exactly the covered lines, branches
   and cover points of a run of every test on the tree the list was made from, so a skipped case
   would give coverage nothing that the chosen ones do not. A failure in either run fails CI.
-- Every top-level case runs a third time in ``make test-four-state``, unreset from the unknown
-  state with its first reset late. The case is the same, but its start is not, so it is a check
-  of its own.
+- The cases of ``dv/four_state_tests.txt`` run a third time in ``make test-four-state``, unreset
+  from the unknown state with their first reset late. The case is the same, but its start is
+  not, so it is a check of its own (see What leaves CI).
 - The four tests that start no simulator run only in ``make test`` (see Coverage).
 - The model generates each top-level case once in each run that runs it. One generation took
   2.7 s of CPU against 30 s to 6 minutes for the run, so the runs do not share it. Keeping the

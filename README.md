@@ -5,8 +5,8 @@ histogramming and ranging processor. It takes four TDC events per cycle at 333 M
 1,024 bins of 16 bits per channel in ping-pong SRAM, finds up to four echoes per channel with
 sub-bin range, intensity and confidence, and streams point records and histogram dumps over AXI.
 Firmware drives it through APB4 registers. This is release 1.0 with fine-window pile-up
-correction, spatial filtering and per-channel adaptive shot counts added, and the ID register
-reads version 1.3.
+correction, spatial filtering, per-channel adaptive shot counts and packed histogram dumps
+added, and the ID register reads version 1.4.
 
 ```
           APB4 ──► lrp_regs ◄──────────── counters, status, frame done ─────────────┐
@@ -61,11 +61,18 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
 - AXI4-Stream point records with a trailer per frame, and an AXI4 DMA with multi-dimensional
   stream tables, static modifiers, beats assembled across row edges and SLVERR and DECERR
   recovery.
+- With FORMAT PACKED in the histogram stream's table, each dump frame is written as a lossless
+  bit string: per group of 16 bins a 5-bit width and the counts at that width, one block per
+  channel padded to a beat, four header beats with the frame's ID, mode, shot counts and shifts,
+  and a trailer with the frame's length. A frame is 197 to 8,389 beats against 8,192 raw. The
+  format is bound at the pass start, which is the packer's input, and a last-dump register set
+  and `sw/lrp_dump.c`, firmware's decoder, go with it.
 
 The block is specified in [doc/interface.rst](doc/interface.rst), the units' boundaries in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), verification in
 [doc/verification.rst](doc/verification.rst), the layout in [doc/layout.rst](doc/layout.rst) and
-the design review in [doc/design_review.rst](doc/design_review.rst). Firmware uses [sw/lrp_regs.h](sw/lrp_regs.h).
+the design review in [doc/design_review.rst](doc/design_review.rst). Firmware uses [sw/lrp_regs.h](sw/lrp_regs.h)
+and decodes packed dumps with [sw/lrp_dump.c](sw/lrp_dump.c).
 The tools that run each step, and their versions, are listed in
 [tools/README.rst](tools/README.rst).
 
@@ -154,6 +161,11 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
 | held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
+| packed dump frame of zeros, and with every group at width 16 and saturated bins | 197 and 8,389 beats | 197 and 8,389 beats, each decoded back to the model's bins | `make test` (top_packed_zeros, top_packed_worst) |
+| dump frames with a load result in every cycle from 20 before to 20 after the frame's first word | every frame in the format and layout of the table active at its pass start | all 41 offsets, RAW and PACKED tables in turn, each frame's LD_INFO and memory image as the table active at its pass start | `make test` (top_packed_load_sweep, out_packed_load_sweep) |
+| random commits and descriptor loads under traffic, dumps every frame or two | no wrong ID, no lost frame | 1,000 commits and 200 loads (19 accepted, RAW and PACKED), 0 wrong IDs, 0 lost frames, every dump in the format and layout of its table | `make test` (top_packed_storm) |
+| last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,863 cycles, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
+| firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring and of the AUTO tables | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench | `make formal-bugs` |
@@ -162,8 +174,8 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 70 rows: 63 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +216 ps by ideal clocks and fan-out wires and +318 ps by the layout estimate, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the centroid numerator add; by the estimate from `lrp_regs`'s next profile into a snapshot) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
-| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on the final RTL and `lrp_out` (+713 ps, +14.6 ps) on version 1.3 RTL; missed for `lrp_hist` at 8 channels on version 1.3 RTL (best of two attempts 14 DRC faults at macro pin edges, with +1,337 ps setup and +14.9 ps hold after route) and for `lrp_spatial` with a ring of 7 slots and 28 macros (20 DRC faults at the macro pin edges, no timing after route) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs` and `lrp_out` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, second attempt) on version 1.3 RTL with hints, `lrp_peak` and `lrp_spatial` (7 slots) on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL | `make equiv` |
+| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` (+713 ps, +14.6 ps) on version 1.3 RTL before packed dumps; met with zero DRC on version 1.3 RTL, unchanged since, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs` and `lrp_out` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved | `make equiv` |
 | gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist of the final RTL, from the unknown state, with no unknown output after reset | `make gls` |
 | area, whole block | | 494,999 cells (95,068 registers) and 342 register-file macros, 168,017 um2 | `make synth` |
 
@@ -213,6 +225,22 @@ constants. The remaining 212 bits are the AXI-Stream valid, data and last and th
 valid, data, strobes and last, which pass through the output queues' read multiplexers and the
 idle-payload gate. The interface specification (Top-level ports) lists them with the reason.
 
+### Packed dump size
+
+Measured by the model program `packed_figures` (`make test`) on Poisson histograms with two
+returns of 50 to 2,000 counts per channel, six frames per point on fixed seeds. A raw dump frame
+is 131,072 bytes.
+
+| ambient counts per bin | coarse frame (bytes) | zoom frame (bytes) | against raw, coarse / zoom |
+|---|---|---|---|
+| 0.01 | 7,000 | 8,784 | 0.053 / 0.067 |
+| 0.1 | 12,685 | 14,061 | 0.097 / 0.107 |
+| 1 | 23,621 | 24,181 | 0.180 / 0.184 |
+| 10 | 41,685 | 41,464 | 0.318 / 0.316 |
+| 100 | 61,576 | 61,477 | 0.470 / 0.469 |
+| every group at width 16 | 134,224 | 134,224 | 1.024, the stated bound of 8,389 beats |
+| every bin zero | 3,152 | 3,152 | 197 beats |
+
 ## Release 1.0 and later work
 
 Release 1.0 contains every unit of the block in RTL with the features listed above, the
@@ -221,14 +249,18 @@ the reference model, the proofs, the mutant table, coverage, and the synthesis, 
 equivalence and gate-level targets.
 
 Fine-window pile-up correction (version 1.1), spatial filtering across neighbouring channels
-(version 1.2) and per-channel adaptive shot counts (version 1.3) are the first three items of
-the later work of the requirements. Each is off at reset (FINE_PILEUP and SPATIAL clear, ADAPT
-OFF), so the register settings of each earlier release give that release's points bit for bit,
-which every earlier top-level case shows unchanged. The one listed exception is the zoom apply
+(version 1.2), per-channel adaptive shot counts (version 1.3) and packed histogram dumps
+(version 1.4) are the first four items of the later work of the requirements. Each is off at
+reset (FINE_PILEUP and SPATIAL clear, ADAPT OFF, FORMAT RAW), so the register settings of each
+earlier release give that release's points and memory images bit for bit, which every earlier
+top-level case shows unchanged. The one listed exception is the zoom apply
 rule of version 1.3, which changes AUTO zoom windows after a frame that completed before the
 next boundary (interface specification, Zoom tracks). Version 1.3 also answers the registers it
-adds where version 1.2 gave `pslverr`. The remaining later work is not built: compressed
-histogram dumps, ECC on the histogram SRAM and coded shot sequences.
+adds where version 1.2 gave `pslverr`, and so does version 1.4. In version 1.4 a histogram
+pass starts when the DMA takes a dump frame's first readout word, in front of the packer, so a
+load result that arrives in the few cycles before the frame's first element now waits for the
+next pass (interface specification, Packed dumps). The remaining later work is not built: ECC on
+the histogram SRAM and coded shot sequences.
 
 ## Known issues
 
@@ -280,23 +312,15 @@ review or a probe, with its reason. No test fails, so `dv/known_failures.txt` li
   its paths from the input register from +104 ps to above +300 ps by the estimate. The shared
   centroid weights of `lrp_range` first missed the margin by ideal clocks (+132 ps) and were split
   into 16 x 8 halves. The final run keeps every endpoint above 150 ps by both measures.
-- Layout: `lrp_hist` at 8 channels misses the zero-DRC target in two attempts on version 1.3 RTL.
-  With the committed settings of version 1.2 it kept 36 faults (2 shorts, so no timing after
-  route). With one buffer per write-data pin of the register files (`MACRO_PIN_BUFFERS`), since
-  each write-data net otherwise reaches four pins of one macro 2.3 um apart, it keeps 14, all M5
-  end-of-line keep-out faults within 0.05 um of the pin edges of the top-row macros placed MY,
-  between `wdata_in[13]` and `wdata_in[14]` (6) and between `rdata_out[42]` and `rdata_out[43]`
-  (8). That layout has no short, meets setup at WC (+1,337 ps) and hold at BC (+14.9 ps), and its
-  routed netlist was proved equal to the RTL with the synthesis stages as hints. No change aimed
-  at the last 14 was tried. One of two `lrp_out` runs on release 1.1 RTL ended with 24 faults and
-  the other with none. Neither the whole block nor `lrp_hist` at full size was laid out.
-- Layout: `lrp_spatial` was laid out only with a ring of 7 slots (28 macros), in two attempts.
-  The better one (4 um channels, 30% utilization) keeps 20 DRC faults on the M5 tracks of
-  second-column macro pin edges, on tied-off write-data pins and two shared write-data bits, so
-  extraction stops and it has no timing after route. Each write-data bit reaches the same pin
-  of all 14 macros of its column, and the flow gives every constant pin its own tie cell (336
-  tie-low and 1,923 tie-high). Wider channels (6 um, 24%) gave 110 faults. Global route gave
-  +521 ps setup at WC and a -20.9 ps hold estimate at WC from `in_i` to a macro's write data.
+- Layout: `lrp_hist` at 8 channels and `lrp_spatial` with a ring of 7 slots reached zero DRC
+  only in their third attempts, each run once, so repeatability is not shown. For `lrp_hist` the
+  committed setting (pairs 32.4 um apart, every MY pin edge just past an odd strap) closed in the
+  first detailed route, and a run with every macro at R0 needed a second. The strap parity was
+  not tried on `lrp_spatial`. Neither the whole block nor `lrp_hist` at full size was laid out,
+  and `lrp_out` was not laid out again with the packer.
+- Timing: the unit synthesis of `lrp_spatial` for its third layout gave +75 ps by the layout
+  estimate from the FIFO count to `in_ready_o`, under the 150 ps margin, where the earlier
+  netlist had +283 ps. After route the unit meets setup at WC by +508 ps.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
   one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The
   synthesized `lrp_bgest` of version 1.3 was undecided within the 3,000 s budget in two runs,
