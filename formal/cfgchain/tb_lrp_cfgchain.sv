@@ -220,7 +220,16 @@ module tb_lrp_cfgchain;
       done_buffer = buffer_t'(random_word());
       done = state[done_buffer] == BufferProcessing && below(6) == 0 &&
           !(frame_done.valid && frame_done.buffer == done_buffer);
-      frame_done <= '{valid: done, buffer: done_buffer, point_count: '0, dma_error: 1'b0};
+      frame_done <= '{
+          valid: done,
+          buffer: done_buffer,
+          point_count: '0,
+          dma_error: 1'b0,
+          dump_written: 1'b0,
+          dump_format: DumpRaw,
+          dump_cut: 1'b0,
+          dump_length: '0
+      };
       for (int b = 0; b < NumBuffers; b++) begin
         if (boundary && boundary_buffer == buffer_t'(b)) begin
           state[b] <= BufferAccumulating;

@@ -365,7 +365,11 @@ module tb_lrp_hist;
               valid: 1'b1,
               buffer: frame_done_buffer,
               point_count: '0,
-              dma_error: 1'b0
+              dma_error: 1'b0,
+              dump_written: 1'b0,
+              dump_format: DumpRaw,
+              dump_cut: 1'b0,
+              dump_length: '0
           };
           frame_done_pending = 1'b0;
           frames_completed++;
