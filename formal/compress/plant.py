@@ -68,15 +68,20 @@ BUGS = {
 }
 
 
+# The proof task that holds the property each bug breaks
+TASKS = {
+    "header_reversed": "bmc_elements",
+    "info_every_word": "bmc_elements",
+    "raw_last_channel": "bmc_elements",
+    "idle_queue": "bmc_elements",
+}
+
+
 def run_checks(folder, args):
     job = os.path.join(folder, "formal", "compress")
-
-    # The decoder's task first, and the element task only for a bug that it misses
-    for task in args.tasks:
-        caught, note = plant_bugs.prove(folder, job, "lrp_out_compress.sby", task, args.timeout,
-                                        (job,))
-        if caught:
-            break
+    task = args.task or TASKS.get(os.path.basename(folder), "bmc_walk")
+    caught, note = plant_bugs.prove(folder, job, "lrp_out_compress.sby", task, args.timeout,
+                                    (job,))
     checks = [plant_bugs.Check("proof", caught, f"{task} {note}")]
 
     # Only the harness's assertions count, not those inside the unit
@@ -91,7 +96,7 @@ def run_checks(folder, args):
 
 
 def options(parser):
-    parser.add_argument("--tasks", nargs="+", default=["bmc_walk", "bmc_elements"])
+    parser.add_argument("--task", help="one proof task for every bug, else each bug's own")
     parser.add_argument("--seed", type=int, default=1)
 
 
