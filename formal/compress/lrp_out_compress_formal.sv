@@ -38,7 +38,8 @@ module lrp_out_compress_formal
   localparam int unsigned HeaderBeats = PackedHeaderBeats;
   localparam int unsigned MaxBeats = HeaderBeats + Channels * BlockBeatsMax + 1;
   localparam int unsigned StreamBits = MaxBeats * BeatWidth;
-  localparam int unsigned BeatBits = $clog2(MaxBeats + 1);
+  localparam int unsigned IndexCount = (MaxBeats > WordsPerFrame) ? MaxBeats : WordsPerFrame;
+  localparam int unsigned BeatBits = $clog2(IndexCount + 1);  // element index of either format
   localparam int unsigned PositionBits = $clog2(StreamBits + 1) + 1;
   localparam int unsigned BeatShift = $clog2(BeatWidth);
   localparam int unsigned ProgressCycles = WordsPerFrame + MaxBeats + 8;

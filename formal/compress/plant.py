@@ -68,7 +68,8 @@ BUGS = {
 }
 
 
-# The proof task that holds the property each bug breaks
+# Job of each proof task, and the task that holds the property each bug breaks
+JOBS = {"bmc_walk": "lrp_out_compress.sby", "bmc_elements": "lrp_out_compress_elements.sby"}
 TASKS = {
     "header_reversed": "bmc_elements",
     "info_every_word": "bmc_elements",
@@ -80,8 +81,7 @@ TASKS = {
 def run_checks(folder, args):
     job = os.path.join(folder, "formal", "compress")
     task = args.task or TASKS.get(os.path.basename(folder), "bmc_walk")
-    caught, note = plant_bugs.prove(folder, job, "lrp_out_compress.sby", task, args.timeout,
-                                    (job,))
+    caught, note = plant_bugs.prove(folder, job, JOBS[task], task, args.timeout, (job,))
     checks = [plant_bugs.Check("proof", caught, f"{task} {note}")]
 
     # Only the harness's assertions count, not those inside the unit
@@ -89,14 +89,15 @@ def run_checks(folder, args):
                                     "tb_lrp_out_compress_formal", "--seed", str(args.seed),
                                     f"+seed={args.seed}"],
                                    os.path.join(folder, "sim"), args.timeout,
-                                   "tb_lrp_out_compress_formal", CYCLE_PS, scopes=(r"u_harness\.\w+",),
-                                   fail_line=False)
+                                   "tb_lrp_out_compress_formal", CYCLE_PS,
+                                   scopes=(r"u_harness\.\w+",), fail_line=False)
     checks.append(plant_bugs.Check("proof testbench", *harness))
     return checks
 
 
 def options(parser):
-    parser.add_argument("--task", help="one proof task for every bug, else each bug's own")
+    parser.add_argument("--task", choices=sorted(JOBS),
+                        help="one proof task for every bug, else each bug's own")
     parser.add_argument("--seed", type=int, default=1)
 
 

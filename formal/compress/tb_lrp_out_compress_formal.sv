@@ -1,4 +1,6 @@
-module tb_lrp_out_compress_formal;
+module tb_lrp_out_compress_formal #(
+    parameter int unsigned BeatWidth = 16
+);
   timeunit 1ns; timeprecision 1ps;
 
   import lrp_pkg::*;
@@ -32,7 +34,7 @@ module tb_lrp_out_compress_formal;
       .WordBins        (WordBins),
       .Channels        (Channels),
       .GroupsPerChannel(GroupsPerChannel),
-      .BeatWidth       (16)
+      .BeatWidth       (BeatWidth)
   ) u_harness (
       .clk_i       (clk),
       .rst_ni      (rst_n),
@@ -128,7 +130,7 @@ module tb_lrp_out_compress_formal;
       $display("FAIL tb_lrp_out_compress_formal too few cases");
       $fatal(1, "coverage of the harness");
     end
-    $display("PASS tb_lrp_out_compress_formal %0d cycles", cycle);
+    $display("PASS tb_lrp_out_compress_formal %0d cycles, beats of %0d bits", cycle, BeatWidth);
     $finish;
   end
 
