@@ -1,34 +1,0 @@
-[tasks]
-bmc_narrow default
-bmc_wide default
-cover
-
-[options]
-bmc_narrow: mode bmc
-bmc_narrow: depth 20
-bmc_wide: mode bmc
-bmc_wide: depth 30
-cover: mode cover
-cover: depth 20
-
-[engines]
-abc bmc3
-
-[script]
-bmc_narrow: read_slang -DSYNTHESIS -DFORMAL --top lrp_out_compress_formal -G BeatWidth=16 -I . lrp_pkg.sv lrp_out_fifo.sv lrp_out_compress.sv lrp_out_compress_formal.sv
-bmc_wide: read_slang -DSYNTHESIS -DFORMAL --top lrp_out_compress_formal -G BeatWidth=128 -I . lrp_pkg.sv lrp_out_fifo.sv lrp_out_compress.sv lrp_out_compress_formal.sv
-cover: read_slang -DSYNTHESIS -DFORMAL --top lrp_out_compress_formal -G BeatWidth=16 -I . lrp_pkg.sv lrp_out_fifo.sv lrp_out_compress.sv lrp_out_compress_formal.sv
-prep -top lrp_out_compress_formal
-async2sync
-memory_map
-opt -fast
-techmap t:$shiftx t:$shift
-opt -fast
-setundef -zero
-
-[files]
-../../rtl/lrp_pkg.sv
-../../rtl/lrp_assert.svh
-../../rtl/lrp_out_fifo.sv
-../../rtl/lrp_out_compress.sv
-lrp_out_compress_formal.sv
