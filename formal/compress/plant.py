@@ -68,15 +68,20 @@ BUGS = {
 }
 
 
+# Job of each proof task, and the task that holds the property each bug breaks
+JOBS = {"bmc_walk": "lrp_out_compress.sby", "bmc_elements": "lrp_out_compress_elements.sby"}
+TASKS = {
+    "header_reversed": "bmc_elements",
+    "info_every_word": "bmc_elements",
+    "raw_last_channel": "bmc_elements",
+    "idle_queue": "bmc_elements",
+}
+
+
 def run_checks(folder, args):
     job = os.path.join(folder, "formal", "compress")
-
-    # The decoder's task first, and the element task only for a bug that it misses
-    for task in args.tasks:
-        caught, note = plant_bugs.prove(folder, job, "lrp_out_compress.sby", task, args.timeout,
-                                        (job,))
-        if caught:
-            break
+    task = args.task or TASKS.get(os.path.basename(folder), "bmc_walk")
+    caught, note = plant_bugs.prove(folder, job, JOBS[task], task, args.timeout, (job,))
     checks = [plant_bugs.Check("proof", caught, f"{task} {note}")]
 
     # Only the harness's assertions count, not those inside the unit
@@ -84,14 +89,15 @@ def run_checks(folder, args):
                                     "tb_lrp_out_compress_formal", "--seed", str(args.seed),
                                     f"+seed={args.seed}"],
                                    os.path.join(folder, "sim"), args.timeout,
-                                   "tb_lrp_out_compress_formal", CYCLE_PS, scopes=(r"u_harness\.\w+",),
-                                   fail_line=False)
+                                   "tb_lrp_out_compress_formal", CYCLE_PS,
+                                   scopes=(r"u_harness\.\w+",), fail_line=False)
     checks.append(plant_bugs.Check("proof testbench", *harness))
     return checks
 
 
 def options(parser):
-    parser.add_argument("--tasks", nargs="+", default=["bmc_walk", "bmc_elements"])
+    parser.add_argument("--task", choices=sorted(JOBS),
+                        help="one proof task for every bug, else each bug's own")
     parser.add_argument("--seed", type=int, default=1)
 
 
