@@ -1370,6 +1370,92 @@ Eye safety
 The limiter proof is described in the sequencer's Verification section. The full-size limiter,
 with dither that pushes shots into the cap, is checked by the sequencer's unit testbench.
 
+Dump packer
+~~~~~~~~~~~
+
+``formal/compress`` proves ``lrp_out_compress`` at reduced sizes (4-bit counts, groups of four
+bins in two words, two channels of two groups, 16-bit beats) by bounded model checking from
+reset. The harness holds a decoder written from the format, which walks the received beats one
+group per cycle. Each task checks its properties at every step up to its depth:
+
+- ``WalkOk``: every width is the bit length of its group, every count equals the word that went
+  in, every padding bit is zero, the blocks end before the beat with ``last``, and that beat is
+  the trailer with the frame's length and header fields;
+- ``ElementOk``: raw words pass unchanged (on a word the solver picks), ``last`` comes only on
+  a frame's last element, and the header beats hold the frame information of the first word;
+- ``IdleOk`` and ``ProgressOk``: ``idle_o`` is never high while an element of the frame is
+  inside, and rises within two cycles of the frame's last element while both sides move;
+- ``StallOk``: in a packed frame whose output is taken every cycle, the input is never held.
+
+.. list-table:: Packer proof tasks
+   :header-rows: 1
+
+   * - task
+     - depth
+     - note
+   * - ``bmc_walk`` (job ``lrp_out_compress``)
+     - 21
+     - the first packed trailer after reset comes at step 20
+   * - ``cover``
+     - 21
+     - every cover statement reached
+   * - ``bmc_elements`` (job ``lrp_out_compress_elements``)
+     - 22
+     -
+   * - ``bmc_wide``, 128-bit beats
+     - 18
+     - not a default task, run by hand
+
+The proof is bounded and covers one packed frame after reset and the raw frames around it. A
+waiting first word keeps its format in the harness, and a frame's first word waits until the
+decoder has walked the previous packed frame, so frames that follow one another closely are
+covered by the testbench rather than the proof. With two words per group the reduced packer
+takes a word every cycle; with four it would take one every second cycle, so the no-stall rule
+is shown at reduced size with two words per group and at product size by ``compress_rate``.
+
+The same properties run as concurrent assertions in ``tb_lrp_out_compress_formal``
+(``compress_formal_sim`` in ``make test``). ``formal/compress/plant.py`` applies the deliberate
+test bugs below to copies of the RTL, and ``make formal-bugs`` runs each against the proof task
+that holds the property it breaks and against the testbench.
+
+.. list-table:: Deliberate test bugs of the packer proof
+   :header-rows: 1
+
+   * - bug
+     - proof fails
+     - testbench fails
+   * - ``width_short``
+     - walk, step 13
+     - WalkOk
+   * - ``or_without_last``
+     - walk, step 13
+     - WalkOk
+   * - ``block_unaligned``
+     - walk, step 15
+     - WalkOk
+   * - ``stale_padding``
+     - walk, step 17
+     - WalkOk
+   * - ``length_short``
+     - walk, step 20
+     - WalkOk
+   * - ``header_reversed``
+     - elements, step 3
+     - ElementOk
+   * - ``info_every_word``
+     - elements, step 4
+     - ElementOk
+   * - ``raw_last_channel``
+     - elements, step 6
+     - ElementOk
+   * - ``idle_queue``
+     - elements, step 10
+     - IdleOk
+
+The DMA burst proof does not yet check that each pass's elements use the table and format bound
+at its pass start. The unit tests ``out_packed_load_sweep`` and the top-level case
+``top_packed_load_sweep`` check it in simulation.
+
 Mutants
 -------
 
