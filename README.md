@@ -83,7 +83,8 @@ make lint             # Verilator -Wall and slang on the simulation and synthesi
 make elab             # synthesis front end: no latch, loop, undriven or multiply driven net,
                       # and no read past an array end
 make test             # unit and top-level tests on fixed seeds, with assertions on
-make test-four-state  # every top-level case again, started unreset from the unknown state
+make test-four-state  # the cases of dv/four_state_tests.txt again, unreset from the unknown state
+make test-four-state-full  # every top-level case that way, before a release
 make mutants          # the 70 planted one-line faults, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
@@ -167,9 +168,9 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,863 cycles, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
 | firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
-| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
-| deliberate test bugs against the proofs across units, of the spatial ring and of the AUTO tables | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench | `make formal-bugs` |
-| deliberate test bugs against the register file's unit testbench | each caught | 28 of 28 | `make regs-bugs` |
+| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
+| deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables and of the dump packer | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench | `make formal-bugs` |
+| deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | 99.9% of lines (1,606 of 1,608), 99.9% of branches (1,918 of 1,920), 86 of 86 cover points hit, `lrp_adapt` and `lrp_range` at 100%, with the tests of the coverage list on the final RTL; 99.9% of lines and branches over every test of version 1.3 before the last changes | `make coverage`, `make coverage-select` (its full run) |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 70 rows: 63 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +216 ps by ideal clocks and fan-out wires and +318 ps by the layout estimate, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the centroid numerator add; by the estimate from `lrp_regs`'s next profile into a snapshot) | `make synth` |
@@ -296,6 +297,30 @@ review or a probe, with its reason. No test fails, so `dv/known_failures.txt` li
   testbench's checks that apply only to scheduled events (a shot ending after its close, events
   running into the next trigger) and the withholding itself are not exercised, and
   `top_adapt_storm` also presents the events of unselected slots, which the block gates.
+- Packed dumps: not yet done for version 1.4 are the whole-block synthesis (`make synth`), the
+  layout of `lrp_out` with the packer and its routed netlist's equivalence, `make gls` with a
+  packed dump, and a mutant draw over the new lines, so no mutant row lies in the packer, the
+  packed element path or the new registers. The unit syntheses of `lrp_out_compress` (+1,146 ps
+  by ideal clocks, +804 ps by the layout estimate), `lrp_out` (+473 ps, +539 ps) and `lrp_regs`
+  (+245 ps, +294 ps) meet the margin, and the synthesized packer and register file were proved
+  equal to their RTL.
+- Packed dumps: the DMA burst proof does not check that each pass's elements use the table and
+  format bound at its pass start. `out_packed_load_sweep` and `top_packed_load_sweep` check it in
+  simulation. The packer proof is bounded (depth 21 and 22) and reaches one packed frame after
+  reset.
+- Packed dumps: `top_packed_storm` accepts 19 of its 200 loads, all between a trailer and the
+  next frame's close, because a second load may wait a whole pass and the checker multiplies the
+  orders of passes for each load that lands in a frame's window. Loads near a pass start are
+  covered by the sweep. The sweep's first-word cycle (the frame's close plus 14) was found from a
+  run, because the specification gives the readout's start only as a range, so it runs as seven
+  parts and takes about five minutes.
+- Packed dumps: where two orders of loads and pass starts explain the memory image equally well,
+  the checker takes the cut flag and the last-dump set from the first. The checker does not judge
+  `AGE_LOWER_HIST` reads, only that `AGE_HIGHER_HIST` stays zero.
+- Packed dumps: `top_packed_latency` counts readout stalls from each channel's first point, and
+  with SPATIAL at COLS 8 no point leaves before nine channels are read, so a stall within the
+  first nine channels shows only as a wait for the first word. Its latency of 19,863 cycles
+  leaves 137 cycles of margin, the same as without packing.
 - Resets: the TDC model stops its lanes while `rst_ni` is low, so no case presents an event
   during the reset itself. The AUTO reset case presents events in the last cycle of the internal
   reset and in the first cycle after it.
