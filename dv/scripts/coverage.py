@@ -81,11 +81,12 @@ def collect_benches(tests):
 
 
 # C++ optimization of each testbench build, where it differs from the default -Os. The register
-# testbench is a long sequential program on which gcc spent 25 minutes of CPU at -Os, against 5
-# unoptimized, while each of its tests runs for half a minute unoptimized, so it is built that
-# way. Other unit testbenches took a quarter less to build at -O1 and ran about as fast. The
-# top-level testbench keeps -Os, because its cases run for minutes.
-BENCH_OPTIMIZATION = {"tb_lrp_regs": "-O0"}
+# and DMA unit testbenches are long sequential programs: gcc spent 25 and 15 minutes of CPU on
+# them at -Os against 5 and 10 unoptimized, and on the DMA testbench more than 33 minutes at
+# -O1, so both are built unoptimized, where each of their tests runs for seconds to two
+# minutes. Other unit testbenches took up to a third less to build at -O1 and ran about as
+# fast. The top-level testbench keeps -Os, because its cases run for minutes.
+BENCH_OPTIMIZATION = {"tb_lrp_regs": "-O0", "tb_lrp_out": "-O0"}
 UNIT_OPTIMIZATION = "-O1"
 
 
