@@ -10,10 +10,11 @@ CLOCK = re.compile(r"(\d+)m([\d.]+)s")
 
 
 def cpu_seconds(lines):
-    """User and system time of the step's processes, from the shell's times line of its children."""
-    if len(lines) < 2:
+    """User and system time of the step's processes, from the shell's times line of its children,
+    which follows the line of the shell itself."""
+    if len(lines) < 3:
         return None
-    clocks = CLOCK.findall(lines[1])
+    clocks = CLOCK.findall(lines[2])
     if len(clocks) != 2:
         return None
     return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in clocks)
