@@ -1610,58 +1610,75 @@ What runs more than once
 Run time
 ~~~~~~~~
 
-We timed the steps one at a time, each with 8 jobs, on the shared 8-core machine while other
-work ran on it. The load average lay between 17 and 46 (median 33) during these runs, so a step
-had two to three cores in effect and its wall time is far above that of an idle machine. The CPU
-time (user and system time of the step and all its processes) depends much less on the load.
+CI's time is set by the CPU time of all its jobs, because the steps share the cores, so we give
+the CPU time of each step beside its wall time. A clean-clone ``.ci/run`` of commit efae812, with
+an empty HOME, took 2,657 s on 8 otherwise idle cores, with coverage (2,642 s), ``make test``
+(2,579 s) and the four-state run (2,470 s) side by side. On 2 cores (``taskset -c 0,1``, so that
+``nproc`` gives 2) the same tree with the CPU record added (9de2876) had ended 30 of the 211
+tests of ``make test`` after 31 minutes, and coverage had built no testbench: its top-level build
+held one of the two slots and waited for the second until ``make test`` would end. We stopped
+that run.
 
-.. list-table:: Steps timed before the change to ``make ci``
+The largest items of that tree, measured on cores of their own:
+
+- the four-state run repeated all 79 top-level cases, about as much CPU as their first run;
+- the coverage builds took 3,765 s of CPU, of which the register testbench took 1,470 s and the
+  DMA testbench 896 s, each mostly gcc on one large file at -Os;
+- the checker took about half of an event-heavy case (82 s of ``top_range_fine_4``, 64 s of
+  ``top_spatial_flags``), most of it in per-event Python;
+- the proofs took 2,622 s of solver CPU over 15 tasks.
+
+The changes, each of which leaves every check in place:
+
+- the four-state run in CI takes the cases of ``dv/four_state_tests.txt`` (see What leaves CI);
+- the coverage build of the top-level testbench takes two slots only where there are four;
+- the register and DMA testbenches are built for coverage unoptimized (300 s and 612 s of CPU)
+  and the other unit testbenches at -O1. The optimization level of the C++ changes no count of
+  the model that Verilator writes, but we have not compared the counts of two builds;
+- the model bins a frame's events, parses the shots file and attributes lane events with array
+  operations, which took the checker of ten reference cases from 261 s to 123 s of CPU with
+  byte-identical output;
+- the mutant runner puts first the test that caught each mutant in the recorded run
+  (``dv/mutants/caught_by.txt``), which changes no verdict.
+
+.. list-table:: One clean-clone ``.ci/run`` of version 1.4 (4731c96) on 8 idle cores, empty HOME
    :header-rows: 1
 
    * - step
-     - tests
      - wall time
      - CPU time
-     - note
+     - passed, failed
+   * - ``make coverage``
+     - 2,561 s
+     - 6,692 s
+     - 146, 1
    * - ``make test``
-     - 121
-     - 881 s
-     - 2,341 s
-     - six tests failed on the commit we ran, from work in progress
+     - 2,542 s
+     - 8,449 s
+     - 215, 0
+   * - ``make mutants``
+     - 1,198 s
+     - 1,503 s
+     - 68, 0
+   * - ``make formal``
+     - 1,100 s
+     - 2,099 s
+     - 9, 0
    * - ``make test-four-state``
-     - 15 of 49
-     - stopped after 5 minutes
-     - not measured
-     - its cases took 0.8 to 2.5 times as long as in ``make test``
+     - 517 s
+     - 880 s
+     - 11, 0
+   * - ``make mutants-equiv``, ``make lint``, ``make elab``
+     - 89 s, 46 s, 2 s
+     - 97 s, 30 s, 1 s
+     - 5, 0 and passed
 
-In ``make test`` the 49 top-level cases took 91% of the summed test time (5,818 of 6,382 s).
-The three longest, ``top_range_fine_4``, ``top_range_fine_1`` and ``top_range_fine_0p1`` (331
-to 355 s each), stand near the end of the manifest, so the runner started them among the last
-and the run ended on them. They now start first.
-
-A timed ``make coverage`` with an earlier form of the new runner built 10 of its testbenches in
-59 to 435 s each (the top-level testbench 435 s), each on two slots. The machine then gave each
-job about a fifth of a core, and the first top-level cases in Verilator were still running after
-8 minutes, so we stopped the run after 20 minutes. The step logs, the report and the sharing of
-slots were checked with ``make -j2 ci CI_STEPS="formal mutants-equiv lint elab"``, with two
-solver processes per proof job as then. The five proof jobs of that commit passed in 464 s, one
-at a time, while the load average fell from 25 to 8.
-
-One whole ``.ci/run`` of this flow, with proof jobs and every coverage build still on two
-slots, was started at a load average of 8, which rose to between 15 and 21 with other work. Its
-manifest held 149 tests, 63 of them top-level cases. Lint and the elaboration check ended after
-30 s and 2 s, the mutant proofs after 55 s and the 51 mutants after 832 s. The proof runner
-started no job until the mutants ended, which is why a proof job now takes one slot. The top-level cases of ``make test`` took 34 to 223 s each, against up to 355 s before,
-and ``top_range_fine_4`` took 1,277 s in Verilator. We stopped the run after 27 minutes, with
-23 tests of ``make test``, 17 four-state cases, 2 of 5 proof jobs and one coverage run done, so
-the time of a whole run of ``make ci`` is not measured yet.
-
-As filed before the change, one ``.ci/run`` on 8 cores took 46 minutes, one step after the
-other: about 8 minutes of tests, 9 of the four-state run and the mutants, 8.5 of proofs and 18
-of coverage. Another run took 31.5 minutes.
-
-Since then the coverage step runs only the tests of the coverage list and the tests it does not
-name (see Test selection). On the list's commit that is 13 of the 63 top-level cases, and the
-step's CPU time fell from 6,295 s to 2,781 s (Coverage, Run time). The top-level cases that the
-list leaves out still run in ``make test`` and ``make test-four-state``. A whole ``make ci`` with
-the list has not been timed yet.
+The run took 2,565 s in all and failed on ``out_load_race`` in Verilator, which is now listed as
+a known failure. Its report, run again on the same data with that entry, passes. The CPU time of
+19,753 s means that a run on 2 cores needs at least 165 minutes, so neither target (about 30
+minutes on 8 idle cores, under 90 on 2) is met, and CI would not finish on 2 cores. We did not
+run this tree on 2 cores. The CPU time of a test is above its wall time because the simulator
+compiles on several threads, and its compile of the top-level testbench is about half of a short
+case: with a shared compile cache (``--cache``) a second run of ``top_dma_reload`` took 29 s of
+CPU against 57 s. That cache and a coverage list made again after packed dumps, which would drop
+most packed cases from the Verilator run, are the next cuts.

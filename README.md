@@ -103,21 +103,24 @@ CI runs `.ci/run`, which installs the Python packages and runs `make ci` with on
 core. `make ci` starts `make coverage`, `make test`, `make test-four-state`, `make mutants`,
 `make formal`, `make mutants-equiv`, `make lint` and `make elab` at once, and every runner
 takes a slot for each of its jobs, longest first. `dv/scripts/ci_report.py` then prints each
-step's log, a table of step times and the summed line `N passed, N failed`. How CI runs, and
-what runs more than once and why, is described in the [verification note](doc/verification.rst),
-section Continuous integration. Coverage runs only the tests of `dv/coverage_tests.txt`, which
-`make coverage-select` (outside CI, about 45 minutes on a loaded machine) writes from a run of
-every test: all unit tests and 16 of the 78 top-level cases reach the same covered lines,
-branches and cover points as the whole suite, and a test added after that run is always run.
-`make synth` (about 2.5 minutes), `make pnr`, `make equiv` and `make gls` run outside CI.
+step's log, a table of step times with the CPU time of each step, and the summed line
+`N passed, N failed`. How CI runs, what runs more than once and what leaves CI is described in
+the [verification note](doc/verification.rst), section Continuous integration. Coverage runs
+the tests of `dv/coverage_tests.txt` that `make coverage-select` (outside CI) marked `run`, and
+every test that the list does not name. The four-state run in CI takes the 11 cases of
+`dv/four_state_tests.txt`, and `make test-four-state-full` runs every top-level case that way
+before a release. `make synth` (about 2.5 minutes), `make pnr`, `make equiv` and `make gls`
+run outside CI.
 
-One `.ci/run` on a clean clone of commit cf70c93 took 42 minutes (2,496 s) on 8 cores, while the
-two gate-level cases and one equivalence proof held three more cores all the way through:
-coverage 2,496 s, `make test` 2,422 s, the four-state run 2,206 s, the proofs 1,100 s, mutants
-980 s, the mutant proofs 114 s, lint 34 s and the elaboration check 1 s, all started together,
-with 441 passed and 0 failed. The run before it, of commit e4734a5 with one stray proof job
-beside it, took 33 minutes, and a run of the version 1.2 tree took 26.5 to 28 minutes on an idle
-machine.
+| run | cores | wall time | CPU time | result |
+|---|---|---|---|---|
+| `.ci/run`, clean clone of efae812 (version 1.3), empty HOME | 8, idle | 2,657 s | not recorded | 441 passed, 0 failed |
+| `.ci/run`, clean clone of 9de2876 (efae812 with the CPU record), empty HOME | 2 (`taskset -c 0,1`) | stopped after 31 minutes with 30 of 211 tests of `make test` done and no coverage build | | |
+| `.ci/run`, clean clone of 4731c96 (version 1.4), empty HOME, on 2026-12-21 | 8, idle | 2,565 s | 19,753 s: `make test` 8,449 s, coverage 6,692 s, proofs 2,099 s, mutants 1,503 s, four-state 880 s, mutant proofs 97 s, lint 30 s | 454 passed, 1 failed (`out_load_race` in Verilator, since listed as a known failure) |
+| the same tree on 2 cores, by its CPU time | 2 | at least 9,877 s (165 minutes) | 19,753 s | not run |
+
+The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. Both are
+missed, see Known issues.
 
 ## Measured results
 
@@ -171,7 +174,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables and of the dump packer | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
-| line and branch coverage of the RTL | 90% | 99.9% of lines (1,606 of 1,608), 99.9% of branches (1,918 of 1,920), 86 of 86 cover points hit, `lrp_adapt` and `lrp_range` at 100%, with the tests of the coverage list on the final RTL; 99.9% of lines and branches over every test of version 1.3 before the last changes | `make coverage`, `make coverage-select` (its full run) |
+| line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, on version 1.4 with the tests of the coverage list of version 1.3 and every test added since, without `out_load_race`, which failed in Verilator; 99.9% of lines and branches over every test of version 1.3 | `make coverage` (the 8-core run above), `make coverage-select` (its full run on version 1.3) |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 70 rows: 63 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit) | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +216 ps by ideal clocks and fan-out wires and +318 ps by the layout estimate, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the centroid numerator add; by the estimate from `lrp_regs`'s next profile into a snapshot) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
@@ -266,7 +269,8 @@ the histogram SRAM and coded shot sequences.
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason. No test fails, so `dv/known_failures.txt` lists none.
+review or a probe, with its reason. One test fails in one of its two runs, and
+`dv/known_failures.txt` lists it.
 
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
@@ -297,6 +301,20 @@ review or a probe, with its reason. No test fails, so `dv/known_failures.txt` li
   testbench's checks that apply only to scheduled events (a shot ending after its close, events
   running into the next trigger) and the withholding itself are not exercised, and
   `top_adapt_storm` also presents the events of unselected slots, which the block gates.
+- CI time: one clean-clone `.ci/run` of version 1.4 took 2,565 s (43 minutes) on 8 idle cores
+  and 19,753 s of CPU, so a run on 2 cores needs at least 165 minutes, against the targets of
+  about 30 and under 90 minutes, and past CI's limit of 120 minutes on 2 cores. The cuts so far
+  (the four-state list, the coverage build levels and slots, the faster checker, the mutant
+  order) are listed in the verification note, section Continuous integration. The packed-dump
+  cases added about 40 tests, and the coverage list predates them, so all of them also run in
+  Verilator. Two measurements point at the next cuts: the simulator's compile of the top-level
+  testbench takes about half of a short case's CPU, and a second run with a shared compile
+  cache took 29 s of CPU against 57 s for `top_dma_reload`; and a `make coverage-select` of
+  version 1.4 was stopped when gcc had spent 33 minutes on one file of the DMA testbench at
+  -O1, so the list was not made again.
+- `out_load_race` fails in the Verilator run of `make coverage` (listed in
+  `dv/known_failures.txt`): no load beat met a pass start there (7 new, 7 old, 0 cancelled),
+  while its run in `make test` passes. The cause is not known.
 - Packed dumps: not yet done for version 1.4 are the whole-block synthesis (`make synth`), the
   layout of `lrp_out` with the packer and its routed netlist's equivalence, `make gls` with a
   packed dump, and a mutant draw over the new lines, so no mutant row lies in the packer, the
