@@ -1679,6 +1679,6 @@ a known failure. Its report, run again on the same data with that entry, passes.
 minutes on 8 idle cores, under 90 on 2) is met, and CI would not finish on 2 cores. We did not
 run this tree on 2 cores. The CPU time of a test is above its wall time because the simulator
 compiles on several threads, and its compile of the top-level testbench is about half of a short
-case: with a shared compile cache (``--cache``) a second run of ``top_dma_reload`` took 29 s of
+case: with the simulator's compile cache shared, a second run of ``top_dma_reload`` took 29 s of
 CPU against 57 s. That cache and a coverage list made again after packed dumps, which would drop
 most packed cases from the Verilator run, are the next cuts.
