@@ -3,10 +3,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.gen import base_profile  # noqa: E402
-from packed_zeros import (GROUP_BINS, ID_PACKED, PACKED_MIN_BEATS, frame_hist, packed_length,  # noqa: E402
-                          read_frame_shifts, read_last_dump, setup_packed, strobe_plusargs)
+from packed_zeros import (GROUP_BINS, PACKED_MIN_BEATS, frame_hist, packed_length, read_dumps,  # noqa: E402
+                          start_packed, strobe_plusargs)
 
 SEED = "packed_widths_zero_to_sixteen"
 SHOTS = 48  # room on the four lanes for the 66,548 events of the frame
@@ -49,17 +48,6 @@ def build(case):
     if widths != set(range(17)):
         raise ValueError(f"{case.name}: group widths {sorted(widths)}")
 
-    case.startup()
-    case.read(rm.ID, ID_PACKED, 0xFFFFFFFF)
-    case.program_kernel(0, [1, 2, 1], 1)
-    setup_packed(case)
-    case.program_profile(profile)
-    case.commit(reason=0, cfg_id=1)
-    case.enable()
-
-    for frame, length in enumerate((packed_length(hist), PACKED_MIN_BEATS)):
-        case.wait_frames(frame + 1)
-        case.read_last_frame()
-        read_frame_shifts(case, [0] * 64)
-        read_last_dump(case, frame, 1, True, length, shifts=[0] * 64)
+    start_packed(case, profile)
+    read_dumps(case, (packed_length(hist), PACKED_MIN_BEATS))
     case.finish()

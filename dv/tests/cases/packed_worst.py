@@ -7,10 +7,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from lrp_model.casefiles import Observations, read_lines  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
-from packed_zeros import (GROUP_BINS, ID_PACKED, PACKED_MAX_BEATS, decode_packed, packed_length,  # noqa: E402
-                          preload, read_frame_shifts, read_last_dump, setup_packed, slot_bytes,
-                          strobe_plusargs)
-from lrp_model import regmap as rm  # noqa: E402
+from packed_zeros import (GROUP_BINS, PACKED_MAX_BEATS, decode_packed, packed_length,  # noqa: E402
+                          read_dumps, slot_bytes, start_packed, strobe_plusargs)
 
 SEED = "packed_worst_every_group_full_width"
 FRAMES = 2  # one on each preloaded buffer
@@ -36,22 +34,11 @@ def build(case):
     if packed_length(hist) != PACKED_MAX_BEATS:
         raise ValueError(f"{case.name}: the preload packs to {packed_length(hist)} beats")
 
-    case.startup()
-    case.read(rm.ID, ID_PACKED, 0xFFFFFFFF)
-    preload(case, hist)
-    case.program_kernel(0, [1, 2, 1], 1)
-    setup_packed(case)
-    case.program_profile(profile)
-    case.commit(reason=0, cfg_id=1)
-    case.enable()
+    start_packed(case, profile, hist=hist)
 
     # no events, so each preloaded frame dumps the preload alone
     case.scene(range(FRAMES + 3), profile, Scene(ambient=0.0, targets={}))
-    for frame in range(FRAMES):
-        case.wait_frames(frame + 1)
-        case.read_last_frame()
-        read_frame_shifts(case, [0] * 64)
-        read_last_dump(case, frame, 1, True, PACKED_MAX_BEATS, shifts=[0] * 64)
+    read_dumps(case, [PACKED_MAX_BEATS] * FRAMES)
     case.finish()
 
 

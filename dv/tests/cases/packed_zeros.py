@@ -91,6 +91,28 @@ def setup_packed(case, dims=ROTATION_DIMS, mods=ROTATION_MODS, packed=True):
     case.write(rm.DMA_CTRL, 3)
 
 
+def start_packed(case, profile, dims=ROTATION_DIMS, mods=ROTATION_MODS, hist=None):
+    """Start-up, a packed table, the profile and its commit, then ENABLE; hist is preloaded."""
+    case.startup()
+    case.read(rm.ID, ID_PACKED, 0xFFFFFFFF)
+    if hist is not None:
+        preload(case, hist)
+    case.program_kernel(0, [1, 2, 1], 1)
+    setup_packed(case, dims, mods)
+    case.program_profile(profile)
+    case.commit(reason=0, cfg_id=1)
+    case.enable()
+
+
+def read_dumps(case, lengths):
+    """After each frame, its LF shifts and last-dump set, all channels at shift 0."""
+    for frame, length in enumerate(lengths):
+        case.wait_frames(frame + 1)
+        case.read_last_frame()
+        read_frame_shifts(case, [0] * 64)
+        read_last_dump(case, frame, 1, True, length, shifts=[0] * 64)
+
+
 def strobe_plusargs(case, elements=4 * SLOT):
     """Every histogram beat of a packed pass has all strobes set."""
     case.plusargs.update({"hist_full_strobes": 1, "hist_addr_lo": f"{HIST_BASE:08x}",
@@ -161,18 +183,7 @@ def build(case):
     strobe_plusargs(case)
     profile = base_profile(dump_interval=1)
 
-    case.startup()
-    case.read(rm.ID, ID_PACKED, 0xFFFFFFFF)
-    case.program_kernel(0, [1, 2, 1], 1)
-    setup_packed(case)
-    case.program_profile(profile)
-    case.commit(reason=0, cfg_id=1)
-    case.enable()
-
+    start_packed(case, profile)
     case.scene(range(FRAMES + 3), profile, Scene(ambient=0.0, targets={}))
-    for frame in range(FRAMES):
-        case.wait_frames(frame + 1)
-        case.read_last_frame()
-        read_frame_shifts(case, [0] * 64)
-        read_last_dump(case, frame, 1, True, PACKED_MIN_BEATS, shifts=[0] * 64)
+    read_dumps(case, [PACKED_MIN_BEATS] * FRAMES)
     case.finish()
