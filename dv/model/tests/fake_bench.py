@@ -1,4 +1,5 @@
 import os
+import shutil
 
 from lrp_model import regmap as rm
 from lrp_model.casefiles import Observations, load_case_json, parse_shots, read_lines
@@ -319,3 +320,16 @@ def bus_log(replay):
             for index, (_, data, strobe) in enumerate(burst):
                 lines.append(f"W {cycle} {data:032x} {strobe:04x} {int(index == len(burst) - 1)}\n")
     return lines
+
+
+def mutate(source, target, name, edit):
+    """A copy of a case folder with the observation file name changed by edit, for checks that
+    must fail."""
+    shutil.copytree(source, target)
+    path = os.path.join(target, "obs", name)
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    edit(lines)
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return target

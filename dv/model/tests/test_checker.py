@@ -20,17 +20,6 @@ def run_check(folder):
     return check.main(["check", folder])
 
 
-def mutate(source, target, name, edit):
-    shutil.copytree(source, target)
-    path = os.path.join(target, "obs", name)
-    with open(path) as handle:
-        lines = handle.read().splitlines()
-    edit(lines)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    return target
-
-
 def test_ideal_observations_pass(ideal_case):
     assert run_check(ideal_case) == 0
 
@@ -39,17 +28,17 @@ def test_flipped_record_bit_fails(ideal_case, tmp_path):
     def edit(lines):
         cycle, word = lines[3].split()[:2]
         lines[3] = f"{cycle} {int(word, 16) ^ (1 << 20):016x}"
-    assert run_check(mutate(ideal_case, str(tmp_path / "c"), "records.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(ideal_case, str(tmp_path / "c"), "records.txt", edit)) == 1
 
 
 def test_missing_trigger_fails(ideal_case, tmp_path):
-    assert run_check(mutate(ideal_case, str(tmp_path / "c"), "trig.txt", lambda lines: lines.pop(40))) == 1
+    assert run_check(fake_bench.mutate(ideal_case, str(tmp_path / "c"), "trig.txt", lambda lines: lines.pop(40))) == 1
 
 
 def test_late_boundary_fails(ideal_case, tmp_path):
     def edit(lines):
         lines[2] = str(int(lines[2]) + 1)
-    assert run_check(mutate(ideal_case, str(tmp_path / "c"), "sync.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(ideal_case, str(tmp_path / "c"), "sync.txt", edit)) == 1
 
 
 def test_missing_writes_log_fails(ideal_case, tmp_path):
@@ -122,7 +111,7 @@ def frames_done_read_at(ideal_case, tmp_path, offset):
                 lines[index] = f"{trailers[int(data, 16) - 1] + offset} {addr} {data} {err}"
                 return
         raise AssertionError("no FRAMES_DONE read of a completed frame")
-    return mutate(ideal_case, str(tmp_path / f"c{offset}"), "reads.txt", edit)
+    return fake_bench.mutate(ideal_case, str(tmp_path / f"c{offset}"), "reads.txt", edit)
 
 
 def test_frames_done_is_judged_at_its_first_read(ideal_case, tmp_path):

@@ -72,17 +72,6 @@ def run_check(folder):
     return check.main(["check", folder])
 
 
-def copy_with(source, target, name, edit):
-    shutil.copytree(source, target)
-    path = os.path.join(target, "obs", name)
-    with open(path) as handle:
-        lines = handle.read().splitlines()
-    edit(lines)
-    with open(path, "w") as handle:
-        handle.write("\n".join(lines) + "\n")
-    return target
-
-
 def read_values(folder, addr):
     with open(os.path.join(folder, "obs", "reads.txt")) as handle:
         return [int(f[2], 16) for f in (line.split() for line in handle) if int(f[1], 16) == addr]
@@ -116,21 +105,21 @@ def test_flipped_bus_bit_fails(rotation_case, tmp_path):
         fields = lines[index + 3].split()
         fields[2] = f"{int(fields[2], 16) ^ 1 << 77:032x}"
         lines[index + 3] = " ".join(fields)
-    assert run_check(copy_with(rotation_case, str(tmp_path / "c"), "axi.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(rotation_case, str(tmp_path / "c"), "axi.txt", edit)) == 1
 
 
 def test_missing_bus_beat_fails(rotation_case, tmp_path):
     def edit(lines):
         index = [i for i, line in enumerate(lines) if line.startswith("AW")][5]
         lines[index + 2] = lines[index + 1]
-    assert run_check(copy_with(rotation_case, str(tmp_path / "c"), "axi.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(rotation_case, str(tmp_path / "c"), "axi.txt", edit)) == 1
 
 
 def test_flipped_memory_byte_fails(rotation_case, tmp_path):
     def edit(lines):
         address, value = lines[100].split()
         lines[100] = f"{address} {int(value, 16) ^ 4:02x}"
-    assert run_check(copy_with(rotation_case, str(tmp_path / "c"), "mem.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(rotation_case, str(tmp_path / "c"), "mem.txt", edit)) == 1
 
 
 def test_cleared_cut_flag_fails(cut_case, tmp_path):
@@ -138,7 +127,7 @@ def test_cleared_cut_flag_fails(cut_case, tmp_path):
         index = next(i for i, line in enumerate(lines) if line.endswith(" L"))
         cycle, word, last = lines[index].split()
         lines[index] = f"{cycle} {int(word, 16) & ~(1 << 55):016x} {last}"
-    assert run_check(copy_with(cut_case, str(tmp_path / "c"), "records.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(cut_case, str(tmp_path / "c"), "records.txt", edit)) == 1
 
 
 @pytest.mark.parametrize("register", [rm.LD_LENGTH, rm.LD_INFO, rm.LF_SHIFTS + 4, rm.LD_SHIFTS + 28])
@@ -147,7 +136,7 @@ def test_wrong_register_read_fails(rotation_case, tmp_path, register):
         index = max(i for i, line in enumerate(lines) if int(line.split()[1], 16) == register)
         cycle, addr, value, err = lines[index].split()
         lines[index] = f"{cycle} {addr} {int(value, 16) ^ 0x100:08x} {err}"
-    assert run_check(copy_with(rotation_case, str(tmp_path / "c"), "reads.txt", edit)) == 1
+    assert run_check(fake_bench.mutate(rotation_case, str(tmp_path / "c"), "reads.txt", edit)) == 1
 
 
 def test_missing_bus_log_fails(rotation_case, tmp_path):
