@@ -1,6 +1,10 @@
 # Commands of the team's simulator, synthesis, layout and equivalence tools.
 
-SIM ?= poppy sim
+# One thread a run: each test is one job of the runners, and the simulator's own threads took
+# about half again as much CPU for the same case with little gain in wall time
+SIM ?= poppy sim --threads 1 --build-threads 1
+# Gate-level runs are few and long, so they keep the simulator's threads
+SIM_GLS ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
 SIM_NETLIST_OPTS = -nospecify
 
