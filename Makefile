@@ -108,7 +108,7 @@ gls:
 		grep -v '^-F' dv/top/files.f | sed 's|^|$(abspath dv/top)/|'; } > $(GLS_DIR)/files.f
 	status=0; for case in $(GLS_CASES); do \
 		PYTHONPATH=dv/model $(PYTHON) -m lrp_model.gen $$case $(GLS_DIR)/$$case || exit 1; \
-		TOP_FOUR_STATE=1 SIM_CMD="$(SIM) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
+		TOP_FOUR_STATE=1 SIM_CMD="$(SIM_GLS) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
 			$(SIM_NETLIST_OPTS) --seed {seed}" bash dv/top/run_case.sh $(GLS_DIR)/$$case 1 || status=1; \
 		grep -a 'outputs_known: .*unknown' $(GLS_DIR)/$$case/obs/sim.log; \
 		grep -aq '^outputs_known: 0 cycles' $(GLS_DIR)/$$case/obs/sim.log || status=1; \
