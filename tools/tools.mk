@@ -2,7 +2,8 @@
 
 # One thread a run: each test is one job of the runners, and the simulator's own threads took
 # about half again as much CPU for the same case with little gain in wall time
-SIM ?= poppy sim --threads 1 --build-threads 1
+SIM_RUN_OPTS = --threads 1 --build-threads 1
+SIM ?= poppy sim $(SIM_RUN_OPTS)
 # Gate-level runs are few and long, so they keep the simulator's threads
 SIM_GLS ?= poppy sim
 SIM_RANDOM_INIT = --two-state=random:$(1) --two-state-module $(2)
@@ -21,7 +22,7 @@ PNR_EXE ?= /usr/local/bin/laypnr
 EQUIV ?= eqcheck
 EQUIV_SCRIPT = tools/equiv.sh
 
-export SIM
+export SIM SIM_RUN_OPTS
 
 # Top-level case runner; {seed} is replaced per run
 SIM_CMD = $(SIM) -F dv/top/files.f --top tb_lrp_top --timescale 1ns/1ps --seed {seed}
