@@ -48,6 +48,16 @@ def parse_sim_args(tokens):
     return options
 
 
+def top_sim_tokens():
+    # The simulator's run options (SIM_RUN_OPTS) set its threads and mean nothing to a build
+    tokens = shlex.split(os.environ["SIM_CMD"])
+    extra = shlex.split(os.environ.get("SIM_RUN_OPTS", ""))
+    for index in range(len(tokens) - len(extra) + 1):
+        if extra and tokens[index:index + len(extra)] == extra:
+            return tokens[:index] + tokens[index + len(extra):]
+    return tokens
+
+
 def sim_calls(command):
     lexer = shlex.shlex(command, posix=True, punctuation_chars=True)
     lexer.whitespace_split = True
@@ -71,7 +81,7 @@ def collect_benches(tests):
         if top_level and not os.environ.get("SIM_CMD"):
             raise CoverageError(f"{name} runs the top-level runner, but SIM_CMD is not set")
         if top_level:
-            calls.insert(0, parse_sim_args(shlex.split(os.environ["SIM_CMD"])))
+            calls.insert(0, parse_sim_args(top_sim_tokens()))
     benches = {}
     for call in calls:
         bench = (call["list"], call["timescale"])
@@ -319,7 +329,7 @@ def bench_tops(command):
     if top_level and not os.environ.get("SIM_CMD"):
         raise CoverageError("a test runs the top-level runner, but SIM_CMD is not set")
     if top_level:
-        tops.add(parse_sim_args(shlex.split(os.environ["SIM_CMD"]))["top"])
+        tops.add(parse_sim_args(top_sim_tokens())["top"])
     return tops
 
 
@@ -327,7 +337,7 @@ def stand_in(obj_root):
     command = f"{sys.executable} {SCRIPT} sim {obj_root}"
     os.environ["SIM"] = command
     if os.environ.get("SIM_CMD"):
-        top_call = parse_sim_args(shlex.split(os.environ["SIM_CMD"]))
+        top_call = parse_sim_args(top_sim_tokens())
         os.environ["SIM_CMD"] = (f"{command} -F {top_call['list']} --top {top_call['top']} "
                                  "--seed {seed}")
         # Verilator would randomize the testbench too, so the top level starts from zeros here.
@@ -344,7 +354,7 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
     benches = collect_benches(tests)
     needs = {name: bench_tops(command) for name, command in tests}
     top_level = os.environ.get("SIM_CMD")
-    top_bench = parse_sim_args(shlex.split(top_level))["top"] if top_level else None
+    top_bench = parse_sim_args(top_sim_tokens())["top"] if top_level else None
     times = run_tests.read_times()
     commands = dict(tests)
     stand_in(obj_root)
