@@ -163,6 +163,7 @@ module tb_lrp_out;
   int activations_new = 0;
   int activations_old_race = 0;
   int race_cancel_seen = 0;
+  int race_same_cycle_seen = 0;
 
   function automatic mtable_t default_table();
     mtable_t t;
@@ -521,7 +522,8 @@ module tb_lrp_out;
   bit trailer_seen[MaxFrames];
   int next_trailer_frame;
   int next_done_frame;
-  int release_delay[MaxFrames];
+  int race_start[MaxFrames];  // cycles from the last load's first beat to the first dump word
+  longint unsigned race_start_cycle[MaxFrames];
   bit race_load[MaxFrames];
   bit race_twice[MaxFrames];
   logic [63:0] expected_stream[$];
@@ -688,6 +690,9 @@ module tb_lrp_out;
         automatic int k = buffer_frame[dump.buffer];
         if (frames[k].dump && frames[k].dma_hist && !hist_frame_open) begin
           hist_start_cycle[k] = cycle;
+          if (race_load[k] && load_result_valid && load_result.stream == StreamHist) begin
+            race_same_cycle_seen++;
+          end
           start_pass(0, k, dma_ctrl.hist_base);
         end
         if (frames[k].dump && frames[k].dma_hist) hist_frame_open = !dump.last_in_frame;
@@ -818,7 +823,17 @@ module tb_lrp_out;
           sweep_seen[sweep_offset(k)] = 1;
           sweep_previous_late = (sweep_offset(k) > 0);
         end else if (race_load[k] && s == 0) begin
+          // Start from an idle packer, so that the first dump word is taken in the cycle it is
+          // offered and the race does not depend on the random stalls before it.
           while (!kill && k > 0 && !dump_finished[k-1]) @(negedge clk);
+          while (!kill && !dump_ready) @(negedge clk);
+
+          // The dump driver compares the start cycle with the cycle count, which changes only at
+          // the rising edge, so the order of processes at one falling edge cannot move it.
+          if (!race_twice[k]) begin
+            race_start_cycle[k] = cycle + longint'(race_start[k]);
+            dump_released[k] = 1;
+          end
           fork
             begin
               load(s, hook_table[k][s], 0);
@@ -831,8 +846,14 @@ module tb_lrp_out;
               end
             end
             begin
-              repeat (release_delay[k]) @(negedge clk);
-              dump_released[k] = 1;
+              // The second load's first beat follows the first load's result by one cycle
+              if (race_twice[k]) begin
+                while (!kill && !(load_result_valid && load_result.stream == StreamHist)) begin
+                  @(negedge clk);
+                end
+                race_start_cycle[k] = cycle + 1 + longint'(race_start[k]);
+                dump_released[k] = 1;
+              end
             end
           join
         end else begin
@@ -845,12 +866,17 @@ module tb_lrp_out;
   // DUMP DRIVER
   task automatic dump_driver();
     for (int k = 0; k < num_frames && !kill; k++) begin
-      while (!kill && !(dump_released[k] && (k == 0 || dump_finished[k-1]))) @(negedge clk);
+      while (!kill && !(dump_released[k] && (k == 0 || dump_finished[k-1]) &&
+                        (!race_load[k] || cycle >= race_start_cycle[k]))) begin
+        @(negedge clk);
+      end
       if (k == 0) repeat (dump_start_cycles) @(negedge clk);
       for (int c = 0; c < NumChannels && !kill; c++) begin
         for (int g = 0; g < GroupsPerChannel && !kill; g++) begin
           readout_beat_t beat;
-          while (percent_chance(dump_gap_pct)) @(negedge clk);
+          if (!(race_load[k] && c == 0 && g == 0)) begin
+            while (percent_chance(dump_gap_pct)) @(negedge clk);
+          end
           beat = '0;
           beat.buffer = buffer_t'(k % 2);
           beat.channel = channel_t'(c);
@@ -1462,15 +1488,19 @@ module tb_lrp_out;
       hook_load[k][0] = 1;
       race_load[k] = 1;
       race_twice[k] = (k >= 6);
-      release_delay[k] = (k < 6) ? 2 + k : k - 1;
+      race_start[k] = (k < 6) ? 3 + k : k - 6;
     end
     run_frames();
+    $display(
+        "tb_lrp_out %s: %0d new, %0d old, %0d cancelled in the start cycle, %0d results in it",
+        test_name, activations_new, activations_old_race, race_cancel_seen, race_same_cycle_seen);
     check(activations_new > 0 && activations_old_race > 0 && race_cancel_seen > 0, $sformatf(
           "race outcomes: %0d new, %0d old, %0d cancelled in the start cycle",
           activations_new,
           activations_old_race,
           race_cancel_seen
           ));
+    check(race_same_cycle_seen > 0, "no load result in a pass start cycle");
   endtask
 
   task automatic test_refused();
