@@ -113,6 +113,21 @@ Differences from the simulator runs
   case statements into decision trees, one generated function of the top-level testbench took
   gcc 15 minutes at ``-Os``. The pile-up correction testbench wrote identical coverage data with
   and without these options.
+- Processes woken by the same clock edge may run in another order. A testbench variable that
+  one process writes at a falling edge and another polls at that edge was seen at that edge in
+  Verilator and one edge later in the simulator.
+
+A test that aims at one cycle must therefore take its timing neither from ``$urandom`` nor from
+a variable that another process writes at the same edge. ``out_load_race`` did both, and only
+its simulator run met a second load's first beat at a pass start (7 new, 7 old and 0 cancelled
+in Verilator). Its frame hook released the dump at a falling edge at which the dump driver
+polled the release, so Verilator sent every first dump word one cycle earlier, and the driver's
+random gaps could delay it further. The case now waits for an idle packer and sends a race
+frame's first word without a gap once the cycle count reaches its start cycle. The frames with a
+second load are placed from the first load's observed result. In ``make test`` and in a
+Verilator build made as ``make coverage`` makes it, the case gives 7 new and 7 old tables, one
+table cancelled by a first beat in the start cycle and two load results in that cycle. It fails
+without a cancel and a load result in the start cycle.
 
 Exclusions
 ~~~~~~~~~~

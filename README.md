@@ -270,8 +270,8 @@ the histogram SRAM and coded shot sequences.
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason. One test fails in one of its two runs, and
-`dv/known_failures.txt` lists it.
+review or a probe, with its reason. A failing test is listed in `dv/known_failures.txt`, which
+names none at present.
 
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
@@ -313,9 +313,6 @@ review or a probe, with its reason. One test fails in one of its two runs, and
   cache took 29 s of CPU against 57 s for `top_dma_reload`; and a `make coverage-select` of
   version 1.4 was stopped when gcc had spent 33 minutes on one file of the DMA testbench at
   -O1, so the list was not made again.
-- `out_load_race` fails in the Verilator run of `make coverage` (listed in
-  `dv/known_failures.txt`): no load beat met a pass start there (7 new, 7 old, 0 cancelled),
-  while its run in `make test` passes. The cause is not known.
 - Packed dumps: not yet done for version 1.4 are the whole-block synthesis (`make synth`), the
   layout of `lrp_out` with the packer and its routed netlist's equivalence, `make gls` with a
   packed dump, and a mutant draw over the new lines, so no mutant row lies in the packer, the
@@ -466,5 +463,5 @@ review or a probe, with its reason. One test fails in one of its two runs, and
   Zoom range figures come from MANUAL windows, and AUTO windows are checked against the model
   only. The fine-window case at 4 counts per fine bin reaches that level with a narrowed event
   gate (ticks 300 to 3,200) for the same reason.
-- A descriptor load that lands exactly at a pass start is covered only by the output unit test
-  (`out_load_race`), not at the top level.
+- A load whose first descriptor beat meets a pass start, and so cancels the table waiting for
+  it, is aimed at that cycle only by the output unit test (`out_load_race`), not at the top level.
