@@ -378,6 +378,8 @@ def check_final_dumps(passes, frames, obs, epoch, log):
         lines = {a & ~0xF for a in addresses}
         frame = frames[dma_pass["frame"]]
         whole = dma_pass["format"] == FORMAT_PACKED and not frame.dump_cut and not frame.dma_error
+        # a pattern that meets itself overwrites its own beats, so the image holds no whole copy
+        whole = whole and len(set(addresses)) == len(addresses)
         if whole and not lines & later:
             image = bytes(obs.memory.get(a + b, 0) for a in addresses for b in range(2))
             where = f"epoch {epoch.index} frame {frame.number} packed dump in the final image"
