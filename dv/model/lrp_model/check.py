@@ -477,6 +477,23 @@ def measure_targets(replay, obs, log, case):
         held = sum(1 for e in replay.epochs for previous, frame in zip(e.frames, e.frames[1:])
                    if frame.boundary > previous.next_boundary)
         target("held_boundaries", held, 0, held == 0)
+    if "one_order" in wanted:
+        target("dma_orders", len(replay.dma_orders), 1, len(replay.dma_orders) == 1)
+        loads = inside = 0
+        for epoch in replay.epochs:
+            windows = [(frame.close, frame.done if frame.done is not None else epoch.end)
+                       for frame, stream, _ in epoch.dma_work if stream == 0]
+            for (_, stream, _, reason), (earliest, latest) in zip(epoch.dma_loads, epoch.load_results):
+                if stream == 0 and reason == 0:
+                    loads += 1
+                    inside += any(earliest <= end and latest >= start for start, end in windows)
+        refused = sum(1 for e in replay.epochs for load in e.dma_loads if load[1] == 0 and load[3] != 0)
+        dumps = [p for p in replay.dma_passes if p["stream"] == 0]
+        packed = [p for p in dumps if p["format"] == FORMAT_PACKED]
+        lines.append(f"INFO histogram_loads accepted {loads} refused {refused}, {inside} of the accepted "
+                     f"with a result inside a dump frame's pass start window")
+        lines.append(f"INFO dumps {len(dumps)} raw {len(dumps) - len(packed)} packed {len(packed)} cut "
+                     f"{sum(1 for p in packed if p['cut'])}")
     if "ids" in wanted:
         wrong = 0
         for frame in frames:

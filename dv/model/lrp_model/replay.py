@@ -12,6 +12,7 @@ from .ingress import FrameCounts, Ingress, accumulate
 from .markers import own_marker_cycle
 from .packed import BEAT_ELEMENTS, RAW_BEATS, header_from_frame, image_elements, pack_frame
 from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
+from .readback import TRAILER_READ
 from .records import point_record, trailer_record
 from .sequencer import LFSR_SEED, Limiter, frame_slots
 from .zoom import Tracks
@@ -561,8 +562,16 @@ class Replay:
                 tables = [(earliest, latest, staging) for (_, which, staging, reason), (earliest, latest)
                           in zip(epoch.dma_loads, epoch.load_results) if which == stream and reason == 0]
                 bases = [(cycle + 1, cycle + 1, base) for cycle, which, base in epoch.dma_bases if which == stream]
+                allowed = None
+                if stream == 0:
+                    allowed = self.format_rule(epoch, work, tables)
+                table_choices = in_place_choices(tables, windows, allowed)
+                if not table_choices:
+                    self.log.fail(f"epoch {epoch.index}: no order of histogram loads and pass starts gives the "
+                                  f"formats that the LD_INFO reads show")
+                    table_choices = in_place_choices(tables, windows)
                 options = []
-                for table_counts in in_place_choices(tables, windows):
+                for table_counts in table_choices:
                     for base_counts in in_place_choices(bases, windows):
                         options.append(self.run_stream(epoch, stream, work, tables, table_counts, bases,
                                                        base_counts))
@@ -577,6 +586,27 @@ class Replay:
         self.dma_orders = [[item for passes in choice for item in passes] for choice in itertools.product(*groups)]
         self.dma_passes = self.dma_orders[0] if self.dma_orders else []
         self.apply_order(self.dma_passes)
+
+    def format_rule(self, epoch, work, tables):
+        """Whether a dump frame may run the table that `count` accepted loads leave, by the FORMAT
+        that LD_INFO reads showed while the frame was the last dump. Firmware tells which of two
+        tables of different formats a frame used in the same way, and the pass start itself is not
+        seen at the ports."""
+        dones = [frame.done for frame, _, _ in work]
+        reads = [(cycle - 1, data) for cycle, addr, data, err in epoch.reads if addr == rm.LD_INFO and not err]
+        seen = []
+        for index, done in enumerate(dones):
+            formats = set()
+            if done is not None:
+                following = dones[index + 1] if index + 1 < len(dones) else None
+                last = following + TRAILER_READ if following is not None else epoch.end
+                formats = {data >> 8 & 1 for setup, data in reads if done + TRAILER_READ <= setup < last}
+            seen.append(formats.pop() if len(formats) == 1 else None)
+        formats = [rm.FORMAT_RAW] + [staging.get("format", rm.FORMAT_RAW) for _, _, staging in tables]
+
+        def allowed(index, count):
+            return seen[index] is None or formats[count] == seen[index]
+        return allowed
 
     def apply_order(self, passes):
         """Dump fields of frame completion and the trailer's cut flag under one order of passes."""
@@ -633,10 +663,11 @@ class Replay:
         return epoch.shadows[position]
 
 
-def in_place_choices(changes, windows):
+def in_place_choices(changes, windows, allowed=None):
     """For each pass, how many of the time-ordered changes are in place at its start, over every
     assignment the spans allow. A change (first, last, item) is in place for a start at or after
-    `last`, and for none before `first`. A pass starts within its window (earliest, latest)."""
+    `last`, and for none before `first`. A pass starts within its window (earliest, latest).
+    `allowed(index, count)`, where given, drops the counts that pass `index` cannot have run."""
     choices = []
 
     def walk(index, floor, chosen):
@@ -647,7 +678,8 @@ def in_place_choices(changes, windows):
         least = sum(1 for change in changes if change[1] <= earliest)
         most = sum(1 for change in changes if change[0] <= latest)
         for count in range(max(least, floor), most + 1):
-            walk(index + 1, count, chosen + [count])
+            if allowed is None or allowed(index, count):
+                walk(index + 1, count, chosen + [count])
 
     walk(0, 0, [])
     return choices
