@@ -444,7 +444,8 @@ code 5 and the last-dump registers come from these fixes.
        is taken only when the previous frame has left the packer, and in that cycle the pending
        table becomes active with its FORMAT and BASE is sampled.
      - ``top_packed_load_sweep`` (load results in every cycle from 20 before to 20 after a dump
-       frame's first word), ``top_packed_storm`` (random RAW and PACKED loads under traffic)
+       frame's first word), ``top_packed_storm_part1`` to ``top_packed_storm_part4`` (random RAW
+       and PACKED loads under traffic)
    * - CR-2
      - The PACKED check wanted every stride to be a multiple of 8, but a histogram load must
        have stride 1 in dimension 0, so no PACKED load could pass. The plan's rotation example

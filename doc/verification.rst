@@ -917,6 +917,99 @@ accumulates, so each frame's format is known to the case. ``top_packed_cut`` and
 ``top_packed_modes`` run frames of 42 and 64 shots for this, and ``top_packed_compat`` dumps every
 other frame.
 
+Load storm
+~~~~~~~~~~
+
+``top_packed_storm_part1`` to ``top_packed_storm_part4`` bind histogram tables to passes under
+random commits and traffic. Each part is a case of its own with its own seed, so that the parts
+can run in parallel. A part makes 50 accepted loads of random tables of 2 to 4 dimensions and up
+to 4 modifiers, and before about a third of them a load that the check refuses, with a reason
+drawn from all five. Between the loads it commits random profiles with the faults of
+``top_commit_storm``, none in about a third of the frames, so that profiles with a dump interval
+of 2 skip a dump. Every profile runs the shortest frame that the commit accepts (``shots`` times
+the shortest period just above 17,000 cycles), and the case presents the events of disabled
+channels as the other storms do.
+
+A load's result is aimed at a random cycle of its frame. About a third aim at the dump frame's
+pass start, within 30 cycles either side of the close plus 14 cycles, one in seven lands between
+the close and the next boundary, and the rest land earlier in the frame, most of them while the
+previous frame's pass runs. The generator knows each frame's close to the cycle, because it runs
+the dither LFSR of the interface specification over the profiles it has committed.
+
+The script acts as firmware that cannot branch. A load is made only when every dump frame that
+could have taken the previous load has passed its pass start: one dump frame when the previous
+result came more than 30 cycles before that frame's close, and two otherwise. After each boundary
+it reads ``LD_NUMBER``, ``LD_INFO``, ``LD_LENGTH`` and ``LD_NUMBER`` again, which shows the dump
+frame two back, so every dump frame is read while it is the last dump. It also reads
+``DMA_STATUS`` and ``STATUS`` after each load.
+
+No register tells firmware whether an accepted load is still pending or which table a dump ran.
+``LD_INFO.FORMAT`` tells two tables apart only when their formats differ, and firmware has the
+same question. Every accepted load of the storm therefore flips FORMAT, and the checker takes the
+format of each dump frame from the ``LD_INFO`` reads made while that frame was the last dump. Of
+the orders of loads and pass starts that the port timing allows, it keeps only those that give
+these formats, and a case with the target ``one_order`` fails unless exactly one is left. The
+memory image, the beats of every pass on the bus, each packed frame's decoding, the cut flags,
+``LD_LENGTH`` and the later frames are then all judged against that one order, so the image no
+longer picks the order. ``DMA_HIST_BASE`` is written once, before the first dump, because no
+register shows which base a pass sampled.
+
+Packed patterns that meet themselves, where a size modifier grows a dimension into the next
+row, occur in the storm. The final image then holds no whole copy of the frame, so the checker
+decodes such a frame only from the bus. The first run of part 2 failed before this rule, on frame
+66, whose pattern has 2,600 element addresses of which 2,504 are distinct. Its decoding from the
+bus passed.
+
+We ran the four parts with the simulator on one thread (``--threads 1 --build-threads 1``). All
+four passed with one order each.
+
+.. list-table:: Load storm, one run of each part
+   :header-rows: 1
+   :widths: 10 12 12 14 22 14 16
+
+   * - part
+     - frames
+     - commits (accepted)
+     - loads accepted, refused
+     - dumps raw, packed (cut)
+     - results near a close
+     - simulator CPU
+   * - 1
+     - 91
+     - 237 (206)
+     - 50, 14
+     - 37, 38 (22)
+     - 15
+     - 80.8 s
+   * - 2
+     - 88
+     - 228 (195)
+     - 50, 15
+     - 41, 36 (14)
+     - 18
+     - 84.7 s
+   * - 3
+     - 89
+     - 232 (196)
+     - 50, 17
+     - 33, 43 (16)
+     - 17
+     - 94.1 s
+   * - 4
+     - 82
+     - 239 (206)
+     - 50, 11
+     - 37, 31 (13)
+     - 11
+     - 99.3 s
+
+The simulator CPU time includes its compile, 359 s for the four parts. A result near a close is
+one from 15 cycles before to 59 cycles after the close of the next dump frame. Every such result
+up to the close plus 14 cycles was taken by that frame, and every one from the close plus 17 on
+waited for the next dump frame, which agrees with the first-word cycle of ``top_packed_load_sweep``.
+Of the 200 accepted loads, 165 had results inside a window between a dump frame's close and its
+trailer, where the port timing alone would leave two orders.
+
 The scaling judge of ``top_packed_modes`` replays the model and takes each judged frame from the
 final memory image: the raw bins of frame 0, and frames 1 and 2 decoded by a walk of its own from
 the layout of the interface specification. It scales every channel with ``count[0] / count[s_c]``

@@ -168,7 +168,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
 | packed dump frame of zeros, and with every group at width 16 and saturated bins | 197 and 8,389 beats | 197 and 8,389 beats, each decoded back to the model's bins | `make test` (top_packed_zeros, top_packed_worst) |
 | dump frames with a load result in every cycle from 20 before to 20 after the frame's first word | every frame in the format and layout of the table active at its pass start | all 41 offsets, RAW and PACKED tables in turn, each frame's LD_INFO and memory image as the table active at its pass start | `make test` (top_packed_load_sweep, out_packed_load_sweep) |
-| random commits and descriptor loads under traffic, dumps every frame or two | no wrong ID, no lost frame | 1,000 commits and 200 loads (19 accepted, RAW and PACKED), 0 wrong IDs, 0 lost frames, every dump in the format and layout of its table | `make test` (top_packed_storm) |
+| random commits and descriptor loads under traffic, dumps every frame or two | no wrong ID, no lost frame | 936 commits (803 accepted) and 257 loads (200 accepted, RAW and PACKED in turn, 57 refused) over 350 frames, with 61 load results from 15 cycles before to 59 after a frame's close; 0 wrong IDs, 0 lost frames, each of the 296 dumps (148 raw, 148 packed, 65 cut) in the format, layout and base of the one table active at its pass start, decided from the LD_INFO reads; 359 s of simulator CPU in four parts | `make test` (top_packed_storm_part1 to top_packed_storm_part4) |
 | last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,863 cycles, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
 | firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
@@ -324,15 +324,19 @@ names none at present.
   format bound at its pass start. `out_packed_load_sweep` and `top_packed_load_sweep` check it in
   simulation. The packer proof is bounded (depth 21 and 22) and reaches one packed frame after
   reset.
-- Packed dumps: `top_packed_storm` accepts 19 of its 200 loads, all between a trailer and the
-  next frame's close, because a second load may wait a whole pass and the checker multiplies the
-  orders of passes for each load that lands in a frame's window. Loads near a pass start are
-  covered by the sweep. The sweep's first-word cycle (the frame's close plus 14) was found from a
-  run, because the specification gives the readout's start only as a range, so it runs as seven
-  parts and takes about five minutes.
-- Packed dumps: where two orders of loads and pass starts explain the memory image equally well,
-  the checker takes the cut flag and the last-dump set from the first. The checker does not judge
-  `AGE_LOWER_HIST` reads, only that `AGE_HIGHER_HIST` stays zero.
+- Packed dumps: the sweep's first-word cycle (the frame's close plus 14) was found from a run,
+  because the specification gives the readout's start only as a range, so it runs as seven parts
+  and takes about five minutes.
+- Packed dumps: no register tells firmware whether an accepted histogram load is still pending or
+  which table a dump frame ran. `LD_INFO.FORMAT` tells two tables apart only when their formats
+  differ, so firmware that reloads in the same format near a pass start cannot tell which table
+  its next dump used. The storm therefore flips FORMAT on every accepted load, and it sets
+  `DMA_HIST_BASE` only once, before its first dump.
+- Packed dumps: the checker takes each dump frame's format from the `LD_INFO` reads made while
+  that frame was the last dump. Where several orders of loads of one format and pass starts are
+  left and explain the memory image equally well, it takes the cut flag and the last-dump set
+  from the first. The checker does not judge `AGE_LOWER_HIST` reads, only that `AGE_HIGHER_HIST`
+  stays zero.
 - Packed dumps: `top_packed_latency` counts readout stalls from each channel's first point, and
   with SPATIAL at COLS 8 no point leaves before nine channels are read, so a stall within the
   first nine channels shows only as a wait for the first word. Its latency of 19,863 cycles
