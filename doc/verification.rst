@@ -1010,6 +1010,14 @@ waited for the next dump frame, which agrees with the first-word cycle of ``top_
 Of the 200 accepted loads, 165 had results inside a window between a dump frame's close and its
 trailer, where the port timing alone would leave two orders.
 
+After the checker change, ``top_packed_zeros``, ``top_packed_rotation``, ``top_packed_cut``,
+``top_packed_modes`` with its scaling judge, ``top_packed_compat``, ``top_dma_reload``,
+``top_dma_load_running`` and the seven parts of ``top_packed_load_sweep`` passed, each with one
+order of passes left, and the model's own tests passed. Every other top-level case, the sweep's
+parts included, generates the same files as before, byte for byte. ``make test-unit`` ran
+``top_packed_storm_part1`` through the test manifest in 105 s of CPU, generation and checker
+included.
+
 The scaling judge of ``top_packed_modes`` replays the model and takes each judged frame from the
 final memory image: the raw bins of frame 0, and frames 1 and 2 decoded by a walk of its own from
 the layout of the interface specification. It scales every channel with ``count[0] / count[s_c]``
