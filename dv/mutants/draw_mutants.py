@@ -38,6 +38,7 @@ UNITS = [
     ("zoom", ["lrp_zoom"], "zoom"),
     ("out", ["lrp_out"], "out"),
     ("adapt", ["lrp_adapt"], "adapt"),
+    ("compress", ["lrp_out_compress"], "compress"),
 ]
 
 OPERATORS = [
@@ -225,9 +226,17 @@ def mutate(code, seed_name):
 
 
 def unit_files(prefixes):
+    # A file belongs to the unit with the longest prefix that names it, so the packer stays out
+    # of the output unit's draws.
+    others = [p for _, names, _ in UNITS for p in names if p not in prefixes]
+
+    def names(name, prefix):
+        return name == prefix + ".sv" or name.startswith(prefix + "_")
+
     return sorted(f for f in os.listdir(os.path.join(ROOT, "rtl"))
-                  if f.endswith(".sv") and any(f == p + ".sv" or f.startswith(p + "_")
-                                               for p in prefixes))
+                  if f.endswith(".sv") and any(
+                      names(f, p) and not any(names(f, o) and len(o) > len(p) for o in others)
+                      for p in prefixes))
 
 
 def draw_since(rows, removed, units, since, tag, count, fixed=None):
