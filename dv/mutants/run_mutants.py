@@ -139,6 +139,9 @@ def main():
     in_ci = read_list(os.path.join(ROOT, "dv", "mutants", "ci_units.txt"))
     waived = read_list(os.path.join(ROOT, "dv", "mutants", "waivers.txt"))
     equivalent = read_list(os.path.join(ROOT, "dv", "mutants", "equivalent.txt"))
+    # A survivor listed as mutant_ID among the known failures is reported and counted as failed,
+    # but, like a known failing test, does not fail the target
+    known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
     if not args.all:
         rows = [r for r in rows if r["unit"] in in_ci]
     if args.ids:
@@ -146,6 +149,7 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     work = tempfile.mkdtemp(dir=args.build)
     bad = 0
+    known_bad = 0
     killed = 0
     caught_by = {}
     # Mutants of units with the longest tests first, since a survivor runs every one of them
@@ -166,6 +170,9 @@ def main():
                 print(f"ok      {label} survived, proved equivalent: {equivalent[row['id']]}")
             elif verdict == "survived" and row["id"] in waived:
                 print(f"WAIVED  {label} survived: {waived[row['id']]}")
+            elif verdict == "survived" and "mutant_" + row["id"] in known:
+                known_bad += 1
+                print(f"KNOWN   {label} survived: {known['mutant_' + row['id']]}")
             else:
                 bad += 1
                 print(f"FAILED  {label} {verdict}")
@@ -176,7 +183,7 @@ def main():
         handle.write(CAUGHT_HEADER)
         handle.writelines(f"{key} {caught_by[key]}\n" for key in sorted(caught_by, key=int))
     print(f"mutants: {killed} killed or proved equivalent of {len(rows)}")
-    print(f"{killed} passed, {bad} failed")
+    print(f"{killed} passed, {bad + known_bad} failed")
     return 1 if bad or not rows else 0
 
 
