@@ -270,8 +270,8 @@ the histogram SRAM and coded shot sequences.
 ## Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
-review or a probe, with its reason. A failing test is listed in `dv/known_failures.txt`, which
-names none at present.
+review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
+is listed in `dv/known_failures.txt`, which names one, mutant row 88.
 
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
@@ -313,6 +313,10 @@ names none at present.
   cache took 29 s of CPU against 57 s for `top_dma_reload`; and a `make coverage-select` of
   version 1.4 was stopped when gcc had spent 33 minutes on one file of the DMA testbench at
   -O1, so the list was not made again.
+- Mutant row 88 (the reset value of the packer's frame-end flag at each compaction level) survives
+  every compress test and is not proved equivalent, and no waiver is left for it. The flag is read
+  only beside its valid bit, so no port should show it, but the prover's sequential method timed
+  out (see `dv/mutants/README.rst`). `make mutants` reports it as a known failure.
 - Packed dumps: not yet done for version 1.4 are the whole-block synthesis (`make synth`), the
   layout of `lrp_out` with the packer and its routed netlist's equivalence, and `make gls` with a
   packed dump. The unit syntheses of `lrp_out_compress` (+1,146 ps
