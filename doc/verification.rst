@@ -1256,6 +1256,175 @@ the other with two solver processes, 315 s in all. An earlier run under more loa
 The proof across units was added later, and its time is that of its own run through the proof
 runner.
 
+CPU time of each task
+~~~~~~~~~~~~~~~~~~~~~
+
+We ran each task of every job except the DMA job on its own, with the command that
+``make formal`` gives each job (``sby -f -j 1 JOB.sby TASK``), pinned to one core, and took the
+CPU time of the whole process tree, front end and solvers included. The machine was shared, with
+a load of 17 to 24 on its 8 cores. The tasks that ``make formal`` runs took 1,327 s, of which
+the two bounded packer tasks took 649 s.
+
+.. list-table:: CPU time per task, one run each
+   :header-rows: 1
+
+   * - job
+     - task
+     - engine
+     - depth or mode
+     - CPU time
+     - result
+   * - ``lrp_hist``
+     - ``prove``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 1
+     - 93.4 s
+     - pass
+   * - ``lrp_hist``
+     - ``cover``
+     - smtbmc, Yices
+     - cover, depth 32
+     - 17.5 s
+     - pass
+   * - ``lrp_cfg``
+     - ``prove``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 2
+     - 93.3 s
+     - pass
+   * - ``lrp_cfg``
+     - ``cover``
+     - smtbmc, Yices
+     - cover, depth 16
+     - 20.2 s
+     - pass
+   * - ``lrp_cfgchain``
+     - ``prove``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 2
+     - 117.0 s
+     - pass
+   * - ``lrp_safety``
+     - ``prove``
+     - abc pdr
+     - unbounded
+     - 29.8 s
+     - pass
+   * - ``lrp_safety``
+     - ``prove_registered``
+     - abc pdr
+     - unbounded
+     - 70.3 s
+     - pass
+   * - ``lrp_safety``
+     - ``bmc``
+     - smtbmc, Yices
+     - bounded, depth 48
+     - 13.3 s
+     - pass
+   * - ``lrp_spatial``
+     - ``prove_cols2``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 3
+     - 51.3 s
+     - pass
+   * - ``lrp_spatial``
+     - ``prove_cols4``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 3
+     - 85.5 s
+     - pass
+   * - ``lrp_adapt``
+     - ``prove_ch2``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 2
+     - 2.4 s
+     - pass
+   * - ``lrp_adapt``
+     - ``prove_ch64``
+     - smtbmc, Bitwuzla
+     - k-induction, depth 2
+     - 38.0 s
+     - pass
+   * - ``lrp_adapt``
+     - ``cover``
+     - smtbmc, Bitwuzla
+     - cover, depth 24
+     - 2.6 s
+     - pass
+   * - ``lrp_out_compress``
+     - ``bmc_walk``
+     - smtbmc, Bitwuzla
+     - bounded, depth 21
+     - 256.4 s
+     - pass
+   * - ``lrp_out_compress``
+     - ``cover``
+     - smtbmc, Bitwuzla
+     - cover, depth 21
+     - 43.7 s
+     - pass
+   * - ``lrp_out_compress_elements``
+     - ``bmc_elements``
+     - smtbmc, Bitwuzla
+     - bounded, depth 22
+     - 392.3 s
+     - pass
+   * - ``lrp_adapt``, outside ``make formal``
+     - ``bmc``
+     - smtbmc, Bitwuzla
+     - bounded, depth 16
+     - 7.6 s
+     - pass
+   * - ``lrp_spatial``, outside ``make formal``
+     - ``cover``
+     - smtbmc, Bitwuzla
+     - cover, depth 34
+     - 35.6 s
+     - pass
+
+The cover task of the proof across units (26 and 63 minutes in its earlier runs), the bounded
+spatial task and the packer's 128-bit task were not run. The element task took 919 s of wall
+time in this run, more than the proof runner's 15 minutes per job, so under that load it would
+have failed ``make formal`` by its time limit.
+
+The CPU time of one task changed with the load by up to a factor of two. The packer's cover
+task took 43.7 s in the run above and 23.0 s at a lower load, the element task 392.3 s and
+222.6 s, and the ``ColsLimit`` 4 task 85.5 s, 78.2 s and 63.7 s in three runs. We therefore
+count a cut only where two settings ran at the same time on two cores or one after the other on
+one core.
+
+We tried the following settings, each at the stated depth and with every property kept. None
+of them cut the CPU time by more than that spread, so the jobs keep their settings.
+
+- Boolector in place of Bitwuzla on the histogram, both configuration and the ``ColsLimit`` 4
+  proofs, and Yices on the ``ColsLimit`` 4 and 64-channel AUTO proofs, had not ended after at
+  least the wall time that Bitwuzla took under the same load, and we stopped them.
+- Yices on the bounded packer tasks fell behind Bitwuzla from step 9 of the element task and
+  step 14 of the walk task, and took 213 s to reach step 13 of the element task, which Bitwuzla
+  reached in 43 s. Yices on the packer's cover task took
+  34.8 s against 43.7 s with Bitwuzla, and 28.6 s against 23.0 s in a second pair.
+- The packer tasks do not build for abc bmc3, because the design holds undefined bits that the
+  AIGER export refuses. With the netlist mapped and those bits made free in the script, bmc3 had
+  not finished step 15 after more than a minute, a step that took Bitwuzla 9 s. btormc had
+  reached step 14 after about three minutes.
+- Bitwuzla at rewrite level 1 took 246.5 s on the element task, against 222.6 s at its default
+  level 2 beside it.
+- abc pdr on the histogram and configuration proofs had not ended after 3 and 2.5 minutes.
+- Bitwuzla in place of Yices on the histogram and configuration covers gave no cut (stopped
+  after 60 s against 17.5 s, and 21.9 s against 20.2 s).
+- k-induction at depth 1 fails the induction step for both configuration proofs and for the
+  ``ColsLimit`` 4 task. At depth 1 the 64-channel AUTO task passes in the same time as at depth
+  2 (37.8 s against 38.0 s).
+- k-induction at depth 2 passes both spatial tasks. In three pairs the two tasks took 341.8 s
+  at depth 2 and 347.2 s at depth 3, and the ``ColsLimit`` 2 task alone was faster in two pairs
+  and slower in the third.
+- The limiter proofs are not k-inductive (with Yices at depth 8 the induction step fails), so
+  they keep abc pdr. Bitwuzla on the limiter's bounded task took 11.0 s against 8.6 s with
+  Yices, run one after the other.
+- smtbmc without its check that the assumptions can be met (``--nopresat``) was not used,
+  because it would drop that check.
+
 Histogram conservation
 ~~~~~~~~~~~~~~~~~~~~~~
 
