@@ -14,7 +14,9 @@ from slots import Slots
 # jobs that need one loses the race for each slot that comes free, and under make -j the proofs
 # then waited for the end of the simulations, so each job runs its tasks one after the other.
 PARALLEL = 1
-JOB_TIMEOUT = 900
+# The packer's element task took 919 s of wall time on a loaded machine against about 400 s of
+# CPU, so the limit leaves room for a shared core. A job past it still fails.
+JOB_TIMEOUT = 1800
 
 
 def run_job(job, build):
