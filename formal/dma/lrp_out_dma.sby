@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 16
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS -DFORMAL --top lrp_out_dma_formal -I . lrp_pkg.sv lrp_ram_1r1w.sv lrp_out_fifo.sv lrp_out_burst.sv lrp_out_axi.sv lrp_out_dma_formal.sv
