@@ -1177,8 +1177,8 @@ its tasks ends in PASS. A failed task, an undecided induction, an unreached cove
 or a job that runs past 15 minutes fails the target.
 Each harness states its properties twice: as immediate assertions for the proof, and as
 concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
-traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain_sim_seed1``,
-``cfgchain_sim_seed2``, ``safety_small``, ``adapt_formal_sim``).
+traffic (``hist_formal_sim``, ``dma_formal_sim``, ``dma_bind_formal_sim``, ``cfg_formal_sim``,
+``cfgchain_sim_seed1``, ``cfgchain_sim_seed2``, ``safety_small``, ``adapt_formal_sim``).
 
 .. list-table:: Proofs run by ``make formal``
    :header-rows: 1
@@ -1223,8 +1223,17 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``cfg_formal_sim``, ``cfgchain
      - bursts of up to 4 beats, beat buffers of 8, burst queues of 2, 2 bursts outstanding,
        16-bit data
      - bounded, depth 14 from reset; covers to depth 16
-     - smtbmc with Bitwuzla
+     - smtbmc with Bitwuzla; covers with Yices
      - 76 s
+     - pass
+   * - DMA pass binding
+     - ``lrp_out_bind_formal`` around the histogram stream's ``lrp_out_table``, ``lrp_out_modseq``
+       and ``lrp_out_agu``
+     - frames of 16 elements, sequencer queues of 2, iteration queue of 4, loads of at most two
+       dimensions without modifiers
+     - bounded, depth 20 from reset; covers to depth 20
+     - smtbmc with Bitwuzla; covers with Yices
+     - 124 s
      - pass
    * - spatial filter ring
      - ``lrp_spatial_formal`` around ``lrp_spatial``, with ``lrp_spatial_info`` cut at its ports
@@ -1254,7 +1263,9 @@ in the unit note of ``lrp_adapt``.
 The times are wall-clock times of one ``make formal`` run on the shared machine, one job after
 the other with two solver processes, 315 s in all. An earlier run under more load took 356 s.
 The proof across units was added later, and its time is that of its own run through the proof
-runner.
+runner. The DMA pass binding was added later still, and its time comes from a ``make formal`` run
+with ``JOBS=2`` on the shared machine at a load average near 20, in which the DMA burst job,
+by then with Yices for its covers, took 118 s.
 
 CPU time of each task
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1498,6 +1509,88 @@ with dropped beats after an error, and the first beat of the next pass on that b
 it (60,000 cycles with errors in 2% of the responses). The proof runs with two bursts
 outstanding. The limit of eight at full size is checked by the simulation of ``lrp_out``.
 
+The covers run with Yices, which reached the same covers at the same steps in 5 s of CPU where
+Bitwuzla took 23 s, each task run once by hand on the shared machine. The bounded task stays with
+Bitwuzla. Yices, Boolector and ABC's ``bmc3`` were all slower on it (at step 12 after 59 s,
+beyond 34 s and 104 s of wall time where Bitwuzla took 9 s), and dropping the check that the
+assumptions can hold at each step saved about a quarter but would let an assumption that rules
+out every trace pass unseen.
+
+DMA pass binding
+~~~~~~~~~~~~~~~~
+
+The harness connects the histogram stream's table, modifier sequencer and address generator as
+``lrp_out_path`` does. Descriptor beats come as the register unit sends them, with gaps, and a
+load may be refused. A pass start comes in any cycle in which no start waits, the cycle of a load
+result included, and the base changes freely between starts. Packed beats are offered and marked
+last at will, and the packer stalls freely.
+
+The harness keeps its own copies, written from the sections Loading and Format and pass start of
+the interface specification rather than from the unit's registers: the table that the loads
+stage, the active table, and for each pass in flight the table, format and base taken at its
+start. A result
+that arrives in the start cycle is used by that pass, and the first beat of a new load cancels a
+table that waits, also in the start cycle. A reference walk of the pass at the head of the list,
+from its own copy, gives each iteration's line, lane, element count and pass end. The properties
+are:
+
+- at each pass start, the format handed to the packer is the format of the table active at that
+  start,
+- every iteration that enters the generator's queue belongs to a started pass, and its address,
+  element count, packed flag, pass end and cut flag equal the reference walk of that pass,
+- an iteration of a packed pass fills exactly one line.
+
+Iterations are checked where they enter the generator's queue, a plain FIFO in front of the
+packer, because that is two steps earlier than its output. The run is bounded at 20 steps from
+reset. A load result comes at step 6 at the earliest, and the covers reach a start in
+the cycle of an accepted result while another pass is in flight (step 6), a start in the cycle
+of a result that does not become active (step 6), an iteration while the next pass has started
+(step 8) and the last iteration of a packed pass (step 19). A packed pass needs a loaded table,
+so the bound takes in the first iteration of a pass on a loaded table but not its second. A run
+to depth 22 had spent three and a half minutes of CPU without finishing step 20, and we stopped
+it. Loads use at most two dimensions and no modifiers, so modifier state and dimensions 2 and 3
+lie outside the proof. ``dma_bind_formal_sim`` runs the same properties over 40,000 cycles, with
+starts placed often in the cycle of a load result and in the cycle before it.
+
+``formal/dma/plant.py`` (run by ``make formal-bugs``) applies the deliberate test bugs below to
+copies of the RTL and runs the bounded task and ``dma_bind_formal_sim`` on each.
+
+.. list-table:: Deliberate test bugs of the DMA binding proof
+   :header-rows: 1
+
+   * - bug
+     - change
+     - proof fails
+     - testbench fails
+   * - ``result_late``
+     - a load result in the start cycle waits for the next pass
+     - FormatBound, step 6
+     - IterationBound at cycle 76, FormatBound at 184
+   * - ``result_early``
+     - a start takes a load one cycle before its result arrives
+     - FormatBound, step 5
+     - IterationBound at cycle 116, FormatBound at 230
+   * - ``beat_keeps_pending``
+     - a new load's beat in the start cycle leaves the waiting table to be taken
+     - FormatBound, step 6
+     - FormatBound at cycle 1,562, IterationBound at 1,576
+   * - ``format_inactive``
+     - the packer gets the inactive table's format whether or not it waits
+     - FormatBound, step 5
+     - FormatBound at cycle 217, IterationBound at 223
+   * - ``base_at_idle``
+     - the base is sampled when the pass leaves idle, not at its start
+     - IterationBound, step 8
+     - IterationBound at cycle 121
+   * - ``fill_skipped``
+     - the generator goes from the swap straight to the pass and keeps the old table's parameters
+     - IterationBound, step 17
+     - IterationBound at cycle 59
+   * - ``swap_at_idle``
+     - the swap is decided when the pass leaves idle, not at its start
+     - FormatBound, step 8
+     - IterationBound at cycle 116, FormatBound at 902
+
 Spatial filter ring
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1615,7 +1708,7 @@ bug is applied to its own copy of the RTL in the build folder, and each text tha
 must occur exactly once in the copy, or the run stops. The checks of the copy then run one after
 the other, each under the time limit of ``--timeout`` (900 s, 600 s for the registers). A line
 per bug gives ``caught`` or ``MISSED``, the time and the note of each check, and the script exits
-with 1 unless every bug was caught. ``make formal-bugs`` runs the three formal scripts, and the
+with 1 unless every bug was caught. ``make formal-bugs`` runs the formal scripts, and the
 register bugs by ``make regs-bugs``.
 
 .. list-table:: Planting scripts
@@ -1634,6 +1727,9 @@ register bugs by ``make regs-bugs``.
      - the 2-channel task, the bounded task from reset, the proof's testbench, the unit
        testbench
      - both tasks and the proof's testbench
+   * - ``formal/dma/plant.py``
+     - the bounded task of the binding proof, its testbench
+     - both
    * - ``dv/unit/regs/plant.py``
      - the testbench with seeds 1 and 2, the ``regs_pins`` checks, until one fails
      - any of them
@@ -1739,9 +1835,9 @@ that holds the property it breaks and against the testbench.
      - elements, step 10
      - IdleOk
 
-The DMA burst proof does not yet check that each pass's elements use the table and format bound
-at its pass start. The unit tests ``out_packed_load_sweep`` and the top-level case
-``top_packed_load_sweep`` check it in simulation.
+The DMA pass binding proof (see DMA pass binding) checks that each pass's iterations use the
+table, format and base taken at its start. The unit test ``out_packed_load_sweep`` and the
+top-level case ``top_packed_load_sweep`` check the whole path in simulation.
 
 Mutants
 -------

@@ -496,5 +496,7 @@ second register, and it checks by itself that this happened.
 
 ``formal/dma`` checks the burst formers and the AXI master together in a small instance, with
 error responses and stalls on every channel. One of its covers issues a burst into the skid
-register while the address waits. The proof and its simulation are described in the
-verification notes, section Proofs.
+register while the address waits. A second job there checks that every iteration of the
+histogram stream's address generator follows the table, format and base that its pass took at
+its start. The proofs and their simulations are described in the verification notes, section
+Proofs.

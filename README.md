@@ -172,8 +172,8 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,863 cycles, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
 | firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
-| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
-| deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables and of the dump packer | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench | `make formal-bugs` |
+| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
+| deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer and of the DMA pass binding | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, on version 1.4 with the tests of the coverage list of version 1.3 and every test added since, without `out_load_race`, which failed in Verilator; 99.9% of lines and branches over every test of version 1.3 | `make coverage` (the 8-core run above), `make coverage-select` (its full run on version 1.3) |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 80 rows: 72 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit), 1 neither killed nor proved (88, a reset value in the packer) | `make mutants`, `make mutants-equiv` |
@@ -323,10 +323,12 @@ is listed in `dv/known_failures.txt`, which names one, mutant row 88.
   by ideal clocks, +804 ps by the layout estimate), `lrp_out` (+473 ps, +539 ps) and `lrp_regs`
   (+245 ps, +294 ps) meet the margin, and the synthesized packer and register file were proved
   equal to their RTL.
-- Packed dumps: the DMA burst proof does not check that each pass's elements use the table and
-  format bound at its pass start. `out_packed_load_sweep` and `top_packed_load_sweep` check it in
-  simulation. The packer proof is bounded (depth 21 and 22) and reaches one packed frame after
-  reset.
+- Packed dumps: the DMA pass binding proof is bounded at 20 steps, which reach the first
+  iteration of a pass on a loaded table but not its second. Its loads use at most two dimensions
+  and no modifiers, so modifier state and dimensions 2 and 3 lie outside it.
+  `out_packed_load_sweep` and `top_packed_load_sweep` check the binding in simulation with a
+  rotation table that has a modifier. The packer proof is bounded (depth 21 and 22) and reaches
+  one packed frame after reset.
 - Packed dumps: the sweep's first-word cycle (the frame's close plus 14) was found from a run,
   because the specification gives the readout's start only as a range, so it runs as seven parts
   and takes about five minutes.
