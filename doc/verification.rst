@@ -1394,6 +1394,13 @@ the two bounded packer tasks took 649 s.
      - 35.6 s
      - pass
 
+The two DMA jobs were measured later with ``sby -f JOB.sby TASK`` and the CPU time of the
+process tree, two tasks at a time and not pinned, at a load of about 10. The burst job's ``bmc``
+took 86.0 s and its ``cover`` 4.6 s with Yices, against 16.6 s with Bitwuzla run beside it. The
+binding job's ``bmc`` took 61.4 s and its ``cover`` 9.1 s with Yices. With Bitwuzla that task
+reached every cover point by step 19 within 20 s but had not ended after four minutes, and we
+stopped it.
+
 The cover task of the proof across units (26 and 63 minutes in its earlier runs), the bounded
 spatial task and the packer's 128-bit task were not run. The element task took 919 s of wall
 time in this run, more than the proof runner's 15 minutes per job, so under that load it would
