@@ -156,6 +156,16 @@ access point. Both units met setup at WC and hold at BC with no DRC fault after 
 of detailed route, no net with two or more pins is left without a wire, and each routed netlist
 was proved equal to the version 1.3 RTL.
 
+``lrp_out`` was laid out once more on 2026-12-21, with the packer, from the block's netlist of
+the version 1.4 RTL at commit 3711476 (``make pnr PNR_TOP=lrp_out``) with the committed
+settings. It ran on 2 cores (``PNR_CORES=2``) beside a gate-level run, and the flow's stages took
+576 s of the 686 s of the call. The packer adds about 19,000 cells after layout. Every macro pin
+had an access point, the first call of detailed route left no fault, so no further call ran, and
+no net with two or more pins is left without a wire (``syn/routed_nets.py``, 89,400 such nets).
+The unit meets setup at WC and hold at both corners (+35.0 ps at WC). Its routed netlist was
+proved equal to the version 1.4 RTL without hints in 93 s, and so was the synthesized ``lrp_out``
+of the block's netlist in 76 s, both by the wall time of ``make equiv``.
+
 .. list-table::
    :header-rows: 1
 
@@ -177,7 +187,7 @@ was proved equal to the version 1.3 RTL.
      - 0
      - 103
      - 2
-   * - ``lrp_out``
+   * - ``lrp_out`` (version 1.3)
      - 35%, 39.2%
      - 69,834
      - 6
@@ -186,6 +196,15 @@ was proved equal to the version 1.3 RTL.
      - 0
      - 444
      - 42
+   * - ``lrp_out`` (version 1.4)
+     - 35%, 39.7%
+     - 88,766
+     - 6
+     - +654.3
+     - +15.9
+     - 0
+     - 576
+     - 93
 
 ``lrp_hist`` was laid out four times on 2026-12-21 from its 8-channel netlist of the version 1.3
 RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the

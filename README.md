@@ -177,44 +177,46 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, on version 1.4 with the tests of the coverage list of version 1.3 and every test added since, without `out_load_race`, which failed in Verilator; 99.9% of lines and branches over every test of version 1.3 | `make coverage` (the 8-core run above), `make coverage-select` (its full run on version 1.3) |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 80 rows: 72 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit), 1 neither killed nor proved (88, a reset value in the packer) | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +216 ps by ideal clocks and fan-out wires and +318 ps by the layout estimate, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the centroid numerator add; by the estimate from `lrp_regs`'s next profile into a snapshot) | `make synth` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +178 ps by ideal clocks and fan-out wires and +156 ps by the layout estimate on version 1.4 RTL (commit 3711476), every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the limit on the outer centroid weights; by the estimate from `lrp_hist`'s readout skid pointer into the packer's frame information register in `lrp_out`) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
-| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` (+713 ps, +14.6 ps) on version 1.3 RTL before packed dumps; met with zero DRC on version 1.3 RTL, unchanged since, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs` and `lrp_out` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved | `make equiv` |
+| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, unchanged since, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved, and the synthesized and routed `lrp_out` of version 1.4 from the whole-block run, without hints | `make equiv` |
 | gate-level simulation | both cases pass, no output unknown after reset | top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist of the final RTL, from the unknown state, with no unknown output after reset | `make gls` |
-| area, whole block | | 494,999 cells (95,068 registers) and 342 register-file macros, 168,017 um2 | `make synth` |
+| area, whole block | | 509,472 cells (99,234 registers) and 342 register-file macros, 170,571 um2, on version 1.4 RTL | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
 are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
 `lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
 `lrp_spatial` was laid out with a ring of 7 slots (28 macros) rather than 19 (76 macros). The
-figures of `lrp_adapt`, of the units that adaptive shot counts changed, of `lrp_hist` and of the
-synthesized netlists were taken on 2026-12-21 on version 1.3 RTL, `lrp_peak` and `lrp_spatial`
-on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL. Each layout took 2 to 18 minutes per unit
-(43 minutes for the first `lrp_hist` attempt on a loaded machine), each netlist's equivalence
-proof 2 s to 50 minutes, and the gate-level cases 46 minutes each, run side by side beside CI.
+figures of the synthesized block and of `lrp_out` were taken on 2026-12-21 on version 1.4 RTL,
+those of `lrp_adapt`, of the units that adaptive shot counts changed and of `lrp_hist` on the
+same day on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version 1.2 RTL, and `lrp_mf` on
+release 1.1 RTL. Each layout took 2 to 18 minutes per unit (43 minutes for the first `lrp_hist`
+attempt on a loaded machine), each netlist's equivalence proof 2 s to 50 minutes, and the
+gate-level cases 46 minutes each, run side by side beside CI.
 
 ### Synthesis by unit
 
-Measured by `make synth` on the whole block of the final RTL, with the units kept as modules.
+Measured by `make synth` on the whole block of version 1.4 RTL (commit 3711476) on 2026-12-21,
+with the units kept as modules. The run took about 2 minutes and 154 s of CPU on 3 threads.
 Slack is by ideal clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 78,344 | 13,160 | 20,612 | 0 | 331 |
-| lrp_shot | 5,212 | 1,872 | 947 | 4 | 531 |
-| lrp_ingress | 54,160 | 8,198 | 9,013 | 0 | 816 |
-| lrp_hist | 50,667 | 77,475 | 7,776 | 256 | 638 |
-| lrp_bgest | 72,877 | 9,954 | 11,576 | 0 | 294 |
-| lrp_spatial | 46,776 | 27,662 | 7,946 | 76 | 330 |
-| lrp_mf | 51,826 | 7,262 | 7,741 | 0 | 749 |
-| lrp_peak | 16,782 | 2,752 | 3,574 | 0 | 233 |
-| lrp_range | 27,767 | 3,835 | 4,487 | 0 | 216 |
-| lrp_zoom | 29,256 | 4,747 | 6,786 | 0 | 362 |
-| lrp_adapt | 7,499 | 929 | 652 | 0 | 1,156 |
-| lrp_out | 53,823 | 10,168 | 13,956 | 6 | 260 |
-| whole block | 494,999 | 168,017 | 95,068 | 342 | 216 |
+| lrp_regs | 81,084 | 13,583 | 21,253 | 0 | 343 |
+| lrp_shot | 5,211 | 1,873 | 947 | 4 | 214 |
+| lrp_ingress | 53,694 | 8,173 | 9,013 | 0 | 771 |
+| lrp_hist | 50,202 | 77,466 | 7,776 | 256 | 718 |
+| lrp_bgest | 73,090 | 9,964 | 11,576 | 0 | 203 |
+| lrp_spatial | 46,611 | 27,656 | 7,946 | 76 | 368 |
+| lrp_mf | 51,821 | 7,260 | 7,741 | 0 | 752 |
+| lrp_peak | 16,833 | 2,760 | 3,574 | 0 | 259 |
+| lrp_range | 27,727 | 3,830 | 4,487 | 0 | 178 |
+| lrp_zoom | 29,384 | 4,752 | 6,786 | 0 | 813 |
+| lrp_adapt | 7,421 | 923 | 652 | 0 | 842 |
+| lrp_out | 66,386 | 12,331 | 17,481 | 6 | 391 |
+| whole block | 509,472 | 170,571 | 99,234 | 342 | 178 |
 
 The pre-window counts double the ingress (4,096 more flops), and the fine-window pass adds about
 12,000 cells to `lrp_bgest`. The spatial filter's ring holds 76 register-file macros, and its
@@ -317,12 +319,12 @@ is listed in `dv/known_failures.txt`, which names one, mutant row 88.
   every compress test and is not proved equivalent, and no waiver is left for it. The flag is read
   only beside its valid bit, so no port should show it, but the prover's sequential method timed
   out (see `dv/mutants/README.rst`). `make mutants` reports it as a known failure.
-- Packed dumps: not yet done for version 1.4 are the whole-block synthesis (`make synth`), the
-  layout of `lrp_out` with the packer and its routed netlist's equivalence, and `make gls` with a
-  packed dump. The unit syntheses of `lrp_out_compress` (+1,146 ps
-  by ideal clocks, +804 ps by the layout estimate), `lrp_out` (+473 ps, +539 ps) and `lrp_regs`
-  (+245 ps, +294 ps) meet the margin, and the synthesized packer and register file were proved
-  equal to their RTL.
+- Packed dumps: not yet done for version 1.4 is `make gls` with a packed dump.
+- Timing: the whole-block synthesis of version 1.4 keeps every endpoint above the 150 ps margin,
+  but by the layout estimate its worst path, from the readout skid pointer of `lrp_hist` into the
+  packer's frame information register in `lrp_out`, has only +156 ps. The path crosses two units
+  and passes nets of 262 to 362 pins. The layout of `lrp_out` alone times only its own part of
+  it, behind the input delay of 900 ps, and the two units were not laid out together.
 - Packed dumps: the DMA pass binding proof is bounded at 20 steps, which reach the first
   iteration of a pass on a loaded table but not its second. Its loads use at most two dimensions
   and no modifiers, so modifier state and dimensions 2 and 3 lie outside it.
@@ -366,8 +368,7 @@ is listed in `dv/known_failures.txt`, which names one, mutant row 88.
   only in their third attempts, each run once, so repeatability is not shown. For `lrp_hist` the
   committed setting (pairs 32.4 um apart, every MY pin edge just past an odd strap) closed in the
   first detailed route, and a run with every macro at R0 needed a second. The strap parity was
-  not tried on `lrp_spatial`. Neither the whole block nor `lrp_hist` at full size was laid out,
-  and `lrp_out` was not laid out again with the packer.
+  not tried on `lrp_spatial`. Neither the whole block nor `lrp_hist` at full size was laid out.
 - Timing: the unit synthesis of `lrp_spatial` for its third layout gave +75 ps by the layout
   estimate from the FIFO count to `in_ready_o`, under the 150 ps margin, where the earlier
   netlist had +283 ps. After route the unit meets setup at WC by +508 ps.
