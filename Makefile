@@ -98,7 +98,7 @@ equiv:
 # bank RAM wrappers, which the netlist no longer has, so a stand-in that fails any preload takes
 # its place.
 GLS_NETLIST ?= $(BUILD)/synth/lrp_top.v
-GLS_CASES ?= coarse_basic dma_slverr
+GLS_CASES ?= coarse_basic dma_slverr packed_zeros
 GLS_DIR = $(abspath $(BUILD)/gls)
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
