@@ -181,7 +181,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
 | clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, unchanged since, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
 | netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved, and the synthesized and routed `lrp_out` of version 1.4 from the whole-block run, without hints | `make equiv` |
-| gate-level simulation | every case passes, no output unknown after reset | top_packed_zeros (packed dump frames of zeros) passes the testbench (45,308 checks) and the checker (413,155 checks) on the synthesized netlist of version 1.4 RTL (commit 3711476); top_coarse_basic and top_dma_slverr pass the testbench and the checker on that of the final version 1.3 RTL; every case from the unknown state, with no unknown output after reset | `make gls` |
+| gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr and top_packed_zeros (packed dump frames of zeros) pass the testbench and the checker on the synthesized netlist of version 1.4 RTL (commit 3711476), from the unknown state, with no unknown output after reset | `make gls` |
 | area, whole block | | 509,472 cells (99,234 registers) and 342 register-file macros, 170,571 um2, on version 1.4 RTL | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
@@ -194,9 +194,8 @@ those of `lrp_adapt`, of the units that adaptive shot counts changed and of `lrp
 same day on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version 1.2 RTL, and `lrp_mf` on
 release 1.1 RTL. Each layout took 2 to 18 minutes per unit (43 minutes for the first `lrp_hist`
 attempt on a loaded machine), each netlist's equivalence proof 2 s to 50 minutes, and the
-gate-level cases of version 1.3 46 minutes each, run side by side beside CI. On version 1.4,
-top_packed_zeros took 66 minutes for about 402,000 cycles on a machine with a load of 21 to 26
-on 8 cores.
+gate-level cases 51 to 66 minutes each on version 1.4, run side by side on a machine with a
+load of 21 to 26 on 8 cores.
 
 ### Synthesis by unit
 
