@@ -16,8 +16,11 @@ an assignment of the block, finds a latch, or does not find each signal once in 
 The second method proves the next-state and output functions of the whole module equal as one
 SAT problem, which covers every reachable state at once, and the third proves each signal that
 both modules name on its own cone. A mutant that changes a reset value fails that comparison by
-construction, so the last method builds a miter of the two modules, starts both in reset and
-proves with PDR that no output ever differs.
+construction. The fourth method then claims that every register of the two copies is equal, the
+flags that equivalent.txt pairs with a valid register only where that valid bit is set, and
+every output too, and proves the claim by k-induction from reset. Registers without reset start
+with the same contents in both copies. The last method builds a miter of the two modules,
+starts both in reset and proves with PDR that no output ever differs.
 """
 import argparse
 import concurrent.futures
@@ -38,7 +41,9 @@ TIMEOUT = 900
 STRUCTURAL_TIMEOUT = 3600
 COMBINATIONAL_TIMEOUT = 300
 ASSIGNED_TIMEOUT = 300
-METHODS = ("assigned", "combinational", "structural", "sequential")
+CORRESPONDENCE_TIMEOUT = 300
+METHODS = ("assigned", "combinational", "structural", "correspondence", "sequential")
+EQUIVALENT = os.path.join(ROOT, "dv", "mutants", "equivalent.txt")
 
 READ = """read_slang -DSYNTHESIS -I {rtl} {sources} --top {top}
 prep -flatten -top {top}
@@ -126,6 +131,39 @@ hierarchy -top miter
 async2sync
 write_rtlil miter.il
 write_json miter.json
+"""
+
+# Every register wire becomes an output, so the harness can compare the two copies' states.
+# Async reset is synchronized after the expose, which leaves each exposed wire showing its
+# reset value while reset is asserted, and flip-flops without one are marked first.
+CORRESPONDENCE_SIDE = """{read}setattr -set product_port 1 x:*
+select -set state t:$*dff* %co:+[Q] w:* %i
+setattr -set unreset 1 t:$*dff* t:$adff* %d t:$aldff* %d t:$dffsr* %d
+expose @state
+async2sync
+opt_clean
+rename {top} {name}
+write_rtlil {name}.il
+write_json {name}.json
+"""
+
+CORRESPONDENCE_SBY = """[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_rtlil gold.il
+read_rtlil gate.il
+read_verilog -formal correspondence.v
+prep -top mutant_harness
+
+[files]
+gold.il
+gate.il
+correspondence.v
 """
 
 SBY = """[options]
@@ -286,6 +324,139 @@ def harness(folder):
     return True
 
 
+def read_gated(path=EQUIVALENT):
+    """Flag and valid register pairs of each row, from the braces after its id."""
+    gated = {}
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"(\d+)\s+\{([^}]*)\}", line)
+            if match:
+                gated[match.group(1)] = [tuple(pair.split(":")) for pair in match.group(2).split()]
+    return gated
+
+
+def correspondence_harness(folder, gated):
+    """Compare every port and register of the two copies; None when the copies do not match."""
+    sides = {}
+    for name in ("gold", "gate"):
+        with open(os.path.join(folder, f"{name}.json")) as handle:
+            sides[name] = json.load(handle)["modules"][name]
+
+    def ports(module):
+        result = {}
+        for port, value in module["ports"].items():
+            attributes = module["netnames"].get(port, {}).get("attributes", {})
+            result[port] = (value["direction"], len(value["bits"]), "product_port" in attributes)
+        return result
+
+    def unreset(module):
+        bits = set()
+        for cell in module["cells"].values():
+            if "unreset" in cell.get("attributes", {}):
+                bits.update(cell["connections"]["Q"])
+        return bits
+
+    def driven(module):
+        bits = {b for value in module["ports"].values() if value["direction"] == "input"
+                for b in value["bits"]}
+        for cell in module["cells"].values():
+            for port, connected in cell["connections"].items():
+                if cell["port_directions"].get(port) == "output":
+                    bits.update(connected)
+        return bits
+
+    gold, gate = ports(sides["gold"]), ports(sides["gate"])
+    if gold != gate or any(len(pair) != 2 for pair in gated):
+        return None
+    flags = dict(gated)
+    for flag, valid in gated:
+        if flag not in gold or valid not in gold or gold[flag][1] != gold[valid][1] or \
+                gold[flag][2] or gold[flag][0] != "output":
+            return None
+    known = {name: driven(sides[name]) for name in sides}
+    free = {name: unreset(sides[name]) for name in sides}
+
+    # An exposed register bit that optimization left without a driver is free in each copy,
+    # so it is not compared. Product ports are always compared in full.
+    def compared(port, bit):
+        if gold[port][2]:
+            return True
+        return all(isinstance(sides[name]["ports"][port]["bits"][bit], str) or
+                   sides[name]["ports"][port]["bits"][bit] in known[name] for name in sides)
+
+    def escape(port):
+        return "\\" + port + " "
+
+    inputs = [(port, value[1]) for port, value in gold.items() if value[0] == "input"]
+    outputs = [(port, value[1]) for port, value in gold.items() if value[0] == "output"]
+    index = {port: number for number, (port, _) in enumerate(outputs)}
+    lines = ["module mutant_harness ("]
+    lines.append(",\n".join(f"    input wire [{width - 1}:0] {escape(port)}"
+                            for port, width in inputs))
+    lines.append(");")
+    for number, (_, width) in enumerate(outputs):
+        lines.append(f"  wire [{width - 1}:0] gold_{number}, gate_{number};")
+    for name in ("gold", "gate"):
+        connections = [f"      .{escape(port)}({escape(port)})" for port, _ in inputs]
+        connections += [f"      .{escape(port)}({name}_{number})"
+                        for number, (port, _) in enumerate(outputs)]
+        lines.append(f"  {name} u_{name} (\n" + ",\n".join(connections) + "\n  );")
+    checked = 0
+    for number, (port, width) in enumerate(outputs):
+        bits = [bit for bit in range(width) if compared(port, bit)]
+        if port in flags:
+            valid = index[flags[port]]
+            for bit in bits:
+                lines.append(f"  always @* if (gold_{valid}[{bit}]) "
+                             f"assert (gold_{number}[{bit}] == gate_{number}[{bit}]);")
+        elif len(bits) == width:
+            lines.append(f"  always @* assert (gold_{number} == gate_{number});")
+        else:
+            for bit in bits:
+                lines.append(f"  always @* assert (gold_{number}[{bit}] == gate_{number}[{bit}]);")
+        checked += len(bits)
+        # Registers without reset may start with any contents, but the same in both copies
+        for bit in range(width):
+            if all(sides[name]["ports"][port]["bits"][bit] in free[name] for name in sides):
+                lines.append(f"  always @* if ($initstate) "
+                             f"assume (gold_{number}[{bit}] == gate_{number}[{bit}]);")
+    lines.append("  always @* if ($initstate) assume (!rst_ni);")
+    lines.append("endmodule")
+    if "rst_ni" not in dict(inputs) or not checked:
+        return None
+    with open(os.path.join(folder, "correspondence.v"), "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return checked
+
+
+def prove_correspondence(folder, gold, gate, top, gated):
+    """Prove by k-induction that every register pair stays equal; a verdict."""
+    for read, name in ((gold, "gold"), (gate, "gate")):
+        code, _ = yosys_script(folder, f"correspondence_{name}",
+                               CORRESPONDENCE_SIDE.format(read=read, top=top, name=name),
+                               CORRESPONDENCE_TIMEOUT)
+        if code != 0:
+            return "not proved, register correspondence netlist failed"
+    if correspondence_harness(folder, gated) is None:
+        return "not proved, registers of the two copies do not match"
+    shutil.rmtree(os.path.join(folder, "correspondence"), ignore_errors=True)
+    with open(os.path.join(folder, "correspondence.sby"), "w") as handle:
+        handle.write(CORRESPONDENCE_SBY)
+    code = run(["sby", "-f", "correspondence.sby"], folder, "correspondence.log",
+               CORRESPONDENCE_TIMEOUT)
+    with open(os.path.join(folder, "correspondence.log")) as handle:
+        text = handle.read()
+    if code == 0 and "successful proof by k-induction" in text and "DONE (PASS" in text:
+        flags = " ".join(flag for flag, _ in gated)
+        gated_note = f" ({flags} under their valid bits)" if flags else ""
+        return "proved, registers correspond" + gated_note
+    if "returned FAIL for basecase" in text:
+        return "not proved, registers differ after reset"
+    if "returned FAIL for induction" in text:
+        return "not proved, register correspondence is not inductive"
+    return f"not proved, register correspondence ended with {code}"
+
+
 def prove_assigned(signals, folder, gold, gate, top):
     """Prove the signals that a combinational mutant can reach directly; a verdict, or None."""
     wanted, locals_ = signals
@@ -310,7 +481,7 @@ def prove_assigned(signals, folder, gold, gate, top):
     return None
 
 
-def prove(row, folder, sources, rtl, methods=METHODS):
+def prove(row, folder, sources, rtl, methods=METHODS, gated=()):
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.readlines()
     index = locate(lines, row)
@@ -362,6 +533,16 @@ def prove(row, folder, sources, rtl, methods=METHODS):
             return "proved, every matched signal equal"
         verdict = "not proved, matched signals not all equal"
 
+    # REGISTER CORRESPONDENCE
+    # A reset-value mutant of a flag that only matters under a valid bit fails the methods above
+    # and can exceed the time limit of the one below. The claim that every register is equal in
+    # both copies, the named flags only where their valid bits are set, and every output too, is
+    # proved by induction over two steps instead.
+    if "correspondence" in methods:
+        verdict = prove_correspondence(folder, gold, gate, top, gated)
+        if verdict.startswith("proved"):
+            return verdict
+
     # SEQUENTIAL MITER
     if "sequential" not in methods:
         return verdict
@@ -377,12 +558,12 @@ def prove(row, folder, sources, rtl, methods=METHODS):
     return f"not proved, sequential proof ended with {code}"
 
 
-def settle(mutant, row, build, sources, rtl, methods):
+def settle(mutant, row, build, sources, rtl, methods, gated):
     folder = os.path.join(build, f"mutant_{mutant}")
     os.makedirs(folder, exist_ok=True)
     # The sequential proof refuses to start over a previous run's folder
     shutil.rmtree(os.path.join(folder, "sequential"), ignore_errors=True)
-    return prove(row, folder, sources, rtl, methods)
+    return prove(row, folder, sources, rtl, methods, gated)
 
 
 def main():
@@ -392,6 +573,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--table", default=os.path.join(ROOT, "dv", "mutants", "mutants.csv"))
     parser.add_argument("--methods", default=",".join(METHODS))
+    parser.add_argument("--equivalent", default=EQUIVALENT)
     args = parser.parse_intermixed_args()
     build, ids = os.path.abspath(args.build), args.ids
     methods = args.methods.split(",")
@@ -399,6 +581,7 @@ def main():
         parser.error(f"--methods takes a list of {', '.join(METHODS)}")
     with open(args.table) as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle)}
+    gated = read_gated(args.equivalent)
     rtl = os.path.join(ROOT, "rtl")
     files = sorted(glob.glob(os.path.join(rtl, "*.sv")))
     packages = [f for f in files if f.endswith("_pkg.sv")]
@@ -414,7 +597,7 @@ def main():
                 print(f"FAILED mutant {mutant} is not in the table")
                 continue
             futures[pool.submit(slots.run, 1, settle, mutant, row, build, sources, rtl,
-                                 methods)] = row
+                                 methods, gated.get(mutant, []))] = row
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict = future.result()
