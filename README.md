@@ -176,7 +176,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables and of the dump packer | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, on version 1.4 with the tests of the coverage list of version 1.3 and every test added since, without `out_load_race`, which failed in Verilator; 99.9% of lines and branches over every test of version 1.3 | `make coverage` (the 8-core run above), `make coverage-select` (its full run on version 1.3) |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 80 rows: 72 killed, 5 proved equivalent (20, 24, 41, 68 and 73), 2 waived (43 and 45, both in the pre-window rate unit), 1 neither killed nor proved (88, a reset value in the packer) | `make mutants`, `make mutants-equiv` |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 80 rows: 72 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 0 open | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +216 ps by ideal clocks and fan-out wires and +318 ps by the layout estimate, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the centroid numerator add; by the estimate from `lrp_regs`'s next profile into a snapshot) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
 | clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` (+713 ps, +14.6 ps) on version 1.3 RTL before packed dumps; met with zero DRC on version 1.3 RTL, unchanged since, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
