@@ -1959,8 +1959,9 @@ free to the jobs that need one. On two cores that build held one of the two slot
 ``make test`` had ended, so it takes two slots only where there are four or more. In the first whole run the proofs, whose jobs then took two
 slots, did not start until the mutants had ended, 14 minutes in. The runners hide the job
 server from the jobs they start, because SymbiYosys would otherwise take further slots for its
-own tasks. Outside ``make -j`` a runner counts ``JOBS`` slots of its own,
-so ``make test`` and the other targets behave as before.
+own tasks. The simulator runs every test on one thread (``SIM_RUN_OPTS`` in the tools' make
+include), so that a job's slot stands for the one core it keeps busy. Outside ``make -j`` a
+runner counts ``JOBS`` slots of its own, so ``make test`` and the other targets behave as before.
 
 Each runner starts its longest jobs first. The order comes from ``dv/scripts/test_times.txt``,
 the seconds per test of one ``make test`` run, which ``run_tests.py`` writes as ``times.txt``
@@ -1973,7 +1974,9 @@ kept from one CI run to the next.
 Each step writes its output to ``build/ci/STEP.log`` and its exit status, times and the CPU
 time of its processes (the shell's ``times``) to ``build/ci/STEP.status``. The runners also write
 each job's CPU time beside its wall time into their ``times.txt``, from the resource use of the
-job's process tree, because the CPU time hardly depends on the load of the machine. ``dv/scripts/ci_report.py`` prints the logs in the order of
+job's process tree, because the CPU time depends far less on the load of the machine than the
+wall time does. It is not free of it: one proof task took up to twice the CPU time on a loaded
+machine (see Proofs). ``dv/scripts/ci_report.py`` prints the logs in the order of
 ``CI_STEPS``, then a table of each step's exit status, start, duration, CPU time and counts, a line
 ``FAILED step NAME`` for each step that failed, and last the line ``N passed, N failed``. The
 counts are the sums of the steps' closing lines. A step that fails without counting a failure
