@@ -1997,9 +1997,13 @@ What runs more than once
   not, so it is a check of its own (see What leaves CI).
 - The four tests that start no simulator run only in ``make test`` (see Coverage).
 - The model generates each top-level case once in each run that runs it. One generation took
-  2.7 s of CPU against 30 s to 6 minutes for the run, so the runs do not share it. Keeping the
-  simulator's build of the top-level testbench from one run to the next cut its 1.8 s of CPU to
-  0.5 s, which is also too little to be worth a shared state between parallel runs.
+  2.7 s of CPU against 30 s to 6 minutes for the run, so the runs do not share it.
+- The simulator compiles the top-level testbench again for every case, about 10 s of CPU on one
+  thread. With the simulator's compile cache in one folder, the third of three runs of
+  ``top_two_echoes`` in a row took 7.6 s of CPU against 17 s without it. Four runs started
+  together did not use the entry, and on a loaded machine the simulator marked the entry slow
+  and compiled again (27, 33 and 29 s in three runs in a row). We do not use the cache, because
+  its gain depends on the order and the load of the runs.
 
 Run time
 ~~~~~~~~
