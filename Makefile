@@ -152,8 +152,11 @@ coverage:
 	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage \
 		--list $(COVERAGE_LIST)
 
+# The full run is given four hours of wall time per test, because on a shared machine a case
+# can take many times its CPU time. The cycle watchdog of each testbench still ends a hung run.
 coverage-select:
-	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage-full
+	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage-full \
+		--timeout 14400
 	$(PYTHON) dv/scripts/coverage_select.py dv/tests.txt $(BUILD)/coverage-full $(COVERAGE_LIST)
 
 # CONTINUOUS INTEGRATION

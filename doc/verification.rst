@@ -49,12 +49,15 @@ again in two steps:
 
 1. It runs every test that starts a simulator in Verilator, into ``build/coverage-full``, with
    the checks and the report of ``make coverage``. Each test keeps its own data in its folder,
-   and its Verilator time goes to ``runs/times.txt``. ``dv/scripts/coverage.py`` writes the
-   start time of the run, the commit and whether the design, testbenches or cases had local
-   changes to ``run.txt`` in the build folder before the first build starts.
+   and its wall and CPU time go to ``runs/times.txt``. A test may take four hours of wall time
+   here instead of the 30 minutes of ``make coverage``, because on a shared machine a top-level
+   case took many times its CPU time and a time-out fails it. The cycle watchdog of each
+   testbench still ends a hung run. ``dv/scripts/coverage.py`` writes the start time of the
+   run, the commit and whether the design, testbenches or cases had local changes to
+   ``run.txt`` in the build folder before the first build starts.
 2. ``dv/scripts/coverage_select.py`` reads each test's data and keeps every unit test and every
    test that failed as a known issue. It then adds top-level cases greedily, the case with the
-   most points still missing per second of its Verilator run first, until the chosen tests
+   most points still missing per CPU second of its Verilator run first, until the chosen tests
    reach every covered line, branch and cover point of the full run. Last, each chosen case is
    dropped again, the longest first, if the others still reach all of them.
 
@@ -64,8 +67,8 @@ and the matches of the exclusions stay those of the full run. The script fails u
 counts from the per-test data equal the full run's report and the covered points of the
 selection are exactly those of the full run. Passing the targets is not enough. The list it
 writes gives in its header the start and commit of the full run as ``run.txt`` records them, its
-totals and the summed Verilator time of the full and of the selected tests, and then one line per
-test of the full run, ``run NAME`` or ``skip NAME``. The script fails when ``run.txt`` is missing
+totals and the summed CPU time of the full and of the selected tests in Verilator, and then one
+line per test of the full run, ``run NAME`` or ``skip NAME``. The script fails when ``run.txt`` is missing
 or lacks one of these entries. Note that any later run of ``coverage.py`` into the same folder
 writes a new record.
 

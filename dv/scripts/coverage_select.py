@@ -121,13 +121,26 @@ def merged_sets(data, out, exclusions_path):
 
 
 # SELECTION
+def read_cpu(path):
+    # The CPU seconds of each test, the third field, because the wall time of a full run on a
+    # shared machine follows the load more than the test
+    cpu = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.split()
+                if len(fields) == 3:
+                    cpu[fields[0]] = float(fields[2])
+    return cpu
+
+
 def select(candidates, fixed, elements, seconds):
     chosen = list(fixed)
     reached = set().union(*(elements[name] for name in chosen))
     target = set().union(*elements.values())
     remaining = list(candidates)
 
-    # Most new points per second of Verilator time first
+    # Most new points per CPU second of the Verilator run first
     while reached != target:
         best = max(remaining, key=lambda name: (len(elements[name] - reached) / seconds[name],
                                                 -seconds[name], name))
@@ -158,7 +171,7 @@ def write_list(path, simulated, chosen, failed, figures, seconds, record):
         f"of {figures['cover'][1]}.",
         f"# Selected: {len(chosen)} tests, {len(picked)} of the {len(top)} top-level cases, with "
         "the same covered points.",
-        f"# Verilator test time: {sum(seconds[n] for n in chosen):.0f} s selected, "
+        f"# CPU time of the tests in Verilator: {sum(seconds[n] for n in chosen):.0f} s selected, "
         f"{sum(seconds[n] for n in simulated):.0f} s in the full run.",
         "# make coverage runs the tests marked run and every test of the manifest not named here.",
     ]
@@ -199,10 +212,10 @@ def main():
                                if key in counted and point["count"] > 0}
                               | {("seen", key) for key in points if key in counted | excluded})
 
-        times = run_tests.read_times(os.path.join(runs, "times.txt"))
+        times = read_cpu(os.path.join(runs, "times.txt"))
         absent = [name for name in simulated if name not in times]
         if absent:
-            raise SelectError(f"no time recorded for {' '.join(absent)}")
+            raise SelectError(f"no CPU time recorded for {' '.join(absent)}")
         seconds = {name: max(times[name], 1.0) for name in simulated}
 
         fixed = [name for name in simulated if not name.startswith("top_") or name in failed]
@@ -231,7 +244,7 @@ def main():
           f"{figures['branch'][0]}/{figures['branch'][1]}, cover points "
           f"{figures['cover'][0]}/{figures['cover'][1]}")
     print(f"selected {len(chosen)} of {len(simulated)} tests, top-level cases: {' '.join(picked)}")
-    print(f"summed test time {sum(seconds[n] for n in chosen):.0f} s of "
+    print(f"summed test CPU time {sum(seconds[n] for n in chosen):.0f} s of "
           f"{sum(seconds[n] for n in simulated):.0f} s")
     print(f"the selection reaches exactly the covered points of the full run, written to "
           f"{args.out}")
