@@ -72,6 +72,14 @@ line per test of the full run, ``run NAME`` or ``skip NAME``. The script fails w
 or lacks one of these entries. Note that any later run of ``coverage.py`` into the same folder
 writes a new record.
 
+The current list comes from a full run on 2026-12-21 of all 212 tests that start a simulator,
+every one of which passed in Verilator. That run covered 1,683 of 1,687 lines, 2,055 of 2,057
+branches and 99 of 99 cover points. The list keeps 131 tests, 15 of the 96 top-level cases among
+them, which took 1,747 s of the 9,545 s of test CPU time of the full run. The full run took
+2,897 s of wall time and 10,149 s of CPU on four cores of a shared machine (``JOBS=4``). Seven of
+the 26 testbenches were built in it, with 574 s of CPU, and the others were left up to date by
+earlier runs on the same sources.
+
 A test that the list does not name was not in the full run, so ``make coverage`` runs it. A new
 test is therefore measured from its first CI run, and a renamed or removed test fails the target
 until the list is made again. A skipped test is still judged by ``make test`` and, as a

@@ -175,7 +175,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer and of the DMA pass binding | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
-| line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, on version 1.4 with the tests of the coverage list of version 1.3 and every test added since, without `out_load_race`, which failed in Verilator; 99.9% of lines and branches over every test of version 1.3 | `make coverage` (the 8-core run above), `make coverage-select` (its full run on version 1.3) |
+| line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, over all 212 tests that start a simulator, every one passing in Verilator, on 2026-12-21; the coverage list made from that run keeps 131 tests, 15 of the 96 top-level cases, which reach exactly the same points | `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 80 rows: 72 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 0 open | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +178 ps by ideal clocks and fan-out wires and +156 ps by the layout estimate on version 1.4 RTL (commit 3711476), every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the limit on the outer centroid weights; by the estimate from `lrp_hist`'s readout skid pointer into the packer's frame information register in `lrp_out`) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
@@ -310,8 +310,8 @@ is listed in `dv/known_failures.txt`, which names none at present.
   about 30 and under 90 minutes, and past CI's limit of 120 minutes on 2 cores. The cuts so far
   (the four-state list, the coverage build levels and slots, the faster checker, the mutant
   order) are listed in the verification note, section Continuous integration. The packed-dump
-  cases added about 40 tests, and the coverage list predates them, so all of them also run in
-  Verilator. Two measurements point at the next cuts: the simulator's compile of the top-level
+  cases added about 40 tests, and the coverage list was made again after them on 2026-12-21
+  (`make coverage-select`), so coverage now runs 15 of the 96 top-level cases. Two measurements point at the next cuts: the simulator's compile of the top-level
   testbench takes about half of a short case's CPU, and a second run with a shared compile
   cache took 29 s of CPU against 57 s for `top_dma_reload`; and a `make coverage-select` of
   version 1.4 was stopped when gcc had spent 33 minutes on one file of the DMA testbench at
