@@ -316,6 +316,14 @@ is listed in `dv/known_failures.txt`, which names none at present.
   cache took 29 s of CPU against 57 s for `top_dma_reload`; and a `make coverage-select` of
   version 1.4 was stopped when gcc had spent 33 minutes on one file of the DMA testbench at
   -O1, so the list was not made again.
+- Address generation efficiency: `dma_bind_formal_sim` reaches the `AGE_HIGHER` increment of
+  `lrp_out_agu`, which the coverage exclusions had called unreachable. Its harness drives the
+  histogram stream's table, sequencer and address generator alone, with passes of 2.6 iterations
+  on average started back to back, and in seed 1 the generator waited for parameters in 114
+  cycles, each within the first 8 cycles of a pass's run state, in raw and packed passes. The
+  block's own tests keep `AGE_HIGHER` at zero (`out_age`, `out_random_seed1` to
+  `out_random_seed4`), but we have not analysed whether a pass of the block can meet this wait,
+  so the exclusion was removed rather than reworded.
 - Packed dumps: the gate-level run cannot preload the histogram RAMs, because the netlist has no
   bank RAM wrappers to force. A stand-in testbench module fails any preload there, so
   `top_packed_worst`, the one case that preloads, does not run at gate level.
