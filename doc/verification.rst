@@ -145,13 +145,16 @@ Exclusions
 
 Exclusions are kept in ``dv/coverage_exclusions.txt``, one line each, giving the file, the kind
 of point, text found on exactly one line of the file and the reason. Because the line is found by
-its text, edits elsewhere in the file do not move an exclusion. Eight points are excluded:
+its text, edits elsewhere in the file do not move an exclusion. Seven points are excluded:
 
 - six ``default`` arms of state machines, which no state reached from reset enters or whose
   case lists every encoding,
-- the failing arm of the simulation-only order check in ``lrp_peak_list``,
-- the ``AGE_HIGHER`` increment in ``lrp_out_agu``, which the interface specification rules out
-  (Address generation efficiency) and the out unit tests check to stay at zero.
+- the failing arm of the simulation-only order check in ``lrp_peak_list``.
+
+The ``AGE_HIGHER`` increment in ``lrp_out_agu`` was excluded too, as a point that the interface
+specification rules out (Address generation efficiency). ``dma_bind_formal_sim``, which runs the
+address generator in a harness of its own, reaches it, so the exclusion was removed and the wait
+it shows is listed in the README's known issues.
 
 Results
 ~~~~~~~
@@ -2082,12 +2085,56 @@ The changes, each of which leaves every check in place:
      - 97 s, 30 s, 1 s
      - 5, 0 and passed
 
-The run took 2,565 s in all and failed on ``out_load_race`` in Verilator, which is now listed as
-a known failure. Its report, run again on the same data with that entry, passes. The CPU time of
-19,753 s means that a run on 2 cores needs at least 165 minutes, so neither target (about 30
-minutes on 8 idle cores, under 90 on 2) is met, and CI would not finish on 2 cores. We did not
-run this tree on 2 cores. The CPU time of a test is above its wall time because the simulator
-compiles on several threads, and its compile of the top-level testbench is about half of a short
-case: with the simulator's compile cache shared, a second run of ``top_dma_reload`` took 29 s of
-CPU against 57 s. That cache and a coverage list made again after packed dumps, which would drop
-most packed cases from the Verilator run, are the next cuts.
+The run took 2,565 s in all and failed on ``out_load_race`` in Verilator (since fixed, see
+Differences from the simulator runs). Its CPU time of 19,753 s meant that a run on 2 cores would
+need at least 165 minutes, past CI's limit of 120 minutes there.
+
+The second round of changes, again with every check in place:
+
+- the simulator runs each test on one thread. Its own threads gave the same case about half
+  again as much CPU for little gain in wall time (``top_range_fine_4`` 160 s against 97 s of CPU,
+  96 s against 69 s of wall time on an idle machine);
+- the coverage list was made again after packed dumps, so coverage runs 15 of the 96 top-level
+  cases in Verilator (see Test selection), where it ran every case added since version 1.3;
+- the covers of the DMA burst proof run on Yices (see Proofs);
+- the compile cache of the simulator was tried and is not used (see What runs more than once).
+
+.. list-table:: CPU time of each step, in seconds
+   :header-rows: 1
+
+   * - step
+     - 4731c96, 8 cores
+     - 3ebed9d, 2 cores
+     - FINAL_COMMIT, 2 cores
+   * - ``make test``
+     - 8,449
+     - 4,663
+     - FIN2_TEST
+   * - ``make coverage``
+     - 6,692
+     - not run
+     - FIN2_COVERAGE
+   * - ``make formal``
+     - 2,099
+     - 1,328
+     - FIN2_FORMAL
+   * - ``make mutants``
+     - 1,503
+     - 734
+     - FIN2_MUTANTS
+   * - ``make test-four-state``
+     - 880
+     - 339
+     - FIN2_FOUR
+   * - ``make mutants-equiv``, ``make lint``, ``make elab``
+     - 128
+     - 75
+     - FIN2_REST
+   * - all
+     - 19,753
+     - 7,139 without coverage
+     - FIN2_ALL
+
+The run of 3ebed9d on 2 cores (``taskset -c 0,1``, empty HOME, other work kept off those two
+cores) took 3,613 s without coverage, whose first build refused the simulator's thread options
+(since mended). FIN2_SENTENCE
