@@ -70,7 +70,7 @@ def main():
                   f"{step_passed:7d} {step_failed:7d}")
     if ended:
         print(f"wall time {max(row[3] for row in ended) - first} s, CPU time "
-              f"{sum(row[4] or 0 for row in ended):.0f} s, on {os.cpu_count()} cores")
+              f"{sum(row[4] or 0 for row in ended):.0f} s, on {len(os.sched_getaffinity(0))} cores")
     for step in broken:
         print(f"FAILED step {step}")
     print(f"{passed} passed, {failed} failed")
