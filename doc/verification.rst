@@ -2105,36 +2105,43 @@ The second round of changes, again with every check in place:
    * - step
      - 4731c96, 8 cores
      - 3ebed9d, 2 cores
-     - FINAL_COMMIT, 2 cores
+     - f1d4854, 2 cores
    * - ``make test``
      - 8,449
      - 4,663
-     - FIN2_TEST
+     - 4,109
    * - ``make coverage``
      - 6,692
      - not run
-     - FIN2_COVERAGE
+     - 3,082
    * - ``make formal``
      - 2,099
      - 1,328
-     - FIN2_FORMAL
+     - 714
    * - ``make mutants``
      - 1,503
      - 734
-     - FIN2_MUTANTS
+     - 434
    * - ``make test-four-state``
      - 880
      - 339
-     - FIN2_FOUR
+     - 249
    * - ``make mutants-equiv``, ``make lint``, ``make elab``
      - 128
      - 75
-     - FIN2_REST
+     - 52
    * - all
      - 19,753
      - 7,139 without coverage
-     - FIN2_ALL
+     - 8,639
 
 The run of 3ebed9d on 2 cores (``taskset -c 0,1``, empty HOME, other work kept off those two
 cores) took 3,613 s without coverage, whose first build refused the simulator's thread options
-(since mended). FIN2_SENTENCE
+(since mended). The run of f1d4854 on 2 cores, the same way, took 4,391 s (73 minutes) and
+8,639 s of CPU, within the target of 90 minutes. Beside it, on the other six cores (``taskset -c 2-7``), a second clean
+clone of the same commit took 1,802 s (30 minutes) and 10,269 s of CPU, so the same work took
+more CPU with six jobs at a time than with two. Both failed one step, coverage, on the exclusion of the
+``AGE_HIGHER`` increment, which ``dma_bind_formal_sim`` reaches (see Exclusions). Every test
+passed in both, and the coverage report of both runs passes without that exclusion, which the
+next commit removed. No run on 8 idle cores was made of this tree, because the machine held the
+2-core run.

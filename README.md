@@ -305,17 +305,13 @@ is listed in `dv/known_failures.txt`, which names none at present.
   testbench's checks that apply only to scheduled events (a shot ending after its close, events
   running into the next trigger) and the withholding itself are not exercised, and
   `top_adapt_storm` also presents the events of unselected slots, which the block gates.
-- CI time: one clean-clone `.ci/run` of version 1.4 took 2,565 s (43 minutes) on 8 idle cores
-  and 19,753 s of CPU, so a run on 2 cores needs at least 165 minutes, against the targets of
-  about 30 and under 90 minutes, and past CI's limit of 120 minutes on 2 cores. The cuts so far
-  (the four-state list, the coverage build levels and slots, the faster checker, the mutant
-  order) are listed in the verification note, section Continuous integration. The packed-dump
-  cases added about 40 tests, and the coverage list was made again after them on 2026-12-21
-  (`make coverage-select`), so coverage now runs 15 of the 96 top-level cases. Two measurements point at the next cuts: the simulator's compile of the top-level
-  testbench takes about half of a short case's CPU, and a second run with a shared compile
-  cache took 29 s of CPU against 57 s for `top_dma_reload`; and a `make coverage-select` of
-  version 1.4 was stopped when gcc had spent 33 minutes on one file of the DMA testbench at
-  -O1, so the list was not made again.
+- CI time: the 2-core run of f1d4854 took 73 minutes and 8,639 s of CPU, within the target of
+  90 minutes, with 17 minutes to spare, and each new feature adds to it. The cuts (the simulator on
+  one thread, the coverage list made again after packed dumps, the four-state list, the coverage
+  build levels, the faster checker) are listed in the verification note, section Continuous
+  integration. The 8-core figure of that tree was not measured on idle cores. A run on six cores
+  beside the 2-core run took 30 minutes. The same work took 10,269 s of CPU there against 8,639 s
+  on two cores, so CPU time is not free of the load.
 - Address generation efficiency: `dma_bind_formal_sim` reaches the `AGE_HIGHER` increment of
   `lrp_out_agu`, which the coverage exclusions had called unreachable. Its harness drives the
   histogram stream's table, sequencer and address generator alone, with passes of 2.6 iterations
@@ -397,11 +393,6 @@ is listed in `dv/known_failures.txt`, which names none at present.
 - Formal: the DMA burst proof is bounded at 14 steps with two bursts outstanding. The limit of
   eight outstanding bursts and a second whole pass after an error are checked only in
   simulation.
-- CI: one `.ci/run` took 42 minutes on 8 cores beside three other jobs, and 33 minutes before
-  with one, against the requirements' aim of half an hour. Coverage no longer runs the top-level
-  cases that add nothing, so `make test`, coverage and the four-state run end together, and the
-  suite's own length decides the total. Each top-level case still runs twice in the simulator
-  (once reset, once from the unknown state).
 - Formal: the spatial proof runs at 16 channels and 4 groups per channel with rings of 7 and 11
   slots, so COLS 8 and the full ring of 19 slots are proved only in simulation. It cuts the
   unit's info path (gate levels, ambient and variance levels, flags) at its ports under a
