@@ -29,7 +29,8 @@ reset is active:
 
 The bus peers (APB master, stream sink, AXI slave) are reset with the block. After release every
 register holds its reset value and no configuration is valid. The histogram init sweep then
-writes zero to both buffers (4,096 cycles), and no frame can start before it ends. The
+writes zero to both buffers, the zero code word of every row (1,024 cycles, see ECC on the
+histogram SRAM), and no frame can start before it ends. The
 eye-safety limiter refuses every trigger for one full window (333,333 cycles) after release, as if
 the cap had just been reached.
 
@@ -404,7 +405,8 @@ every other boundary, the results staged by the frame that last used the boundar
 applied, which is the frame two before the new one. That frame is complete, because its buffer is
 FREE again.
 
-A frame whose profile runs AUTO stages a result for every channel enabled in its mask, from the
+A frame whose profile runs AUTO stages a result for every channel enabled in its mask that is not
+flagged by an uncorrectable error in the frame (see ECC on the histogram SRAM), from the
 point items of that channel: its echo 0 with intensity I before scaling and confidence C, and the
 channel's saturated flag, the flag that its point records carry (a count of the channel
 saturated in the frame).
@@ -650,6 +652,126 @@ closed, every update of the frame has landed, and the other buffer's readout has
 readout reads the buffer channel by channel, bins ascending, four bins per cycle, and writes
 zero behind it, so a buffer is clear when it becomes FREE again. It becomes FREE when its frame
 is complete (see Frame completion).
+
+ECC on the histogram SRAM
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every histogram count is stored under a single-error-correcting, double-error-detecting code.
+A single-bit error in a stored row is corrected and counted, and a double-bit error is detected,
+counted and flags the channel whose counts it hit. There is no enable. Without errors the
+corrected data equals the stored data, so version 1.4 settings give version 1.4 points, trailers
+apart from bit 56, and memory images bit for bit.
+
+Rows. Each buffer has 16 banks of 4,096 counts, and bank address ``a = {channel, bin[9:4]}``
+holds the bin of the channel whose bank is ``bank_of(channel, bin)`` (the bank hash of
+``lrp_pkg``). A bank row is four bank addresses that differ only in their two low bits: row
+``r = a >> 2`` (10 bits, ``{channel, bin[9:6]}``) holds lanes 0 to 3, lane ``k = a[1:0]``, so a
+row holds bins b, b + 16, b + 32 and b + 48 of a block of 64 bins of one channel. The row's 64
+data bits are ``d[16k + 15 : 16k] = count of lane k``.
+
+Code. The row's address is the 11-bit value ``A = {buffer, r}`` (bit 10 the buffer). Each row is
+stored as 72 bits: bits 63:0 the data ``d`` and bits 71:64 the check byte ``c``. With ``H_d[i]``
+the 8-bit column of data bit i and ``H_a[k]`` the column of address bit k,
+
+``c = XOR of H_d[i] over the set bits i of d, XOR of H_a[k] over the set bits k of A``.
+
+The columns are fixed (and generated into ``lrp_pkg`` as ``EccDataColumns`` and
+``EccAddrColumns``):
+
+- stored check bit j (stored bit 64 + j) has the column ``1 << j``;
+- listing the 8-bit values of weight 3 in ascending order (0x07, 0x0B, 0x0D, 0x0E, 0x13, ...,
+  0xE0) gives the columns of data bits 0 to 55;
+- listing the 8-bit values of weight 5 in ascending order (0x1F, 0x2F, 0x37, 0x3B, ...), the
+  first 8 are the columns of data bits 56 to 63 and the next 11 the columns of address bits 0
+  to 10.
+
+The zero code word of a row is zero data with ``c`` the XOR of the address columns of A. It is
+not all zeros, and it differs between rows and between the buffers.
+
+Decoding a row read at the intended address A gives the syndrome
+``s = c_read XOR check(d_read, A)``:
+
+- ``s = 0``: clean, the data is used as read;
+- ``s`` equals the column of data bit i: corrected, bit i of the data is inverted (a CE);
+- ``s`` equals ``1 << j``: corrected, the check bit was wrong and the data is used as read (a CE);
+- any other ``s``, which is any nonzero even syndrome and any odd syndrome that is the column of
+  no stored bit (the address columns among them): uncorrectable (a UE), and the data is used as
+  read.
+
+So every single flip of the 72 stored bits is corrected, every double flip is a UE, and a read
+whose address differs from the intended one in one or two bits of A (the buffer bit included)
+returns a UE. Eight check bits cannot distinguish every wrong-row read, and nothing more than
+this is claimed for address faults. Three or more flipped bits may be miscorrected.
+
+Accumulation. Every histogram update is a read-modify-write of the whole row: the row is read,
+decoded and corrected, the lane's increment is added with saturation at 0xFFFF as before, and
+the row is written back as a new code word. An update therefore also rewrites (scrubs) a
+corrected row. A bank still takes one update per cycle for every pattern: every event on one
+bin, and all four events of each cycle on one bin that moves cycle by cycle over the four lanes
+of one row, are sustained at four events per cycle with no drop. Four different bins of one bank
+in one cycle are four updates for one bank, as before, and are not a sustained pattern.
+
+Readout and clear. The readout reads each row once, at its first lane, corrects it, and writes
+the row's zero code word in the same cycle. The other three lanes are held until their turn in
+the readout order. The readout still delivers four bins per cycle. The init sweep after reset
+writes the zero code word to every row of both buffers, 1,024 cycles.
+
+Which reads count. A row read counts as a CE or a UE when its data is used, that is the data of
+an update's read that is not replaced by the row of an earlier update still in flight, and every
+readout read. A CE or UE counts for the frame of the row's buffer: the accumulating frame for an
+update's read, the processed frame for a readout read.
+
+- A single flip is corrected at the next used read of its row and counts one CE, because that
+  access rewrites the row (an update) or clears it (the readout). The counts, points and dumps
+  are as without the flip.
+- A flip that lands in a row between the read and the write of an update in flight is overwritten
+  by that write and is never seen or counted.
+- A flip stored in a FREE buffer after its clear is corrected and counted at the first access of
+  that row by the next frame on the buffer, an update or the readout.
+- A UE's data is used as read: the update adds to it and writes the row back as a valid code
+  word, and the readout delivers it. The row's channel is flagged for the frame of the row's
+  buffer.
+
+Flagged channels. A channel flagged by a UE in a frame reports no echoes for that frame: it has
+no point records, its point-table slots are empty, and its echoes are not counted in the
+trailer's point count. With SPATIAL, a filtered channel is flagged when it or a present neighbour
+whose weight is nonzero is flagged, as for the saturated flag (see Spatial filter), so every
+channel whose values depend on a UE count reports no echoes. A flagged channel leaves its zoom
+tracks and, in an AUTO frame, its AUTO entry as they were: it stages no track update and no AUTO
+result (see Zoom tracks and AUTO state). The histogram dump of the frame holds the counts as read
+and is not changed by the flag.
+
+Reporting.
+
+- Per frame: the CE and UE counts of the frame and the 64-bit mask of its flagged channels, by
+  their own UEs (not spread by SPATIAL), are latched into the LF set (``LF_ECC``,
+  ``LF_UE_MASK_LO`` and ``LF_UE_MASK_HI``) when the frame completes. A frame that the histogram
+  stream wrote also sets ``LD_UE_MASK_LO`` and ``LD_UE_MASK_HI``. Trailer bit 56 is set when the
+  frame had a UE.
+- Across frames: ``ECC_CE_COUNT`` and ``ECC_UE_COUNT`` count every CE and UE and saturate;
+  ``ECC_STATUS.CE`` and ``ECC_STATUS.UE`` are sticky (W1C) and raise ``IrqEccCe`` and
+  ``IrqEccUe``.
+- The first UE after ``ECC_STATUS.UE`` was last clear (or after reset) is captured into
+  ``ECC_UE_CAPTURE``: its buffer, bank, row and syndrome. The capture holds until the status bit
+  is cleared. When several UEs are detected in one cycle the one of the lowest bank wins, and
+  among the two buffers of one bank buffer 0.
+
+Injection. For a self-test of the mechanism, ``ECC_INJECT`` arms a one-shot flip of one or two
+of a row's 72 stored bits (stored bit index, data bits 0 to 63, check bit j at 64 + j). It
+fires on the next write to bank BANK and row ROW, or to any row of bank BANK with ANY_ROW set,
+in either buffer, by any of the three write paths (an update's write-back, the readout's clear
+and the init sweep). It fires only on a write whose row has no younger update of that buffer in
+flight, because such an update would overwrite the flip with its own write before any read
+could see it, and otherwise stays armed for a later write. When it fires, the stored word of
+that one write has bit BIT_A inverted, and bit BIT_B too when DOUBLE is set. An index of 72 or
+more inverts nothing, and DOUBLE with BIT_B equal to BIT_A inverts one bit. The write's other
+effects are unchanged. Firing clears ARMED and sets ``ECC_STATUS.INJECT_FIRED``. With two
+matching writes in one cycle, the one to buffer 0 takes the flip. Nothing is flipped while ARMED
+is clear, and reset clears ARMED. The init sweep runs only after reset, so it never meets an
+armed injection.
+
+Scope. Only the histogram banks are protected. The eye-safety ring, the spatial filter's ring and
+the DMA buffers have no ECC.
 
 Processing
 ----------
@@ -927,6 +1049,8 @@ Distance, intensity and confidence but without the zero offset ``o`` and before 
 an aligned channel the position is ``clamp(floor(r / 64) - o_t, 0, 16,383)``, so tracks stay in
 raw ticks. The zero offset calibrates the reported distance only and never moves a window.
 
+- A channel flagged by an uncorrectable error in the frame (see ECC on the histogram SRAM)
+  stages no update, so its tracks stay as they are. The rules below apply to every other channel.
 - A channel processed with coarse binning that has at least one echo replaces its tracks. Track
   w takes echo w (w = 0, 1) with centre at its track position and miss count 0. A track with no
   echo becomes invalid. A channel with no echo keeps its tracks.
@@ -999,7 +1123,9 @@ follows the frame's last point, with ``tlast`` set. Frames leave in the order th
      - a DMA error hit this frame
    * - 55
      - the frame's packed dump was cut by its pattern (see Packed dumps)
-   * - 62:56
+   * - 56
+     - an uncorrectable error hit the frame's histogram (see ECC on the histogram SRAM)
+   * - 62:57
      - 0
    * - 63
      - 1
@@ -1403,6 +1529,14 @@ complete normally now, and ``DESC_COUNT`` bit 8, reserved in version 1.3, holds 
 stream's FORMAT. With FORMAT RAW these and the ID are the only register differences, and
 reason 5, ``DMA_STATUS.DUMP_CUT`` and interrupt bit 10 stay zero.
 
+The registers that version 1.5 adds (``LF_ECC``, ``LF_UE_MASK_LO`` and ``_HI``,
+``LD_UE_MASK_LO`` and ``_HI`` and 0x300 to 0x310) answered with ``pslverr`` in version 1.4 and
+complete normally now. Without stored errors and with no injection armed, they read zero apart
+from ECC_INJECT's stored fields, interrupt bits 11 and 12 and trailer bit 56 stay zero, and
+``STATUS.INIT_DONE`` comes at R + 1,024 instead of R + 4,096. These and the ID are the only
+register differences. The saturation interrupt's range and the move to PROCESSING each come one
+cycle later, because the update pipeline has one more stage (see Update cycles).
+
 Register map
 ~~~~~~~~~~~~
 
@@ -1418,10 +1552,11 @@ Register map
    * - 0x000
      - ID
      - RO
-     - 0x4C52_5014
-     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.4. Version 1.1
+     - 0x4C52_5015
+     - 31:8 BLOCK (0x4C5250, "LRP"), 7:4 MAJOR, 3:0 MINOR. This block is version 1.5. Version 1.1
        added fine-window pile-up correction to version 1.0, version 1.2 the spatial filter,
-       version 1.3 adaptive shot counts, and version 1.4 adds packed histogram dumps.
+       version 1.3 adaptive shot counts, version 1.4 packed histogram dumps, and version 1.5
+       adds ECC on the histogram SRAM.
    * - 0x004
      - CTRL
      - RW
@@ -1529,7 +1664,7 @@ Register map
      - COUNTER_CLEAR
      - WO
      - 
-     - 0 CLEAR, clears 0x108 to 0x110
+     - 0 CLEAR, clears 0x108 to 0x110, ``ECC_CE_COUNT`` and ``ECC_UE_COUNT``
    * - 0x120
      - LF_NUMBER
      - RO
@@ -1580,6 +1715,22 @@ Register map
      - RO
      - 0
      - 15:0 ``count[2n]``, 31:16 ``count[2n+1]``, for n from 0 to 3 (see Triggers and gates)
+   * - 0x154
+     - LF_ECC
+     - RO
+     - 0
+     - 15:0 CE, 31:16 UE: the frame's corrected and uncorrectable row reads, each saturating at
+       0xFFFF
+   * - 0x158
+     - LF_UE_MASK_LO
+     - RO
+     - 0
+     - bit c: channel c was flagged by a UE in the frame, channels 0 to 31
+   * - 0x15C
+     - LF_UE_MASK_HI
+     - RO
+     - 0
+     - same, channels 32 to 63
    * - 0x160 + 4 j
      - LF_SHIFTS j
      - RO
@@ -1705,6 +1856,46 @@ Register map
      - RO
      - 0
      - the dumped frame's shifts, layout of LF_SHIFTS, for j from 0 to 7
+   * - 0x2B0
+     - LD_UE_MASK_LO
+     - RO
+     - 0
+     - the dumped frame's ``LF_UE_MASK_LO``
+   * - 0x2B4
+     - LD_UE_MASK_HI
+     - RO
+     - 0
+     - the dumped frame's ``LF_UE_MASK_HI``
+   * - 0x300
+     - ECC_STATUS
+     - W1C
+     - 0
+     - 0 CE (a CE since last cleared), 1 UE (a UE since last cleared; clearing it lets the next UE
+       be captured), 2 INJECT_FIRED (an injection fired since last cleared)
+   * - 0x304
+     - ECC_CE_COUNT
+     - RO
+     - 0
+     - CEs since reset or COUNTER_CLEAR, saturating
+   * - 0x308
+     - ECC_UE_COUNT
+     - RO
+     - 0
+     - UEs since reset or COUNTER_CLEAR, saturating
+   * - 0x30C
+     - ECC_UE_CAPTURE
+     - RO
+     - 0
+     - the first UE since ``ECC_STATUS.UE`` was clear: 0 BUFFER, 4:1 BANK, 14:5 ROW, 23:16
+       SYNDROME, 31 VALID (reads as ``ECC_STATUS.UE``; the other fields read zero while VALID is
+       clear)
+   * - 0x310
+     - ECC_INJECT
+     - RW
+     - 0
+     - 6:0 BIT_A, 14:8 BIT_B, 15 DOUBLE, 19:16 BANK, 29:20 ROW, 30 ANY_ROW, 31 ARM. A write
+       stores the fields and arms the injection when ARM is 1, or disarms it when ARM is 0. Bit
+       31 reads ARMED, which firing and reset clear (see ECC on the histogram SRAM)
 
 Profile block
 ~~~~~~~~~~~~~
@@ -1804,7 +1995,7 @@ before that cycle do not see the event. The cycles are named in Update cycles be
      - SATURATION
      - a bin saturated, through the event on the lanes in cycle t that first takes its count
        past 0xFFFF
-     - from t + 13 to t + 29
+     - from t + 14 to t + 30
    * - 5
      - SAFETY_CAP
      - the limiter refused the slot at cycle T
@@ -1833,11 +2024,20 @@ before that cycle do not see the event. The cycles are named in Update cycles be
      - DUMP_CUT
      - a packed frame cut by its pattern completed, with its trailer accepted in cycle A
      - A + 2
+   * - 11
+     - ECC_CE
+     - a corrected row read, counted for the frame whose trailer is accepted in cycle A
+     - free, no later than A + 2
+   * - 12
+     - ECC_UE
+     - an uncorrectable row read, counted for the frame whose trailer is accepted in cycle A
+     - free, no later than A + 2
 
 The delay of SATURATION depends on the bank queue that the update waits in and on in-flight
 combining with an earlier update of the same bin, so the first read is free within the stated
 range. DMA_REFUSED can come later than W + 7 only in the case described under Update cycles.
-Every other first read is exact.
+ECC_CE and ECC_UE come from row reads whose cycles the ports do not show, so their first read is
+free up to the frame's A + 2. Every other first read is exact.
 
 A W1C write that completes in cycle W clears the events whose first read is W or earlier. An
 event whose first read is W + 1 or later leaves its bit set. ``irq_o`` is high in cycle s + 1
@@ -1930,9 +2130,19 @@ the register with the event applied. Reads set up earlier return it without the 
    * - LF_NUMBER and the LF set, LF_SHIFT_SHOTS and LF_SHIFTS included
      - trailer accepted in A
      - A + 2
-   * - LD_NUMBER, LD_INFO, LD_LENGTH and LD_SHIFTS
+   * - LD_NUMBER, LD_INFO, LD_LENGTH, LD_SHIFTS and LD_UE_MASK
      - trailer accepted in A, of a frame that the histogram stream wrote
      - A + 2
+   * - ECC_CE_COUNT, ECC_UE_COUNT, ECC_STATUS CE and UE, ECC_UE_CAPTURE
+     - a CE or UE counted for the frame whose trailer is accepted in A
+     - free, no later than A + 2
+   * - ECC_STATUS.INJECT_FIRED, ECC_INJECT.ARM clear
+     - an injection that fires on a write to a buffer, while the frame whose trailer is accepted
+       in A accumulates or processes it
+     - free, no later than A + 2
+   * - ECC_INJECT
+     - a write completing in W
+     - W + 1
    * - ADAPT_STATE_A and ADAPT_STATE_B
      - seeding or apply at boundary B
      - B + 1
@@ -1953,7 +2163,7 @@ the register with the event applied. Reads set up earlier return it without the 
      -
    * - STATUS.INIT_DONE
      - end of the init sweep
-     - R + 4,096
+     - R + 1,024
    * - ACTIVE_ID and RUN_PROFILE
      - boundary B
      - B + 1
@@ -1995,13 +2205,13 @@ free within the stated range. Every other change is exact.
    * - change
      - first read
    * - both buffers PROCESSING to FREE after reset
-     - R + 4,096
+     - R + 1,024
    * - FREE to ACCUMULATING
      - B + 1 of the frame that takes the buffer
    * - ACCUMULATING to DRAINING
      - C_f + 10
    * - DRAINING to PROCESSING
-     - from C_f + 11 to the later of C_f + 30 and A' + 1, where A' is the trailer cycle of the
+     - from C_f + 12 to the later of C_f + 31 and A' + 1, where A' is the trailer cycle of the
        frame on the other buffer
    * - PROCESSING to FREE
      - A + 2
@@ -2073,6 +2283,19 @@ Where requests meet
        sequence of reads can mix two frames. Reading ``LD_NUMBER`` first and last shows it
    * - histogram and point bursts ready in one cycle
      - order free; each stream keeps its own order
+   * - a W1C write of ``ECC_STATUS`` and a CE or UE of a frame whose trailer is not yet
+       accepted
+     - free: the write may clear or keep the bit, since the event's first read is free up to
+       that frame's A + 2
+   * - two UEs detected in one cycle while ``ECC_STATUS.UE`` is clear
+     - the capture takes the lower bank, and for one bank buffer 0
+   * - an ``ECC_INJECT`` write completing in the cycle in which the armed injection fires
+     - the fire uses the old fields and sets INJECT_FIRED, and the write's fields and ARM stand
+       after that cycle
+   * - an armed injection and a matching write whose row has a younger update in flight
+     - no flip; the injection stays armed for a later matching write
+   * - matching writes to both buffers of the injection's bank in one cycle
+     - the write to buffer 0 takes the flip
    * - a limiter refusal on a frame's last slot
      - the frame still closes at its scheduled time with the fired count
    * - a SAFETY_CAP write that lowers the cap and sets LOCK
@@ -2123,3 +2346,10 @@ Errors and limits
        ``LD_INFO.CUT``, next pass in its slot
    * - packed frame that does not decode
      - the decoder names the first failing check (see Decoding a packed frame)
+   * - single-bit error in a histogram row
+     - corrected and the row rewritten at its next used read; LF_ECC CE, ECC_CE_COUNT,
+       ``ECC_STATUS.CE``, IrqEccCe; counts, points and dumps unchanged
+   * - double-bit error, or an address fault of one or two bits, in a histogram row
+     - data used as read; the channel flagged: no echoes (with SPATIAL also its neighbours of
+       nonzero weight), zoom tracks and AUTO entry held; LF_ECC UE, LF and LD UE masks, trailer
+       bit 56, ECC_UE_COUNT, ``ECC_STATUS.UE``, the first-UE capture, IrqEccUe

@@ -216,3 +216,59 @@ with the LF set and stages FORMAT in the histogram stream's descriptor beats
        ``idle_o``, ``out_valid_o``, ``out_ready_i``, ``out_o`` (``dump_element_t``)
    * - ``lrp_regs``
      - ``frame_done_i`` with the dump fields, ``desc_o`` with ``format``
+
+ECC on the histogram SRAM
+-------------------------
+
+The code, the matrix and the types (``ecc_events_t``, ``ecc_capture_t``, ``ecc_inject_t``,
+``ecc_check``) are in ``lrp_pkg``. The matrix is generated into ``rtl/lrp_ecc_matrix.svh`` by
+``rtl/gen/gen_ecc_matrix.py``.
+
+Inside ``lrp_hist``:
+
+- ``lrp_ecc_enc`` computes the check byte of a row (``data_i``, ``addr_i``, ``check_o``), one
+  XOR tree per check bit, combinational. ``lrp_ecc_dec`` takes a stored word and its intended
+  address and gives the syndrome, the corrected data and the class (``ecc_class_e``),
+  combinational. Each caller places them in its own pipeline stage.
+- ``lrp_hist_ram`` is one bank of one buffer: ``BankRows`` rows of 72 bits, one read and one write
+  port, registered read data, a read and a write of one row in one cycle returning the old word.
+  It sits on eight data RAMs of 128 x 64 (row ``r`` in RAM ``r >> 7`` at ``r & 127``) and one
+  check RAM of 128 x 64 whose byte m of row ``r & 127`` belongs to data RAM m, written with an
+  8-bit byte mask (``lrp_ram_1r1w_bytes``). The simulation build keeps the same mapping in
+  behavioural arrays, and the testbench-only backdoor (``tb_lrp_hist_backdoor`` in ``dv/top``,
+  and the unit testbench) reaches them by hierarchical reference.
+- ``lrp_hist_bank`` is the row read-modify-write: pick, issue (RAM read), decode (correct,
+  classify), add (lane increments with saturation, encode), write. Entries carry per-lane
+  increments. An entry that meets its row one stage ahead merges into it lane by lane; one that
+  meets it further ahead takes the written row as its base. It reports per cycle a used read's
+  class, syndrome and row, and for its write whether a younger update of the row is in flight.
+- ``lrp_hist_readout`` reads each row at its first lane, decodes it in its own stage, holds the
+  other three lanes and writes the zero code word in the read cycle. Its beats carry ``ue``.
+- ``lrp_hist`` muxes the three write paths onto each RAM, applies an armed injection to one
+  write (``ecc_inject_i``, ``ecc_inject_fired_o``), keeps the per-buffer UE channel flags beside
+  the saturation flags (cleared at the buffer's boundary), and sums the reads of each cycle into
+  ``ecc_events_o`` (registered) with the capture candidate ``ecc_capture_o`` of the lowest bank.
+
+``lrp_hist`` ports added:
+
+.. code-block:: text
+
+   output ecc_events_t                                  ecc_events_o     // CE and UE reads per buffer, this cycle
+   output ecc_capture_t                                 ecc_capture_o    // valid: a UE read this cycle
+   output logic [NumBuffers-1:0][NumChannels-1:0]       ecc_ue_flags_o   // UE-flagged channels of each buffer
+   input  ecc_inject_t                                  ecc_inject_i     // armed level and fields from ECC_INJECT
+   output logic                                         ecc_inject_fired_o  // pulse: the injection fired
+
+``lrp_regs`` takes these four outputs and drives ``ecc_inject_i``. It counts the per-frame CE and
+UE under the buffer tag like the other per-frame counters, latches them and
+``ecc_ue_flags[buffer]`` into the LF set when the frame completes (the flags are still those of
+the frame then, because the buffer's next boundary comes later), and copies the mask into the
+last-dump set for a dumped frame. It sets ``frame_flags_t.ue`` for the trailer from the frame's
+UE count.
+
+Downstream, ``readout_beat_t.ue`` is ORed over a channel's beats by ``lrp_bgest`` into
+``channel_info_t.ue``, ORed over present neighbours of nonzero weight by ``lrp_spatial`` like the
+saturated flag, carried by ``lrp_mf``, and turned by ``lrp_peak`` into a channel end item with
+``ue`` set and no echo items. ``lrp_range`` carries ``ue`` on the channel end item, ``lrp_zoom``
+and ``lrp_adapt`` stage nothing for such a channel, and ``lrp_out`` sets trailer bit 56 from
+``frame_flags_t.ue``.

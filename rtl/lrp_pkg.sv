@@ -362,6 +362,7 @@ package lrp_pkg;
     group_t                    group;
     count_t [BinsPerGroup-1:0] counts;
     logic                      saturated;        // channel saw a saturated bin
+    logic                      ue;               // channel flagged by an uncorrectable error
     logic                      last_in_channel;
     logic                      last_in_frame;
   } readout_beat_t;
@@ -396,6 +397,7 @@ package lrp_pkg;
     logic     windowed;
     logic     saturated;
     logic     pileup_clamped;
+    logic     ue;              // flagged by an uncorrectable error, its own or a neighbour's
     logic     last_in_frame;
   } channel_info_t;
 
@@ -419,6 +421,7 @@ package lrp_pkg;
     logic                 windowed;
     logic                 saturated;
     logic                 pileup_clamped;
+    logic                 ue;              // channel flagged: no echoes, state held
     logic [2:0]           echo_count;
   } echo_item_t;
 
@@ -436,6 +439,7 @@ package lrp_pkg;
     logic                       window;          // segment the echo lies in
     logic                       saturated;
     logic                       pileup_clamped;
+    logic                       ue;              // channel flagged: no echoes, state held
     logic [2:0]                 echo_count;
   } point_item_t;
 
@@ -455,7 +459,8 @@ package lrp_pkg;
 
   typedef struct packed {
     logic          trailer;        // 1
-    logic [6:0]    reserved;
+    logic [5:0]    reserved;
+    logic          ue;             // an uncorrectable error hit the frame's histogram
     logic          dump_cut;       // packed dump cut by a short pattern
     logic          dma_error;
     logic          dump;
@@ -532,6 +537,7 @@ package lrp_pkg;
     logic dropped;
     logic saturated;
     logic ingress_error;
+    logic ue;
   } frame_flags_t;
 
   localparam int unsigned OutOfWindowWidth = 24;
@@ -571,6 +577,98 @@ package lrp_pkg;
     logic        refused;
     dma_reason_e reason;
   } dma_load_result_t;
+
+  // ECC ON THE HISTOGRAM SRAM
+  // A bank row is four bank words of one channel, lane k in bits 16k+15:16k, with the lane the
+  // bank address's two low bits. Its eight check bits cover the row's data and its address, the
+  // buffer above the row, and are stored beside the data as bits 71:64 of the stored word.
+  localparam int unsigned EccDataWidth = NumLanes * CountWidth;  // 64
+  localparam int unsigned EccCheckWidth = 8;
+  localparam int unsigned EccWordWidth = EccDataWidth + EccCheckWidth;  // 72
+  localparam int unsigned RowLanes = 4;
+  localparam int unsigned RowLaneWidth = $clog2(RowLanes);
+  localparam int unsigned RowWidth = BankAddrWidth - RowLaneWidth;  // 10
+  localparam int unsigned BankRows = 1 << RowWidth;  // 1,024
+  localparam int unsigned EccAddrWidth = RowWidth + 1;  // row, buffer in bit 10
+  localparam int unsigned EccBitWidth = $clog2(EccWordWidth);  // bit index of the stored word
+  localparam int unsigned EccStepWidth = 5;  // row reads of one buffer in one cycle, 0 to 16
+  localparam int unsigned EccFrameCountWidth = 16;  // per-frame CE and UE counts, saturating
+
+  typedef logic [EccDataWidth-1:0] ecc_data_t;
+  typedef logic [EccCheckWidth-1:0] ecc_check_t;
+  typedef logic [EccWordWidth-1:0] ecc_word_t;
+  typedef logic [RowWidth-1:0] hist_row_t;
+  typedef logic [EccAddrWidth-1:0] ecc_addr_t;
+  typedef logic [$clog2(NumBanks)-1:0] bank_t;
+
+  typedef enum logic [1:0] {
+    EccClean         = 2'd0,
+    EccCorrected     = 2'd1,  // one data or check bit corrected
+    EccUncorrectable = 2'd2   // even syndrome, or one that matches no stored bit
+  } ecc_class_e;
+
+  `include "lrp_ecc_matrix.svh"
+
+  // Check bits of a row: the XOR of the columns of every set data and address bit. The zero
+  // code word of a row is ecc_check(0, address).
+  function automatic ecc_check_t ecc_check(ecc_data_t data, ecc_addr_t addr);
+    ecc_check_t check;
+    check = '0;
+    for (int unsigned i = 0; i < EccDataWidth; i++) begin
+      if (data[i]) begin
+        check = check ^ EccDataColumns[i];
+      end
+    end
+    for (int unsigned k = 0; k < EccAddrWidth; k++) begin
+      if (addr[k]) begin
+        check = check ^ EccAddrColumns[k];
+      end
+    end
+    return check;
+  endfunction
+
+  function automatic ecc_addr_t ecc_addr_of(buffer_t buffer, hist_row_t row);
+    return {buffer, row};
+  endfunction
+
+  // Row reads of one cycle, counted for the frame of each buffer
+  typedef struct packed {
+    logic [NumBuffers-1:0][EccStepWidth-1:0] ce;
+    logic [NumBuffers-1:0][EccStepWidth-1:0] ue;
+  } ecc_events_t;
+
+  // An uncorrectable row read, for the first-UE capture
+  typedef struct packed {
+    logic       valid;
+    buffer_t    buffer;
+    bank_t      bank;
+    hist_row_t  row;
+    ecc_check_t syndrome;
+  } ecc_capture_t;
+
+  // ECC_INJECT as lrp_hist needs it: armed, the stored bits to flip and the row to match
+  typedef struct packed {
+    logic                   armed;
+    logic                   double_bit;
+    logic [EccBitWidth-1:0] bit_a;
+    logic [EccBitWidth-1:0] bit_b;
+    bank_t                  bank;
+    hist_row_t              row;
+    logic                   any_row;
+  } ecc_inject_t;
+
+  // Stored bits that an injection flips: bit_a, and bit_b as well when double_bit is set. An
+  // index of 72 or more flips nothing.
+  function automatic ecc_word_t ecc_inject_mask(ecc_inject_t inject);
+    ecc_word_t mask;
+    mask = '0;
+    for (int unsigned i = 0; i < EccWordWidth; i++) begin
+      if ((inject.bit_a == EccBitWidth'(i)) || (inject.double_bit && inject.bit_b == EccBitWidth'(i))) begin
+        mask[i] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
 
   // BANK HASH
   // For a fixed bin the 64 channels fall four to a bank, and the four bins of an aligned group
