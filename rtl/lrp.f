@@ -3,6 +3,8 @@ lrp_pkg.sv
 lrp_regs_pkg.sv
 lrp_reset_sync.sv
 lrp_ram_1r1w.sv
+lrp_ecc_enc.sv
+lrp_ecc_dec.sv
 lrp_adapt.sv
 lrp_bgest.sv
 lrp_bgest_prewin.sv
