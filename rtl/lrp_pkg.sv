@@ -637,6 +637,16 @@ package lrp_pkg;
     logic [NumBuffers-1:0][EccStepWidth-1:0] ue;
   } ecc_events_t;
 
+  // One used row read and its decode, as a bank or the readout reports it
+  typedef struct packed {
+    logic       valid;
+    buffer_t    buffer;
+    bank_t      bank;
+    hist_row_t  row;
+    ecc_class_e ecc_class;
+    ecc_check_t syndrome;
+  } ecc_read_t;
+
   // An uncorrectable row read, for the first-UE capture
   typedef struct packed {
     logic       valid;
