@@ -30,7 +30,14 @@ module lrp_hist
     input  logic          readout_ready_i,
     output logic          dump_valid_o,
     input  logic          dump_ready_i,
-    output readout_beat_t readout_o
+    output readout_beat_t readout_o,
+
+    // ROW CODE
+    output ecc_events_t                                    ecc_events_o,
+    output ecc_capture_t                                   ecc_capture_o,
+    output logic         [NumBuffers-1:0][NumChannels-1:0] ecc_ue_flags_o,
+    input  ecc_inject_t                                    ecc_inject_i,
+    output logic                                           ecc_inject_fired_o
 );
   `include "lrp_assert.svh"
 
@@ -38,9 +45,10 @@ module lrp_hist
   localparam int unsigned BinBits = $clog2(BinCount);
   localparam int unsigned BankBits = $clog2(BankCount);
   localparam int unsigned AddrBits = ChannelBits + BinBits - BankBits;
-  localparam int unsigned Depth = 1 << AddrBits;
+  localparam int unsigned RowBits = AddrBits - RowLaneWidth;
+  localparam int unsigned Rows = 1 << RowBits;
   localparam int unsigned LaneIncrementBits = $clog2(NumLanes + 1);
-  localparam int unsigned IncrementBits = $clog2(2 * NumLanes + 1);
+  localparam int unsigned BankLostBits = $clog2(RowLanes * 2 * NumLanes + 1);
   localparam int unsigned PushCountBits = $clog2(NumLanes + 1);
   localparam int unsigned LostBits = $bits(counts_o[0].saturation_lost);
   localparam int unsigned DropBits = $bits(counts_o[0].dropped);
@@ -52,10 +60,10 @@ module lrp_hist
   logic readout_start;
   buffer_t readout_start_buffer;
   logic init_active;
-  logic [AddrBits-1:0] init_addr;
+  logic [RowBits-1:0] init_row;
 
   lrp_hist_ctrl #(
-      .Depth(Depth)
+      .Rows(Rows)
   ) u_ctrl (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -69,7 +77,7 @@ module lrp_hist
       .readout_start_o  (readout_start),
       .readout_buffer_o (readout_start_buffer),
       .init_active_o    (init_active),
-      .init_addr_o      (init_addr),
+      .init_row_o       (init_row),
       .buffer_state_o   (buffer_state_o),
       .accepting_o      (accepting),
       .init_done_o      (init_done_o),
@@ -133,30 +141,50 @@ module lrp_hist
   // updates of the other buffer for a port.
   logic [BankCount-1:0] bank_read_valid;
   buffer_t [BankCount-1:0] bank_read_buffer;
-  logic [BankCount-1:0][AddrBits-1:0] bank_read_addr;
+  logic [BankCount-1:0][RowBits-1:0] bank_read_row;
   logic [BankCount-1:0] bank_write_valid;
   buffer_t [BankCount-1:0] bank_write_buffer;
-  logic [BankCount-1:0][AddrBits-1:0] bank_write_addr;
-  logic [BankCount-1:0][CountWidth-1:0] bank_write_data;
+  logic [BankCount-1:0][RowBits-1:0] bank_write_row;
+  ecc_word_t [BankCount-1:0] bank_write_data;
+  logic [BankCount-1:0] bank_write_younger;
+  ecc_read_t [BankCount-1:0] bank_ecc_read;
   logic [BankCount-1:0][NumBuffers-1:0] bank_idle;
   logic [BankCount-1:0] bank_saturated;
   buffer_t [BankCount-1:0] bank_saturated_buffer;
   logic [BankCount-1:0][ChannelBits-1:0] bank_saturated_channel;
-  logic [BankCount-1:0][IncrementBits-1:0] bank_saturated_lost;
+  logic [BankCount-1:0][BankLostBits-1:0] bank_saturated_lost;
 
-  logic [NumBuffers-1:0][BankCount-1:0][CountWidth-1:0] ram_read_data;
+  ecc_word_t [NumBuffers-1:0][BankCount-1:0] ram_read_data;
   logic [NumBuffers-1:0][BankCount-1:0] ram_read_enable;
-  logic [NumBuffers-1:0][BankCount-1:0][AddrBits-1:0] ram_read_addr;
+  logic [NumBuffers-1:0][BankCount-1:0][RowBits-1:0] ram_read_row;
   logic [NumBuffers-1:0][BankCount-1:0] ram_write_enable;
-  logic [NumBuffers-1:0][BankCount-1:0][AddrBits-1:0] ram_write_addr;
-  logic [NumBuffers-1:0][BankCount-1:0][CountWidth-1:0] ram_write_data;
+  logic [NumBuffers-1:0][BankCount-1:0][RowBits-1:0] ram_write_row;
+  ecc_word_t [NumBuffers-1:0][BankCount-1:0] ram_write_data;
+
+  // Injection candidates: writes that match the armed row and may take the flip
+  logic [NumBuffers-1:0][BankCount-1:0] inject_match;
+  logic [NumBuffers-1:0][BankCount-1:0] inject_refused;
+  logic [NumBuffers-1:0][BankCount-1:0] inject_fire;
+  ecc_word_t inject_mask;
 
   buffer_t readout_buffer;
   logic [BankCount-1:0] readout_bank_enable;
-  logic [AddrBits-1:0] readout_addr;
+  logic [RowBits-1:0] readout_row;
+  ecc_word_t readout_clear_word;
+
+  // Zero code word of the swept row in each buffer
+  ecc_word_t [NumBuffers-1:0] init_word;
+
+  always_comb begin
+    for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+      init_word[buffer] = {
+        ecc_check('0, ecc_addr_of(buffer_t'(buffer), hist_row_t'(init_row))), ecc_data_t'(0)
+      };
+    end
+  end
 
   for (genvar bank = 0; bank < BankCount; bank++) begin : gen_bank
-    logic [NumBuffers-1:0][CountWidth-1:0] bank_read_data;
+    ecc_word_t [NumBuffers-1:0] bank_read_data;
 
     for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : gen_read_data
       assign bank_read_data[buffer] = ram_read_data[buffer][bank];
@@ -166,7 +194,8 @@ module lrp_hist
         .AddrBits   (AddrBits),
         .ChannelBits(ChannelBits),
         .CountBits  (CountWidth),
-        .QueueDepth (QueueDepth)
+        .QueueDepth (QueueDepth),
+        .Bank       (bank_t'(bank))
     ) u_bank (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
@@ -178,12 +207,14 @@ module lrp_hist
         .idle_o             (bank_idle[bank]),
         .read_valid_o       (bank_read_valid[bank]),
         .read_buffer_o      (bank_read_buffer[bank]),
-        .read_addr_o        (bank_read_addr[bank]),
+        .read_row_o         (bank_read_row[bank]),
         .read_data_i        (bank_read_data),
         .write_valid_o      (bank_write_valid[bank]),
         .write_buffer_o     (bank_write_buffer[bank]),
-        .write_addr_o       (bank_write_addr[bank]),
+        .write_row_o        (bank_write_row[bank]),
         .write_data_o       (bank_write_data[bank]),
+        .write_younger_o    (bank_write_younger[bank]),
+        .ecc_read_o         (bank_ecc_read[bank]),
         .saturated_o        (bank_saturated[bank]),
         .saturated_buffer_o (bank_saturated_buffer[bank]),
         .saturated_channel_o(bank_saturated_channel[bank]),
@@ -192,43 +223,60 @@ module lrp_hist
 
     for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : gen_ram
       logic readout_owns;
+      logic update_reads;
+      logic update_writes;
+      ecc_word_t write_word;
+
       assign readout_owns = readout_active && (readout_buffer == buffer_t'(buffer));
+      assign update_reads = bank_read_valid[bank] && (bank_read_buffer[bank] == buffer_t'(buffer));
+      assign update_writes = bank_write_valid[bank]
+          && (bank_write_buffer[bank] == buffer_t'(buffer));
 
       // PORT SELECTION
       always_comb begin
         if (init_active) begin
-          ram_read_enable[buffer][bank]  = 1'b0;
-          ram_read_addr[buffer][bank]    = init_addr;
+          ram_read_enable[buffer][bank] = 1'b0;
+          ram_read_row[buffer][bank] = init_row;
           ram_write_enable[buffer][bank] = 1'b1;
-          ram_write_addr[buffer][bank]   = init_addr;
-          ram_write_data[buffer][bank]   = '0;
+          ram_write_row[buffer][bank] = init_row;
+          write_word = init_word[buffer];
         end else if (readout_owns) begin
-          ram_read_enable[buffer][bank]  = readout_bank_enable[bank];
-          ram_read_addr[buffer][bank]    = readout_addr;
+          ram_read_enable[buffer][bank] = readout_bank_enable[bank];
+          ram_read_row[buffer][bank] = readout_row;
           ram_write_enable[buffer][bank] = readout_bank_enable[bank];
-          ram_write_addr[buffer][bank]   = readout_addr;
-          ram_write_data[buffer][bank]   = '0;
+          ram_write_row[buffer][bank] = readout_row;
+          write_word = readout_clear_word;
         end else begin
-          ram_read_enable[buffer][bank] = bank_read_valid[bank]
-              && (bank_read_buffer[bank] == buffer_t'(buffer));
-          ram_read_addr[buffer][bank] = bank_read_addr[bank];
-          ram_write_enable[buffer][bank] = bank_write_valid[bank]
-              && (bank_write_buffer[bank] == buffer_t'(buffer));
-          ram_write_addr[buffer][bank] = bank_write_addr[bank];
-          ram_write_data[buffer][bank] = bank_write_data[bank];
+          ram_read_enable[buffer][bank] = update_reads;
+          ram_read_row[buffer][bank] = bank_read_row[bank];
+          ram_write_enable[buffer][bank] = update_writes;
+          ram_write_row[buffer][bank] = bank_write_row[bank];
+          write_word = bank_write_data[bank];
         end
       end
 
-      lrp_ram_1r1w #(
-          .Depth(Depth),
-          .Width(CountWidth)
+      // INJECTION
+      // An update write whose row a younger update is still rebuilding from the forwarded word
+      // is passed over, because that update would overwrite the flip before any read.
+      always_comb begin
+        inject_match[buffer][bank] = ecc_inject_i.armed && ram_write_enable[buffer][bank]
+            && (ecc_inject_i.bank == bank_t'(bank)) && (ecc_inject_i.any_row
+            || (ecc_inject_i.row == hist_row_t'(ram_write_row[buffer][bank])));
+        inject_refused[buffer][bank] = !init_active && !readout_owns && bank_write_younger[bank];
+      end
+
+      assign ram_write_data[buffer][bank] = inject_fire[buffer][bank] ? write_word ^ inject_mask
+          : write_word;
+
+      lrp_hist_ram #(
+          .Rows(Rows)
       ) u_ram (
           .clk_i         (clk_i),
           .read_enable_i (ram_read_enable[buffer][bank]),
-          .read_addr_i   (ram_read_addr[buffer][bank]),
+          .read_row_i    (ram_read_row[buffer][bank]),
           .read_data_o   (ram_read_data[buffer][bank]),
           .write_enable_i(ram_write_enable[buffer][bank]),
-          .write_addr_i  (ram_write_addr[buffer][bank]),
+          .write_row_i   (ram_write_row[buffer][bank]),
           .write_data_i  (ram_write_data[buffer][bank])
       );
 
@@ -240,6 +288,22 @@ module lrp_hist
                   init_active |-> !bank_read_valid[bank] && !bank_write_valid[bank], clk_i, rst_ni)
     end
   end
+
+  // INJECTION CHOICE
+  // Only the armed bank can match, and of its two buffers buffer 0 takes the flip.
+  always_comb begin
+    inject_mask = ecc_inject_mask(ecc_inject_i);
+    inject_fire = '0;
+    for (int unsigned bank = 0; bank < BankCount; bank++) begin
+      if (inject_match[0][bank] && !inject_refused[0][bank]) begin
+        inject_fire[0][bank] = 1'b1;
+      end else if (inject_match[1][bank] && !inject_refused[1][bank]) begin
+        inject_fire[1][bank] = 1'b1;
+      end
+    end
+  end
+
+  assign ecc_inject_fired_o = inject_fire != '0;
 
   // DRAIN
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,6 +340,85 @@ module lrp_hist
           saturated_q[bank_saturated_buffer[bank]][bank_saturated_channel[bank]] <= 1'b1;
         end
       end
+    end
+  end
+
+  // CODE REPORTS
+  // The readout reports one row read per decoder. A UE flags the row's channel for the frame of
+  // the row's buffer, beside the saturation flags and cleared with them.
+  ecc_read_t [BinsPerGroup-1:0] readout_ecc_read;
+  ecc_read_t [BankCount+BinsPerGroup-1:0] reads;
+  logic [NumBuffers-1:0][ChannelCount-1:0] ue_flags_q;
+  ecc_events_t events_d;
+  ecc_events_t events_q;
+  ecc_capture_t capture_d;
+  ecc_capture_t capture_q;
+
+  assign reads = {readout_ecc_read, bank_ecc_read};
+
+  always_comb begin
+    events_d = '0;
+    for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
+      if (reads[read].valid && (reads[read].ecc_class == EccCorrected)) begin
+        events_d.ce[reads[read].buffer] = events_d.ce[reads[read].buffer] + EccStepWidth'(1);
+      end
+      if (reads[read].valid && (reads[read].ecc_class == EccUncorrectable)) begin
+        events_d.ue[reads[read].buffer] = events_d.ue[reads[read].buffer] + EccStepWidth'(1);
+      end
+    end
+  end
+
+  // Lowest bank first, and buffer 0 before buffer 1 within a bank
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    capture_d = '0;
+    for (int unsigned bank = 0; bank < BankCount; bank++) begin
+      for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+        for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
+          if (!found && reads[read].valid && (reads[read].ecc_class == EccUncorrectable)
+              && (reads[read].bank == bank_t'(bank)) && (reads[read].buffer == buffer_t'(buffer)))
+              begin
+            found = 1'b1;
+            capture_d.valid = 1'b1;
+            capture_d.buffer = reads[read].buffer;
+            capture_d.bank = reads[read].bank;
+            capture_d.row = reads[read].row;
+            capture_d.syndrome = reads[read].syndrome;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q   <= '0;
+      capture_q  <= '0;
+      ue_flags_q <= '0;
+    end else begin
+      events_q  <= events_d;
+      capture_q <= capture_d;
+      for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+        if (boundary_i && (boundary_buffer_i == buffer_t'(buffer))) begin
+          ue_flags_q[buffer] <= '0;
+        end
+      end
+      for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
+        if (reads[read].valid && (reads[read].ecc_class == EccUncorrectable)) begin
+          ue_flags_q[reads[read].buffer][reads[read].row[RowBits-1-:ChannelBits]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign ecc_events_o  = events_q;
+  assign ecc_capture_o = capture_q;
+
+  always_comb begin
+    ecc_ue_flags_o = '0;
+    for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+      ecc_ue_flags_o[buffer][ChannelCount-1:0] = ue_flags_q[buffer];
     end
   end
 
@@ -323,9 +466,12 @@ module lrp_hist
       .active_o       (readout_active),
       .buffer_o       (readout_buffer),
       .bank_enable_o  (readout_bank_enable),
-      .addr_o         (readout_addr),
+      .row_o          (readout_row),
+      .clear_word_o   (readout_clear_word),
       .read_data_i    (ram_read_data),
       .saturated_i    (saturated_q),
+      .ue_i           (ue_flags_q),
+      .ecc_read_o     (readout_ecc_read),
       .readout_valid_o(readout_valid_o),
       .readout_ready_i(readout_ready_i),
       .dump_valid_o   (dump_valid_o),
@@ -342,10 +488,25 @@ module lrp_hist
   end
   `LRP_ASSERT(InitDoneHolds, init_done_o |=> init_done_o, clk_i, rst_ni)
   `LRP_ASSERT(NoReadoutDuringInit, init_active |-> !readout_active, clk_i, rst_ni)
+  `LRP_ASSERT(OneInjectionFires, $onehot0(inject_fire), clk_i, rst_ni)
+  `LRP_ASSERT(FireOnlyWhenArmed, ecc_inject_fired_o |-> ecc_inject_i.armed, clk_i, rst_ni)
+  `LRP_ASSERT(NoInjectionDuringInit, init_active |-> !ecc_inject_i.armed, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(CodeEventsKnown, {ecc_events_o, ecc_capture_o.valid, ecc_inject_fired_o},
+                    clk_i, rst_ni)
+
+  // COVER
+  `LRP_COVER(InjectionRefused,
+             ecc_inject_i.armed && (inject_match & inject_refused) != '0 && !ecc_inject_fired_o,
+             clk_i, rst_ni)
+  `LRP_COVER(InjectionFired, ecc_inject_fired_o, clk_i, rst_ni)
+  `LRP_COVER(TwoUncorrectableReads,
+             (EccStepWidth + 1)'(events_d.ue[0]) + (EccStepWidth + 1)'(events_d.ue[1]) > 1, clk_i,
+             rst_ni)
   `LRP_ASSERT_KNOWN(StateKnown, buffer_state_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(CountsKnown, counts_o, clk_i, rst_ni)
 
   `LRP_ASSERT_INIT(GroupFitsBanks, BankCount >= BinsPerGroup)
+  `LRP_ASSERT_INIT(BanksFitReport, BankCount <= NumBanks)
   `LRP_ASSERT_INIT(GeometryFitsPackage,
                    ChannelCount <= lrp_pkg::NumChannels && BinCount <= lrp_pkg::NumBins)
 

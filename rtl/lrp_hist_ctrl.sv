@@ -2,8 +2,8 @@
 module lrp_hist_ctrl
   import lrp_pkg::*;
 #(
-    parameter int unsigned Depth = BankDepth,
-    localparam int unsigned AddrBits = $clog2(Depth)
+    parameter int unsigned Rows = BankRows,
+    localparam int unsigned RowBits = $clog2(Rows)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -25,8 +25,8 @@ module lrp_hist_ctrl
     output buffer_t                  readout_buffer_o,
 
     // INIT SWEEP
-    output logic                init_active_o,
-    output logic [AddrBits-1:0] init_addr_o,
+    output logic               init_active_o,
+    output logic [RowBits-1:0] init_row_o,
 
     // STATUS
     output buffer_state_e [NumBuffers-1:0] buffer_state_o,
@@ -63,22 +63,22 @@ module lrp_hist_ctrl
 
   // INIT SWEEP
   logic init_done_q;
-  logic [AddrBits-1:0] init_addr_q;
+  logic [RowBits-1:0] init_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
-      init_addr_q <= '0;
+      init_row_q  <= '0;
     end else if (!init_done_q) begin
-      init_addr_q <= init_addr_q + AddrBits'(1);
-      if (init_addr_q == {AddrBits{1'b1}}) begin
+      init_row_q <= init_row_q + RowBits'(1);
+      if (init_row_q == {RowBits{1'b1}}) begin
         init_done_q <= 1'b1;
       end
     end
   end
 
   assign init_active_o = !init_done_q;
-  assign init_addr_o   = init_addr_q;
+  assign init_row_o    = init_row_q;
   assign init_done_o   = init_done_q;
 
   // BUFFER STATES
@@ -121,7 +121,7 @@ module lrp_hist_ctrl
         end
       endcase
       if (!init_done_q) begin
-        state_d[buffer] = (init_addr_q == {AddrBits{1'b1}}) ? BufferFree : BufferProcessing;
+        state_d[buffer] = (init_row_q == {RowBits{1'b1}}) ? BufferFree : BufferProcessing;
       end
     end
   end
