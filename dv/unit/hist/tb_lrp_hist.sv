@@ -4,7 +4,11 @@ module tb_lrp_hist;
   import lrp_pkg::*;
   import tb_lrp_pkg::*;
 
-  localparam int unsigned Depth = BankDepth;
+  localparam int unsigned Rows = BankRows;
+  // Cycles from a row read on a RAM port to its count on ecc_events_o, for an update and for
+  // the readout
+  localparam int unsigned UpdateReportLatency = 3;
+  localparam int unsigned ReadoutReportLatency = 3;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned TargetEvents = 100_000;
   localparam int unsigned MaxReports = 10;
@@ -18,7 +22,9 @@ module tb_lrp_hist;
     TrafficWall,
     TrafficSaturate,
     TrafficOverflow,
-    TrafficSparse
+    TrafficSparse,
+    TrafficFourLanes,
+    TrafficHotGaps
   } traffic_e;
 
   // CLOCK AND RESET
@@ -27,17 +33,22 @@ module tb_lrp_hist;
   always #1.5 clk = ~clk;
 
   // DUT
-  logic                           boundary;
-  buffer_t                        boundary_buffer;
-  hist_update_t  [  NumLanes-1:0] updates;
-  logic                           close_valid;
-  frame_close_t                   close;
-  frame_done_t                    frame_done;
-  buffer_state_e [NumBuffers-1:0] buffer_state;
-  logic                           init_done;
-  frame_shots_t  [NumBuffers-1:0] frame_shots;
-  hist_counts_t  [NumBuffers-1:0] counts;
-  readout_beat_t                  readout;
+  logic                                            boundary;
+  buffer_t                                         boundary_buffer;
+  hist_update_t  [  NumLanes-1:0]                  updates;
+  logic                                            close_valid;
+  frame_close_t                                    close;
+  frame_done_t                                     frame_done;
+  buffer_state_e [NumBuffers-1:0]                  buffer_state;
+  logic                                            init_done;
+  frame_shots_t  [NumBuffers-1:0]                  frame_shots;
+  hist_counts_t  [NumBuffers-1:0]                  counts;
+  readout_beat_t                                   readout;
+  ecc_events_t                                     ecc_events;
+  ecc_capture_t                                    ecc_capture;
+  logic          [NumBuffers-1:0][NumChannels-1:0] ecc_ue_flags;
+  ecc_inject_t                                     ecc_inject;
+  logic                                            ecc_inject_fired;
 
   tb_lrp_stream_if #(
       .T(readout_beat_t)
@@ -56,23 +67,28 @@ module tb_lrp_hist;
   assign dump_if.data    = readout;
 
   lrp_hist u_dut (
-      .clk_i            (clk),
-      .rst_ni           (rst_n),
-      .boundary_i       (boundary),
-      .boundary_buffer_i(boundary_buffer),
-      .updates_i        (updates),
-      .close_valid_i    (close_valid),
-      .close_i          (close),
-      .frame_done_i     (frame_done),
-      .buffer_state_o   (buffer_state),
-      .init_done_o      (init_done),
-      .frame_shots_o    (frame_shots),
-      .counts_o         (counts),
-      .readout_valid_o  (readout_if.valid),
-      .readout_ready_i  (readout_if.ready),
-      .dump_valid_o     (dump_if.valid),
-      .dump_ready_i     (dump_if.ready),
-      .readout_o        (readout)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .boundary_i        (boundary),
+      .boundary_buffer_i (boundary_buffer),
+      .updates_i         (updates),
+      .close_valid_i     (close_valid),
+      .close_i           (close),
+      .frame_done_i      (frame_done),
+      .buffer_state_o    (buffer_state),
+      .init_done_o       (init_done),
+      .frame_shots_o     (frame_shots),
+      .counts_o          (counts),
+      .readout_valid_o   (readout_if.valid),
+      .readout_ready_i   (readout_if.ready),
+      .dump_valid_o      (dump_if.valid),
+      .dump_ready_i      (dump_if.ready),
+      .readout_o         (readout),
+      .ecc_events_o      (ecc_events),
+      .ecc_capture_o     (ecc_capture),
+      .ecc_ue_flags_o    (ecc_ue_flags),
+      .ecc_inject_i      (ecc_inject),
+      .ecc_inject_fired_o(ecc_inject_fired)
   );
 
   // RANDOM SOURCE
@@ -90,6 +106,7 @@ module tb_lrp_hist;
   int unsigned model_bins[NumBuffers][NumChannels][NumBins];
   bit model_saturated[NumBuffers][NumChannels];
   longint unsigned model_lost[NumBuffers];
+  longint signed planted_delta[NumBuffers];  // data change of UE flips used as read
   longint unsigned accepted[NumBuffers];
   longint unsigned dropped_total[NumBuffers];
   longint unsigned lost_total[NumBuffers];
@@ -104,7 +121,8 @@ module tb_lrp_hist;
       end
     end
     model_lost[buffer] = 0;
-    accepted[buffer]   = 0;
+    accepted[buffer] = 0;
+    planted_delta[buffer] = 0;
   endfunction
 
   function automatic void model_event(buffer_t buffer, channel_t channel, bin_t bin);
@@ -117,30 +135,363 @@ module tb_lrp_hist;
     end
   endfunction
 
+  function automatic int unsigned bin_of_lane(bank_t bank, int unsigned row, int unsigned lane);
+    channel_t channel;
+    channel = channel_t'(row >> 4);
+    return {4'(row), 2'(lane), bank[1:0] ^ channel[3:2], bank[3:2] ^ channel[1:0]};
+  endfunction
+
+  // A UE's data is used as read, so the model takes the flipped counts of the row
+  function automatic void model_adjust(buffer_t buffer, bank_t bank, int unsigned row,
+                                       ecc_word_t old_word, ecc_word_t new_word);
+    for (int lane = 0; lane < RowLanes; lane++) begin
+      longint signed delta;
+      int unsigned   bin;
+      bin = bin_of_lane(bank, row, lane);
+      delta = longint'(new_word[lane*CountWidth+:CountWidth])
+          - longint'(old_word[lane*CountWidth+:CountWidth]);
+      model_bins[buffer][row>>4][bin] = int'(longint'(model_bins[buffer][row>>4][bin]) + delta);
+      planted_delta[buffer] += delta;
+    end
+  endfunction
+
   // SHADOW SUM OF THE BANK RAMS
-  // The sum of every word of a buffer is tracked through the RAM write ports, so the count
-  // conservation can be asserted at the moment a buffer enters PROCESSING.
-  longint signed shadow_sum  [NumBuffers];
-  longint signed shadow_delta[NumBuffers] [NumBanks];
+  // The sum of the stored data of every row of a buffer is tracked through the RAM write ports
+  // and the planted flips, so the count conservation can be asserted at the moment a buffer
+  // enters PROCESSING.
+  longint signed shadow_sum[NumBuffers];
+  longint signed shadow_delta[NumBuffers][NumBanks];
+  xorshift filler = new(64'h2545_F491_4F6C_DD1D, 16);
+
+  function automatic longint signed lane_sum(ecc_word_t word);
+    longint signed total;
+    total = 0;
+    for (int lane = 0; lane < RowLanes; lane++) begin
+      total += longint'(word[lane*CountWidth+:CountWidth]);
+    end
+    return total;
+  endfunction
+
+  function automatic ecc_word_t zero_word(buffer_t buffer, int unsigned row);
+    return {ecc_check('0, ecc_addr_of(buffer, hist_row_t'(row))), ecc_data_t'(0)};
+  endfunction
+
+  // CODE SCOREBOARD
+  // Every stored flip is followed from the RAM ports. Its first later access decides it: a used
+  // read counts it as a CE or a UE in the frame of the row's buffer, a write first overwrites
+  // it. An update read is unused when the row is written in the read's own cycle or the next,
+  // because the update then rebuilds the row from the forwarded word. Only the RAM ports and
+  // the buffer states are watched for this, never the bank pipelines.
+  typedef enum int unsigned {
+    FlipStored,
+    FlipReadByUpdate
+  } flip_state_e;
+
+  typedef struct {
+    buffer_t       buffer;
+    bank_t         bank;
+    int unsigned   row;
+    ecc_word_t     mask;
+    flip_state_e   state;
+    bit            injected;
+    longint signed data_delta;  // stored data sum minus the data without the flips
+  } flip_t;
+
+  typedef struct {
+    bit          valid;
+    buffer_t     buffer;
+    bank_t       bank;
+    int unsigned row;
+    ecc_word_t   mask;
+  } landing_t;
+
+  flip_t flips[int unsigned];
+  int unsigned expected_ce[longint unsigned][NumBuffers];
+  int unsigned expected_ue[longint unsigned][NumBuffers];
+  ecc_capture_t expected_capture[longint unsigned];
+  bit expected_flags[NumBuffers][NumChannels];
+  bit expected_flag_sets[logic [79:0]];  // report cycle, buffer and channel of each UE
+  landing_t inject_landing;
+  longint unsigned sb_cycle = 0;
+
+  int unsigned ce_seen[NumBuffers];
+  int unsigned ue_seen[NumBuffers];
+  int unsigned flips_overwritten;
+  int unsigned flips_counted;
+  int unsigned injections_fired;
+  int unsigned injections_refused;
+  bit update_read_last[NumBuffers][NumBanks];
+  int unsigned update_row_last[NumBuffers][NumBanks];
+  bit boundary_clear_pending[NumBuffers];
+
+  function automatic int unsigned flip_key(buffer_t buffer, bank_t bank, int unsigned row);
+    return (int'(buffer) * NumBanks + int'(bank)) * Rows + row;
+  endfunction
+
+  function automatic ecc_check_t syndrome_of_mask(ecc_word_t mask);
+    ecc_check_t syndrome;
+    syndrome = '0;
+    for (int index = 0; index < EccDataWidth; index++) begin
+      if (mask[index]) syndrome ^= EccDataColumns[index];
+    end
+    for (int index = 0; index < EccCheckWidth; index++) begin
+      if (mask[EccDataWidth+index]) syndrome ^= ecc_check_t'(1 << index);
+    end
+    return syndrome;
+  endfunction
+
+  function automatic ecc_check_t syndrome_of_word(ecc_word_t word, buffer_t buffer,
+                                                  int unsigned row);
+    return word[EccWordWidth-1:EccDataWidth] ^
+        ecc_check(word[EccDataWidth-1:0], ecc_addr_of(buffer, hist_row_t'(row)));
+  endfunction
+
+  function automatic bit row_has_flip(buffer_t buffer, bank_t bank, int unsigned row);
+    return flips.exists(flip_key(buffer, bank, row));
+  endfunction
+
+  function automatic void flip_stored(buffer_t buffer, bank_t bank, int unsigned row,
+                                      ecc_word_t mask, bit injected, longint signed data_delta);
+    int unsigned key;
+    key = flip_key(buffer, bank, row);
+    if (flips.exists(key)) begin
+      flips[key].mask ^= mask;
+      flips[key].state = FlipStored;
+      flips[key].injected |= injected;
+      flips[key].data_delta += data_delta;
+    end else begin
+      flips[key] = '{
+          buffer: buffer,
+          bank: bank,
+          row: row,
+          mask: mask,
+          state: FlipStored,
+          injected: injected,
+          data_delta: data_delta
+      };
+    end
+  endfunction
+
+  function automatic void expect_read(flip_t flip, longint unsigned report_cycle);
+    int unsigned  ones;
+    ecc_capture_t capture;
+    ones = $countones(flip.mask);
+    flips_counted++;
+    if (!expected_ce.exists(report_cycle)) begin
+      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+        expected_ce[report_cycle][buffer] = 0;
+        expected_ue[report_cycle][buffer] = 0;
+      end
+    end
+    if (ones == 1) begin
+      expected_ce[report_cycle][flip.buffer]++;
+    end else if (ones == 2) begin
+      expected_ue[report_cycle][flip.buffer]++;
+      expected_flag_sets[{report_cycle, 8'(flip.buffer), 8'(flip.row>>4)}] = 1'b1;
+      capture = '{
+          valid: 1'b1,
+          buffer: flip.buffer,
+          bank: flip.bank,
+          row: hist_row_t'(flip.row),
+          syndrome: syndrome_of_mask(flip.mask)
+      };
+      if (!expected_capture.exists(
+              report_cycle
+          ) || {capture.bank, capture.buffer} <
+              {expected_capture[report_cycle].bank, expected_capture[report_cycle].buffer}) begin
+        expected_capture[report_cycle] = capture;
+      end
+    end else begin
+      check(ones == 0, $sformatf("%0d flips in one row, which the test never plants", ones));
+    end
+  endfunction
+
+  function automatic void flip_overwritten(flip_t flip);
+    flips_overwritten++;
+    check(!flip.injected, $sformatf(
+          "injected flip in bank %0d buffer %0d row %0d overwritten before any read",
+          flip.bank,
+          flip.buffer,
+          flip.row
+          ));
+  endfunction
+
+  // One cycle of RAM port activity against the stored flips
+  function automatic void follow_flips(longint unsigned now);
+    int unsigned keys[$];
+    foreach (flips[key]) keys.push_back(key);
+    foreach (keys[index]) begin
+      flip_t flip;
+      bit reads;
+      bit writes;
+      bit readout;
+      flip = flips[keys[index]];
+      reads = u_dut.ram_read_enable[flip.buffer][flip.bank]
+          && u_dut.ram_read_row[flip.buffer][flip.bank] == RowWidth'(flip.row);
+      writes = u_dut.ram_write_enable[flip.buffer][flip.bank]
+          && u_dut.ram_write_row[flip.buffer][flip.bank] == RowWidth'(flip.row);
+      readout = buffer_state[flip.buffer] == BufferProcessing;
+      if (flip.state == FlipReadByUpdate) begin
+        if (writes) begin
+          flip_overwritten(flip);
+        end else begin
+          expect_read(flip, now - 1 + UpdateReportLatency);
+        end
+        flips.delete(keys[index]);
+      end else if (reads && readout) begin
+        expect_read(flip, now + ReadoutReportLatency);
+        flips.delete(keys[index]);
+      end else if (reads && !writes) begin
+        flips[keys[index]].state = FlipReadByUpdate;
+      end else if (writes) begin
+        flip_overwritten(flip);
+        flips.delete(keys[index]);
+      end
+    end
+  endfunction
+
+  // INJECTION REFERENCE
+  // A matching write may take the flip unless an update read of its row is in this cycle or
+  // the previous one, which means a younger update is rebuilding that row.
+  function automatic void check_injection(longint unsigned now);
+    int eligible;
+    int unsigned row;
+    eligible = -1;
+    if (ecc_inject.armed) begin
+      for (int buffer = NumBuffers - 1; buffer >= 0; buffer--) begin
+        bit writes;
+        bit younger;
+        row = u_dut.ram_write_row[buffer][ecc_inject.bank];
+        writes = u_dut.ram_write_enable[buffer][ecc_inject.bank]
+            && (ecc_inject.any_row || ecc_inject.row == hist_row_t'(row));
+        younger = buffer_state[buffer] != BufferProcessing
+            && ((u_dut.ram_read_enable[buffer][ecc_inject.bank]
+            && u_dut.ram_read_row[buffer][ecc_inject.bank] == RowWidth'(row))
+            || (update_read_last[buffer][ecc_inject.bank]
+            && update_row_last[buffer][ecc_inject.bank] == row));
+        if (writes && !younger) begin
+          eligible = buffer;
+        end
+        if (writes && younger) begin
+          injections_refused++;
+        end
+      end
+    end
+    check(ecc_inject_fired == (eligible >= 0), $sformatf(
+          "injection fired %0d, expected %0d", ecc_inject_fired, eligible >= 0));
+    if (ecc_inject_fired && eligible >= 0) begin
+      injections_fired++;
+      if (ecc_inject_mask(ecc_inject) != '0) begin
+        inject_landing = '{
+            valid: 1'b1,
+            buffer: buffer_t'(eligible),
+            bank: ecc_inject.bank,
+            row: u_dut.ram_write_row[eligible][ecc_inject.bank],
+            mask: ecc_inject_mask(ecc_inject)
+        };
+        inject_adjust(inject_landing, u_dut.ram_write_data[eligible][ecc_inject.bank]);
+      end
+    end
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        update_read_last[buffer][bank] = buffer_state[buffer] != BufferProcessing
+            && u_dut.ram_read_enable[buffer][bank];
+        update_row_last[buffer][bank] = u_dut.ram_read_row[buffer][bank];
+      end
+    end
+  endfunction
+
+  // FLIP REQUESTS
+  // A test posts a flip after a rising edge, and the process of that RAM stores it at the
+  // following falling edge through the RAM's backdoor, so a read in the same cycle sees it.
+  typedef struct {
+    bit          valid;
+    int unsigned row;
+    ecc_word_t   mask;
+    bit          adjust;  // a UE planted while the row is quiet, so the model takes its data
+  } flip_request_t;
+
+  flip_request_t flip_request[NumBuffers][NumBanks];
+  bit init_check_request[NumBuffers][NumBanks];
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_shadow_bank
     for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : gen_shadow_buffer
       initial begin : random_fill
         longint signed total;
+        ecc_word_t word;
         total = 0;
-        for (int addr = 0; addr < Depth; addr++) begin
-          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr] = count_t'(stimulus.word());
-          total += longint'(u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[addr]);
+        for (int row = 0; row < Rows; row++) begin
+          word = ecc_word_t'({filler.word(), filler.word(), filler.word()});
+          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_poke(row, word);
+          total += lane_sum(word);
         end
         shadow_delta[buffer][bank] = total;
+        flip_request[buffer][bank].valid = 1'b0;
+        init_check_request[buffer][bank] = 1'b0;
       end
 
       always @(posedge clk) begin
         if (u_dut.ram_write_enable[buffer][bank]) begin
-          shadow_delta[buffer][bank] <= shadow_delta[buffer][bank]
-              + longint'(u_dut.ram_write_data[buffer][bank])
-              - longint'(u_dut.gen_bank[bank].gen_ram[buffer].u_ram.memory_q[
-                  u_dut.ram_write_addr[buffer][bank]]);
+          shadow_delta[buffer][bank] <= shadow_delta[buffer][bank] + lane_sum(
+              u_dut.ram_write_data[buffer][bank]
+          ) - lane_sum(
+              u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(
+                  u_dut.ram_write_row[buffer][bank])
+          );
+        end
+      end
+
+      always @(negedge clk) begin
+        ecc_word_t word;
+        if (flip_request[buffer][bank].valid) begin
+          word = u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(
+              flip_request[buffer][bank].row);
+          for (int index = 0; index < EccWordWidth; index++) begin
+            if (flip_request[buffer][bank].mask[index]) begin
+              u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_flip(
+                  flip_request[buffer][bank].row, index);
+            end
+          end
+          shadow_delta[buffer][bank] += lane_sum(
+              word ^ flip_request[buffer][bank].mask
+          ) - lane_sum(
+              word
+          );
+          if (flip_request[buffer][bank].adjust) begin
+            model_adjust(buffer_t'(buffer), bank_t'(bank), flip_request[buffer][bank].row, word,
+                         word ^ flip_request[buffer][bank].mask);
+          end
+          flip_stored(buffer_t'(buffer), bank_t'(bank), flip_request[buffer][bank].row,
+                      flip_request[buffer][bank].mask, 1'b0, lane_sum(
+                      word ^ flip_request[buffer][bank].mask) - lane_sum(word));
+          flip_request[buffer][bank].valid = 1'b0;
+        end
+        if (init_check_request[buffer][bank]) begin
+          for (int row = 0; row < Rows; row++) begin
+            check(u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(row) == zero_word(
+                  buffer_t'(buffer), row), $sformatf(
+                  "bank %0d buffer %0d row %0d not the zero code word after the init sweep",
+                  bank,
+                  buffer,
+                  row
+                  ));
+          end
+          init_check_request[buffer][bank] = 1'b0;
+        end
+        if (inject_landing.valid && inject_landing.buffer == buffer_t'(buffer)
+            && inject_landing.bank == bank_t'(bank)) begin
+          // The landed word must differ from a clean code word by the injected mask
+          word = u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(inject_landing.row);
+          check(syndrome_of_word(word, buffer_t'(buffer), inject_landing.row) == syndrome_of_mask(
+                inject_landing.mask), $sformatf(
+                "injected word of bank %0d buffer %0d row %0d has the wrong syndrome",
+                bank,
+                buffer,
+                inject_landing.row
+                ));
+          flip_stored(buffer_t'(buffer), bank_t'(bank), inject_landing.row, inject_landing.mask,
+                      1'b1, lane_sum(word) - lane_sum(word ^ inject_landing.mask));
+          inject_landing.valid = 1'b0;
         end
       end
     end
@@ -153,6 +504,90 @@ module tb_lrp_hist;
         shadow_sum[buffer] += shadow_delta[buffer][bank];
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flips.delete();
+      expected_ce.delete();
+      expected_ue.delete();
+      expected_capture.delete();
+      inject_landing.valid = 1'b0;
+      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+        boundary_clear_pending[buffer] = 1'b0;
+        for (int channel = 0; channel < NumChannels; channel++) begin
+          expected_flags[buffer][channel] = 1'b0;
+        end
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          update_read_last[buffer][bank] = 1'b0;
+        end
+      end
+    end else begin
+      // Reports of this cycle
+      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+        int unsigned ce;
+        int unsigned ue;
+        bit ok;
+        if (boundary_clear_pending[buffer]) begin
+          for (int channel = 0; channel < NumChannels; channel++) begin
+            expected_flags[buffer][channel] = 1'b0;
+          end
+          boundary_clear_pending[buffer] = 1'b0;
+        end
+        ce = expected_ce.exists(sb_cycle) ? expected_ce[sb_cycle][buffer] : 0;
+        ue = expected_ue.exists(sb_cycle) ? expected_ue[sb_cycle][buffer] : 0;
+        ok = ecc_events.ce[buffer] == EccStepWidth'(ce) && ecc_events.ue[buffer] == EccStepWidth'(ue);
+        check(ok, ok ? "" : $sformatf(
+              "cycle %0d buffer %0d: %0d CE and %0d UE reported, %0d and %0d expected",
+              sb_cycle,
+              buffer,
+              ecc_events.ce[buffer],
+              ecc_events.ue[buffer],
+              ce,
+              ue
+              ));
+        ce_seen[buffer] += ecc_events.ce[buffer];
+        ue_seen[buffer] += ecc_events.ue[buffer];
+        if (ue != 0) begin
+          for (int channel = 0; channel < NumChannels; channel++) begin
+            if (expected_flag_sets.exists({sb_cycle, 8'(buffer), 8'(channel)})) begin
+              expected_flags[buffer][channel] = 1'b1;
+              expected_flag_sets.delete({sb_cycle, 8'(buffer), 8'(channel)});
+            end
+          end
+        end
+      end
+      if (expected_capture.exists(sb_cycle)) begin
+        check(
+            ecc_capture == expected_capture[sb_cycle], $sformatf(
+            "cycle %0d: capture %p, expected %p", sb_cycle, ecc_capture, expected_capture[sb_cycle]
+            ));
+        expected_capture.delete(sb_cycle);
+      end else if (ecc_capture.valid) begin
+        check(1'b0, $sformatf("cycle %0d: capture without a UE", sb_cycle));
+      end
+      expected_ce.delete(sb_cycle);
+      expected_ue.delete(sb_cycle);
+      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+        bit ok;
+        ok = 1'b1;
+        for (int channel = 0; channel < NumChannels; channel++) begin
+          ok &= ecc_ue_flags[buffer][channel] == expected_flags[buffer][channel];
+        end
+        check(ok, ok ? "" : $sformatf(
+              "cycle %0d: UE flags of buffer %0d are %h", sb_cycle, buffer, ecc_ue_flags[buffer]));
+        if (boundary && boundary_buffer == buffer_t'(buffer)) begin
+          boundary_clear_pending[buffer] = 1'b1;
+        end
+      end
+
+      follow_flips(sb_cycle);
+      check_injection(sb_cycle);
+      if (ecc_inject_fired) begin
+        ecc_inject.armed <= 1'b0;
+      end
+    end
+    sb_cycle++;
   end
 
   // COUNT ACCUMULATION
@@ -168,19 +603,6 @@ module tb_lrp_hist;
         end
       end
     end
-  end
-
-  // CONSERVATION
-  for (genvar buffer = 0; buffer < NumBuffers; buffer++) begin : gen_conservation
-    ConservedAtProcessing :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        buffer_state[buffer] == BufferProcessing
-        && $past(
-        buffer_state[buffer]
-    ) == BufferDraining |-> longint'(accepted[buffer]) ==
-        shadow_sum[buffer] + longint'(lost_total[buffer]) + longint'(dropped_total[buffer]))
-    else
-      $error("accepted events differ from bins plus saturation plus drops in buffer %0d", buffer);
   end
 
   // STATE MONITOR
@@ -201,8 +623,13 @@ module tb_lrp_hist;
           check(buffer_state[buffer] != BufferFree, "buffer FREE before the init sweep ended");
         end
       end else if (init_cycles != 0) begin
-        check(init_cycles == Depth, $sformatf("init sweep took %0d cycles", init_cycles));
+        check(init_cycles == Rows, $sformatf("init sweep took %0d cycles", init_cycles));
         init_cycles <= 0;
+        for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+          for (int bank = 0; bank < NumBanks; bank++) begin
+            init_check_request[buffer][bank] = 1'b1;
+          end
+        end
       end
       for (int buffer = 0; buffer < NumBuffers; buffer++) begin
         if (init_done_previous && state_previous[buffer] != buffer_state[buffer]) begin
@@ -245,6 +672,47 @@ module tb_lrp_hist;
     frame_done_previous <= frame_done;
     init_done_previous <= init_done && rst_n;
   end
+
+  // CONSERVATION
+  // Flips that no read has corrected yet are taken out of the stored sum, and the data of UEs
+  // used as read is in the model.
+  function automatic longint signed unread_flip_delta(buffer_t buffer);
+    longint signed total;
+    total = 0;
+    foreach (flips[key]) begin
+      if (flips[key].buffer == buffer && $countones(flips[key].mask) == 1) begin
+        total += flips[key].data_delta;
+      end
+    end
+    return total;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+        if (buffer_state[buffer] == BufferProcessing && state_previous[buffer] == BufferDraining
+            && init_done_previous) begin
+          check(
+              longint'(accepted[buffer]) + planted_delta[buffer] == shadow_sum[buffer]
+                - unread_flip_delta(
+              buffer_t'(buffer)) + longint'(lost_total[buffer]) + longint'(dropped_total[buffer]),
+              $sformatf(
+              "accepted events differ from bins plus saturation plus drops in buffer %0d", buffer));
+        end
+      end
+    end
+  end
+
+  // INJECTED UE DATA
+  // A double injection into the data of an update's row is used as read at the row's next
+  // read. The tests arm one only while no readout runs, so the row belongs to this frame.
+  function automatic void inject_adjust(landing_t landing, ecc_word_t written);
+    if ($countones(landing.mask) == 2 && landing.mask[EccDataWidth-1:0] != '0) begin
+      check(buffer_state[landing.buffer] != BufferProcessing,
+            "double data injection landed on a readout clear");
+      model_adjust(landing.buffer, landing.bank, landing.row, written ^ landing.mask, written);
+    end
+  endfunction
 
   // READOUT CONSUMERS
   // Both sides stall at random, with long stalls now and then, and each side must see every
@@ -301,14 +769,17 @@ module tb_lrp_hist;
   function automatic void finish_frame();
     buffer_t buffer;
     buffer = readout_buffer_expected;
-    check(readout_sum + lost_total[buffer] + dropped_total[buffer] == accepted[buffer], $sformatf(
-          "buffer %0d: bins %0d + lost %0d + dropped %0d != accepted %0d",
-          buffer,
-          readout_sum,
-          lost_total[buffer],
-          dropped_total[buffer],
-          accepted[buffer]
-          ));
+    check(
+        longint'(readout_sum + lost_total[buffer] + dropped_total[buffer])
+          == longint'(accepted[buffer]) + planted_delta[buffer],
+        $sformatf(
+        "buffer %0d: bins %0d + lost %0d + dropped %0d != accepted %0d and UE data",
+        buffer,
+        readout_sum,
+        lost_total[buffer],
+        dropped_total[buffer],
+        accepted[buffer]
+        ));
     if (expect_exact[buffer]) begin
       check(dropped_total[buffer] == 0, $sformatf("dropped %0d updates", dropped_total[buffer]));
       check(lost_total[buffer] == model_lost[buffer], $sformatf(
@@ -402,9 +873,11 @@ module tb_lrp_hist;
   int unsigned wall_position;
   channel_t hazard_channel[4];
   bin_t hazard_bin[4];
+  int unsigned gap_left = 0;
 
   task automatic reset_dut(int unsigned cycles);
     rst_n <= 1'b0;
+    ecc_inject.armed <= 1'b0;
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
@@ -449,6 +922,13 @@ module tb_lrp_hist;
     burst_phase = burst_phase + 1;
     burst = burst_phase % 8 == 0;
     pick = stimulus.below(4);
+    if (traffic == TrafficHotGaps) begin
+      if (gap_left != 0) begin
+        gap_left--;
+      end else if (stimulus.below(100) < 6) begin
+        gap_left = 1 + stimulus.below(4);
+      end
+    end
     for (int lane = 0; lane < NumLanes; lane++) begin
       valid[lane] = 1'b1;
       channel[lane] = channel_t'(stimulus.word());
@@ -501,6 +981,18 @@ module tb_lrp_hist;
         end
         TrafficSparse: begin
           valid[lane] = stimulus.below(100) < 10;
+        end
+        TrafficFourLanes: begin
+          // Every event of a cycle on one bin, which steps over the four lanes of one row
+          channel[lane] = run_channel;
+          bin[lane] = bin_t'({run_bin[9:6], 2'(burst_phase), run_bin[3:0]});
+        end
+        TrafficHotGaps: begin
+          // One bin at four events a cycle with short pauses, in which an armed injection on
+          // the row can fire
+          valid[lane] = gap_left == 0;
+          channel[lane] = run_channel;
+          bin[lane] = run_bin;
         end
         default: begin
         end
@@ -696,6 +1188,226 @@ module tb_lrp_hist;
     run_frame(TrafficUniform, 2000, 1'b1);
   endtask
 
+  // FLIP PLANTER
+  // While enabled, single flips are planted at random times, half of them into the hot row of
+  // the accumulating buffer, where most land between an update's read and its write.
+  int unsigned flip_permille = 0;
+  buffer_t hot_buffer;
+
+  function automatic bank_t hot_bank();
+    return bank_of(run_channel, run_bin);
+  endfunction
+
+  function automatic int unsigned hot_row();
+    return addr_of(run_channel, run_bin) >> RowLaneWidth;
+  endfunction
+
+  function automatic bit post_flip(buffer_t buffer, bank_t bank, int unsigned row, ecc_word_t mask,
+                                   bit adjust);
+    if (flip_request[buffer][bank].valid || row_has_flip(buffer, bank, row)) begin
+      return 1'b0;
+    end
+    flip_request[buffer][bank] = '{valid: 1'b1, row: row, mask: mask, adjust: adjust};
+    return 1'b1;
+  endfunction
+
+  function automatic ecc_word_t one_bit(int unsigned index);
+    ecc_word_t mask;
+    mask = '0;
+    mask[index] = 1'b1;
+    return mask;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && init_done && flip_permille != 0 && stimulus.below(1000) < flip_permille) begin
+      if (stimulus.below(2) == 0) begin
+        void'(post_flip(hot_buffer, hot_bank(), hot_row(), one_bit(stimulus.below(EccWordWidth)),
+                        1'b0));
+      end else begin
+        void'(post_flip(
+            buffer_t'(stimulus.below(
+                NumBuffers
+            )),
+            bank_t'(stimulus.below(
+                NumBanks
+            )),
+            stimulus.below(
+                Rows
+            ),
+            one_bit(
+                stimulus.below(EccWordWidth)
+            ),
+            1'b0
+        ));
+      end
+    end
+  end
+
+  // INJECTION DRIVER
+  // The testbench stands in for the register file: it arms the fields, and the scoreboard
+  // clears ARMED in the cycle after the fire.
+  task automatic arm_injection(bank_t bank, int unsigned row, bit any_row, bit double_bit,
+                               int unsigned bit_a, int unsigned bit_b);
+    while (!init_done) begin
+      @(posedge clk);
+    end
+    ecc_inject <= '{
+        armed: 1'b1,
+        double_bit: double_bit,
+        bit_a: EccBitWidth'(bit_a),
+        bit_b: EccBitWidth'(bit_b),
+        bank: bank,
+        row: hist_row_t'(row),
+        any_row: any_row
+    };
+    @(posedge clk);
+  endtask
+
+  task automatic wait_injection(int unsigned limit, string what);
+    int unsigned waited;
+    waited = 0;
+    while (ecc_inject.armed && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!ecc_inject.armed, $sformatf("%s: injection still armed after %0d cycles", what, limit));
+  endtask
+
+  // Injection bits of a double that the model can follow: check bits, or low count bits, so a
+  // count used as read cannot pass the maximum in these frames
+  function automatic int unsigned model_safe_bit();
+    if (stimulus.below(2) == 0) begin
+      return EccDataWidth + stimulus.below(EccCheckWidth);
+    end
+    return stimulus.below(RowLanes) * CountWidth + stimulus.below(12);
+  endfunction
+
+  // ECC SUB-TESTS
+  task automatic test_four_lanes();
+    pick_hazard_set();
+    measure("one bin a cycle over the four lanes of a row", TrafficFourLanes,
+            TargetEvents / NumLanes);
+  endtask
+
+  // Both hot patterns again with planted flips, and with an injection armed on the hot row,
+  // which must wait for the row's last update of the frame.
+  task automatic test_hot_flips();
+    int unsigned counted;
+    int unsigned overwritten;
+    counted = flips_counted;
+    overwritten = flips_overwritten;
+    for (int pass = 0; pass < 2; pass++) begin
+      wait_all_done();
+      pick_hazard_set();
+      hot_buffer = next_buffer;
+      arm_injection(hot_bank(), hot_row(), 1'b0, 1'b0, stimulus.below(EccWordWidth), 0);
+      flip_permille = 50;
+      measure(
+          pass == 0 ? "one bin with flips and an injection"
+              : "four lanes with flips and an injection",
+          pass == 0 ? TrafficOneBin : TrafficFourLanes, TargetEvents / NumLanes);
+      flip_permille = 0;
+      wait_injection(2000, "hot row");
+    end
+    wait_all_done();
+    $display("hot rows: %0d flips counted, %0d overwritten in flight", flips_counted - counted,
+             flips_overwritten - overwritten);
+    check(flips_counted > counted, "no planted flip on the hot rows was read");
+    check(flips_overwritten > overwritten, "no planted flip landed on an update in flight");
+  endtask
+
+  task automatic test_flips();
+    // Random flips into both buffers at random times under random traffic, with overlapping
+    // frames, so flips meet updates, the readout and FREE buffers.
+    flip_permille = 20;
+    for (int frame = 0; frame < 6; frame++) begin
+      pick_hazard_set();
+      hot_buffer = next_buffer;
+      run_frame(
+          (frame % 3 == 0) ? TrafficHazard : (frame % 3 == 1) ? TrafficUniform : TrafficFourLanes,
+          2000 + stimulus.below(3000), 1'b1);
+    end
+    wait_all_done();
+    flip_permille = 0;
+  endtask
+
+  task automatic test_double();
+    // Double flips planted while the buffer is quiet, so the model can take the counts as
+    // read: some rows are met by updates first, the rest only by the readout.
+    buffer_t buffer;
+    int unsigned planted;
+    wait_all_done();
+    pick_hazard_set();
+    start_frame(buffer, 1'b1);
+    send_traffic(buffer, TrafficUniform, 1500);
+    repeat (40) @(posedge clk);
+    planted = 0;
+    while (planted < 24) begin
+      bank_t bank;
+      int unsigned row;
+      int unsigned bit_a;
+      int unsigned bit_b;
+      bank  = (planted == 0) ? hot_bank() : bank_t'(stimulus.below(NumBanks));
+      row   = (planted == 0) ? hot_row() : stimulus.below(Rows);
+      bit_a = stimulus.below(EccWordWidth);
+      bit_b = stimulus.below(EccWordWidth);
+      if (bit_a != bit_b && post_flip(
+              buffer, bank, row, one_bit(bit_a) | one_bit(bit_b), 1'b1
+          )) begin
+        planted++;
+      end
+      @(posedge clk);
+      if (planted == 1) begin
+        // The hot row's first update reads the UE and writes its data back with the increments
+        @(posedge clk);
+        send_traffic(buffer, TrafficOneBin, 20);
+        repeat (40) @(posedge clk);
+        planted++;
+      end
+    end
+    repeat (2) @(posedge clk);
+    send_traffic(buffer, TrafficUniform, 1500);
+    end_frame(buffer);
+    wait_all_done();
+  endtask
+
+  task automatic test_inject();
+    // Injections on the hot row between bursts, single and double and for any row, then one on
+    // a readout clear, which the next frame's first access of the row counts.
+    buffer_t buffer;
+    int unsigned fired;
+    wait_all_done();
+    pick_hazard_set();
+    fired = injections_fired;
+    hot_buffer = next_buffer;
+    start_frame(buffer, 1'b1);
+    fork
+      send_traffic(buffer, TrafficHotGaps, 10000);
+      begin
+        for (int shot = 0; shot < 24; shot++) begin
+          bit double_bit;
+          int unsigned bit_a;
+          int unsigned bit_b;
+          repeat (20 + stimulus.below(300)) @(posedge clk);
+          double_bit = shot % 3 == 1;
+          bit_a = double_bit ? model_safe_bit() : stimulus.below(EccWordWidth + 8);
+          bit_b = model_safe_bit();
+          arm_injection(hot_bank(), hot_row(), shot % 4 == 3, double_bit, bit_a, bit_b);
+          wait_injection(2000, "hot row between bursts");
+        end
+      end
+    join
+    end_frame(buffer);
+    check(injections_fired - fired >= 24, "fewer fires than injections");
+    repeat (300) @(posedge clk);
+    arm_injection(bank_t'(stimulus.below(NumBanks)), 0, 1'b1, 1'b0, stimulus.below(EccWordWidth),
+                  0);
+    wait_injection(20000, "readout clear");
+    wait_all_done();
+    run_frame(TrafficUniform, 3000, 1'b1);
+    wait_all_done();
+  endtask
+
   // MAIN
   string test_name;
   int unsigned seed;
@@ -721,7 +1433,10 @@ module tb_lrp_hist;
     frame_done_buffer = '0;
     boundary_buffer = '0;
     close = '0;
+    ecc_inject = '0;
     for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      ce_seen[buffer] = 0;
+      ue_seen[buffer] = 0;
       expected_shots[buffer] = '0;
       dropped_total[buffer] = 0;
       lost_total[buffer] = 0;
@@ -738,12 +1453,21 @@ module tb_lrp_hist;
     if (test_name == "all" || test_name == "backpressure") test_backpressure();
     if (test_name == "all" || test_name == "edges") test_edges();
     if (test_name == "all" || test_name == "overflow") test_overflow();
+    if (test_name == "all" || test_name == "four_lanes") test_four_lanes();
+    if (test_name == "all" || test_name == "hot_flips") test_hot_flips();
+    if (test_name == "all" || test_name == "flips") test_flips();
+    if (test_name == "all" || test_name == "double") test_double();
+    if (test_name == "all" || test_name == "inject") test_inject();
     wait_all_done();
     if (test_name == "all" || test_name == "reset") test_reset();
     wait_all_done();
     repeat (10) @(posedge clk);
 
     check(frames_completed > 0, "no frame completed");
+    $display(
+        "code: CE %0d and %0d, UE %0d and %0d, flips %0d read and %0d overwritten, %0d injections fired, %0d refusals",
+        ce_seen[0], ce_seen[1], ue_seen[0], ue_seen[1], flips_counted, flips_overwritten,
+        injections_fired, injections_refused);
     finish_checks();
   end
 
