@@ -2143,5 +2143,7 @@ clone of the same commit took 1,802 s (30 minutes) and 10,269 s of CPU, so the s
 more CPU with six jobs at a time than with two. Both failed one step, coverage, on the exclusion of the
 ``AGE_HIGHER`` increment, which ``dma_bind_formal_sim`` reaches (see Exclusions). Every test
 passed in both, and the coverage report of both runs passes without that exclusion, which the
-next commit removed. No run on 8 idle cores was made of this tree, because the machine held the
-2-core run.
+next commit removed. No run on 8 idle cores was made of this tree by hand, because the machine
+held the 2-core run. The CI run of the landing that followed (c151225, the same steps) passed in
+1,222 s (20 minutes) on that machine's 8 cores, which is within the target of about 30 minutes.
+That figure is the CI record of the landing and comes without a CPU time.
