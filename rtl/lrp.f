@@ -3,6 +3,7 @@ lrp_pkg.sv
 lrp_regs_pkg.sv
 lrp_reset_sync.sv
 lrp_ram_1r1w.sv
+lrp_ram_1r1w_bytes.sv
 lrp_ecc_enc.sv
 lrp_ecc_dec.sv
 lrp_adapt.sv
@@ -12,6 +13,7 @@ lrp_bgest_ambient.sv
 lrp_bgest_coates.sv
 lrp_divider.sv
 lrp_hist.sv
+lrp_hist_ram.sv
 lrp_hist_bank.sv
 lrp_hist_combine.sv
 lrp_hist_ctrl.sv
