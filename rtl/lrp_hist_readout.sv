@@ -1,4 +1,4 @@
-// Readout engine that reads and clears a buffer group by group and forks the beats.
+// Readout engine that reads and clears a buffer row by row and forks the beats in bin order.
 module lrp_hist_readout
   import lrp_pkg::*;
 #(
@@ -9,7 +9,8 @@ module lrp_hist_readout
     localparam int unsigned ChannelBits = $clog2(ChannelCount),
     localparam int unsigned BinBits = $clog2(BinCount),
     localparam int unsigned BankBits = $clog2(BankCount),
-    localparam int unsigned AddrBits = ChannelBits + BinBits - BankBits
+    localparam int unsigned AddrBits = ChannelBits + BinBits - BankBits,
+    localparam int unsigned RowBits = AddrBits - RowLaneWidth
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -20,13 +21,18 @@ module lrp_hist_readout
     output logic    active_o,
 
     // RAM PORTS OF THE BUFFER BEING READ
-    output buffer_t                                                 buffer_o,
-    output logic    [ BankCount-1:0]                                bank_enable_o,
-    output logic    [  AddrBits-1:0]                                addr_o,
-    input  logic    [NumBuffers-1:0][BankCount-1:0][CountWidth-1:0] read_data_i,
+    output buffer_t                                   buffer_o,
+    output logic      [ BankCount-1:0]                bank_enable_o,
+    output logic      [   RowBits-1:0]                row_o,
+    output ecc_word_t                                 clear_word_o,
+    input  ecc_word_t [NumBuffers-1:0][BankCount-1:0] read_data_i,
 
-    // SATURATION FLAGS
+    // CHANNEL FLAGS
     input logic [NumBuffers-1:0][ChannelCount-1:0] saturated_i,
+    input logic [NumBuffers-1:0][ChannelCount-1:0] ue_i,
+
+    // ROW DECODES
+    output ecc_read_t [BinsPerGroup-1:0] ecc_read_o,
 
     // FORK
     output logic          readout_valid_o,
@@ -43,6 +49,12 @@ module lrp_hist_readout
   localparam int unsigned BankRotate = LaneSelectBits;
   localparam int unsigned SkidPointerBits = $clog2(SkidDepth);
   localparam int unsigned SkidCountBits = $clog2(SkidDepth + 1);
+
+  // A block is the 16 groups of one channel that share a row in every bank. Its groups run
+  // through the row lanes in turn, and within a lane through the sets of four banks.
+  localparam int unsigned SetCount = BankCount / BinsPerGroup;
+  localparam int unsigned SetBits = (SetCount > 1) ? $clog2(SetCount) : 1;
+  localparam int unsigned HeldLanes = RowLanes - 1;
 
   // BANK HASH
   function automatic logic [BankBits-1:0] bank_hash(logic [ChannelBits-1:0] channel,
@@ -66,35 +78,42 @@ module lrp_hist_readout
   endfunction
 
   // ISSUE
-  // A read is issued only while the skid buffer can take its beat, counting reads still in
-  // the RAM. Each read writes zero to the same words in the same cycle and still returns the
-  // old words.
+  // A beat is issued only while the skid buffer can take it, counting the beats still in the
+  // RAM and decode stages. Only the groups of lane 0 read the RAM. Each read writes the zero
+  // code word to the same row in the same cycle and still returns the old word.
   logic active_q;
   buffer_t buffer_q;
   logic [PositionBits-1:0] position_q;
   logic [SkidCountBits-1:0] reserved_q;
 
   logic issue;
+  logic issue_reads;
   logic pop;
   logic [ChannelBits-1:0] issue_channel;
   logic [GroupBits-1:0] issue_group;
   logic [BinsPerGroup-1:0][BankBits-1:0] issue_bank;
+  logic [RowBits-1:0] issue_row;
   logic issue_last;
 
   assign {issue_channel, issue_group} = position_q;
   assign issue = active_q && (reserved_q < SkidCountBits'(SkidDepth));
+  assign issue_reads = issue && (issue_group[BankBits-1-:RowLaneWidth] == '0);
+  assign issue_row = RowBits'(position_q >> BankBits);
   assign issue_last = position_q == {PositionBits{1'b1}};
 
   always_comb begin
     bank_enable_o = '0;
     for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
       issue_bank[lane] = bank_hash(issue_channel, {issue_group, LaneSelectBits'(lane)});
-      bank_enable_o[issue_bank[lane]] = issue;
+      bank_enable_o[issue_bank[lane]] = issue_reads;
     end
   end
 
   assign buffer_o = buffer_q;
-  assign addr_o   = {issue_channel, issue_group[GroupBits-1-:(BinBits-BankBits)]};
+  assign row_o = issue_row;
+  assign clear_word_o = {
+    ecc_check('0, ecc_addr_of(buffer_q, hist_row_t'(issue_row))), ecc_data_t'(0)
+  };
   assign active_o = active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,20 +137,25 @@ module lrp_hist_readout
     end
   end
 
-  // RAM LATENCY
+  // RAM LATENCY AND DECODE
   logic fetch_valid_q;
+  logic fetch_reads_q;
   buffer_t fetch_buffer_q;
   logic [ChannelBits-1:0] fetch_channel_q;
   logic [GroupBits-1:0] fetch_group_q;
   logic [BinsPerGroup-1:0][BankBits-1:0] fetch_bank_q;
+  logic [RowBits-1:0] fetch_row_q;
   logic fetch_saturated_q;
+  logic fetch_ue_q;
   logic fetch_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_valid_q <= 1'b0;
+      fetch_reads_q <= 1'b0;
     end else begin
       fetch_valid_q <= issue;
+      fetch_reads_q <= issue_reads;
     end
   end
 
@@ -140,22 +164,152 @@ module lrp_hist_readout
     fetch_channel_q   <= issue_channel;
     fetch_group_q     <= issue_group;
     fetch_bank_q      <= issue_bank;
+    fetch_row_q       <= issue_row;
     fetch_saturated_q <= saturated_i[buffer_q][issue_channel];
+    fetch_ue_q        <= ue_i[buffer_q][issue_channel];
     fetch_last_q      <= issue_last;
   end
 
-  readout_beat_t fetch_beat;
-  always_comb begin
-    fetch_beat = '0;
-    fetch_beat.buffer = fetch_buffer_q;
-    fetch_beat.channel = channel_t'(fetch_channel_q);
-    fetch_beat.group = group_t'(fetch_group_q);
-    for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
-      fetch_beat.counts[lane] = read_data_i[fetch_buffer_q][fetch_bank_q[lane]];
+  ecc_addr_t fetch_addr;
+  ecc_word_t [BinsPerGroup-1:0] fetch_word;
+  ecc_data_t [BinsPerGroup-1:0] fetch_data;
+  ecc_check_t [BinsPerGroup-1:0] fetch_syndrome;
+  ecc_class_e [BinsPerGroup-1:0] fetch_class;
+
+  assign fetch_addr = ecc_addr_of(fetch_buffer_q, hist_row_t'(fetch_row_q));
+
+  for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : gen_decoder
+    assign fetch_word[lane] = read_data_i[fetch_buffer_q][fetch_bank_q[lane]];
+
+    lrp_ecc_dec u_decoder (
+        .word_i    (fetch_word[lane]),
+        .addr_i    (fetch_addr),
+        .data_o    (fetch_data[lane]),
+        .syndrome_o(fetch_syndrome[lane]),
+        .class_o   (fetch_class[lane])
+    );
+  end
+
+  // DECODED ROWS
+  // A UE row's data goes on as read, which is what the decoder returns for it.
+  logic decode_valid_q;
+  logic decode_reads_q;
+  buffer_t decode_buffer_q;
+  logic [ChannelBits-1:0] decode_channel_q;
+  logic [GroupBits-1:0] decode_group_q;
+  logic [BinsPerGroup-1:0][BankBits-1:0] decode_bank_q;
+  logic [RowBits-1:0] decode_row_q;
+  logic decode_saturated_q;
+  logic decode_ue_q;
+  logic decode_last_q;
+  ecc_data_t [BinsPerGroup-1:0] decode_data_q;
+  ecc_check_t [BinsPerGroup-1:0] decode_syndrome_q;
+  ecc_class_e [BinsPerGroup-1:0] decode_class_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_valid_q <= 1'b0;
+      decode_reads_q <= 1'b0;
+    end else begin
+      decode_valid_q <= fetch_valid_q;
+      decode_reads_q <= fetch_reads_q;
     end
-    fetch_beat.saturated = fetch_saturated_q;
-    fetch_beat.last_in_channel = fetch_group_q == {GroupBits{1'b1}};
-    fetch_beat.last_in_frame = fetch_last_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    decode_buffer_q    <= fetch_buffer_q;
+    decode_channel_q   <= fetch_channel_q;
+    decode_group_q     <= fetch_group_q;
+    decode_bank_q      <= fetch_bank_q;
+    decode_row_q       <= fetch_row_q;
+    decode_saturated_q <= fetch_saturated_q;
+    decode_ue_q        <= fetch_ue_q;
+    decode_last_q      <= fetch_last_q;
+    if (fetch_reads_q) begin
+      decode_data_q     <= fetch_data;
+      decode_syndrome_q <= fetch_syndrome;
+      decode_class_q    <= fetch_class;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
+      ecc_read_o[lane].valid     = decode_reads_q;
+      ecc_read_o[lane].buffer    = decode_buffer_q;
+      ecc_read_o[lane].bank      = bank_t'(decode_bank_q[lane]);
+      ecc_read_o[lane].row       = hist_row_t'(decode_row_q);
+      ecc_read_o[lane].ecc_class = decode_class_q[lane];
+      ecc_read_o[lane].syndrome  = decode_syndrome_q[lane];
+    end
+  end
+
+  // HELD LANES
+  // Lanes 1 to 3 of the rows read for a set wait here until the groups of their lane come up,
+  // 4, 8 and 12 groups later. The four bins of a group use the same decoders as the group of
+  // lane 0 that read their rows, because the bank depends only on the bin's low four bits.
+  logic [SetCount-1:0][BinsPerGroup-1:0][HeldLanes-1:0][CountWidth-1:0] held_q;
+  logic [RowLaneWidth-1:0] decode_lane;
+  logic [SetBits-1:0] decode_set;
+
+  assign decode_lane = decode_group_q[BankBits-1-:RowLaneWidth];
+
+  if (SetCount > 1) begin : gen_sets
+    assign decode_set = decode_group_q[SetBits-1:0];
+  end else begin : gen_one_set
+    assign decode_set = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decode_reads_q) begin
+      for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
+        held_q[decode_set][lane] <= decode_data_q[lane][EccDataWidth-1:CountWidth];
+      end
+    end
+  end
+
+  // UE FLAG
+  // A channel's flag is its accumulation flag, or any UE that its rows gave so far.
+  logic decode_found_ue;
+  logic channel_ue;
+  logic channel_ue_q;
+
+  always_comb begin
+    decode_found_ue = 1'b0;
+    for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
+      if (decode_class_q[lane] == EccUncorrectable) begin
+        decode_found_ue = decode_reads_q;
+      end
+    end
+  end
+
+  assign channel_ue = decode_ue_q || decode_found_ue || (channel_ue_q && (decode_group_q != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      channel_ue_q <= 1'b0;
+    end else if (decode_valid_q) begin
+      channel_ue_q <= channel_ue;
+    end
+  end
+
+  // BEAT
+  readout_beat_t decode_beat;
+  always_comb begin
+    decode_beat = '0;
+    decode_beat.buffer = decode_buffer_q;
+    decode_beat.channel = channel_t'(decode_channel_q);
+    decode_beat.group = group_t'(decode_group_q);
+    for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
+      if (decode_lane == '0) begin
+        decode_beat.counts[lane] = decode_data_q[lane][CountWidth-1:0];
+      end else begin
+        decode_beat.counts[lane] = held_q[decode_set][lane][decode_lane-RowLaneWidth'(1)];
+      end
+    end
+    decode_beat.saturated = decode_saturated_q;
+    decode_beat.ue = channel_ue;
+    decode_beat.last_in_channel = decode_group_q == {GroupBits{1'b1}};
+    decode_beat.last_in_frame = decode_last_q;
   end
 
   // SKID BUFFER
@@ -168,8 +322,8 @@ module lrp_hist_readout
   assign skid_valid = skid_count_q != '0;
 
   always_ff @(posedge clk_i) begin
-    if (fetch_valid_q) begin
-      skid_q[skid_write_q] <= fetch_beat;
+    if (decode_valid_q) begin
+      skid_q[skid_write_q] <= decode_beat;
     end
   end
 
@@ -179,9 +333,9 @@ module lrp_hist_readout
       skid_read_q  <= '0;
       skid_count_q <= '0;
     end else begin
-      skid_write_q <= skid_write_q + SkidPointerBits'(fetch_valid_q);
+      skid_write_q <= skid_write_q + SkidPointerBits'(decode_valid_q);
       skid_read_q  <= skid_read_q + SkidPointerBits'(pop);
-      skid_count_q <= skid_count_q + SkidCountBits'(fetch_valid_q) - SkidCountBits'(pop);
+      skid_count_q <= skid_count_q + SkidCountBits'(decode_valid_q) - SkidCountBits'(pop);
     end
   end
 
@@ -212,8 +366,11 @@ module lrp_hist_readout
   // ASSERTIONS
   `LRP_ASSERT(StartOnlyWhenIdle, start_i |-> !active_q, clk_i, rst_ni)
   `LRP_ASSERT(SkidNeverOverflows,
-              fetch_valid_q |-> skid_count_q < SkidCountBits'(SkidDepth) || pop, clk_i, rst_ni)
-  `LRP_ASSERT(ReservedCoversSkid, skid_count_q <= reserved_q, clk_i, rst_ni)
+              decode_valid_q |-> skid_count_q < SkidCountBits'(SkidDepth) || pop, clk_i, rst_ni)
+  `LRP_ASSERT(
+      ReservedCoversSkid,
+      SkidCountBits'(fetch_valid_q) + SkidCountBits'(decode_valid_q) + skid_count_q <= reserved_q,
+      clk_i, rst_ni)
   `LRP_ASSERT(ReservedWithinDepth, reserved_q <= SkidCountBits'(SkidDepth), clk_i, rst_ni)
   `LRP_ASSERT(TakenOnlyWithBeat, readout_taken_q || dump_taken_q |-> skid_valid, clk_i, rst_ni)
   `LRP_ASSERT(NotBothTaken, !(readout_taken_q && dump_taken_q), clk_i, rst_ni)
@@ -223,11 +380,16 @@ module lrp_hist_readout
               clk_i, rst_ni)
   `LRP_ASSERT(BeatHoldsUntilBothTook, skid_valid && !pop |=> skid_valid && $stable(readout_o),
               clk_i, rst_ni)
-  `LRP_ASSERT(GroupBanksDistinct, issue |-> $countones(bank_enable_o) == BinsPerGroup, clk_i,
+  `LRP_ASSERT(ReadsOnlyAtLaneZero, bank_enable_o != '0 |-> issue_reads, clk_i, rst_ni)
+  `LRP_ASSERT(GroupBanksDistinct, issue_reads |-> $countones(bank_enable_o) == BinsPerGroup, clk_i,
               rst_ni)
+  `LRP_ASSERT(ReadDataKnown, fetch_reads_q |-> !$isunknown(fetch_word), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(ReadoutValidKnown, {readout_valid_o, dump_valid_o}, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(EccReadValidKnown, decode_reads_q, clk_i, rst_ni)
 
   `LRP_ASSERT_INIT(GroupSpansBanks, BankBits >= LaneSelectBits)
+  `LRP_ASSERT_INIT(RowWithinChannel, BinBits >= BankBits + RowLaneWidth)
+  `LRP_ASSERT_INIT(RowFitsCode, RowBits <= RowWidth && RowLanes == BinsPerGroup)
   `LRP_ASSERT_INIT(SkidDepthIsPowerOfTwo, (1 << SkidPointerBits) == SkidDepth)
 
 endmodule
