@@ -1,8 +1,11 @@
+// The macro build runs under its own top name, so that each top has one file list.
 `ifdef LRP_ASAP7_MACROS
-module tb_lrp_hist_ram_asap7;
+`define TB_LRP_HIST_RAM tb_lrp_hist_ram_asap7
 `else
-module tb_lrp_hist_ram;
+`define TB_LRP_HIST_RAM tb_lrp_hist_ram
 `endif
+
+module `TB_LRP_HIST_RAM;
   timeunit 1ns; timeprecision 1ps;
 
   import lrp_pkg::*;
@@ -79,7 +82,7 @@ module tb_lrp_hist_ram;
       int unsigned bit_index;
 
       wait (seed != 0);
-      source = new(longint'(seed) * 64'd7919 + longint'(size) + 1);
+      source       = new(longint'(seed) * 64'd7919 + longint'(size) + 1);
       read_enable  = 1'b0;
       write_enable = 1'b0;
       read_row     = '0;
@@ -104,9 +107,10 @@ module tb_lrp_hist_ram;
       for (int unsigned step = 0; step < Cycles; step++) begin
         @(negedge clk);
         if (expect_read) begin
-          check(read_data === expected, $sformatf(
-                "rows %0d: read of row %0d gave %h, expected %h", Rows, read_row, read_data,
-                expected));
+          check(
+              read_data === expected, $sformatf(
+              "rows %0d: read of row %0d gave %h, expected %h", Rows, read_row, read_data, expected
+              ));
         end
         if (source.chance(1)) begin
           hot = RowBits'(source.word());
@@ -120,8 +124,14 @@ module tb_lrp_hist_ram;
           unique case (source.word() % 4)
             0: begin
               check(u_ram.backdoor_peek(hot) === reference[hot], $sformatf(
-                    "rows %0d: peek of row %0d gave %h, expected %h", Rows, hot,
-                    u_ram.backdoor_peek(hot), reference[hot]));
+                    "rows %0d: peek of row %0d gave %h, expected %h",
+                    Rows,
+                    hot,
+                    u_ram.backdoor_peek(
+                        hot
+                    ),
+                    reference[hot]
+                    ));
             end
             1: begin
               u_ram.backdoor_poke(hot, word);
@@ -168,10 +178,10 @@ module tb_lrp_hist_ram;
       end
       @(negedge clk);
       if (expect_read) begin
-        check(read_data === expected, $sformatf("rows %0d: last read gave %h, expected %h", Rows,
-                                                read_data, expected));
+        check(read_data === expected, $sformatf(
+              "rows %0d: last read gave %h, expected %h", Rows, read_data, expected));
       end
-      read_enable  = 1'b0;
+      read_enable = 1'b0;
       write_enable = 1'b0;
       size_done[size] = 1'b1;
     end
@@ -183,7 +193,7 @@ module tb_lrp_hist_ram;
       localparam int unsigned DataRams = Rows / MacroRows;
       for (genvar ram = 0; ram < DataRams; ram++) begin : gen_ram
         always @(posedge mapping_request) begin
-          logic [EccDataWidth-1:0] data_row;
+          logic [ EccDataWidth-1:0] data_row;
           logic [EccCheckWidth-1:0] check_byte;
           for (int unsigned row = 0; row < MacroRows; row++) begin
 `ifdef LRP_ASAP7_MACROS
@@ -191,12 +201,18 @@ module tb_lrp_hist_ram;
             check_byte = u_ram.u_check.u_macro.g_macros.g_macro[0].u_macro.memory_q[row][
                 ram*EccCheckWidth+:EccCheckWidth];
 `else
-            data_row = u_ram.data_q[ram][row];
+            data_row   = u_ram.data_q[ram][row];
             check_byte = u_ram.check_q[row][ram*EccCheckWidth+:EccCheckWidth];
 `endif
             check({check_byte, data_row} === reference[ram*MacroRows+row], $sformatf(
-                  "data RAM %0d row %0d holds %h, expected %h", ram, row, {check_byte, data_row},
-                  reference[ram*MacroRows+row]));
+                  "data RAM %0d row %0d holds %h, expected %h",
+                  ram,
+                  row,
+                  {
+                    check_byte, data_row
+                  },
+                  reference[ram*MacroRows+row]
+                  ));
           end
         end
       end
