@@ -113,16 +113,12 @@ module lrp_hist_ram
 `ifndef SYNTHESIS
   // TESTBENCH BACKDOOR
   // The tasks change the arrays at once, so a testbench calls them away from the rising edge.
-  // A read override is armed by toggling its row's request bit and is spent when the read
-  // toggles the taken bit, so that each bit has one writer.
-  logic override_request[Rows];
-  logic override_taken[Rows];
+  logic override_armed[Rows];
   ecc_word_t override_word[Rows];
 
   initial begin
     for (int unsigned row = 0; row < Rows; row++) begin
-      override_request[row] = 1'b0;
-      override_taken[row]   = 1'b0;
+      override_armed[row] = 1'b0;
     end
   end
 
@@ -153,18 +149,15 @@ module lrp_hist_ram
   endtask
 
   task automatic backdoor_read_override(logic [RowBits-1:0] row, ecc_word_t word);
-    override_word[row] = word;
-    if (override_request[row] == override_taken[row]) begin
-      override_request[row] = !override_request[row];
-    end
+    override_word[row]  = word;
+    override_armed[row] = 1'b1;
   endtask
 
-  logic override_hit;
-  assign override_hit = read_enable_i && (override_request[read_row_i] != override_taken[read_row_i]);
-
-  always_ff @(posedge clk_i) begin
-    if (override_hit) begin
-      override_taken[read_row_i] <= override_request[read_row_i];
+  // A plain always block spends the override, because the task writes the same flags and an
+  // always_ff block must be their only writer.
+  always @(posedge clk_i) begin
+    if (read_enable_i && override_armed[read_row_i]) begin
+      override_armed[read_row_i] <= 1'b0;
     end
   end
 `endif
@@ -186,7 +179,7 @@ module lrp_hist_ram
 
   always_ff @(posedge clk_i) begin
     if (read_enable_i) begin
-      override_used_q <= override_hit;
+      override_used_q <= override_armed[read_row_i];
       override_data_q <= override_word[read_row_i];
     end
   end

@@ -34,7 +34,10 @@ module tb_lrp_hist_backdoor
       initial served_count[bank][buffer] = 0;
 
       always @(request_count) begin
-        if (request_bank == bank_t'(bank) && request_buffer == buffer_t'(buffer)) begin
+        // Some simulators start the block at time 0 for the initial value, so count 0 is no
+        // request.
+        if (request_count != 0 && request_bank == bank_t'(bank)
+            && request_buffer == buffer_t'(buffer)) begin
           unique case (request_kind)
             RequestFlip:
             `LRP_HIST_ROOT.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_flip(request_row,

@@ -65,9 +65,16 @@ module lrp_ram_1r1w_asap7 #(
     end
 
     assign write_row = MacroRowWidth'(write_addr_i >> LaneBits);
-    assign read_row = MacroRowWidth'(read_addr_i >> LaneBits);
-    assign write_macro = MacroSelWidth'(write_addr_i >> (LaneBits + MacroRowWidth));
-    assign read_macro = MacroSelWidth'(read_addr_i >> (LaneBits + MacroRowWidth));
+    assign read_row  = MacroRowWidth'(read_addr_i >> LaneBits);
+
+    if (NumMacros > 1) begin : g_select
+      assign write_macro = MacroSelWidth'(write_addr_i >> (LaneBits + MacroRowWidth));
+      assign read_macro  = MacroSelWidth'(read_addr_i >> (LaneBits + MacroRowWidth));
+    end else begin : g_single
+      assign write_macro = '0;
+      assign read_macro  = '0;
+    end
+
     assign write_word = {Lanes{write_data_i}};
     assign write_mask = MacroBits'({Width{1'b1}}) << (write_lane * Width);
 

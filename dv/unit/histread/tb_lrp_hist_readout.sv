@@ -87,27 +87,31 @@ module tb_lrp_hist_readout;
       // Bulk fills and clear checks go to each RAM directly, because a time step holds a
       // limited number of backdoor handshakes in some simulators.
       always @(fill_count) begin
-        for (int unsigned row_index = 0; row_index < Rows; row_index++) begin
-          u_ram.backdoor_poke(hist_row_t'(row_index), returned[ram_buffer][bank][row_index]);
+        if (fill_count != 0) begin
+          for (int unsigned row_index = 0; row_index < Rows; row_index++) begin
+            u_ram.backdoor_poke(hist_row_t'(row_index), returned[ram_buffer][bank][row_index]);
+          end
+          filled[bank][ram_buffer] = fill_count;
         end
-        filled[bank][ram_buffer] = fill_count;
       end
 
       always @(clear_count) begin
         ecc_word_t word;
-        for (int unsigned row_index = 0; row_index < Rows; row_index++) begin
-          word = u_ram.backdoor_peek(hist_row_t'(row_index));
-          check(reported[ram_buffer][bank][row_index], $sformatf(
-                "row %0d of bank %0d of buffer %0d never reported", row_index, bank, ram_buffer));
-          check(word == encode('0, buffer_t'(ram_buffer), hist_row_t'(row_index)), $sformatf(
-                "row %0d of bank %0d of buffer %0d holds %h after the readout",
-                row_index,
-                bank,
-                ram_buffer,
-                word
-                ));
+        if (clear_count != 0) begin
+          for (int unsigned row_index = 0; row_index < Rows; row_index++) begin
+            word = u_ram.backdoor_peek(hist_row_t'(row_index));
+            check(reported[ram_buffer][bank][row_index], $sformatf(
+                  "row %0d of bank %0d of buffer %0d never reported", row_index, bank, ram_buffer));
+            check(word == encode('0, buffer_t'(ram_buffer), hist_row_t'(row_index)), $sformatf(
+                  "row %0d of bank %0d of buffer %0d holds %h after the readout",
+                  row_index,
+                  bank,
+                  ram_buffer,
+                  word
+                  ));
+          end
+          cleared[bank][ram_buffer] = clear_count;
         end
-        cleared[bank][ram_buffer] = clear_count;
       end
     end
   end
