@@ -7,6 +7,8 @@ module tb_lrp_hist_backdoor
   import lrp_pkg::*;
 #(
     parameter int unsigned BankCount = NumBanks
+) (
+    input logic clk_i
 );
 
   typedef enum int unsigned {
@@ -62,6 +64,10 @@ module tb_lrp_hist_backdoor
                        int unsigned bit_index, ecc_word_t word);
     if (int'(bank) >= BankCount) begin
       $fatal(1, "tb_lrp_hist_backdoor: bank %0d does not exist", bank);
+    end
+    // Calls come while the clock is low, so that none shares a time step with a rising edge.
+    if (clk_i !== 1'b0) begin
+      $fatal(1, "tb_lrp_hist_backdoor: called while the clock is high");
     end
     request_kind   = kind;
     request_buffer = buffer;

@@ -3,6 +3,8 @@ module tb_lrp_hist_backdoor
   import tb_lrp_top_pkg::*;
 #(
     parameter int unsigned BankCount = NumBanks
+) (
+    input logic clk_i
 );
 
   // Stands in for the backdoor on the synthesized netlist, which has no behavioural bank

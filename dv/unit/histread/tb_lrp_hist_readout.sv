@@ -116,7 +116,7 @@ module tb_lrp_hist_readout;
     end
   end
 
-  tb_lrp_hist_backdoor u_backdoor ();
+  tb_lrp_hist_backdoor u_backdoor (.clk_i(clk));
 
   int unsigned fill_count = 0;
   int unsigned clear_count = 0;
