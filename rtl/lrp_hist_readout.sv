@@ -300,11 +300,12 @@ module lrp_hist_readout
     decode_beat.channel = channel_t'(decode_channel_q);
     decode_beat.group = group_t'(decode_group_q);
     for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
-      if (decode_lane == '0) begin
-        decode_beat.counts[lane] = decode_data_q[lane][CountWidth-1:0];
-      end else begin
-        decode_beat.counts[lane] = held_q[decode_set][lane][decode_lane-RowLaneWidth'(1)];
-      end
+      unique case (decode_lane)
+        2'd1: decode_beat.counts[lane] = held_q[decode_set][lane][0];
+        2'd2: decode_beat.counts[lane] = held_q[decode_set][lane][1];
+        2'd3: decode_beat.counts[lane] = held_q[decode_set][lane][2];
+        default: decode_beat.counts[lane] = decode_data_q[lane][CountWidth-1:0];
+      endcase
     end
     decode_beat.saturated = decode_saturated_q;
     decode_beat.ue = channel_ue;
