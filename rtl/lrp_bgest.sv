@@ -60,6 +60,7 @@ module lrp_bgest
     logic [BinsPerGroup-1:0]   in_ambient;
     logic                      block_valid;
     logic                      saturated;
+    logic                      ue;
     logic                      last_in_channel;
     logic                      last_in_frame;
   } tag_t;
@@ -75,6 +76,7 @@ module lrp_bgest
     logic     block_valid;
     logic     saturated;
     logic     clamped;
+    logic     ue;
     logic     last_in_channel;
     logic     last_in_frame;
   } meta_t;
@@ -166,6 +168,7 @@ module lrp_bgest
     tag_in.corrected = tag_in.windowed ? tag_in.fine : snapshot.profile.pileup_enable;
     tag_in.block_valid = windows[in_q.group[GroupWidth-1]].valid;
     tag_in.saturated = in_q.saturated;
+    tag_in.ue = in_q.ue;
     tag_in.last_in_channel = in_q.last_in_channel;
     tag_in.last_in_frame = in_q.last_in_frame;
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
@@ -278,6 +281,7 @@ module lrp_bgest
       meta_1_q.block_valid <= tag_out.block_valid;
       meta_1_q.saturated <= tag_out.saturated;
       meta_1_q.clamped <= tag_out.corrected && corrected_clamped;
+      meta_1_q.ue <= tag_out.ue;
       meta_1_q.last_in_channel <= tag_out.last_in_channel;
       meta_1_q.last_in_frame <= tag_out.last_in_frame;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
@@ -337,6 +341,7 @@ module lrp_bgest
   logic   [      BlockWidth-1:0] block_min_q;
   logic                          saturated_q;
   logic                          clamped_q;
+  logic                          ue_q;
   logic                          first_3;
   logic                          block_first_3;
 
@@ -358,6 +363,7 @@ module lrp_bgest
       block_sum_q     <= '0;
       saturated_q     <= 1'b0;
       clamped_q       <= 1'b0;
+      ue_q            <= 1'b0;
     end else if (advance && valid_3_q) begin
       {ambient_carry_q, ambient_low_q} <= (AmbientLowWidth + 1)'(first_3 ? '0 : ambient_low_q) +
           (AmbientLowWidth + 1)'(group_sum_3_q);
@@ -365,6 +371,7 @@ module lrp_bgest
       block_sum_q <= (block_first_3 ? '0 : block_sum_q) + BlockWidth'(group_sum_3_q);
       saturated_q <= (first_3 ? 1'b0 : saturated_q) || meta_3_q.saturated;
       clamped_q <= (first_3 ? 1'b0 : clamped_q) || meta_3_q.clamped;
+      ue_q <= (first_3 ? 1'b0 : ue_q) || meta_3_q.ue;
     end
   end
 
@@ -434,6 +441,7 @@ module lrp_bgest
       .job_block_min_i    (block_min_next),
       .job_saturated_i    (saturated_q),
       .job_clamped_i      (clamped_q),
+      .job_ue_i           (ue_q),
       .job_last_in_frame_i(meta_4_q.last_in_frame),
       .oow_read_o         (ambient_reading),
       .oow_read_buffer_o  (ambient_read_buffer),

@@ -23,6 +23,7 @@ module lrp_bgest_ambient
     input  logic        [BlockWidth-1:0] job_block_min_i,     // least block of a windowed channel
     input  logic                         job_saturated_i,
     input  logic                         job_clamped_i,
+    input  logic                         job_ue_i,
     input  logic                         job_last_in_frame_i,
 
     // OUT-OF-WINDOW COUNTS
@@ -88,6 +89,7 @@ module lrp_bgest_ambient
   logic [BlockWidth-1:0] block_min_q;
   logic saturated_q;
   logic clamped_q;
+  logic ue_q;
   logic last_in_frame_q;
   logic [OutOfWindowWidth-1:0] count_q;
   logic [BinWidth:0] length_q;
@@ -231,6 +233,7 @@ module lrp_bgest_ambient
       block_min_q     <= job_block_min_i;
       saturated_q     <= job_saturated_i;
       clamped_q       <= job_clamped_i;
+      ue_q            <= job_ue_i;
       last_in_frame_q <= job_last_in_frame_i;
       length_q        <= job_snapshot.profile.ambient_length;
       zoom_shift_q    <= job_snapshot.profile.zoom_shift;
@@ -372,6 +375,7 @@ module lrp_bgest_ambient
     info_o.windowed       = windowed_q;
     info_o.saturated      = saturated_q;
     info_o.pileup_clamped = clamped_q;
+    info_o.ue             = ue_q;
     info_o.last_in_frame  = last_in_frame_q;
   end
 

@@ -687,6 +687,8 @@ def main():
     parser.add_argument("--mixed", action="store_true",
                         help="the fine-window frames with frames between them that FINE_PILEUP "
                         "does not act on")
+    parser.add_argument("--ue", action="store_true",
+                        help="flag an uncorrectable error on one beat of some channels")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     if args.log2:
@@ -711,6 +713,12 @@ def main():
         for frame in frames:
             frame["prewin"] = [[int(v) for v in noise.integers(0, PREWIN_MAX + 1, 2)]
                                for _ in range(NUM_CHANNELS)]
+
+    # UE beats are drawn apart, so the frames stay as they are without --ue
+    ue_rng = np.random.default_rng(args.seed + 2)
+    ue_beat_lines = []
+    ue_info_lines = []
+    ue_places = set()
 
     errors_by_key = {}
     fine_stats = FineStats()
@@ -756,6 +764,14 @@ def main():
                 values = [h << VALUE_FRAC_BITS for h in hist]
                 clamped = False
             last_frame = position == len(channels) - 1
+            ue_beat = -1
+            if args.ue and ue_rng.random() < 0.3:
+                ue_beat = int(ue_rng.choice([0, NUM_BINS // BINS_PER_GROUP - 1,
+                                             int(ue_rng.integers(1, NUM_BINS // BINS_PER_GROUP - 1))]))
+                ue_places.add("first" if ue_beat == 0 else
+                              "last" if ue_beat == NUM_BINS // BINS_PER_GROUP - 1 else "middle")
+                ue_beat_lines.append(str(len(beat_lines) + ue_beat))
+                ue_info_lines.append(str(len(info_lines)))
             for group in range(NUM_BINS // BINS_PER_GROUP):
                 bins = hist[group * 4:group * 4 + 4]
                 last_channel = group == NUM_BINS // BINS_PER_GROUP - 1
@@ -781,8 +797,12 @@ def main():
                 frame["buffer"], channel, ambient, int(windowed), int(saturated_beat >= 0),
                 int(clamped), int(last_frame))))
 
+    if args.ue:
+        assert ue_places == {"first", "middle", "last"}, f"UE beats only at {ue_places}"
+        print(f"model: {len(ue_info_lines)} of {len(info_lines)} channels flagged by a UE beat")
     for name, lines in (("config.txt", config_lines), ("beats.txt", beat_lines),
-                        ("values.txt", value_lines), ("infos.txt", info_lines)):
+                        ("values.txt", value_lines), ("infos.txt", info_lines),
+                        ("ue_beats.txt", ue_beat_lines), ("ue_infos.txt", ue_info_lines)):
         with open(os.path.join(args.outdir, name), "w", encoding="ascii") as handle:
             handle.write("\n".join(lines) + "\n")
 

@@ -105,7 +105,20 @@ module tb_lrp_bgest;
 
   string         vector_dir;
 
+  // Indices of the beats and infos that carry the UE flag, one a line
+  task automatic read_indices(string name, ref int unsigned indices[$]);
+    int handle;
+    int unsigned index;
+    handle = open_vector(vector_dir, name, "tb_lrp_bgest");
+    while ($fscanf(handle, "%d", index) == 1) begin
+      indices.push_back(index);
+    end
+    $fclose(handle);
+  endtask
+
   task automatic read_vectors();
+    int unsigned ue_beats[$];
+    int unsigned ue_infos[$];
     int handle;
     int count;
     int fields;
@@ -161,6 +174,22 @@ module tb_lrp_bgest;
     read_readout_beats(vector_dir, "beats.txt", "tb_lrp_bgest", beats);
     read_value_beats(vector_dir, "values.txt", "tb_lrp_bgest", values.items);
     read_channel_infos(vector_dir, "infos.txt", "tb_lrp_bgest", infos.items);
+
+    // UE flags
+    read_indices("ue_beats.txt", ue_beats);
+    read_indices("ue_infos.txt", ue_infos);
+    foreach (ue_beats[i]) begin
+      if (ue_beats[i] >= beats.size()) $fatal(1, "FAIL tb_lrp_bgest UE beat %0d", ue_beats[i]);
+      beats[ue_beats[i]].ue = 1'b1;
+    end
+    foreach (ue_infos[i]) begin
+      if (ue_infos[i] >= infos.items.size()) $fatal(1, "FAIL tb_lrp_bgest UE info %0d", ue_infos[i]);
+      infos.items[ue_infos[i]].ue = 1'b1;
+    end
+    if (ue_beats.size() != 0) begin
+      $display("tb_lrp_bgest: %0d UE beats, %0d flagged channel infos", ue_beats.size(),
+               ue_infos.size());
+    end
 
     count = 0;
     for (int f = 0; f < frames.size(); f++) begin
