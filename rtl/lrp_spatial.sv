@@ -527,6 +527,7 @@ module lrp_spatial
       .info_windowed_i (info_i.windowed),
       .info_saturated_i(info_i.saturated),
       .info_clamped_i  (info_i.pileup_clamped),
+      .info_ue_i       (info_i.ue),
       .info_last_i     (info_i.last_in_frame),
       .centre_slot_i   (out_slot_q),
       .centre_channel_i(out_channel_q),

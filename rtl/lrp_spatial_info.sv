@@ -29,6 +29,7 @@ module lrp_spatial_info
     input  logic                                   info_windowed_i,
     input  logic                                   info_saturated_i,
     input  logic                                   info_clamped_i,
+    input  logic                                   info_ue_i,
     input  logic                                   info_last_i,
     input  logic          [         SlotWidth-1:0] centre_slot_i,
     input  logic          [   FrameCountWidth-1:0] centre_channel_i,
@@ -86,6 +87,7 @@ module lrp_spatial_info
   ambient_t     [            Slots-1:0] slot_ambient_q;
   logic         [            Slots-1:0] slot_saturated_q;
   logic         [            Slots-1:0] slot_clamped_q;
+  logic         [            Slots-1:0] slot_ue_q;
   logic         [            Slots-1:0] slot_info_windowed_q;
   logic         [            Slots-1:0] slot_info_last_q;
   logic         [            Slots-1:0] slot_info_epoch_q;
@@ -132,6 +134,7 @@ module lrp_spatial_info
         slot_ambient_q[slot]       <= info_ambient_i;
         slot_saturated_q[slot]     <= info_saturated_i;
         slot_clamped_q[slot]       <= info_clamped_i;
+        slot_ue_q[slot]            <= info_ue_i;
         slot_info_windowed_q[slot] <= info_windowed_i;
         slot_info_last_q[slot]     <= info_last_i;
         slot_info_epoch_q[slot]    <= epoch_i;
@@ -198,6 +201,7 @@ module lrp_spatial_info
         engine_own.windowed       = slot_info_windowed_q[slot];
         engine_own.saturated      = slot_saturated_q[slot];
         engine_own.pileup_clamped = slot_clamped_q[slot];
+        engine_own.ue             = slot_ue_q[slot];
         engine_own.last_in_frame  = slot_info_last_q[slot];
       end
     end
@@ -222,6 +226,7 @@ module lrp_spatial_info
       .slot_ambients_i (slot_ambient_q),
       .slot_saturated_i(slot_saturated_q),
       .slot_clamped_i  (slot_clamped_q),
+      .slot_ue_i       (slot_ue_q),
       .idle_o          (engine_idle),
       .done_o          (engine_done),
       .accept_i        (engine_accept),

@@ -19,6 +19,7 @@ module lrp_spatial_level
     input  ambient_t      [             Slots-1:0]                slot_ambients_i,
     input  logic          [             Slots-1:0]                slot_saturated_i,
     input  logic          [             Slots-1:0]                slot_clamped_i,
+    input  logic          [             Slots-1:0]                slot_ue_i,
     output logic                                                  idle_o,
     output logic                                                  done_o,
     input  logic                                                  accept_i,
@@ -75,11 +76,13 @@ module lrp_spatial_level
   logic [SquareWidth-1:0] corner_square_q;
   logic saturated_q;
   logic clamped_q;
+  logic ue_q;
   logic [TallyWidth-1:0] absent_edges;
   logic [TallyWidth-1:0] absent_corners;
   logic [NumNeighbours-1:0] weighted;
   logic neighbours_saturated;
   logic neighbours_clamped;
+  logic neighbours_ue;
 
   assign absent_edges   = TallyWidth'(4) - TallyWidth'($countones(present_q & EdgeMask));
   assign absent_corners = TallyWidth'(4) - TallyWidth'($countones(present_q & ~EdgeMask));
@@ -88,6 +91,7 @@ module lrp_spatial_level
   always_comb begin
     neighbours_saturated = 1'b0;
     neighbours_clamped   = 1'b0;
+    neighbours_ue        = 1'b0;
     for (int position = 0; position < NumNeighbours; position++) begin
       weighted[position] = present_q[position] &&
           (EdgeMask[position] ? weight_edge_q != '0 : weight_corner_q != '0);
@@ -95,6 +99,7 @@ module lrp_spatial_level
         if (weighted[position] && slots_q[position] == SlotWidth'(slot)) begin
           neighbours_saturated = neighbours_saturated || slot_saturated_i[slot];
           neighbours_clamped   = neighbours_clamped || slot_clamped_i[slot];
+          neighbours_ue        = neighbours_ue || slot_ue_i[slot];
         end
       end
     end
@@ -115,6 +120,7 @@ module lrp_spatial_level
           WeightSumWidth'(weight_corner_q) * WeightSumWidth'(absent_corners);
       saturated_q <= own_q.saturated || neighbours_saturated;
       clamped_q <= own_q.pileup_clamped || neighbours_clamped;
+      ue_q <= own_q.ue || neighbours_ue;
     end
     if (state_q == StateSquares) begin
       centre_square_q <= SquareWidth'(centre_weight_q) * SquareWidth'(centre_weight_q);
@@ -331,6 +337,7 @@ module lrp_spatial_level
       result_o.ambient_var = clamp_variance ? AmbientMax : variance_q[VarianceShift+:AmbientWidth];
       result_o.saturated = saturated_q;
       result_o.pileup_clamped = clamped_q;
+      result_o.ue = ue_q;
     end
   end
 
@@ -346,5 +353,20 @@ module lrp_spatial_level
   `LRP_ASSERT(CentreWeightInRange, state_q == StateSquares |-> centre_weight_q <= 12'd2295, clk_i,
               rst_ni)
   `LRP_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
+
+  // COVER
+`ifndef SYNTHESIS
+  logic [NumNeighbours-1:0] present_ue;
+
+  always_comb begin
+    for (int position = 0; position < NumNeighbours; position++) begin
+      present_ue[position] = present_q[position] && slot_ue_i[slots_q[position]];
+    end
+  end
+
+  `LRP_COVER(UeFromNeighbour, state_q == StateSquares && ue_q && !own_q.ue, clk_i, rst_ni)
+  `LRP_COVER(UeOfUnweightedNeighbour,
+             state_q == StateSquares && !ue_q && (present_ue & ~weighted) != '0, clk_i, rst_ni)
+`endif
 
 endmodule

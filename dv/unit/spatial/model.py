@@ -102,6 +102,7 @@ def filter_channel(frame, channel, stats):
     variance_sum = centre * centre * ambient
     saturated = frame["saturated"][channel]
     pileup = frame["pileup"][channel]
+    ue = frame["ue"][channel]
     for neighbour, kind in present:
         weight_n = w_e if kind == "edge" else w_k
         level_sum += weight_n * frame["ambients"][neighbour]
@@ -109,6 +110,13 @@ def filter_channel(frame, channel, stats):
         if weight_n:
             saturated |= frame["saturated"][neighbour]
             pileup |= frame["pileup"][neighbour]
+            ue |= frame["ue"][neighbour]
+        elif frame["ue"][neighbour]:
+            stats["ue_unweighted"] += 1
+    stats["ue_spread"] += ue and not frame["ue"][channel]
+    present_channels = {n for n, _ in present}
+    stats["ue_absent"] += any(frame["ue"][n] and n not in present_channels
+                              for n, _ in neighbours(channel, frame["cols"]))
     if clamped.any():
         saturated = 1
     new_ambient = level_sum >> 4
@@ -117,7 +125,7 @@ def filter_channel(frame, channel, stats):
     stats["variance_clamps"] += new_variance > AMBIENT_MAX
     stats["edge_channels"] += len(present) < 8
     info = {"ambient": min(AMBIENT_MAX, new_ambient), "ambient_var": min(AMBIENT_MAX, new_variance),
-            "saturated": saturated, "pileup": pileup}
+            "saturated": saturated, "pileup": pileup, "ue": ue}
     return out, total, info
 
 
@@ -134,7 +142,7 @@ def run_frame(frame, stats):
         else:
             values = frame["values"][channel].copy()
             info = {"ambient": ambient, "ambient_var": ambient, "saturated": frame["saturated"][channel],
-                    "pileup": frame["pileup"][channel]}
+                    "pileup": frame["pileup"][channel], "ue": frame["ue"][channel]}
         info.update(buffer=frame["buffer"], channel=channel, windowed=int(frame["windowed"][channel]),
                     last_in_frame=int(channel == NUM_CHANNELS - 1))
         outputs.append(values)
@@ -279,6 +287,26 @@ def build_frames(rng):
     return frames
 
 
+# UE FLAGS
+# Drawn from their own generator after the frames, so the frames stay as they are without --ue.
+# The extra frames give COLS 8 with a zero edge or corner weight and a zero centre weight.
+def add_ue_frames(rng, frames):
+    def add(*args, **kwargs):
+        frames.append(make_frame(rng, len(frames) % 2, *args, **kwargs))
+
+    add(True, 8, (16, 0, int(rng.integers(1, 256))), 0, holes=6, ambient_kinds=("level",))
+    add(True, 8, (16, int(rng.integers(1, 256)), 0), int(rng.integers(1, 64)), holes=6,
+        zoom_share=0.2, ambient_kinds=("level",))
+    add(True, 4, (0, int(rng.integers(1, 256)), int(rng.integers(1, 256))), 16, holes=3,
+        ambient_kinds=("level",))
+    add(True, 1, GAUSSIAN, 16, holes=4, ambient_kinds=("level",))
+
+
+def draw_ue(rng, frames, share):
+    for frame in frames:
+        frame["ue"] = [int(rng.random() < share) for _ in range(NUM_CHANNELS)]
+
+
 # VECTOR FILES
 def beat_lines(frame, values):
     lines = []
@@ -294,7 +322,7 @@ def beat_lines(frame, values):
 
 def info_line(info):
     return " ".join(str(int(info[key])) for key in ("buffer", "channel", "ambient", "ambient_var", "windowed",
-                                                     "saturated", "pileup", "last_in_frame"))
+                                                     "saturated", "pileup", "last_in_frame", "ue"))
 
 
 def config_line(frame):
@@ -311,13 +339,20 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir")
     parser.add_argument("--seed", type=int, default=20261224)
+    parser.add_argument("--ue", action="store_true",
+                        help="flag some channels by an uncorrectable error, with extra frames")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     frames = build_frames(rng)
+    ue_rng = np.random.default_rng(args.seed + 1)
+    if args.ue:
+        add_ue_frames(ue_rng, frames)
+    draw_ue(ue_rng, frames, 0.12 if args.ue else 0.0)
     os.makedirs(args.outdir, exist_ok=True)
 
     stats = dict.fromkeys(("filtered_channels", "gated_bins", "gate_ties", "clamped_bins", "ambient_clamps",
-                           "variance_clamps", "edge_channels", "cross_checked_frames"), 0)
+                           "variance_clamps", "edge_channels", "cross_checked_frames", "ue_spread",
+                           "ue_unweighted", "ue_absent"), 0)
     config_lines = [str(len(frames))]
     value_lines = []
     expected_lines = []
@@ -332,7 +367,7 @@ def main():
             original = {"buffer": frame["buffer"], "channel": channel, "ambient": frame["ambients"][channel],
                         "ambient_var": frame["ambients"][channel], "windowed": int(frame["windowed"][channel]),
                         "saturated": frame["saturated"][channel], "pileup": frame["pileup"][channel],
-                        "last_in_frame": int(channel == NUM_CHANNELS - 1)}
+                        "last_in_frame": int(channel == NUM_CHANNELS - 1), "ue": frame["ue"][channel]}
             info_lines.append(info_line(original))
             expected_info_lines.append(info_line(info))
         if frame["spatial"] and frame["weights"] == IDENTITY:
@@ -351,6 +386,9 @@ def main():
     for key in ("gated_bins", "clamped_bins", "ambient_clamps", "variance_clamps", "edge_channels",
                 "cross_checked_frames"):
         assert stats[key] > 0, f"no {key} in the vectors"
+    if args.ue:
+        for key in ("ue_spread", "ue_unweighted", "ue_absent"):
+            assert stats[key] > 0, f"no {key} in the vectors"
     print(f"model: {len(frames)} frames, {len(value_lines)} beats, "
           + ", ".join(f"{key} {value}" for key, value in stats.items()))
 

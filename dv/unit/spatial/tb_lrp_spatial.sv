@@ -91,18 +91,18 @@ module tb_lrp_spatial;
   value_beat_t beats      [$];
   string       vector_dir;
 
-  // Lines of buffer, channel, ambient, variance level and four flags
+  // Lines of buffer, channel, ambient, variance level and five flags
   task automatic read_infos(string name, ref channel_info_t items[$]);
     int handle;
     int fields;
-    longint field[8];
+    longint field[9];
     handle = open_vector(vector_dir, name, "tb_lrp_spatial");
     while (!$feof(
         handle
     )) begin
       fields = $fscanf(
           handle,
-          "%d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d",
           field[0],
           field[1],
           field[2],
@@ -110,9 +110,10 @@ module tb_lrp_spatial;
           field[4],
           field[5],
           field[6],
-          field[7]
+          field[7],
+          field[8]
       );
-      if (fields == 8) begin
+      if (fields == 9) begin
         channel_info_t info;
         info                = '0;
         info.buffer         = buffer_t'(field[0]);
@@ -123,6 +124,7 @@ module tb_lrp_spatial;
         info.saturated      = field[5][0];
         info.pileup_clamped = field[6][0];
         info.last_in_frame  = field[7][0];
+        info.ue             = field[8][0];
         items.push_back(info);
       end else if (fields > 0) begin
         $fatal(1, "FAIL tb_lrp_spatial %s line %0d", name, items.size() + 1);
