@@ -84,6 +84,8 @@ module tb_lrp_mf;
   value_beat_t beats      [$];
   int unsigned frame_first[$];
   int unsigned info_last  [$];
+  int unsigned ue_pct;
+  int unsigned ue_infos = 0;
   string       vector_dir;
 
   task automatic read_vectors();
@@ -111,6 +113,21 @@ module tb_lrp_mf;
     read_channel_infos(vector_dir, "infos_expected.txt", "tb_lrp_mf", infos.items);
     read_variances("variances.txt", info_stimulus);
     read_variances("variances_expected.txt", infos.items);
+
+    // UE flags: the filter carries the info whole, so a flag drawn for an input info is expected
+    // on the same output info
+    if ($value$plusargs("ue_pct=%d", ue_pct)) begin
+      xorshift ue_source = new(64'h5DEE_CE66_D1CE_4E5B);
+      foreach (info_stimulus[i]) begin
+        if (ue_source.chance(ue_pct)) begin
+          info_stimulus[i].ue = 1'b1;
+          infos.items[i].ue   = 1'b1;
+          ue_infos++;
+        end
+      end
+      if (ue_infos == 0) $fatal(1, "FAIL tb_lrp_mf no UE flag drawn");
+      $display("tb_lrp_mf: %0d of %0d infos flagged by a UE", ue_infos, info_stimulus.size());
+    end
 
     count = 0;
     for (int f = 0; f < frames.size(); f++) begin
