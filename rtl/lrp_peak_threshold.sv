@@ -216,10 +216,12 @@ module lrp_peak_threshold
     end_item.windowed       = info_q.windowed;
     end_item.saturated      = info_q.saturated;
     end_item.pileup_clamped = info_q.pileup_clamped;
+    end_item.ue             = info_q.ue;
     end_item.echo_count     = echo_count_q;
 
     frame_item              = end_item;
     frame_item.kind         = ItemFrameEnd;
+    frame_item.ue           = 1'b0;
     frame_item.echo_count   = '0;
 
     echo_item               = end_item;
@@ -343,10 +345,11 @@ module lrp_peak_threshold
           state_q <= StateCompare;
         end
 
+        // A channel flagged by an uncorrectable error reports no echoes
         StateCompare: begin
-          echo_count_q <= pass_count;
+          echo_count_q <= info_q.ue ? '0 : pass_count;
           echo_index_q <= '0;
-          state_q      <= pass_count == '0 ? StateChannelEnd : StateEmit;
+          state_q      <= info_q.ue || pass_count == '0 ? StateChannelEnd : StateEmit;
         end
 
         StateEmit: begin
@@ -402,6 +405,13 @@ module lrp_peak_threshold
   `LRP_ASSERT(ProductFits,
               state_q == StateSign |-> variance_product_q < (ProductWidth'(1) << VarianceBits),
               clk_i, rst_ni)
+  `LRP_ASSERT(NoEchoOfFlaggedChannel, state_q == StateEmit |-> !info_q.ue, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(OutValidKnown, out_valid_q, clk_i, rst_ni)
+
+  // COVER
+  `LRP_COVER(UeEchoesWithheld, state_q == StateCompare && info_q.ue && pass_count != '0, clk_i,
+             rst_ni)
+  `LRP_COVER(UeLastInFrame, state_q == StateChannelEnd && info_q.ue && info_q.last_in_frame,
+             clk_i, rst_ni)
 
 endmodule

@@ -102,6 +102,10 @@ def channel_items(frame, channel, stats):
         stats["variance_sigma"] += 1
     if [i for i in ranked if (y[i] << 8) > plain_limit] != echoes:
         stats["variance_echoes"] += 1
+    if channel["ue"]:
+        stats["ue_channels"] += 1
+        stats["ue_withheld"] += len(echoes)
+        echoes = []
     stats["candidates"] += len(found)
     stats["echoes"] += len(echoes)
     stats["max_candidates"] = max(stats["max_candidates"], len(found))
@@ -120,7 +124,7 @@ def channel_items(frame, channel, stats):
         else:
             fields = [kind, frame["buffer"], f"{channel['channel']:x}", 0, 0] + ["0"] * 5
         fields += [hex40(background_out), f"{sigma:x}", int(channel["windowed"]),
-                   int(channel["saturated"]), int(channel["pileup"]), count]
+                   int(channel["saturated"]), int(channel["pileup"]), count, int(channel["ue"])]
         lines.append(" ".join(str(f) if isinstance(f, int) else f for f in fields))
     return lines
 
@@ -348,6 +352,9 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--variance", action="store_true",
                         help="draw a variance level a_v apart from a for every channel")
+    parser.add_argument("--ue", action="store_true",
+                        help="flag some channels by an uncorrectable error, the last channel of "
+                        "every third frame among them")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -356,8 +363,15 @@ def main():
     if args.variance:
         plans = [dict(plan, variance=True) for plan in plans]
     frames = [make_frame(rng, index, plan) for index, plan in enumerate(plans)]
+    # UE flags come from their own generator, so the frames stay as they are without --ue
+    ue_rng = np.random.default_rng(args.seed + 1)
+    for frame in frames:
+        for number, channel in enumerate(frame["channels"]):
+            last = number == len(frame["channels"]) - 1
+            channel["ue"] = args.ue and (ue_rng.random() < 0.3 or (last and frame["index"] % 3 == 0))
     stats = {"candidates": 0, "echoes": 0, "max_candidates": 0, "find_peaks_segments": 0,
-             "plateau_segments": 0, "variance_sigma": 0, "variance_echoes": 0}
+             "plateau_segments": 0, "variance_sigma": 0, "variance_echoes": 0, "ue_channels": 0,
+             "ue_withheld": 0}
 
     beats, infos, expected, configs = [], [], [], []
     for frame in frames:
@@ -387,15 +401,19 @@ def main():
                 frame["index"], frame["buffer"], f"{channel['channel']:x}",
                 f"{channel['ambient']:x}", f"{channel['ambient_var']:x}", int(channel["windowed"]),
                 int(channel["saturated"]),
-                int(channel["pileup"]), last_frame, release]))
+                int(channel["pileup"]), last_frame, release, int(channel["ue"])]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"],
                                                   f"{frame['channels'][-1]['channel']:x}", 0, 0]
-                                 + ["0"] * 5 + [hex40(saturate(0)), "0", 0, 0, 0, 0]))
+                                 + ["0"] * 5 + [hex40(saturate(0)), "0", 0, 0, 0, 0, 0]))
 
     for name, lines in (("config.txt", configs), ("beats.txt", beats), ("infos.txt", infos),
                         ("expected.txt", expected)):
         with open(os.path.join(args.out, name), "w") as handle:
             handle.write("\n".join(lines) + "\n")
+    if args.ue:
+        assert stats["ue_channels"] and stats["ue_withheld"], "no flagged channel with echoes"
+        print(f"model: {stats['ue_channels']} channels flagged by a UE, "
+              f"{stats['ue_withheld']} echoes withheld")
     with open(os.path.join(args.out, "counts.txt"), "w") as handle:
         handle.write(f"{len(configs)} {len(beats)} {len(infos)} {len(expected)}\n")
     print(f"model: {len(frames)} frames, {len(infos)} channels, {stats['candidates']} candidates, "

@@ -144,12 +144,12 @@ module tb_lrp_peak;
   int info_frame[], info_buffer[], info_channel[], info_release[];
   ambient_t info_ambient[];
   ambient_t info_ambient_var[];
-  bit info_windowed[], info_saturated[], info_pileup[], info_last_frame[];
+  bit info_windowed[], info_saturated[], info_pileup[], info_last_frame[], info_ue[];
   int exp_kind[], exp_buffer[], exp_channel[], exp_echo[], exp_bin[], exp_count[];
   filtered_t exp_hood[][5];
   filtered_t exp_background[];
   logic [SqrtWidth-1:0] exp_sigma[];
-  bit exp_windowed[], exp_saturated[], exp_pileup[];
+  bit exp_windowed[], exp_saturated[], exp_pileup[], exp_ue[];
 
   task automatic read_vectors();
     int fd, n, frame;
@@ -216,11 +216,12 @@ module tb_lrp_peak;
     info_saturated = new[num_infos];
     info_pileup = new[num_infos];
     info_last_frame = new[num_infos];
+    info_ue = new[num_infos];
     fd = open_vector(directory, "infos.txt", "tb_lrp_peak");
     for (int i = 0; i < num_infos; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %h %h %h %d %d %d %d %d",
+          "%d %d %h %h %h %d %d %d %d %d %d",
           info_frame[i],
           info_buffer[i],
           info_channel[i],
@@ -230,9 +231,10 @@ module tb_lrp_peak;
           info_saturated[i],
           info_pileup[i],
           info_last_frame[i],
-          info_release[i]
+          info_release[i],
+          info_ue[i]
       );
-      if (n != 10) $fatal(1, "bad infos.txt line %0d", i);
+      if (n != 11) $fatal(1, "bad infos.txt line %0d", i);
     end
     $fclose(fd);
 
@@ -248,11 +250,12 @@ module tb_lrp_peak;
     exp_windowed = new[num_expected];
     exp_saturated = new[num_expected];
     exp_pileup = new[num_expected];
+    exp_ue = new[num_expected];
     fd = open_vector(directory, "expected.txt", "tb_lrp_peak");
     for (int i = 0; i < num_expected; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %h %d %d %h %h %h %h %h %h %h %d %d %d %d",
+          "%d %d %h %d %d %h %h %h %h %h %h %h %d %d %d %d %d",
           exp_kind[i],
           exp_buffer[i],
           exp_channel[i],
@@ -268,9 +271,10 @@ module tb_lrp_peak;
           exp_windowed[i],
           exp_saturated[i],
           exp_pileup[i],
-          exp_count[i]
+          exp_count[i],
+          exp_ue[i]
       );
-      if (n != 16) $fatal(1, "bad expected.txt line %0d", i);
+      if (n != 17) $fatal(1, "bad expected.txt line %0d", i);
     end
     $fclose(fd);
   endtask
@@ -309,7 +313,11 @@ module tb_lrp_peak;
       fail($sformatf("kind %0d, expected %0d", item.kind, exp_kind[i]));
     end else if (int'(item.buffer) != exp_buffer[i]) begin
       fail($sformatf("buffer %0d, expected %0d", item.buffer, exp_buffer[i]));
-    end else if (exp_kind[i] != int'(ItemFrameEnd)) begin
+    end else if (exp_kind[i] == int'(ItemFrameEnd)) begin
+      if (item.ue !== 1'b0) begin
+        fail("frame end carries the UE flag");
+      end
+    end else begin
       if (int'(item.channel) != exp_channel[i]) begin
         fail($sformatf("channel %0d, expected %0d", item.channel, exp_channel[i]));
       end
@@ -326,7 +334,7 @@ module tb_lrp_peak;
              ));
       end
       if (item.windowed != exp_windowed[i] || item.saturated != exp_saturated[i]
-          || item.pileup_clamped != exp_pileup[i]) begin
+          || item.pileup_clamped != exp_pileup[i] || item.ue != exp_ue[i]) begin
         fail("channel flags differ");
       end
       if (exp_kind[i] == int'(ItemEcho)) begin
@@ -427,6 +435,7 @@ module tb_lrp_peak;
           info_if.data.saturated      <= info_saturated[next];
           info_if.data.pileup_clamped <= info_pileup[next];
           info_if.data.last_in_frame  <= info_last_frame[next];
+          info_if.data.ue             <= info_ue[next];
         end
         info_index <= next;
       end
