@@ -103,6 +103,7 @@ module lrp_range
     logic       window;
     logic       saturated;
     logic       pileup_clamped;
+    logic       ue;
     logic [2:0] echo_count;
   } item_t;
 
@@ -395,6 +396,7 @@ module lrp_range
       accept_q.item.window         <= in_i.windowed && in_i.bin[BinWidth-1];
       accept_q.item.saturated      <= in_i.saturated;
       accept_q.item.pileup_clamped <= in_i.pileup_clamped;
+      accept_q.item.ue             <= in_i.ue;
       accept_q.item.echo_count     <= in_i.echo_count;
       accept_q.bin                 <= in_i.bin;
       accept_q.neighbourhood       <= in_i.neighbourhood;
@@ -918,6 +920,7 @@ module lrp_range
     point.window         = distance_q.item.window;
     point.saturated      = distance_q.item.saturated;
     point.pileup_clamped = distance_q.item.pileup_clamped;
+    point.ue             = distance_q.item.ue;
     point.echo_count     = distance_q.item.echo_count;
     if (distance_q.item.kind == ItemEcho) begin
       point.raw_intensity = distance_q.intensity;

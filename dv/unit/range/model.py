@@ -477,6 +477,9 @@ def main():
     parser.add_argument("--full", action="store_true", help="four echoes in every channel")
     parser.add_argument("--spatial", action="store_true",
                         help="add frames of a SPATIAL profile, and make most random frames SPATIAL")
+    parser.add_argument("--ue", action="store_true",
+                        help="flag some channels by an uncorrectable error: no echoes, the flag on "
+                        "the channel end")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -492,6 +495,14 @@ def main():
     shots_rng = np.random.default_rng(args.seed + 1000)
     frames = [make_frame(rng, index, plan, shots_rng) for index, plan in enumerate(plans)]
     method_checks = ratio_method_holds(np.random.default_rng(args.seed + 2000), 20000)
+    # UE flags come from their own generator, so the frames stay as they are without --ue
+    ue_rng = np.random.default_rng(args.seed + 3000)
+    ue_channels = 0
+    for frame in frames:
+        for number, channel in enumerate(frame["channels"]):
+            last = number == len(frame["channels"]) - 1
+            channel["ue"] = args.ue and (ue_rng.random() < 0.15 or (last and frame["index"] % 3 == 0))
+            ue_channels += channel["ue"]
     configs, channel_lines, items, expected = [], [], [], []
     scale_seen = set()
     shared_seen = set()
@@ -511,8 +522,10 @@ def main():
                                  f"{frame['shifts'][channel]}")
         for channel in frame["channels"]:
             flags = [int(channel["windowed"]), int(channel["saturated"]), int(channel["pileup"])]
-            count = len(channel["echoes"])
-            for echo in channel["echoes"]:
+            ue = int(channel["ue"])
+            echoes = [] if ue else channel["echoes"]
+            count = len(echoes)
+            for echo in echoes:
                 delta, raw, distance, raw_intensity, confidence, window, position = point(frame,
                                                                                           echo)
                 shift = frame["shifts"][channel["channel"]]
@@ -560,24 +573,24 @@ def main():
                                        f"{echo['bin']:x}"]
                                       + [hex40(v) for v in echo["hood"]]
                                       + [hex40(echo["background"]), f"{echo['sigma']:x}"]
-                                      + [str(f) for f in flags] + [str(count)]))
+                                      + [str(f) for f in flags] + [str(count), "0"]))
                 expected.append(" ".join(str(v) for v in [
                     ITEM_ECHO, frame["buffer"], f"{channel['channel']:x}", echo["echo"],
                     f"{distance:x}", f"{position:x}", f"{intensity:x}", f"{raw_intensity:x}",
                     f"{confidence:x}"]
                     + flags[:1]
-                    + [window] + flags[1:] + [count]))
+                    + [window] + flags[1:] + [count, 0]))
             items.append(" ".join([str(frame["index"]), str(ITEM_CHANNEL_END),
                                    str(frame["buffer"]), f"{channel['channel']:x}", "0", "0"]
-                                  + ["0"] * 7 + [str(f) for f in flags] + [str(count)]))
+                                  + ["0"] * 7 + [str(f) for f in flags] + [str(count), str(ue)]))
             expected.append(" ".join(str(v) for v in [
                 ITEM_CHANNEL_END, frame["buffer"], f"{channel['channel']:x}", 0, 0, 0, 0, 0, 0]
-                + flags[:1] + [0] + flags[1:] + [count]))
+                + flags[:1] + [0] + flags[1:] + [count, ue]))
         last = frame["channels"][-1]["channel"]
         items.append(" ".join([str(frame["index"]), str(ITEM_FRAME_END), str(frame["buffer"]),
-                               f"{last:x}", "0", "0"] + ["0"] * 7 + ["0", "0", "0", "0"]))
+                               f"{last:x}", "0", "0"] + ["0"] * 7 + ["0", "0", "0", "0", "0"]))
         expected.append(" ".join(str(v) for v in [ITEM_FRAME_END, frame["buffer"], f"{last:x}",
-                                                  0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0]))
+                                                  0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0]))
 
     # A parabola sampled on integer bins gives its vertex back to within the rounding of the
     # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
@@ -595,6 +608,10 @@ def main():
             raise SystemExit(f"model: scaling corners not reached: {sorted(wanted - scale_seen)}")
     if stats["worst_parabola"] > 1.5 / 64:
         raise SystemExit(f"model: parabolic delta off by {stats['worst_parabola'] * 64:.2f}/64")
+    if args.ue:
+        if not ue_channels:
+            raise SystemExit("model: no channel flagged by a UE")
+        print(f"model: {ue_channels} channels flagged by a UE")
     for name, lines in (("config.txt", configs), ("channels.txt", channel_lines),
                         ("items.txt", items), ("expected.txt", expected)):
         with open(os.path.join(args.out, name), "w") as handle:

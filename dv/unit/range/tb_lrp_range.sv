@@ -56,11 +56,11 @@ module tb_lrp_range;
   filtered_t item_hood[][5];
   filtered_t item_background[];
   logic [SqrtWidth-1:0] item_sigma[];
-  bit item_windowed[], item_saturated[], item_pileup[];
+  bit item_windowed[], item_saturated[], item_pileup[], item_ue[];
   int exp_kind[], exp_buffer[], exp_channel[], exp_echo[], exp_count[];
   logic [31:0] exp_distance[], exp_position[], exp_intensity[], exp_raw_intensity[];
   logic [31:0] exp_confidence[];
-  bit exp_windowed[], exp_window[], exp_saturated[], exp_pileup[];
+  bit exp_windowed[], exp_window[], exp_saturated[], exp_pileup[], exp_ue[];
 
   task automatic read_vectors();
     int fd, n, frame, channel;
@@ -116,11 +116,12 @@ module tb_lrp_range;
     item_windowed = new[num_items];
     item_saturated = new[num_items];
     item_pileup = new[num_items];
+    item_ue = new[num_items];
     fd = open_vector(directory, "items.txt", "tb_lrp_range");
     for (int i = 0; i < num_items; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %d %h %d %h %h %h %h %h %h %h %h %d %d %d %d",
+          "%d %d %d %h %d %h %h %h %h %h %h %h %h %d %d %d %d %d",
           item_frame[i],
           item_kind[i],
           item_buffer[i],
@@ -137,9 +138,10 @@ module tb_lrp_range;
           item_windowed[i],
           item_saturated[i],
           item_pileup[i],
-          item_count[i]
+          item_count[i],
+          item_ue[i]
       );
-      if (n != 17) $fatal(1, "bad items.txt line %0d", i);
+      if (n != 18) $fatal(1, "bad items.txt line %0d", i);
     end
     $fclose(fd);
 
@@ -157,11 +159,12 @@ module tb_lrp_range;
     exp_window = new[num_expected];
     exp_saturated = new[num_expected];
     exp_pileup = new[num_expected];
+    exp_ue = new[num_expected];
     fd = open_vector(directory, "expected.txt", "tb_lrp_range");
     for (int i = 0; i < num_expected; i++) begin
       n = $fscanf(
           fd,
-          "%d %d %h %d %h %h %h %h %h %d %d %d %d %d",
+          "%d %d %h %d %h %h %h %h %h %d %d %d %d %d %d",
           exp_kind[i],
           exp_buffer[i],
           exp_channel[i],
@@ -175,9 +178,10 @@ module tb_lrp_range;
           exp_window[i],
           exp_saturated[i],
           exp_pileup[i],
-          exp_count[i]
+          exp_count[i],
+          exp_ue[i]
       );
-      if (n != 14) $fatal(1, "bad expected.txt line %0d", i);
+      if (n != 15) $fatal(1, "bad expected.txt line %0d", i);
     end
     $fclose(fd);
   endtask
@@ -222,19 +226,21 @@ module tb_lrp_range;
     end else if (exp_kind[i] != int'(ItemFrameEnd)) begin
       if (int'(item.channel) != exp_channel[i] || int'(item.echo_count) != exp_count[i]
           || item.windowed != exp_windowed[i] || item.saturated != exp_saturated[i]
-          || item.pileup_clamped != exp_pileup[i]) begin
+          || item.pileup_clamped != exp_pileup[i] || item.ue != exp_ue[i]) begin
         fail($sformatf(
-             "channel %0d count %0d flags %b%b%b, expected %0d %0d %b%b%b",
+             "channel %0d count %0d flags %b%b%b%b, expected %0d %0d %b%b%b%b",
              item.channel,
              item.echo_count,
              item.windowed,
              item.saturated,
              item.pileup_clamped,
+             item.ue,
              exp_channel[i],
              exp_count[i],
              exp_windowed[i],
              exp_saturated[i],
-             exp_pileup[i]
+             exp_pileup[i],
+             exp_ue[i]
              ));
       end
       if (exp_kind[i] == int'(ItemEcho)) begin
@@ -344,6 +350,7 @@ module tb_lrp_range;
           in_if.data.windowed       <= item_windowed[next];
           in_if.data.saturated      <= item_saturated[next];
           in_if.data.pileup_clamped <= item_pileup[next];
+          in_if.data.ue             <= item_ue[next];
           in_if.data.echo_count     <= 3'(item_count[next]);
         end
         item_index <= next;
