@@ -7,7 +7,7 @@ module lrp_zoom
     input  snapshot_t     [NumBuffers-1:0] snapshots_i,
     input  logic                           point_valid_i,      // point item accepted downstream
     /* verilator lint_off UNUSEDSIGNAL */
-    input  point_item_t                    point_i,            // tracks need no intensity or flags
+    input  point_item_t                    point_i,            // tracks need no intensity
     input  profile_t                       next_profile_i,     // zoom shift and range end only
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           boundary_i,
@@ -83,7 +83,9 @@ module lrp_zoom
 
         ItemChannelEnd: begin
           seen_d = '0;
-          if (!point_i.windowed) begin
+          if (point_i.ue) begin
+            // A flagged channel stages nothing, so its tracks stay as they are
+          end else if (!point_i.windowed) begin
             if (point_i.echo_count != '0) begin
               for (int w = 0; w < NumWindows; w++) begin
                 if (point_i.echo_count <= 3'(w)) begin
@@ -246,6 +248,17 @@ module lrp_zoom
   `LRP_ASSERT(CoarseEchoHasNoWindow,
               point_valid_i && point_i.kind == ItemEcho && !point_i.windowed |-> !point_i.window,
               clk_i, rst_ni)
+  `LRP_ASSERT(FlaggedChannelHasNoEcho, point_valid_i && point_i.ue |-> point_i.kind != ItemEcho,
+              clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(BoundaryKnown, boundary_i, clk_i, rst_ni)
+
+  // COVER
+  `LRP_COVER(
+      UeHoldsMiss,
+      point_valid_i && point_i.kind == ItemChannelEnd && point_i.ue && point_i.windowed && (frame_windows & ~seen_q) != '0,
+      clk_i, rst_ni)
+  `LRP_COVER(UeHoldsCoarse,
+             point_valid_i && point_i.kind == ItemChannelEnd && point_i.ue && !point_i.windowed,
+             clk_i, rst_ni)
 
 endmodule

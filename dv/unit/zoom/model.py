@@ -26,11 +26,13 @@ class Tracks:
         self.miss = [[0] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
         self.staged = [dict() for _ in range(2)]
 
-    def stage_frame(self, buffer, frame_windows, channels):
+    def stage_frame(self, buffer, frame_windows, channels, flagged):
         """channels: per channel (windowed, echoes as (window, distance, position)), strongest
-        first."""
+        first. A channel flagged by an uncorrectable error stages nothing."""
         staged = {}
         for channel, (windowed, echoes) in enumerate(channels):
+            if flagged[channel]:
+                continue
             if not windowed:
                 if echoes:
                     for w in range(NUM_WINDOWS):
@@ -91,8 +93,8 @@ def echo_point(raw, offset):
     return distance, position
 
 
-def make_frame(rng, tracks, kind, offsets):
-    """Window validity at the boundary and the channels' echoes."""
+def make_frame(rng, tracks, kind, offsets, ue_rng, stats):
+    """Window validity at the boundary, the channels' echoes and their UE flags."""
     if kind == "coarse":
         frame_windows = [[False] * NUM_WINDOWS for _ in range(NUM_CHANNELS)]
     elif kind == "auto":
@@ -123,18 +125,31 @@ def make_frame(rng, tracks, kind, offsets):
                 raw = tracks.centre[channel][window] * 64 + int(rng.integers(-600, 600))
             echoes.append((window, *echo_point(raw, offsets[channel])))
         channels.append((windowed, echoes))
-    return frame_windows, channels
+    # A flagged channel reports no echoes. Its echoes are drawn all the same, so that the frames
+    # stay as they are without --ue.
+    flagged = [False] * NUM_CHANNELS
+    if ue_rng is not None:
+        for channel, (windowed, echoes) in enumerate(channels):
+            if ue_rng.random() < 0.2:
+                flagged[channel] = True
+                if windowed and any(tracks.valid[channel][w] and frame_windows[channel][w]
+                                    for w in range(NUM_WINDOWS)):
+                    stats["held_misses"] += 1
+                if not windowed and echoes:
+                    stats["held_replacements"] += 1
+                channels[channel] = (windowed, [])
+    return frame_windows, channels, flagged
 
 
-def frame_items(buffer, channels):
+def frame_items(buffer, channels, flagged):
     items = []
     for channel, (windowed, echoes) in enumerate(channels):
         for echo, (window, distance, position) in enumerate(echoes):
             items.append(f"P {ITEM_ECHO} {buffer} {channel:x} {echo} {distance:x} {position:x} "
-                         f"{int(windowed)} {window} {len(echoes)}")
+                         f"{int(windowed)} {window} {len(echoes)} 0")
         items.append(f"P {ITEM_CHANNEL_END} {buffer} {channel:x} 0 0 0 {int(windowed)} 0 "
-                     f"{len(echoes)}")
-    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0 0")
+                     f"{len(echoes)} {int(flagged[channel])}")
+    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0 0 0")
     return items
 
 
@@ -146,6 +161,8 @@ def main():
     parser.add_argument("--offset", type=int, action="append",
                         help="zero offset in 1/64 tick, given to the channels in turn "
                              "(random per channel when absent)")
+    parser.add_argument("--ue", action="store_true",
+                        help="flag some channels of each frame by an uncorrectable error")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -156,6 +173,8 @@ def main():
     else:
         offsets = [int(o) for o in rng.integers(OFFSET_MIN, OFFSET_MAX + 1, NUM_CHANNELS)]
 
+    ue_rng = np.random.default_rng(args.seed + 1) if args.ue else None
+    stats = {"held_misses": 0, "held_replacements": 0}
     tracks = Tracks()
     steps = []
     profile = {"zoom_shift": 0, "range_end": 1 << 14}
@@ -197,14 +216,15 @@ def main():
             tracks.apply(buffer, limits[buffer])
         limit = int(rng.choice([0, 1, 2, 15, int(rng.integers(0, 16))]))
         limits[buffer] = limit
-        frame_windows, channels = make_frame(rng, tracks, kind, offsets)
+        frame_windows, channels, flagged = make_frame(rng, tracks, kind, offsets, ue_rng, stats)
         steps.append(f"B {buffer} {limit:x} {window_bits(frame_windows)}")
         steps.append("W " + " ".join(f"{v:x}" for v in tracks.windows(profile["zoom_shift"],
                                                                       profile["range_end"])))
         if not sent:
             channels = [(False, [])] * NUM_CHANNELS
-        tracks.stage_frame(buffer, frame_windows, channels)
-        return frame_items(buffer, channels) if sent else []
+            flagged = [False] * NUM_CHANNELS
+        tracks.stage_frame(buffer, frame_windows, channels, flagged)
+        return frame_items(buffer, channels, flagged) if sent else []
 
     def send(items, reset_at):
         """Send items with checks and profile changes between them; False if a reset cut them."""
@@ -254,6 +274,11 @@ def main():
     with open(os.path.join(args.out, "steps.txt"), "w") as handle:
         handle.write("\n".join(steps) + "\n")
     checks = sum(1 for s in steps if s.startswith("C "))
+    if args.ue:
+        if not stats["held_misses"] or not stats["held_replacements"]:
+            raise SystemExit(f"model: flagged channels hold no track: {stats}")
+        print(f"model: flagged channels held {stats['held_misses']} windowed channels with a "
+              f"valid track and {stats['held_replacements']} coarse channels with echoes")
     print(f"model: {len(kinds)} frames, {len(steps)} steps, {checks} window checks")
 
 

@@ -88,10 +88,10 @@ module tb_lrp_zoom;
   endtask
 
   task automatic drive_point(string line);
-    int kind, buffer, channel, echo, distance, position, windowed, window, count, n;
+    int kind, buffer, channel, echo, distance, position, windowed, window, count, ue, n;
     n = $sscanf(
         line,
-        "P %d %d %h %d %h %h %d %d %d",
+        "P %d %d %h %d %h %h %d %d %d %d",
         kind,
         buffer,
         channel,
@@ -100,9 +100,10 @@ module tb_lrp_zoom;
         position,
         windowed,
         window,
-        count
+        count,
+        ue
     );
-    if (n != 9) $fatal(1, "bad point step: %s", line);
+    if (n != 10) $fatal(1, "bad point step: %s", line);
     point            = '0;
     point.kind       = item_e'(kind);
     point.buffer     = buffer_t'(buffer);
@@ -113,6 +114,7 @@ module tb_lrp_zoom;
     point.windowed   = windowed[0];
     point.window     = window[0];
     point.echo_count = 3'(count);
+    point.ue         = ue[0];
     point.intensity  = 16'($urandom);
     point.confidence = 8'($urandom);
     point_valid      = 1'b1;
