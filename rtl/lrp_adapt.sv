@@ -65,7 +65,7 @@ module lrp_adapt
   assign item_enabled = item_snapshot.profile.channel_mask[point_i.channel];
   assign echo_first = point_valid_i && point_i.kind == ItemEcho && point_i.echo == '0;
   assign channel_end = point_valid_i && point_i.kind == ItemChannelEnd;
-  assign stage_write = channel_end && item_auto && item_enabled && item_in_range;
+  assign stage_write = channel_end && item_auto && item_enabled && item_in_range && !point_i.ue;
 
   always_comb begin
     if (point_i.saturated) begin
@@ -267,5 +267,9 @@ module lrp_adapt
   `LRP_ASSERT_KNOWN(BoundaryKnown, boundary_i, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(PointValidKnown, point_valid_i, clk_i, rst_ni)
   `LRP_ASSERT_INIT(ChannelsFit, Channels <= NumChannels && Channels > 0)
+
+  // COVER
+  `LRP_COVER(UeHoldsEntry, channel_end && item_auto && item_enabled && item_in_range && point_i.ue,
+             clk_i, rst_ni)
 
 endmodule

@@ -132,7 +132,7 @@ def draw_complete(rng):
     return [s >= bound for s in range(NUM_SHIFTS)]
 
 
-def make_frame(rng, buffer, profile_b, config, state, sent=True):
+def make_frame(rng, buffer, profile_b, config, state, ue_rng, sent=True):
     profile = config.profiles[profile_b]
     if profile.adapt == AUTO:
         shifts = list(state.tables[profile_b])
@@ -147,13 +147,22 @@ def make_frame(rng, buffer, profile_b, config, state, sent=True):
         count = int(rng.choice([0, 1, 1, 2, 3, 4]))
         saturated = bool(rng.random() < 0.06)
         echoes = [draw_echo(rng, profile) for _ in range(count)]
+        # A flagged channel reports no echoes and stages no result. Its echoes are drawn all the
+        # same, so that the frames stay as they are without --ue.
+        flagged = ue_rng is not None and ue_rng.random() < 0.15
+        if flagged:
+            if profile.adapt == AUTO and profile.mask[channel] and sent:
+                state.count("ue held saturated" if saturated else "ue held")
+            echoes = []
+            count = 0
         for echo, (intensity, confidence) in enumerate(echoes):
             items.append(f"P {ITEM_ECHO} {buffer} {channel:x} {echo} {intensity:x} "
-                         f"{confidence:x} {int(saturated)} {count}")
-        items.append(f"P {ITEM_CHANNEL_END} {buffer} {channel:x} 0 0 0 {int(saturated)} {count}")
-        if profile.adapt == AUTO and profile.mask[channel]:
+                         f"{confidence:x} {int(saturated)} {count} 0")
+        items.append(f"P {ITEM_CHANNEL_END} {buffer} {channel:x} 0 0 0 {int(saturated)} {count} "
+                     f"{int(flagged)}")
+        if profile.adapt == AUTO and profile.mask[channel] and not flagged:
             results[channel] = judge(profile, saturated, echoes)
-    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0")
+    items.append(f"P {ITEM_FRAME_END} {buffer} {NUM_CHANNELS - 1:x} 0 0 0 0 0 0")
     # A frame whose items are never sent stages nothing.
     state.staged[buffer] = (profile_b, config.cfg_id, shifts, complete, results) if sent else None
     complete_bits = sum(1 << s for s in range(NUM_SHIFTS) if complete[s])
@@ -170,10 +179,13 @@ def main():
     parser.add_argument("--epochs", type=int, default=2, help="runs of frames between resets")
     parser.add_argument("--commit-pct", type=int, default=15)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--ue", action="store_true",
+                        help="flag some channels of each frame by an uncorrectable error")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
+    ue_rng = np.random.default_rng(args.seed + 1) if args.ue else None
     steps = []
     state = State()
     cfg_id = int(rng.integers(1, 256))
@@ -192,7 +204,7 @@ def main():
         before = [list(t) for t in state.tables]
         outcome = state.boundary(buffer, config)
         outcomes[outcome] = outcomes.get(outcome, 0) + 1
-        snapshot, items = make_frame(rng, buffer, profile_b, config, state, sent)
+        snapshot, items = make_frame(rng, buffer, profile_b, config, state, ue_rng, sent)
         steps.append(f"B {buffer} {profile_b} {table_hex(state.tables[profile_b])} "
                      f"{table_hex(before[0])} {table_hex(before[1])} "
                      f"{table_hex(state.tables[0])} {table_hex(state.tables[1])} {snapshot}")
@@ -217,6 +229,8 @@ def main():
     with open(os.path.join(args.out, "steps.txt"), "w") as handle:
         handle.write("\n".join(steps) + "\n")
     boundaries = sum(1 for s in steps if s.startswith("B "))
+    if args.ue and not (state.counts.get("ue held") and state.counts.get("ue held saturated")):
+        raise SystemExit(f"model: no AUTO entry held by a flagged channel: {state.counts}")
     print(f"model: {boundaries} boundaries, {len(steps)} steps, boundaries by outcome {outcomes}, "
           f"results by outcome {state.counts}")
 

@@ -71,10 +71,10 @@ module tb_lrp_adapt;
   endtask
 
   task automatic drive_point(string line);
-    int kind, buffer, channel, echo, intensity, confidence, saturated, count, n;
+    int kind, buffer, channel, echo, intensity, confidence, saturated, count, ue, n;
     n = $sscanf(
         line,
-        "P %d %d %h %d %h %h %d %d",
+        "P %d %d %h %d %h %h %d %d %d",
         kind,
         buffer,
         channel,
@@ -82,9 +82,10 @@ module tb_lrp_adapt;
         intensity,
         confidence,
         saturated,
-        count
+        count,
+        ue
     );
-    if (n != 8) $fatal(1, "bad point step: %s", line);
+    if (n != 9) $fatal(1, "bad point step: %s", line);
     // Fields the unit must not read carry noise.
     point               = point_item_t'({$urandom, $urandom, $urandom, $urandom});
     point.kind          = item_e'(kind);
@@ -95,6 +96,7 @@ module tb_lrp_adapt;
     point.confidence    = ConfidenceWidth'(confidence);
     point.saturated     = saturated[0];
     point.echo_count    = 3'(count);
+    point.ue            = ue[0];
     point_valid         = 1'b1;
   endtask
 
