@@ -55,6 +55,7 @@ module lrp_out_stream
   localparam int unsigned TrailerDumpBit = 53;
   localparam int unsigned TrailerDmaErrorBit = 54;
   localparam int unsigned TrailerDumpCutBit = 55;
+  localparam int unsigned TrailerUeBit = 56;
   localparam int unsigned TrailerFlagBit = 63;
 
   logic trailer_wait_q;
@@ -157,6 +158,7 @@ module lrp_out_stream
     trailer                                   = '0;
     trailer[TrailerFlagBit]                   = 1'b1;
     trailer[TrailerDmaErrorBit]               = dma_error_i[trailer_buffer_q];
+    trailer[TrailerUeBit]                     = trailer_flags.ue;
     trailer[TrailerDumpCutBit]                = trailer_dump[DumpLengthWidth];
     trailer[TrailerDumpBit]                   = trailer_snapshot.dump;
     trailer[TrailerProfileBit]                = trailer_snapshot.profile_b;

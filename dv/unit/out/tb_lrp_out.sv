@@ -121,6 +121,9 @@ module tb_lrp_out;
   int b_latency_max = 40;
   int dump_gap_pct = 10;
   int point_gap_pct = 30;
+  int ue_pct = 0;  // frames with an uncorrectable error
+  int ue_frames = 0;
+  int ue_channels = 0;
   bit awready_hold = 0;  // address ready held low
 
   // INPUT START TIMES
@@ -510,6 +513,7 @@ module tb_lrp_out;
 
   frame_cfg_t frames[MaxFrames];
   point_item_t echoes[MaxFrames][NumChannels][NumEchoes];
+  bit channel_ue[MaxFrames][NumChannels];
   int num_frames;
   bit started[MaxFrames];
   bit dump_released[MaxFrames];
@@ -551,7 +555,11 @@ module tb_lrp_out;
     for (int i = 0; i < PointElems; i++) slot_values[k][i] = '1;
     frames[k].cfg_id = 8'(k * 7 + 3);
     frames[k].profile_b = k[0];
-    frames[k].flags = frame_flags_t'($urandom_range(7));
+    frames[k].flags = frame_flags_t'({3'($urandom_range(7)), 1'b0});
+    if (ue_pct != 0 && $urandom_range(99) < ue_pct) begin
+      frames[k].flags.ue = 1'b1;
+      ue_frames++;
+    end
     // Header fields follow the frame index here, and packed tests draw them at random
     frames[k].binning = k[1];
     frames[k].adapt = 2'(k % 3);
@@ -566,6 +574,12 @@ module tb_lrp_out;
     for (int c = 0; c < NumChannels; c++) begin
       automatic int n = 0;
       if (max_echoes > 0 && percent_chance(echo_pct)) n = $urandom_range(max_echoes, 1);
+      // A flagged channel reports no echoes, only its channel end with the flag
+      channel_ue[k][c] = frames[k].flags.ue && $urandom_range(3) == 0;
+      if (channel_ue[k][c]) begin
+        n = 0;
+        ue_channels++;
+      end
       frames[k].echo_count[c] = n;
       for (int e = 0; e < n; e++) begin
         point_item_t it;
@@ -941,6 +955,7 @@ module tb_lrp_out;
         it.buffer = buffer_t'(k % 2);
         it.channel = channel_t'(c);
         it.echo_count = 3'(frames[k].echo_count[c]);
+        it.ue = channel_ue[k][c];
         if (!kill) send_item(it);
       end
       it = '0;
@@ -993,6 +1008,7 @@ module tb_lrp_out;
           t[53] = frames[k].dump;
           t[54] = frame_dma_error[k];
           t[55] = frame_cut[k];
+          t[56] = frames[k].flags.ue;
           check(tdata == 64'(t), $sformatf("frame %0d trailer %h, expected %h", k, tdata, t));
           check(frame_records_seen == total_points(k), $sformatf(
                 "frame %0d trailer after %0d of %0d records", k, frame_records_seen, total_points(k)
@@ -2255,6 +2271,7 @@ module tb_lrp_out;
     report_display = 1'b1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "rotation";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ue_pct=%d", ue_pct)) ue_pct = 0;
     void'($urandom(seed));
     snapshots = '0;
     frame_flags = '0;
@@ -2308,6 +2325,11 @@ module tb_lrp_out;
     endcase
     final_checks();
     check(bursts_checked > 0 || test_name == "empty", "no burst was checked");
+    if (ue_pct != 0) begin
+      check(ue_frames > 0 && ue_channels > 0, "no frame or channel flagged by a UE");
+      $display("tb_lrp_out %s: %0d frames and %0d channels flagged by a UE", test_name, ue_frames,
+               ue_channels);
+    end
 
     $display(
         "tb_lrp_out %s: %0d bursts, %0d histogram and %0d point passes, %0d error responses, %0d refusals, race %0d new %0d old, address skid full %0d cycles, %0d packed and %0d cut frames",
