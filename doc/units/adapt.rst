@@ -95,7 +95,9 @@ a result for a channel enabled in its mask:
    * - stay
      - otherwise
 
-OFF and MANUAL frames and disabled channels stage nothing, so their entries stay none.
+OFF and MANUAL frames, disabled channels and channels whose channel end has ``ue`` set (flagged
+by an uncorrectable error) stage nothing, so their entries stay none and the apply leaves the
+table entry as it was. A flagged channel that is saturated stages no rise either.
 
 Seed and apply
 --------------
@@ -158,6 +160,9 @@ Assertions
   profile's SHIFT_MAX.
 - ``boundary_i`` and ``point_valid_i`` are never unknown after reset.
 
+A cover point reaches the channel end of a flagged channel that an AUTO frame would otherwise
+have staged.
+
 Tests
 -----
 
@@ -198,6 +203,13 @@ item of the other buffer can share the boundary cycle.
    * - ``adapt_seed3``
      - 4 runs of 30
      - new ID at 5% of boundaries, so most results meet the entry they ran
+
+With ``--ue`` (``adapt_ue_seed4`` and ``adapt_ue_seed5``) a generator of its own flags about 15%
+of the channels of each frame. Their echoes are drawn and withheld, their channel ends carry
+``ue`` and an echo count of 0, and the model stages no result for them. The model fails unless
+flagged channels hold entries of AUTO frames, saturated ones among them. A copy of
+``lrp_adapt`` that staged their results failed ``adapt_ue_seed4`` with 4,908 errors in 215,936
+checks (a deliberate test bug, applied to a copy only).
 
 Each run makes about 120 boundaries and over 180,000 checks. With seed 1 the model applies
 3,254 results and drops 281 as stale and 541 as incomplete, and 11 boundaries drop a buffer's

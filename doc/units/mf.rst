@@ -94,6 +94,9 @@ full-scale frames must reach both ends of the sum, 16 x 127 x (2^26 - 1) and
 -16 x 128 x (2^26 - 1), which checks the width of every adder level. The testbench drives beats,
 infos and the output ready at random rates.
 
+The unit carries each info whole, ``ue`` included. With ``+ue_pct`` (``mf_ue_bp2``) the testbench
+sets ``ue`` on that share of the infos it drives and expects it on the same infos at the output.
+
 The model writes the infos it drives (``infos.txt``) and the infos the unit must forward
 (``infos_expected.txt``) as two files. The expected infos take buffer, channel, segmenting and
 frame end from the model's own list of filtered channels, so a wrong value in the stimulus fails

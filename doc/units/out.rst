@@ -51,6 +51,12 @@ on both streams has its response. This keeps the trailer's DMA error flag final.
 trailer waits, the unit takes no further point items, so the next frame's records never pass
 it. ``frame_done_o`` pulses in the cycle after the trailer is accepted.
 
+The trailer's dropped, saturated, ingress error and UE bits (49, 50, 51 and 56) come from
+``frame_flags_i`` of the frame's buffer, which the register file keeps per frame. Bit 56 is set
+when an uncorrectable error hit the frame's histogram. A flagged channel reaches the unit as a
+channel end without echoes, so the point count, the records and the point table need nothing
+of their own for it.
+
 When the frame's point stream is enabled, every item also drives the slot generator. Slots up
 to an echo's own slot (``channel * 4 + echo``) are filled with all ones first, a channel end
 fills its channel, and a frame end fills the rest of the 256 slots. The generator emits one
@@ -473,6 +479,14 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - dump rate of full-width packed frames with the slave always ready
    * - ``packed_reset``
      - reset in the middle of a packed dump, then three packed frames from a new load
+
+With ``+ue_pct`` the testbench sets ``frame_flags_t.ue`` on that share of the frames, gives about
+a quarter of their channels no echoes and a channel end with ``ue`` set, and expects bit 56 in
+each such trailer. Every other test keeps ``ue`` clear and expects the bit clear.
+``out_ue_rotation``, ``out_ue_random`` and ``out_ue_packed_rotation`` run the ``rotation``,
+``random`` and ``packed_rotation`` cases with it. A copy of ``lrp_out_stream`` that left bit 56
+clear failed ``out_ue_rotation`` with 3 errors in 89,913 checks, one for each flagged frame (a
+deliberate test bug, applied to a copy only).
 
 The two streams reach their burst queues through different front ends, so ``reset_order``
 searches for the start times. It starts the point items from 40 cycles behind to 40 cycles

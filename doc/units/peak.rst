@@ -104,6 +104,12 @@ The spatial filter gives each filtered channel its own a_v, and every other chan
 ``a_v = a``, so a profile without SPATIAL gives the same threshold as before. With a_v at most ``2^34 - 1`` and
 ``sum_k2`` at most 2^18, V stays below 2^52, as the unit asserts before the root.
 
+A channel whose info has ``ue`` set (flagged by an uncorrectable error) runs every step, so its
+channel end still carries B and sigma, but the compare then passes no entry. The channel emits
+no echo item, and its ``ItemChannelEnd`` has ``ue`` set and ``echo_count`` 0. The held list is
+released at that channel end as usual, and a flagged last channel is still followed by the
+frame end.
+
 A channel takes about 90 cycles from its held copy to its last item when the info and the
 output are ready, against 256 cycles per channel of input. Because ``y << 8`` is a multiple of
 256, ``(y << 8) > T`` holds exactly when ``y > floor(T / 256)``, so the compare needs only the
@@ -121,7 +127,8 @@ These points are open in the interface specification, and we settled them as fol
 - Echo items carry the channel's echo count in ``echo_count``, and ``ItemChannelEnd`` carries
   B, sigma and the channel flags as well.
 - ``ItemFrameEnd`` carries the buffer and the channel of the frame's last channel. Its other
-  fields carry no meaning.
+  fields carry no meaning, except ``ue``, which is always clear, so that a frame end never looks
+  like a flagged channel downstream.
 - The frame end is taken from ``last_in_frame`` of the channel info. The flag of the same name
   on the beats is not used.
 - A channel info is taken only when its channel is the held one. An info may therefore wait
@@ -133,7 +140,9 @@ Assertions
 The unit checks its handshakes (inputs stable while not accepted, output stable until accepted),
 beats in group order, at most two and never adjacent candidates per group, a sorted and packed
 list, no overwrite of a busy held copy, an info that matches the held channel, passing entries
-that form a prefix of the list, and the radius within 1 to 4.
+that form a prefix of the list, the radius within 1 to 4, and no echo emitted for a channel
+flagged by ``ue``. Cover points reach a flagged channel whose echoes would have passed and a
+flagged last channel of a frame.
 
 Tests
 -----
@@ -173,6 +182,23 @@ random point before or after its channel's last beat, and lets the next frame's 
 the previous frame drains. A run with ``+reset_cycle`` resets the unit in the middle of traffic
 and then repeats the whole stimulus, which must match from the start. With ``+rate_check`` and
 full rates, each info follows its channel's last beat and the input must never stall.
+
+With ``--ue`` the model flags about 30% of the channels and the last channel of every third
+frame, from a generator of its own, and expects no echoes and ``ue`` on the channel end of each
+flagged channel. Without the option every ``ue`` is clear, and the frame end must always carry
+``ue`` clear. ``peak_ue``, ``peak_ue_rate`` (full rates, variance levels) and ``peak_ue_reset``
+run it. Two deliberate test bugs, applied to copies of ``lrp_peak_threshold`` only, both failed
+``peak_ue``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - errors
+   * - a flagged channel's echoes are emitted
+     - 98,879 in 49,407 checks
+   * - the channel end drops ``ue``
+     - 44 in 7,581 checks
 
 With ``--variance`` (tests ``peak_variance`` and ``peak_variance_rate``) the model draws a
 variance level for every channel apart from its ambient level: equal to it, 0, ``2^34 - 1``,

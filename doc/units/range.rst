@@ -457,7 +457,9 @@ Rules we fixed
   delta stays within 32, because the divisor bounds the numerator at a candidate.
 - The window of an echo is bit 9 of its bin on a windowed channel and 0 on a coarse one.
 - ``ItemChannelEnd`` and ``ItemFrameEnd`` keep the kind, buffer, channel, echo count and channel
-  flags. Their distance, intensity, raw intensity and confidence are 0.
+  flags, ``ue`` among them. Their distance, intensity, raw intensity and confidence are 0. The
+  unit carries ``ue`` on every item as it comes and does not act on it, because a flagged
+  channel reaches it as a channel end without echoes.
 - The shift of an item is read from the snapshot when the item is accepted, and the counts when
   its echo starts the ratio. Both stay fixed while the frame's items pass.
 - Intensity and confidence use ``max(y[i] - Bc, 0)``, so a Bc above the peak gives 0 and not a
@@ -497,6 +499,13 @@ frames. Since the shifts decide the centroid form, they are drawn before the zer
 aimed at the clamp edges. The model fails unless the shared weights of its run meet a tie, drops
 and weights that are reduced, weights that are not, an outer weight above the peak weight, and a
 rise that is reduced to 0.
+
+With ``--ue`` (tests ``range_ue``, ``range_ue_spatial_reset`` and ``range_ue_rate``) the model
+flags about 15% of the channels and the last channel of every third frame, drawn from a
+generator of its own. A flagged channel arrives as the peak search sends it, a channel end with
+``ue`` set and an echo count of 0, and its point item must carry ``ue``. Every other item carries
+``ue`` clear. A copy of ``lrp_range`` that dropped the flag failed ``range_ue`` with 96 errors in
+2,704 checks (a deliberate test bug, applied to a copy only).
 
 With ``--spatial`` (tests ``range_spatial``, ``range_spatial_reset`` and
 ``range_spatial_rate``) three in four frames set SPATIAL, and frames are added with offsets of

@@ -159,6 +159,10 @@ Each step takes a 12 x 17-bit product for ``a'`` and one for ``a_v``, and adds b
 carry-save accumulators of 58 bits. The sums are then resolved in two 29-bit halves, shifted and
 clamped. A filtered channel takes about 44 cycles, an unfiltered one a single cycle.
 
+The saturated, pile-up clamped and ``ue`` flags of a filtered channel are its own ORed with those
+of every present neighbour whose weight is nonzero. An unfiltered channel keeps its own flags,
+and so does every channel of a frame without SPATIAL.
+
 The clamp flags of a channel are collected as its beats leave the output, and a four-entry queue
 holds one flag per finished channel. An output info waits for its channel's entry, so it never
 leaves before the channel's last beat. A channel's last beat waits while the queue is full.
@@ -196,7 +200,28 @@ Assertions
 
 The issue checks, the slot ownership check and the output order also have immediate forms under
 ``FORMAL`` for a proof. Cover points reach a drain issue, a gated bin, a clamped value, COLS 1
-and 8, a stalled input, a stalled output and a frame without SPATIAL after a SPATIAL one.
+and 8, a stalled input, a stalled output and a frame without SPATIAL after a SPATIAL one. Two
+more reach a ``ue`` flag taken from a neighbour and a flagged present neighbour of zero weight
+that leaves the centre clear.
+
+With ``--ue`` the model flags about 12% of the channels and adds four SPATIAL frames: COLS 8
+with a zero edge weight, COLS 8 with a zero corner weight and some windowed channels, COLS 4
+with a zero centre weight and COLS 1. It fails unless some channel takes the flag from a
+neighbour, some flagged present neighbour has a zero weight and some flagged neighbour is
+absent. Without the option every ``ue`` is clear, and the other vectors are as before.
+``spatial_ue_bp1``, ``spatial_ue_fullrate`` and ``spatial_ue_reset`` run them. The following
+deliberate test bugs were applied to copies of ``lrp_spatial_level`` only, and both failed
+``spatial_ue_bp1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - errors in 1,042,874 checks
+   * - the centre keeps only its own flag
+     - 172
+   * - the flag also spreads from present neighbours of zero weight
+     - 22
 
 Timing
 ------

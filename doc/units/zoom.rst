@@ -46,6 +46,11 @@ current channel and clears it at the channel end.
      - with at least one echo, each track without an echo stages a set to invalid
      - each window valid in the frame without a hit stages a miss
 
+A channel end with ``ue`` set (a channel flagged by an uncorrectable error) stages nothing,
+coarse or windowed, so the channel's tracks stay as they are at the apply: no set, no miss and
+no invalidation. Such a channel has no echo items, so nothing else of it reaches the staged
+updates.
+
 A channel is windowed when its items say so (``point_item_t.windowed``), and a window is valid
 in the frame when ``snapshots_i[buffer].windows[channel][w].valid`` is set. Every channel gets a
 channel end, so a windowed channel without echoes still ages its tracks.
@@ -122,8 +127,9 @@ Assertions
 
 The unit checks that no item of a buffer arrives in its boundary cycle, that the staged
 updates of a buffer are clear after its boundary, that the tracks change only in boundary
-cycles, that a windowed echo lies in a window valid in its frame, and that a coarse echo carries
-window 0.
+cycles, that a windowed echo lies in a window valid in its frame, that a coarse echo carries
+window 0, and that no echo carries ``ue``. Cover points reach a flagged windowed channel that
+would have staged a miss and a flagged coarse channel.
 
 Tests
 -----
@@ -140,6 +146,13 @@ boundaries without items end the run. Centres and range ends are placed on both 
 clamps. The testbench writes the new snapshot in the cycle after each boundary, drives the next
 boundary's buffer between boundaries, idles at random and puts a boundary and an item of the
 other buffer into one cycle.
+
+With ``--ue`` (``zoom_ue`` and ``zoom_ue_pairs``) a generator of its own flags about 20% of the
+channels of each frame. Their echoes are drawn as before and then withheld, so the frames stay
+as they are without the option, and the model stages nothing for them. It fails unless some
+flagged windowed channel has a track valid in its frame and some flagged coarse channel had
+echoes. A copy of ``lrp_zoom`` that staged the flagged channel ends as usual failed ``zoom_ue``
+with 2,031 errors in 449 checks (a deliberate test bug, applied to a copy only).
 
 Each echo carries a distance that includes a zero offset and a position that does not, and the
 model centres tracks on the position only. The default cases draw a random offset per channel.
