@@ -411,7 +411,7 @@ module lrp_peak_threshold
   // COVER
   `LRP_COVER(UeEchoesWithheld, state_q == StateCompare && info_q.ue && pass_count != '0, clk_i,
              rst_ni)
-  `LRP_COVER(UeLastInFrame, state_q == StateChannelEnd && info_q.ue && info_q.last_in_frame,
-             clk_i, rst_ni)
+  `LRP_COVER(UeLastInFrame, state_q == StateChannelEnd && info_q.ue && info_q.last_in_frame, clk_i,
+             rst_ni)
 
 endmodule

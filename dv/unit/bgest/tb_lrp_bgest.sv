@@ -110,7 +110,9 @@ module tb_lrp_bgest;
     int handle;
     int unsigned index;
     handle = open_vector(vector_dir, name, "tb_lrp_bgest");
-    while ($fscanf(handle, "%d", index) == 1) begin
+    while ($fscanf(
+        handle, "%d", index
+    ) == 1) begin
       indices.push_back(index);
     end
     $fclose(handle);
@@ -183,7 +185,8 @@ module tb_lrp_bgest;
       beats[ue_beats[i]].ue = 1'b1;
     end
     foreach (ue_infos[i]) begin
-      if (ue_infos[i] >= infos.items.size()) $fatal(1, "FAIL tb_lrp_bgest UE info %0d", ue_infos[i]);
+      if (ue_infos[i] >= infos.items.size())
+        $fatal(1, "FAIL tb_lrp_bgest UE info %0d", ue_infos[i]);
       infos.items[ue_infos[i]].ue = 1'b1;
     end
     if (ue_beats.size() != 0) begin

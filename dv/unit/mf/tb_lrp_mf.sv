@@ -80,10 +80,10 @@ module tb_lrp_mf;
     int          taps[MaxTaps];
   } frame_t;
 
-  frame_t      frames     [$];
-  value_beat_t beats      [$];
-  int unsigned frame_first[$];
-  int unsigned info_last  [$];
+  frame_t      frames       [$];
+  value_beat_t beats        [$];
+  int unsigned frame_first  [$];
+  int unsigned info_last    [$];
   int unsigned ue_pct;
   int unsigned ue_infos = 0;
   string       vector_dir;
