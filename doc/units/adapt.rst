@@ -228,8 +228,9 @@ the sequencer, the register file and the item stream itself:
 - a commit, free in any cycle, takes a free 3-bit ID that is neither the committed one nor that
   of a valid snapshot, as Configuration IDs gives it, with free SHIFT_MAX and SHOTS values;
 - items come for the oldest busy frame, channel by channel, each channel with zero to four
-  echoes and a channel end, then the frame end, with free intensity, confidence and saturated
-  flags and free idle cycles;
+  echoes and a channel end, then the frame end, with free intensity, confidence, saturated and
+  ``ue`` flags and free idle cycles. The reference stages nothing for a channel end with ``ue``
+  set, and ``ue`` is free on echoes and frame ends too, where the unit must ignore it;
 - ADAPT, thresholds, mask, shifts and complete bits of each frame, and the next frame's profile
   in every cycle, are free.
 
@@ -307,6 +308,11 @@ reset finds a real trace for each. Testbench cycles count from the start of rese
      - induction fails on ``ShiftsMatch``, bmc on ``ShiftsMatch`` at step 2
      - ``ShiftsMatch`` fails at cycle 46
      - 142,308 errors
+   * - stages a result for a channel end with ``ue`` set
+     - induction fails on ``StagedOnce``, bmc on ``StagedOnce`` at step 3
+     - ``StagedOnce`` fails at cycle 241
+     - passes, because the vectors of seed 1 flag no channel (``adapt_ue_seed4`` fails with
+       4,908 errors)
    * - applies a result whose frame ran another shift than the entry
      - induction fails on ``ShiftsMatch``, bmc on ``ShiftsMatch`` at step 6
      - ``ShiftsMatch`` fails at cycle 613

@@ -29,5 +29,6 @@ opt -fast
 [files]
 ../../rtl/lrp_pkg.sv
 ../../rtl/lrp_assert.svh
+../../rtl/lrp_ecc_matrix.svh
 ../../rtl/lrp_adapt.sv
 lrp_adapt_formal.sv

@@ -29,7 +29,8 @@ module lrp_adapt_formal
     input logic                       item_echo_i,        // an echo rather than the channel end
     input logic [ IntensityWidth-1:0] item_intensity_i,
     input logic [ConfidenceWidth-1:0] item_confidence_i,
-    input logic                       item_saturated_i
+    input logic                       item_saturated_i,
+    input logic                       item_ue_i           // flagged by an uncorrectable error
 );
   `include "lrp_assert.svh"
 
@@ -112,6 +113,7 @@ module lrp_adapt_formal
     point.intensity     = item_intensity_i;
     point.confidence    = item_confidence_i;
     point.saturated     = item_saturated_i;
+    point.ue            = item_ue_i;
     point.echo_count    = frame_end_item ? 3'd0 : echo_q;
   end
 
@@ -300,7 +302,7 @@ module lrp_adapt_formal
       end
       if (end_item) begin
         ref_seen_q <= 1'b0;
-        if (item_frame.adapt == AdaptAuto && item_frame.mask[int'(channel_q)]) begin
+        if (item_frame.adapt == AdaptAuto && item_frame.mask[int'(channel_q)] && !item_ue_i) begin
           ref_result_q[item_buffer_q][int'(channel_q)] <= judged;
         end
       end

@@ -37,6 +37,12 @@ BUGS = {
          "  assign seed = !seeded_q || adapt_next_i.cfg_id != seed_id_q;\n",
          "  assign seed = !seeded_q;\n"),
     ],
+    # Stage a result for a channel flagged by an uncorrectable error.
+    "flagged_staged": [
+        ("lrp_adapt.sv",
+         " && item_in_range && !point_i.ue;\n",
+         " && item_in_range;\n"),
+    ],
     # Apply a result whose frame ran another shift than the entry.
     "stale_shift": [
         ("lrp_adapt.sv",

@@ -31,6 +31,7 @@ module tb_lrp_adapt_formal;
   logic [IntensityWidth-1:0] item_intensity;
   logic [ConfidenceWidth-1:0] item_confidence;
   logic item_saturated;
+  logic item_ue;
 
   lrp_adapt_formal #(
       .Channels(Channels),
@@ -55,7 +56,8 @@ module tb_lrp_adapt_formal;
       .item_echo_i      (item_echo),
       .item_intensity_i (item_intensity),
       .item_confidence_i(item_confidence),
-      .item_saturated_i (item_saturated)
+      .item_saturated_i (item_saturated),
+      .item_ue_i        (item_ue)
   );
 
   int unsigned seed;
@@ -102,6 +104,7 @@ module tb_lrp_adapt_formal;
       item_intensity = IntensityWidth'($urandom_range(90));
       item_confidence = ConfidenceWidth'($urandom_range(50));
       item_saturated = $urandom_range(99) < 4;
+      item_ue = $urandom_range(99) < 6;
 
       // Most AUTO frames run the shifts that the unit offers, as the register file writes them.
       #0.1;
@@ -151,6 +154,7 @@ module tb_lrp_adapt_formal;
     item_intensity = '0;
     item_confidence = '0;
     item_saturated = 1'b0;
+    item_ue = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned run = 0; run < Cycles / ResetEvery; run++) begin

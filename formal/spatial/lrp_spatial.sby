@@ -34,6 +34,7 @@ opt -fast
 [files]
 ../../rtl/lrp_pkg.sv
 ../../rtl/lrp_assert.svh
+../../rtl/lrp_ecc_matrix.svh
 ../../rtl/lrp_ram_1r1w.sv
 ../../rtl/lrp_isqrt.sv
 ../../rtl/lrp_spatial_grid.sv
