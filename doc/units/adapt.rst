@@ -95,7 +95,9 @@ a result for a channel enabled in its mask:
    * - stay
      - otherwise
 
-OFF and MANUAL frames and disabled channels stage nothing, so their entries stay none.
+OFF and MANUAL frames, disabled channels and channels whose channel end has ``ue`` set (flagged
+by an uncorrectable error) stage nothing, so their entries stay none and the apply leaves the
+table entry as it was. A flagged channel that is saturated stages no rise either.
 
 Seed and apply
 --------------
@@ -158,6 +160,9 @@ Assertions
   profile's SHIFT_MAX.
 - ``boundary_i`` and ``point_valid_i`` are never unknown after reset.
 
+A cover point reaches the channel end of a flagged channel that an AUTO frame would otherwise
+have staged.
+
 Tests
 -----
 
@@ -199,6 +204,13 @@ item of the other buffer can share the boundary cycle.
      - 4 runs of 30
      - new ID at 5% of boundaries, so most results meet the entry they ran
 
+With ``--ue`` (``adapt_ue_seed4`` and ``adapt_ue_seed5``) a generator of its own flags about 15%
+of the channels of each frame. Their echoes are drawn and withheld, their channel ends carry
+``ue`` and an echo count of 0, and the model stages no result for them. The model fails unless
+flagged channels hold entries of AUTO frames, saturated ones among them. A copy of
+``lrp_adapt`` that staged their results failed ``adapt_ue_seed4`` with 4,908 errors in 215,936
+checks (a deliberate test bug, applied to a copy only).
+
 Each run makes about 120 boundaries and over 180,000 checks. With seed 1 the model applies
 3,254 results and drops 281 as stale and 541 as incomplete, and 11 boundaries drop a buffer's
 results for an older ID.
@@ -216,8 +228,9 @@ the sequencer, the register file and the item stream itself:
 - a commit, free in any cycle, takes a free 3-bit ID that is neither the committed one nor that
   of a valid snapshot, as Configuration IDs gives it, with free SHIFT_MAX and SHOTS values;
 - items come for the oldest busy frame, channel by channel, each channel with zero to four
-  echoes and a channel end, then the frame end, with free intensity, confidence and saturated
-  flags and free idle cycles;
+  echoes and a channel end, then the frame end, with free intensity, confidence, saturated and
+  ``ue`` flags and free idle cycles. The reference stages nothing for a channel end with ``ue``
+  set, and ``ue`` is free on echoes and frame ends too, where the unit must ignore it;
 - ADAPT, thresholds, mask, shifts and complete bits of each frame, and the next frame's profile
   in every cycle, are free.
 
@@ -295,6 +308,11 @@ reset finds a real trace for each. Testbench cycles count from the start of rese
      - induction fails on ``ShiftsMatch``, bmc on ``ShiftsMatch`` at step 2
      - ``ShiftsMatch`` fails at cycle 46
      - 142,308 errors
+   * - stages a result for a channel end with ``ue`` set
+     - induction fails on ``StagedOnce``, bmc on ``StagedOnce`` at step 3
+     - ``StagedOnce`` fails at cycle 241
+     - passes, because the vectors of seed 1 flag no channel (``adapt_ue_seed4`` fails with
+       4,908 errors)
    * - applies a result whose frame ran another shift than the entry
      - induction fails on ``ShiftsMatch``, bmc on ``ShiftsMatch`` at step 6
      - ``ShiftsMatch`` fails at cycle 613
