@@ -49,6 +49,13 @@ module lrp_regs
     input  hist_counts_t           [NumBuffers-1:0] hist_counts_i,
     output frame_flags_t           [NumBuffers-1:0] frame_flags_o,
 
+    // ECC
+    input  ecc_events_t                                    ecc_events_i,
+    input  ecc_capture_t                                   ecc_capture_i,
+    input  logic         [NumBuffers-1:0][NumChannels-1:0] ecc_ue_flags_i,
+    output ecc_inject_t                                    ecc_inject_o,
+    input  logic                                           ecc_inject_fired_i,
+
     // DMA CONTROL
     output dma_ctrl_t                              dma_ctrl_o,
     output logic                                   desc_valid_o,
@@ -106,6 +113,16 @@ module lrp_regs
   logic                               held_q;
   logic          [SafetyCapWidth-1:0] cap_q;
   logic                               cap_lock_q;
+
+  // ECC REGISTERS
+  logic          [EccStatusWidth-1:0] ecc_status_q;
+  logic          [EccStatusWidth-1:0] ecc_events;
+  logic          [EccStatusWidth-1:0] ecc_clear;
+  ecc_capture_t                       capture_q;  // registered with the counters' ECC events
+  ecc_capture_t                       ue_capture_q;
+  ecc_inject_t                        inject_q;
+  logic                               ecc_ce;
+  logic                               ecc_ue;
 
   // UNIT READ DATA
   word_t                              local_read_data;
@@ -215,6 +232,8 @@ module lrp_regs
     irq_events[IrqDmaError] = dma_error_i.valid;
     irq_events[IrqDmaRefused] = load_result_valid_i && load_result_i.refused;
     irq_events[IrqDumpCut] = dump_cut;
+    irq_events[IrqEccCe] = ecc_events[EccStatusCe];
+    irq_events[IrqEccUe] = ecc_events[EccStatusUe];
   end
 
   // A cut is reported when its frame completes, with FRAME_DONE
@@ -249,6 +268,38 @@ module lrp_regs
     end
   end
 
+  // ECC STATUS, CAPTURE AND INJECTION
+  // The capture is taken when ECC_STATUS.UE is clear after this cycle's W1C, so a UE that meets
+  // the clearing write replaces the old capture and keeps the bit set.
+  always_comb begin
+    ecc_events = '0;
+    ecc_events[EccStatusCe] = ecc_ce;
+    ecc_events[EccStatusUe] = ecc_ue || capture_q.valid;
+    ecc_events[EccStatusInjectFired] = ecc_inject_fired_i;
+    ecc_clear = (write_ok && word_q == RegEccStatus) ? wdata_q[EccStatusWidth-1:0] : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_status_q <= '0;
+      capture_q <= '0;
+      ue_capture_q <= '0;
+      inject_q <= '0;
+    end else begin
+      ecc_status_q <= (ecc_status_q & ~ecc_clear) | ecc_events;
+      capture_q <= ecc_capture_i;
+      if (capture_q.valid && (!ecc_status_q[EccStatusUe] || ecc_clear[EccStatusUe])) begin
+        ue_capture_q <= capture_q;
+      end
+      // A write in the cycle of a fire takes effect after it, since the fire used the old fields
+      if (write_ok && word_q == RegEccInject) begin
+        inject_q <= inject_of(wdata_q);
+      end else if (ecc_inject_fired_i) begin
+        inject_q.armed <= 1'b0;
+      end
+    end
+  end
+
   always_comb begin
     local_read_data = '0;
     unique case (setup_word)
@@ -268,6 +319,14 @@ module lrp_regs
         local_read_data[SafetyCapWidth-1:0] = cap_q;
         local_read_data[CapLockBit] = cap_lock_q;
       end
+      RegEccStatus: local_read_data[EccStatusWidth-1:0] = ecc_status_q;
+      RegEccUeCapture: begin
+        if (ecc_status_q[EccStatusUe]) begin
+          local_read_data = capture_word(ue_capture_q);
+          local_read_data[CaptureValidBit] = 1'b1;
+        end
+      end
+      RegEccInject: local_read_data = inject_word(inject_q);
       default: local_read_data = '0;
     endcase
   end
@@ -331,6 +390,10 @@ module lrp_regs
       .ingress_counts_i       (ingress_counts_i),
       .ingress_global_counts_i(ingress_global_counts_i),
       .hist_counts_i          (hist_counts_i),
+      .ecc_events_i           (ecc_events_i),
+      .ecc_ue_flags_i         (ecc_ue_flags_i),
+      .ecc_ce_o               (ecc_ce),
+      .ecc_ue_o               (ecc_ue),
       .frame_flags_o          (frame_flags_o),
       .running_o              (running)
   );
@@ -365,6 +428,7 @@ module lrp_regs
   assign irq_o = irq_q;
   assign enable_next_o = enable_next;
   assign safety_cap_o = cap_q;
+  assign ecc_inject_o = inject_q;
 
   // The protection type and the byte offset carry no meaning for this slave.
   logic unused_pprot;
@@ -391,6 +455,10 @@ module lrp_regs
   `LRP_ASSERT(LockHolds, $past(cap_lock_q) |-> cap_lock_q && $stable(cap_q), clk_i, rst_ni)
   `LRP_ASSERT(IrqFollowsStatus, irq_q == $past(|(irq_status_q & irq_enable_q)), clk_i, rst_ni)
   `LRP_ASSERT(EnableAnnounced, enable_q == $past(enable_next), clk_i, rst_ni)
+  `LRP_ASSERT(FireNeedsArmed, ecc_inject_fired_i |-> inject_q.armed, clk_i, rst_ni)
+  `LRP_ASSERT(CaptureWithUe, capture_q.valid == ecc_ue, clk_i, rst_ni)
+  `LRP_ASSERT(CaptureHeldWhileUe, $past(ecc_status_q[EccStatusUe]) && !$past
+                                  (ecc_clear[EccStatusUe]) |-> $stable(ue_capture_q), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(PreadyKnown, pready_o, clk_i, rst_ni)
 
 endmodule

@@ -27,6 +27,12 @@ module lrp_regs_counters
     input ingress_global_counts_t                  ingress_global_counts_i,
     input hist_counts_t           [NumBuffers-1:0] hist_counts_i,
 
+    // ECC
+    input  ecc_events_t                                   ecc_events_i,
+    input  logic        [NumBuffers-1:0][NumChannels-1:0] ecc_ue_flags_i,
+    output logic                                          ecc_ce_o,
+    output logic                                          ecc_ue_o,
+
     output frame_flags_t [NumBuffers-1:0] frame_flags_o,
     output logic                          running_o
 );
@@ -40,6 +46,7 @@ module lrp_regs_counters
   shot_counts_t                        shot_counts_q;
   ingress_counts_t                     ingress_counts_q;
   hist_counts_t    [   NumBuffers-1:0] hist_counts_q;
+  ecc_events_t                         ecc_events_q;
 
   // PER-BUFFER STATE
   frame_counters_t [   NumBuffers-1:0] frame_d;
@@ -63,6 +70,10 @@ module lrp_regs_counters
   counter_t                            held_cycles_q;
   counter_t                            unattributed_q;
   counter_t                            stray_markers_q;
+  counter_t                            ecc_ce_count_q;
+  counter_t                            ecc_ue_count_q;
+  logic            [   EccStepWidth:0] ecc_ce_step;
+  logic            [   EccStepWidth:0] ecc_ue_step;
   logic            [InFlightWidth-1:0] in_flight_d;
   logic            [InFlightWidth-1:0] in_flight_q;
   logic                                clear;
@@ -81,12 +92,14 @@ module lrp_regs_counters
       shot_counts_q <= '0;
       ingress_counts_q <= '0;
       hist_counts_q <= '0;
+      ecc_events_q <= '0;
     end else begin
       boundary_q <= boundary_i;
       boundary_buffer_q <= boundary_buffer_i;
       shot_counts_q <= shot_counts_i;
       ingress_counts_q <= ingress_counts_i;
       hist_counts_q <= hist_counts_i;
+      ecc_events_q <= ecc_events_i;
     end
   end
 
@@ -116,6 +129,8 @@ module lrp_regs_counters
       increment.missed = counter_t'(ingress_here && ingress_counts_q.missed_marker);
       increment.dropped = counter_t'(hist_counts_q[b].dropped);
       increment.saturation_lost = counter_t'(hist_counts_q[b].saturation_lost);
+      increment.ecc_ce = ecc_frame_count_t'(ecc_events_q.ce[b]);
+      increment.ecc_ue = ecc_frame_count_t'(ecc_events_q.ue[b]);
 
       sum.suppressed = add_saturating_shots(frame_q[b].suppressed, increment.suppressed[0]);
       sum.accepted = add_saturating(frame_q[b].accepted, increment.accepted);
@@ -124,6 +139,8 @@ module lrp_regs_counters
       sum.missed = add_saturating(frame_q[b].missed, increment.missed);
       sum.dropped = add_saturating(frame_q[b].dropped, increment.dropped);
       sum.saturation_lost = add_saturating(frame_q[b].saturation_lost, increment.saturation_lost);
+      sum.ecc_ce = add_saturating_ecc(frame_q[b].ecc_ce, ecc_events_q.ce[b]);
+      sum.ecc_ue = add_saturating_ecc(frame_q[b].ecc_ue, ecc_events_q.ue[b]);
       frame_d[b] = start ? increment : sum;
 
     end
@@ -143,6 +160,7 @@ module lrp_regs_counters
           || hist_counts_i[b].saturation_lost != '0;
       flags_d[b].ingress_error = (flags_q[b].ingress_error && !start)
           || (ingress_here && ingress_counts_i.missed_marker);
+      flags_d[b].ue = (flags_q[b].ue && !start) || ecc_events_i.ue[b] != '0;
     end
   end
 
@@ -161,6 +179,7 @@ module lrp_regs_counters
       latched_d.point_count = frame_done_i.point_count;
       latched_d.counters = frame_d[frame_done_i.buffer];
       latched_d.shifts = snapshots_i[frame_done_i.buffer].shifts;
+      latched_d.ue_mask = ecc_ue_flags_i[frame_done_i.buffer];
     end
     hold_d = hold_load ? latched_q : hold_q;
   end
@@ -178,6 +197,7 @@ module lrp_regs_counters
       dump_d.dma_error = frame_done_i.dma_error;
       dump_d.length = frame_done_i.dump_length;
       dump_d.shifts = snapshots_i[frame_done_i.buffer].shifts;
+      dump_d.ue_mask = ecc_ue_flags_i[frame_done_i.buffer];
     end
   end
 
@@ -199,6 +219,13 @@ module lrp_regs_counters
   assign frames_done_next = add_saturating(frames_done_q, counter_t'(1));
   assign held_cycles_next = add_saturating(held_cycles_q, counter_t'(1));
 
+  // ECC COUNTS
+  // The CE and UE of both buffers add up, 32 at most in one cycle
+  assign ecc_ce_step = {1'b0, ecc_events_q.ce[0]} + {1'b0, ecc_events_q.ce[1]};
+  assign ecc_ue_step = {1'b0, ecc_events_q.ue[0]} + {1'b0, ecc_events_q.ue[1]};
+  assign ecc_ce_o = ecc_ce_step != '0;
+  assign ecc_ue_o = ecc_ue_step != '0;
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,6 +239,8 @@ module lrp_regs_counters
       held_cycles_q <= '0;
       unattributed_q <= '0;
       stray_markers_q <= '0;
+      ecc_ce_count_q <= '0;
+      ecc_ue_count_q <= '0;
       in_flight_q <= '0;
     end else begin
       frame_q <= frame_d;
@@ -235,6 +264,12 @@ module lrp_regs_counters
       );
       stray_markers_q <= clear ? counter_t'(ingress_global_counts_i.stray_marker) : add_saturating(
           stray_markers_q, counter_t'(ingress_global_counts_i.stray_marker)
+      );
+      ecc_ce_count_q <= clear ? counter_t'(ecc_ce_step) : add_saturating(
+          ecc_ce_count_q, counter_t'(ecc_ce_step)
+      );
+      ecc_ue_count_q <= clear ? counter_t'(ecc_ue_step) : add_saturating(
+          ecc_ue_count_q, counter_t'(ecc_ue_step)
       );
       in_flight_q <= in_flight_d;
     end
@@ -264,6 +299,9 @@ module lrp_regs_counters
       RegLfMissed: read_data_o = hold_q.counters.missed;
       RegLfDropped: read_data_o = hold_q.counters.dropped;
       RegLfSatLost: read_data_o = hold_q.counters.saturation_lost;
+      RegLfEcc: read_data_o = {hold_q.counters.ecc_ue, hold_q.counters.ecc_ce};
+      RegLfUeMaskLo: read_data_o = hold_q.ue_mask[31:0];
+      RegLfUeMaskHi: read_data_o = hold_q.ue_mask[63:32];
       RegLdNumber: read_data_o = dump_q.number;
       RegLdInfo: begin
         read_data_o[CfgIdWidth-1:0] = dump_q.cfg_id;
@@ -273,6 +311,10 @@ module lrp_regs_counters
         read_data_o[11] = dump_q.valid;
       end
       RegLdLength: read_data_o[DumpLengthWidth-1:0] = dump_q.length;
+      RegLdUeMaskLo: read_data_o = dump_q.ue_mask[31:0];
+      RegLdUeMaskHi: read_data_o = dump_q.ue_mask[63:32];
+      RegEccCeCount: read_data_o = ecc_ce_count_q;
+      RegEccUeCount: read_data_o = ecc_ue_count_q;
       default: read_data_o = '0;
     endcase
     for (int n = 0; n < LfShiftShotsWords; n++) begin
@@ -312,6 +354,10 @@ module lrp_regs_counters
   `LRP_ASSERT(
       CutNeedsPackedDump,
       frame_done_i.valid && frame_done_i.dump_cut |-> frame_done_i.dump_written && frame_done_i.dump_format == DumpPacked,
+      clk_i, rst_ni)
+  `LRP_ASSERT(
+      EccStepBounded,
+      ecc_ce_step <= (EccStepWidth + 1)'(NumBuffers * NumBanks) && ecc_ue_step <= (EccStepWidth + 1)'(NumBuffers * NumBanks),
       clk_i, rst_ni)
   `LRP_ASSERT(DoneNotAtBoundaryOfBuffer,
               frame_done_i.valid && boundary_i |-> frame_done_i.buffer != boundary_buffer_i, clk_i,

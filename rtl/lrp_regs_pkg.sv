@@ -17,13 +17,15 @@ package lrp_regs_pkg;
   typedef logic [ProfileIndexWidth-1:0] profile_index_t;
   typedef logic [WordAddrWidth-ProfileIndexWidth-1:0] block_t;
 
-  // ID word: "LRP" in 31:8, version 1.4 in 7:4 (major) and 3:0 (minor)
-  localparam word_t BlockId = 32'h4C52_5014;
+  // ID word: "LRP" in 31:8, version 1.5 in 7:4 (major) and 3:0 (minor)
+  localparam word_t BlockId = 32'h4C52_5015;
 
   // INTERRUPTS
-  // DUMP_CUT follows the ten interrupts of the package's irq_e
+  // DUMP_CUT and the two ECC interrupts follow the ten interrupts of the package's irq_e
   localparam int unsigned IrqDumpCut = NumIrqs;
-  localparam int unsigned NumIrqBits = NumIrqs + 1;
+  localparam int unsigned IrqEccCe = NumIrqs + 1;
+  localparam int unsigned IrqEccUe = NumIrqs + 2;
+  localparam int unsigned NumIrqBits = NumIrqs + 3;
 
   // ADDRESS MAP
   localparam word_addr_t RegId = 10'h000;
@@ -58,6 +60,9 @@ package lrp_regs_pkg;
   localparam word_addr_t RegLfDropped = 10'h04F;
   localparam word_addr_t RegLfSatLost = 10'h050;
   localparam word_addr_t RegLfShiftShots = 10'h051;  // four words, two counts each
+  localparam word_addr_t RegLfEcc = 10'h055;
+  localparam word_addr_t RegLfUeMaskLo = 10'h056;
+  localparam word_addr_t RegLfUeMaskHi = 10'h057;
   localparam word_addr_t RegLfShifts = 10'h058;  // eight words, a nibble per channel
   localparam word_addr_t RegAdaptStateA = 10'h060;  // eight words per profile
   localparam word_addr_t RegAdaptStateB = 10'h068;
@@ -86,10 +91,28 @@ package lrp_regs_pkg;
   localparam word_addr_t RegLdInfo = 10'h0A1;
   localparam word_addr_t RegLdLength = 10'h0A2;
   localparam word_addr_t RegLdShifts = 10'h0A4;  // eight words, a nibble per channel
+  localparam word_addr_t RegLdUeMaskLo = 10'h0AC;
+  localparam word_addr_t RegLdUeMaskHi = 10'h0AD;
+  localparam word_addr_t RegEccStatus = 10'h0C0;
+  localparam word_addr_t RegEccCeCount = 10'h0C1;
+  localparam word_addr_t RegEccUeCount = 10'h0C2;
+  localparam word_addr_t RegEccUeCapture = 10'h0C3;
+  localparam word_addr_t RegEccInject = 10'h0C4;
 
   // DMA FIELDS
   localparam int unsigned DescFormatBit = 8;  // DESC_COUNT.FORMAT
   localparam int unsigned DumpCutBit = 17;  // DMA_STATUS.DUMP_CUT
+
+  // ECC FIELDS
+  localparam int unsigned EccStatusCe = 0;
+  localparam int unsigned EccStatusUe = 1;
+  localparam int unsigned EccStatusInjectFired = 2;
+  localparam int unsigned EccStatusWidth = 3;
+  localparam int unsigned CaptureValidBit = 31;
+  localparam int unsigned InjectArmBit = 31;
+
+  typedef logic [EccFrameCountWidth-1:0] ecc_frame_count_t;
+  typedef logic [EccStepWidth-1:0] ecc_step_t;
 
   // PROFILE BLOCK WORDS
   localparam profile_index_t ProfileBinning = 4'd0;
@@ -117,14 +140,16 @@ package lrp_regs_pkg;
 
   // Per-buffer counters of the frame in flight
   typedef struct packed {
-    shift_counts_t fired;            // fired slots per shift, LF_SHOTS.FIRED is fired[0]
-    shot_count_t   suppressed;
-    counter_t      accepted;
-    counter_t      gated;
-    counter_t      out_of_window;
-    counter_t      missed;
-    counter_t      dropped;
-    counter_t      saturation_lost;
+    shift_counts_t    fired;            // fired slots per shift, LF_SHOTS.FIRED is fired[0]
+    shot_count_t      suppressed;
+    counter_t         accepted;
+    counter_t         gated;
+    counter_t         out_of_window;
+    counter_t         missed;
+    counter_t         dropped;
+    counter_t         saturation_lost;
+    ecc_frame_count_t ecc_ce;
+    ecc_frame_count_t ecc_ue;
   } frame_counters_t;
 
   // Latched set of the last completed frame
@@ -137,6 +162,7 @@ package lrp_regs_pkg;
     logic [PointCountWidth-1:0] point_count;
     frame_counters_t            counters;
     shift_table_t               shifts;
+    channel_mask_t              ue_mask;
   } last_frame_t;
 
   // Latched set of the last completed dump frame
@@ -149,6 +175,7 @@ package lrp_regs_pkg;
     logic                       dma_error;
     logic [DumpLengthWidth-1:0] length;
     shift_table_t               shifts;
+    channel_mask_t              ue_mask;
   } last_dump_t;
 
   localparam block_t BlockProfileA = block_t'(RegProfileA >> ProfileIndexWidth);
@@ -190,6 +217,13 @@ package lrp_regs_pkg;
         RegLfAccepted, RegLfGated, RegLfOutOfWindow, RegLfMissed, RegLfDropped, RegLfSatLost,
         RegDmaErrAddr, RegAgeLowerHist, RegAgeHigherHist, RegAgeLowerPoints,
         RegAgeHigherPoints, RegLdNumber, RegLdInfo, RegLdLength: begin
+          access = '{exists: 1'b1, readable: 1'b1, writable: 1'b0};
+        end
+        RegEccStatus, RegEccInject: begin
+          access = '{exists: 1'b1, readable: 1'b1, writable: 1'b1};
+        end
+        RegLfEcc, RegLfUeMaskLo, RegLfUeMaskHi, RegLdUeMaskLo, RegLdUeMaskHi, RegEccCeCount,
+        RegEccUeCount, RegEccUeCapture: begin
           access = '{exists: 1'b1, readable: 1'b1, writable: 1'b0};
         end
         RegCommit, RegCounterClear, RegDmaLoad: begin
@@ -355,11 +389,55 @@ package lrp_regs_pkg;
     return word;
   endfunction
 
+  // ECC WORDS
+  function automatic word_t capture_word(ecc_capture_t capture);
+    word_t word;
+    word = '0;
+    word[0] = capture.buffer;
+    word[4:1] = capture.bank;
+    word[14:5] = capture.row;
+    word[23:16] = capture.syndrome;
+    word[CaptureValidBit] = capture.valid;
+    return word;
+  endfunction
+
+  function automatic word_t inject_word(ecc_inject_t inject);
+    word_t word;
+    word = '0;
+    word[6:0] = inject.bit_a;
+    word[14:8] = inject.bit_b;
+    word[15] = inject.double_bit;
+    word[19:16] = inject.bank;
+    word[29:20] = inject.row;
+    word[30] = inject.any_row;
+    word[InjectArmBit] = inject.armed;
+    return word;
+  endfunction
+
+  function automatic ecc_inject_t inject_of(word_t word);
+    ecc_inject_t inject;
+    inject.bit_a = word[6:0];
+    inject.bit_b = word[14:8];
+    inject.double_bit = word[15];
+    inject.bank = word[19:16];
+    inject.row = word[29:20];
+    inject.any_row = word[30];
+    inject.armed = word[InjectArmBit];
+    return inject;
+  endfunction
+
   // SATURATING ADDS
   function automatic counter_t add_saturating(counter_t value, counter_t increment);
     logic [CounterWidth:0] sum;
     sum = {1'b0, value} + {1'b0, increment};
     return sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+  endfunction
+
+  function automatic ecc_frame_count_t add_saturating_ecc(ecc_frame_count_t value,
+                                                          ecc_step_t increment);
+    logic [EccFrameCountWidth:0] sum;
+    sum = {1'b0, value} + (EccFrameCountWidth + 1)'(increment);
+    return sum[EccFrameCountWidth] ? '1 : sum[EccFrameCountWidth-1:0];
   endfunction
 
   function automatic shot_count_t add_saturating_shots(shot_count_t value, logic increment);
