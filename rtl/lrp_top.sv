@@ -102,6 +102,13 @@ module lrp_top
   hist_counts_t           [      NumBuffers-1:0]                     hist_counts;
   frame_flags_t           [      NumBuffers-1:0]                     frame_flags;
 
+  // HISTOGRAM ECC
+  ecc_events_t                                                       ecc_events;
+  ecc_capture_t                                                      ecc_capture;
+  logic                   [      NumBuffers-1:0][   NumChannels-1:0] ecc_ue_flags;
+  ecc_inject_t                                                       ecc_inject;
+  logic                                                              ecc_inject_fired;
+
   // READOUT AND PROCESSING
   logic                                                              readout_valid;
   logic                                                              readout_ready;
@@ -188,6 +195,11 @@ module lrp_top
       .ingress_global_counts_i(ingress_global_counts),
       .hist_counts_i          (hist_counts),
       .frame_flags_o          (frame_flags),
+      .ecc_events_i           (ecc_events),
+      .ecc_capture_i          (ecc_capture),
+      .ecc_ue_flags_i         (ecc_ue_flags),
+      .ecc_inject_o           (ecc_inject),
+      .ecc_inject_fired_i     (ecc_inject_fired),
       .dma_ctrl_o             (dma_ctrl),
       .desc_valid_o           (desc_valid),
       .desc_ready_i           (desc_ready),
@@ -255,23 +267,28 @@ module lrp_top
   );
 
   lrp_hist u_hist (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .boundary_i       (boundary),
-      .boundary_buffer_i(boundary_buffer),
-      .updates_i        (hist_updates),
-      .close_valid_i    (hist_close_valid),
-      .close_i          (hist_close),
-      .frame_done_i     (frame_done),
-      .buffer_state_o   (buffer_state),
-      .init_done_o      (init_done),
-      .frame_shots_o    (frame_shots),
-      .counts_o         (hist_counts),
-      .readout_valid_o  (readout_valid),
-      .readout_ready_i  (readout_ready),
-      .dump_valid_o     (dump_valid),
-      .dump_ready_i     (dump_ready),
-      .readout_o        (readout_beat)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .boundary_i        (boundary),
+      .boundary_buffer_i (boundary_buffer),
+      .updates_i         (hist_updates),
+      .close_valid_i     (hist_close_valid),
+      .close_i           (hist_close),
+      .frame_done_i      (frame_done),
+      .buffer_state_o    (buffer_state),
+      .init_done_o       (init_done),
+      .frame_shots_o     (frame_shots),
+      .counts_o          (hist_counts),
+      .ecc_events_o      (ecc_events),
+      .ecc_capture_o     (ecc_capture),
+      .ecc_ue_flags_o    (ecc_ue_flags),
+      .ecc_inject_i      (ecc_inject),
+      .ecc_inject_fired_o(ecc_inject_fired),
+      .readout_valid_o   (readout_valid),
+      .readout_ready_i   (readout_ready),
+      .dump_valid_o      (dump_valid),
+      .dump_ready_i      (dump_ready),
+      .readout_o         (readout_beat)
   );
 
   lrp_bgest u_bgest (
