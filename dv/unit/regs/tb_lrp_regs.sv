@@ -56,6 +56,16 @@ module tb_lrp_regs;
   localparam int ALdInfo = 'h284;
   localparam int ALdLength = 'h288;
   localparam int ALdShifts = 'h290;
+  localparam int ALfEcc = 'h154;
+  localparam int ALfUeMaskLo = 'h158;
+  localparam int ALfUeMaskHi = 'h15C;
+  localparam int ALdUeMaskLo = 'h2B0;
+  localparam int ALdUeMaskHi = 'h2B4;
+  localparam int AEccStatus = 'h300;
+  localparam int AEccCeCount = 'h304;
+  localparam int AEccUeCount = 'h308;
+  localparam int AEccUeCapture = 'h30C;
+  localparam int AEccInject = 'h310;
 
   // Profile word masks, in block order
   localparam int NumProfileWords = 16;
@@ -78,8 +88,12 @@ module tb_lrp_regs;
       'h0000_FF73,
       'hFFFF_FFFF
   };
-  localparam int unsigned IdValue = 'h4C52_5014;
+  localparam int unsigned IdValue = 'h4C52_5015;
   localparam int IrqBitDumpCut = 10;
+  localparam int IrqBitEccCe = 11;
+  localparam int IrqBitEccUe = 12;
+  localparam int unsigned IrqMask = 'h1FFF;
+  localparam int unsigned InjectMask = 'hFFFF_FF7F;
   localparam int DmaStatusDumpCut = 17;
 
   localparam int KindNone = 0;
@@ -137,6 +151,11 @@ module tb_lrp_regs;
   logic                   [AgeCounterWidth-1:0] age_higher_hist_i = '0;
   logic                   [AgeCounterWidth-1:0] age_lower_points_i = '0;
   logic                   [AgeCounterWidth-1:0] age_higher_points_i = '0;
+  ecc_events_t                                  ecc_events_i = '0;
+  ecc_capture_t                                 ecc_capture_i = '0;
+  logic                   [     NumBuffers-1:0][NumChannels-1:0] ecc_ue_flags_i = '0;
+  ecc_inject_t                                  ecc_inject_o;
+  logic                                         ecc_inject_fired_i = 1'b0;
 
   lrp_regs dut (
       .clk_i                  (clk_i),
@@ -174,6 +193,11 @@ module tb_lrp_regs;
       .ingress_global_counts_i(ingress_global_counts_i),
       .hist_counts_i          (hist_counts_i),
       .frame_flags_o          (frame_flags_o),
+      .ecc_events_i           (ecc_events_i),
+      .ecc_capture_i          (ecc_capture_i),
+      .ecc_ue_flags_i         (ecc_ue_flags_i),
+      .ecc_inject_o           (ecc_inject_o),
+      .ecc_inject_fired_i     (ecc_inject_fired_i),
       .dma_ctrl_o             (dma_ctrl_o),
       .desc_valid_o           (desc_valid_o),
       .desc_ready_i           (desc_ready_i),
@@ -260,13 +284,16 @@ module tb_lrp_regs;
   bit          m_err;
   int unsigned m_rdata;
 
-  // Counter order: fired, suppressed, accepted, gated, out of window, missed, dropped, lost
-  longint      m_count                     [  2] [ 8];
+  // Counter order: fired, suppressed, accepted, gated, out of window, missed, dropped, lost, CE, UE
+  localparam int NumFrameCounts = 10;
+  localparam int CountCe = 8;
+  localparam int CountUe = 9;
+  longint      m_count                     [  2] [NumFrameCounts];
   bit          m_flag_dropped              [  2];
   bit          m_flag_saturated            [  2];
   bit          m_flag_ingress              [  2];
-  longint      m_lf_count                  [  8];
-  longint      m_hold_count                [  8];
+  longint      m_lf_count                  [NumFrameCounts];
+  longint      m_hold_count                [NumFrameCounts];
   // Fired slots per shift s, counted independently of m_count[.][0]
   longint      m_shift_count               [  2] [ 8];
   longint      m_lf_shift                  [  8];
@@ -311,6 +338,20 @@ module tb_lrp_regs;
   int unsigned m_load_reason               [  2];
   bit          m_dump_cut;
 
+  // ECC: per-buffer flag, masks of the LF, hold and LD sets, global registers, and the events
+  // and capture of the last cycle, which the unit registers before use
+  bit          m_flag_ue                   [  2];
+  channel_mask_t m_lf_mask;
+  channel_mask_t m_hold_mask;
+  channel_mask_t m_ld_mask;
+  int unsigned m_ecc_status;
+  longint      m_ecc_ce_total;
+  longint      m_ecc_ue_total;
+  ecc_capture_t m_capture;
+  ecc_inject_t m_inject;
+  ecc_events_t m_prev_events;
+  ecc_capture_t m_prev_capture;
+
   // Statistics that show the directed cases really happened
   int unsigned seen_commit_accepted = 0;
   int unsigned seen_commit_refused = 0;
@@ -336,6 +377,19 @@ module tb_lrp_regs;
   int unsigned seen_lf_shifts_reads = 0;
   int unsigned seen_ld_reads = 0;
   int unsigned seen_packed_beats = 0;
+  int unsigned seen_ecc_ce = 0;
+  int unsigned seen_ecc_ue = 0;
+  int unsigned seen_ecc_kept = 0;
+  int unsigned seen_ecc_clear_counted = 0;
+  int unsigned seen_captures = 0;
+  int unsigned seen_capture_held = 0;
+  int unsigned seen_capture_at_clear = 0;
+  int unsigned seen_fires = 0;
+  int unsigned seen_fire_with_write = 0;
+  int unsigned seen_lf_ecc_reads = 0;
+  int unsigned seen_ue_mask_reads = 0;
+  int unsigned seen_ld_mask_latches = 0;
+  int unsigned seen_ue_flags = 0;
 
   // MODEL FUNCTIONS
   function automatic int kind_of(int address);
@@ -349,6 +403,10 @@ module tb_lrp_regs;
     if (a >= ALfShifts && a < ALfShifts + 32) return KindRo;
     if (a >= ALdShifts && a < ALdShifts + 32) return KindRo;
     case (a)
+      ALfEcc, ALfUeMaskLo, ALfUeMaskHi, ALdUeMaskLo, ALdUeMaskHi, AEccCeCount, AEccUeCount,
+      AEccUeCapture:
+      return KindRo;
+      AEccStatus, AEccInject: return KindRw;
       ACtrl, AIrqStatus, AIrqEnable, ASafetyCap, ACalAddr, ACalData, AMode, 'h030, 'h034, 'h038,
       'h03C, ADmaCtrl, ADmaStatus, ADmaHistBase, ADmaPointsBase, ADescSel, ADimOffset,
       ADimStride, ADimSize, AModCtrl, AModDisp, ADescCount:
@@ -570,6 +628,28 @@ module tb_lrp_regs;
     return word;
   endfunction
 
+  function automatic int unsigned capture_value(ecc_capture_t capture);
+    return capture.buffer | (capture.bank << 1) | (capture.row << 5) | (capture.syndrome << 16)
+        | (1 << 31);
+  endfunction
+
+  function automatic int unsigned inject_value(ecc_inject_t inject);
+    return inject.bit_a | (inject.bit_b << 8) | (inject.double_bit << 15) | (inject.bank << 16)
+        | (inject.row << 20) | (inject.any_row << 30) | (inject.armed << 31);
+  endfunction
+
+  function automatic ecc_inject_t inject_fields(int unsigned word);
+    ecc_inject_t inject;
+    inject.bit_a = word[6:0];
+    inject.bit_b = word[14:8];
+    inject.double_bit = word[15];
+    inject.bank = word[19:16];
+    inject.row = word[29:20];
+    inject.any_row = word[30];
+    inject.armed = word[31];
+    return inject;
+  endfunction
+
   function automatic int unsigned model_read(int address);
     int a;
     a = address & 'hFFC;
@@ -642,6 +722,16 @@ module tb_lrp_regs;
       ALdNumber: return m_ld_number;
       ALdInfo: return m_ld_info;
       ALdLength: return m_ld_length;
+      ALfEcc: return m_hold_count[CountCe] | (m_hold_count[CountUe] << 16);
+      ALfUeMaskLo: return m_hold_mask[31:0];
+      ALfUeMaskHi: return m_hold_mask[63:32];
+      ALdUeMaskLo: return m_ld_mask[31:0];
+      ALdUeMaskHi: return m_ld_mask[63:32];
+      AEccStatus: return m_ecc_status;
+      AEccCeCount: return m_ecc_ce_total;
+      AEccUeCount: return m_ecc_ue_total;
+      AEccUeCapture: return m_ecc_status[1] ? capture_value(m_capture) : 0;
+      AEccInject: return inject_value(m_inject);
       default: return 0;
     endcase
   endfunction
@@ -695,8 +785,9 @@ module tb_lrp_regs;
     for (int b = 0; b < 2; b++) begin
       m_snap[b] = '0;
       for (int i = 0; i < NumProfileWords; i++) m_snap_words[b][i] = 0;
-      for (int i = 0; i < 8; i++) m_count[b][i] = 0;
+      for (int i = 0; i < NumFrameCounts; i++) m_count[b][i] = 0;
       for (int i = 0; i < 8; i++) m_shift_count[b][i] = 0;
+      m_flag_ue[b] = 0;
       m_flag_dropped[b] = 0;
       m_flag_saturated[b] = 0;
       m_flag_ingress[b] = 0;
@@ -717,12 +808,24 @@ module tb_lrp_regs;
     m_commit_count = 0;
     m_pending = 0;
     m_ready = 0;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < NumFrameCounts; i++) begin
       m_lf_count[i]   = 0;
       m_hold_count[i] = 0;
+    end
+    for (int i = 0; i < 8; i++) begin
       m_lf_shift[i]   = 0;
       m_hold_shift[i] = 0;
     end
+    m_lf_mask = '0;
+    m_hold_mask = '0;
+    m_ld_mask = '0;
+    m_ecc_status = 0;
+    m_ecc_ce_total = 0;
+    m_ecc_ue_total = 0;
+    m_capture = '0;
+    m_inject = '0;
+    m_prev_events = '0;
+    m_prev_capture = '0;
     m_lf_number = 0;
     m_lf_info = 0;
     m_hold_info = 0;
@@ -778,7 +881,8 @@ module tb_lrp_regs;
       m_prof[1][(a-AProfileB)/4] = data & ProfileMask[(a-AProfileB)/4];
     case (a)
       ACtrl: m_enable = data[0];
-      AIrqEnable: m_irq_enable = data & 'h7FF;
+      AIrqEnable: m_irq_enable = data & IrqMask;
+      AEccInject: m_inject = inject_fields(data);
       ASafetyCap: begin
         m_cap  = data & 'h7FF;
         m_lock = data[31];
@@ -866,10 +970,13 @@ module tb_lrp_regs;
     int address;
     int unsigned expected_data, events, reason, profile, new_id, b;
     snapshot_t next_snapshot, old_snap[2];
-    longint old_count[2][8];
+    longint old_count[2][NumFrameCounts];
     longint old_shift_count[2][8];
     int unsigned old_lf_number, old_lf_info;
-    longint old_lf_count[8];
+    longint old_lf_count[NumFrameCounts];
+    channel_mask_t old_lf_mask;
+    int unsigned ecc_clear, ecc_events;
+    longint ce_step, ue_step;
     longint old_lf_shift[8];
     shift_table_t old_lf_shifts;
     longint increment;
@@ -931,9 +1038,12 @@ module tb_lrp_regs;
       check(
           frame_flags_o[i].dropped === m_flag_dropped[i]
             && frame_flags_o[i].saturated === m_flag_saturated[i]
-            && frame_flags_o[i].ingress_error === m_flag_ingress[i],
+            && frame_flags_o[i].ingress_error === m_flag_ingress[i]
+            && frame_flags_o[i].ue === m_flag_ue[i],
           $sformatf("frame flags %0d", i));
     end
+    check(ecc_inject_o === m_inject, $sformatf(
+          "ecc_inject_o %h expected %h", ecc_inject_o, m_inject));
     check(
         dma_ctrl_o.hist_enable === m_dma_ctrl[0] && dma_ctrl_o.points_enable === m_dma_ctrl[1]
           && dma_ctrl_o.hist_base === m_hist_base && dma_ctrl_o.points_base === m_points_base,
@@ -960,6 +1070,7 @@ module tb_lrp_regs;
     cut_clear = 0;
     lf_read = 0;
     counter_clear = 0;
+    ecc_clear = 0;
     address = m_address;
     if (complete) begin
       err = m_err;
@@ -974,6 +1085,7 @@ module tb_lrp_regs;
         cut_clear = m_wdata[DmaStatusDumpCut];
       end
       if (!err && m_write && (address & 'hFFC) == ACounterClear) counter_clear = m_wdata[0];
+      if (!err && m_write && (address & 'hFFC) == AEccStatus) ecc_clear = m_wdata & 7;
     end else begin
       check(pslverr_o === 1'b0 && prdata_o === '0, "response outside a completion");
     end
@@ -1001,6 +1113,10 @@ module tb_lrp_regs;
       if (!m_err && !pwrite_i && (m_address & 'hFFC) >= ALdNumber
           && (m_address & 'hFFC) < ALdShifts + 32 && m_rdata != 0)
         seen_ld_reads++;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) == ALfEcc && m_rdata != 0) seen_lf_ecc_reads++;
+      if (!m_err && !pwrite_i && (m_address & 'hFFC) inside {ALfUeMaskLo, ALfUeMaskHi, ALdUeMaskLo,
+                                                             ALdUeMaskHi} && m_rdata != 0)
+        seen_ue_mask_reads++;
       if (!penable_i) seen_setup_samples++;
       else seen_late_samples++;
       m_ready = !m_commit;
@@ -1015,6 +1131,7 @@ module tb_lrp_regs;
     old_lf_number = m_lf_number;
     old_lf_info = m_lf_info;
     old_lf_count = m_lf_count;
+    old_lf_mask = m_lf_mask;
     old_lf_shift = m_lf_shift;
     old_lf_shifts = m_lf_shifts;
 
@@ -1072,12 +1189,37 @@ module tb_lrp_regs;
     events[8] = dma_error_i.valid;
     events[9] = load_result_valid_i && load_result_i.refused;
     events[IrqBitDumpCut] = frame_done_i.valid && frame_done_i.dump_cut;
+    ce_step = m_prev_events.ce[0] + m_prev_events.ce[1];
+    ue_step = m_prev_events.ue[0] + m_prev_events.ue[1];
+    events[IrqBitEccCe] = ce_step != 0;
+    events[IrqBitEccUe] = ue_step != 0 || m_prev_capture.valid;
     if (events[IrqBitDumpCut]) seen_cuts++;
     if (events[IrqBitDumpCut] && w1c && m_wdata[IrqBitDumpCut]) seen_cut_kept++;
     m_irq = (m_irq_status & m_irq_enable) != 0;
     m_held_prev = held_i;
     if (w1c) m_irq_status = (m_irq_status & ~m_wdata) | events;
     else m_irq_status = m_irq_status | events;
+
+    // ECC STATUS, CAPTURE AND INJECTION
+    // The capture is taken when UE is clear after this cycle's W1C
+    ecc_events = events[IrqBitEccCe] | (events[IrqBitEccUe] << 1) | (ecc_inject_fired_i << 2);
+    if ((ecc_events & ecc_clear) != 0) seen_ecc_kept++;
+    if (m_prev_capture.valid) begin
+      if (!m_ecc_status[1] || ecc_clear[1]) begin
+        m_capture = m_prev_capture;
+        seen_captures++;
+        if (m_ecc_status[1]) seen_capture_at_clear++;
+      end else begin
+        seen_capture_held++;
+      end
+    end
+    m_ecc_status = (m_ecc_status & ~ecc_clear) | ecc_events;
+    if (ecc_inject_fired_i) begin
+      check(m_inject.armed, "fire pulse driven while disarmed");
+      seen_fires++;
+      if (complete && !err && m_write && (address & 'hFFC) == AEccInject) seen_fire_with_write++;
+      m_inject.armed = 0;
+    end
 
     // DESCRIPTOR HANDSHAKE
     if (m_sending && desc_ready_i) begin
@@ -1093,7 +1235,8 @@ module tb_lrp_regs;
     end
 
     // REGISTER WRITES
-    if (complete && !err && m_write && (address & 'hFFC) != AIrqStatus) begin
+    if (complete && !err && m_write && (address & 'hFFC) != AIrqStatus
+        && (address & 'hFFC) != AEccStatus) begin
       model_write(address, m_wdata, events);
     end
     check(enable_next_o === m_enable, "enable_next_o");
@@ -1110,7 +1253,7 @@ module tb_lrp_regs;
       m_phase_b = (c_mode == 2) ? !m_phase_b : 0;
       m_frames_started = add_sat(m_frames_started, 1, Max32);
       m_in_flight++;
-      for (int i = 0; i < 8; i++) m_count[b][i] = 0;
+      for (int i = 0; i < NumFrameCounts; i++) m_count[b][i] = 0;
       for (int i = 0; i < 8; i++) m_shift_count[b][i] = 0;
       if (next_snapshot.profile.adapt inside {AdaptOff, AdaptManual, AdaptAuto}
           && (next_snapshot.profile.adapt == AdaptOff ? auto_shifts_i != '0
@@ -1119,6 +1262,7 @@ module tb_lrp_regs;
       m_flag_dropped[b]   = 0;
       m_flag_saturated[b] = 0;
       m_flag_ingress[b]   = 0;
+      m_flag_ue[b]        = 0;
     end
 
     if (accepted) begin
@@ -1159,6 +1303,11 @@ module tb_lrp_regs;
       m_count[i][7] = add_sat(m_count[i][7], hist_counts_i[i].saturation_lost, Max32);
       if (hist_counts_i[i].dropped != 0) m_flag_dropped[i] = 1;
       if (hist_counts_i[i].saturation_lost != 0) m_flag_saturated[i] = 1;
+      // The per-frame ECC counts use the registered events and boundary, which keeps them in
+      // step with the other counts
+      m_count[i][CountCe] = add_sat(m_count[i][CountCe], ecc_events_i.ce[i], 'hFFFF);
+      m_count[i][CountUe] = add_sat(m_count[i][CountUe], ecc_events_i.ue[i], 'hFFFF);
+      if (ecc_events_i.ue[i] != 0) m_flag_ue[i] = 1;
     end
 
     // LAST FRAME
@@ -1171,6 +1320,7 @@ module tb_lrp_regs;
       m_lf_count = old_count[b];
       m_lf_shift = old_shift_count[b];
       m_lf_shifts = old_snap[b].shifts;
+      m_lf_mask = ecc_ue_flags_i[b];
       m_frames_done = add_sat(m_frames_done, 1, Max32);
       m_in_flight--;
       // Only a frame that the histogram stream wrote replaces the last-dump set
@@ -1181,6 +1331,8 @@ module tb_lrp_regs;
             | (frame_done_i.dump_cut << 9) | (frame_done_i.dma_error << 10) | (1 << 11);
         m_ld_length = frame_done_i.dump_length;
         m_ld_shifts = old_snap[b].shifts;
+        m_ld_mask = ecc_ue_flags_i[b];
+        if (ecc_ue_flags_i[b] != 0) seen_ld_mask_latches++;
       end else if (m_ld_info[11]) begin
         seen_ld_held++;
       end
@@ -1190,6 +1342,7 @@ module tb_lrp_regs;
       m_hold_count = old_lf_count;
       m_hold_shift = old_lf_shift;
       m_hold_shifts = old_lf_shifts;
+      m_hold_mask = old_lf_mask;
     end
 
     // GLOBAL COUNTERS
@@ -1201,6 +1354,17 @@ module tb_lrp_regs;
     m_held_cycles = add_sat(m_held_cycles, held_i, Max32);
     m_unattributed = add_sat(m_unattributed, ingress_global_counts_i.unattributed, Max32);
     m_stray = add_sat(m_stray, ingress_global_counts_i.stray_marker, Max32);
+    if (counter_clear) begin
+      if (ce_step != 0 || ue_step != 0) seen_ecc_clear_counted++;
+      m_ecc_ce_total = 0;
+      m_ecc_ue_total = 0;
+    end
+    m_ecc_ce_total = add_sat(m_ecc_ce_total, ce_step, Max32);
+    m_ecc_ue_total = add_sat(m_ecc_ue_total, ue_step, Max32);
+    if (ce_step != 0) seen_ecc_ce++;
+    if (ue_step != 0) seen_ecc_ue++;
+    m_prev_events = ecc_events_i;
+    m_prev_capture = ecc_capture_i;
 
     // DMA STATUS
     if (load_result_valid_i) begin
@@ -1259,6 +1423,14 @@ module tb_lrp_regs;
   int unsigned ready_odds = 2;
   bit          big_saturation = 0;
   bit          big_shots = 0;
+  // ECC requests: CE and UE reads of each buffer for one cycle, with the capture of the UE
+  bit          req_ecc = 0;
+  int unsigned req_ce                  [2] = '{0, 0};
+  int unsigned req_ue                  [2] = '{0, 0};
+  ecc_capture_t req_capture = '0;
+  bit          req_fire = 0;
+  bit          auto_fire = 0;
+  bit          big_ecc = 0;
   int unsigned tb_next_buffer = 0;
   int unsigned tb_in_flight            [$];
   int          result_delay = -1;
@@ -1280,9 +1452,13 @@ module tb_lrp_regs;
     hist_counts_i <= '0;
     dma_error_i <= '0;
     load_result_valid_i <= 1'b0;
+    ecc_events_i <= '0;
+    ecc_capture_i <= '0;
+    ecc_inject_fired_i <= 1'b0;
 
     if (!rst_ni) begin
       driver_reset();
+      ecc_ue_flags_i <= '0;
     end else begin
       // Frames, both decisions on the buffers in flight before this edge
       int unsigned flight_before;
@@ -1290,6 +1466,7 @@ module tb_lrp_regs;
       if (req_boundary) begin
         boundary_i <= 1'b1;
         boundary_buffer_i <= buffer_t'(req_boundary_buffer);
+        ecc_ue_flags_i[req_boundary_buffer] <= '0;
         tb_in_flight.push_back(req_boundary_buffer);
         tb_next_buffer = req_boundary_buffer ^ 1;
         req_boundary   = 0;
@@ -1298,6 +1475,7 @@ module tb_lrp_regs;
           ) % boundary_odds == 0) begin
         boundary_i <= 1'b1;
         boundary_buffer_i <= buffer_t'(tb_next_buffer);
+        ecc_ue_flags_i[tb_next_buffer] <= '0;
         tb_in_flight.push_back(tb_next_buffer);
         tb_next_buffer ^= 1;
       end
@@ -1389,7 +1567,44 @@ module tb_lrp_regs;
             adapt_state_i[1][c] <= shift_t'(next_random(rng_drive));
           end
         end
+        // ECC reads: rare CE and rarer UE bursts, the capture with every UE, and a flagged
+        // channel of that buffer
+        r = next_random(rng_drive);
+        if (r % 23 == 0) begin
+          ecc_capture_t capture;
+          int unsigned ue[2];
+          for (int i = 0; i < 2; i++) begin
+            ecc_events_i.ce[i] <= EccStepWidth'(r[8+i] ? (r >> (12 + 4 * i)) % 17 : 0);
+            ue[i] = (r[10+i] && r[20+:3] == 0) ? 1 + (r >> (24 + 3 * i)) % 16 : 0;
+            ecc_events_i.ue[i] <= EccStepWidth'(ue[i]);
+          end
+          capture = ecc_capture_t'($bits(ecc_capture_t)'(next_random(rng_drive)));
+          capture.valid = ue[0] != 0 || ue[1] != 0;
+          capture.buffer = (ue[0] != 0) ? 1'b0 : 1'b1;
+          ecc_capture_i <= capture.valid ? capture : '0;
+          for (int i = 0; i < 2; i++) begin
+            if (ue[i] != 0) ecc_ue_flags_i[i][capture.row[9:4]] <= 1'b1;
+          end
+        end
         req_events = 0;
+      end
+      if (req_ecc) begin
+        for (int i = 0; i < 2; i++) begin
+          ecc_events_i.ce[i] <= EccStepWidth'(req_ce[i]);
+          ecc_events_i.ue[i] <= EccStepWidth'(req_ue[i]);
+        end
+        ecc_capture_i <= req_capture;
+        req_ecc = 0;
+      end
+      if (big_ecc) begin
+        ecc_events_i.ce[0] <= EccStepWidth'(NumBanks);
+        ecc_events_i.ue[0] <= EccStepWidth'(NumBanks);
+        ecc_capture_i <= '{valid: 1'b1, default: '0};
+      end
+      // The unit fires only while ARMED, which the model already holds for this cycle
+      if (req_fire || (auto_fire && m_inject.armed && next_random(rng_drive) % 40 == 0)) begin
+        ecc_inject_fired_i <= 1'b1;
+        req_fire = 0;
       end
       if (req_suppress) begin
         shot_counts_i.suppressed <= 1'b1;
@@ -1631,15 +1846,16 @@ module tb_lrp_regs;
       expect_read(ARunProfile + 4 * i, 0, "RUN_PROFILE");
     end
     for (int a = AFramesStarted; a <= AStrayMarkers; a += 4) expect_read(a, 0, "counter");
-    for (int a = ALfNumber; a <= ALfShiftShots + 12; a += 4) expect_read(a, 0, "LF");
+    for (int a = ALfNumber; a <= ALfUeMaskHi; a += 4) expect_read(a, 0, "LF");
     for (int a = AAdaptStateA; a < AAdaptStateB + 32; a += 4) expect_read(a, 0, "ADAPT_STATE");
     for (int a = ADmaCtrl; a <= AAgeHigherPoints; a += 4) begin
       if (a != ADmaLoad) expect_read(a, 0, "DMA");
     end
     for (int a = ALfShifts; a < ALfShifts + 32; a += 4) expect_read(a, 0, "LF_SHIFTS");
-    for (int a = ALdNumber; a < ALdShifts + 32; a += 4) begin
+    for (int a = ALdNumber; a <= ALdUeMaskHi; a += 4) begin
       if (a != 'h28C) expect_read(a, 0, "last-dump set");
     end
+    for (int a = AEccStatus; a <= AEccInject; a += 4) expect_read(a, 0, "ECC register");
     // Every word of the map, against the model, errors included
     for (int a = 0; a < 4096; a += 4) begin
       apb(a, 0, 0, 0, data, err);
@@ -1650,9 +1866,10 @@ module tb_lrp_regs;
   task automatic test_pslverr();
     $display("test pslverr");
     expect_error('h3F0, 0, 0, 0, 1, "read of a hole");
-    expect_error('h154, 1, 0, 'hF, 1, "write past LF_SHIFT_SHOTS");
-    expect_error('h154, 0, 0, 0, 1, "read past LF_SHIFT_SHOTS");
-    expect_error('h15C, 0, 0, 0, 1, "read before LF_SHIFTS");
+    expect_error(ALfEcc, 1, 0, 'hF, 1, "write to LF_ECC");
+    expect_error(ALfEcc, 0, 0, 0, 0, "read of LF_ECC after LF_SHIFT_SHOTS");
+    expect_error(ALfUeMaskHi, 0, 0, 0, 0, "read of LF_UE_MASK_HI before LF_SHIFTS");
+    expect_error(ALfUeMaskLo, 1, 0, 'hF, 1, "write to LF_UE_MASK_LO");
     expect_error('h17C, 0, 0, 0, 0, "read of LF_SHIFTS 7, next to ADAPT_STATE_A");
     expect_error('h1C0, 0, 0, 0, 1, "read past ADAPT_STATE_B");
     expect_error(ALfShiftShots + 4, 1, 0, 'hF, 1, "write to LF_SHIFT_SHOTS");
@@ -1694,7 +1911,19 @@ module tb_lrp_regs;
     expect_error('h28C, 0, 0, 0, 1, "read between LD_LENGTH and LD_SHIFTS");
     expect_error('h28C, 1, 0, 'hF, 1, "write between LD_LENGTH and LD_SHIFTS");
     expect_error('h27C, 0, 0, 0, 1, "read before LD_NUMBER");
-    expect_error('h2B0, 0, 0, 0, 1, "read past LD_SHIFTS");
+    expect_error(ALdUeMaskLo, 0, 0, 0, 0, "read of LD_UE_MASK_LO after LD_SHIFTS");
+    expect_error(ALdUeMaskHi, 1, 0, 'hF, 1, "write to LD_UE_MASK_HI");
+    expect_error('h2B8, 0, 0, 0, 1, "read past LD_UE_MASK_HI");
+    // ECC registers
+    expect_error('h2FC, 0, 0, 0, 1, "read before ECC_STATUS");
+    expect_error('h314, 0, 0, 0, 1, "read past ECC_INJECT");
+    expect_error('h314, 1, 0, 'hF, 1, "write past ECC_INJECT");
+    expect_error(AEccStatus, 1, 0, 'hF, 0, "ECC_STATUS write");
+    expect_error(AEccCeCount, 1, 0, 'hF, 1, "write to ECC_CE_COUNT");
+    expect_error(AEccUeCount, 1, 0, 'hF, 1, "write to ECC_UE_COUNT");
+    expect_error(AEccUeCapture, 1, 0, 'hF, 1, "write to ECC_UE_CAPTURE");
+    expect_error(AEccInject, 1, 'h8000_0000, 'h8, 1, "ECC_INJECT with partial strobe");
+    expect_read(AEccInject, 0, "ECC_INJECT unchanged by a refused write");
     expect_error('h244, 0, 0, 0, 1, "read past AGE_HIGHER_POINTS");
     expect_error(ADescCount, 1, 'h177, 'h3, 1, "DESC_COUNT with partial strobe");
   endtask
@@ -3275,12 +3504,369 @@ module tb_lrp_regs;
     req_dump_cut = 0;
   endtask
 
+  // ECC REGISTERS
+  function automatic ecc_capture_t capture_of(int unsigned buffer, int unsigned bank,
+                                              int unsigned row, int unsigned syndrome);
+    ecc_capture_t capture;
+    capture.valid = 1'b1;
+    capture.buffer = buffer_t'(buffer);
+    capture.bank = bank_t'(bank);
+    capture.row = hist_row_t'(row);
+    capture.syndrome = ecc_check_t'(syndrome);
+    return capture;
+  endfunction
+
+  // Posts the reads of one cycle at the next falling edge, without waiting for the rising edge
+  task automatic post_ecc(input int unsigned ce0, input int unsigned ue0, input int unsigned ce1,
+                          input int unsigned ue1, input ecc_capture_t capture);
+    @(negedge clk_i);
+    req_ce = '{ce0, ce1};
+    req_ue = '{ue0, ue1};
+    req_capture = capture;
+    req_ecc = 1;
+  endtask
+
+  task automatic request_ecc(input int unsigned ce0, input int unsigned ue0, input int unsigned ce1,
+                             input int unsigned ue1, input ecc_capture_t capture);
+    post_ecc(ce0, ue0, ce1, ue1, capture);
+    @(posedge clk_i);
+  endtask
+
+  // Reads posted so that their events meet a register write: offset 0 lands them one cycle after
+  // the write's completion, offset 1 in it, and 2 or 3 that many cycles before it
+  task automatic ecc_then_write(input int offset, input int address, input int unsigned data,
+                                input int unsigned ce0, input int unsigned ue0,
+                                input int unsigned ce1, input int unsigned ue1,
+                                input ecc_capture_t capture);
+    if (offset == 0) begin
+      fork
+        write_reg(address, data);
+        post_ecc(ce0, ue0, ce1, ue1, capture);
+      join
+    end else begin
+      post_ecc(ce0, ue0, ce1, ue1, capture);
+      repeat (offset) @(posedge clk_i);
+      write_reg(address, data);
+    end
+  endtask
+
+  task automatic test_ecc_status();
+    int unsigned status;
+    $display("test ecc_status");
+    do_reset(3);
+    write_reg(AIrqEnable, (1 << IrqBitEccCe) | (1 << IrqBitEccUe));
+    request_ecc(3, 0, 0, 0, '0);
+    idle(3);
+    expect_read(AEccStatus, 1, "ECC_STATUS.CE after a CE");
+    read_reg(AIrqStatus, status);
+    check(status == (1 << IrqBitEccCe), $sformatf("IRQ_STATUS 0x%08h after a CE", status));
+    @(negedge clk_i);
+    check(irq_o == 1'b1, "irq_o from ECC_CE");
+    @(posedge clk_i);
+    // Each bit is cleared by its own 1 only
+    write_reg(AEccStatus, 6);
+    expect_read(AEccStatus, 1, "ECC_STATUS.CE kept by a W1C of the other bits");
+    write_reg(AEccStatus, 1);
+    expect_read(AEccStatus, 0, "ECC_STATUS.CE cleared");
+    write_reg(AIrqStatus, IrqMask);
+    request_ecc(0, 0, 0, 2, capture_of(1, 5, 'h2A5, 'h6C));
+    idle(3);
+    expect_read(AEccStatus, 2, "ECC_STATUS.UE after a UE of buffer 1");
+    read_reg(AIrqStatus, status);
+    check(status == (1 << IrqBitEccUe), $sformatf("IRQ_STATUS 0x%08h after a UE", status));
+    write_reg(AIrqStatus, 1 << IrqBitEccUe);
+    read_reg(AIrqStatus, status);
+    check(status == 0, "IRQ_STATUS.ECC_UE cleared");
+    expect_read(AEccStatus, 2, "ECC_STATUS.UE is not cleared through IRQ_STATUS");
+    write_reg(AEccStatus, 7);
+    // Events from two cycles before to one cycle after the clearing write's completion
+    for (int offset = 0; offset < 4; offset++) begin
+      write_reg(AEccStatus, 7);
+      write_reg(AIrqStatus, IrqMask);
+      idle(2);
+      ecc_then_write(offset, AEccStatus, 3, offset + 1, offset % 2, 0, 0,
+                     (offset % 2) ? capture_of(0, offset, offset, 1) : '0);
+      idle(3);
+      expect_read(AEccStatus, (offset == 0) ? 1 : (offset == 1) ? 3 : 0, $sformatf(
+                  "ECC_STATUS with reads at offset %0d from the clear", offset));
+      read_reg(AIrqStatus, status);
+    end
+    check(seen_ecc_kept > 0, "no ECC event in the cycle of its W1C");
+    write_reg(AIrqEnable, 0);
+    write_reg(AIrqStatus, IrqMask);
+  endtask
+
+  task automatic test_ecc_counters();
+    $display("test ecc_counters");
+    do_reset(3);
+    // The reads of both buffers add up
+    request_ecc(5, 1, 16, 2, capture_of(0, 1, 2, 3));
+    request_ecc(0, 0, 1, 0, '0);
+    idle(3);
+    expect_read(AEccCeCount, 22, "ECC_CE_COUNT");
+    expect_read(AEccUeCount, 3, "ECC_UE_COUNT");
+    write_reg(ACounterClear, 0);
+    expect_read(AEccCeCount, 22, "COUNTER_CLEAR of 0 keeps ECC_CE_COUNT");
+    write_reg(ACounterClear, 1);
+    expect_read(AEccCeCount, 0, "COUNTER_CLEAR clears ECC_CE_COUNT");
+    expect_read(AEccUeCount, 0, "COUNTER_CLEAR clears ECC_UE_COUNT");
+    // Reads from two cycles before to one cycle after the clear's completion
+    for (int offset = 0; offset < 4; offset++) begin
+      ecc_then_write(offset, ACounterClear, 1, offset + 1, 2, 7, 0, capture_of(0, 0, 0, 0));
+      idle(3);
+      expect_read(AEccCeCount, (offset <= 1) ? offset + 8 : 0, $sformatf(
+                  "ECC_CE_COUNT after a clear at offset %0d", offset));
+      expect_read(AEccUeCount, (offset <= 1) ? 2 : 0, $sformatf(
+                  "ECC_UE_COUNT after a clear at offset %0d", offset));
+      write_reg(ACounterClear, 1);
+    end
+    check(seen_ecc_clear_counted > 0, "no ECC read in the cycle of COUNTER_CLEAR");
+    // 32-bit saturation, from a preload of the counter flops mirrored in the model
+    #1;
+    force dut.u_counters.ecc_ce_count_q = 32'hFFFF_FFF0;
+    force dut.u_counters.ecc_ue_count_q = 32'hFFFF_FFFE;
+    m_ecc_ce_total = 'hFFFF_FFF0;
+    m_ecc_ue_total = 'hFFFF_FFFE;
+    @(posedge clk_i);
+    #1;
+    release dut.u_counters.ecc_ce_count_q;
+    release dut.u_counters.ecc_ue_count_q;
+    @(posedge clk_i);
+    request_ecc(16, 16, 16, 16, capture_of(1, 15, 'h3FF, 'hFF));
+    idle(3);
+    expect_read(AEccCeCount, 'hFFFF_FFFF, "ECC_CE_COUNT saturates");
+    expect_read(AEccUeCount, 'hFFFF_FFFF, "ECC_UE_COUNT saturates");
+    request_ecc(1, 1, 0, 0, capture_of(0, 0, 0, 0));
+    idle(3);
+    expect_read(AEccCeCount, 'hFFFF_FFFF, "ECC_CE_COUNT stays saturated");
+    write_reg(ACounterClear, 1);
+    expect_read(AEccUeCount, 0, "COUNTER_CLEAR after saturation");
+  endtask
+
+  task automatic test_ecc_capture();
+    ecc_capture_t first, second, third;
+    $display("test ecc_capture");
+    do_reset(3);
+    first  = capture_of(1, 9, 'h3FF, 'hA5);
+    second = capture_of(0, 2, 'h001, 'h33);
+    request_ecc(4, 0, 0, 0, '0);
+    idle(3);
+    expect_read(AEccUeCapture, 0, "a CE captures nothing");
+    request_ecc(0, 0, 0, 1, first);
+    idle(3);
+    expect_read(AEccUeCapture, 'h80A5_7FF3, "first UE captured");
+    request_ecc(0, 1, 0, 0, second);
+    idle(3);
+    expect_read(AEccUeCapture, capture_value(first), "capture held while UE is set");
+    write_reg(AEccStatus, 1);
+    expect_read(AEccUeCapture, capture_value(first), "capture held by a W1C of CE");
+    write_reg(AEccStatus, 2);
+    expect_read(AEccStatus, 0, "ECC_STATUS after the clears");
+    expect_read(AEccUeCapture, 0, "capture reads zero while VALID is clear");
+    request_ecc(0, 1, 0, 0, second);
+    idle(3);
+    expect_read(AEccUeCapture, capture_value(second), "next UE captured after the clear");
+    // A UE from two cycles before to one cycle after the clearing write's completion
+    for (int offset = 0; offset < 4; offset++) begin
+      third = capture_of(offset % 2, 12 + offset, 'h100 + offset, 'h10 + offset);
+      ecc_then_write(offset, AEccStatus, 2, 0, (offset % 2) ? 0 : 1, 0, offset % 2, third);
+      idle(3);
+      expect_read(AEccUeCapture, (offset <= 1) ? capture_value(third) : 0, $sformatf(
+                  "capture with a UE at offset %0d from the clear", offset));
+      expect_read(AEccStatus, (offset <= 1) ? 2 : 0, $sformatf(
+                  "ECC_STATUS.UE with a UE at offset %0d from the clear", offset));
+    end
+    check(seen_capture_held > 0 && seen_capture_at_clear > 0, "capture cases exercised");
+  endtask
+
+  task automatic test_ecc_inject();
+    int unsigned word, other;
+    $display("test ecc_inject");
+    do_reset(3);
+    // BIT_A 5, BIT_B 71, DOUBLE, BANK 11, ROW 0x2C3, ANY_ROW
+    word  = 'hEC3B_C705;
+    other = 'h2150_0A40;
+    write_reg(AEccInject, 'h7FFF_FFFF);
+    expect_read(AEccInject, 'h7FFF_FF7F, "fields stored without ARM");
+    check(!ecc_inject_o.armed && ecc_inject_o.bit_a == 7'h7F && ecc_inject_o.row == '1,
+          "ecc_inject_o of a disarmed write");
+    write_reg(AEccInject, word);
+    expect_read(AEccInject, word, "armed");
+    check(ecc_inject_o.armed && ecc_inject_o.double_bit && ecc_inject_o.bit_a == 7'd5
+            && ecc_inject_o.bit_b == 7'd71 && ecc_inject_o.bank == 4'd11
+            && ecc_inject_o.row == 10'h2C3 && ecc_inject_o.any_row,
+          "ecc_inject_o fields");
+    // A fire clears ARMED and sets INJECT_FIRED
+    @(negedge clk_i);
+    req_fire = 1;
+    @(posedge clk_i);
+    idle(2);
+    expect_read(AEccInject, word & 'h7FFF_FFFF, "fire clears ARMED");
+    expect_read(AEccStatus, 4, "ECC_STATUS.INJECT_FIRED");
+    write_reg(AEccStatus, 4);
+    expect_read(AEccStatus, 0, "INJECT_FIRED cleared");
+    write_reg(AEccInject, word);
+    write_reg(AEccInject, word & 'h7FFF_FFFF);
+    expect_read(AEccInject, word & 'h7FFF_FFFF, "a write of ARM 0 disarms");
+    // A write that completes in the fire cycle, with ARM 1 and ARM 0: the fire takes the old
+    // fields, and the written fields and ARM stand after it
+    for (int arm = 0; arm < 2; arm++) begin
+      write_reg(AEccInject, word);
+      write_reg(AEccStatus, 4);
+      fork
+        write_reg(AEccInject, other | (arm << 31));
+        begin
+          @(negedge clk_i);
+          req_fire = 1;
+        end
+      join
+      expect_read(AEccInject, other | (arm << 31), $sformatf("write of ARM %0d in the fire cycle",
+                                                             arm));
+      expect_read(AEccStatus, 4, "INJECT_FIRED with a write in the fire cycle");
+    end
+    check(seen_fire_with_write == 2, $sformatf("%0d writes in a fire cycle", seen_fire_with_write));
+    // A fire in the cycle before the write's completion leaves the new ARM
+    write_reg(AEccInject, word);
+    post_fire_then_write(other | (1 << 31), 1);
+    expect_read(AEccInject, other | (1 << 31), "write after a fire arms again");
+    // A fire in the cycle after it disarms the written fields
+    write_reg(AEccInject, word);
+    post_fire_then_write(other | (1 << 31), 0);
+    idle(2);
+    expect_read(AEccInject, other, "fire after the write");
+    // Reset disarms and clears the fields
+    write_reg(AEccInject, word);
+    do_reset(2);
+    expect_read(AEccInject, 0, "ECC_INJECT after reset");
+    check(!ecc_inject_o.armed, "ecc_inject_o disarmed by reset");
+  endtask
+
+  // A write of ECC_INJECT with a fire in the cycle before its completion (early) or after it
+  task automatic post_fire_then_write(input int unsigned data, input bit early);
+    if (early) begin
+      @(negedge clk_i);
+      req_fire = 1;
+      @(posedge clk_i);
+      write_reg(AEccInject, data);
+    end else begin
+      fork
+        write_reg(AEccInject, data);
+        begin
+          @(negedge clk_i);
+          @(posedge clk_i);
+          @(negedge clk_i);
+          req_fire = 1;
+        end
+      join
+    end
+  endtask
+
+  // Frames on both buffers with reads tagged by buffer, overlapping frames and a completion
+  // between LF_NUMBER and the rest of the set
+  task automatic test_ecc_frames();
+    int unsigned status, number, dump_number, ce[2], ue[2];
+    channel_mask_t mask[2], dump_mask;
+    $display("test ecc_frames");
+    do_reset(3);
+    write_valid_config(0, 0);
+    write_reg(AProfileA + 'h2C, 2);
+    write_reg(ADmaCtrl, 1);
+    commit_expect(0, 0, "ECC frames, every other frame dumps");
+    dump_number = 0;
+    dump_mask = '0;
+    for (int f = 0; f < 12; f += 2) begin
+      // Reads in each boundary cycle belong to the new frame, those of the cycle before to the
+      // frame that held the buffer before
+      for (int b = 0; b < 2; b++) begin
+        post_ecc(b == 0 ? 2 : 0, b == 0 ? 1 : 0, b == 1 ? 3 : 0, b == 1 ? 1 : 0,
+                 capture_of(b, 0, 0, 0));
+        @(posedge clk_i);
+        @(negedge clk_i);
+        req_boundary = 1;
+        req_boundary_buffer = b;
+        req_ce = '{b == 0 ? 4 : 0, b == 1 ? 5 : 0};
+        req_ue = '{0, 0};
+        req_capture = '0;
+        req_ecc = 1;
+        @(posedge clk_i);
+        ce[b] = b == 0 ? 4 : 5;
+        ue[b] = 0;
+        mask[b] = '0;
+      end
+      idle(2);
+      check(!frame_flags_o[0].ue && !frame_flags_o[1].ue, "frame flags ue cleared at the boundaries");
+      // Reads of each buffer, and channels flagged in each
+      for (int n = 0; n < 6; n++) begin
+        int unsigned c0, u0, c1, u1;
+        c0 = rnd(17);
+        c1 = rnd(17);
+        u0 = (rnd(3) == 0 && f != 4) ? 1 + rnd(16) : 0;
+        u1 = (rnd(3) == 0 || n == 5) ? 1 + rnd(16) : 0;
+        request_ecc(c0, u0, c1, u1, (u0 != 0 || u1 != 0) ? capture_of(u0 == 0, rnd(16), rnd(1024),
+                                                                      rnd(256)) : '0);
+        ce[0] += c0;
+        ue[0] += u0;
+        ce[1] += c1;
+        ue[1] += u1;
+        @(negedge clk_i);
+        if (u0 != 0) mask[0][rnd(64)] = 1'b1;
+        if (u1 != 0) mask[1][rnd(64)] = 1'b1;
+        ecc_ue_flags_i[0] = mask[0];
+        ecc_ue_flags_i[1] = mask[1];
+        @(posedge clk_i);
+        idle(rnd(4));
+      end
+      idle(2);
+      @(negedge clk_i);
+      check(frame_flags_o[0].ue == (ue[0] != 0) && frame_flags_o[1].ue, "frame flags ue");
+      @(posedge clk_i);
+      finish_frame(0, DumpRaw, 0, 0);
+      if (snapshots_o[0].dump) begin
+        dump_number = snapshots_o[0].frame_number;
+        dump_mask = mask[0];
+      end
+      idle(1);
+      expect_read(ALfNumber, f, "LF_NUMBER of buffer 0");
+      // The frame on buffer 1 completes between LF_NUMBER and the rest of the set
+      finish_frame(1, DumpRaw, 0, 0);
+      if (snapshots_o[1].dump) begin
+        dump_number = snapshots_o[1].frame_number;
+        dump_mask = mask[1];
+      end
+      idle(1);
+      expect_read(ALfEcc, (ue[0] << 16) | ce[0], "LF_ECC held for buffer 0");
+      expect_read(ALfUeMaskLo, mask[0][31:0], "LF_UE_MASK_LO held for buffer 0");
+      expect_read(ALfUeMaskHi, mask[0][63:32], "LF_UE_MASK_HI held for buffer 0");
+      expect_read(ALfNumber, f + 1, "LF_NUMBER of buffer 1");
+      expect_read(ALfEcc, (ue[1] << 16) | ce[1], "LF_ECC of buffer 1");
+      expect_read(ALfUeMaskLo, mask[1][31:0], "LF_UE_MASK_LO of buffer 1");
+      expect_read(ALfUeMaskHi, mask[1][63:32], "LF_UE_MASK_HI of buffer 1");
+      expect_read(ALdNumber, dump_number, "LD_NUMBER");
+      expect_read(ALdUeMaskLo, dump_mask[31:0], "LD_UE_MASK_LO");
+      expect_read(ALdUeMaskHi, dump_mask[63:32], "LD_UE_MASK_HI");
+      read_reg(AEccStatus, status);
+      write_reg(AEccStatus, 7);
+    end
+    // 16-bit saturation of both per-frame counts
+    request_boundary(0);
+    big_ecc = 1;
+    idle(4200);
+    big_ecc = 0;
+    idle(2);
+    finish_frame(0, DumpRaw, 0, 0);
+    idle(1);
+    read_reg(ALfNumber, number);
+    expect_read(ALfEcc, 'hFFFF_FFFF, "LF_ECC saturates");
+    ecc_ue_flags_i = '0;
+  endtask
+
   task automatic test_random(input int transfers);
     int unsigned data;
     bit err;
     $display("test random");
     auto_frames = 1;
     auto_counts = 1;
+    auto_fire = 1;
     for (int n = 0; n < transfers; n++) begin
       int unsigned r, address;
       r = rnd(100);
@@ -3297,8 +3883,13 @@ module tb_lrp_regs;
         do_reset(1 + rnd(3));
       end else if (r < 15) begin
         write_reg(ADmaCtrl, rnd(4));
+      end else if (r < 17) begin
+        write_reg(AEccStatus, rnd(8));
+      end else if (r < 18) begin
+        write_reg(AEccInject, next_random(rng_main));
       end else begin
         if (rnd(10) == 0) address = rnd(4096);
+        else if (rnd(12) == 0) address = AEccStatus + 4 * rnd(6);
         else if (rnd(2) == 0) address = AProfileA + 4 * rnd(64) + rnd(4);
         else if (rnd(8) == 0) address = ALdNumber + 4 * rnd(12);
         else address = 4 * rnd('h92);
@@ -3309,6 +3900,7 @@ module tb_lrp_regs;
     end
     auto_frames = 0;
     auto_counts = 0;
+    auto_fire = 0;
   endtask
 
   // MAIN
@@ -3332,7 +3924,9 @@ module tb_lrp_regs;
     if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
                             "reset_access", "calibration", "dma", "id_skip",
                             "commit_at_boundary", "interleave", "lf_tear", "saturation", "fine_pileup",
-                            "spatial", "adapt", "format", "last_dump", "dump_cut", "random"})) begin
+                            "spatial", "adapt", "format", "last_dump", "dump_cut", "ecc_status",
+                            "ecc_counters", "ecc_capture", "ecc_inject", "ecc_frames", "random"}))
+        begin
       $display("FAIL tb_lrp_regs unknown test %s", test_name);
       $fatal(1, "unknown test");
     end
@@ -3361,6 +3955,11 @@ module tb_lrp_regs;
     if (test_name == "all" || test_name == "format") test_format();
     if (test_name == "all" || test_name == "last_dump") test_last_dump();
     if (test_name == "all" || test_name == "dump_cut") test_dump_cut();
+    if (test_name == "all" || test_name == "ecc_status") test_ecc_status();
+    if (test_name == "all" || test_name == "ecc_counters") test_ecc_counters();
+    if (test_name == "all" || test_name == "ecc_capture") test_ecc_capture();
+    if (test_name == "all" || test_name == "ecc_inject") test_ecc_inject();
+    if (test_name == "all" || test_name == "ecc_frames") test_ecc_frames();
     if (test_name == "all" || test_name == "random") test_random(4000);
     idle(20);
 
@@ -3383,7 +3982,19 @@ module tb_lrp_regs;
         seen_packed_beats);
     $display("coverage: nonzero reads of LF_SHIFTS %0d, of the last-dump set %0d",
              seen_lf_shifts_reads, seen_ld_reads);
+    $display(
+        "coverage: ECC cycles with CE %0d, with UE %0d, %0d status events in their W1C cycle, %0d in a COUNTER_CLEAR cycle",
+        seen_ecc_ce, seen_ecc_ue, seen_ecc_kept, seen_ecc_clear_counted);
+    $display(
+        "coverage: %0d captures (%0d in a clearing cycle), %0d held, %0d fires (%0d with an ECC_INJECT write), %0d LD UE masks",
+        seen_captures, seen_capture_at_clear, seen_capture_held, seen_fires, seen_fire_with_write,
+        seen_ld_mask_latches);
+    $display("coverage: nonzero reads of LF_ECC %0d, of the UE masks %0d", seen_lf_ecc_reads,
+             seen_ue_mask_reads);
     if (test_name == "all") begin
+      check(seen_ecc_ce > 100 && seen_ecc_ue > 50 && seen_captures > 20 && seen_capture_held > 20
+              && seen_fires > 10 && seen_ld_mask_latches > 3 && seen_lf_ecc_reads > 10
+              && seen_ue_mask_reads > 10, "ECC events and registers exercised");
       check(seen_ld_latches > 20 && seen_ld_held > 20 && seen_cuts > 10 && seen_cut_kept > 0
               && seen_align_refusals > 3 && seen_packed_beats > 8, "packed dump events exercised");
       check(seen_lf_shifts_reads > 0 && seen_ld_reads > 0, "packed dump registers exercised");
