@@ -36,6 +36,9 @@
 #define LRP_LF_DROPPED         0x13Cu
 #define LRP_LF_SAT_LOST        0x140u
 #define LRP_LF_SHIFT_SHOTS(n)  (0x144u + 4u * (uint32_t)(n))
+#define LRP_LF_ECC             0x154u
+#define LRP_LF_UE_MASK_LO      0x158u
+#define LRP_LF_UE_MASK_HI      0x15Cu
 #define LRP_LF_SHIFTS(j)       (0x160u + 4u * (uint32_t)(j))
 #define LRP_ADAPT_STATE_A(j)   (0x180u + 4u * (uint32_t)(j))
 #define LRP_ADAPT_STATE_B(j)   (0x1A0u + 4u * (uint32_t)(j))
@@ -60,8 +63,15 @@
 #define LRP_LD_INFO            0x284u
 #define LRP_LD_LENGTH          0x288u
 #define LRP_LD_SHIFTS(j)       (0x290u + 4u * (uint32_t)(j))
+#define LRP_LD_UE_MASK_LO      0x2B0u
+#define LRP_LD_UE_MASK_HI      0x2B4u
+#define LRP_ECC_STATUS         0x300u
+#define LRP_ECC_CE_COUNT       0x304u
+#define LRP_ECC_UE_COUNT       0x308u
+#define LRP_ECC_UE_CAPTURE     0x30Cu
+#define LRP_ECC_INJECT         0x310u
 
-#define LRP_ID_VALUE           0x4C525014u
+#define LRP_ID_VALUE           0x4C525015u
 
 /* ID */
 #define LRP_ID_BLOCK_SHIFT     8
@@ -148,8 +158,10 @@
 #define LRP_IRQ_DMA_ERROR       8
 #define LRP_IRQ_DMA_REFUSED     9
 #define LRP_IRQ_DUMP_CUT        10
+#define LRP_IRQ_ECC_CE          11
+#define LRP_IRQ_ECC_UE          12
 #define LRP_IRQ_BIT(irq)        (1u << (irq))
-#define LRP_IRQ_ALL_MASK        0x000007FFu
+#define LRP_IRQ_ALL_MASK        0x00001FFFu
 
 /* SAFETY_CAP */
 #define LRP_SAFETY_CAP_CAP_SHIFT   0
@@ -323,7 +335,7 @@
 #define LRP_MARKS_INT_HIGH_SHIFT   16
 #define LRP_MARKS_INT_HIGH_MASK    0xFFFF0000u
 
-/* COUNTER_CLEAR */
+/* COUNTER_CLEAR, which also clears ECC_CE_COUNT and ECC_UE_COUNT */
 #define LRP_COUNTER_CLEAR_CLEAR_SHIFT  0
 #define LRP_COUNTER_CLEAR_CLEAR_MASK   0x00000001u
 
@@ -379,6 +391,56 @@
 
 #define LRP_LD_LENGTH_BEATS_SHIFT    0
 #define LRP_LD_LENGTH_BEATS_MASK     0x0000FFFFu
+
+/* LF_ECC, the frame's corrected and uncorrectable row reads, each saturating at 0xFFFF */
+#define LRP_LF_ECC_CE_SHIFT  0
+#define LRP_LF_ECC_CE_MASK   0x0000FFFFu
+#define LRP_LF_ECC_UE_SHIFT  16
+#define LRP_LF_ECC_UE_MASK   0xFFFF0000u
+
+/* LF_UE_MASK_LO and _HI, LD_UE_MASK_LO and _HI: bit c of LO is channel c, bit c of HI is
+   channel 32 + c */
+#define LRP_UE_MASK_WORD(channel)       ((uint32_t)(channel) >> 5)
+#define LRP_UE_MASK_GET(word, channel)  (((uint32_t)(word) >> ((uint32_t)(channel) & 31u)) & 1u)
+
+/* ECC_STATUS, every bit write-one-to-clear; clearing UE lets the next UE be captured */
+#define LRP_ECC_STATUS_CE_SHIFT             0
+#define LRP_ECC_STATUS_CE_MASK              0x00000001u
+#define LRP_ECC_STATUS_UE_SHIFT             1
+#define LRP_ECC_STATUS_UE_MASK              0x00000002u
+#define LRP_ECC_STATUS_INJECT_FIRED_SHIFT   2
+#define LRP_ECC_STATUS_INJECT_FIRED_MASK    0x00000004u
+
+/* ECC_UE_CAPTURE, the first UE since ECC_STATUS.UE was clear; the other fields read zero while
+   VALID is clear */
+#define LRP_ECC_UE_CAPTURE_BUFFER_SHIFT    0
+#define LRP_ECC_UE_CAPTURE_BUFFER_MASK     0x00000001u
+#define LRP_ECC_UE_CAPTURE_BANK_SHIFT      1
+#define LRP_ECC_UE_CAPTURE_BANK_MASK       0x0000001Eu
+#define LRP_ECC_UE_CAPTURE_ROW_SHIFT       5
+#define LRP_ECC_UE_CAPTURE_ROW_MASK        0x00007FE0u
+#define LRP_ECC_UE_CAPTURE_SYNDROME_SHIFT  16
+#define LRP_ECC_UE_CAPTURE_SYNDROME_MASK   0x00FF0000u
+#define LRP_ECC_UE_CAPTURE_VALID_SHIFT     31
+#define LRP_ECC_UE_CAPTURE_VALID_MASK      0x80000000u
+
+/* ECC_INJECT; the bit indices are stored bits, data bits 0 to 63 and check bit j at 64 + j. A
+   write arms the injection with ARM 1 or disarms it with ARM 0, and bit 31 reads ARMED */
+#define LRP_ECC_INJECT_BIT_A_SHIFT    0
+#define LRP_ECC_INJECT_BIT_A_MASK     0x0000007Fu
+#define LRP_ECC_INJECT_BIT_B_SHIFT    8
+#define LRP_ECC_INJECT_BIT_B_MASK     0x00007F00u
+#define LRP_ECC_INJECT_DOUBLE_SHIFT   15
+#define LRP_ECC_INJECT_DOUBLE_MASK    0x00008000u
+#define LRP_ECC_INJECT_BANK_SHIFT     16
+#define LRP_ECC_INJECT_BANK_MASK      0x000F0000u
+#define LRP_ECC_INJECT_ROW_SHIFT      20
+#define LRP_ECC_INJECT_ROW_MASK       0x3FF00000u
+#define LRP_ECC_INJECT_ANY_ROW_SHIFT  30
+#define LRP_ECC_INJECT_ANY_ROW_MASK   0x40000000u
+#define LRP_ECC_INJECT_ARM_SHIFT      31
+#define LRP_ECC_INJECT_ARM_MASK       0x80000000u
+#define LRP_ECC_CHECK_BIT(j)          (64u + (uint32_t)(j))
 
 /* DMA_CTRL */
 #define LRP_DMA_CTRL_HIST_ENABLE_SHIFT    0
