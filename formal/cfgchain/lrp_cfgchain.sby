@@ -25,6 +25,7 @@ opt -fast
 ../../rtl/lrp_pkg.sv
 ../../rtl/lrp_regs_pkg.sv
 ../../rtl/lrp_assert.svh
+../../rtl/lrp_ecc_matrix.svh
 ../../rtl/lrp_regs_validate.sv
 ../../rtl/lrp_regs_bank.sv
 ../../rtl/lrp_regs_counters.sv
