@@ -18,14 +18,15 @@ Structure
      - role
    * - ``lrp_regs``
      - APB decode, PSLVERR and PREADY, COMMIT wait states, CTRL, SAFETY_CAP, interrupts,
-       ADAPT_STATE read-back
+       ADAPT_STATE read-back, ECC_STATUS, ECC_UE_CAPTURE and ECC_INJECT
    * - ``lrp_regs_bank``
      - shadow and committed banks, calibration access, ID allocation, snapshots, next snapshot
    * - ``lrp_regs_validate``
      - the commit checks of both profiles, five stages
    * - ``lrp_regs_counters``
-     - per-buffer frame counters and flags, the eight per-shift shot counts, last-frame latch and
-       hold set, last-dump set, global counters
+     - per-buffer frame counters and flags, the eight per-shift shot counts, the per-frame CE and
+       UE counts, last-frame latch and hold set, last-dump set, global counters with
+       ECC_CE_COUNT and ECC_UE_COUNT
    * - ``lrp_regs_dma``
      - DMA_CTRL, bases, descriptor staging with FORMAT, the descriptor beats, DMA_STATUS
    * - ``lrp_regs_pkg``
@@ -267,8 +268,88 @@ DUMP_CUT is set in DMA_STATUS and IRQ_STATUS by ``frame_done_i.valid`` together 
 ``frame_done_i.dump_cut``, so its first read is A + 2, as for FRAME_DONE. A W1C of either bit
 that completes in the cycle in which ``frame_done_i`` reports the cut leaves the bit set.
 
-Decisions
----------
+ECC on the histogram SRAM
+-------------------------
+
+Version 1.5 adds the registers of the histogram ECC, and the ID reads 0x4C52_5015. The histogram
+reports its row reads on four ports, and ``lrp_regs`` drives the injection on a fifth:
+
+.. list-table:: ECC ports
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - port
+     - type
+     - use
+   * - ``ecc_events_i``
+     - ``ecc_events_t``
+     - CE and UE reads of each buffer in one cycle, 0 to 16 each
+   * - ``ecc_capture_i``
+     - ``ecc_capture_t``
+     - the UE of the lowest bank in that cycle, valid exactly when some UE count is nonzero
+   * - ``ecc_ue_flags_i``
+     - 2 x 64 bits
+     - UE-flagged channels of each buffer, cleared by the histogram at the buffer's boundary
+   * - ``ecc_inject_o``
+     - ``ecc_inject_t``
+     - the ECC_INJECT fields with ARMED, from flops
+   * - ``ecc_inject_fired_i``
+     - pulse
+     - the injection fired on a write in this cycle
+
+The events and the capture are registered on entry, like the other increments, and every use
+below takes the registered copy. The frame flag is the exception, as for the saturated flag.
+
+.. list-table:: ECC registers
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - register
+     - held in
+     - rule
+   * - LF_ECC (0x154)
+     - ``frame_counters_t.ecc_ce`` and ``.ecc_ue``, 16 bits each
+     - counted per buffer from ``ecc_events_i``, restarted at the buffer's boundary, saturating
+       at 0xFFFF, latched at ``frame_done_i`` and read through the hold set
+   * - LF_UE_MASK_LO and _HI (0x158, 0x15C)
+     - ``last_frame_t.ue_mask``
+     - ``ecc_ue_flags_i`` of the completing buffer, taken in the ``frame_done_i`` cycle, read
+       through the hold set
+   * - LD_UE_MASK_LO and _HI (0x2B0, 0x2B4)
+     - ``last_dump_t.ue_mask``
+     - the same mask, taken only when ``frame_done_i.dump_written`` is set
+   * - ECC_STATUS (0x300)
+     - ``lrp_regs``, three bits
+     - CE and UE set by the registered events, INJECT_FIRED by the fire pulse, each W1C
+   * - ECC_CE_COUNT and ECC_UE_COUNT (0x304, 0x308)
+     - ``lrp_regs_counters``, 32 bits each
+     - the sum of both buffers added with saturation, cleared by COUNTER_CLEAR
+   * - ECC_UE_CAPTURE (0x30C)
+     - ``lrp_regs``, one ``ecc_capture_t``
+     - taken while UE is clear, read as zero while UE is clear, bit 31 is UE
+   * - ECC_INJECT (0x310)
+     - ``lrp_regs``, one ``ecc_inject_t``
+     - RW, reset to zero, ARMED cleared by the fire pulse
+   * - IRQ_STATUS and IRQ_ENABLE bits 11 and 12
+     - ``lrp_regs``
+     - set by the same events as ECC_STATUS CE and UE
+
+The masks come from the histogram's flags in the completion cycle. They still hold the frame's
+channels then, because the buffer's next boundary comes later. Trailer bit 56 comes from
+``frame_flags_o[b].ue``, which any UE of buffer b sets and the boundary of b clears. The trailer
+is built after the readout, so every UE of the frame has reached the flag by then.
+
+A CE or UE of the histogram reaches ECC_STATUS, the global counts, the capture and the interrupts
+two cycles after its read is reported, one for the histogram's output register and one for the
+entry register here. The interface leaves this delay free up to A + 2 of the frame, and every
+read of a frame is reported long before its trailer.
+
+Injection needs no state beyond the register. The histogram compares ``ecc_inject_o`` with its
+writes and pulses ``ecc_inject_fired_i`` in the cycle of the write that takes the flip. That
+pulse clears ARMED at the next edge, unless an ECC_INJECT write completes in the same cycle, in
+which case the written word stands. The fire used the fields of the flops in that cycle, which
+are the old ones, so the write never changes a flip already made.
+
 
 The interface specification leaves these cases open. We chose the following rules.
 
@@ -325,11 +406,26 @@ The interface specification leaves these cases open. We chose the following rule
   written PACKED, and another that a frame reported as written is a dump frame with
   ``dma_hist`` set in its snapshot.
 - The ten interrupts of ``irq_e`` in ``lrp_pkg`` stop at DMA_REFUSED, so the DUMP_CUT bit
-  (``IrqDumpCut``) and the width of the status and enable registers are given in
-  ``lrp_regs_pkg``.
+  (``IrqDumpCut``), the ECC bits (``IrqEccCe`` and ``IrqEccUe``) and the width of the status
+  and enable registers are given in ``lrp_regs_pkg``.
+- A CE or UE in the cycle in which a W1C of its ECC_STATUS bit completes keeps the bit set, as
+  in IRQ_STATUS. A UE in the cycle of a W1C of UE is also captured, replacing the older capture,
+  so the capture always belongs to the UE that set the bit.
+- The UE bit is set by a UE count or by a valid capture. An assertion checks that the two come
+  together, as the histogram's ports promise.
+- The CE and UE counts of a cycle in which COUNTER_CLEAR completes are kept, like the other
+  global counters.
+- A fire pulse while ARMED is clear is an error of the histogram, and an assertion flags it.
+- Writes of ECC_INJECT keep every field, bit 7 excepted. An index of 72 or more is stored and
+  sent as written.
 
 Timing
 ------
+
+The ECC registers of version 1.5 were not synthesized, so no cell count or slack is given for
+them. They add about 490 flops, most of them the three 64-bit UE masks. The longest new path
+runs from the entry register of the events through a 6-bit add of the two buffers' counts into a
+32-bit saturating counter, a shorter chain than the 32-bit adds of the existing counters.
 
 Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``, with ``SYNTH_LISTS`` naming
 only the register file's sources and the ASAP7 list) at the slow ASAP7 corner (RVT cells, 3.0 ns
@@ -450,21 +546,45 @@ in this order by default:
      - cut and uncut PACKED frames and RAW frames, DUMP_CUT at A + 1 and A + 2 in both
        registers, ``irq_o``, W1C writes whose cut has its first read at W (cleared) and at W + 1
        (kept), and a W1C of ERROR alone
+   * - ``ecc_status``
+     - ECC_STATUS CE and UE set and cleared bit by bit, interrupts 11 and 12 with ``irq_o``,
+       IRQ_STATUS cleared apart from ECC_STATUS, and reads from two cycles before to one cycle
+       after the clearing write
+   * - ``ecc_counters``
+     - the sum of both buffers in ECC_CE_COUNT and ECC_UE_COUNT, COUNTER_CLEAR of 0 and 1, reads
+       from two cycles before to one cycle after the clear, 32-bit saturation from a preload
+   * - ``ecc_capture``
+     - no capture by a CE, the first UE captured and held, a W1C of CE that keeps it, zero while
+       VALID is clear, the next UE after a clear, and a UE from two cycles before to one cycle
+       after the clearing write
+   * - ``ecc_inject``
+     - the fields and ARMED read back and on ``ecc_inject_o``, a fire that clears ARMED and sets
+       INJECT_FIRED, a disarming write, writes of ARM 0 and 1 in the fire cycle, fires one cycle
+       before and after a write, and reset
+   * - ``ecc_frames``
+     - six pairs of overlapping frames with reads tagged by buffer, reads in and before each
+       boundary cycle, LF_ECC and both LF masks through the hold set with a completion between
+       LF_NUMBER and the rest, the LD masks of dump frames only, ``frame_flags_o[b].ue``, and
+       the 16-bit saturation of both per-frame counts
    * - ``random``
      - random transfers, commits, frames, counter traffic and resets, with drawn COLS, filtered
        profiles, drawn ADAPT settings, per-shift fired slots and changing AUTO inputs, DMA_CTRL
        writes, dump frames with drawn format, cut, length and DMA error, reads of the last-dump
-       set, and load results with reasons 1 to 5 (5 on the histogram stream only)
+       set, and load results with reasons 1 to 5 (5 on the histogram stream only), CE and UE
+       reads of both buffers with captures and flagged channels, ECC_STATUS and ECC_INJECT
+       writes, fires while armed and reads of the ECC registers
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
 
-``dv/unit/regs/plant.py`` applies deliberate test bugs in the adaptive shot count logic and in
-the packed dump registers, each to a copy of the RTL in a build folder, and runs the testbench
-with seeds 1 and 2 and then the ``regs_pins`` checks until one fails. The product RTL is never
-changed. It needs ``SIM`` set to the simulator command of the make include in ``tools/``, which
-``make regs-bugs`` does. The 51 bugs are listed in the script. In the run of ``make regs-bugs``
-for version 1.4 every one was caught, each by seed 1:
+``dv/unit/regs/plant.py`` applies deliberate test bugs in the adaptive shot count logic, in
+the packed dump registers and in the ECC registers, each to a copy of the RTL in a build folder,
+and runs the testbench with seeds 1 and 2 and then the ``regs_pins`` checks until one fails.
+The product RTL is never changed. It needs ``SIM`` set to the simulator command of the make
+include in ``tools/``, which ``make regs-bugs`` does. The 68 bugs are listed in the script. In
+the run of ``make regs-bugs`` for version 1.4 each of the first 51 was caught by seed 1. For
+version 1.5 the 17 ECC bugs and the changed version bug were run through the same script, and
+each was caught by seed 1. The other 50 were not run again on version 1.5.
 
 .. list-table::
    :header-rows: 1
@@ -512,6 +632,23 @@ for version 1.4 every one was caught, each by seed 1:
    * - the map (0x28C answering, LF_SHIFTS missing)
      - 2
      - PSLVERR in ``reset_values``
+   * - the per-frame ECC counts and masks (frame flag never cleared, UE count wrapping, LF_ECC
+       halves swapped, LF mask from the other buffer or from the latch instead of the hold
+       set, LD mask of the last frame)
+     - 6
+     - ``frame_flags_o`` check, PRDATA in ``ecc_frames``
+   * - the global ECC counts (UE of buffer 0 only, CE count not cleared)
+     - 2
+     - PRDATA in ``ecc_counters``, the UE one also by the ``CaptureWithUe`` assertion
+   * - ECC_STATUS and the capture (W1C wins over an event, capture overwritten while UE is set,
+       capture not masked by VALID, interrupt 12 from CE)
+     - 4
+     - PRDATA in ``ecc_status``, ``ecc_capture`` and ``reset_values``, the overwrite also by the
+       ``CaptureHeldWhileUe`` assertion
+   * - ECC_INJECT (the fire beats a write in its cycle, the fire keeps ARMED, no INJECT_FIRED,
+       BANK one bit off, 0x314 answering)
+     - 5
+     - the ``ecc_inject_o`` check, PRDATA in ``ecc_inject``, PSLVERR in ``reset_values``
 
 Configuration proof
 ~~~~~~~~~~~~~~~~~~~
