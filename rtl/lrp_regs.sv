@@ -123,6 +123,7 @@ module lrp_regs
   ecc_inject_t                        inject_q;
   logic                               ecc_ce;
   logic                               ecc_ue;
+  logic                               ue_kept;  // UE set and not cleared in this cycle
 
   // UNIT READ DATA
   word_t                              local_read_data;
@@ -279,6 +280,8 @@ module lrp_regs
     ecc_clear = (write_ok && word_q == RegEccStatus) ? wdata_q[EccStatusWidth-1:0] : '0;
   end
 
+  assign ue_kept = ecc_status_q[EccStatusUe] && !ecc_clear[EccStatusUe];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_status_q <= '0;
@@ -288,7 +291,7 @@ module lrp_regs
     end else begin
       ecc_status_q <= (ecc_status_q & ~ecc_clear) | ecc_events;
       capture_q <= ecc_capture_i;
-      if (capture_q.valid && (!ecc_status_q[EccStatusUe] || ecc_clear[EccStatusUe])) begin
+      if (capture_q.valid && !ue_kept) begin
         ue_capture_q <= capture_q;
       end
       // A write in the cycle of a fire takes effect after it, since the fire used the old fields
@@ -457,8 +460,7 @@ module lrp_regs
   `LRP_ASSERT(EnableAnnounced, enable_q == $past(enable_next), clk_i, rst_ni)
   `LRP_ASSERT(FireNeedsArmed, ecc_inject_fired_i |-> inject_q.armed, clk_i, rst_ni)
   `LRP_ASSERT(CaptureWithUe, capture_q.valid == ecc_ue, clk_i, rst_ni)
-  `LRP_ASSERT(CaptureHeldWhileUe, $past(ecc_status_q[EccStatusUe]) && !$past
-                                  (ecc_clear[EccStatusUe]) |-> $stable(ue_capture_q), clk_i, rst_ni)
+  `LRP_ASSERT(CaptureHeldWhileUe, $past(ue_kept) |-> $stable(ue_capture_q), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(PreadyKnown, pready_o, clk_i, rst_ni)
 
 endmodule
