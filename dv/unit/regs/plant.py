@@ -9,8 +9,8 @@ import plant_bugs
 
 SEEDS = (1, 2)
 
-# Deliberate test bugs of adaptive shot counts and of the packed dump registers, each a list of
-# (file under rtl, text, replacement)
+# Deliberate test bugs of adaptive shot counts, of the packed dump registers and of the ECC
+# registers, each a list of (file under rtl, text, replacement)
 BUGS = {
     "manual_unclamped": [
         ("lrp_regs_bank.sv",
@@ -68,8 +68,8 @@ BUGS = {
          "")],
     "old_version": [
         ("lrp_regs_pkg.sv",
-         "localparam word_t BlockId = 32'h4C52_5014;",
-         "localparam word_t BlockId = 32'h4C52_5013;")],
+         "localparam word_t BlockId = 32'h4C52_5015;",
+         "localparam word_t BlockId = 32'h4C52_5014;")],
     "adapt_shots_strict": [
         ("lrp_regs_validate.sv",
          "&& profile[p].shots <= (FewestShots << profile[p].shift_max);",
@@ -216,6 +216,71 @@ BUGS = {
         ("lrp_regs_pkg.sv",
          "in_range(word, RegLfShifts, word_addr_t'(StateWords)) ||\n",
          "")],
+    # ECC registers
+    "ecc_flag_not_cleared": [
+        ("lrp_regs_counters.sv",
+         "flags_d[b].ue = (flags_q[b].ue && !start) ||",
+         "flags_d[b].ue = flags_q[b].ue ||")],
+    "ecc_frame_count_wraps": [
+        ("lrp_regs_counters.sv",
+         "sum.ecc_ue = add_saturating_ecc(frame_q[b].ecc_ue, ecc_events_q.ue[b]);",
+         "sum.ecc_ue = frame_q[b].ecc_ue + ecc_frame_count_t'(ecc_events_q.ue[b]);")],
+    "ecc_lf_halves_swapped": [
+        ("lrp_regs_counters.sv",
+         "read_data_o = {hold_q.counters.ecc_ue, hold_q.counters.ecc_ce};",
+         "read_data_o = {hold_q.counters.ecc_ce, hold_q.counters.ecc_ue};")],
+    "ecc_ue_count_buffer_0_only": [
+        ("lrp_regs_counters.sv",
+         "assign ecc_ue_step = {1'b0, ecc_events_q.ue[0]} + {1'b0, ecc_events_q.ue[1]};",
+         "assign ecc_ue_step = {1'b0, ecc_events_q.ue[0]};")],
+    "ecc_ce_count_not_cleared": [
+        ("lrp_regs_counters.sv",
+         "ecc_ce_count_q <= clear ? counter_t'(ecc_ce_step) : add_saturating(",
+         "ecc_ce_count_q <= add_saturating(")],
+    "ecc_ue_mask_not_held": [
+        ("lrp_regs_counters.sv",
+         "RegLfUeMaskHi: read_data_o = hold_q.ue_mask[63:32];",
+         "RegLfUeMaskHi: read_data_o = latched_q.ue_mask[63:32];")],
+    "ecc_lf_mask_other_buffer": [
+        ("lrp_regs_counters.sv",
+         "latched_d.ue_mask = ecc_ue_flags_i[frame_done_i.buffer];",
+         "latched_d.ue_mask = ecc_ue_flags_i[~frame_done_i.buffer];")],
+    "ecc_ld_mask_of_last_frame": [
+        ("lrp_regs_counters.sv",
+         "dump_d.ue_mask = ecc_ue_flags_i[frame_done_i.buffer];",
+         "dump_d.ue_mask = latched_q.ue_mask;")],
+    "ecc_status_clear_wins": [
+        ("lrp_regs.sv",
+         "ecc_status_q <= (ecc_status_q & ~ecc_clear) | ecc_events;",
+         "ecc_status_q <= (ecc_status_q | ecc_events) & ~ecc_clear;")],
+    "ecc_capture_overwritten": [
+        ("lrp_regs.sv", "if (capture_q.valid && !ue_kept) begin", "if (capture_q.valid) begin")],
+    "ecc_capture_not_masked": [
+        ("lrp_regs.sv",
+         "if (ecc_status_q[EccStatusUe]) begin\n          local_read_data = capture_word",
+         "if (1'b1) begin\n          local_read_data = capture_word")],
+    "ecc_irq_ue_from_ce": [
+        ("lrp_regs.sv",
+         "irq_events[IrqEccUe] = ecc_events[EccStatusUe];",
+         "irq_events[IrqEccUe] = ecc_events[EccStatusCe];")],
+    "ecc_fire_beats_write": [
+        ("lrp_regs.sv",
+         "if (write_ok && word_q == RegEccInject) begin\n        inject_q <= inject_of(wdata_q);\n"
+         "      end else if (ecc_inject_fired_i) begin\n        inject_q.armed <= 1'b0;\n      end",
+         "if (write_ok && word_q == RegEccInject) begin\n        inject_q <= inject_of(wdata_q);\n"
+         "      end\n      if (ecc_inject_fired_i) begin\n        inject_q.armed <= 1'b0;\n      end")],
+    "ecc_fire_keeps_armed": [
+        ("lrp_regs.sv", "inject_q.armed <= 1'b0;", "inject_q.armed <= inject_q.armed;")],
+    "ecc_fired_not_reported": [
+        ("lrp_regs.sv",
+         "ecc_events[EccStatusInjectFired] = ecc_inject_fired_i;",
+         "ecc_events[EccStatusInjectFired] = 1'b0;")],
+    "ecc_inject_bank_shifted": [
+        ("lrp_regs_pkg.sv", "inject.bank = word[19:16];", "inject.bank = word[20:17];")],
+    "ecc_inject_hole_answers": [
+        ("lrp_regs_pkg.sv",
+         "RegEccStatus, RegEccInject: begin",
+         "RegEccStatus, RegEccInject, RegEccInject + 10'd1: begin")],
 }
 
 
