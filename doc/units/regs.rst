@@ -463,7 +463,11 @@ OFF boundary with nonzero AUTO input, nonzero ADAPT_STATE and LF_SHIFT_SHOTS rea
 reason code from 1 to 15 were seen. For packed dumps it also needs more than 20 last-dump
 latches and as many non-dump completions that keep the set, more than 10 cuts with one in the
 cycle of its W1C write, PACKED_ALIGN refusals, PACKED descriptor beats and nonzero reads of
-LF_SHIFTS and of the last-dump set. The driver of ``frame_done_i`` sets ``dump_written`` exactly
+LF_SHIFTS and of the last-dump set. For the ECC registers it needs more than 100 cycles with a
+CE and 50 with a UE, more than 20 captures and as many UEs that find the capture held, more
+than 10 fires, more than 3 nonzero LD masks and more than 10 nonzero reads each of LF_ECC and
+of the UE masks. The ECC driver sends a valid capture exactly with a nonzero UE count and fires
+only while the model holds ARMED, as the histogram does. The driver of ``frame_done_i`` sets ``dump_written`` exactly
 for frames whose snapshot has ``dump`` and ``dma_hist``, sets a cut only on PACKED frames, and
 leaves every field but ``valid`` stale between completions, as ``lrp_out`` does. The directed cases are selected with ``+test=NAME`` and run
 in this order by default:
@@ -474,13 +478,15 @@ in this order by default:
    * - test
      - covers
    * - ``reset_values``
-     - reset value of every named register, LF_SHIFT_SHOTS, ADAPT_STATE, LF_SHIFTS and the
-       last-dump set included, and PSLVERR over the whole map
+     - reset value of every named register, LF_SHIFT_SHOTS, ADAPT_STATE, LF_SHIFTS, the
+       last-dump set and the ECC registers included, and PSLVERR over the whole map
    * - ``pslverr``
      - holes (also around LF_SHIFT_SHOTS, LF_SHIFTS, ADAPT_STATE and the last-dump set, and
        0x28C), read-only writes (RUN_PROFILE ADAPT, LF_SHIFT_SHOTS, ADAPT_STATE, LF_SHIFTS and
        every last-dump register among them), strobes, SAFETY_CAP raise and lock, a DMA_STATUS
-       write of DUMP_CUT
+       write of DUMP_CUT, and for version 1.5 reads of LF_ECC, LF_UE_MASK_HI and LD_UE_MASK_LO,
+       writes to every read-only ECC register, holes at 0x2B8, 0x2FC and 0x314, and a partial
+       strobe on ECC_INJECT
    * - ``commit_wait``
      - eight wait states, a COMMIT write of 0
    * - ``validation``
@@ -582,9 +588,7 @@ the packed dump registers and in the ECC registers, each to a copy of the RTL in
 and runs the testbench with seeds 1 and 2 and then the ``regs_pins`` checks until one fails.
 The product RTL is never changed. It needs ``SIM`` set to the simulator command of the make
 include in ``tools/``, which ``make regs-bugs`` does. The 68 bugs are listed in the script. In
-the run of ``make regs-bugs`` for version 1.4 each of the first 51 was caught by seed 1. For
-version 1.5 the 17 ECC bugs and the changed version bug were run through the same script, and
-each was caught by seed 1. The other 50 were not run again on version 1.5.
+the run of ``make regs-bugs`` for version 1.5 every one was caught, each by seed 1:
 
 .. list-table::
    :header-rows: 1
