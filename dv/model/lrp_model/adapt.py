@@ -74,12 +74,12 @@ class Staged:
         self.results = results  # channel -> RISE, STAY or FALL
 
 
-def stage(cfg_id, profile, profile_b, shifts, counts, echoes, saturated):
+def stage(cfg_id, profile, profile_b, shifts, counts, echoes, saturated, flagged=0):
     if profile.adapt != rm.ADAPT_AUTO:
         return None
     first = {echo.channel: echo for echo in echoes if echo.rank == 0}
     results = {c: judge(profile, first.get(c), bool(saturated[c]))
-               for c in range(NUM_CHANNELS) if profile.channel_mask >> c & 1}
+               for c in range(NUM_CHANNELS) if profile.channel_mask >> c & 1 and not flagged >> c & 1}
     return Staged(cfg_id, profile, profile_b, shifts, counts, results)
 
 

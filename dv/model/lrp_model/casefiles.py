@@ -183,6 +183,9 @@ class Observations:
             raise CaseError("tdc_withheld.txt: expected '<epoch> <frame> <ordinal> <channel> <time>' lines")
         if not self.resets:
             raise CaseError("resets.txt has no power-on reset line")
+        # faults the testbench applied, or None when it wrote no fault log
+        from .histstore import read_applied
+        self.faults_applied = read_applied(os.path.join(obs, "faults.txt"))
 
 
 def load_case_json(case_dir):

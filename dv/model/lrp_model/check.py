@@ -9,6 +9,7 @@ from . import regmap as rm
 from .adapt import gate_mask
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_preloads, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
+from .histstore import read_faults
 from .packed import TRUNCATED, PackedError, decode_frame, header_from_frame
 from .records import decode_point, decode_trailer, describe
 from .regmap import FORMAT_PACKED
@@ -728,7 +729,8 @@ def main(argv):
         obs = Observations(case_dir)
         apb_writes = parse_apb_writes(os.path.join(case_dir, "apb.txt"))
         apb_preloads = parse_apb_preloads(os.path.join(case_dir, "apb.txt"))
-        replay = Replay(obs, shots, case, log, apb_writes, apb_preloads).run()
+        faults = read_faults(os.path.join(case_dir, "faults.txt"))
+        replay = Replay(obs, shots, case, log, apb_writes, apb_preloads, faults).run()
         take_dma_errors(replay, case)
         choose_dma_order(replay, obs)
         check_records(replay, log, case)

@@ -25,6 +25,7 @@ class FrameCounts:
     oow_channel: np.ndarray = field(default_factory=lambda: np.zeros(NUM_CHANNELS, dtype=np.int64))
     pre_window: np.ndarray = field(default_factory=lambda: np.zeros((NUM_CHANNELS, NUM_WINDOWS), dtype=np.int64))
     accepted_cycles: list = field(default_factory=list)
+    binned: tuple = None  # lane cycle, channel and bin of every binned event, as arrays
 
     def histogram(self):
         counts = np.minimum(self.raw, COUNT_MAX)
@@ -234,4 +235,5 @@ def accumulate(shots, snapshot, counts=None):
     binned = outcome >= 0
     counts.accepted += int(np.count_nonzero(binned))
     np.add.at(counts.raw, (channel[binned], outcome[binned]), 1)
+    counts.binned = (events[binned, 0], channel[binned], outcome[binned])
     return counts

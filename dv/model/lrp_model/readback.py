@@ -12,9 +12,9 @@ MISSED_READ = 6
 SLOT_READ = 2
 HELD_READ = 1
 RESPONSE_READ = 2
-SATURATION_READ = (13, 29)
+SATURATION_READ = (14, 30)
 DRAINING_READ = 10
-PROCESSING_READ = (11, 30)
+PROCESSING_READ = (12, 31)
 NEVER = float("inf")
 
 FREE, ACCUMULATING, DRAINING, PROCESSING = range(4)
@@ -22,8 +22,10 @@ COUNTER_MAX = 0xFFFFFFFF
 
 
 LF_ADDRESSES = list(range(rm.LF_NUMBER, rm.LF_SAT_LOST + 4, 4)) + [rm.LF_SHIFT_SHOTS + 4 * n for n in range(4)] \
-    + [rm.LF_SHIFTS + 4 * j for j in range(8)]
-LD_ADDRESSES = [rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH] + [rm.LD_SHIFTS + 4 * j for j in range(8)]
+    + [rm.LF_SHIFTS + 4 * j for j in range(8)] + [rm.LF_ECC, rm.LF_UE_MASK_LO, rm.LF_UE_MASK_HI]
+LD_ADDRESSES = [rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH] + [rm.LD_SHIFTS + 4 * j for j in range(8)] \
+    + [rm.LD_UE_MASK_LO, rm.LD_UE_MASK_HI]
+ECC_COUNT_MAX = 0xFFFF
 ADAPT_STATE_ADDRESSES = {base + 4 * j: (which, j) for which, base in enumerate((rm.ADAPT_STATE_A, rm.ADAPT_STATE_B))
                          for j in range(8)}
 
@@ -68,9 +70,11 @@ def held_count(holds, clears, setup):
 
 
 def saturation_cycles(frame):
-    """Lane cycle of each event that first takes a bin of the frame past 0xFFFF."""
-    counts = {}
-    cycles = []
+    """Lane cycle of each event that first takes a bin of the frame past 0xFFFF. The rows that a
+    fault touched give their own, since a UE can change where a count starts."""
+    walked = frame.ecc.lost if frame.ecc is not None else {}
+    cycles = [cycle for cycle in frame.ecc.saturation_cycles.values()] if frame.ecc is not None else []
+    counts = {key: COUNT_MAX + 2 for key in walked}
     for shot in frame.shots:
         if shot["missed"]:
             continue
@@ -87,7 +91,7 @@ def saturation_cycles(frame):
 
 def irq_events(replay, obs, epoch):
     """First-read spans (earliest, latest) of the events of each interrupt status bit."""
-    events = {bit: [] for bit in range(rm.IRQ_DUMP_CUT + 1)}
+    events = {bit: [] for bit in range(rm.IRQ_COUNT)}
 
     def add(bit, earliest, latest=None):
         latest = earliest if latest is None else latest
@@ -108,6 +112,8 @@ def irq_events(replay, obs, epoch):
         for shot in frame.shots:
             if shot["missed"]:
                 add(rm.IRQ_INGRESS_ERROR, shot["close"] + MISSED_READ)
+        for read in ecc_reads(frame):
+            add(rm.IRQ_ECC_CE if read.kind == "CE" else rm.IRQ_ECC_UE, *read.first_read)
     for first, _ in epoch.holds:
         add(rm.IRQ_FRAME_HELD, first + HELD_READ)
     for cycle, accepted, *_ in epoch.commits:
@@ -122,6 +128,25 @@ def irq_events(replay, obs, epoch):
     for bit in events:
         events[bit].sort()
     return events
+
+
+def ecc_word(frame):
+    if frame.ecc is None:
+        return 0
+    return min(frame.ecc.ce, ECC_COUNT_MAX) | min(frame.ecc.ue, ECC_COUNT_MAX) << 16
+
+
+def ecc_reads(frame):
+    return frame.ecc.reads if frame.ecc is not None else []
+
+
+def count_range(spans, clears, setup):
+    """(least, most) of a counter whose events have free first reads, cleared by COUNTER_CLEAR."""
+    before = [cycle for cycle in clears if cycle < setup]
+    since = before[-1] if before else -NEVER
+    least = sum(1 for earliest, latest in spans if since < earliest and latest <= setup)
+    most = sum(1 for earliest, latest in spans if latest > since and earliest <= setup)
+    return min(COUNTER_MAX, least), min(COUNTER_MAX, most)
 
 
 def error_responses(obs, epoch):
@@ -188,6 +213,9 @@ class ReadModel:
             rm.LF_MISSED: counts.missed,
             rm.LF_DROPPED: 0,
             rm.LF_SAT_LOST: frame.sat_lost,
+            rm.LF_ECC: ecc_word(frame),
+            rm.LF_UE_MASK_LO: frame.ue_mask & 0xFFFFFFFF,
+            rm.LF_UE_MASK_HI: frame.ue_mask >> 32,
         }
 
     def ld_set(self, setup):
@@ -201,6 +229,8 @@ class ReadModel:
             rm.LD_NUMBER: frame.number & 0xFFFFFFFF,
             rm.LD_INFO: frame.cfg_id | frame.dump_format << 8 | frame.dump_cut << 9 | frame.dma_error << 10 | 1 << 11,
             rm.LD_LENGTH: frame.dump_length,
+            rm.LD_UE_MASK_LO: frame.ue_mask & 0xFFFFFFFF,
+            rm.LD_UE_MASK_HI: frame.ue_mask >> 32,
         }
 
     def buffer_states(self, setup):
@@ -337,6 +367,79 @@ class ReadModel:
         pending = [r["address"] for r in taken if r["cycle"] + RESPONSE_READ - 1 == setup]
         return {current} | set(pending)
 
+    # ECC
+    def all_ecc_reads(self, kind=None):
+        return [r for f in self.epoch.frames for r in ecc_reads(f) if kind is None or r.kind == kind]
+
+    def ecc_clears(self, bit):
+        return [c for c, a, d, err in self.epoch.writes if a == rm.ECC_STATUS and d >> bit & 1 and not err]
+
+    def fire_spans(self):
+        return [(earliest + 1, f.done + TRAILER_READ if f.done is not None else NEVER)
+                for f in self.epoch.frames if f.ecc is not None for earliest, _ in f.ecc.fires]
+
+    def ecc_status_at(self, setup):
+        """(value, mask) of ECC_STATUS."""
+        value = 0
+        mask = 0x7
+        sources = {rm.ECC_STATUS_CE: [r.first_read for r in self.all_ecc_reads("CE")],
+                   rm.ECC_STATUS_UE: [r.first_read for r in self.all_ecc_reads("UE")],
+                   rm.ECC_STATUS_FIRED: self.fire_spans()}
+        for bit, spans in sources.items():
+            state = set_at(spans, self.ecc_clears(bit), setup)
+            if state is None:
+                mask &= ~(1 << bit)
+            elif state:
+                value |= 1 << bit
+        return value, mask
+
+    def ecc_count_at(self, kind, setup):
+        return count_range([r.first_read for r in self.all_ecc_reads(kind)], self.epoch.counter_clears, setup)
+
+    def capture_at(self, setup):
+        """ECC_UE_CAPTURE, or None where the first UE since the last clear is not decided."""
+        reads = self.all_ecc_reads("UE")
+        state = set_at([r.first_read for r in reads], self.ecc_clears(rm.ECC_STATUS_UE), setup)
+        if state is None:
+            return None
+        if not state:
+            return 0
+        clears = [c for c in self.ecc_clears(rm.ECC_STATUS_UE) if c < setup]
+        since = clears[-1] if clears else -NEVER
+        if any(r.first_read[0] <= since < r.first_read[1] for r in reads):
+            return None
+        after = sorted((r for r in reads if r.first_read[0] > since), key=lambda r: r.detect)
+        if not after:
+            return None
+        first = after[0]
+        if any(r.detect[0] <= first.detect[1] for r in after[1:]):
+            return None
+        return (first.buffer | first.bank << 1 | first.row << 5 | first.syndrome << 16 | 1 << 31)
+
+    def inject_at(self, setup):
+        """(value, mask) of ECC_INJECT: the fields of the last write and ARMED."""
+        writes = [(c, d) for c, a, d, err in self.epoch.writes if a == rm.ECC_INJECT and not err and c < setup]
+        if not writes:
+            return 0, 0xFFFFFFFF
+        cycle, data = writes[-1]
+        value = data & rm.ECC_INJECT_FIELDS
+        if not data >> 31 & 1:
+            return value, 0xFFFFFFFF
+        store = self.epoch.ecc_store
+        injection = next((i for i in store.injections if i.armed == cycle), None)
+        if injection is None or not injection.decided or injection.ambiguous:
+            return value, 0x7FFFFFFF
+        if injection.fire is None:
+            return value | 1 << 31, 0xFFFFFFFF
+        frame = self.epoch.frames[injection.fire[2]]
+        earliest = injection.fire[0] + 1
+        latest = frame.done + TRAILER_READ if frame.done is not None else NEVER
+        if setup < earliest:
+            return value | 1 << 31, 0xFFFFFFFF
+        if setup >= latest:
+            return value, 0xFFFFFFFF
+        return value, 0x7FFFFFFF
+
     # VALUES
     def value_at(self, addr, cycle):
         """Value of a read that completed in `cycle`, or None for registers judged elsewhere."""
@@ -418,6 +521,30 @@ class ReadModel:
         if addr == rm.DMA_STATUS:
             expected, mask = self.dma_status_at(setup)
             log.expect(data & mask == expected & mask, f"{where}: DMA_STATUS {data:08x}, expected {expected:08x} "
+                                                       f"under mask {mask:x}")
+            return
+        if addr == rm.ECC_STATUS:
+            expected, mask = self.ecc_status_at(setup)
+            log.expect(data & mask == expected & mask, f"{where}: ECC_STATUS {data:08x}, expected {expected:08x} "
+                                                       f"under mask {mask:x}")
+            return
+        if addr in (rm.ECC_CE_COUNT, rm.ECC_UE_COUNT):
+            least, most = self.ecc_count_at("CE" if addr == rm.ECC_CE_COUNT else "UE", setup)
+            name = "ECC_CE_COUNT" if addr == rm.ECC_CE_COUNT else "ECC_UE_COUNT"
+            log.expect(least <= data <= most, f"{where}: {name} {data}, expected "
+                                              f"{least if least == most else f'{least} to {most}'}")
+            return
+        if addr == rm.ECC_UE_CAPTURE:
+            expected = self.capture_at(setup)
+            if expected is None:
+                log.note(f"read {addr:03x} at {cycle} not judged: the first UE since the last clear is not "
+                         f"decided by the port timing")
+                return
+            log.expect(data == expected, f"{where}: ECC_UE_CAPTURE {data:08x}, expected {expected:08x}")
+            return
+        if addr == rm.ECC_INJECT:
+            expected, mask = self.inject_at(setup)
+            log.expect(data & mask == expected & mask, f"{where}: ECC_INJECT {data:08x}, expected {expected:08x} "
                                                        f"under mask {mask:x}")
             return
         if addr == rm.DMA_ERR_ADDR:

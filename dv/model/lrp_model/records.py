@@ -11,7 +11,7 @@ def point_record(echo, cfg_id):
 
 
 def trailer_record(frame_number, cfg_id, point_count, dropped=False, saturated=False, ingress_error=False,
-                   profile_b=False, dump=False, dma_error=False, dump_cut=False):
+                   profile_b=False, dump=False, dma_error=False, dump_cut=False, ecc_ue=False):
     return ((frame_number & 0xFFFFFFFF)
             | cfg_id << 32
             | point_count << 40
@@ -22,6 +22,7 @@ def trailer_record(frame_number, cfg_id, point_count, dropped=False, saturated=F
             | int(dump) << 53
             | int(dma_error) << 54
             | int(dump_cut) << 55
+            | int(ecc_ue) << 56
             | 1 << 63)
 
 
@@ -52,7 +53,8 @@ def decode_trailer(word):
         "dump": word >> 53 & 1,
         "dma_error": word >> 54 & 1,
         "dump_cut": word >> 55 & 1,
-        "reserved": word >> 56 & 0x7F,
+        "ecc_ue": word >> 56 & 1,
+        "reserved": word >> 57 & 0x3F,
         "trailer": word >> 63 & 1,
     }
 

@@ -11,14 +11,15 @@ from .dma import ELEMENT_SIZE, StreamTable, check_load, default_staging, hist_el
 from .ingress import FrameCounts, Ingress, accumulate
 from .markers import own_marker_cycle
 from .packed import BEAT_ELEMENTS, RAW_BEATS, header_from_frame, image_elements, pack_frame
-from .process import NUM_CHANNELS, Snapshot, is_windowed, process_frame
+from .histstore import EccStore, apply_to_counts, match_applied, spread_flags
+from .process import NUM_CHANNELS, Snapshot, channel_weights, filtered_channels, is_windowed, process_frame
 from .readback import TRAILER_READ
 from .records import point_record, trailer_record
 from .sequencer import LFSR_SEED, Limiter, frame_slots
 from .zoom import Tracks
 
 RELEASE_DELAY = 2  # first cycle after release is cycle_high + 2
-INIT_SWEEP = 4096
+INIT_SWEEP = rm.INIT_SWEEP_CYCLES
 CAP_TOLERANCE = 2  # slots this close to a SAFETY_CAP write or to the release window are not judged
 FIRST_BOUNDARY_LIMIT = 16
 BUFFER_FREE_DELAY = 2  # trailer to the boundary that the freed buffer allows
@@ -66,6 +67,10 @@ class Frame:
     dump_length: int = 0
     raw_values: list = None
     packed_image: bytes = None
+    ecc: object = None  # FrameEcc of the frame's row reads
+    ue_mask: int = 0  # channels flagged by their own UEs
+    held: int = 0  # channels without echoes, the UE flags after the spatial filter
+    saturated: object = None
 
     def dump_values(self, dump_format):
         """Elements of the frame's dump in the given format."""
@@ -119,6 +124,7 @@ class Epoch:
     unmatched_withheld: list = field(default_factory=list)
     observed_frames: list = field(default_factory=list)
     tail_records: list = field(default_factory=list)
+    ecc_store: object = None
 
 
 def split_epochs(obs):
@@ -156,8 +162,9 @@ class Replay:
     """Rebuilds what the block must have done from the firmware writes and the observed boundaries,
     triggers and inputs."""
 
-    def __init__(self, obs, shots_book, case, log, apb_writes=None, apb_preloads=None):
+    def __init__(self, obs, shots_book, case, log, apb_writes=None, apb_preloads=None, faults=()):
         self.obs = obs
+        self.faults = list(faults)
         self.apb_writes = apb_writes
         self.apb_preloads = apb_preloads or []
         self.shots_book = shots_book
@@ -173,6 +180,8 @@ class Replay:
     def run(self):
         for epoch in self.epochs:
             epoch.observed_frames, epoch.tail_records = group_records(epoch.records)
+        match_applied(self.faults, self.obs.faults_applied, self.epochs, self.log)
+        for epoch in self.epochs:
             self.configure(epoch)
             self.sequence(epoch)
             self.attribute(epoch)
@@ -438,14 +447,18 @@ class Replay:
 
     # PROCESSING
     def process(self, epoch):
+        """Frames in order. A frame is finished one frame late, because a fault can read the other
+        buffer, and its tracks and AUTO results are still applied two frames on."""
         tracks = Tracks()
         adapt = AdaptState()
+        store = EccStore(epoch, self.faults, self.log)
+        epoch.ecc_store = store
         for frame in epoch.frames:
             # the frame that last used this buffer is applied at the boundary, two frames on
             earlier = epoch.frames[frame.number - 2] if frame.number >= 2 else None
             if earlier is not None:
                 tracks.apply(earlier.snapshot, earlier.echoes,
-                             [is_windowed(earlier.snapshot, c) for c in range(NUM_CHANNELS)])
+                             [is_windowed(earlier.snapshot, c) for c in range(NUM_CHANNELS)], earlier.held)
             adapt.boundary(frame.bank, earlier.staged if earlier is not None else None)
             frame.adapt_tables = adapt.snapshot()
             shifts = frame_shifts(frame.bank, frame.profile, frame.adapt_tables[int(frame.profile_b)])
@@ -462,19 +475,36 @@ class Replay:
                                       cols=rm.cols_of(bank.cols), shifts=shifts)
             frame.counts_by_shift = shift_counts(frame.fired_slots)
             frame.counts = accumulate(frame.shots, frame.snapshot, FrameCounts())
-            frame.hist, frame.sat_lost, saturated = frame.counts.histogram()
-            frame.hist = self.preloaded(epoch, frame, frame.hist)
-            frame.echoes = process_frame(frame.hist, frame.snapshot, frame.counts_by_shift,
-                                         frame.counts.oow_channel, saturated, frame.counts.pre_window)
-            frame.staged = stage(frame.cfg_id, frame.profile, frame.profile_b, shifts, frame.counts_by_shift,
-                                 frame.echoes, saturated)
-            frame.records = [point_record(echo, frame.cfg_id) for echo in frame.echoes]
-            frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
-                                           saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,
-                                           profile_b=frame.profile_b, dump=frame.dump, dma_error=False)
-            frame.trailer_base = frame.trailer
-            frame.dump_written = frame.dump and frame.dma_hist
-            self.collect_dma(epoch, frame)
+            if frame.number >= 1:
+                self.finish(epoch, epoch.frames[frame.number - 1])
+        if epoch.frames:
+            self.finish(epoch, epoch.frames[-1])
+
+    def finish(self, epoch, frame):
+        hist, frame.sat_lost, saturated = frame.counts.histogram()
+        hist = self.preloaded(epoch, frame, hist)
+        frame.ecc = epoch.ecc_store.finish(frame)
+        if frame.ecc.delivered or frame.ecc.lost:
+            hist, frame.sat_lost, saturated = apply_to_counts(frame.ecc, hist, frame.counts.raw)
+        frame.hist = hist
+        frame.saturated = saturated
+        frame.ue_mask = frame.ecc.mask
+        frame.held = spread_flags(frame.ue_mask, frame.snapshot, filtered_channels(frame.snapshot),
+                                  channel_weights)
+        echoes = process_frame(frame.hist, frame.snapshot, frame.counts_by_shift, frame.counts.oow_channel,
+                               saturated, frame.counts.pre_window)
+        # a flagged channel reports no echoes, stages nothing and keeps its tracks
+        frame.echoes = [echo for echo in echoes if not frame.held >> echo.channel & 1]
+        frame.staged = stage(frame.cfg_id, frame.profile, frame.profile_b, frame.snapshot.shifts,
+                             frame.counts_by_shift, frame.echoes, saturated, frame.held)
+        frame.records = [point_record(echo, frame.cfg_id) for echo in frame.echoes]
+        frame.trailer = trailer_record(frame.number, frame.cfg_id, len(frame.records), dropped=False,
+                                       saturated=frame.sat_lost > 0, ingress_error=frame.counts.missed > 0,
+                                       profile_b=frame.profile_b, dump=frame.dump, dma_error=False,
+                                       ecc_ue=frame.ecc.ue > 0)
+        frame.trailer_base = frame.trailer
+        frame.dump_written = frame.dump and frame.dma_hist
+        self.collect_dma(epoch, frame)
 
     def preloads_of(self, epoch):
         """(cycle, channel, counts) of the testbench's preloads in the epoch: the PRELOAD ops of the

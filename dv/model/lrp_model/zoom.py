@@ -20,12 +20,15 @@ class Tracks:
             table.append(tuple(row))
         return tuple(table)
 
-    def apply(self, snapshot, echoes, windowed):
-        """Applies one completed frame: echoes by channel, windowed flag by channel."""
+    def apply(self, snapshot, echoes, windowed, held=0):
+        """Applies one completed frame: echoes by channel, windowed flag by channel. A channel in the
+        held mask keeps its tracks."""
         by_channel = [[] for _ in range(NUM_CHANNELS)]
         for echo in echoes:
             by_channel[echo.channel].append(echo)
         for channel in range(NUM_CHANNELS):
+            if held >> channel & 1:
+                continue
             found = by_channel[channel]
             tracks = self.tracks[channel]
             if not windowed[channel]:

@@ -39,7 +39,7 @@ def test_adapt_words_round_trip():
 
 def test_new_registers_and_id():
     shadow = rm.Shadow()
-    assert shadow.read_static(rm.ID) == 0x4C525014
+    assert shadow.read_static(rm.ID) == 0x4C525015
     for base in (rm.PROFILE_A, rm.PROFILE_B):
         assert not shadow.access_error(base + rm.ADAPT, 0)
         assert not shadow.access_error(base + rm.MARKS, 0)
@@ -51,7 +51,8 @@ def test_new_registers_and_id():
     for addr in read_only:
         assert addr in rm.ALL_REGS and shadow.access_error(addr, 0)
     assert rm.ADAPT_STATE_B + 0x20 not in rm.ALL_REGS
-    assert rm.LF_SHIFT_SHOTS + 0x10 not in rm.ALL_REGS
+    # the word after LF_SHIFT_SHOTS is LF_ECC since ECC came in
+    assert rm.LF_SHIFT_SHOTS + 0x10 == rm.LF_ECC
 
 
 def test_shots_table():

@@ -67,9 +67,9 @@ def test_tracks_moved_by_the_offset_lose_their_windows(offsets_case, monkeypatch
 
     original = zoom.Tracks.apply
 
-    def apply(self, snapshot, echoes, windowed):
+    def apply(self, snapshot, echoes, windowed, held=0):
         moved = [dataclasses.replace(echo, track=shifted(echo)) for echo in echoes]
-        original(self, snapshot, moved, windowed)
+        original(self, snapshot, moved, windowed, held)
 
     monkeypatch.setattr(zoom.Tracks, "apply", apply)
     assert run_check(offsets_case) == 1

@@ -296,7 +296,7 @@ def test_desc_count_format_field():
 
 def test_new_registers():
     shadow = rm.Shadow()
-    assert rm.ID_VALUE == 0x4C525014
+    assert rm.ID_VALUE == 0x4C525015
     for addr in [rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH] + [rm.LD_SHIFTS + 4 * j for j in range(8)] \
             + [rm.LF_SHIFTS + 4 * j for j in range(8)]:
         assert addr in rm.ALL_REGS and shadow.access_error(addr, 0)
