@@ -7,8 +7,10 @@ from dataclasses import replace
 
 import numpy as np
 
+from . import ecc
 from . import regmap as rm
 from .casefiles import write_shots
+from .histstore import Fault, write_faults
 from .regmap import Profile
 
 CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases")
@@ -92,6 +94,7 @@ class CaseBuilder:
         self.trailers = 0
         self.notes = []
         self.shadow = rm.Shadow()
+        self.faults = []  # faults.txt, applied by the testbench through the histogram backdoor
 
     # SCRIPT
     def write(self, addr, data):
@@ -235,6 +238,35 @@ class CaseBuilder:
         for j in range(8):
             self.read(rm.LF_SHIFTS + 4 * j)
 
+    # FAULTS
+    def plant(self, anchor, index, offset, kind, buffer, bank, row, a, b=-1):
+        """A fault that the testbench applies `offset` cycles after the index-th anchor of the current
+        epoch (a frame_sync_o pulse, an accepted trailer or the release cycle)."""
+        fault = Fault(self.epoch, anchor, index, offset, kind, buffer, bank, row, a, b)
+        fault.validate(self.name)
+        self.faults.append(fault)
+        return fault
+
+    def flip_bin(self, anchor, index, offset, buffer, channel, bin_index, bit=None, second=-1):
+        """A flip in the row that holds a bin. `bit` defaults to the bin's own lowest count bit."""
+        bank, row, lane = ecc.locate(channel, bin_index)
+        first = 16 * lane if bit is None else bit
+        return self.plant(anchor, index, offset, "flip", buffer, bank, row, first, second)
+
+    def fault_bin(self, anchor, index, offset, buffer, channel, bin_index, buffer_xor, row_xor):
+        bank, row, _ = ecc.locate(channel, bin_index)
+        return self.plant(anchor, index, offset, "fault", buffer, bank, row, buffer_xor, row_xor)
+
+    def arm_injection(self, bank, row, bit_a, bit_b=0, double=False, any_row=False):
+        self.write(rm.ECC_INJECT, bit_a | bit_b << 8 | int(double) << 15 | bank << 16 | row << 20
+                   | int(any_row) << 30 | 1 << 31)
+
+    def read_ecc(self):
+        """ECC registers, the hold set's after a read_last_frame."""
+        for addr in (rm.LF_ECC, rm.LF_UE_MASK_LO, rm.LF_UE_MASK_HI, rm.ECC_STATUS, rm.ECC_CE_COUNT,
+                     rm.ECC_UE_COUNT, rm.ECC_UE_CAPTURE, rm.ECC_INJECT, rm.LD_UE_MASK_LO, rm.LD_UE_MASK_HI):
+            self.read(addr)
+
     def finish(self):
         self.enable(False)
         self.idle(64)
@@ -280,6 +312,11 @@ class CaseBuilder:
         with open(os.path.join(out_dir, "apb.txt"), "w") as handle:
             handle.write("\n".join(self.ops) + "\n")
         write_shots(os.path.join(out_dir, "shots.txt"), self.epochs)
+        faults = os.path.join(out_dir, "faults.txt")
+        if self.faults:
+            write_faults(faults, self.faults)
+        elif os.path.exists(faults):
+            os.remove(faults)
         with open(os.path.join(out_dir, "plusargs.txt"), "w") as handle:
             for key, value in self.plusargs.items():
                 handle.write(f"+{key}={value}\n")

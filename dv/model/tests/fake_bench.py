@@ -5,6 +5,7 @@ from lrp_model import regmap as rm
 from lrp_model.casefiles import Observations, load_case_json, parse_shots, read_lines
 from lrp_model.check import Log
 from lrp_model.check import shot_gates
+from lrp_model.histstore import match_applied, read_faults
 from lrp_model.readback import ReadModel, irq_status_at, is_lf_hold, setup_of
 from lrp_model.replay import Replay
 from lrp_model.sequencer import LFSR_SEED, Limiter, frame_slots
@@ -192,6 +193,7 @@ class Bench:
             handle.writelines(f"{low} {high}\n" for low, high in self.resets)
         for name in ("gate.txt", "reads.txt", "records.txt", "irq.txt", "axi.txt", "mem.txt", "tdc_withheld.txt"):
             open(os.path.join(obs, name), "w").close()
+        self.write_faults(obs)
         # the TDC model holds back the S-block events of every channel whose gate stays closed
         withheld = []
         for epoch in self.replay().epochs:
@@ -257,6 +259,14 @@ class Bench:
                     value = irq_status_at(epoch, model.events, setup)[0]
                 if addr == rm.DMA_STATUS:
                     value = model.dma_status_at(setup)[0]
+                if addr == rm.ECC_STATUS:
+                    value = model.ecc_status_at(setup)[0]
+                if addr in (rm.ECC_CE_COUNT, rm.ECC_UE_COUNT):
+                    value = model.ecc_count_at("CE" if addr == rm.ECC_CE_COUNT else "UE", setup)[1]
+                if addr == rm.ECC_UE_CAPTURE:
+                    value = model.capture_at(setup) or 0
+                if addr == rm.ECC_INJECT:
+                    value = model.inject_at(setup)[0]
                 if value is None:
                     value = 0
                 reads.append((cycle, addr, value, 0))
@@ -265,11 +275,43 @@ class Bench:
                 handle.write(f"{cycle} {addr:03x} {value:08x} {err}\n")
 
 
+    def write_faults(self, obs):
+        """Applies every fault whose anchor comes, at its anchor plus its offset, as the testbench does."""
+        path = os.path.join(obs, "faults.txt")
+        faults = read_faults(os.path.join(self.case_dir, "faults.txt"))
+        if not faults:
+            if os.path.exists(path):
+                os.remove(path)
+            return
+        lines = []
+        for fault in faults:
+            if fault.epoch >= len(self.frames):
+                continue
+            low, high = self.resets[fault.epoch]
+            end = self.resets[fault.epoch + 1][0] if fault.epoch + 1 < len(self.resets) else float("inf")
+            frames = [f for f in self.frames[fault.epoch] if f["boundary"] < end]
+            if fault.anchor == "release":
+                anchor = high + 2
+            elif fault.anchor == "sync":
+                anchor = frames[fault.index]["boundary"] if fault.index < len(frames) else None
+            else:
+                done = sorted(f["done"] for f in frames if f["done"] < end)
+                anchor = done[fault.index] if fault.index < len(done) else None
+            if anchor is not None:
+                lines.append((anchor + fault.offset, fault.fields()))
+        with open(path, "w") as handle:
+            handle.writelines(f"{cycle} {fields}\n" for cycle, fields in lines)
+
     def replay(self):
-        replay = Replay(Observations(self.case_dir), parse_shots(os.path.join(self.case_dir, "shots.txt")),
-                        self.case, Log("bench"))
+        faults = read_faults(os.path.join(self.case_dir, "faults.txt"))
+        obs = Observations(self.case_dir)
+        replay = Replay(obs, parse_shots(os.path.join(self.case_dir, "shots.txt")), self.case, Log("bench"),
+                        faults=faults)
         for epoch, frames in zip(replay.epochs, self.frames):
             epoch.observed_frames = [[(f["done"], 0)] for f in frames if f["done"] < epoch.end]
+        match_applied(faults, obs.faults_applied, replay.epochs, replay.log)
+        self.log = replay.log
+        for epoch, frames in zip(replay.epochs, self.frames):
             replay.configure(epoch)
             replay.sequence(epoch)
             replay.attribute(epoch)
