@@ -297,3 +297,54 @@ def test_spatial_spread_takes_neighbours_of_nonzero_weight():
         sum(1 << c for c in (0, 1, 2, 8, 9, 16, 17, 18))
     plain = replace(snapshot, profile=replace(masked, spatial=0))
     assert spread_flags(1 << 9, plain, filtered_channels(plain), channel_weights) == 1 << 9
+
+
+# RESET
+def test_reset_wipes_stored_flips_and_disarms(tmp_path_factory):
+    folder = str(tmp_path_factory.mktemp("ecc") / "reset")
+    quiet_bank, quiet_row, _ = ecc.locate(62, 0)
+    case = CaseBuilder("reset", "ecc_store")
+    close = PROFILE.spad_off + PROFILE.tdc_bound
+
+    def configure():
+        case.program_kernel(0, [1, 2, 1], 1)
+        case.program_profile(PROFILE)
+        case.commit(reason=0, cfg_id=1)
+        for frame in range(6):
+            for ordinal in range(PROFILE.shots):
+                case.shot_events(frame, ordinal, 8, peak_events(8) if ordinal == 0 else [], close)
+
+    case.startup()
+    configure()
+    case.enable()
+    case.wait_frames(2)
+    case.arm_injection(quiet_bank, quiet_row, 3)
+    case.read(rm.ECC_INJECT)
+    case.flip_bin("trailer", 1, 10, 0, 62, 0, 7)
+    case.idle(100)
+    case.reset(7)
+    case.read(rm.ECC_INJECT, 0, 0xFFFFFFFF)
+    case.read(rm.ECC_STATUS, 0, 0xFFFFFFFF)
+    case.flip_bin("release", 0, 0, 1, 62, 0, 9)
+    case.flip_bin("release", 0, 2000, 0, 62, 0, 11)
+    case.idle(333400)
+    configure()
+    case.enable()
+    case.wait_frames(3)
+    case.read_last_frame()
+    case.read_ecc()
+    case.finish()
+    case.write_out(folder)
+    bench = fake_bench.run(folder)
+    assert not bench.log.failures
+    replay = replay_of(folder)
+    assert len(replay.epochs) == 2
+    assert all(f.ecc is None or not f.ecc.reads for f in replay.epochs[0].frames)
+    assert not replay.epochs[0].ecc_store.injections[0].fire
+    frames = replay.epochs[1].frames
+    # only the flip after the init sweep is seen, by the first frame on buffer 0
+    assert [(f.ecc.ce, f.ecc.ue) for f in frames[:3]] == [(1, 0), (0, 0), (0, 0)]
+    assert frames[0].ecc.reads[0].syndrome == ecc.DATA_COLUMNS[11]
+    reads = [(addr, data) for cycle, addr, data, _ in replay.obs.reads if cycle > replay.epochs[1].high]
+    assert reads[0] == (rm.ECC_INJECT, 0)
+    assert run_check(folder) == 0
