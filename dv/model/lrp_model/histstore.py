@@ -266,9 +266,17 @@ class EccStore:
         return self.events[frame.number]
 
     def row_events(self, frame, bank, row):
-        cycle, banks, rows, lane, _, _ = self.frame_events(frame)
-        take = (banks == bank) & (rows == row)
-        return cycle[take].tolist(), lane[take].tolist()
+        """Lane cycles and lanes of a frame's events on one row, grouped once per frame."""
+        key = ("rows", frame.number)
+        if key not in self.events:
+            cycle, banks, rows, lane, _, _ = self.frame_events(frame)
+            ids = banks * ecc.BANK_ROWS + rows
+            order = np.argsort(ids, kind="stable")
+            ids, cycle, lane = ids[order], cycle[order].tolist(), lane[order].tolist()
+            starts = np.flatnonzero(np.r_[True, ids[1:] != ids[:-1]]) if len(ids) else np.zeros(0, dtype=np.int64)
+            ends = np.r_[starts[1:], len(ids)]
+            self.events[key] = {int(ids[a]): (cycle[a:b], lane[a:b]) for a, b in zip(starts, ends)}
+        return self.events[key].get(bank * ecc.BANK_ROWS + row, ([], []))
 
     def buffer_frames(self, buffer, last):
         return [f for f in self.epoch.frames[:last + 1] if f.buffer == buffer]
@@ -303,6 +311,8 @@ class EccStore:
                 if item.cycle < self.release + SWEEP_CYCLES:
                     raise Ambiguous(f"{item.source} at {item.cycle} lands inside the init sweep")
                 busy = [t for t in frame_events if item.cycle - UPDATE_SPAN <= t <= item.cycle]
+                if busy and item.kind == "flip" and overwritten(item.cycle, frame_events):
+                    continue
                 if busy:
                     raise Ambiguous(f"{item.source} at {item.cycle} meets the update of lane cycle {busy[0]} in "
                                     f"flight")
@@ -472,6 +482,15 @@ class EccStore:
         for read in result.reads:
             read.first_read = (read.detect[0] + 1, frame.done + 2 if frame.done is not None else float("inf"))
         return result
+
+
+def overwritten(cycle, lane_cycles):
+    """A flip lands between the read and the write of an update for certain when the row has an
+    update in every lane cycle from UPDATE_SPAN before it to one after it. Every read in that run but
+    the first is replaced by the row of the update ahead of it, so the next write overwrites the flip
+    before a used read can see it."""
+    present = set(lane_cycles)
+    return all(t in present for t in range(cycle - UPDATE_SPAN, cycle + 2))
 
 
 def apply_to_counts(result, hist, raw):

@@ -32,7 +32,8 @@ def peak_events(start):
     return events
 
 
-def build(folder, plant=None, late_shot=True, frames=FRAMES, odd_frames=True, reads=None, ambiguous=False):
+def build(folder, plant=None, late_shot=True, frames=FRAMES, odd_frames=True, reads=None, ambiguous=False,
+          burst=0):
     """Frames with a peak on one channel in shot 0 and, with late_shot, in the last shot too."""
     case = CaseBuilder(os.path.basename(folder), "ecc_store")
     case.startup()
@@ -44,6 +45,8 @@ def build(folder, plant=None, late_shot=True, frames=FRAMES, odd_frames=True, re
         for ordinal in range(PROFILE.shots):
             busy = ordinal == 0 or (late_shot and ordinal == PROFILE.shots - 1)
             events = peak_events(8) if busy and (odd_frames or frame % 2 == 0) else []
+            if burst and ordinal == 0:
+                events = [(CHANNEL, 8 + (BIN << 3))] * burst
             case.shot_events(frame, ordinal, 8, events, close)
     if reads:
         reads(case)
@@ -245,6 +248,17 @@ def test_injection_fires_on_the_last_update_of_a_burst(tmp_path_factory):
     assert (rm.ECC_INJECT, 1 << 31 | bank << 16 | row << 20 | 16 * lane + 2) in reads
     assert (rm.ECC_INJECT, bank << 16 | row << 20 | 16 * lane + 2) in reads
     assert (rm.ECC_STATUS, 5) in reads
+    assert run_check(folder) == 0
+
+
+def test_a_flip_inside_a_run_of_updates_is_overwritten(tmp_path_factory):
+    # 600 events on one bin keep an update of the row in every lane cycle for 150 cycles
+    folder = planted(tmp_path_factory, "overwritten",
+                     lambda case: case.flip_bin("sync", 0, 80, 0, CHANNEL, BIN, 16 * LANE, 16 * LANE + 1),
+                     burst=600)
+    frames = frames_of(folder)
+    assert [(f.ecc.ce, f.ecc.ue) for f in frames[:4]] == [(0, 0)] * 4
+    assert frames[0].hist[CHANNEL][BIN] == 630
     assert run_check(folder) == 0
 
 
