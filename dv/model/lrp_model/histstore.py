@@ -241,6 +241,9 @@ class EccStore:
                 injections.append(injection)
         return injections
 
+    def needs_events(self):
+        return bool(self.rows or self.injections)
+
     def problem(self, message):
         self.problems.append(message)
         self.log.fail(f"epoch {self.epoch.index}: the outcome of a planted fault depends on timing that the "

@@ -505,6 +505,9 @@ class Replay:
         frame.trailer_base = frame.trailer
         frame.dump_written = frame.dump and frame.dma_hist
         self.collect_dma(epoch, frame)
+        if not epoch.ecc_store.needs_events():
+            # the per-event arrays are kept only for an epoch whose rows the store walks
+            frame.counts.binned = None
 
     def preloads_of(self, epoch):
         """(cycle, channel, counts) of the testbench's preloads in the epoch: the PRELOAD ops of the

@@ -23,6 +23,7 @@ LANE = ecc.locate(CHANNEL, BIN)[2]
 MIDDLE = 8000  # cycles after a boundary, between shot 0 and the last shot
 PROFILE = base_profile(dither_enable=0, dither_amplitude=0)
 FRAMES = 4
+HIST_BASE = 0x10000000
 
 
 def peak_events(start):
@@ -33,12 +34,15 @@ def peak_events(start):
 
 
 def build(folder, plant=None, late_shot=True, frames=FRAMES, odd_frames=True, reads=None, ambiguous=False,
-          burst=0):
+          burst=0, dump=False):
     """Frames with a peak on one channel in shot 0 and, with late_shot, in the last shot too."""
     case = CaseBuilder(os.path.basename(folder), "ecc_store")
     case.startup()
     case.program_kernel(0, [1, 2, 1], 1)
-    case.program_profile(PROFILE)
+    if dump:
+        case.write(rm.DMA_HIST_BASE, HIST_BASE)
+        case.write(rm.DMA_CTRL, 1)
+    case.program_profile(replace(PROFILE, dump_interval=1) if dump else PROFILE)
     case.commit(reason=0, cfg_id=1)
     close = PROFILE.spad_off + PROFILE.tdc_bound
     for frame in range(frames + 2):
@@ -51,6 +55,10 @@ def build(folder, plant=None, late_shot=True, frames=FRAMES, odd_frames=True, re
     if reads:
         reads(case)
     case.enable()
+    if dump:
+        case.wait_frames(1)
+        case.read_last_frame()
+        case.read_ecc()
     case.wait_frames(frames)
     case.read_last_frame()
     case.read_ecc()
@@ -206,6 +214,34 @@ def test_double_flip_before_the_readout(tmp_path_factory):
     assert (frame.ecc.ce, frame.ecc.ue) == (0, 1)
     assert frame.hist[CHANNEL][BIN] == 30 ^ 0x8002
     assert run_check(folder) == 0
+
+
+def test_a_dump_holds_the_counts_as_read(tmp_path_factory, tmp_path, capsys):
+    # the last frame's dump stays in memory, and the first frame's LD set is read after it
+    def plant(case):
+        case.flip_bin("sync", 0, MIDDLE, 0, CHANNEL, BIN, 16 * LANE + 4, 16 * LANE + 5)
+        case.flip_bin("sync", 4, MIDDLE, 0, CHANNEL, BIN, 16 * LANE + 4, 16 * LANE + 5)
+
+    folder = planted(tmp_path_factory, "double_dump", plant, late_shot=False, dump=True)
+    replay = replay_of(folder)
+    frames = replay.epochs[0].frames
+    assert len(frames) == 5 and [f.ecc.ue for f in frames] == [1, 0, 0, 0, 1]
+    assert all(f.dump_written for f in frames)
+    assert frames[0].hist[CHANNEL][BIN] == frames[4].hist[CHANNEL][BIN] == 30 ^ 0x30
+    address = HIST_BASE + 2 * (CHANNEL * 1024 + BIN)
+    memory = replay.obs.memory
+    assert memory[address] | memory[address + 1] << 8 == 30 ^ 0x30
+    reads = [(addr, data) for _, addr, data, _ in replay.epochs[0].reads]
+    assert (rm.LD_UE_MASK_LO, 1 << CHANNEL) in reads and (rm.LF_UE_MASK_LO, 1 << CHANNEL) in reads
+    assert (rm.LF_ECC, 1 << 16) in reads
+    assert run_check(folder) == 0
+
+    def edit(lines):
+        for index, line in enumerate(lines):
+            if int(line.split()[0], 16) == address:
+                lines[index] = f"{address:08x} {30:02x}"
+    assert run_check(fake_bench.mutate(folder, str(tmp_path / "c"), "mem.txt", edit)) == 1
+    assert f"memory {address:08x}: seen 1e, expected 2e" in capsys.readouterr().out
 
 
 def test_address_fault_reads_the_other_buffer(tmp_path_factory):
