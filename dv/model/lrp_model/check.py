@@ -692,6 +692,19 @@ def check_coverage(replay, log, case):
         log.expect(any(f.sat_lost for e in epochs for f in e.frames), "no bin saturated")
     if "reset" in needs:
         log.expect(len(epochs) >= 2, "no reset seen")
+    reads = [r for e in epochs for f in e.frames if f.ecc is not None for r in f.ecc.reads]
+    if "ecc_ce" in needs:
+        log.expect(any(r.kind == "CE" for r in reads), "no corrected row read")
+    if "ecc_ue" in needs:
+        log.expect(any(r.kind == "UE" for r in reads), "no uncorrectable row read")
+    if "ecc_inject_fired" in needs:
+        fired = [i for e in epochs if e.ecc_store is not None for i in e.ecc_store.injections if i.fire]
+        log.expect(bool(fired), "no ECC_INJECT injection fired")
+    if "ecc_ce_per_flip" in needs:
+        # every single flip that the case planted is seen exactly once
+        flips = sum(1 for f in replay.faults if f.kind == "flip" and f.b in (-1, f.a))
+        corrected = sum(1 for r in reads if r.kind == "CE")
+        log.expect(corrected == flips, f"{corrected} corrected row reads for {flips} single flips planted")
 
 
 def check_zoom_hold(epochs, log, case):

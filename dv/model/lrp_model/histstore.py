@@ -500,16 +500,12 @@ def apply_to_counts(result, hist, raw):
     """The frame's counts with the walked rows as the readout delivered them, and the saturation loss
     and flags that follow from them."""
     hist = np.array(hist, dtype=np.int64)
-    lost = np.maximum(np.asarray(raw, dtype=np.int64) - ecc_count_max(), 0)
+    lost = np.maximum(np.asarray(raw, dtype=np.int64) - COUNT_MAX, 0)
     for (channel, bin_index), value in result.delivered.items():
         hist[channel, bin_index] = value
     for (channel, bin_index), amount in result.lost.items():
         lost[channel, bin_index] = amount
     return hist, int(lost.sum()), lost.sum(axis=1) > 0
-
-
-def ecc_count_max():
-    return COUNT_MAX
 
 
 def spread_flags(mask, snapshot, present, weights_of):

@@ -127,6 +127,20 @@ def test_single_flip_in_an_accumulating_row(single_accumulating, clean_frames, c
     assert run_check(single_accumulating) == 0
 
 
+def test_cover_points_of_a_case(single_accumulating, tmp_path, capsys):
+    target = str(tmp_path / "c")
+    shutil.copytree(single_accumulating, target)
+    path = os.path.join(target, "case.json")
+    with open(path) as handle:
+        text = handle.read()
+    with open(path, "w") as handle:
+        handle.write(text.replace('"cover": []', '"cover": ["ecc_ce", "ecc_ce_per_flip", "ecc_ue"]'))
+    assert run_check(target) == 1
+    out = capsys.readouterr().out
+    assert "no uncorrectable row read" in out and "no corrected row read" not in out
+    assert "single flips planted" not in out
+
+
 def test_checker_fails_a_block_that_misses_the_ce(single_accumulating, tmp_path, capsys):
     def edit(lines):
         for index, line in enumerate(lines):
