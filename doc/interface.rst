@@ -685,8 +685,9 @@ The columns are fixed (and generated into ``lrp_pkg`` as ``EccDataColumns`` and
   first 8 are the columns of data bits 56 to 63 and the next 11 the columns of address bits 0
   to 10.
 
-The zero code word of a row is zero data with ``c`` the XOR of the address columns of A. It is
-not all zeros, and it differs between rows and between the buffers.
+The zero code word of a row is zero data with ``c`` the XOR of the address columns of A. It
+depends on the row and the buffer, and it is all zeros for 32 of the 2,048 values of A, row 0 of
+buffer 0 among them.
 
 Decoding a row read at the intended address A gives the syndrome
 ``s = c_read XOR check(d_read, A)``:
@@ -730,7 +731,13 @@ update's read, the processed frame for a readout read.
   that row by the next frame on the buffer, an update or the readout.
 - A UE's data is used as read: the update adds to it and writes the row back as a valid code
   word, and the readout delivers it. The row's channel is flagged for the frame of the row's
-  buffer.
+  buffer. A count that the update takes past 0xFFFF saturates and is counted as saturation, as
+  for any other count.
+
+An update whose event is on the lanes in cycle t reads its row after t and writes it back no
+later than t + 30, and the readout of a buffer reads no row before the buffer's move to
+PROCESSING. Inside these spans the cycle of a row access is not specified, so a fault planted
+there may or may not be seen by that access.
 
 Flagged channels. A channel flagged by a UE in a frame reports no echoes for that frame: it has
 no point records, its point-table slots are empty, and its echoes are not counted in the
@@ -759,16 +766,16 @@ Reporting.
 Injection. For a self-test of the mechanism, ``ECC_INJECT`` arms a one-shot flip of one or two
 of a row's 72 stored bits (stored bit index, data bits 0 to 63, check bit j at 64 + j). It
 fires on the next write to bank BANK and row ROW, or to any row of bank BANK with ANY_ROW set,
-in either buffer, by any of the three write paths (an update's write-back, the readout's clear
-and the init sweep). It fires only on a write whose row has no younger update of that buffer in
+in either buffer, by an update's write-back or the readout's clear. The init sweep's writes
+never take it, so an injection armed while the sweep runs waits for a later write. It fires only
+on a write whose row has no younger update of that buffer in
 flight, because such an update would overwrite the flip with its own write before any read
 could see it, and otherwise stays armed for a later write. When it fires, the stored word of
 that one write has bit BIT_A inverted, and bit BIT_B too when DOUBLE is set. An index of 72 or
 more inverts nothing, and DOUBLE with BIT_B equal to BIT_A inverts one bit. The write's other
 effects are unchanged. Firing clears ARMED and sets ``ECC_STATUS.INJECT_FIRED``. With two
 matching writes in one cycle, the one to buffer 0 takes the flip. Nothing is flipped while ARMED
-is clear, and reset clears ARMED. The init sweep runs only after reset, so it never meets an
-armed injection.
+is clear, and reset clears ARMED.
 
 Scope. Only the histogram banks are protected. The eye-safety ring, the spatial filter's ring and
 the DMA buffers have no ECC.

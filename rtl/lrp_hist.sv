@@ -257,12 +257,14 @@ module lrp_hist
 
       // INJECTION
       // An update write whose row a younger update is still rebuilding from the forwarded word
-      // is passed over, because that update would overwrite the flip before any read.
+      // is passed over, because that update would overwrite the flip before any read. The init
+      // sweep never takes an injection, which firmware can arm while the sweep runs.
       always_comb begin
         inject_match[buffer][bank] = ecc_inject_i.armed && ram_write_enable[buffer][bank]
             && (ecc_inject_i.bank == bank_t'(bank)) && (ecc_inject_i.any_row
             || (ecc_inject_i.row == hist_row_t'(ram_write_row[buffer][bank])));
-        inject_refused[buffer][bank] = !init_active && !readout_owns && bank_write_younger[bank];
+        inject_refused[buffer][bank] = init_active
+            || (!readout_owns && bank_write_younger[bank]);
       end
 
       assign ram_write_data[buffer][bank] = inject_fire[buffer][bank] ? write_word ^ inject_mask
@@ -490,7 +492,7 @@ module lrp_hist
   `LRP_ASSERT(NoReadoutDuringInit, init_active |-> !readout_active, clk_i, rst_ni)
   `LRP_ASSERT(OneInjectionFires, $onehot0(inject_fire), clk_i, rst_ni)
   `LRP_ASSERT(FireOnlyWhenArmed, ecc_inject_fired_o |-> ecc_inject_i.armed, clk_i, rst_ni)
-  `LRP_ASSERT(NoInjectionDuringInit, init_active |-> !ecc_inject_i.armed, clk_i, rst_ni)
+  `LRP_ASSERT(NoInjectionDuringInit, init_active |-> !ecc_inject_fired_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(CodeEventsKnown, {ecc_events_o, ecc_capture_o.valid, ecc_inject_fired_o},
                     clk_i, rst_ni)
 
