@@ -81,26 +81,27 @@ module lrp_zoom
           end
         end
 
+        // A flagged channel stages nothing, so its tracks stay as they are
         ItemChannelEnd: begin
           seen_d = '0;
-          if (point_i.ue) begin
-            // A flagged channel stages nothing, so its tracks stay as they are
-          end else if (!point_i.windowed) begin
-            if (point_i.echo_count != '0) begin
-              for (int w = 0; w < NumWindows; w++) begin
-                if (point_i.echo_count <= 3'(w)) begin
-                  stage_write     = 1'b1;
-                  write_window[w] = 1'b1;
-                  write_op        = OpSet;
+          if (!point_i.ue) begin
+            if (!point_i.windowed) begin
+              if (point_i.echo_count != '0) begin
+                for (int w = 0; w < NumWindows; w++) begin
+                  if (point_i.echo_count <= 3'(w)) begin
+                    stage_write     = 1'b1;
+                    write_window[w] = 1'b1;
+                    write_op        = OpSet;
+                  end
                 end
               end
-            end
-          end else begin
-            for (int w = 0; w < NumWindows; w++) begin
-              if (frame_windows[w] && !seen_q[w]) begin
-                stage_write     = 1'b1;
-                write_window[w] = 1'b1;
-                write_op        = OpMiss;
+            end else begin
+              for (int w = 0; w < NumWindows; w++) begin
+                if (frame_windows[w] && !seen_q[w]) begin
+                  stage_write     = 1'b1;
+                  write_window[w] = 1'b1;
+                  write_op        = OpMiss;
+                end
               end
             end
           end
