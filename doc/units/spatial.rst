@@ -204,6 +204,9 @@ and 8, a stalled input, a stalled output and a frame without SPATIAL after a SPA
 more reach a ``ue`` flag taken from a neighbour and a flagged present neighbour of zero weight
 that leaves the centre clear.
 
+Tests
+-----
+
 With ``--ue`` the model flags about 12% of the channels and adds four SPATIAL frames: COLS 8
 with a zero edge weight, COLS 8 with a zero corner weight and some windowed channels, COLS 4
 with a zero centre weight and COLS 1. It fails unless some channel takes the flag from a
