@@ -26,6 +26,7 @@ opt -fast
 [files]
 ../../rtl/lrp_pkg.sv
 ../../rtl/lrp_assert.svh
+../../rtl/lrp_ecc_matrix.svh
 ../../rtl/lrp_out_fifo.sv
 ../../rtl/lrp_out_compress.sv
 lrp_out_compress_formal.sv

@@ -22,6 +22,7 @@ opt -fast
 [files]
 ../../rtl/lrp_pkg.sv
 ../../rtl/lrp_assert.svh
+../../rtl/lrp_ecc_matrix.svh
 ../../rtl/lrp_ram_1r1w.sv
 ../../rtl/lrp_out_fifo.sv
 ../../rtl/lrp_out_burst.sv

@@ -26,5 +26,6 @@ opt -fast
 ../../rtl/lrp_ram_1r1w.sv
 ../../rtl/lrp_safety.sv
 ../../rtl/lrp_assert.svh
+../../rtl/lrp_ecc_matrix.svh
 lrp_safety_check.sv
 lrp_safety_formal.sv
