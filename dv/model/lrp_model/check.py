@@ -9,6 +9,7 @@ from . import regmap as rm
 from .adapt import gate_mask
 from .casefiles import CaseError, Observations, load_case_json, parse_apb_preloads, parse_apb_writes, parse_shots
 from .estimator import compare_channels, crosscheck_frame
+from .histstore import read_faults
 from .packed import TRUNCATED, PackedError, decode_frame, header_from_frame
 from .records import decode_point, decode_trailer, describe
 from .regmap import FORMAT_PACKED
@@ -691,6 +692,19 @@ def check_coverage(replay, log, case):
         log.expect(any(f.sat_lost for e in epochs for f in e.frames), "no bin saturated")
     if "reset" in needs:
         log.expect(len(epochs) >= 2, "no reset seen")
+    reads = [r for e in epochs for f in e.frames if f.ecc is not None for r in f.ecc.reads]
+    if "ecc_ce" in needs:
+        log.expect(any(r.kind == "CE" for r in reads), "no corrected row read")
+    if "ecc_ue" in needs:
+        log.expect(any(r.kind == "UE" for r in reads), "no uncorrectable row read")
+    if "ecc_inject_fired" in needs:
+        fired = [i for e in epochs if e.ecc_store is not None for i in e.ecc_store.injections if i.fire]
+        log.expect(bool(fired), "no ECC_INJECT injection fired")
+    if "ecc_ce_per_flip" in needs:
+        # every single flip that the case planted is seen exactly once
+        flips = sum(1 for f in replay.faults if f.kind == "flip" and f.b in (-1, f.a))
+        corrected = sum(1 for r in reads if r.kind == "CE")
+        log.expect(corrected == flips, f"{corrected} corrected row reads for {flips} single flips planted")
 
 
 def check_zoom_hold(epochs, log, case):
@@ -728,7 +742,8 @@ def main(argv):
         obs = Observations(case_dir)
         apb_writes = parse_apb_writes(os.path.join(case_dir, "apb.txt"))
         apb_preloads = parse_apb_preloads(os.path.join(case_dir, "apb.txt"))
-        replay = Replay(obs, shots, case, log, apb_writes, apb_preloads).run()
+        faults = read_faults(os.path.join(case_dir, "faults.txt"))
+        replay = Replay(obs, shots, case, log, apb_writes, apb_preloads, faults).run()
         take_dma_errors(replay, case)
         choose_dma_order(replay, obs)
         check_records(replay, log, case)
