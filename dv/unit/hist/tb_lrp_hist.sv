@@ -351,13 +351,14 @@ module tb_lrp_hist;
   endfunction
 
   // INJECTION REFERENCE
-  // A matching write may take the flip unless an update read of its row is in this cycle or
-  // the previous one, which means a younger update is rebuilding that row.
+  // A matching write may take the flip unless it belongs to the init sweep, or an update read
+  // of its row is in this cycle or the previous one, which means a younger update is
+  // rebuilding that row.
   function automatic void check_injection(longint unsigned now);
     int eligible;
     int unsigned row;
     eligible = -1;
-    if (ecc_inject.armed) begin
+    if (ecc_inject.armed && init_done) begin
       for (int buffer = NumBuffers - 1; buffer >= 0; buffer--) begin
         bit writes;
         bit younger;
@@ -581,6 +582,7 @@ module tb_lrp_hist;
         end
       end
 
+      check_conservation();
       follow_flips(sb_cycle);
       check_injection(sb_cycle);
       if (ecc_inject_fired) begin
@@ -687,21 +689,26 @@ module tb_lrp_hist;
     return total;
   endfunction
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (int buffer = 0; buffer < NumBuffers; buffer++) begin
-        if (buffer_state[buffer] == BufferProcessing && state_previous[buffer] == BufferDraining
-            && init_done_previous) begin
-          check(
-              longint'(accepted[buffer]) + planted_delta[buffer] == shadow_sum[buffer]
-                - unread_flip_delta(
-              buffer_t'(buffer)) + longint'(lost_total[buffer]) + longint'(dropped_total[buffer]),
-              $sformatf(
-              "accepted events differ from bins plus saturation plus drops in buffer %0d", buffer));
-        end
+  // Called by the scoreboard before it follows the flips of this cycle, because the readout
+  // may already read the buffer in the cycle in which it shows PROCESSING.
+  function automatic void check_conservation();
+    for (int buffer = 0; buffer < NumBuffers; buffer++) begin
+      longint signed stored;
+      longint signed expected;
+      if (buffer_state[buffer] == BufferProcessing && state_previous[buffer] == BufferDraining
+          && init_done_previous) begin
+        stored = shadow_sum[buffer] - unread_flip_delta(buffer_t'(buffer));
+        expected = longint'(accepted[buffer]) + planted_delta[buffer]
+            - longint'(lost_total[buffer]) - longint'(dropped_total[buffer]);
+        check(stored == expected, $sformatf(
+              "buffer %0d: stored counts %0d, expected %0d from the events, drops, losses and UE data",
+              buffer,
+              stored,
+              expected
+              ));
       end
     end
-  end
+  endfunction
 
   // INJECTED UE DATA
   // A double injection into the data of an update's row is used as read at the row's next
@@ -1185,7 +1192,11 @@ module tb_lrp_hist;
     repeat (3) @(posedge clk);
     idle_inputs();
     reset_dut(2);
+    // Armed while the init sweep runs, so it must wait for the first update of its bank
+    arm_injection(bank_t'(stimulus.below(NumBanks)), 0, 1'b1, 1'b0, stimulus.below(EccWordWidth),
+                  0);
     run_frame(TrafficUniform, 2000, 1'b1);
+    wait_injection(5000, "armed during the init sweep");
   endtask
 
   // FLIP PLANTER
@@ -1193,6 +1204,7 @@ module tb_lrp_hist;
   // the accumulating buffer, where most land between an update's read and its write.
   int unsigned flip_permille = 0;
   buffer_t hot_buffer;
+  xorshift planter = new(64'h6A09_E667_F3BC_C908, 16);  // own stream, see RANDOM SOURCE
 
   function automatic bank_t hot_bank();
     return bank_of(run_channel, run_bin);
@@ -1219,23 +1231,23 @@ module tb_lrp_hist;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && init_done && flip_permille != 0 && stimulus.below(1000) < flip_permille) begin
-      if (stimulus.below(2) == 0) begin
-        void'(post_flip(hot_buffer, hot_bank(), hot_row(), one_bit(stimulus.below(EccWordWidth)),
+    if (rst_n && init_done && flip_permille != 0 && planter.below(1000) < flip_permille) begin
+      if (planter.below(2) == 0) begin
+        void'(post_flip(hot_buffer, hot_bank(), hot_row(), one_bit(planter.below(EccWordWidth)),
                         1'b0));
       end else begin
         void'(post_flip(
-            buffer_t'(stimulus.below(
+            buffer_t'(planter.below(
                 NumBuffers
             )),
-            bank_t'(stimulus.below(
+            bank_t'(planter.below(
                 NumBanks
             )),
-            stimulus.below(
+            planter.below(
                 Rows
             ),
             one_bit(
-                stimulus.below(EccWordWidth)
+                planter.below(EccWordWidth)
             ),
             1'b0
         ));
@@ -1248,9 +1260,6 @@ module tb_lrp_hist;
   // clears ARMED in the cycle after the fire.
   task automatic arm_injection(bank_t bank, int unsigned row, bit any_row, bit double_bit,
                                int unsigned bit_a, int unsigned bit_b);
-    while (!init_done) begin
-      @(posedge clk);
-    end
     ecc_inject <= '{
         armed: 1'b1,
         double_bit: double_bit,
@@ -1422,6 +1431,8 @@ module tb_lrp_hist;
       consumer.state ^= (longint'(seed) << 24) ^ (longint'(seed) << 3);
       void'(stimulus.word());
       void'(consumer.word());
+      planter.state ^= (longint'(seed) << 28) ^ (longint'(seed) << 5);
+      void'(planter.word());
     end
     readout_hold = new(readout_if, "readout beat");
     dump_hold = new(dump_if, "dump beat");
@@ -1453,11 +1464,11 @@ module tb_lrp_hist;
     if (test_name == "all" || test_name == "backpressure") test_backpressure();
     if (test_name == "all" || test_name == "edges") test_edges();
     if (test_name == "all" || test_name == "overflow") test_overflow();
-    if (test_name == "all" || test_name == "four_lanes") test_four_lanes();
-    if (test_name == "all" || test_name == "hot_flips") test_hot_flips();
-    if (test_name == "all" || test_name == "flips") test_flips();
-    if (test_name == "all" || test_name == "double") test_double();
-    if (test_name == "all" || test_name == "inject") test_inject();
+    if (test_name == "all" || test_name == "ecc" || test_name == "four_lanes") test_four_lanes();
+    if (test_name == "all" || test_name == "ecc" || test_name == "hot_flips") test_hot_flips();
+    if (test_name == "all" || test_name == "ecc" || test_name == "flips") test_flips();
+    if (test_name == "all" || test_name == "ecc" || test_name == "double") test_double();
+    if (test_name == "all" || test_name == "ecc" || test_name == "inject") test_inject();
     wait_all_done();
     if (test_name == "all" || test_name == "reset") test_reset();
     wait_all_done();
