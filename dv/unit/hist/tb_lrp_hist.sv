@@ -1342,22 +1342,29 @@ module tb_lrp_hist;
 
   task automatic test_double();
     // Double flips planted while the buffer is quiet, so the model can take the counts as
-    // read: some rows are met by updates first, the rest only by the readout.
+    // read. The hot row is met by an update first, the other rows by updates or the readout.
     buffer_t buffer;
     int unsigned planted;
+    int unsigned ue_before;
     wait_all_done();
     pick_hazard_set();
+    ue_before = ue_seen[0] + ue_seen[1];
     start_frame(buffer, 1'b1);
     send_traffic(buffer, TrafficUniform, 1500);
     repeat (40) @(posedge clk);
-    planted = 0;
+    check(post_flip(buffer, hot_bank(), hot_row(), one_bit(3) | one_bit(EccDataWidth + 5), 1'b1),
+          "hot row busy in a quiet buffer");
+    repeat (2) @(posedge clk);
+    send_traffic(buffer, TrafficOneBin, 20);
+    repeat (40) @(posedge clk);
+    planted = 1;
     while (planted < 24) begin
       bank_t bank;
       int unsigned row;
       int unsigned bit_a;
       int unsigned bit_b;
-      bank  = (planted == 0) ? hot_bank() : bank_t'(stimulus.below(NumBanks));
-      row   = (planted == 0) ? hot_row() : stimulus.below(Rows);
+      bank  = bank_t'(stimulus.below(NumBanks));
+      row   = stimulus.below(Rows);
       bit_a = stimulus.below(EccWordWidth);
       bit_b = stimulus.below(EccWordWidth);
       if (bit_a != bit_b && post_flip(
@@ -1366,18 +1373,13 @@ module tb_lrp_hist;
         planted++;
       end
       @(posedge clk);
-      if (planted == 1) begin
-        // The hot row's first update reads the UE and writes its data back with the increments
-        @(posedge clk);
-        send_traffic(buffer, TrafficOneBin, 20);
-        repeat (40) @(posedge clk);
-        planted++;
-      end
     end
     repeat (2) @(posedge clk);
     send_traffic(buffer, TrafficUniform, 1500);
     end_frame(buffer);
     wait_all_done();
+    check(ue_seen[0] + ue_seen[1] - ue_before == planted, $sformatf(
+          "%0d UEs for %0d planted double flips", ue_seen[0] + ue_seen[1] - ue_before, planted));
   endtask
 
   task automatic test_inject();
