@@ -263,8 +263,7 @@ module lrp_hist
         inject_match[buffer][bank] = ecc_inject_i.armed && ram_write_enable[buffer][bank]
             && (ecc_inject_i.bank == bank_t'(bank)) && (ecc_inject_i.any_row
             || (ecc_inject_i.row == hist_row_t'(ram_write_row[buffer][bank])));
-        inject_refused[buffer][bank] = init_active
-            || (!readout_owns && bank_write_younger[bank]);
+        inject_refused[buffer][bank] = init_active || (!readout_owns && bank_write_younger[bank]);
       end
 
       assign ram_write_data[buffer][bank] = inject_fire[buffer][bank] ? write_word ^ inject_mask
@@ -370,25 +369,40 @@ module lrp_hist
     end
   end
 
-  // Lowest bank first, and buffer 0 before buffer 1 within a bank
+  // CAPTURE CHOICE
+  // Each bank and buffer has at most one read a cycle, because the readout reads four distinct
+  // banks of the buffer that no update touches. The slots are ordered by bank and then buffer,
+  // and the lowest UE slot is picked with a one-hot mask rather than a chain of compares.
+  localparam int unsigned Slots = BankCount * NumBuffers;
+
+  logic [Slots-1:0][BankCount+BinsPerGroup-1:0] slot_reads;
+  logic [Slots-1:0] slot_ue;
+  logic [Slots-1:0] slot_first;
+  ecc_capture_t [Slots-1:0] slot_capture;
+
   always_comb begin
-    logic found;
-    found = 1'b0;
-    capture_d = '0;
-    for (int unsigned bank = 0; bank < BankCount; bank++) begin
-      for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
-        for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
-          if (!found && reads[read].valid && (reads[read].ecc_class == EccUncorrectable)
-              && (reads[read].bank == bank_t'(bank)) && (reads[read].buffer == buffer_t'(buffer)))
-              begin
-            found = 1'b1;
-            capture_d.valid = 1'b1;
-            capture_d.buffer = reads[read].buffer;
-            capture_d.bank = reads[read].bank;
-            capture_d.row = reads[read].row;
-            capture_d.syndrome = reads[read].syndrome;
-          end
-        end
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      slot_capture[slot] = '0;
+      for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
+        logic hit;
+        slot_reads[slot][read] = reads[read].valid &&
+            (reads[read].bank == bank_t'(slot >> $clog2(NumBuffers))) &&
+            (reads[read].buffer == buffer_t'(slot & (NumBuffers - 1)));
+        hit = slot_reads[slot][read] && (reads[read].ecc_class == EccUncorrectable);
+        slot_capture[slot].valid = slot_capture[slot].valid || hit;
+        slot_capture[slot].buffer = slot_capture[slot].buffer | (hit ? reads[read].buffer : '0);
+        slot_capture[slot].bank = slot_capture[slot].bank | (hit ? reads[read].bank : '0);
+        slot_capture[slot].row = slot_capture[slot].row | (hit ? reads[read].row : '0);
+        slot_capture[slot].syndrome = slot_capture[slot].syndrome
+            | (hit ? reads[read].syndrome : '0);
+      end
+      slot_ue[slot] = slot_capture[slot].valid;
+    end
+    slot_first = slot_ue & (~slot_ue + Slots'(1));
+    capture_d  = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (slot_first[slot]) begin
+        capture_d = capture_d | slot_capture[slot];
       end
     end
   end
@@ -491,6 +505,9 @@ module lrp_hist
   `LRP_ASSERT(InitDoneHolds, init_done_o |=> init_done_o, clk_i, rst_ni)
   `LRP_ASSERT(NoReadoutDuringInit, init_active |-> !readout_active, clk_i, rst_ni)
   `LRP_ASSERT(OneInjectionFires, $onehot0(inject_fire), clk_i, rst_ni)
+  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot_checks
+    `LRP_ASSERT(OneReadPerSlot, $onehot0(slot_reads[slot]), clk_i, rst_ni)
+  end
   `LRP_ASSERT(FireOnlyWhenArmed, ecc_inject_fired_o |-> ecc_inject_i.armed, clk_i, rst_ni)
   `LRP_ASSERT(NoInjectionDuringInit, init_active |-> !ecc_inject_fired_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(CodeEventsKnown, {ecc_events_o, ecc_capture_o.valid, ecc_inject_fired_o},

@@ -220,6 +220,7 @@ module tb_lrp_hist;
   int unsigned flips_counted;
   int unsigned injections_fired;
   int unsigned injections_refused;
+  int unsigned shared_ue_cycles;  // report cycles with more than one UE
   bit update_read_last[NumBuffers][NumBanks];
   int unsigned update_row_last[NumBuffers][NumBanks];
   bit boundary_clear_pending[NumBuffers];
@@ -287,6 +288,9 @@ module tb_lrp_hist;
       expected_ce[report_cycle][flip.buffer]++;
     end else if (ones == 2) begin
       expected_ue[report_cycle][flip.buffer]++;
+      if (expected_ue[report_cycle][0] + expected_ue[report_cycle][1] == 2) begin
+        shared_ue_cycles++;
+      end
       expected_flag_sets[{report_cycle, 8'(flip.buffer), 8'(flip.row>>4)}] = 1'b1;
       capture = '{
           valid: 1'b1,
@@ -1346,7 +1350,9 @@ module tb_lrp_hist;
     buffer_t buffer;
     int unsigned planted;
     int unsigned ue_before;
+    int unsigned shared_before;
     wait_all_done();
+    shared_before = shared_ue_cycles;
     pick_hazard_set();
     ue_before = ue_seen[0] + ue_seen[1];
     start_frame(buffer, 1'b1);
@@ -1358,7 +1364,8 @@ module tb_lrp_hist;
     send_traffic(buffer, TrafficOneBin, 20);
     repeat (40) @(posedge clk);
     planted = 1;
-    while (planted < 24) begin
+
+    while (planted < 22) begin
       bank_t bank;
       int unsigned row;
       int unsigned bit_a;
@@ -1376,10 +1383,28 @@ module tb_lrp_hist;
     end
     repeat (2) @(posedge clk);
     send_traffic(buffer, TrafficUniform, 1500);
+    repeat (40) @(posedge clk);
+    // Two UEs in one readout cycle: one row in two banks that the readout reads together,
+    // planted after the last update
+    begin
+      int unsigned row;
+      bank_t low_bank;
+      row = stimulus.below(Rows);
+      low_bank = bank_t'({2'd1, 2'(stimulus.below(4))});
+      if (post_flip(buffer, low_bank + bank_t'(4), row, one_bit(7) | one_bit(40), 1'b1)) begin
+        planted++;
+      end
+      if (post_flip(buffer, low_bank, row, one_bit(EccDataWidth) | one_bit(20), 1'b1)) begin
+        planted++;
+      end
+      @(posedge clk);
+    end
+
     end_frame(buffer);
     wait_all_done();
     check(ue_seen[0] + ue_seen[1] - ue_before == planted, $sformatf(
           "%0d UEs for %0d planted double flips", ue_seen[0] + ue_seen[1] - ue_before, planted));
+    check(shared_ue_cycles > shared_before, "no cycle with two UEs for the capture to choose from");
   endtask
 
   task automatic test_inject();
