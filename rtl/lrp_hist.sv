@@ -161,7 +161,7 @@ module lrp_hist
   logic [NumBuffers-1:0][BankCount-1:0][RowBits-1:0] ram_write_row;
   ecc_word_t [NumBuffers-1:0][BankCount-1:0] ram_write_data;
 
-  // Injection candidates: writes that match the armed row and may take the flip
+  // Writes that match the armed injection, and those that may not take it
   logic [NumBuffers-1:0][BankCount-1:0] inject_match;
   logic [NumBuffers-1:0][BankCount-1:0] inject_refused;
   logic [NumBuffers-1:0][BankCount-1:0] inject_fire;

@@ -113,9 +113,9 @@ module lrp_hist_bank
   logic [RowLaneWidth-1:0] head_lane;
 
   // HAZARDS
-  // An entry that meets its row one stage ahead merges into it, whatever the lanes. The two
-  // entries behind that one read the row before its write lands, so each is flagged here and
-  // takes its base in D from the write register (two ahead) or the previous write (three ahead).
+  // An entry that meets its row one stage ahead merges into it, whatever the lanes. One that
+  // meets it two or three stages ahead reads the row before that write lands, so it is flagged
+  // here and takes its base in D from the write register or from the previous write.
   function automatic logic same_row(buffer_t buffer_a, logic [RowBits-1:0] row_a, buffer_t buffer_b,
                                     logic [RowBits-1:0] row_b);
     return (buffer_a == buffer_b) && (row_a == row_b);
