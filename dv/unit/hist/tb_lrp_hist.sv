@@ -194,7 +194,9 @@ module tb_lrp_hist;
     ecc_word_t     mask;
     flip_state_e   state;
     bit            injected;
-    longint signed data_delta;  // stored data sum minus the data without the flips
+    longint signed data_delta;      // stored data sum minus the data without the flips
+    bit            faulted;         // the next read returns another row's word
+    ecc_check_t    fault_syndrome;
   } flip_t;
 
   typedef struct {
@@ -268,15 +270,36 @@ module tb_lrp_hist;
           mask: mask,
           state: FlipStored,
           injected: injected,
-          data_delta: data_delta
+          data_delta: data_delta,
+          faulted: 1'b0,
+          fault_syndrome: '0
       };
     end
+  endfunction
+
+  // A read override planted while the row is quiet, as an address fault
+  function automatic void fault_stored(buffer_t buffer, bank_t bank, int unsigned row,
+                                       ecc_check_t syndrome, longint signed data_delta);
+    flips[flip_key(
+        buffer, bank, row
+    )] =
+    '{
+        buffer: buffer,
+        bank: bank,
+        row: row,
+        mask: '0,
+        state: FlipStored,
+        injected: 1'b0,
+        data_delta: data_delta,
+        faulted: 1'b1,
+        fault_syndrome: syndrome
+    };
   endfunction
 
   function automatic void expect_read(flip_t flip, longint unsigned report_cycle);
     int unsigned  ones;
     ecc_capture_t capture;
-    ones = $countones(flip.mask);
+    ones = flip.faulted ? 2 : $countones(flip.mask);
     flips_counted++;
     if (!expected_ce.exists(report_cycle)) begin
       for (int buffer = 0; buffer < NumBuffers; buffer++) begin
@@ -297,7 +320,7 @@ module tb_lrp_hist;
           buffer: flip.buffer,
           bank: flip.bank,
           row: hist_row_t'(flip.row),
-          syndrome: syndrome_of_mask(flip.mask)
+          syndrome: flip.faulted ? flip.fault_syndrome : syndrome_of_mask(flip.mask)
       };
       if (!expected_capture.exists(
               report_cycle
@@ -312,6 +335,7 @@ module tb_lrp_hist;
 
   function automatic void flip_overwritten(flip_t flip);
     flips_overwritten++;
+    check(!flip.faulted, "address fault overwritten before its read");
     check(!flip.injected, $sformatf(
           "injected flip in bank %0d buffer %0d row %0d overwritten before any read",
           flip.bank,
@@ -413,7 +437,9 @@ module tb_lrp_hist;
     bit          valid;
     int unsigned row;
     ecc_word_t   mask;
-    bit          adjust;  // a UE planted while the row is quiet, so the model takes its data
+    bit          adjust;      // a UE planted while the row is quiet, so the model takes its data
+    bit          fault;       // read the word of source_row in place of the row, once
+    int unsigned source_row;
   } flip_request_t;
 
   flip_request_t flip_request[NumBuffers][NumBanks];
@@ -448,6 +474,21 @@ module tb_lrp_hist;
 
       always @(negedge clk) begin
         ecc_word_t word;
+        if (flip_request[buffer][bank].valid && flip_request[buffer][bank].fault) begin
+          ecc_word_t source;
+          word = u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(
+              flip_request[buffer][bank].row);
+          source = u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(
+              flip_request[buffer][bank].source_row);
+          u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_read_override(
+              flip_request[buffer][bank].row, source);
+          model_adjust(buffer_t'(buffer), bank_t'(bank), flip_request[buffer][bank].row, word,
+                       source);
+          fault_stored(buffer_t'(buffer), bank_t'(bank), flip_request[buffer][bank].row,
+                       syndrome_of_word(source, buffer_t'(buffer), flip_request[buffer][bank].row),
+                       lane_sum(word) - lane_sum(source));
+          flip_request[buffer][bank].valid = 1'b0;
+        end
         if (flip_request[buffer][bank].valid) begin
           word = u_dut.gen_bank[bank].gen_ram[buffer].u_ram.backdoor_peek(
               flip_request[buffer][bank].row);
@@ -686,7 +727,9 @@ module tb_lrp_hist;
     longint signed total;
     total = 0;
     foreach (flips[key]) begin
-      if (flips[key].buffer == buffer && $countones(flips[key].mask) == 1) begin
+      if (flips[key].buffer == buffer && ($countones(
+              flips[key].mask
+          ) == 1 || flips[key].faulted)) begin
         total += flips[key].data_delta;
       end
     end
@@ -1223,7 +1266,34 @@ module tb_lrp_hist;
     if (flip_request[buffer][bank].valid || row_has_flip(buffer, bank, row)) begin
       return 1'b0;
     end
-    flip_request[buffer][bank] = '{valid: 1'b1, row: row, mask: mask, adjust: adjust};
+    flip_request[buffer][bank] = '{
+        valid: 1'b1,
+        row: row,
+        mask: mask,
+        adjust: adjust,
+        fault: 1'b0,
+        source_row: 0
+    };
+    return 1'b1;
+  endfunction
+
+  function automatic bit post_fault(buffer_t buffer, bank_t bank, int unsigned row,
+                                    int unsigned source_row);
+    if (flip_request[buffer][bank].valid || row_has_flip(
+            buffer, bank, row
+        ) || row_has_flip(
+            buffer, bank, source_row
+        )) begin
+      return 1'b0;
+    end
+    flip_request[buffer][bank] = '{
+        valid: 1'b1,
+        row: row,
+        mask: '0,
+        adjust: 1'b1,
+        fault: 1'b1,
+        source_row: source_row
+    };
     return 1'b1;
   endfunction
 
@@ -1345,8 +1415,9 @@ module tb_lrp_hist;
   endtask
 
   task automatic test_double();
-    // Double flips planted while the buffer is quiet, so the model can take the counts as
-    // read. The hot row is met by an update first, the other rows by updates or the readout.
+    // Double flips and address faults planted while the buffer is quiet, so the model can take
+    // the counts as read. The hot row is met by an update first, the other rows by updates or
+    // the readout.
     buffer_t buffer;
     int unsigned planted;
     int unsigned ue_before;
@@ -1400,6 +1471,26 @@ module tb_lrp_hist;
       @(posedge clk);
     end
 
+    // Address faults: a read returns the word of a row one or two row bits away
+    for (int fault = 0; fault < 4; fault++) begin
+      int unsigned row;
+      int unsigned source_row;
+      int unsigned first_bit;
+      int unsigned second_bit;
+      row = stimulus.below(Rows);
+      first_bit = stimulus.below(RowWidth);
+      second_bit = (first_bit + 1 + stimulus.below(RowWidth - 1)) % RowWidth;
+      source_row = row ^ (1 << first_bit);
+      if (fault % 2 == 1) begin
+        source_row = source_row ^ (1 << second_bit);
+      end
+      if (source_row != row && post_fault(
+              buffer, bank_t'(stimulus.below(NumBanks)), row, source_row
+          )) begin
+        planted++;
+      end
+      @(posedge clk);
+    end
     end_frame(buffer);
     wait_all_done();
     check(ue_seen[0] + ue_seen[1] - ue_before == planted, $sformatf(
