@@ -357,15 +357,34 @@ module lrp_hist
 
   assign reads = {readout_ecc_read, bank_ecc_read};
 
+  // The reads of a cycle are summed in balanced trees, because a chain of twenty increments
+  // misses the clock period.
+  localparam int unsigned ReadCount = BankCount + BinsPerGroup;
+  localparam int unsigned ReadLeaves = 1 << $clog2(ReadCount);
+
+  logic [NumBuffers-1:0][ReadLeaves-1:0][EccStepWidth-1:0] ce_tree;
+  logic [NumBuffers-1:0][ReadLeaves-1:0][EccStepWidth-1:0] ue_tree;
+
   always_comb begin
-    events_d = '0;
-    for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
-      if (reads[read].valid && (reads[read].ecc_class == EccCorrected)) begin
-        events_d.ce[reads[read].buffer] = events_d.ce[reads[read].buffer] + EccStepWidth'(1);
+    ce_tree = '0;
+    ue_tree = '0;
+    for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
+      for (int unsigned read = 0; read < ReadCount; read++) begin
+        ce_tree[buffer][read] = EccStepWidth'(reads[read].valid
+            && (reads[read].buffer == buffer_t'(buffer))
+            && (reads[read].ecc_class == EccCorrected));
+        ue_tree[buffer][read] = EccStepWidth'(reads[read].valid
+            && (reads[read].buffer == buffer_t'(buffer))
+            && (reads[read].ecc_class == EccUncorrectable));
       end
-      if (reads[read].valid && (reads[read].ecc_class == EccUncorrectable)) begin
-        events_d.ue[reads[read].buffer] = events_d.ue[reads[read].buffer] + EccStepWidth'(1);
+      for (int unsigned width = ReadLeaves; width > 1; width = width >> 1) begin
+        for (int unsigned node = 0; node < (width >> 1); node++) begin
+          ce_tree[buffer][node] = ce_tree[buffer][2*node] + ce_tree[buffer][2*node+1];
+          ue_tree[buffer][node] = ue_tree[buffer][2*node] + ue_tree[buffer][2*node+1];
+        end
       end
+      events_d.ce[buffer] = ce_tree[buffer][0];
+      events_d.ue[buffer] = ue_tree[buffer][0];
     end
   end
 
@@ -442,14 +461,24 @@ module lrp_hist
   logic [NumBuffers-1:0][LostBits-1:0] lost_d;
   logic [NumBuffers-1:0][LostBits-1:0] lost_q;
 
+  // A balanced tree of the bank losses, for the same reason as the read counts
+  localparam int unsigned TreeLostBits = BankLostBits + BankBits;
+
+  logic [NumBuffers-1:0][BankCount-1:0][TreeLostBits-1:0] lost_tree;
+
   always_comb begin
     for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
-      lost_d[buffer] = '0;
       for (int unsigned bank = 0; bank < BankCount; bank++) begin
-        if (bank_saturated[bank] && (bank_saturated_buffer[bank] == buffer_t'(buffer))) begin
-          lost_d[buffer] = lost_d[buffer] + LostBits'(bank_saturated_lost[bank]);
+        lost_tree[buffer][bank] = (bank_saturated[bank]
+            && (bank_saturated_buffer[bank] == buffer_t'(buffer)))
+            ? TreeLostBits'(bank_saturated_lost[bank]) : '0;
+      end
+      for (int unsigned width = BankCount; width > 1; width = width >> 1) begin
+        for (int unsigned node = 0; node < (width >> 1); node++) begin
+          lost_tree[buffer][node] = lost_tree[buffer][2*node] + lost_tree[buffer][2*node+1];
         end
       end
+      lost_d[buffer] = LostBits'(lost_tree[buffer][0]);
     end
   end
 
@@ -526,6 +555,9 @@ module lrp_hist
 
   `LRP_ASSERT_INIT(GroupFitsBanks, BankCount >= BinsPerGroup)
   `LRP_ASSERT_INIT(BanksFitReport, BankCount <= NumBanks)
+  `LRP_ASSERT_INIT(BankCountIsPowerOfTwo, (1 << BankBits) == BankCount)
+  `LRP_ASSERT_INIT(ReadsFitStep, ReadCount < (1 << EccStepWidth))
+  `LRP_ASSERT_INIT(LossFitsCount, TreeLostBits <= LostBits)
   `LRP_ASSERT_INIT(GeometryFitsPackage,
                    ChannelCount <= lrp_pkg::NumChannels && BinCount <= lrp_pkg::NumBins)
 
