@@ -170,27 +170,16 @@ module lrp_hist_readout
     fetch_last_q      <= issue_last;
   end
 
-  ecc_addr_t fetch_addr;
+  // ROW SELECT
+  // Each decoder takes the row of its bin's bank. The word is registered here, so that the
+  // decoder has a cycle of its own after the RAM and its output multiplexers.
   ecc_word_t [BinsPerGroup-1:0] fetch_word;
-  ecc_data_t [BinsPerGroup-1:0] fetch_data;
-  ecc_check_t [BinsPerGroup-1:0] fetch_syndrome;
-  ecc_class_e [BinsPerGroup-1:0] fetch_class;
 
-  assign fetch_addr = ecc_addr_of(fetch_buffer_q, hist_row_t'(fetch_row_q));
-
-  for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : gen_decoder
+  for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : gen_select
     assign fetch_word[lane] = read_data_i[fetch_buffer_q][fetch_bank_q[lane]];
-
-    lrp_ecc_dec u_decoder (
-        .word_i    (fetch_word[lane]),
-        .addr_i    (fetch_addr),
-        .data_o    (fetch_data[lane]),
-        .syndrome_o(fetch_syndrome[lane]),
-        .class_o   (fetch_class[lane])
-    );
   end
 
-  // DECODED ROWS
+  // DECODE
   // A UE row's data goes on as read, which is what the decoder returns for it.
   logic decode_valid_q;
   logic decode_reads_q;
@@ -202,9 +191,7 @@ module lrp_hist_readout
   logic decode_saturated_q;
   logic decode_ue_q;
   logic decode_last_q;
-  ecc_data_t [BinsPerGroup-1:0] decode_data_q;
-  ecc_check_t [BinsPerGroup-1:0] decode_syndrome_q;
-  ecc_class_e [BinsPerGroup-1:0] decode_class_q;
+  ecc_word_t [BinsPerGroup-1:0] decode_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -226,22 +213,46 @@ module lrp_hist_readout
     decode_ue_q        <= fetch_ue_q;
     decode_last_q      <= fetch_last_q;
     if (fetch_reads_q) begin
-      decode_data_q     <= fetch_data;
-      decode_syndrome_q <= fetch_syndrome;
-      decode_class_q    <= fetch_class;
+      decode_word_q <= fetch_word;
     end
   end
 
-  always_comb begin
-    for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
-      ecc_read_o[lane].valid     = decode_reads_q;
-      ecc_read_o[lane].buffer    = decode_buffer_q;
-      ecc_read_o[lane].bank      = bank_t'(decode_bank_q[lane]);
-      ecc_read_o[lane].row       = hist_row_t'(decode_row_q);
-      ecc_read_o[lane].ecc_class = decode_class_q[lane];
-      ecc_read_o[lane].syndrome  = decode_syndrome_q[lane];
+  ecc_addr_t decode_addr;
+  ecc_data_t [BinsPerGroup-1:0] decode_data;
+  ecc_check_t [BinsPerGroup-1:0] decode_syndrome;
+  ecc_class_e [BinsPerGroup-1:0] decode_class;
+
+  assign decode_addr = ecc_addr_of(decode_buffer_q, hist_row_t'(decode_row_q));
+
+  for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : gen_decoder
+    lrp_ecc_dec u_decoder (
+        .word_i    (decode_word_q[lane]),
+        .addr_i    (decode_addr),
+        .data_o    (decode_data[lane]),
+        .syndrome_o(decode_syndrome[lane]),
+        .class_o   (decode_class[lane])
+    );
+  end
+
+  // ROW REPORTS
+  ecc_read_t [BinsPerGroup-1:0] report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
+        report_q[lane].valid     <= decode_reads_q;
+        report_q[lane].buffer    <= decode_buffer_q;
+        report_q[lane].bank      <= bank_t'(decode_bank_q[lane]);
+        report_q[lane].row       <= hist_row_t'(decode_row_q);
+        report_q[lane].ecc_class <= decode_class[lane];
+        report_q[lane].syndrome  <= decode_syndrome[lane];
+      end
     end
   end
+
+  assign ecc_read_o = report_q;
 
   // HELD LANES
   // Lanes 1 to 3 of the rows read for a set wait here until the groups of their lane come up,
@@ -262,7 +273,7 @@ module lrp_hist_readout
   always_ff @(posedge clk_i) begin
     if (decode_reads_q) begin
       for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
-        held_q[decode_set][lane] <= decode_data_q[lane][EccDataWidth-1:CountWidth];
+        held_q[decode_set][lane] <= decode_data[lane][EccDataWidth-1:CountWidth];
       end
     end
   end
@@ -276,7 +287,7 @@ module lrp_hist_readout
   always_comb begin
     decode_found_ue = 1'b0;
     for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin
-      if (decode_class_q[lane] == EccUncorrectable) begin
+      if (decode_class[lane] == EccUncorrectable) begin
         decode_found_ue = decode_reads_q;
       end
     end
@@ -304,7 +315,7 @@ module lrp_hist_readout
         2'd1: decode_beat.counts[lane] = held_q[decode_set][lane][0];
         2'd2: decode_beat.counts[lane] = held_q[decode_set][lane][1];
         2'd3: decode_beat.counts[lane] = held_q[decode_set][lane][2];
-        default: decode_beat.counts[lane] = decode_data_q[lane][CountWidth-1:0];
+        default: decode_beat.counts[lane] = decode_data[lane][CountWidth-1:0];
       endcase
     end
     decode_beat.saturated = decode_saturated_q;
@@ -386,7 +397,7 @@ module lrp_hist_readout
               rst_ni)
   `LRP_ASSERT(ReadDataKnown, fetch_reads_q |-> !$isunknown(fetch_word), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(ReadoutValidKnown, {readout_valid_o, dump_valid_o}, clk_i, rst_ni)
-  `LRP_ASSERT_KNOWN(EccReadValidKnown, decode_reads_q, clk_i, rst_ni)
+  `LRP_ASSERT_KNOWN(EccReadValidKnown, report_q[0].valid, clk_i, rst_ni)
 
   `LRP_ASSERT_INIT(GroupSpansBanks, BankBits >= LaneSelectBits)
   `LRP_ASSERT_INIT(RowWithinChannel, BinBits >= BankBits + RowLaneWidth)

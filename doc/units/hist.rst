@@ -182,11 +182,19 @@ the old word, so the buffer is clear when the readout has passed.
    * - issue
      - beat position, RAM read and clear of lane 0 groups, channel flags sampled
    * - RAM
-     - read data selected per decoder and decoded by four ``lrp_ecc_dec`` at ``{buffer, row}``
+     - each decoder's row selected from the 32 RAM outputs and registered
    * - decode
-     - decoded rows registered, ``ecc_read_o`` valid, beat built from decoded or held lanes
+     - rows decoded by four ``lrp_ecc_dec`` at ``{buffer, row}``, lanes 1 to 3 held, beat built
+       from decoded or held lanes and written to the skid buffer
    * - skid
-     - four beats, head on ``readout_o``
+     - four beats, head on ``readout_o``, and ``ecc_read_o`` valid for the rows decoded in the
+       cycle before
+
+The row select and the decoder sit in separate stages because together they follow the RAM's
+output multiplexers in one cycle otherwise. Synthesis of ``lrp_hist_readout`` alone at the slow
+corner (``make synth SYNTH_TOP=lrp_hist_readout``) met the 3,000 ps clock with 1,089 ps to spare
+by the layout estimate. That run sees ``read_data_i`` as ports of the unit, not as the macros'
+outputs, and the whole histogram unit was not synthesized.
 
 A beat is issued only while the four-entry skid buffer has room for it, counting the beats still
 in the RAM and decode stages. A beat can leave three cycles after its issue, so at full rate
@@ -206,9 +214,9 @@ first lane of the channel's first UE row to the channel's last beat. A UE row's 
 comes in the first four groups of its block, so a UE is flagged no later than the first beat
 that carries one of its counts.
 
-``ecc_read_o`` has one entry per decoder. It is valid in the decode stage for every row read,
-with the buffer, bank, row, class and syndrome, and ``lrp_hist`` counts it for the frame being
-processed and sets the channel's UE flag from it.
+``ecc_read_o`` has one entry per decoder, registered. It is valid in the cycle after the decode
+for every row read, with the buffer, bank, row, class and syndrome. ``lrp_hist`` counts it for
+the frame being processed and sets the channel's UE flag from it.
 
 Testbench backdoor
 ------------------
