@@ -190,11 +190,11 @@ the old word, so the buffer is clear when the readout has passed.
      - four beats, head on ``readout_o``, and ``ecc_read_o`` valid for the rows decoded in the
        cycle before
 
-The row select and the decoder sit in separate stages because together they follow the RAM's
-output multiplexers in one cycle otherwise. Synthesis of ``lrp_hist_readout`` alone at the slow
-corner (``make synth SYNTH_TOP=lrp_hist_readout``) met the 3,000 ps clock with 1,089 ps to spare
-by the layout estimate. That run sees ``read_data_i`` as ports of the unit, not as the macros'
-outputs, and the whole histogram unit was not synthesized.
+The row select and the decoder sit in separate stages. With both in the RAM stage, synthesis of
+``lrp_hist_readout`` alone at the slow corner (``make synth SYNTH_TOP=lrp_hist_readout``) left
+137 ps of the 3,000 ps clock by the layout estimate, below the 150 ps that every stage must
+keep. With the stages split it left 1,089 ps. That run sees ``read_data_i`` as ports of the
+unit, not as the macros' outputs, and the whole histogram unit was not synthesized.
 
 A beat is issued only while the four-entry skid buffer has room for it, counting the beats still
 in the RAM and decode stages. A beat can leave three cycles after its issue, so at full rate
