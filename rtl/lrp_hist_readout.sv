@@ -137,7 +137,7 @@ module lrp_hist_readout
     end
   end
 
-  // RAM LATENCY AND DECODE
+  // RAM LATENCY
   logic fetch_valid_q;
   logic fetch_reads_q;
   buffer_t fetch_buffer_q;
