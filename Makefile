@@ -108,6 +108,7 @@ gls:
 	{ printf '%s\n' $(abspath rtl/lrp_pkg.sv rtl/lrp_regs_pkg.sv $(GLS_NETLIST)) \
 		$(abspath syn/models/fakeregfile_128x64.sv syn/outputs_known.sv) $(GLS_CELLS); \
 		grep -v '^-F' dv/top/files.f | sed 's|^tb_lrp_hist_preload\.sv$$|tb_lrp_hist_preload_netlist.sv|' \
+		| sed 's|^tb_lrp_hist_backdoor\.sv$$|tb_lrp_hist_backdoor_netlist.sv|' \
 		| sed 's|^|$(abspath dv/top)/|'; } > $(GLS_DIR)/files.f
 	status=0; for case in $(GLS_CASES); do \
 		PYTHONPATH=dv/model $(PYTHON) -m lrp_model.gen $$case $(GLS_DIR)/$$case || exit 1; \
