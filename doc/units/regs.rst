@@ -422,10 +422,13 @@ The interface specification leaves these cases open. We chose the following rule
 Timing
 ------
 
-The ECC registers of version 1.5 were not synthesized, so no cell count or slack is given for
-them. They add about 490 flops, most of them the three 64-bit UE masks. The longest new path
-runs from the entry register of the events through a 6-bit add of the two buffers' counts into a
-32-bit saturating counter, a shorter chain than the 32-bit adds of the existing counters.
+The same synthesis of the version 1.5 sources, with the ECC registers, gave 81,818 cells, 21,744
+of them flops. It met the clock with 225 ps to spare by the estimate of the layout and with
+189 ps by ideal clocks, and the latest path is still the one from ``ingress_global_counts_i``
+into STRAY_MARKERS. The ECC registers add 491 flops, most of them the three 64-bit UE masks.
+Their latest endpoint is ECC_UE_COUNT, with 757 ps by ideal clocks, on the path from the entry
+register of the events through the add of the two buffers' counts. That netlist was not checked
+by ``make equiv``.
 
 Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``, with ``SYNTH_LISTS`` naming
 only the register file's sources and the ASAP7 list) at the slow ASAP7 corner (RVT cells, 3.0 ns
