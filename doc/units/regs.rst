@@ -422,14 +422,6 @@ The interface specification leaves these cases open. We chose the following rule
 Timing
 ------
 
-The same synthesis of the version 1.5 sources, with the ECC registers, gave 81,818 cells, 21,744
-of them flops. It met the clock with 225 ps to spare by the estimate of the layout and with
-189 ps by ideal clocks, and the latest path is still the one from ``ingress_global_counts_i``
-into STRAY_MARKERS. The ECC registers add 491 flops, most of them the three 64-bit UE masks.
-Their latest endpoint is ECC_UE_COUNT, with 757 ps by ideal clocks, on the path from the entry
-register of the events through the add of the two buffers' counts. That netlist was not checked
-by ``make equiv``.
-
 Synthesis of ``lrp_regs`` alone (``make synth SYNTH_TOP=lrp_regs``, with ``SYNTH_LISTS`` naming
 only the register file's sources and the ASAP7 list) at the slow ASAP7 corner (RVT cells, 3.0 ns
 clock, 0.6 ns input and output delays) gave 80,146 cells for version 1.4, 21,253 of them flops.
@@ -439,6 +431,14 @@ path runs from ``ingress_global_counts_i`` into STRAY_MARKERS, and by the estima
 pending flag to ``first_gates_next_o``. The APB read path ends at the PRDATA flops.
 ``make equiv EQUIV_TOPS=lrp_regs``, given that netlist and the same lists, found it equal to the
 RTL. This was not placed or routed.
+
+The same synthesis of the version 1.5 sources, with the ECC registers, gave 81,818 cells, 21,744
+of them flops. It met the clock with 225 ps to spare by the estimate of the layout and with
+189 ps by ideal clocks, and the latest path is still the one from ``ingress_global_counts_i``
+into STRAY_MARKERS. The ECC registers add 491 flops, most of them the three 64-bit UE masks.
+Their latest endpoint is ECC_UE_COUNT, with 757 ps by ideal clocks, on the path from the entry
+register of the events through the add of the two buffers' counts. That netlist was not checked
+by ``make equiv``.
 
 The packed dump registers add 641 flops, most of them the three shift tables of the LF latch,
 the LF hold set and the last-dump set. The first run with them gave 116 ps by ideal clocks, from
