@@ -3533,7 +3533,7 @@ module tb_lrp_regs;
   endtask
 
   // Reads posted so that their events meet a register write: offset 0 lands them one cycle after
-  // the write's completion, offset 1 in it, and 2 or 3 that many cycles before it
+  // the write's completion, offset 1 in it, and offsets 2 and 3 one and two cycles before it
   task automatic ecc_then_write(input int offset, input int address, input int unsigned data,
                                 input int unsigned ce0, input int unsigned ue0,
                                 input int unsigned ce1, input int unsigned ue1,
