@@ -437,8 +437,8 @@ of them flops. It met the clock with 225 ps to spare by the estimate of the layo
 189 ps by ideal clocks, and the latest path is still the one from ``ingress_global_counts_i``
 into STRAY_MARKERS. The ECC registers add 491 flops, most of them the three 64-bit UE masks.
 Their latest endpoint is ECC_UE_COUNT, with 757 ps by ideal clocks, on the path from the entry
-register of the events through the add of the two buffers' counts. That netlist was not checked
-by ``make equiv``.
+register of the events through the add of the two buffers' counts. ``make equiv
+EQUIV_TOPS=lrp_regs``, given that netlist and the same lists, found it equal to the RTL.
 
 The packed dump registers add 641 flops, most of them the three shift tables of the LF latch,
 the LF hold set and the last-dump set. The first run with them gave 116 ps by ideal clocks, from
