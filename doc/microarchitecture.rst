@@ -259,6 +259,8 @@ Inside ``lrp_hist``:
    input  ecc_inject_t                                  ecc_inject_i     // armed level and fields from ECC_INJECT
    output logic                                         ecc_inject_fired_o  // pulse: the injection fired
 
+``ecc_inject_fired_o`` is high in the cycle of the write that takes the flip, so ARMED clears at
+the end of that cycle and a write of ``ECC_INJECT`` completing in it takes precedence.
 ``lrp_regs`` takes these four outputs and drives ``ecc_inject_i``. It counts the per-frame CE and
 UE under the buffer tag like the other per-frame counters, latches them and
 ``ecc_ue_flags[buffer]`` into the LF set when the frame completes (the flags are still those of
