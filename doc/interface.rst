@@ -1541,8 +1541,8 @@ The registers that version 1.5 adds (``LF_ECC``, ``LF_UE_MASK_LO`` and ``_HI``,
 complete normally now. Without stored errors and with no injection armed, they read zero apart
 from ECC_INJECT's stored fields, interrupt bits 11 and 12 and trailer bit 56 stay zero, and
 ``STATUS.INIT_DONE`` comes at R + 1,024 instead of R + 4,096. These and the ID are the only
-register differences. The saturation interrupt's range and the move to PROCESSING each come one
-cycle later, because the update pipeline has one more stage (see Update cycles).
+register differences. The saturation interrupt's range and the latest move to PROCESSING each
+come one cycle later, because the update pipeline has one more stage (see Update cycles).
 
 Register map
 ~~~~~~~~~~~~
@@ -2218,7 +2218,7 @@ free within the stated range. Every other change is exact.
    * - ACCUMULATING to DRAINING
      - C_f + 10
    * - DRAINING to PROCESSING
-     - from C_f + 12 to the later of C_f + 31 and A' + 1, where A' is the trailer cycle of the
+     - from C_f + 11 to the later of C_f + 31 and A' + 1, where A' is the trailer cycle of the
        frame on the other buffer
    * - PROCESSING to FREE
      - A + 2

@@ -8,7 +8,7 @@ from .casefiles import CaseError
 
 COUNT_MAX = 0xFFFF
 UPDATE_SPAN = 32  # an update reads and writes its row within this many cycles of its lane cycle
-READOUT_START = 11  # the readout reads nothing before C_f + 11, since PROCESSING is first read at C_f + 12
+READOUT_START = 10  # the readout reads nothing before C_f + 10, since PROCESSING is first read at C_f + 11
 SWEEP_CYCLES = 1024
 ANCHORS = ("sync", "trailer", "release")
 KINDS = ("flip", "fault")
