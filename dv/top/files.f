@@ -3,6 +3,8 @@ tb_lrp_top_pkg.sv
 tb_lrp_clock_reset.sv
 tb_lrp_apb_driver.sv
 tb_lrp_hist_preload.sv
+tb_lrp_hist_backdoor.sv
+tb_lrp_hist_faults.sv
 tb_lrp_tdc_model.sv
 tb_lrp_laser_monitor.sv
 tb_lrp_safety_monitor.sv

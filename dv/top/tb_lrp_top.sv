@@ -21,6 +21,7 @@ module tb_lrp_top;
   logic   [   ChannelWidth-1:0]                   preload_channel;
   logic   [        NumBins-1:0][  CountWidth-1:0] preload_counts;
   logic                                           preload_done;
+  int                                             faults_unapplied;
 
   // DESIGN PORTS
   logic   [   ApbAddrWidth-1:0]                   paddr;
@@ -161,6 +162,19 @@ module tb_lrp_top;
       .channel_i(preload_channel),
       .counts_i (preload_counts),
       .done_o   (preload_done)
+  );
+
+  // HISTOGRAM FAULTS
+  tb_lrp_hist_backdoor u_hist_backdoor (.clk_i(clk));
+
+  tb_lrp_hist_faults u_hist_faults (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .cycle_i     (cycle),
+      .active_i    (active),
+      .frame_sync_i(frame_sync),
+      .trailer_i   (m_axis_tvalid && m_axis_tready && m_axis_tlast),
+      .unapplied_o (faults_unapplied)
   );
 
   tb_lrp_tdc_model u_tdc_model (
@@ -315,6 +329,10 @@ module tb_lrp_top;
     wait (done);
     $display("tb_lrp_top: %0d frames started, %0d shots fired, %0d trailers since the last reset",
              frames_started, shots_fired, trailers);
+    score::check(
+        faults_unapplied == 0, $sformatf(
+        "%0d faults of faults.txt were never applied, their anchors did not come", faults_unapplied
+        ));
     if (score::errors == 0 && score::checks > 0) begin
       $display("PASS tb_lrp_top %0d checks", score::checks);
     end else begin
