@@ -151,14 +151,25 @@ def frame_ecc(case, ce, ue, ue_mask=0, dumped=False):
         read_exact(case, LD_UE_MASK_HI, ue_mask >> 32)
 
 
-def totals(case, ce, ue, status, capture=0):
+def totals(case, ce, ue, status, capture=0, irqs=None):
+    """Counters, status, capture and the two interrupt bits. Unless the case names them, the
+    interrupt bits follow the status bits, for a case that clears neither."""
     case.idle(SETTLE)
     read_exact(case, ECC_CE_COUNT, ce)
     read_exact(case, ECC_UE_COUNT, ue)
     case.read(ECC_STATUS, status, 0x7)
     read_exact(case, ECC_UE_CAPTURE, capture)
-    irqs = (IRQ_ECC_CE if status & STATUS_CE else 0) | (IRQ_ECC_UE if status & STATUS_UE else 0)
+    if irqs is None:
+        irqs = (IRQ_ECC_CE if status & STATUS_CE else 0) | (IRQ_ECC_UE if status & STATUS_UE else 0)
     case.read(rm.IRQ_STATUS, irqs, IRQ_ECC_CE | IRQ_ECC_UE)
+
+
+def clear_status(case):
+    case.write(ECC_STATUS, STATUS_CE | STATUS_UE | STATUS_INJECT_FIRED)
+    case.write(rm.IRQ_STATUS, IRQ_ECC_CE | IRQ_ECC_UE)
+    case.read(ECC_STATUS, 0, 0x7)
+    read_exact(case, ECC_UE_CAPTURE, 0)
+    case.read(rm.IRQ_STATUS, 0, IRQ_ECC_CE | IRQ_ECC_UE)
 
 
 def setup_dumps(case):
@@ -286,17 +297,13 @@ def ue_sequence(case, places, dumped=True, after_frame=None):
     totals(case, ce=3, ue=2, status=STATUS_CE | STATUS_UE, capture=captures[0])
 
     # clearing UE lets the next UE be captured
-    case.write(ECC_STATUS, STATUS_CE | STATUS_UE)
-    case.read(ECC_STATUS, 0, 0x7)
-    read_exact(case, ECC_UE_CAPTURE, 0)
-    case.write(rm.IRQ_STATUS, IRQ_ECC_CE | IRQ_ECC_UE)
-    case.read(rm.IRQ_STATUS, 0, IRQ_ECC_CE | IRQ_ECC_UE)
+    clear_status(case)
 
     case.wait_frames(7)
     frame_ecc(case, ce=0, ue=1, ue_mask=1 << third, dumped=dumped)
     if after_frame:
         after_frame(case)
-    totals(case, ce=3, ue=3, status=STATUS_UE, capture=captures[2])
+    totals(case, ce=3, ue=3, status=STATUS_UE, capture=captures[2], irqs=IRQ_ECC_UE)
 
     case.write(rm.COUNTER_CLEAR, 1)
     read_exact(case, ECC_CE_COUNT, 0)
