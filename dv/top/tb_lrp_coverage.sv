@@ -55,6 +55,18 @@ module tb_lrp_coverage
   localparam logic [ApbAddrWidth-1:0] ModCtrlAddr = 12'h224;
   localparam logic [ApbAddrWidth-1:0] DescCountAddr = 12'h22C;
   localparam logic [ApbAddrWidth-1:0] DmaLoadAddr = 12'h230;
+  localparam logic [ApbAddrWidth-1:0] IrqStatusAddr = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] CounterClearAddr = 12'h114;
+  localparam logic [ApbAddrWidth-1:0] LastEccAddr = 12'h154;
+  localparam logic [ApbAddrWidth-1:0] LastUeMaskLoAddr = 12'h158;
+  localparam logic [ApbAddrWidth-1:0] LastUeMaskHiAddr = 12'h15C;
+  localparam logic [ApbAddrWidth-1:0] DumpUeMaskLoAddr = 12'h2B0;
+  localparam logic [ApbAddrWidth-1:0] DumpUeMaskHiAddr = 12'h2B4;
+  localparam logic [ApbAddrWidth-1:0] EccStatusAddr = 12'h300;
+  localparam logic [ApbAddrWidth-1:0] EccCeCountAddr = 12'h304;
+  localparam logic [ApbAddrWidth-1:0] EccUeCountAddr = 12'h308;
+  localparam logic [ApbAddrWidth-1:0] EccCaptureAddr = 12'h30C;
+  localparam logic [ApbAddrWidth-1:0] EccInjectAddr = 12'h310;
 
   localparam int BinningWord = 0;
   localparam int ShotsWord = 1;
@@ -71,6 +83,9 @@ module tb_lrp_coverage
   localparam int MaxDims = 4;
   localparam logic [1:0] RespSlverr = 2'd2;
   localparam logic [1:0] RespDecerr = 2'd3;
+  localparam int TrailerUeBit = 56;
+  localparam int IrqEccCeBit = 11;
+  localparam int IrqEccUeBit = 12;
 
   typedef enum int {
     KindCoarse,
@@ -103,6 +118,29 @@ module tb_lrp_coverage
     CornerAdaptApply,
     CornerAdaptRiseToMax
   } corner_e;
+
+  typedef enum int {
+    EccTrailerUe,
+    EccFrameCe,
+    EccFrameUe,
+    EccLastMask,
+    EccDumpMask,
+    EccStatusCe,
+    EccStatusUe,
+    EccStatusInjectFired,
+    EccStatusClear,
+    EccCeCount,
+    EccUeCount,
+    EccCaptureValid,
+    EccIrqCe,
+    EccIrqUe,
+    EccInjectSingle,
+    EccInjectDouble,
+    EccInjectAnyRow,
+    EccInjectNoBit,
+    EccInjectDisarm,
+    EccCounterClear
+  } ecc_point_e;
 
   typedef struct packed {
     logic [1:0]                         mode;
@@ -197,11 +235,37 @@ module tb_lrp_coverage
     }
   endgroup
 
+  covergroup ecc_cg with function sample (int point);
+    point_cp: coverpoint point {
+      bins trailer_ue = {EccTrailerUe};
+      bins frame_ce = {EccFrameCe};
+      bins frame_ue = {EccFrameUe};
+      bins last_ue_mask = {EccLastMask};
+      bins dump_ue_mask = {EccDumpMask};
+      bins status_ce = {EccStatusCe};
+      bins status_ue = {EccStatusUe};
+      bins status_inject_fired = {EccStatusInjectFired};
+      bins status_clear = {EccStatusClear};
+      bins ce_count = {EccCeCount};
+      bins ue_count = {EccUeCount};
+      bins capture_valid = {EccCaptureValid};
+      bins irq_ecc_ce = {EccIrqCe};
+      bins irq_ecc_ue = {EccIrqUe};
+      bins inject_single = {EccInjectSingle};
+      bins inject_double = {EccInjectDouble};
+      bins inject_any_row = {EccInjectAnyRow};
+      bins inject_no_bit = {EccInjectNoBit};
+      bins inject_disarm = {EccInjectDisarm};
+      bins counter_clear = {EccCounterClear};
+    }
+  endgroup
+
   frame_kind_cg frame_kinds;
   commit_reason_cg commit_reasons;
   commit_timing_cg commit_timing;
   modifier_cg modifiers;
   corner_cg corners;
+  ecc_cg ecc_points;
 
   // SHADOW AND COMMITTED CONFIGURATIONS
   config_t shadow;
@@ -361,8 +425,24 @@ module tb_lrp_coverage
           swap_armed[data[0]] = 1'b1;
         end
       end
-      default:        ;
+      EccStatusAddr:    if (data[2:0] != '0) ecc_points.sample(EccStatusClear);
+      CounterClearAddr: if (data[0]) ecc_points.sample(EccCounterClear);
+      EccInjectAddr:    on_inject_write(data);
+      default:          ;
     endcase
+  endfunction
+
+  // ECC_INJECT: 6:0 BIT_A, 14:8 BIT_B, 15 DOUBLE, 30 ANY_ROW, 31 ARM
+  function automatic void on_inject_write(logic [31:0] data);
+    if (!data[31]) begin
+      ecc_points.sample(EccInjectDisarm);
+      return;
+    end
+    if (data[15] && data[14:8] != data[6:0]) ecc_points.sample(EccInjectDouble);
+    else ecc_points.sample(EccInjectSingle);
+    if (data[30]) ecc_points.sample(EccInjectAnyRow);
+    if (int'(data[6:0]) >= EccWordWidth && (!data[15] || int'(data[14:8]) >= EccWordWidth))
+      ecc_points.sample(EccInjectNoBit);
   endfunction
 
   // APB READS
@@ -384,6 +464,24 @@ module tb_lrp_coverage
       LastShotsAddr:    if (data[31:16] != 0) corners.sample(CornerSuppressedSlot);
       StrayMarkersAddr: if (data != 0) corners.sample(CornerStrayMarker);
       LastMissedAddr:   if (data != 0) corners.sample(CornerMissedMarker);
+      IrqStatusAddr: begin
+        if (data[IrqEccCeBit]) ecc_points.sample(EccIrqCe);
+        if (data[IrqEccUeBit]) ecc_points.sample(EccIrqUe);
+      end
+      LastEccAddr: begin
+        if (data[15:0] != 0) ecc_points.sample(EccFrameCe);
+        if (data[31:16] != 0) ecc_points.sample(EccFrameUe);
+      end
+      LastUeMaskLoAddr, LastUeMaskHiAddr: if (data != 0) ecc_points.sample(EccLastMask);
+      DumpUeMaskLoAddr, DumpUeMaskHiAddr: if (data != 0) ecc_points.sample(EccDumpMask);
+      EccStatusAddr: begin
+        if (data[0]) ecc_points.sample(EccStatusCe);
+        if (data[1]) ecc_points.sample(EccStatusUe);
+        if (data[2]) ecc_points.sample(EccStatusInjectFired);
+      end
+      EccCeCountAddr: if (data != 0) ecc_points.sample(EccCeCount);
+      EccUeCountAddr: if (data != 0) ecc_points.sample(EccUeCount);
+      EccCaptureAddr: if (data[31]) ecc_points.sample(EccCaptureValid);
       default: begin
         if (addr >= AdaptStateAAddr && addr <= AdaptStateBAddr + ApbAddrWidth'(4 * StateWords - 4))
           on_state_read(addr, data);
@@ -451,6 +549,7 @@ module tb_lrp_coverage
     profile = int'(trailer[52]);
     trailers_seen++;
     if (trailer[50]) corners.sample(CornerSaturatedBin);
+    if (trailer[TrailerUeBit]) ecc_points.sample(EccTrailerUe);
     if (trailer[51]) corners.sample(CornerMissedMarker);
     if (trailer[53]) begin
       pass_open[HistStream] = 1'b0;
@@ -600,6 +699,7 @@ module tb_lrp_coverage
     commit_timing  = new();
     modifiers      = new();
     corners        = new();
+    ecc_points     = new();
     in_reset       = 1'b0;
     clear_run();
   end
