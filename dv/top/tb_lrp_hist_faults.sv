@@ -8,11 +8,11 @@ module tb_lrp_hist_faults
     input  logic   active_i,
     input  logic   frame_sync_i,
     input  logic   trailer_i,     // trailer accepted in this cycle
-    output int     unapplied_o    // faults whose cycle has not come
+    output int     unapplied_o    // faults and peeks whose cycle has not come
 );
 
   typedef enum int {
-    AnchorReset,
+    AnchorRelease,
     AnchorSync,
     AnchorTrailer
   } anchor_e;
@@ -25,27 +25,34 @@ module tb_lrp_hist_faults
   } kind_e;
 
   typedef struct {
-    anchor_e anchor;
-    int      index;
-    longint  offset;
-    kind_e   kind;
-    int      buffer;
-    int      bank;
-    int      row;
-    int      a;
-    int      b;
-    string   text;
-    bit      applied;
+    int        epoch;
+    anchor_e   anchor;
+    int        index;
+    longint    offset;
+    kind_e     kind;
+    int        buffer;
+    int        bank;
+    int        row;
+    int        a;
+    int        b;
+    string     text;
+    longint    cycle;
+    ecc_word_t word;
+    bit        applied;
   } fault_t;
 
+  // Faults change the stored rows and peeks only check them, each from a file of its own
   fault_t faults        [$];
-  longint reset_cycles  [$];
+  fault_t peeks         [$];
+
+  // Anchors of the current epoch, the run since the last reset started
+  int     epoch;
+  longint release_cycle;
   longint sync_cycles   [$];
   longint trailer_cycles[$];
   bit     in_reset;
-  int     log_fd;
 
-  // FAULT FILE
+  // FAULT AND PEEK FILES
   function automatic bit field_in(longint value, longint low, longint high, string name,
                                   string where);
     if (value >= low && value <= high) return 1'b1;
@@ -61,20 +68,13 @@ module tb_lrp_hist_faults
     return number(word, 1'b0, where);
   endfunction
 
-  function automatic void parse(string line, string where);
-    words_t words;
-    fault_t fault;
-    bit     ok;
-    words = split(line);
-    if (words.size() == 0 || words[0].substr(0, 0) == "#") return;
-    if (words.size() != 9) begin
-      score::fail($sformatf("%s: %0d fields, expected 9", where, words.size()));
-      return;
-    end
-
+  function automatic bit parse(words_t words, string where, bit peek, int file_epoch,
+                               output fault_t fault);
+    bit ok;
     ok = 1'b1;
+    fault.epoch = file_epoch;
     case (words[0])
-      "reset":   fault.anchor = AnchorReset;
+      "release": fault.anchor = AnchorRelease;
       "sync":    fault.anchor = AnchorSync;
       "trailer": fault.anchor = AnchorTrailer;
       default: begin
@@ -92,7 +92,11 @@ module tb_lrp_hist_faults
         ok = 1'b0;
       end
     endcase
-    if (!ok) return;
+    if (!ok) return 1'b0;
+    if (peek != (fault.kind inside {KindZero, KindClean})) begin
+      score::fail($sformatf("%s: kind '%s' belongs in the other file", where, words[3]));
+      return 1'b0;
+    end
 
     fault.index  = int'(number(words[1], 1'b0, where));
     fault.offset = number(words[2], 1'b0, where);
@@ -101,32 +105,28 @@ module tb_lrp_hist_faults
     fault.row    = int'(number(words[6], 1'b0, where));
     fault.a      = int'(signed_number(words[7], where));
     fault.b      = int'(signed_number(words[8], where));
-    ok &= field_in(fault.index, 0, 1 << 30, "index", where);
+    ok &= field_in(fault.index, 0, (fault.anchor == AnchorRelease) ? 0 : 1 << 30, "index", where);
     ok &= field_in(fault.offset, 0, 1 << 30, "offset", where);
     ok &= field_in(fault.buffer, 0, NumBuffers - 1, "buffer", where);
     ok &= field_in(fault.bank, 0, NumBanks - 1, "bank", where);
     ok &= field_in(fault.row, 0, BankRows - 1, "row", where);
-    case (fault.kind)
-      KindFlip: begin
-        ok &= field_in(fault.a, 0, EccWordWidth - 1, "bit", where);
-        ok &= field_in(fault.b, -1, EccWordWidth - 1, "second bit", where);
-        if (fault.a == fault.b) begin
-          score::fail($sformatf("%s: both bits are %0d", where, fault.a));
-          ok = 1'b0;
-        end
+    if (fault.kind == KindFlip) begin
+      ok &= field_in(fault.a, 0, EccWordWidth - 1, "bit", where);
+      ok &= field_in(fault.b, -1, EccWordWidth - 1, "second bit", where);
+      if (fault.a == fault.b) begin
+        score::fail($sformatf("%s: both bits are %0d", where, fault.a));
+        ok = 1'b0;
       end
-      KindFault: begin
-        ok &= field_in(fault.a, 0, 1, "buffer xor", where);
-        ok &= field_in(fault.b, 0, BankRows - 1, "row xor", where);
-        if (fault.a == 0 && fault.b == 0) begin
-          score::fail({where, ": an address fault needs a nonzero buffer or row xor"});
-          ok = 1'b0;
-        end
+    end else if (fault.kind == KindFault) begin
+      ok &= field_in(fault.a, 0, 1, "buffer xor", where);
+      ok &= field_in(fault.b, 0, BankRows - 1, "row xor", where);
+      if (fault.a == 0 && fault.b == 0) begin
+        score::fail({where, ": an address fault needs a nonzero buffer or row xor"});
+        ok = 1'b0;
       end
-      default: ;
-    endcase
-    if (!ok) return;
+    end
 
+    // logged as the model writes the fields
     fault.text = $sformatf(
         "%s %0d %0d %s %0d %0d %0d %0d %0d",
         words[0],
@@ -139,57 +139,85 @@ module tb_lrp_hist_faults
         fault.a,
         fault.b
     );
+    fault.cycle = -1;
+    fault.word = '0;
     fault.applied = 1'b0;
-    faults.push_back(fault);
+    return ok;
   endfunction
 
-  // A case without faults has no fault file
-  task automatic read_faults();
-    string path;
-    string line;
-    int    fd;
-    int    line_number;
-    path = {case_dir(), "/faults.txt"};
-    fd   = $fopen(path, "r");
+  // An 'E n' line makes the lines after it count their anchors in epoch n. A case without faults
+  // has no file.
+  task automatic read_file(string name, bit peek);
+    string  line;
+    string  where;
+    words_t words;
+    fault_t fault;
+    int     fd;
+    int     line_number;
+    int     file_epoch;
+    fd = $fopen({case_dir(), "/", name}, "r");
     if (fd == 0) return;
     line_number = 0;
+    file_epoch  = 0;
     while (!$feof(
         fd
     )) begin
       line = "";
       if ($fgets(line, fd) == 0) break;
       line_number++;
-      parse(line, $sformatf("faults.txt:%0d", line_number));
+      where = $sformatf("%s:%0d", name, line_number);
+      words = split(line);
+      if (words.size() == 0 || words[0].substr(0, 0) == "#") continue;
+      if (words[0] == "E" && words.size() == 2) begin
+        file_epoch = int'(number(words[1], 1'b0, where));
+      end else if (words.size() != 9) begin
+        score::fail($sformatf("%s: %0d fields, expected 9", where, words.size()));
+      end else if (parse(words, where, peek, file_epoch, fault)) begin
+        if (peek) peeks.push_back(fault);
+        else faults.push_back(fault);
+      end
     end
     $fclose(fd);
   endtask
+
+  // Both logs list what was applied in file order, which the model compares line by line
+  function automatic void write_log(string name, fault_t items[$], bit peek);
+    int fd;
+    fd = open_log(name);
+    foreach (items[i]) begin
+      if (!items[i].applied) continue;
+      if (peek) $fdisplay(fd, "%0d %s %018h", items[i].cycle, items[i].text, items[i].word);
+      else $fdisplay(fd, "%0d %s", items[i].cycle, items[i].text);
+    end
+    $fclose(fd);
+  endfunction
 
   // BACKDOOR ACCESS
   function automatic ecc_word_t zero_word(int buffer, int row);
     return {ecc_check('0, ecc_addr_of(buffer_t'(buffer), hist_row_t'(row))), ecc_data_t'(0)};
   endfunction
 
-  task automatic apply(int index);
-    fault_t    fault;
+  function automatic bit code_word(ecc_word_t word, int buffer, int row);
+    return word[EccWordWidth-1:EccDataWidth] ==
+        ecc_check(word[EccDataWidth-1:0], ecc_addr_of(buffer_t'(buffer), hist_row_t'(row)));
+  endfunction
+
+  task automatic apply(inout fault_t fault);
     ecc_word_t word;
     longint    start;
-    fault = faults[index];
     start = cycle_i;
     case (fault.kind)
       KindFlip: begin
         tb_lrp_top.u_hist_backdoor.flip(fault.buffer, fault.bank, fault.row, fault.a);
         if (fault.b >= 0)
           tb_lrp_top.u_hist_backdoor.flip(fault.buffer, fault.bank, fault.row, fault.b);
-        $fdisplay(log_fd, "%0d %s", cycle_i, fault.text);
       end
       KindFault: begin
         tb_lrp_top.u_hist_backdoor.read_fault(fault.buffer, fault.bank, fault.row, fault.a,
                                               fault.b);
-        $fdisplay(log_fd, "%0d %s", cycle_i, fault.text);
       end
       KindZero: begin
         tb_lrp_top.u_hist_backdoor.peek(fault.buffer, fault.bank, fault.row, word);
-        $fdisplay(log_fd, "%0d %s %018h", cycle_i, fault.text, word);
         score::check(word == zero_word(fault.buffer, fault.row), $sformatf(
                      "buffer %0d bank %0d row %0d holds %018h at %0d, not its zero code word %018h",
                      fault.buffer,
@@ -204,12 +232,7 @@ module tb_lrp_hist_faults
       end
       KindClean: begin
         tb_lrp_top.u_hist_backdoor.peek(fault.buffer, fault.bank, fault.row, word);
-        $fdisplay(log_fd, "%0d %s %018h", cycle_i, fault.text, word);
-        score::check(word[EccWordWidth-1:EccDataWidth] == ecc_check(
-                     word[EccDataWidth-1:0],
-                     ecc_addr_of(
-                         buffer_t'(fault.buffer), hist_row_t'(fault.row))
-                     ), $sformatf(
+        score::check(code_word(word, fault.buffer, fault.row), $sformatf(
                      "buffer %0d bank %0d row %0d holds %018h at %0d, not a code word",
                      fault.buffer,
                      fault.bank,
@@ -222,17 +245,21 @@ module tb_lrp_hist_faults
     endcase
     // Later faults of the same cycle would land late behind a backdoor call that waits
     score::check(cycle_i == start, $sformatf(
-                 "faults.txt: '%s' took until %0d, from %0d", fault.text, cycle_i, start));
-    faults[index].applied = 1'b1;
+                 "'%s' took until %0d, from %0d", fault.text, cycle_i, start));
+    fault.cycle   = start;
+    fault.word    = word;
+    fault.applied = 1'b1;
     unapplied_o--;
   endtask
 
   // ANCHORS AND APPLICATION
   // Every input is sampled at the falling edge, in the cycle it belongs to, so a fault with
-  // offset 0 lands in the anchor cycle itself.
+  // offset 0 lands in the anchor cycle itself. The release cycle R is the first with the
+  // internal reset released.
   function automatic longint anchor_cycle(fault_t fault);
+    if (fault.epoch != epoch) return -1;
     case (fault.anchor)
-      AnchorReset: return (fault.index < reset_cycles.size()) ? reset_cycles[fault.index] : -1;
+      AnchorRelease: return release_cycle;
       AnchorSync: return (fault.index < sync_cycles.size()) ? sync_cycles[fault.index] : -1;
       AnchorTrailer:
       return (fault.index < trailer_cycles.size()) ? trailer_cycles[fault.index] : -1;
@@ -240,28 +267,38 @@ module tb_lrp_hist_faults
     endcase
   endfunction
 
+  function automatic bit due(fault_t fault);
+    return !fault.applied && anchor_cycle(fault) >= 0 &&
+        anchor_cycle(fault) + fault.offset == cycle_i;
+  endfunction
+
   initial begin
-    in_reset = 1'b0;
-    log_fd   = open_log("faults.txt");
-    read_faults();
-    unapplied_o = faults.size();
+    epoch         = -1;
+    release_cycle = -1;
+    in_reset      = 1'b0;
+    read_file("faults.txt", 1'b0);
+    read_file("peeks.txt", 1'b1);
+    unapplied_o = faults.size() + peeks.size();
     forever begin
       @(negedge clk_i);
-      if (!rst_ni && !in_reset) reset_cycles.push_back(cycle_i);
+      if (!rst_ni && !in_reset) begin
+        epoch++;
+        release_cycle = -1;
+        sync_cycles.delete();
+        trailer_cycles.delete();
+      end
       in_reset = !rst_ni;
+      if (epoch >= 0 && active_i && release_cycle < 0) release_cycle = cycle_i;
       if (active_i && frame_sync_i) sync_cycles.push_back(cycle_i);
       if (active_i && trailer_i) trailer_cycles.push_back(cycle_i);
-      foreach (faults[i]) begin
-        if (!faults[i].applied && anchor_cycle(
-                faults[i]
-            ) >= 0 && anchor_cycle(
-                faults[i]
-            ) + faults[i].offset == cycle_i)
-          apply(i);
-      end
+      foreach (faults[i]) if (due(faults[i])) apply(faults[i]);
+      foreach (peeks[i]) if (due(peeks[i])) apply(peeks[i]);
     end
   end
 
-  final $fclose(log_fd);
+  final begin
+    write_log("faults.txt", faults, 1'b0);
+    write_log("peeks.txt", peeks, 1'b1);
+  end
 
 endmodule

@@ -331,8 +331,7 @@ module tb_lrp_top;
              frames_started, shots_fired, trailers);
     score::check(
         faults_unapplied == 0, $sformatf(
-        "%0d faults of faults.txt were never applied, their anchors did not come", faults_unapplied
-        ));
+        "%0d faults or peeks were never applied, their anchors did not come", faults_unapplied));
     if (score::errors == 0 && score::checks > 0) begin
       $display("PASS tb_lrp_top %0d checks", score::checks);
     end else begin
