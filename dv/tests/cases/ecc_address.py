@@ -31,7 +31,7 @@ def build(case):
         row = channel << 4 | group
         anchor, index, offset = FAULT_TIME[frame]
         ecc.address_fault(case, anchor, index, offset, frame, bank, row, buffer_xor, row_xor)
-        ecc.plant(case, "trailer", frame, 0, "zero", frame, bank, row)
+        ecc.peek(case, "trailer", frame, 0, "zero", frame, bank, row)
         masks[frame] |= 1 << channel
         captures.append(ecc.capture_word(frame, bank, row, ecc.address_syndrome(buffer_xor, row_xor)))
 

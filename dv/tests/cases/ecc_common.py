@@ -101,37 +101,43 @@ def inject_word(bit_a, bank, row, bit_b=0, double=False, any_row=False, arm=True
             | bit_a)
 
 
-# FAULT FILE
-def _write_faults(case, out_dir):
-    with open(os.path.join(out_dir, "faults.txt"), "w") as handle:
-        for line in case.faults:
+# FAULTS AND PEEKS
+# Faults go through the case builder into faults.txt, which the model reads too. Peeks only
+# compare a stored row with its zero code word (zero) or with any code word (clean), so they
+# stay in a file of the testbench's own, in the same form.
+def _write_peeks(case, out_dir):
+    epoch = 0
+    with open(os.path.join(out_dir, "peeks.txt"), "w") as handle:
+        for peek_epoch, line in case.peeks:
+            if peek_epoch != epoch:
+                epoch = peek_epoch
+                handle.write(f"E {epoch}\n")
             handle.write(line + "\n")
 
 
-def plant(case, anchor, index, offset, kind, buffer, bank, row, a=-1, b=-1):
-    """One line of the case's faults.txt, which the testbench applies through its backdoor."""
-    if anchor not in ("reset", "sync", "trailer") or kind not in ("flip", "fault", "zero", "clean"):
-        raise ValueError(f"{case.name}: bad fault {anchor} {kind}")
+def peek(case, anchor, index, offset, kind, buffer, bank, row):
+    if anchor not in ("release", "sync", "trailer") or kind not in ("zero", "clean"):
+        raise ValueError(f"{case.name}: bad peek {anchor} {kind}")
     if not 0 <= buffer < 2 or not 0 <= bank < BANKS or not 0 <= row < ROWS or offset < 0:
-        raise ValueError(f"{case.name}: fault outside the histogram: {buffer} {bank} {row} +{offset}")
-    if not hasattr(case, "faults"):
-        case.faults = []
+        raise ValueError(f"{case.name}: peek outside the histogram: {buffer} {bank} {row} +{offset}")
+    if not hasattr(case, "peeks"):
+        case.peeks = []
         write_out = case.write_out
 
-        def write_with_faults(out_dir):
+        def write_with_peeks(out_dir):
             write_out(out_dir)
-            _write_faults(case, out_dir)
+            _write_peeks(case, out_dir)
 
-        case.write_out = write_with_faults
-    case.faults.append(f"{anchor} {index} {offset} {kind} {buffer} {bank} {row} {a} {b}")
+        case.write_out = write_with_peeks
+    case.peeks.append((case.epoch, f"{anchor} {index} {offset} {kind} {buffer} {bank} {row} -1 -1"))
 
 
 def flip(case, anchor, index, offset, buffer, bank, row, first, second=-1):
-    plant(case, anchor, index, offset, "flip", buffer, bank, row, first, second)
+    case.plant(anchor, index, offset, "flip", buffer, bank, row, first, second)
 
 
 def address_fault(case, anchor, index, offset, buffer, bank, row, buffer_xor, row_xor):
-    plant(case, anchor, index, offset, "fault", buffer, bank, row, buffer_xor, row_xor)
+    case.plant(anchor, index, offset, "fault", buffer, bank, row, buffer_xor, row_xor)
 
 
 # CHECKS
@@ -221,7 +227,6 @@ def quiet(slot):
 
 def start(case, frame_profile, cfg_id=1, dumps=True, mode=None, kernel=((1, 2, 3, 2, 1), 2), shots=None):
     case.startup()
-    case.read(rm.ID, ID_VALUE, 0xFFFFFFFF)
     case.program_kernel(0, list(kernel[0]), kernel[1])
     if shots is not None:
         case.program_shots(shots)

@@ -8,9 +8,9 @@ from lrp_model.gen import Scene  # noqa: E402
 
 SEED = "ecc_free_rows_and_init_sweep"
 FRAMES = 5
-IN_RESET = 2  # cycles after the first reset starts, while it is still active
 AFTER_SWEEP = 3000  # past the 1,024 cycles of the init sweep, long before the first frame
-# (buffer, channel, group, stored bit, second bit) of flips that the sweep must erase
+# (buffer, channel, group, stored bit, second bit) of flips in the release cycle, which the sweep
+# must erase because it writes every row from that cycle on
 ERASED = ((0, 0, 0, 0, -1), (0, 17, 5, 63, 64), (0, 63, 15, 71, -1), (1, 0, 0, 1, 2),
           (1, 31, 9, 40, -1), (1, 48, 3, 70, 71), (0, 5, 7, 33, -1), (1, 40, 12, 16, 17))
 # flips stored in FREE rows, counted by the next frame on their buffer
@@ -30,12 +30,12 @@ def build(case):
 
     for buffer, channel, group, first, second in ERASED:
         bank, row = row_in(channel, group, channel + group)
-        ecc.flip(case, "reset", 0, IN_RESET, buffer, bank, row, first, second)
-        ecc.plant(case, "reset", 0, AFTER_SWEEP - 1, "zero", buffer, bank, row)
+        ecc.flip(case, "release", 0, 0, buffer, bank, row, first, second)
+        ecc.peek(case, "release", 0, AFTER_SWEEP - 1, "zero", buffer, bank, row)
     for buffer, flips in BEFORE_FIRST.items():
         for channel, group, stored_bit in flips:
             bank, row = row_in(channel, group, 3 * channel)
-            ecc.flip(case, "reset", 0, AFTER_SWEEP, buffer, bank, row, stored_bit)
+            ecc.flip(case, "release", 0, AFTER_SWEEP, buffer, bank, row, stored_bit)
     for buffer, flips in AFTER_TRAILER.items():
         for channel, group, stored_bit in flips:
             bank, row = row_in(channel, group, 5 * channel + 1)

@@ -50,7 +50,7 @@ def build(case):
     for slot, stored_bit in STORM_FLIPS:
         bank, row = hot if slot % 2 == 0 else lanes
         ecc.flip(case, "sync", 1, slot * PERIOD + MID_STORM, 1, bank, row, stored_bit)
-        ecc.plant(case, "sync", 1, slot * PERIOD + AFTER_STORM, "clean", 1, bank, row)
+        ecc.peek(case, "sync", 1, slot * PERIOD + AFTER_STORM, "clean", 1, bank, row)
 
     # The injection cannot fire while the storm keeps a younger update in flight, so it fires on
     # the storm's last write of slot 0 and the next storm corrects it.

@@ -42,9 +42,6 @@ def build(case):
     for channel, group, first, second in STORED_FREE:
         stored.append((0,) + row_of(channel, group))
         ecc.flip(case, "trailer", 0, 0, *stored[-1], first, second)
-    # the init sweep after the reset leaves every flipped row as its zero code word
-    for buffer, bank, row in stored:
-        ecc.plant(case, "reset", 1, 2000, "zero", buffer, bank, row)
 
     case.startup()
     case.read(rm.ID, ecc.ID_VALUE, 0xFFFFFFFF)
@@ -59,6 +56,9 @@ def build(case):
 
     # reset while the flips are stored and the injection is armed
     case.reset(RESET_CYCLES)
+    # the init sweep leaves every flipped row as its zero code word
+    for buffer, bank, row in stored:
+        ecc.peek(case, "release", 0, 2000, "zero", buffer, bank, row)
     case.read(rm.ID, ecc.ID_VALUE, 0xFFFFFFFF)
     ecc.read_exact(case, ecc.ECC_INJECT, 0)
     ecc.totals(case, ce=0, ue=0, status=0)

@@ -36,7 +36,7 @@ def build(case):
             ecc.flip(case, "sync", frame, ecc.quiet(FLIP_SLOT), frame, bank, row, stored_bit)
             # a row that a later shot updates was rewritten as a code word by the close
             if channel >= 16 and (bank, row) in later:
-                ecc.plant(case, "sync", frame, ecc.AFTER_CLOSE, "clean", frame, bank, row)
+                ecc.peek(case, "sync", frame, ecc.AFTER_CLOSE, "clean", frame, bank, row)
 
     ecc.two_frames(case, 0)
     ecc.frame_ecc(case, ce=ecc.STORED_BITS, ue=0, dumped=True)

@@ -33,7 +33,7 @@ def build(case):
             bank, row = rows[(stored_bit * 5 + frame) % len(rows)]
             ecc.flip(case, anchor, index, offset, frame, bank, row, stored_bit)
             # the readout leaves the zero code word behind it
-            ecc.plant(case, "trailer", frame, 0, "zero", frame, bank, row)
+            ecc.peek(case, "trailer", frame, 0, "zero", frame, bank, row)
 
     ecc.two_frames(case, 0)
     ecc.frame_ecc(case, ce=ecc.STORED_BITS, ue=0, dumped=True)
