@@ -13,7 +13,6 @@ FRAMES = 2
 # (frame, channel, group, buffer xor, row xor): one buffer bit, one row bit, two row bits, and
 # the buffer bit with a channel bit of the row
 FAULTS = ((0, 10, 2, 1, 0), (0, 12, 1, 0, 1 << 2), (1, 20, 0, 0, 0b11), (1, 30, 5, 1, 1 << 4))
-FAULT_TIME = (("sync", 1, 200), ("sync", 1, ecc.AFTER_CLOSE))
 
 
 def build(case):
@@ -29,8 +28,8 @@ def build(case):
     for frame, channel, group, buffer_xor, row_xor in FAULTS:
         bank = (channel + group) % ecc.BANKS
         row = channel << 4 | group
-        anchor, index, offset = FAULT_TIME[frame]
-        ecc.address_fault(case, anchor, index, offset, frame, bank, row, buffer_xor, row_xor)
+        drain = ecc.close_of(frame_profile) + ecc.DRAIN
+        ecc.address_fault(case, "sync", frame, drain, frame, bank, row, buffer_xor, row_xor)
         ecc.peek(case, "trailer", frame, 0, "zero", frame, bank, row)
         masks[frame] |= 1 << channel
         captures.append(ecc.capture_word(frame, bank, row, ecc.address_syndrome(buffer_xor, row_xor)))

@@ -208,9 +208,30 @@ def spread_rows(count, rng, exclude=(), channels=range(64)):
 PERIOD = 833
 SHOTS = 24
 QUIET = 650
-CLOSE = (SHOTS - 1) * PERIOD + 342 + 40  # boundary to the frame's close
+CLOSE = (SHOTS - 1) * PERIOD + 342 + 40  # boundary to the frame's close C_f
 AFTER_CLOSE = CLOSE + 260  # past the close, before the readout can reach channel 2
 ROUND_IDLE = 26000  # past the second boundary of a round, well before the third
+# A row that the last shot leaves alone holds its final counts from the close on, and the readout
+# reads nothing before C_f + 11, so a flip at C_f + 2 lands before its readout whatever the
+# readout's pace. A FREE row is flipped 2 cycles after its frame's trailer, once the buffer reads
+# FREE and before the next frame on it can send an update.
+DRAIN = 2
+AFTER_TRAILER = 2
+
+
+def close_of(frame_profile):
+    return (frame_profile.shots - 1) * frame_profile.period_cyc + frame_profile.spad_off + frame_profile.tdc_bound
+
+
+def last_shot_rows(case, frame, frame_profile):
+    return hit_rows(case, frame, [frame_profile.shots - 1], frame_profile.bin_shift)
+
+
+def spare_last_shot(case, frame, channels, frame_profile):
+    """Drops the events of `channels` from the frame's last shot, for rows whose bins the case cannot
+    work out (zoom windows)."""
+    entry = case.epochs[case.epoch]["shots"][(frame, frame_profile.shots - 1)]
+    entry["events"] = [event for event in entry["events"] if event[0] not in channels]
 
 
 def profile(**fields):
@@ -269,16 +290,17 @@ UE_BITS = ((3, 40), (64, 70), (15, 31))  # data in two lanes, two check bits, tw
 SINGLE_CHANNELS = (1, 2, 60)  # single flips beside the first UE
 
 
-def ue_sequence(case, places, dumped=True, after_frame=None):
+def ue_sequence(case, frame_profile, places, dumped=True, after_frame=None):
     """Continuous frames with a double flip in an accumulating row of frame 1, and before the
     readout of frames 3 and 6, each (channel, bin) of `places` in turn. The capture must hold
     the first UE until ECC_STATUS.UE is cleared and then take the third."""
-    (first, first_bin), (second, second_bin), (third, third_bin) = places
-    if min(second, third) < 8:
-        raise ValueError(f"{case.name}: a readout flip needs a channel past the readout's reach")
+    (first, _), (second, _), (third, _) = places
     rows = [place(channel, bin_index) for channel, bin_index in places]
     syndromes = [flip_syndrome(*bits) for bits in UE_BITS]
-    ecc_faults = (("sync", 1, quiet(0), 1), ("sync", 4, 200, 1), ("sync", 7, 200, 0))
+    drain = close_of(frame_profile) + DRAIN
+    ecc_faults = (("sync", 1, quiet(0), 1), ("sync", 3, drain, 1), ("sync", 6, drain, 0))
+    spare_last_shot(case, 3, [second], frame_profile)
+    spare_last_shot(case, 6, [third], frame_profile)
     captures = []
     for (anchor, index, offset, buffer), (bank, row), bits, syndrome in zip(ecc_faults, rows, UE_BITS, syndromes):
         flip(case, anchor, index, offset, buffer, bank, row, *bits)

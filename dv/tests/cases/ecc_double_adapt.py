@@ -21,5 +21,5 @@ def build(case):
     case.scene(range(ecc.UE_FRAMES + 3), frame_profile, Scene(ambient=0.0002, targets=targets))
 
     # a flagged channel's AUTO entry stays as it was, which the model judges from these reads
-    ecc.ue_sequence(case, [(channel, (1000 + 80 * channel) >> 3) for channel in (4, 17, 44)],
+    ecc.ue_sequence(case, frame_profile, [(channel, (1000 + 80 * channel) >> 3) for channel in (4, 17, 44)],
                     after_frame=lambda case: case.read_adapt_state("A"))

@@ -25,4 +25,4 @@ def build(case):
     places = [(channel, (1400 + 8 * channel) >> 3) for channel, _ in PLACES]
     case.notes.append("flagged with their neighbours: " + "; ".join(
         f"{channel}: {sorted(n for n, _ in neighbours(channel, COLS))}" for channel, _ in places))
-    ecc.ue_sequence(case, places)
+    ecc.ue_sequence(case, frame_profile, places)

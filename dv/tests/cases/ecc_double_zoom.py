@@ -21,4 +21,4 @@ def build(case):
     case.scene(range(ecc.UE_FRAMES + 3), frame_profile, Scene(ambient=0.002, targets=targets))
 
     # tracked channels, each row in its first window's half of the bins
-    ecc.ue_sequence(case, ((5, 130), (20, 300), (40, 70)))
+    ecc.ue_sequence(case, frame_profile, ((5, 130), (20, 300), (40, 70)))

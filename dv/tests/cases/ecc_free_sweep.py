@@ -39,7 +39,7 @@ def build(case):
     for buffer, flips in AFTER_TRAILER.items():
         for channel, group, stored_bit in flips:
             bank, row = row_in(channel, group, 5 * channel + 1)
-            ecc.flip(case, "trailer", buffer, 0, buffer, bank, row, stored_bit)
+            ecc.flip(case, "trailer", buffer, ecc.AFTER_TRAILER, buffer, bank, row, stored_bit)
 
     ecc.start(case, frame_profile)
     targets = {channel: [(700 + 45 * channel, 1.2)] for channel in range(64)}

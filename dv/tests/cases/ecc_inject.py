@@ -16,7 +16,7 @@ UPDATE_BIT = 7
 CLEAR_ROW = (12, 2 * 64 + 5)  # channel and bin of a row without updates
 CLEAR_BITS = (20, 68)
 NOTHING_BIT = 100  # past the 72 stored bits, so firing flips nothing
-IDLE_BANK = 5
+NOTHING_ROW = (40, (4300 + 50 * 40) >> 3)  # channel and bin of a row with updates
 ARMED_IDLE = 5000
 
 
@@ -56,8 +56,8 @@ def build(case):
     ecc.totals(case, ce=1, ue=0, status=ecc.STATUS_INJECT_FIRED)
     ecc.clear_status(case)
 
-    # an index past the word fires on the next write to the bank and flips nothing
-    armed = ecc.inject_word(NOTHING_BIT, IDLE_BANK, 0, any_row=True)
+    # an index past the word fires on the next write to the row and flips nothing
+    armed = ecc.inject_word(NOTHING_BIT, *ecc.place(*NOTHING_ROW))
     case.write(ecc.ECC_INJECT, armed)
     round_of_two(case, 4, ((0, 1, 1 << CLEAR_ROW[0]), (0, 0)))
     case.read(ecc.ECC_INJECT, armed & ~(1 << 31), 0xFFFFFFFF)

@@ -23,14 +23,15 @@ def build(case):
     # distinct rows for each frame, so that no row holds two flips at once
     for frame in range(FLIPPED_FRAMES):
         accumulating = ecc.spread_rows(PER_FRAME, case.rng)
-        before_readout = ecc.spread_rows(PER_FRAME, case.rng, exclude=accumulating, channels=range(8, 64))
+        busy = ecc.last_shot_rows(case, frame, frame_profile)
+        before_readout = ecc.spread_rows(PER_FRAME, case.rng, exclude=set(accumulating) | busy)
         for bank, row in accumulating:
             slot = int(case.rng.integers(0, ecc.SHOTS - 1))
             stored_bit = int(case.rng.integers(0, ecc.STORED_BITS))
             ecc.flip(case, "sync", frame, ecc.quiet(slot), frame % 2, bank, row, stored_bit)
         for bank, row in before_readout:
             stored_bit = int(case.rng.integers(0, ecc.STORED_BITS))
-            ecc.flip(case, "sync", frame + 1, 200, frame % 2, bank, row, stored_bit)
+            ecc.flip(case, "sync", frame, ecc.close_of(frame_profile) + ecc.DRAIN, frame % 2, bank, row, stored_bit)
 
     case.enable()
     for frame in range(FRAMES):

@@ -41,7 +41,7 @@ def build(case):
         ecc.flip(case, "sync", 1, ecc.quiet(0), *stored[-1], first, second)
     for channel, group, first, second in STORED_FREE:
         stored.append((0,) + row_of(channel, group))
-        ecc.flip(case, "trailer", 0, 0, *stored[-1], first, second)
+        ecc.flip(case, "trailer", 0, ecc.AFTER_TRAILER, *stored[-1], first, second)
 
     case.startup()
     case.read(rm.ID, ecc.ID_VALUE, 0xFFFFFFFF)

@@ -9,10 +9,6 @@ from lrp_model.gen import Scene  # noqa: E402
 
 SEED = "ecc_single_readout_every_bit"
 FRAMES = 2
-# Frame 0's rows are flipped early in frame 1, before the readout can reach channel 8, and frame
-# 1's just after its close, before the readout can reach channel 16.
-FIRST_CHANNEL = (8, 16)
-FLIP_TIME = (("sync", 1, 200), ("sync", 1, ecc.AFTER_CLOSE))
 
 
 def build(case):
@@ -24,14 +20,16 @@ def build(case):
     scene = {channel: [(near[channel], 1.5), (far[channel], 0.8)] for channel in range(64)}
     case.scene(range(FRAMES + 1), frame_profile, Scene(ambient=0.0004, targets=scene))
 
-    # every stored bit once in each frame, in rows that hold a return
+    # every stored bit once in each frame, in rows that hold a return and that the last shot leaves
+    # alone, just after the close
+    drain = ecc.close_of(frame_profile) + ecc.DRAIN
     for frame in range(FRAMES):
-        anchor, index, offset = FLIP_TIME[frame]
-        rows = [ecc.place(channel, ecc.peak_bin(delays[channel]))
-                for delays in (near, far) for channel in range(FIRST_CHANNEL[frame], 64)]
+        busy = ecc.last_shot_rows(case, frame, frame_profile)
+        rows = [ecc.place(channel, ecc.peak_bin(delays[channel])) for delays in (near, far) for channel in range(64)]
+        rows = [row for row in rows if row not in busy]
         for stored_bit in range(ecc.STORED_BITS):
             bank, row = rows[(stored_bit * 5 + frame) % len(rows)]
-            ecc.flip(case, anchor, index, offset, frame, bank, row, stored_bit)
+            ecc.flip(case, "sync", frame, drain, frame, bank, row, stored_bit)
             # the readout leaves the zero code word behind it
             ecc.peek(case, "trailer", frame, 0, "zero", frame, bank, row)
 

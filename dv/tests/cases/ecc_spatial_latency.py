@@ -12,12 +12,12 @@ PER_FRAME = 12
 
 
 def build(case):
-    # single flips before the readout of two coarse frames, corrected without a cycle's delay to
-    # the points; the totals are read after the last frame
+    # single flips in the FREE rows of two coarse frames, which the next frames on their buffers
+    # correct without a cycle's delay to the points; the totals are read after the last frame
     for frame in FLIPPED_FRAMES:
-        for bank, row in ecc.spread_rows(PER_FRAME, case.rng, channels=range(8, 64)):
+        for bank, row in ecc.spread_rows(PER_FRAME, case.rng):
             stored_bit = int(case.rng.integers(0, ecc.STORED_BITS))
-            ecc.flip(case, "sync", frame + 1, 200, frame % 2, bank, row, stored_bit)
+            ecc.flip(case, "trailer", frame, ecc.AFTER_TRAILER, frame % 2, bank, row, stored_bit)
 
     finish = case.finish
 
