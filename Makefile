@@ -94,9 +94,9 @@ equiv:
 # GATE-LEVEL SIMULATION
 # Top-level cases on the synthesized netlist with the platform's cell models, started from the
 # unknown state with the first reset late, as in the four-state top-level run. Every output must
-# be known once the reset is released, idle payload included. The histogram preload forces the
-# bank RAM wrappers, which the netlist no longer has, so a stand-in that fails any preload takes
-# its place.
+# be known once the reset is released, idle payload included. The histogram preload and backdoor
+# reach into the bank RAM wrappers, which the netlist no longer has, so stand-ins that fail any
+# preload or backdoor call take their place.
 GLS_NETLIST ?= $(BUILD)/synth/lrp_top.v
 GLS_CASES ?= coarse_basic dma_slverr packed_zeros
 GLS_DIR = $(abspath $(BUILD)/gls)
@@ -107,7 +107,8 @@ gls:
 	mkdir -p $(GLS_DIR)
 	{ printf '%s\n' $(abspath rtl/lrp_pkg.sv rtl/lrp_regs_pkg.sv $(GLS_NETLIST)) \
 		$(abspath syn/models/fakeregfile_128x64.sv syn/outputs_known.sv) $(GLS_CELLS); \
-		grep -v '^-F' dv/top/files.f | sed 's|^tb_lrp_hist_preload\.sv$$|tb_lrp_hist_preload_netlist.sv|' \
+		grep -v '^-F' dv/top/files.f | sed -e 's|^tb_lrp_hist_preload\.sv$$|tb_lrp_hist_preload_netlist.sv|' \
+			-e 's|^tb_lrp_hist_backdoor\.sv$$|tb_lrp_hist_backdoor_netlist.sv|' \
 		| sed 's|^|$(abspath dv/top)/|'; } > $(GLS_DIR)/files.f
 	status=0; for case in $(GLS_CASES); do \
 		PYTHONPATH=dv/model $(PYTHON) -m lrp_model.gen $$case $(GLS_DIR)/$$case || exit 1; \
