@@ -44,7 +44,6 @@ def build(case):
         ecc.flip(case, "trailer", 0, ecc.AFTER_TRAILER, *stored[-1], first, second)
 
     case.startup()
-    case.read(rm.ID, ecc.ID_VALUE, 0xFFFFFFFF)
     configure(case, frame_profile)
     case.enable()
     case.scene(range(4), frame_profile, Scene(ambient=0.0, targets=targets))
@@ -59,7 +58,7 @@ def build(case):
     # the init sweep leaves every flipped row as its zero code word
     for buffer, bank, row in stored:
         ecc.peek(case, "release", 0, 2000, "zero", buffer, bank, row)
-    case.read(rm.ID, ecc.ID_VALUE, 0xFFFFFFFF)
+    case.read(rm.ID, rm.ID_VALUE, 0xFFFFFFFF)
     ecc.read_exact(case, ecc.ECC_INJECT, 0)
     ecc.totals(case, ce=0, ue=0, status=0)
     case.idle(333400)
