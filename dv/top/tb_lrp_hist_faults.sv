@@ -60,8 +60,8 @@ module tb_lrp_hist_faults
     return 1'b0;
   endfunction
 
-  // The one negative field, -1 for no second bit, is read here because atoi of a signed word is
-  // not alike in every simulator
+  // The one negative field, -1 for no second bit, is read here because the simulator's atoi
+  // read "-1" as 0
   function automatic longint signed_number(string word, string where);
     if (word.len() > 1 && word[0] == "-")
       return -number(word.substr(1, word.len() - 1), 1'b0, where);
