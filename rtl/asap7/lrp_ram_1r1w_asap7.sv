@@ -49,7 +49,6 @@ module lrp_ram_1r1w_asap7 #(
     logic [LaneWidth-1:0] read_lane_q;
     logic [MacroSelWidth-1:0] write_macro;
     logic [MacroSelWidth-1:0] read_macro;
-    logic [MacroSelWidth-1:0] read_macro_q;
     logic [MacroRowWidth-1:0] write_row;
     logic [MacroRowWidth-1:0] read_row;
     logic [MacroBits-1:0] write_word;
@@ -80,8 +79,7 @@ module lrp_ram_1r1w_asap7 #(
 
     always_ff @(posedge clk_i) begin
       if (read_enable_i) begin
-        read_lane_q  <= read_lane;
-        read_macro_q <= read_macro;
+        read_lane_q <= read_lane;
       end
     end
 
@@ -99,7 +97,19 @@ module lrp_ram_1r1w_asap7 #(
       );
     end
 
-    assign read_data_o = Width'(macro_data[read_macro_q] >> (read_lane_q * Width));
+    if (NumMacros > 1) begin : g_read_select
+      logic [MacroSelWidth-1:0] read_macro_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_enable_i) begin
+          read_macro_q <= read_macro;
+        end
+      end
+
+      assign read_data_o = Width'(macro_data[read_macro_q] >> (read_lane_q * Width));
+    end else begin : g_read_single
+      assign read_data_o = Width'(macro_data[0] >> (read_lane_q * Width));
+    end
 
   end else begin : g_wide
     // Wide words span several macros side by side.

@@ -52,7 +52,6 @@ module lrp_ram_1r1w_bytes_asap7 #(
 
     logic [MacroSelWidth-1:0] read_macro;
     logic [MacroSelWidth-1:0] write_macro;
-    logic [MacroSelWidth-1:0] read_macro_q;
     logic [NumMacros-1:0][MacroBits-1:0] macro_data;
 
     if (NumMacros > 1) begin : g_select
@@ -61,12 +60,6 @@ module lrp_ram_1r1w_bytes_asap7 #(
     end else begin : g_single
       assign read_macro  = '0;
       assign write_macro = '0;
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (read_enable_i) begin
-        read_macro_q <= read_macro;
-      end
     end
 
     for (genvar m = 0; m < NumMacros; m++) begin : g_macro
@@ -83,7 +76,19 @@ module lrp_ram_1r1w_bytes_asap7 #(
       );
     end
 
-    assign read_data_o = Width'(macro_data[read_macro_q]);
+    if (NumMacros > 1) begin : g_read_select
+      logic [MacroSelWidth-1:0] read_macro_q;
+
+      always_ff @(posedge clk_i) begin
+        if (read_enable_i) begin
+          read_macro_q <= read_macro;
+        end
+      end
+
+      assign read_data_o = Width'(macro_data[read_macro_q]);
+    end else begin : g_read_single
+      assign read_data_o = Width'(macro_data[0]);
+    end
   end
 
   `LRP_ASSERT_INIT(WordFitsMacro, Width <= MacroBits)

@@ -375,8 +375,16 @@ class ReadModel:
         return [c for c, a, d, err in self.epoch.writes if a == rm.ECC_STATUS and d >> bit & 1 and not err]
 
     def fire_spans(self):
-        return [(earliest + 1, f.done + TRAILER_READ if f.done is not None else NEVER)
-                for f in self.epoch.frames if f.ecc is not None for earliest, _ in f.ecc.fires]
+        # An injection is decided once a later frame shows that its first sure write came first,
+        # which can be after its own frame was finished, so the spans come from the store.
+        spans = []
+        store = self.epoch.ecc_store
+        for injection in store.injections if store is not None else []:
+            if injection.fire is None:
+                continue
+            frame = self.epoch.frames[injection.fire[2]]
+            spans.append((injection.fire[0] + 1, frame.done + TRAILER_READ if frame.done is not None else NEVER))
+        return spans
 
     def ecc_status_at(self, setup):
         """(value, mask) of ECC_STATUS."""
