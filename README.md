@@ -278,11 +278,6 @@ Each line is a failing test, a missed target, a feature not yet built or a weakn
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
 is listed in `dv/known_failures.txt`.
 
-- ECC: `top_ecc_inject` fails in the model's check. An injection armed while no frame runs, on
-  a row that no update touches, fires on the readout's clear of that row in frame 2. After frame
-  3 the block reads `ECC_INJECT.ARMED` clear and `ECC_STATUS.INJECT_FIRED` set, as the interface
-  specification has it (first read no later than A + 2 of frame 2), and the testbench's own
-  checks pass. The model expects ARMED clear but INJECT_FIRED clear at that read.
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
   firmware.
