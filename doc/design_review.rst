@@ -479,3 +479,77 @@ code 5 and the last-dump registers come from these fixes.
        frame completes.
      - ``top_packed_rotation`` (slots read back after later dumps of other lengths),
        ``sw_decoder`` (a walk that ends on a stale trailer is refused)
+
+ECC on the histogram SRAM
+-------------------------
+
+The plan of ECC on the histogram SRAM was read against the requirements, the whole plan and the
+histogram unit as built, and cases were worked through the new section. The review rechecked the
+macro count (288), the readout rate, the 1,024-row init sweep and the latency, which hold, and
+found five faults. All five were fixed in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - ER-1
+     - A UE spread through the spatial filter unflagged. With SPATIAL at COLS 8, weights 1/4,
+       1/8 and 1/16, the gate off and a flat ambient of 20 counts, a double flip that raised one
+       count of channel 9 to 1,556 gave channel 10 about 212 counts at that bin and the corner
+       neighbours over 110, so eight channels reported an echo there while only channel 9 was
+       flagged.
+     - major
+     - The UE flag travels on the readout beats and in the channel information like the
+       saturated flag, and the spatial filter ORs it over the present neighbours of nonzero
+       weight.
+     - ``top_ecc_double_spatial`` (double flips in SPATIAL frames at COLS 8, every unflagged
+       channel against the model), ``spatial_ue_bp1``, ``spatial_ue_fullrate`` and
+       ``spatial_ue_reset`` (zero edge, corner and centre weights)
+   * - ER-2
+     - The records had no room for the planned UE fields. Bits 62:0 of a point record are
+       assigned and bit 63 tells a point from a trailer, and the trailer had only bits 62:56
+       free, so neither a per-point flag nor a count and a 64-bit mask in the trailer fitted
+       without a format change.
+     - medium
+     - A flagged channel reports no echoes for its frame, and its zoom tracks and AUTO entry are
+       held. The trailer takes one UE bit (56), and the LAST_FRAME set holds the CE and UE counts
+       and the mask.
+     - ``top_ecc_double_zoom`` and ``top_ecc_double_adapt`` (points, trailer, LF and LD
+       registers, and the held tracks and AUTO entries against the model), ``peak_ue``,
+       ``zoom_ue``, ``adapt_ue_seed4``, ``out_ue_rotation``
+   * - ER-3
+     - An injected flip could be overwritten unseen. With every event on one bin an update of
+       that row is in flight in every cycle. The injection fired on the write of update A while
+       update C had already read the row and forwarded A's clean row, so C's write replaced the
+       flipped word before any decode and ECC_INJECT read fired with no CE in the frame.
+     - medium
+     - An injection fires only on a write whose row has no younger update in flight, and stays
+       armed otherwise. The specification states that a flip between a row's read and its write
+       is overwritten and not counted.
+     - ``top_ecc_hot_bin`` (injection armed on the hot row, flips overwritten mid-storm),
+       ``hist_seed1`` to ``hist_seed3`` (injections on hot rows with the CE counted once),
+       ``top_ecc_random`` (flips only in rows with nothing in flight)
+   * - ER-4
+     - The address term could not catch every wrong-row read. Eight check bits cannot give 11
+       address bits distinct syndromes for every difference. For one matrix, 7 of the 2,047
+       nonzero address differences decoded clean and 576 were miscorrected.
+     - medium
+     - The specification claims only that an address differing in one or two bits, the buffer
+       bit included, gives a UE.
+     - ``top_ecc_address`` (backdoor address faults of one and two bits, row and buffer), the
+       codec proof ``lrp_ecc`` (every one- and two-bit address difference), ``model_selftest``
+   * - ER-5
+     - The four-lane pattern could not be zero-drop. Bins 64, 80, 96 and 112 of one channel in
+       one cycle are four different bins of one bank, which the lane combiner does not merge, so
+       four pushes a cycle against one pop fill the bank queue in five cycles and three of four
+       updates are dropped, as in the block before.
+     - minor
+     - The zero-drop pattern for row hazards is all four events of a cycle on one bin that moves
+       cycle by cycle over the four lanes of one row.
+     - ``hist_seed1`` to ``hist_seed3`` (that pattern at four events a cycle over 100,000 events
+       with and without flips, zero drops), ``top_ecc_hot_bin``
