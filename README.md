@@ -276,7 +276,7 @@ the histogram SRAM and coded shot sequences.
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
-is listed in `dv/known_failures.txt`, which names none at present.
+is listed in `dv/known_failures.txt`.
 
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
