@@ -8,7 +8,7 @@ module tb_lrp_hist;
   // Cycles from a row read on a RAM port to its count on ecc_events_o, for an update and for
   // the readout
   localparam int unsigned UpdateReportLatency = 3;
-  localparam int unsigned ReadoutReportLatency = 3;
+  localparam int unsigned ReadoutReportLatency = 4;
   localparam int unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned TargetEvents = 100_000;
   localparam int unsigned MaxReports = 10;
