@@ -389,41 +389,65 @@ module lrp_hist
   end
 
   // CAPTURE CHOICE
-  // Each bank and buffer has at most one read a cycle, because the readout reads four distinct
-  // banks of the buffer that no update touches. The slots are ordered by bank and then buffer,
-  // and the lowest UE slot is picked with a one-hot mask rather than a chain of compares.
-  localparam int unsigned Slots = BankCount * NumBuffers;
+  // The lowest bank wins, and within a bank buffer 0. A bank report carries its own bank, so
+  // the update side is a priority pick over the banks, the readout side compares its four
+  // lanes, and the two winners are compared last.
+  function automatic ecc_capture_t capture_of(ecc_read_t read);
+    ecc_capture_t capture;
+    capture.valid = read.valid && (read.ecc_class == EccUncorrectable);
+    capture.buffer = read.buffer;
+    capture.bank = read.bank;
+    capture.row = read.row;
+    capture.syndrome = read.syndrome;
+    return capture;
+  endfunction
 
-  logic [Slots-1:0][BankCount+BinsPerGroup-1:0] slot_reads;
-  logic [Slots-1:0] slot_ue;
-  logic [Slots-1:0] slot_first;
-  ecc_capture_t [Slots-1:0] slot_capture;
+  function automatic logic capture_before(logic a_valid, bank_t a_bank, buffer_t a_buffer,
+                                          logic b_valid, bank_t b_bank, buffer_t b_buffer);
+    return a_valid && (!b_valid || (a_bank < b_bank) || ((a_bank == b_bank) && (a_buffer < b_buffer)));
+  endfunction
+
+  logic [BankCount-1:0] bank_ue;
+  logic [BankCount-1:0] bank_first;
+  ecc_capture_t update_capture;
+  ecc_capture_t readout_capture;
 
   always_comb begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      slot_capture[slot] = '0;
-      for (int unsigned read = 0; read < BankCount + BinsPerGroup; read++) begin
-        logic hit;
-        slot_reads[slot][read] = reads[read].valid &&
-            (reads[read].bank == bank_t'(slot >> $clog2(NumBuffers))) &&
-            (reads[read].buffer == buffer_t'(slot & (NumBuffers - 1)));
-        hit = slot_reads[slot][read] && (reads[read].ecc_class == EccUncorrectable);
-        slot_capture[slot].valid = slot_capture[slot].valid || hit;
-        slot_capture[slot].buffer = slot_capture[slot].buffer | (hit ? reads[read].buffer : '0);
-        slot_capture[slot].bank = slot_capture[slot].bank | (hit ? reads[read].bank : '0);
-        slot_capture[slot].row = slot_capture[slot].row | (hit ? reads[read].row : '0);
-        slot_capture[slot].syndrome = slot_capture[slot].syndrome
-            | (hit ? reads[read].syndrome : '0);
-      end
-      slot_ue[slot] = slot_capture[slot].valid;
+    for (int unsigned bank = 0; bank < BankCount; bank++) begin
+      bank_ue[bank] = capture_of(bank_ecc_read[bank]).valid;
     end
-    slot_first = slot_ue & (~slot_ue + Slots'(1));
-    capture_d  = '0;
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (slot_first[slot]) begin
-        capture_d = capture_d | slot_capture[slot];
+    bank_first = bank_ue & (~bank_ue + BankCount'(1));
+    update_capture = '0;
+    for (int unsigned bank = 0; bank < BankCount; bank++) begin
+      if (bank_first[bank]) begin
+        update_capture = update_capture | capture_of(bank_ecc_read[bank]);
       end
     end
+
+    readout_capture = capture_of(readout_ecc_read[0]);
+    for (int unsigned lane = 1; lane < BinsPerGroup; lane++) begin
+      if (capture_before(
+              capture_of(
+                  readout_ecc_read[lane]
+              ).valid,
+              readout_ecc_read[lane].bank,
+              readout_ecc_read[lane].buffer,
+              readout_capture.valid,
+              readout_capture.bank,
+              readout_capture.buffer
+          )) begin
+        readout_capture = capture_of(readout_ecc_read[lane]);
+      end
+    end
+
+    capture_d = capture_before(
+      readout_capture.valid,
+      readout_capture.bank,
+      readout_capture.buffer,
+      update_capture.valid,
+      update_capture.bank,
+      update_capture.buffer
+    ) ? readout_capture : update_capture;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -534,8 +558,11 @@ module lrp_hist
   `LRP_ASSERT(InitDoneHolds, init_done_o |=> init_done_o, clk_i, rst_ni)
   `LRP_ASSERT(NoReadoutDuringInit, init_active |-> !readout_active, clk_i, rst_ni)
   `LRP_ASSERT(OneInjectionFires, $onehot0(inject_fire), clk_i, rst_ni)
-  for (genvar slot = 0; slot < Slots; slot++) begin : gen_slot_checks
-    `LRP_ASSERT(OneReadPerSlot, $onehot0(slot_reads[slot]), clk_i, rst_ni)
+  for (genvar lane = 1; lane < BinsPerGroup; lane++) begin : gen_readout_report_checks
+    `LRP_ASSERT(ReadoutBanksDistinct,
+                readout_ecc_read[lane].valid |-> readout_ecc_read[lane].bank
+                != readout_ecc_read[lane-1].bank,
+                clk_i, rst_ni)
   end
   `LRP_ASSERT(FireOnlyWhenArmed, ecc_inject_fired_o |-> ecc_inject_i.armed, clk_i, rst_ni)
   `LRP_ASSERT(NoInjectionDuringInit, init_active |-> !ecc_inject_fired_o, clk_i, rst_ni)
