@@ -259,10 +259,19 @@ module lrp_hist
       // An update write whose row a younger update is still rebuilding from the forwarded word
       // is passed over, because that update would overwrite the flip before any read. The init
       // sweep never takes an injection, which firmware can arm while the sweep runs.
+      // The rows of the two paths are compared side by side, so that the port selection only
+      // gates the result on the way to the fire output.
+      logic readout_row_matches;
+      logic update_row_matches;
+
       always_comb begin
-        inject_match[buffer][bank] = ecc_inject_i.armed && ram_write_enable[buffer][bank]
-            && (ecc_inject_i.bank == bank_t'(bank)) && (ecc_inject_i.any_row
-            || (ecc_inject_i.row == hist_row_t'(ram_write_row[buffer][bank])));
+        readout_row_matches = ecc_inject_i.any_row
+            || (ecc_inject_i.row == hist_row_t'(readout_row));
+        update_row_matches = ecc_inject_i.any_row
+            || (ecc_inject_i.row == hist_row_t'(bank_write_row[bank]));
+        inject_match[buffer][bank] = ecc_inject_i.armed && (ecc_inject_i.bank == bank_t'(bank))
+            && !init_active && (readout_owns ? readout_bank_enable[bank] && readout_row_matches
+            : update_writes && update_row_matches);
         inject_refused[buffer][bank] = init_active || (!readout_owns && bank_write_younger[bank]);
       end
 
