@@ -25,7 +25,7 @@ module lrp_ecc_dec
     for (int unsigned i = 0; i < EccDataWidth; i++) begin
       data_hit[i] = syndrome == EccDataColumns[i];
     end
-    check_hit = $onehot(syndrome);
+    check_hit = $countones(syndrome) == 1;
   end
 
   // CLASS
