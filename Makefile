@@ -122,13 +122,15 @@ formal:
 	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal --jobs $(JOBS)
 
 # Deliberate test bugs on copies of the RTL, against the proof across units, the proofs of the
-# spatial ring, the AUTO tables, the dump packer and the DMA pass binding, and their testbenches
+# spatial ring, the AUTO tables, the dump packer, the DMA pass binding and the histogram code, and
+# their testbenches
 formal-bugs:
 	$(PYTHON) formal/cfgchain/plant.py $(BUILD)/formal-bugs
 	$(PYTHON) formal/spatial/plant.py $(BUILD)/formal-bugs/spatial
 	$(PYTHON) formal/adapt/plant.py $(BUILD)/formal-bugs/adapt
 	$(PYTHON) formal/compress/plant.py $(BUILD)/formal-bugs/compress
 	$(PYTHON) formal/dma/plant.py $(BUILD)/formal-bugs/dma
+	$(PYTHON) formal/ecc/plant.py $(BUILD)/formal-bugs/ecc
 
 # Deliberate test bugs on copies of the register file, against its unit testbench
 regs-bugs:
