@@ -1,6 +1,8 @@
 +incdir+../../rtl
 ../../rtl/lrp_pkg.sv
-../../rtl/lrp_ram_1r1w.sv
+../../rtl/lrp_ecc_enc.sv
+../../rtl/lrp_ecc_dec.sv
+../../rtl/lrp_hist_ram.sv
 ../../rtl/lrp_hist_ctrl.sv
 ../../rtl/lrp_hist_combine.sv
 ../../rtl/lrp_hist_queue.sv
