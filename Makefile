@@ -122,8 +122,8 @@ formal:
 	$(PYTHON) dv/scripts/run_formal.py formal $(BUILD)/formal --jobs $(JOBS)
 
 # Deliberate test bugs on copies of the RTL, against the proof across units, the proofs of the
-# spatial ring, the AUTO tables, the dump packer, the DMA pass binding and the histogram code, and
-# their testbenches
+# spatial ring, the AUTO tables, the dump packer, the DMA pass binding, the histogram code and the
+# histogram banks, and their testbenches
 formal-bugs:
 	$(PYTHON) formal/cfgchain/plant.py $(BUILD)/formal-bugs
 	$(PYTHON) formal/spatial/plant.py $(BUILD)/formal-bugs/spatial
@@ -131,6 +131,7 @@ formal-bugs:
 	$(PYTHON) formal/compress/plant.py $(BUILD)/formal-bugs/compress
 	$(PYTHON) formal/dma/plant.py $(BUILD)/formal-bugs/dma
 	$(PYTHON) formal/ecc/plant.py $(BUILD)/formal-bugs/ecc
+	$(PYTHON) formal/hist/plant.py $(BUILD)/formal-bugs/hist
 
 # Deliberate test bugs on copies of the register file, against its unit testbench
 regs-bugs:

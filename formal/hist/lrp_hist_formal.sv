@@ -168,8 +168,7 @@ module lrp_hist_formal
     assign bank_add_watched[bank] = u_hist.gen_bank[bank].u_bank.add_valid_q
         && u_hist.gen_bank[bank].u_bank.add_q.buffer == watch_buffer_i
         && u_hist.gen_bank[bank].u_bank.add_q.row == watch_row && BankBits'(bank) == watch_bank;
-    assign bank_lane_lost[bank] =
-        TallyBits'(u_hist.gen_bank[bank].u_bank.lane_lost[watch_lane]);
+    assign bank_lane_lost[bank] = TallyBits'(u_hist.gen_bank[bank].u_bank.lane_lost[watch_lane]);
   end
 
   always_comb begin
@@ -342,8 +341,7 @@ module lrp_hist_formal
     for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
       for (int unsigned bank = 0; bank < BankCount; bank++) begin
         if (u_hist.ram_read_enable[buffer][bank]) begin
-          model_read_q[buffer][bank] <=
-              stored_q[buffer][bank][u_hist.ram_read_row[buffer][bank]];
+          model_read_q[buffer][bank] <= stored_q[buffer][bank][u_hist.ram_read_row[buffer][bank]];
           model_read_flipped_q[buffer][bank] <=
               flipped_q[buffer][bank][u_hist.ram_read_row[buffer][bank]];
           model_read_row_q[buffer][bank] <= u_hist.ram_read_row[buffer][bank];
@@ -368,8 +366,9 @@ module lrp_hist_formal
       for (int unsigned bank = 0; bank < BankCount; bank++) begin
         write_coded[buffer][bank] = u_hist.ram_write_data[buffer][bank][
             EccWordWidth-1:EccDataWidth] == ecc_check(
-            u_hist.ram_write_data[buffer][bank][EccDataWidth-1:0],
-            ecc_addr_of(buffer_t'(buffer), hist_row_t'(u_hist.ram_write_row[buffer][bank]))
+          u_hist.ram_write_data[buffer][bank][EccDataWidth-1:0],
+          ecc_addr_of(
+            buffer_t'(buffer), hist_row_t'(u_hist.ram_write_row[buffer][bank]))
         );
       end
     end
@@ -390,7 +389,7 @@ module lrp_hist_formal
             if (u_hist.ram_write_enable[buffer][bank]
                 && u_hist.ram_write_row[buffer][bank] == RowBits'(row)) begin
               flipped_q[buffer][bank][row] <= '0;
-              coded_q[buffer][bank][row] <= write_coded[buffer][bank];
+              coded_q[buffer][bank][row]   <= write_coded[buffer][bank];
             end else if (flip_hits[buffer][bank][row]) begin
               flipped_q[buffer][bank][row] <= flip_mask;
             end
@@ -791,6 +790,78 @@ module lrp_hist_formal
     end
   end
 
+  function automatic logic one_or_none(ecc_word_t mask);
+    return (mask & (mask - ecc_word_t'(1))) == '0;
+  endfunction
+
+  // DECODER CONTRACT
+  // The proof cuts the outputs of the row decoders and takes them from this contract, which the
+  // codec proof shows at full size: a code word of the intended row with at most one flipped
+  // bit decodes to its data, clean without the flip and corrected with it.
+  logic [BankCount-1:0] bank_decode_kept;
+  logic [BinsPerGroup-1:0] readout_decode_kept;
+  logic [BankCount-1:0] bank_decode_used;
+
+  function automatic logic decode_kept(ecc_word_t word, ecc_word_t flipped, logic coded,
+                                       logic same_row, ecc_data_t data, ecc_class_e decoded_class);
+    ecc_word_t clean;
+    clean = word ^ flipped;
+    return !(coded && same_row && one_or_none(
+        flipped
+    )) || (data == clean[EccDataWidth-1:0] &&
+           decoded_class == (flipped == '0 ? EccClean : EccCorrected));
+  endfunction
+
+  for (genvar bank = 0; bank < BankCount; bank++) begin : gen_bank_contract
+    buffer_t buffer;
+    assign buffer = u_hist.gen_bank[bank].u_bank.decode_q.buffer;
+    assign bank_decode_used[bank] = u_hist.gen_bank[bank].u_bank.decode_valid_q
+        && !u_hist.gen_bank[bank].u_bank.decode_q.forward_write
+        && !u_hist.gen_bank[bank].u_bank.decode_q.forward_written;
+    assign bank_decode_kept[bank] = decode_kept(
+        u_hist.gen_bank[bank].u_bank.u_dec.word_i,
+        model_read_flipped_q[buffer][bank],
+        model_read_coded_q[buffer][bank],
+        u_hist.gen_bank[bank].u_bank.u_dec.addr_i == ecc_addr_of(
+            buffer, hist_row_t'(model_read_row_q[buffer][bank])
+        ),
+        u_hist.gen_bank[bank].u_bank.u_dec.data_o,
+        u_hist.gen_bank[bank].u_bank.u_dec.class_o
+    );
+  end
+
+  for (genvar slot = 0; slot < BinsPerGroup; slot++) begin : gen_readout_contract
+    buffer_t buffer;
+    logic [BankBits-1:0] bank;
+    assign buffer = u_hist.u_readout.fetch_buffer_q;
+    assign bank = u_hist.u_readout.fetch_bank_q[slot];
+    assign readout_decode_kept[slot] = decode_kept(
+        u_hist.u_readout.gen_decoder[slot].u_decoder.word_i,
+        model_read_flipped_q[buffer][bank],
+        model_read_coded_q[buffer][bank],
+        u_hist.u_readout.gen_decoder[slot].u_decoder.addr_i == ecc_addr_of(
+            buffer, hist_row_t'(model_read_row_q[buffer][bank])
+        ),
+        u_hist.u_readout.gen_decoder[slot].u_decoder.data_o,
+        u_hist.u_readout.gen_decoder[slot].u_decoder.class_o
+    );
+  end
+
+  // The testbench checks the contract on the real decoders wherever their output is used
+  logic decoders_kept;
+
+  always_comb begin
+    decoders_kept = 1'b1;
+    for (int unsigned bank = 0; bank < BankCount; bank++) begin
+      if (bank_decode_used[bank] && !bank_decode_kept[bank]) begin
+        decoders_kept = 1'b0;
+      end
+    end
+    if (u_hist.u_readout.fetch_reads_q && readout_decode_kept != '1) begin
+      decoders_kept = 1'b0;
+    end
+  end
+
   `LRP_ASSUME(UpdatesLegal, updates_legal, clk_i, rst_ni)
   `LRP_ASSUME(BoundaryLegal, boundary_legal, clk_i, rst_ni)
   `LRP_ASSUME(CloseLegal, close_legal, clk_i, rst_ni)
@@ -798,6 +869,7 @@ module lrp_hist_formal
   `LRP_ASSUME(WatchHeld, $stable({watch_buffer_i, watch_channel_i, watch_bin_i}), clk_i, rst_ni)
   `LRP_ASSUME(FlipLegal, flip_legal, clk_i, rst_ni)
   `LRP_ASSUME(ReadDataModelled, read_data_modelled, clk_i, rst_ni)
+  `LRP_ASSUME(DecodersKept, decoders_kept, clk_i, rst_ni)
   `LRP_ASSERT(WordBalanced, word_balanced, clk_i, rst_ni)
   `LRP_ASSERT(DropsReported, drops_reported, clk_i, rst_ni)
   `LRP_ASSERT(LossesReported, losses_reported, clk_i, rst_ni)
@@ -844,53 +916,6 @@ module lrp_hist_formal
     end
   end
 
-  // DECODER CONTRACT
-  // The proof cuts the outputs of the row decoders and takes them from this contract, which the
-  // codec proof shows at full size: a code word of the intended row with at most one flipped
-  // bit decodes to its data, clean without the flip and corrected with it.
-  logic [BankCount-1:0] bank_decode_kept;
-  logic [BinsPerGroup-1:0] readout_decode_kept;
-
-  function automatic logic decode_kept(ecc_word_t word, ecc_word_t flipped, logic coded,
-                                       logic same_row, ecc_data_t data,
-                                       ecc_class_e decoded_class);
-    ecc_word_t clean;
-    clean = word ^ flipped;
-    return !(coded && same_row && one_or_none(flipped))
-        || (data == clean[EccDataWidth-1:0]
-            && decoded_class == (flipped == '0 ? EccClean : EccCorrected));
-  endfunction
-
-  for (genvar bank = 0; bank < BankCount; bank++) begin : gen_bank_contract
-    buffer_t buffer;
-    assign buffer = u_hist.gen_bank[bank].u_bank.decode_q.buffer;
-    assign bank_decode_kept[bank] = decode_kept(
-        u_hist.gen_bank[bank].u_bank.u_dec.word_i,
-        model_read_flipped_q[buffer][bank],
-        model_read_coded_q[buffer][bank],
-        u_hist.gen_bank[bank].u_bank.u_dec.addr_i
-        == ecc_addr_of(buffer, hist_row_t'(model_read_row_q[buffer][bank])),
-        u_hist.gen_bank[bank].u_bank.u_dec.data_o,
-        u_hist.gen_bank[bank].u_bank.u_dec.class_o
-    );
-  end
-
-  for (genvar slot = 0; slot < BinsPerGroup; slot++) begin : gen_readout_contract
-    buffer_t buffer;
-    logic [BankBits-1:0] bank;
-    assign buffer = u_hist.u_readout.fetch_buffer_q;
-    assign bank = u_hist.u_readout.fetch_bank_q[slot];
-    assign readout_decode_kept[slot] = decode_kept(
-        u_hist.u_readout.gen_decoder[slot].u_decoder.word_i,
-        model_read_flipped_q[buffer][bank],
-        model_read_coded_q[buffer][bank],
-        u_hist.u_readout.gen_decoder[slot].u_decoder.addr_i
-        == ecc_addr_of(buffer, hist_row_t'(model_read_row_q[buffer][bank])),
-        u_hist.u_readout.gen_decoder[slot].u_decoder.data_o,
-        u_hist.u_readout.gen_decoder[slot].u_decoder.class_o
-    );
-  end
-
   always_comb begin
     assume (bank_decode_kept == '1);
     assume (readout_decode_kept == '1);
@@ -900,20 +925,17 @@ module lrp_hist_formal
   // Invariants of the RAM rows, the queues, bank stages, buffer states and readout that make the
   // balances inductive.
   function automatic logic code_word(ecc_word_t word, buffer_t buffer, logic [RowBits-1:0] row);
-    return word[EccWordWidth-1:EccDataWidth]
-        == ecc_check(word[EccDataWidth-1:0], ecc_addr_of(buffer, hist_row_t'(row)));
+    return word[EccWordWidth-1:EccDataWidth] ==
+        ecc_check(word[EccDataWidth-1:0], ecc_addr_of(buffer, hist_row_t'(row)));
   endfunction
 
   function automatic ecc_word_t zero_word(buffer_t buffer, logic [RowBits-1:0] row);
     return {ecc_check('0, ecc_addr_of(buffer, hist_row_t'(row))), ecc_data_t'(0)};
   endfunction
 
-  function automatic logic one_or_none(ecc_word_t mask);
-    return (mask & (mask - ecc_word_t'(1))) == '0;
-  endfunction
 
   function automatic logic [GroupBits+ChannelBits-1:0] position_of(logic [ChannelBits-1:0] channel,
-                                                                    logic [GroupBits-1:0] group);
+                                                                   logic [GroupBits-1:0] group);
     return {channel, group};
   endfunction
 
@@ -943,9 +965,9 @@ module lrp_hist_formal
   logic [PositionBits-1:0] decode_position;
   logic [PositionBits-1:0] watch_position;
 
-  assign fetch_position = {u_hist.u_readout.fetch_channel_q, u_hist.u_readout.fetch_group_q};
+  assign fetch_position  = {u_hist.u_readout.fetch_channel_q, u_hist.u_readout.fetch_group_q};
   assign decode_position = {u_hist.u_readout.decode_channel_q, u_hist.u_readout.decode_group_q};
-  assign watch_position = {watch_channel_i, watch_group};
+  assign watch_position  = {watch_channel_i, watch_group};
 
   always_comb begin
     for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
@@ -1148,13 +1170,14 @@ module lrp_hist_formal
           && fetch_position == watch_position) begin
         assert (held_row_q || decode_holds_row);
       end
-      if (reading[watch_buffer_i]
-          && u_hist.u_readout.position_q > position_of(watch_channel_i, '0)
-          && u_hist.u_readout.position_q <= watch_position) begin
+      if (reading[watch_buffer_i] && u_hist.u_readout.position_q > position_of(
+              watch_channel_i, '0
+          ) && u_hist.u_readout.position_q <= watch_position) begin
         assert (fetch_holds_row || decode_holds_row || held_row_q);
       end
-      if (reading[watch_buffer_i]
-          && u_hist.u_readout.position_q <= position_of(watch_channel_i, '0)) begin
+      if (reading[watch_buffer_i] && u_hist.u_readout.position_q <= position_of(
+              watch_channel_i, '0
+          )) begin
         assert (!word_read_q && !fetch_holds_row && !decode_holds_row && !held_row_q);
         assert (!skid_holds_beat);
       end
@@ -1319,9 +1342,9 @@ module lrp_hist_formal
         assert (u_hist.u_readout.decode_last_q == (decode_position == '1));
         assert (u_hist.u_readout.decode_row_q == RowBits'(decode_position >> BankBits));
         for (int unsigned slot = 0; slot < BinsPerGroup; slot++) begin
-          assert (u_hist.u_readout.decode_bank_q[slot] == bank_hash(
-              u_hist.u_readout.decode_channel_q, {u_hist.u_readout.decode_group_q, SlotBits'(slot)}
-          ));
+          assert (u_hist.u_readout.decode_bank_q[slot] ==
+                  bank_hash(u_hist.u_readout.decode_channel_q,
+                            {u_hist.u_readout.decode_group_q, SlotBits'(slot)}));
         end
         if (!u_hist.u_readout.decode_last_q) begin
           assert (u_hist.u_readout.fetch_valid_q ? u_hist.u_readout.decode_buffer_q

@@ -203,7 +203,9 @@ module tb_lrp_hist_formal;
           2: begin
             updates[lane].valid = 1'b1;
             updates[lane].channel = channel_t'(lane % 2);
-            updates[lane].bin = bin_t'({1'(lane / 2), 1'b0, watch_bin[1], watch_bin[0] ^ 1'(lane % 2)});
+            updates[lane].bin = bin_t'({
+              1'(lane / 2), 1'b0, watch_bin[1], watch_bin[0] ^ 1'(lane % 2)
+            });
           end
           default: begin
             updates[lane].valid = cycle % 7 != 6;
@@ -273,8 +275,8 @@ module tb_lrp_hist_formal;
     wait (u_harness.state[0] == BufferFree && u_harness.state[1] == BufferFree);
     $display("checks %0d, with saturation loss %0d, with drops %0d, after a flip of the row %0d",
              checks, checks_with_loss, checks_with_drops, checks_after_flip);
-    $display("checks after a lane walk %0d, flips %0d (%0d refused), corrected reads %0d", checks_after_walk,
-             flips, flips_refused, corrected);
+    $display("checks after a lane walk %0d, flips %0d (%0d refused), corrected reads %0d",
+             checks_after_walk, flips, flips_refused, corrected);
     $display("frames done %0d", frames_done);
     if (checks < Frames / 4 || checks_with_loss == 0 || checks_with_drops == 0
         || checks_after_flip == 0 || checks_after_walk == 0 || corrected == 0) begin
