@@ -1192,8 +1192,9 @@ its tasks ends in PASS. A failed task, an undecided induction, an unreached cove
 or a job that runs past 30 minutes fails the target.
 Each harness states its properties twice: as immediate assertions for the proof, and as
 concurrent assertions (``LRP_ASSERT``) that its testbench checks in the simulator under random
-traffic (``hist_formal_sim``, ``dma_formal_sim``, ``dma_bind_formal_sim``, ``cfg_formal_sim``,
-``cfgchain_sim_seed1``, ``cfgchain_sim_seed2``, ``safety_small``, ``adapt_formal_sim``).
+traffic (``hist_formal_sim``, ``ecc_formal_sim``, ``dma_formal_sim``, ``dma_bind_formal_sim``,
+``cfg_formal_sim``, ``cfgchain_sim_seed1``, ``cfgchain_sim_seed2``, ``safety_small``,
+``adapt_formal_sim``).
 
 .. list-table:: Proofs run by ``make formal``
    :header-rows: 1
@@ -1205,12 +1206,19 @@ traffic (``hist_formal_sim``, ``dma_formal_sim``, ``dma_bind_formal_sim``, ``cfg
      - engine
      - time
      - result
-   * - histogram conservation
-     - ``lrp_hist_formal`` around ``lrp_hist``
-     - 2 channels, 8 bins, 4 banks, queues of 2, skid of 2, 16-bit counts
-     - unbounded, k-induction at depth 1; covers to depth 32
-     - smtbmc with Bitwuzla; covers with Yices
-     - 101 s
+   * - histogram conservation under stored bit flips
+     - ``lrp_hist_formal`` around ``lrp_hist``, with the RAM read data and the row decoders cut
+     - 2 channels, 16 bins, 4 banks of 2 rows, queues of 2, skid of 2, 16-bit counts
+     - unbounded, k-induction at depth 1; covers to depth 22
+     - smtbmc with Bitwuzla
+     - 234 s
+     - pass
+   * - histogram row code
+     - ``lrp_ecc_formal`` around ``lrp_ecc_enc`` and four ``lrp_ecc_dec``
+     - full size: 64 data bits, 8 check bits, 11 address bits
+     - complete at depth 1, since the harness has no state; cover at depth 1
+     - smtbmc with Bitwuzla; cover with Yices
+     - 25 s
      - pass
    * - one configuration per frame
      - ``lrp_cfg_formal`` around ``lrp_regs``
@@ -1280,7 +1288,8 @@ the other with two solver processes, 315 s in all. An earlier run under more loa
 The proof across units was added later, and its time is that of its own run through the proof
 runner. The DMA pass binding was added later still, and its time comes from a ``make formal`` run
 with ``JOBS=2`` on the shared machine at a load average near 20, in which the DMA burst job,
-by then with Yices for its covers, took 118 s.
+by then with Yices for its covers, took 118 s. The histogram and codec rows come from runs of
+each job alone with the runner's command (``sby -f -j 1``), after ECC was added.
 
 CPU time of each task
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1289,7 +1298,11 @@ We ran each task of every job except the DMA job on its own, with the command th
 ``make formal`` gives each job (``sby -f -j 1 JOB.sby TASK``), pinned to one core, and took the
 CPU time of the whole process tree, front end and solvers included. The machine was shared, with
 a load of 17 to 24 on its 8 cores. The tasks that ``make formal`` runs took 1,327 s, of which
-the two bounded packer tasks took 649 s.
+the two bounded packer tasks took 649 s. The rows of ``lrp_hist`` and ``lrp_ecc`` come from later
+runs, after ECC was added, on a shared machine with each job pinned to cores 2 to 5 of 6. Their
+four tasks took 274.7 s, against 110.9 s for the histogram proof before, which puts the sum of
+the tasks near 1,491 s. Run as whole jobs with the runner's command, the histogram job took
+235.7 s of user CPU (234 s of wall time) and the codec job 24.9 s (25 s).
 
 .. list-table:: CPU time per task, one run each
    :header-rows: 1
@@ -1304,13 +1317,25 @@ the two bounded packer tasks took 649 s.
      - ``prove``
      - smtbmc, Bitwuzla
      - k-induction, depth 1
-     - 93.4 s
+     - 117.5 s
      - pass
    * - ``lrp_hist``
      - ``cover``
+     - smtbmc, Bitwuzla
+     - cover, depth 22
+     - 134.1 s
+     - pass
+   * - ``lrp_ecc``
+     - ``prove``
+     - smtbmc, Bitwuzla
+     - complete at depth 1
+     - 21.9 s
+     - pass
+   * - ``lrp_ecc``
+     - ``cover``
      - smtbmc, Yices
-     - cover, depth 32
-     - 17.5 s
+     - cover, depth 1
+     - 1.2 s
      - pass
    * - ``lrp_cfg``
      - ``prove``
@@ -1461,19 +1486,21 @@ of them cut the CPU time by more than that spread, so the jobs keep their settin
 Histogram conservation
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The harness instantiates ``lrp_hist`` through its own parameters and leaves its RAMs, crossbar,
-banks, control and readout as they are. The unit cannot be built with two banks, because the
-readout reads the four bins of a group from four banks in one cycle, so four banks is its
-smallest size. Its inputs are free within the contract that the sequencer and the ingress keep:
+The harness instantiates ``lrp_hist`` through its own parameters and leaves its combiner,
+crossbar, banks, control and readout as they are. The unit cannot be built with two banks,
+because the readout reads the four bins of a group from four banks in one cycle, and the readout
+needs at least 16 bins so that a row holds four lanes. The proof therefore runs at 2 channels,
+16 bins and 4 banks of 2 rows each. Its inputs are free within the contract that the sequencer
+and the ingress keep:
 
 - a boundary only for a FREE buffer after the init sweep, with the buffers in turn,
 - updates only for an ACCUMULATING buffer before its close, with channel and bin in range,
 - one close per frame, for an ACCUMULATING buffer,
 - a frame done only for a PROCESSING buffer whose last beat both consumers have taken.
 
-Both consumers stall freely. The proof follows one word (buffer, channel and bin), chosen by
-the solver and held for the whole trace, so it holds for every word. It counts the word's
-events from its buffer's boundary and asserts the following.
+Both consumers stall freely, and ``ecc_inject_i`` is held at zero. The proof follows one word
+(buffer, channel and bin), chosen by the solver and held for the whole trace, so it holds for
+every word. It counts the word's events from its buffer's boundary and asserts the following.
 
 - When both consumers have taken the beat that holds the word, the word's events equal its
   count in the beat plus its dropped events plus its saturation loss.
@@ -1481,27 +1508,149 @@ events from its buffer's boundary and asserts the following.
   crossbar refused in the cycle before.
 - The saturation loss of each buffer on ``counts_o`` equals the losses the banks reported in
   the cycle before.
+- No read is ever classified uncorrectable, and no beat carries ``ue``.
+- Every word written to a RAM, by an update, the readout's clear or the init sweep, is a code
+  word of its own row.
+- During a row lane walk no lane of the watched buffer is refused, so every update of the walk
+  lands.
 
-Summed over the words, the three give the frame's conservation: accepted events equal the sum
-of the bins read out plus the counted losses and drops.
+Summed over the words, the first three give the frame's conservation: accepted events equal the
+sum of the bins read out plus the counted losses and drops.
+
+The adversary may flip one stored bit (0 to 71) of one row of either buffer at each clock
+edge after the init sweep. The flip is allowed only when the row holds no earlier flip since its
+last write, no write or read of that row happens in the same cycle, and no update of the row has
+read it without having written it back, that is no entry of the row at the issue, decode, add or
+write stage of its bank. Such a flip is read at the row's next access, an update or the readout,
+and corrected there. A flip into a row that an update is rewriting is overwritten by that write
+and lies outside the adversary, as in the specification (ECC on the histogram SRAM).
+
+A row lane walk starts at the watched buffer's boundary with every bank queue empty and no
+combined lane valid. Until the buffer's close, every cycle with updates has all four events on
+one bin of the watched word's row, on another lane than in the cycle before, and no other buffer
+takes updates. Cycles without updates may come in between. The walk makes the bank merge an
+update into the entry one stage ahead across lanes and take the row forwarded from the write
+register or the previous write.
+
+The proof cuts two sets of wires and constrains them from the harness.
+
+- The read data of the 16 RAM wrappers is tied to a model of their ports in the harness, which
+  stores the rows and the flips. ``hist_formal_sim`` runs the wrappers themselves, makes the
+  same flips through their backdoor, and checks that every read equals the model's.
+- The data and class outputs of the four bank decoders and the four readout decoders come from
+  the codec's contract: a code word of the decoder's intended row with at most one flipped bit
+  decodes to its data, clean without the flip and corrected with it. The codec proof below
+  shows this at full size. ``hist_formal_sim`` checks the contract on the real decoders at
+  every read whose data is used. An earlier form of the proof, with the real decoders and a
+  code-word lemma on every stored row, had not ended its induction after 15 minutes.
 
 The assertions are proved with five invariants, one for each stretch of the path: the combined
-lanes, the bank queues, the bank stages up to the read, the write stage and RAM word, and the
-readout with its skid buffer. Each relates the events that entered its stretch, the events
-that left it and the events inside. They come with lemmas on the queue pointers, the bank
-stages and their forwarding, the in-flight counts behind the drain flags, the buffer states
-and the close pipeline, the RAM words that the init sweep and the readout have cleared, and
-the skid buffer. The invariants and lemmas read the unit's internal state by hierarchical
-reference. Earlier forms of the proof, with Yices or with the balance as one sum over the whole
-path, were still open after four minutes. Split by stretch, Bitwuzla closes the induction in
-about two minutes.
+lanes, the bank queues, the bank stages up to add, the write stage and the stored row, and the
+readout with its read, decode stage, held lanes and skid buffer. Each relates the events that
+entered its stretch, the events that left it and the events inside. The stored row counts as
+the data that its flip, if any, hides. They come with lemmas on the queue pointers, the bank
+stages and their merge and forward flags, the base of the add stage, the previous write, the
+in-flight counts behind the drain flags, the buffer states and the close pipeline, the rows that
+the init sweep and the readout have cleared, the readout's positions, banks and held lanes, and
+the skid buffer. The harness keeps, for each row, the flipped bits and whether its last write
+was a code word, and for each RAM's read register the row it read. The invariants and lemmas
+read the unit's internal state by hierarchical reference.
 
-The covers reach, within 19 steps, a beat of the word with more than six events, one after
-drops of the word, a beat of buffer 1 after buffer 0 was read out, and a boundary on a buffer
-whose last frame was read out and cleared. A 16-bit count needs more than 16,000 cycles of four
-events to saturate, so no cover reaches saturation. The induction step starts from any state
-that meets the invariants, saturated words included, and ``hist_formal_sim`` saturates the
-word in every sixth frame.
+The covers reach, within 20 steps, a beat of the word, a beat of the word after a flip of its
+row, a beat of the word after a walk of three or more cycles, a beat after drops of the word,
+and a corrected read. A 16-bit count needs more than 16,000 cycles of four events to saturate,
+so no cover reaches saturation. The induction step starts from any state that meets the
+invariants, saturated words included, and ``hist_formal_sim`` saturates the watched word in the
+third frame of each six when that frame falls on the watched buffer.
+
+``hist_formal_sim`` runs the same properties as concurrent assertions over 48 frames with
+random stalls, random traffic, walks, queue overflows and saturating runs, and tries a flip in
+5% of the cycles, half of them on the watched row, offered only when the harness allows it.
+With seed 1 it made 152 flips, and 138 corrected reads were counted on ``ecc_events_o``.
+
+Histogram row code
+~~~~~~~~~~~~~~~~~~
+
+The codec proof runs at full size on the encoder and decoder of ``lrp_pkg``'s code. The harness
+encodes free data at a free address with ``lrp_ecc_enc`` and decodes the word four times with
+``lrp_ecc_dec``: as written, with one stored bit flipped, with two distinct stored bits flipped,
+and at an address that differs from the written one in one or two bits (the buffer bit
+included). The flipped bits and the address bits are free inputs. It asserts the following.
+
+- The check byte equals that of the columns built in the harness from the specification's
+  rule (weight-3 values in ascending order, then weight-5 values), so a wrong column fails
+  even where the code stays single-error-correcting.
+- A clean word decodes as ``EccClean`` with its data and a zero syndrome.
+- Every single flip of the 72 stored bits decodes as ``EccCorrected`` with the data restored,
+  and its syndrome is the column of the flipped bit.
+- Every double flip decodes as ``EccUncorrectable``, with the data as read.
+- Every one- or two-bit address difference decodes as ``EccUncorrectable``, with the data as
+  stored.
+
+The harness has no state, so the step-0 check of the proof covers every input and the proof is
+complete. The task runs in prove mode at depth 1. Yices had not ended the base case after 15
+minutes, where Bitwuzla takes about 22 s. The front end refuses ``$onehot``, so the decoder
+counts the set syndrome bits instead. ``ecc_formal_sim`` drives every ordered pair of stored
+bits (5,112 cycles, with the address bit pairs in turn) and then 20,000 random cases, with all-
+zero, all-one, alternating and one-hot data mixed in, and checks the same properties as
+concurrent assertions.
+
+Deliberate test bugs of the row code and the banks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal/ecc/plant.py`` and ``formal/hist/plant.py`` (run by ``make formal-bugs``) apply these
+deliberate test bugs to copies of the RTL and run the proof task and the harness's testbench on
+each. A bug counts as caught only when both fail.
+
+.. list-table:: Deliberate test bugs
+   :header-rows: 1
+
+   * - unit
+     - bug
+     - proof
+     - testbench
+   * - ``lrp_ecc_matrix.svh``
+     - data bit 63 takes an unused weight-5 column (0x7A), which keeps the code
+       single-error-correcting
+     - check byte rule fails at step 0
+     - check byte rule fails at cycle 6, syndrome of a single flip at cycle 4,477
+   * - ``lrp_ecc_matrix.svh``
+     - data bit 0 takes the column of data bit 1
+     - check byte rule fails at step 0
+     - single flip, double flip and check byte rule fail at cycles 3 to 4
+   * - ``lrp_ecc_dec``
+     - a correction of data bits 56 to 63 is classified but never applied
+     - single flip fails at step 0
+     - single flip fails at cycle 3,980
+   * - ``lrp_ecc_dec``
+     - a nonzero even syndrome is taken for a corrected check bit
+     - double flip fails at step 0
+     - double flip fails at cycle 3, wrong row at cycle 5
+   * - ``lrp_hist_bank``
+     - a merge into the entry one stage ahead drops the increment of lane 3
+     - induction fails on the stretch balances
+     - stretch balances fail at cycle 17,696, word balance at 17,777
+   * - ``lrp_hist_bank``
+     - an entry two stages behind its row takes the previous write (stale forward)
+     - induction fails on the add stage's base
+     - stretch balances fail at cycle 24, word balance at 63
+   * - ``lrp_hist_bank``
+     - an entry three stages behind its row takes its own read, which misses that write
+     - induction fails on the add stage's base
+     - stretch balances fail at cycle 29, word balance at 63
+   * - ``lrp_hist_bank``
+     - the update path adds to the row as read, without its correction
+     - induction fails on the add stage's base
+     - stretch balances fail at cycle 17,875, word balance at 18,002
+   * - ``lrp_hist_readout``
+     - the readout delivers its rows as read, without their correction
+     - induction fails on the stretch balances
+     - stretch balances fail at cycle 37,930, word balance at 37,935
+
+The histogram proof takes the decoders' outputs from the contract, so a bug inside
+``lrp_ecc_dec`` is caught there only by the testbench's contract check (with the correction of data
+bits 56 to 63 dropped, the contract check of ``hist_formal_sim`` failed at cycle 180) and by
+the codec proof.
 
 DMA bursts
 ~~~~~~~~~~
@@ -1751,6 +1900,12 @@ register bugs by ``make regs-bugs``.
      - both tasks and the proof's testbench
    * - ``formal/dma/plant.py``
      - the bounded task of the binding proof, its testbench
+     - both
+   * - ``formal/ecc/plant.py``
+     - the codec proof, its testbench
+     - both
+   * - ``formal/hist/plant.py``
+     - the histogram proof's ``prove`` task, its testbench
      - both
    * - ``dv/unit/regs/plant.py``
      - the testbench with seeds 1 and 2, the ``regs_pins`` checks, until one fails

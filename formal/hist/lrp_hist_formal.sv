@@ -632,7 +632,7 @@ module lrp_hist_formal
   end
 
   // Readout side: the read of the watched row, its decode, the held lanes and the skid buffer.
-  // The row is read with group 0 of its channel, and lane k of it leaves with group k.
+  // At this size the row is read with group 0 of its channel, and its lane k leaves with group k.
   logic [SkidDepth-1:0] skid_slot_valid;
   logic [TallyBits-1:0] readout_pending;
   logic fetch_holds_row;

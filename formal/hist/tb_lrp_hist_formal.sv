@@ -112,10 +112,10 @@ module tb_lrp_hist_formal;
   end
 
   // FLIPS
-  // A flip is offered to the harness at the falling edge and stored by its model at the next
+  // A flip is offered to the harness at a falling edge and stored by its model at the next
   // rising edge. The wrapper's backdoor changes its arrays at once, so the same flip goes to
-  // the wrapper at the falling edge after that rising edge, where no read or write of the row
-  // happened in between.
+  // the wrapper at the falling edge after that rising edge. No access falls between the two, so
+  // the model and the wrapper read and write the same rows.
   logic pending_valid = 1'b0;
   buffer_t pending_buffer;
   logic [1:0] pending_bank;
