@@ -660,6 +660,28 @@ module lrp_hist_formal
   assign fetch_clean = model_read_q[watch_buffer_i][watch_bank]
       ^ model_read_flipped_q[watch_buffer_i][watch_bank];
 
+  // The readout's decode stage holds the words as read, and these follow them with what the
+  // harness knows of each: its flipped bits, its row and whether it was written as a code word.
+  ecc_word_t [BinsPerGroup-1:0] decode_flipped_q;
+  logic [BinsPerGroup-1:0][RowBits-1:0] decode_read_row_q;
+  logic [BinsPerGroup-1:0] decode_coded_q;
+  ecc_word_t decode_clean;
+
+  always_ff @(posedge clk_i) begin
+    if (u_hist.u_readout.fetch_reads_q) begin
+      for (int unsigned slot = 0; slot < BinsPerGroup; slot++) begin
+        decode_flipped_q[slot] <= model_read_flipped_q[u_hist.u_readout.fetch_buffer_q][
+            u_hist.u_readout.fetch_bank_q[slot]];
+        decode_read_row_q[slot] <= model_read_row_q[u_hist.u_readout.fetch_buffer_q][
+            u_hist.u_readout.fetch_bank_q[slot]];
+        decode_coded_q[slot] <= model_read_coded_q[u_hist.u_readout.fetch_buffer_q][
+            u_hist.u_readout.fetch_bank_q[slot]];
+      end
+    end
+  end
+
+  assign decode_clean = u_hist.u_readout.decode_word_q[watch_slot] ^ decode_flipped_q[watch_slot];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_row_q <= 1'b0;
@@ -680,8 +702,8 @@ module lrp_hist_formal
       readout_pending = TallyBits'(fetch_clean[watch_lane*CountWidth+:CountWidth]);
     end
     if (decode_holds_row) begin
-      readout_pending = readout_pending + TallyBits'(
-          u_hist.u_readout.decode_data_q[watch_slot][watch_lane*CountWidth+:CountWidth]);
+      readout_pending = readout_pending
+          + TallyBits'(decode_clean[watch_lane*CountWidth+:CountWidth]);
     end
     if (held_row_q) begin
       readout_pending = readout_pending
@@ -831,16 +853,12 @@ module lrp_hist_formal
   end
 
   for (genvar slot = 0; slot < BinsPerGroup; slot++) begin : gen_readout_contract
-    buffer_t buffer;
-    logic [BankBits-1:0] bank;
-    assign buffer = u_hist.u_readout.fetch_buffer_q;
-    assign bank = u_hist.u_readout.fetch_bank_q[slot];
     assign readout_decode_kept[slot] = decode_kept(
         u_hist.u_readout.gen_decoder[slot].u_decoder.word_i,
-        model_read_flipped_q[buffer][bank],
-        model_read_coded_q[buffer][bank],
+        decode_flipped_q[slot],
+        decode_coded_q[slot],
         u_hist.u_readout.gen_decoder[slot].u_decoder.addr_i == ecc_addr_of(
-            buffer, hist_row_t'(model_read_row_q[buffer][bank])
+            u_hist.u_readout.decode_buffer_q, hist_row_t'(decode_read_row_q[slot])
         ),
         u_hist.u_readout.gen_decoder[slot].u_decoder.data_o,
         u_hist.u_readout.gen_decoder[slot].u_decoder.class_o
@@ -857,7 +875,7 @@ module lrp_hist_formal
         decoders_kept = 1'b0;
       end
     end
-    if (u_hist.u_readout.fetch_reads_q && readout_decode_kept != '1) begin
+    if (u_hist.u_readout.decode_reads_q && readout_decode_kept != '1) begin
       decoders_kept = 1'b0;
     end
   end
@@ -1092,9 +1110,13 @@ module lrp_hist_formal
       assert (!u_hist.u_readout.channel_ue_q);
       assert (!u_hist.u_readout.fetch_valid_q || !u_hist.u_readout.fetch_ue_q);
       assert (!u_hist.u_readout.decode_valid_q || !u_hist.u_readout.decode_ue_q);
-      if (u_hist.u_readout.decode_reads_q) begin
-        for (int unsigned slot = 0; slot < BinsPerGroup; slot++) begin
-          assert (u_hist.u_readout.decode_class_q[slot] != EccUncorrectable);
+      for (int unsigned slot = 0; slot < BinsPerGroup; slot++) begin
+        if (u_hist.u_readout.report_q[slot].valid) begin
+          assert (u_hist.u_readout.report_q[slot].ecc_class != EccUncorrectable);
+        end
+        if (u_hist.u_readout.decode_reads_q) begin
+          assert (decode_coded_q[slot] && one_or_none(decode_flipped_q[slot]));
+          assert (decode_read_row_q[slot] == u_hist.u_readout.decode_row_q);
         end
       end
       for (int unsigned slot = 0; slot < SkidDepth; slot++) begin
