@@ -18,7 +18,6 @@ lrp_hist_bank.sv
 lrp_hist_combine.sv
 lrp_hist_ctrl.sv
 lrp_hist_queue.sv
-lrp_hist_ram.sv
 lrp_hist_readout.sv
 lrp_hist_xbar.sv
 lrp_ingress.sv
