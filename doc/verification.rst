@@ -1211,14 +1211,14 @@ traffic (``hist_formal_sim``, ``ecc_formal_sim``, ``dma_formal_sim``, ``dma_bind
      - 2 channels, 16 bins, 4 banks of 2 rows, queues of 2, skid of 2, 16-bit counts
      - unbounded, k-induction at depth 1; covers to depth 22
      - smtbmc with Bitwuzla
-     - 234 s
+     - 223 s
      - pass
    * - histogram row code
      - ``lrp_ecc_formal`` around ``lrp_ecc_enc`` and four ``lrp_ecc_dec``
      - full size: 64 data bits, 8 check bits, 11 address bits
      - complete at depth 1, since the harness has no state; cover at depth 1
      - smtbmc with Bitwuzla; cover with Yices
-     - 25 s
+     - 24 s
      - pass
    * - one configuration per frame
      - ``lrp_cfg_formal`` around ``lrp_regs``
@@ -1300,9 +1300,9 @@ CPU time of the whole process tree, front end and solvers included. The machine 
 a load of 17 to 24 on its 8 cores. The tasks that ``make formal`` runs took 1,327 s, of which
 the two bounded packer tasks took 649 s. The rows of ``lrp_hist`` and ``lrp_ecc`` come from later
 runs, after ECC was added, on a shared machine with each job pinned to cores 2 to 5 of 6. Their
-four tasks took 274.7 s, against 110.9 s for the histogram proof before, which puts the sum of
-the tasks near 1,491 s. Run as whole jobs with the runner's command, the histogram job took
-235.7 s of user CPU (234 s of wall time) and the codec job 24.9 s (25 s).
+four tasks took 245.9 s, against 110.9 s for the histogram proof before, which puts the sum of
+the tasks near 1,462 s. Run as whole jobs with the runner's command, the histogram job took
+224.6 s of user CPU (223 s of wall time) and the codec job 23.5 s (24 s).
 
 .. list-table:: CPU time per task, one run each
    :header-rows: 1
@@ -1317,13 +1317,13 @@ the tasks near 1,491 s. Run as whole jobs with the runner's command, the histogr
      - ``prove``
      - smtbmc, Bitwuzla
      - k-induction, depth 1
-     - 117.5 s
+     - 96.6 s
      - pass
    * - ``lrp_hist``
      - ``cover``
      - smtbmc, Bitwuzla
      - cover, depth 22
-     - 134.1 s
+     - 126.2 s
      - pass
    * - ``lrp_ecc``
      - ``prove``
@@ -1566,7 +1566,8 @@ third frame of each six when that frame falls on the watched buffer.
 ``hist_formal_sim`` runs the same properties as concurrent assertions over 48 frames with
 random stalls, random traffic, walks, queue overflows and saturating runs, and tries a flip in
 5% of the cycles, half of them on the watched row, offered only when the harness allows it.
-With seed 1 it made 152 flips, and 138 corrected reads were counted on ``ecc_events_o``.
+In the simulator with seed 1 it made 152 flips, and 138 corrected reads were counted on
+``ecc_events_o``.
 
 Histogram row code
 ~~~~~~~~~~~~~~~~~~
@@ -1645,7 +1646,7 @@ each. A bug counts as caught only when both fail.
    * - ``lrp_hist_readout``
      - the readout delivers its rows as read, without their correction
      - induction fails on the stretch balances
-     - stretch balances fail at cycle 37,930, word balance at 37,935
+     - stretch balances fail at cycle 37,931, word balance at 37,935
 
 The histogram proof takes the decoders' outputs from the contract, so a bug inside
 ``lrp_ecc_dec`` is caught there only by the testbench's contract check (with the correction of data

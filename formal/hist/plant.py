@@ -41,10 +41,11 @@ BUGS = {
     # The readout delivers its rows as read, without their correction.
     "readout_correction_dropped": [
         ("lrp_hist_readout.sv",
-         "      decode_data_q     <= fetch_data;\n",
-         "      for (int unsigned lane = 0; lane < BinsPerGroup; lane++) begin\n"
-         "        decode_data_q[lane] <= fetch_word[lane][EccDataWidth-1:0];\n"
-         "      end\n"),
+         "        held_q[decode_set][lane] <= decode_data[lane][EccDataWidth-1:CountWidth];\n",
+         "        held_q[decode_set][lane] <= decode_word_q[lane][EccDataWidth-1:CountWidth];\n"),
+        ("lrp_hist_readout.sv",
+         "        default: decode_beat.counts[lane] = decode_data[lane][CountWidth-1:0];\n",
+         "        default: decode_beat.counts[lane] = decode_word_q[lane][CountWidth-1:0];\n"),
     ],
 }
 
