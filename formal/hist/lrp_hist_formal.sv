@@ -30,7 +30,8 @@ module lrp_hist_formal
     input buffer_t                        flip_buffer_i,
     input logic         [   BankBits-1:0] flip_bank_i,
     input logic         [    RowBits-1:0] flip_row_i,
-    input logic         [EccBitWidth-1:0] flip_bit_i
+    input logic         [EccBitWidth-1:0] flip_bit_i,
+    input ecc_inject_t                    inject_i
 );
   `include "lrp_assert.svh"
 
@@ -79,7 +80,7 @@ module lrp_hist_formal
       .ecc_events_o      (ecc_events),
       .ecc_capture_o     (),
       .ecc_ue_flags_o    (),
-      .ecc_inject_i      ('0),
+      .ecc_inject_i      (inject_i),
       .ecc_inject_fired_o()
   );
 
@@ -360,13 +361,19 @@ module lrp_hist_formal
     end
   end
 
-  // Every word that the unit writes must be a code word of its own row
+  // Every word that the unit writes, before an injected flip, must be a code word of its own row
+  ecc_word_t [NumBuffers-1:0][BankCount-1:0] write_injected;
+  ecc_word_t [NumBuffers-1:0][BankCount-1:0] write_unflipped;
+
   always_comb begin
     for (int unsigned buffer = 0; buffer < NumBuffers; buffer++) begin
       for (int unsigned bank = 0; bank < BankCount; bank++) begin
-        write_coded[buffer][bank] = u_hist.ram_write_data[buffer][bank][
+        write_injected[buffer][bank] = u_hist.inject_fire[buffer][bank] ? u_hist.inject_mask : '0;
+        write_unflipped[buffer][bank] = u_hist.ram_write_data[buffer][bank]
+            ^ write_injected[buffer][bank];
+        write_coded[buffer][bank] = write_unflipped[buffer][bank][
             EccWordWidth-1:EccDataWidth] == ecc_check(
-          u_hist.ram_write_data[buffer][bank][EccDataWidth-1:0],
+          write_unflipped[buffer][bank][EccDataWidth-1:0],
           ecc_addr_of(
             buffer_t'(buffer), hist_row_t'(u_hist.ram_write_row[buffer][bank]))
         );
@@ -388,7 +395,7 @@ module lrp_hist_formal
           for (int unsigned row = 0; row < Rows; row++) begin
             if (u_hist.ram_write_enable[buffer][bank]
                 && u_hist.ram_write_row[buffer][bank] == RowBits'(row)) begin
-              flipped_q[buffer][bank][row] <= '0;
+              flipped_q[buffer][bank][row] <= write_injected[buffer][bank];
               coded_q[buffer][bank][row]   <= write_coded[buffer][bank];
             end else if (flip_hits[buffer][bank][row]) begin
               flipped_q[buffer][bank][row] <= flip_mask;
@@ -422,6 +429,10 @@ module lrp_hist_formal
   logic flip_in_flight;
   logic flip_accessed;
   logic flip_legal;
+  logic inject_single;
+
+  // ECC_INJECT may flip one bit of a write, as the adversary does between accesses
+  assign inject_single = !inject_i.double_bit || inject_i.bit_a == inject_i.bit_b;
 
   logic [BankCount-1:0] bank_holds_flip_row;
 
@@ -886,6 +897,7 @@ module lrp_hist_formal
   `LRP_ASSUME(FrameDoneLegal, frame_done_legal, clk_i, rst_ni)
   `LRP_ASSUME(WatchHeld, $stable({watch_buffer_i, watch_channel_i, watch_bin_i}), clk_i, rst_ni)
   `LRP_ASSUME(FlipLegal, flip_legal, clk_i, rst_ni)
+  `LRP_ASSUME(InjectSingle, inject_single, clk_i, rst_ni)
   `LRP_ASSUME(ReadDataModelled, read_data_modelled, clk_i, rst_ni)
   `LRP_ASSUME(DecodersKept, decoders_kept, clk_i, rst_ni)
   `LRP_ASSERT(WordBalanced, word_balanced, clk_i, rst_ni)
@@ -921,6 +933,7 @@ module lrp_hist_formal
       assume (close_legal);
       assume (frame_done_legal);
       assume (flip_legal);
+      assume (inject_single);
     end
     assume (read_data_modelled);
     if (started_q && rst_ni) begin
@@ -1530,6 +1543,7 @@ module lrp_hist_formal
       cover (beat_done && beat_watched && walk_q && walk_long_q && sent_q != '0);
       cover (beat_done && beat_watched && dropped_q != '0 && beat_count != '0);
       cover (ecc_events.ce != '0);
+      cover (u_hist.ecc_inject_fired_o && inject_i.bit_a < EccBitWidth'(EccWordWidth));
     end
   end
 `endif

@@ -31,6 +31,7 @@ module tb_lrp_hist_formal;
   logic [1:0] flip_bank;
   logic [RowBits-1:0] flip_row;
   logic [EccBitWidth-1:0] flip_bit;
+  ecc_inject_t inject = '0;
 
   lrp_hist_formal u_harness (
       .clk_i            (clk),
@@ -50,7 +51,8 @@ module tb_lrp_hist_formal;
       .flip_buffer_i    (flip_buffer),
       .flip_bank_i      (flip_bank),
       .flip_row_i       (flip_row),
-      .flip_bit_i       (flip_bit)
+      .flip_bit_i       (flip_bit),
+      .inject_i         (inject)
   );
 
   int unsigned seed;
@@ -63,9 +65,32 @@ module tb_lrp_hist_formal;
   int unsigned flips = 0;
   int unsigned flips_refused = 0;
   int unsigned corrected = 0;
+  int unsigned injections = 0;
   int unsigned cycles = 0;
   int unsigned flip_rate = 5;  // percent of cycles that try a flip
   logic watch_flipped = 1'b0;
+
+  // INJECTIONS
+  // A single-bit injection is armed now and then on a random row or bank, and stays armed until
+  // it fires, as the registers hold it. An index of 72 or more flips nothing.
+  logic inject_fired = 1'b0;
+
+  always @(negedge clk) begin
+    if (!rst_n || inject_fired) begin
+      inject = '0;
+    end else if (!inject.armed && $urandom_range(999) < 5) begin
+      inject.armed = 1'b1;
+      inject.bit_a = EccBitWidth'($urandom_range(79));
+      inject.bank = bank_t'($urandom_range(BankCount - 1));
+      inject.row = hist_row_t'($urandom_range((1 << RowBits) - 1));
+      inject.any_row = 1'($urandom_range(1));
+    end
+  end
+
+  always @(posedge clk) begin
+    inject_fired = rst_n && u_harness.u_hist.ecc_inject_fired_o;
+    if (inject_fired) injections++;
+  end
 
   // CONSUMERS AND FRAME DONE
   // Both consumers stall at random. A frame is done a few cycles after its last beat left.
@@ -277,9 +302,9 @@ module tb_lrp_hist_formal;
              checks, checks_with_loss, checks_with_drops, checks_after_flip);
     $display("checks after a lane walk %0d, flips %0d (%0d refused), corrected reads %0d",
              checks_after_walk, flips, flips_refused, corrected);
-    $display("frames done %0d", frames_done);
+    $display("frames done %0d, injections fired %0d", frames_done, injections);
     if (checks < Frames / 4 || checks_with_loss == 0 || checks_with_drops == 0
-        || checks_after_flip == 0 || checks_after_walk == 0 || corrected == 0) begin
+        || checks_after_flip == 0 || checks_after_walk == 0 || corrected == 0 || injections == 0) begin
       $display("FAIL tb_lrp_hist_formal too few cases");
       $fatal(1, "coverage of the harness");
     end
