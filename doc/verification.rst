@@ -1498,7 +1498,9 @@ and the ingress keep:
 - one close per frame, for an ACCUMULATING buffer,
 - a frame done only for a PROCESSING buffer whose last beat both consumers have taken.
 
-Both consumers stall freely, and ``ecc_inject_i`` is held at zero. The proof follows one word
+Both consumers stall freely. ``ecc_inject_i`` is free apart from double injections (DOUBLE set
+with BIT_B other than BIT_A), and the harness may hold ARMED or drop it in any cycle. The proof
+follows one word
 (buffer, channel and bin), chosen by the solver and held for the whole trace, so it holds for
 every word. It counts the word's events from its buffer's boundary and asserts the following.
 
@@ -1510,7 +1512,7 @@ every word. It counts the word's events from its buffer's boundary and asserts t
   the cycle before.
 - No read is ever classified uncorrectable, and no beat carries ``ue``.
 - Every word written to a RAM, by an update, the readout's clear or the init sweep, is a code
-  word of its own row.
+  word of its own row before the flip of a fired injection.
 - During a row lane walk no lane of the watched buffer is refused, so every update of the walk
   lands.
 
@@ -1523,7 +1525,9 @@ last write, no write or read of that row happens in the same cycle, and no updat
 read it without having written it back, that is no entry of the row at the issue, decode, add or
 write stage of its bank. Such a flip is read at the row's next access, an update or the readout,
 and corrected there. A flip into a row that an update is rewriting is overwritten by that write
-and lies outside the adversary, as in the specification (ECC on the histogram SRAM).
+and lies outside the adversary, as in the specification (ECC on the histogram SRAM). A fired
+injection leaves its flip in the written word, and the harness keeps it as the row's flip, so
+the adversary cannot add a second flip to that row before its next write.
 
 A row lane walk starts at the watched buffer's boundary with every bank queue empty and no
 combined lane valid. Until the buffer's close, every cycle with updates has all four events on
@@ -1557,16 +1561,17 @@ was a code word, and for each RAM's read register the row it read. The invariant
 read the unit's internal state by hierarchical reference.
 
 The covers reach, within 20 steps, a beat of the word, a beat of the word after a flip of its
-row, a beat of the word after a walk of three or more cycles, a beat after drops of the word,
-and a corrected read. A 16-bit count needs more than 16,000 cycles of four events to saturate,
+row, a beat of the word after a walk of three or more cycles, a beat after drops of the word, a
+corrected read and an injection that flips a stored bit. A 16-bit count needs more than 16,000 cycles of four events to saturate,
 so no cover reaches saturation. The induction step starts from any state that meets the
 invariants, saturated words included, and ``hist_formal_sim`` saturates the watched word in the
 third frame of each six when that frame falls on the watched buffer.
 
 ``hist_formal_sim`` runs the same properties as concurrent assertions over 48 frames with
-random stalls, random traffic, walks, queue overflows and saturating runs, and tries a flip in
-5% of the cycles, half of them on the watched row, offered only when the harness allows it.
-In the simulator with seed 1 it made 152 flips, and 138 corrected reads were counted on
+random stalls, random traffic, walks, queue overflows and saturating runs. It tries a flip in 5%
+of the cycles, half of them on the watched row, offered only when the harness allows it, and
+arms a single-bit injection in about 0.5% of the cycles, held until it fires. In the simulator
+with seed 1 it made 141 flips, 25 injections fired, and 150 corrected reads were counted on
 ``ecc_events_o``.
 
 Histogram row code

@@ -159,6 +159,8 @@ module tb_lrp_hist_formal;
     end
   end
 
+  logic aim_readout;
+
   initial begin
     flip_valid = 1'b0;
     flip_buffer = '0;
@@ -177,7 +179,11 @@ module tb_lrp_hist_formal;
       end
       #0.1;
       flip_valid = 1'b0;
-      if (rst_n && $urandom_range(99) < flip_rate) begin
+      // The readout sees a flip of the watched row only between the close and the row's read,
+      // so flips come more often there, half of them on the watched word's own bits.
+      aim_readout = u_harness.state[watch_buffer] inside {BufferDraining, BufferProcessing}
+          && !u_harness.word_read_q;
+      if (rst_n && $urandom_range(99) < (aim_readout ? 40 : flip_rate)) begin
         flip_buffer = buffer_t'($urandom_range(1));
         flip_bank = 2'($urandom_range(BankCount - 1));
         flip_row = RowBits'($urandom_range((1 << RowBits) - 1));
@@ -187,6 +193,10 @@ module tb_lrp_hist_formal;
           flip_buffer = watch_buffer;
           flip_bank = u_harness.watch_bank;
           flip_row = u_harness.watch_row;
+          if (aim_readout) begin
+            flip_bit =
+                EccBitWidth'(CountWidth * u_harness.watch_lane + $urandom_range(CountWidth - 1));
+          end
         end
         flip_valid = 1'b1;
         #0.1;
