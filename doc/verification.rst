@@ -1211,14 +1211,14 @@ traffic (``hist_formal_sim``, ``ecc_formal_sim``, ``dma_formal_sim``, ``dma_bind
      - 2 channels, 16 bins, 4 banks of 2 rows, queues of 2, skid of 2, 16-bit counts
      - unbounded, k-induction at depth 1; covers to depth 22
      - smtbmc with Bitwuzla
-     - 223 s
+     - 258 s
      - pass
    * - histogram row code
      - ``lrp_ecc_formal`` around ``lrp_ecc_enc`` and four ``lrp_ecc_dec``
      - full size: 64 data bits, 8 check bits, 11 address bits
      - complete at depth 1, since the harness has no state; cover at depth 1
      - smtbmc with Bitwuzla; cover with Yices
-     - 24 s
+     - 26 s
      - pass
    * - one configuration per frame
      - ``lrp_cfg_formal`` around ``lrp_regs``
@@ -1299,10 +1299,11 @@ We ran each task of every job except the DMA job on its own, with the command th
 CPU time of the whole process tree, front end and solvers included. The machine was shared, with
 a load of 17 to 24 on its 8 cores. The tasks that ``make formal`` runs took 1,327 s, of which
 the two bounded packer tasks took 649 s. The rows of ``lrp_hist`` and ``lrp_ecc`` come from later
-runs, after ECC was added, on a shared machine with each job pinned to cores 2 to 5 of 6. Their
-four tasks took 245.9 s, against 110.9 s for the histogram proof before, which puts the sum of
-the tasks near 1,462 s. Run as whole jobs with the runner's command, the histogram job took
-224.6 s of user CPU (223 s of wall time) and the codec job 23.5 s (24 s).
+runs, after ECC was added, on a shared machine with each job pinned to cores 2 to 5 of 6. The
+histogram tasks' times are the process times that SymbiYosys reported in one run of the whole
+job. The four tasks took 278 s, against 110.9 s for the histogram proof before, which puts the
+sum of the tasks near 1,494 s. Run as whole jobs with the runner's command, the histogram job
+took 252.7 s of user CPU (258 s of wall time) and the codec job 25.0 s (26 s).
 
 .. list-table:: CPU time per task, one run each
    :header-rows: 1
@@ -1317,13 +1318,13 @@ the tasks near 1,462 s. Run as whole jobs with the runner's command, the histogr
      - ``prove``
      - smtbmc, Bitwuzla
      - k-induction, depth 1
-     - 96.6 s
+     - 129 s
      - pass
    * - ``lrp_hist``
      - ``cover``
      - smtbmc, Bitwuzla
      - cover, depth 22
-     - 126.2 s
+     - 126 s
      - pass
    * - ``lrp_ecc``
      - ``prove``
@@ -1569,10 +1570,12 @@ third frame of each six when that frame falls on the watched buffer.
 
 ``hist_formal_sim`` runs the same properties as concurrent assertions over 48 frames with
 random stalls, random traffic, walks, queue overflows and saturating runs. It tries a flip in 5%
-of the cycles, half of them on the watched row, offered only when the harness allows it, and
-arms a single-bit injection in about 0.5% of the cycles, held until it fires. In the simulator
-with seed 1 it made 141 flips, 25 injections fired, and 150 corrected reads were counted on
-``ecc_events_o``.
+of the cycles, half of them on the watched row, and offers it only when the harness allows it.
+Between the watched buffer's close and the read of the watched row it tries one in 40% of the
+cycles, half of them on the watched word's own bits, because only those flips reach the
+readout's correction. It arms a single-bit injection in about 0.5% of the cycles, held until it
+fires. In the simulator with seed 1 it made 208 flips, 25 injections fired, and 195 corrected
+reads were counted on ``ecc_events_o``.
 
 Histogram row code
 ~~~~~~~~~~~~~~~~~~
@@ -1635,27 +1638,27 @@ each. A bug counts as caught only when both fail.
    * - ``lrp_hist_bank``
      - a merge into the entry one stage ahead drops the increment of lane 3
      - induction fails on the stretch balances
-     - stretch balances fail at cycle 17,696, word balance at 17,777
+     - stretch balances fail at cycle 17,695, word balance at 17,774
    * - ``lrp_hist_bank``
      - an entry two stages behind its row takes the previous write (stale forward)
      - induction fails on the add stage's base
-     - stretch balances fail at cycle 24, word balance at 63
+     - stretch balances fail at cycle 24, word balance at 61
    * - ``lrp_hist_bank``
      - an entry three stages behind its row takes its own read, which misses that write
      - induction fails on the add stage's base
-     - stretch balances fail at cycle 29, word balance at 63
+     - stretch balances fail at cycle 29, word balance at 61
    * - ``lrp_hist_bank``
      - the update path adds to the row as read, without its correction
      - induction fails on the add stage's base
-     - stretch balances fail at cycle 17,875, word balance at 18,002
+     - stretch balances fail at cycle 179, word balance at 17,184
    * - ``lrp_hist_readout``
      - the readout delivers its rows as read, without their correction
      - induction fails on the stretch balances
-     - stretch balances fail at cycle 37,931, word balance at 37,935
+     - word balance and stretch balances fail at cycle 61
 
 The histogram proof takes the decoders' outputs from the contract, so a bug inside
 ``lrp_ecc_dec`` is caught there only by the testbench's contract check (with the correction of data
-bits 56 to 63 dropped, the contract check of ``hist_formal_sim`` failed at cycle 180) and by
+bits 56 to 63 dropped, the contract check of ``hist_formal_sim`` failed at cycle 66) and by
 the codec proof.
 
 DMA bursts
