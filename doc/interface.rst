@@ -774,7 +774,7 @@ could see it, and otherwise stays armed for a later write. When it fires, the st
 that one write has bit BIT_A inverted, and bit BIT_B too when DOUBLE is set. An index of 72 or
 more inverts nothing, and DOUBLE with BIT_B equal to BIT_A inverts one bit. The write's other
 effects are unchanged. Firing clears ARMED and sets ``ECC_STATUS.INJECT_FIRED``. With two
-matching writes in one cycle, the one to buffer 0 takes the flip. Nothing is flipped while ARMED
+matching writes in one cycle that may both take the flip, the one to buffer 0 takes it. Nothing is flipped while ARMED
 is clear, and reset clears ARMED.
 
 Scope. Only the histogram banks are protected. The eye-safety ring, the spatial filter's ring and
@@ -2301,7 +2301,8 @@ Where requests meet
        after that cycle
    * - an armed injection and a matching write whose row has a younger update in flight
      - no flip; the injection stays armed for a later matching write
-   * - matching writes to both buffers of the injection's bank in one cycle
+   * - matching writes to both buffers of the injection's bank in one cycle, neither with a
+       younger update of its row in flight
      - the write to buffer 0 takes the flip
    * - a limiter refusal on a frame's last slot
      - the frame still closes at its scheduled time with the fired count
