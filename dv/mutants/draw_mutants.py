@@ -29,7 +29,7 @@ UNITS = [
     ("regs", ["lrp_regs"], "regs"),
     ("shot", ["lrp_shot", "lrp_safety"], "shot"),
     ("ingress", ["lrp_ingress"], "ingress"),
-    ("hist", ["lrp_hist"], "hist"),
+    ("hist", ["lrp_hist", "lrp_ecc"], "hist"),
     ("bgest", ["lrp_bgest", "lrp_log2", "lrp_divider"], "bgest"),
     ("spatial", ["lrp_spatial"], "spatial"),
     ("mf", ["lrp_mf"], "mf"),
