@@ -5,8 +5,8 @@ histogramming and ranging processor. It takes four TDC events per cycle at 333 M
 1,024 bins of 16 bits per channel in ping-pong SRAM, finds up to four echoes per channel with
 sub-bin range, intensity and confidence, and streams point records and histogram dumps over AXI.
 Firmware drives it through APB4 registers. This is release 1.0 with fine-window pile-up
-correction, spatial filtering, per-channel adaptive shot counts and packed histogram dumps
-added, and the ID register reads version 1.4.
+correction, spatial filtering, per-channel adaptive shot counts, packed histogram dumps and
+ECC on the histogram SRAM added, and the ID register reads version 1.5.
 
 ```
           APB4 ──► lrp_regs ◄──────────── counters, status, frame done ─────────────┐
@@ -15,7 +15,7 @@ added, and the ID register reads version 1.4.
 laser_trig_o ◄─ lrp_shot ── shot contexts, closes ──► lrp_ingress ◄── TDC markers     │
 spad_gate_o  ◄─    │ (limiter, slot selection)             │     ◄── 4 event lanes    │
 frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle             │
-                   └──────────── lrp_hist (2 buffers x 16 banks, combining RMW)      │
+                   └──────────── lrp_hist (2 buffers x 16 banks, SEC-DED row RMW)    │
                                           │ readout, 4 bins per cycle, clear on read │
                        ┌──────────────────┴─────────────────────┐                    │
                        ▼                                        ▼                    │
@@ -67,6 +67,13 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
   and a trailer with the frame's length. A frame is 197 to 8,389 beats against 8,192 raw. The
   format is bound at the pass start, which is the packer's input, and a last-dump register set
   and `sw/lrp_dump.c`, firmware's decoder, go with it.
+- Every histogram bank row (four counts of one channel) is stored under a (72,64) Hsiao SEC-DED
+  code over its data and its address, in a ninth check macro per bank. Single-bit errors are
+  corrected and scrubbed by the next access and counted, double-bit errors and one- or two-bit
+  address faults are counted and flag the channel, which then reports no echoes (with SPATIAL
+  its neighbours of nonzero weight too) and leaves its zoom tracks and AUTO entry unchanged.
+  Per-frame counts and masks, saturating counters, sticky status with interrupts, a first-UE
+  capture and a one-shot ECC_INJECT for self-test go with it.
 
 The block is specified in [doc/interface.rst](doc/interface.rst), the units' boundaries in
 [doc/microarchitecture.rst](doc/microarchitecture.rst), verification in
