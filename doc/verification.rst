@@ -1075,6 +1075,124 @@ to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall ti
 the packer. We ran neither ``make test-four-state`` nor ``make coverage``
 on these cases.
 
+ECC on the histogram SRAM
+-------------------------
+
+The cases of ECC plant faults in the stored rows of the histogram banks and judge what the ports
+show against the model, which applies the row code bit for bit from the interface specification.
+The top-level cases are named ``top_ecc_*``, and each runs only a few frames, because they check
+error handling rather than accuracy.
+
+Planting faults
+~~~~~~~~~~~~~~~
+
+The simulation build of ``lrp_hist_ram`` keeps its rows in behavioural arrays laid out as the
+macros are (eight data arrays and a check array written by byte mask), and it has a testbench-only
+backdoor: peek, poke, flip one stored bit, and a one-shot override of the next read of a row. The
+top-level testbench reaches it through ``tb_lrp_hist_backdoor``, whose tasks are described in the
+unit note of the histogram. ``tb_lrp_hist_faults`` reads ``faults.txt`` of the case folder, which
+the model's generator writes, and applies each line at the falling edge of its cycle:
+
+- an anchor (``sync n``, the n-th ``frame_sync_o`` pulse of the epoch, ``trailer n``, the n-th
+  accepted trailer, or ``release``, the first cycle after the internal reset) and an offset in
+  cycles;
+- ``flip`` with one or two stored bit indices, or ``fault`` with a buffer and a row difference,
+  which makes the next read of the row return the word of the other row or buffer as it stood
+  when the fault was planted.
+
+It logs the cycle of every applied fault to ``obs/faults.txt``, and a line that cannot be
+applied fails the run. ``peeks.txt`` asks the testbench to check that a row holds its zero code
+word or a valid code word at a given cycle, which the cases use after the init sweep and after a
+readout.
+
+The model does not place the internal row reads in time. It uses the spans that the
+specification gives: an update reads and writes its row after its lane cycle and no later than
+t + 30, and the readout reads no row before the buffer's move to PROCESSING. A fault whose
+outcome depends on where in such a span the access falls fails the case as ambiguous, so the
+cases plant faults in rows with nothing in flight: in rows that no event of the frame reaches,
+from C_f + 2 in rows that the last shot leaves alone, or after a trailer in FREE buffers. An
+injection is judged only when its first write is certain, and the first-UE capture only where
+one UE is the first beyond doubt (otherwise the read is noted and left to the bits that do not
+depend on the order).
+
+Cases
+~~~~~
+
+.. list-table:: Top-level cases of ECC
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - what it checks
+   * - ``top_ecc_single_accumulate``
+     - each of the 72 stored bits flipped in an accumulating row, in each of two frames, one CE
+       per flip at the next update, points and images exact
+   * - ``top_ecc_single_readout``
+     - each of the 72 stored bits flipped in a row before its readout, in each of two frames
+   * - ``top_ecc_double_zoom``, ``top_ecc_double_spatial``, ``top_ecc_double_adapt``
+     - double flips with zoom AUTO windows, with SPATIAL at COLS 8 and with ADAPT AUTO: the
+       flagged channels and, with SPATIAL, their neighbours of nonzero weight report no echoes,
+       tracks and AUTO entries are held, every other channel is unchanged; also the capture's
+       hold and re-arm, W1C, COUNTER_CLEAR, interrupts 11 and 12 and the LF and LD masks
+   * - ``top_ecc_free_sweep``
+     - flips in the release cycle that the init sweep must erase, and flips in FREE rows counted
+       by the next frame on the buffer
+   * - ``top_ecc_address``
+     - address faults of one and two bits, of the row and of the buffer, each a UE with the
+       address syndrome
+   * - ``top_ecc_hot_bin``
+     - the hot bin and the four-lane pattern at four events a cycle with zero drops, flips
+       overwritten in flight, an injection armed on the hot row
+   * - ``top_ecc_random``
+     - 96 random single flips over 10 frames in all 32 banks of both buffers, every point and
+       dumped bin as the model's and the CE count equal to the flips
+   * - ``top_ecc_inject``
+     - injections in the update path and in the readout's clear, an index of 72 or more, one left
+       armed, the read-back of the fields
+   * - ``top_ecc_reset``
+     - a reset with flips stored and an injection armed
+   * - ``top_ecc_capture_order``
+     - two UEs decoded in one readout cycle, captured by the lower bank
+   * - ``top_ecc_spatial_latency``
+     - the long-range latency case with SPATIAL at COLS 8 and flips, within 20,000 cycles
+
+Every earlier top-level case runs unchanged on version 1.5 and gives its earlier points, trailers
+and images. The cases read the new ID, and the model's own rules changed only where the
+specification changed for every setting (trailer bit 56, the 1,024-cycle init sweep, the
+saturation interrupt's range and the latest move to PROCESSING).
+
+Unit tests
+~~~~~~~~~~
+
+- ``hist_seed1`` to ``hist_seed3`` and ``hist_ecc_seed4`` and ``hist_ecc_seed5`` drive
+  ``lrp_hist`` alone. A scoreboard follows every planted flip from the RAM ports and the buffer
+  states, never from the bank pipelines, and checks ``ecc_events_o``, the capture and all 128 UE
+  flags in every cycle. The sub-tests are 100,000 events of the four-lane pattern at four a cycle
+  with no drop, the hot bin and the four-lane pattern with flips and an armed injection, random
+  flips under overlapping frames, double flips and address faults through the read override,
+  injections (single, double, any row, on a readout clear, armed during the init sweep) and reset.
+- ``hist_ram_seed1``, ``hist_ram_seed2`` and ``hist_ram_asap7`` check the row RAM's mapping onto
+  its data and check RAMs against a reference array, in the simulation build and on the macro
+  model. ``hist_readout_seed1`` and ``hist_readout_seed2`` check the readout's held lanes, its
+  zero code word clear, its reports and four bins a cycle.
+- The processing units each have cases with the flag set (``bgest_ue_*``, ``spatial_ue_*``,
+  ``mf_ue_bp2``, ``peak_ue*``, ``range_ue*``, ``zoom_ue*``, ``adapt_ue_*``, ``out_ue_*``), and the
+  register file's testbench has cases for every new register and rule.
+
+Not covered
+~~~~~~~~~~~
+
+- Two update-path UEs in one cycle and the tie of both buffers of one bank in the capture are not
+  exercised by a test. Saturating ECC counters are exercised only in the register file's unit
+  testbench.
+- The ``poke`` task of the backdoor is not used by a top-level case, and flips during the init
+  sweep are planted only in the release cycle.
+- Under sustained traffic on one row an armed injection on that row waits until the row is
+  quiet, as the specification has it, so a self-test on a hot row can wait for a long time.
+- The checker leaves ``ECC_UE_CAPTURE`` unjudged wherever the order of two UEs is free.
+- For the 32 of 2,048 row addresses whose zero code word is all zeros, a row that reads as all
+  zeros is taken as clean.
+
 Unit test vectors
 -----------------
 
