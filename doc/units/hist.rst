@@ -356,9 +356,27 @@ them when the buffer enters DRAINING and in every cycle it is PROCESSING.
    * - ``overflow``
      - four new addresses of one bank in every cycle, which must drop and count
    * - ``reset``
-     - reset in the middle of traffic, then a full frame
+     - reset in the middle of traffic, then a full frame, with an injection armed during the
+       init sweep that must wait for a later write
+   * - ``four_lanes``
+     - 100,000 events at four per cycle on one bin that moves cycle by cycle over the four lanes
+       of one row
+   * - ``hot_flips``
+     - the one-bin and four-lane patterns over 100,000 events each with planted flips and an
+       injection armed on the hot row
+   * - ``flips``
+     - random flips under overlapping frames and random traffic
+   * - ``double``
+     - double flips at quiet times (data used as read, the channel flagged), a readout cycle
+       with two UEs, and address faults through the read override
+   * - ``inject``
+     - single, double and any-row injections between bursts, and one on a readout clear
 
-The first three print the measured drop count against the target of zero.
+The sub-tests from ``four_lanes`` on form the group ``ecc`` (``hist_ecc_seed4`` and
+``hist_ecc_seed5`` run it). A scoreboard follows every planted flip from the RAM ports and the
+buffer states only, and checks ``ecc_events_o``, the capture and all 128 UE flags in every cycle.
+The random, one-bin, wall, four-lane and hot-flip sub-tests print the measured drop count
+against the target of zero.
 
 Two more testbenches check the row RAM and the readout on their own.
 

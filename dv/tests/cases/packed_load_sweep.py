@@ -21,7 +21,7 @@ LOAD_RESULT = 7  # W + 7 (Update cycles)
 # measured on the design: with dither off the close follows from the profile, and the LD_INFO reads
 # of a first run showed the last offset that still took the new table. The same sweep shifted by
 # one cycle either way fails those reads, and so would a design whose readout starts elsewhere.
-FIRST_WORD = 14  # cycles after the frame's close
+FIRST_WORD = 15  # cycles after the frame's close
 
 
 def table(index, form):
