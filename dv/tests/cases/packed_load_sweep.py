@@ -21,6 +21,7 @@ LOAD_RESULT = 7  # W + 7 (Update cycles)
 # measured on the design: with dither off the close follows from the profile, and the LD_INFO reads
 # of a first run showed the last offset that still took the new table. The same sweep shifted by
 # one cycle either way fails those reads, and so would a design whose readout starts elsewhere.
+# Version 1.5 measured one cycle more than version 1.4, from the readout's decode stage.
 FIRST_WORD = 15  # cycles after the frame's close
 
 
