@@ -181,17 +181,17 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,863 cycles, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
 | firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
-| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22) all pass; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
-| deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer and of the DMA pass binding | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench, 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench | `make formal-bugs` |
-| deliberate test bugs against the register file's unit testbench | each caught | 51 of 51 | `make regs-bugs` |
+| proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22), and the histogram row code at full size (every data, address and one or two stored-bit flips or address-bit differences, depth 1 of a harness without state) all pass; the histogram proof runs on the version 1.5 unit at 2 channels, 16 bins and 4 banks of 2 rows with an adversary that flips one stored bit of a quiet row per cycle, with the RAM read data and the row decoders cut and the decoders replaced by the contract that the row code proof shows; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
+| deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer, of the DMA pass binding, of the row code and of the histogram | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench (6 of 6 with the flagged-channel bug of version 1.5), 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench, 4 of 4 by the row code proof and its testbench, 5 of 5 by the histogram proof and its testbench; the last two and the flagged-channel bug were run on 2026-12-21 on version 1.5, script by script, and the whole `make formal-bugs` was not run again | `make formal-bugs` |
+| deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers) | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, over all 212 tests that start a simulator, every one passing in Verilator, on 2026-12-21; the coverage list made from that run keeps 131 tests, 15 of the 96 top-level cases, which reach exactly the same points | `make coverage-select` |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 80 rows: 72 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 0 open | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +178 ps by ideal clocks and fan-out wires and +156 ps by the layout estimate on version 1.4 RTL (commit 3711476), every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`, the limit on the outer centroid weights; by the estimate from `lrp_hist`'s readout skid pointer into the packer's frame information register in `lrp_out`) | `make synth` |
-| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on the final RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL, unchanged since, for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL | `make pnr` |
-| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, unchanged since, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on the final RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL unchanged since, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved, and the synthesized and routed `lrp_out` of version 1.4 from the whole-block run, without hints | `make equiv` |
-| gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr and top_packed_zeros (packed dump frames of zeros) pass the testbench and the checker on the synthesized netlist of version 1.4 RTL (commit 3711476), from the unknown state, with no unknown output after reset | `make gls` |
-| area, whole block | | 509,472 cells (99,234 registers) and 342 register-file macros, 170,571 um2, on version 1.4 RTL | `make synth` |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 82 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); the 11 rows of the ECC draw (93 to 104, 95 replaced by 104) were run on 2026-12-21 by `make mutants MUTANT_ARGS="--ids ..."`, the other rows by CI | `make mutants`, `make mutants-equiv` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +209 ps by ideal clocks and fan-out wires and +222 ps by the layout estimate on version 1.5 RTL (commit 75670e5) on 2026-12-21, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`'s confidence divider; by the estimate from a histogram bank's decode stage into its add stage) | `make synth` |
+| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.4 RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
+| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap; not yet laid out on version 1.5, whose check macros double its macros to 64 at 8 channels) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on version 1.4 RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved, and the synthesized and routed `lrp_out` of version 1.4 from the whole-block run, without hints; of version 1.5 only the synthesized `lrp_regs` of its unit run was proved (on 2026-12-21), and the version 1.5 `lrp_hist` netlists were not compared | `make equiv` |
+| gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr and top_packed_zeros (packed dump frames of zeros) pass the testbench and the checker on the synthesized netlist of version 1.4 RTL (commit 3711476), from the unknown state, with no unknown output after reset; not yet run on version 1.5 | `make gls` |
+| area, whole block | | 543,818 cells (105,117 registers) and 374 register-file macros, 184,648 um2, on version 1.5 RTL; ECC adds 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
