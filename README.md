@@ -208,25 +208,30 @@ load of 21 to 26 on 8 cores.
 
 ### Synthesis by unit
 
-Measured by `make synth` on the whole block of version 1.4 RTL (commit 3711476) on 2026-12-21,
-with the units kept as modules. The run took about 2 minutes and 154 s of CPU on 3 threads.
-Slack is by ideal clocks and fan-out wires at the slow corner.
+Measured by `make synth` on the whole block of version 1.5 RTL (commit 75670e5) on 2026-12-21,
+with the units kept as modules. The run took 101 s and 149 s of CPU on 2 cores. Slack is by
+ideal clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 81,084 | 13,583 | 21,253 | 0 | 343 |
-| lrp_shot | 5,211 | 1,873 | 947 | 4 | 214 |
-| lrp_ingress | 53,694 | 8,173 | 9,013 | 0 | 771 |
-| lrp_hist | 50,202 | 77,466 | 7,776 | 256 | 718 |
-| lrp_bgest | 73,090 | 9,964 | 11,576 | 0 | 203 |
-| lrp_spatial | 46,611 | 27,656 | 7,946 | 76 | 368 |
-| lrp_mf | 51,821 | 7,260 | 7,741 | 0 | 752 |
-| lrp_peak | 16,833 | 2,760 | 3,574 | 0 | 259 |
-| lrp_range | 27,727 | 3,830 | 4,487 | 0 | 178 |
-| lrp_zoom | 29,384 | 4,752 | 6,786 | 0 | 813 |
-| lrp_adapt | 7,421 | 923 | 652 | 0 | 842 |
-| lrp_out | 66,386 | 12,331 | 17,481 | 6 | 391 |
-| whole block | 509,472 | 170,571 | 99,234 | 342 | 178 |
+| lrp_regs | 82,668 | 13,895 | 21,744 | 0 | 429 |
+| lrp_shot | 5,180 | 1,870 | 947 | 4 | 485 |
+| lrp_ingress | 52,877 | 8,150 | 9,013 | 0 | 867 |
+| lrp_hist | 86,691 | 91,472 | 13,107 | 288 | 616 |
+| lrp_bgest | 74,362 | 10,043 | 11,598 | 0 | 310 |
+| lrp_spatial | 46,851 | 27,682 | 7,967 | 76 | 360 |
+| lrp_mf | 51,712 | 7,257 | 7,743 | 0 | 743 |
+| lrp_peak | 16,753 | 2,750 | 3,576 | 0 | 254 |
+| lrp_range | 24,097 | 3,528 | 4,501 | 0 | 209 |
+| lrp_zoom | 29,065 | 4,740 | 6,786 | 0 | 313 |
+| lrp_adapt | 7,235 | 930 | 652 | 0 | 1,217 |
+| lrp_out | 66,319 | 12,329 | 17,481 | 6 | 444 |
+| whole block | 543,818 | 184,648 | 105,117 | 374 | 209 |
+
+ECC takes `lrp_hist` from 50,202 to 86,691 cells, 7,776 to 13,107 registers and 256 to 288
+macros against the version 1.4 run. The added registers are the bank pipelines' 72-bit decode,
+add and write stages, the readout's held lanes (48 counts) and decode stage, and the summing of
+the row reports. The 32 check macros hold one byte per data macro.
 
 The pre-window counts double the ingress (4,096 more flops), and the fine-window pass adds about
 12,000 cells to `lrp_bgest`. The spatial filter's ring holds 76 register-file macros, and its
