@@ -290,6 +290,35 @@ Each line is a failing test, a missed target, a feature not yet built or a weakn
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
 is listed in `dv/known_failures.txt`.
 
+- ECC: `lrp_hist` was not laid out again at 8 channels with its check macros, so the routed
+  figures and the routed-netlist equivalence of the changed units (`lrp_hist`, and the units
+  that carry the UE flag) and `make gls` on version 1.5 are still owed. Whole-block synthesis of
+  version 1.5 meets every endpoint (`make synth`).
+- ECC: mutant 99 survives unproved. It sets the reset value of the background unit's UE flag,
+  which the first beat of a channel overwrites, and under the readout's order the first beat
+  after reset starts a channel. The unit alone accepts any first beat, so the equivalence prover
+  finds a difference, and no test can reach it without breaking the unit's input order. It is
+  listed in `dv/known_failures.txt`.
+- ECC: the coverage list was not made again after ECC. `make coverage` runs the list and every
+  test that it does not name, which includes every new test.
+- ECC: the histogram proof runs at 2 channels, 16 bins and 4 banks of 2 rows, with the RAM read
+  data and the row decoders cut and the decoders replaced by the contract that the row code
+  proof shows. Its adversary flips at most one stored bit of a quiet row per cycle, and its
+  injections are single-bit. It asserts conservation, no UE and valid code words, but not the CE
+  counts, the first-UE capture, the UE flags or the injection's fire and refusal, which the unit
+  and top-level tests check.
+- ECC: the last shot to last point at the long-range setting with SPATIAL at COLS 8 is 19,901
+  cycles against the limit of 20,000, 99 cycles of margin, one cycle more than version 1.4 from
+  the readout's decode stage.
+- ECC: under sustained traffic on one row an armed injection on that row waits until the row is
+  quiet, as the specification requires, so a self-test aimed at a hot row can wait indefinitely.
+- ECC: the zero code word is all zeros for 32 of the 2,048 row addresses, so at those rows a word
+  stuck at all zeros reads as a clean zero row.
+- ECC: the deliberate test bugs of version 1.5 that the unit notes of the processing units and
+  the histogram list were applied by scripts kept outside the repository, so those tables cannot
+  be rerun from it. The planting scripts of the proofs and of the register file are committed.
+- ECC: the simulator warns of a second writer on the behavioural row RAM's arrays, which the
+  testbench backdoor writes from outside their always block.
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
   dark channel at zero ambient raises its shift. The interface specification leaves the mark to
   firmware.
