@@ -314,9 +314,10 @@ is listed in `dv/known_failures.txt`.
   quiet, as the specification requires, so a self-test aimed at a hot row can wait indefinitely.
 - ECC: the zero code word is all zeros for 32 of the 2,048 row addresses, so at those rows a word
   stuck at all zeros reads as a clean zero row.
-- ECC: the deliberate test bugs of version 1.5 that the unit notes of the processing units and
-  the histogram list were applied by scripts kept outside the repository, so those tables cannot
-  be rerun from it. The planting scripts of the proofs and of the register file are committed.
+- ECC: the deliberate test bugs of version 1.5 that the unit notes of the processing units list,
+  and six against the histogram's unit testbench, were applied by scripts kept outside the
+  repository, so they cannot be rerun from it. The planting scripts of the proofs and of the
+  register file are committed.
 - ECC: the simulator warns of a second writer on the behavioural row RAM's arrays, which the
   testbench backdoor writes from outside their always block.
 - Adaptive shot counts: validation accepts INT_HIGH of 0 in AUTO, with which one stray count on a
