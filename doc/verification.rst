@@ -461,7 +461,8 @@ What leaves CI
   (``top_safety_dither``), the three gate-level cases (``top_coarse_basic``, ``top_dma_slverr``,
   ``top_packed_zeros``), and the first frames of each feature (``top_zoom_auto``,
   ``top_fine_short_frame``, ``top_spatial_short_frame``, ``top_adapt_unselected``,
-  ``top_packed_zeros``). A four-state
+  ``top_packed_zeros``), and the init sweep's zero code words with flips planted in the release
+  cycle (``top_ecc_free_sweep``). A four-state
   run differs from the run of ``make test`` only up to the end of the first reset, after which
   the port monitor requires every output known. The other cases add traffic after the first
   frames but no other way out of reset, so their four-state runs now come only with a release.
