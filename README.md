@@ -171,14 +171,14 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | AUTO on saturating, steady and dark channels, model, 24 frames of 512 shots | fewer saturated channels and gate-on shot-channels | saturated channels per frame 8.00 without AUTO, 1.33 with it (0 in the last 12 frames); SPAD gate-on shot-channels per frame 32,768 without, 24,416 with (23,168 in the last 12); no channel moved both up and down, dark channels stayed at 0 | `make test` (model_selftest) |
 | AUTO state against the model, frame by frame | equal, no oscillation | every ADAPT_STATE read and every point equal to the model; saturating channels 0 to 3, weak channels 3 to 0, no channel rose and fell in turn, stray counts at zero ambient never raised a shift | `make test` (top_adapt_auto_steady) |
 | fewest shots accepted with ADAPT at SHIFT_MAX 7 | 16 selected slots | 1,921 shots accepted and run, 1,920 refused with reason 14 | `make test` (top_adapt_fewest_shots) |
-| last shot to last point | 20,000 cycles | 17,174 cycles, 17,211 cycles with 64 windowed channels and the pass, 19,863 cycles (coarse) and 19,900 cycles (zoom with the pass and filtered fallback channels) with SPATIAL at COLS 8 and the long-range setting, 17,629 cycles with ADAPT at the long-range setting | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_adapt_latency) |
+| last shot to last point | 20,000 cycles | on version 1.5, one cycle more than version 1.4 each from the readout's decode stage: 17,175 cycles (top_latency, top_coarse_basic), 17,212 cycles with 64 windowed channels and the pass (top_fine_latency), 19,901 cycles with SPATIAL at COLS 8 and the long-range setting (top_spatial_latency, and top_ecc_spatial_latency with planted flips), 17,630 cycles with ADAPT at the long-range setting (top_adapt_latency) | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_ecc_spatial_latency, top_adapt_latency) |
 | held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
 | held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
 | packed dump frame of zeros, and with every group at width 16 and saturated bins | 197 and 8,389 beats | 197 and 8,389 beats, each decoded back to the model's bins | `make test` (top_packed_zeros, top_packed_worst) |
 | dump frames with a load result in every cycle from 20 before to 20 after the frame's first word | every frame in the format and layout of the table active at its pass start | all 41 offsets, RAW and PACKED tables in turn, each frame's LD_INFO and memory image as the table active at its pass start | `make test` (top_packed_load_sweep, out_packed_load_sweep) |
 | random commits and descriptor loads under traffic, dumps every frame or two | no wrong ID, no lost frame | 936 commits (803 accepted) and 257 loads (200 accepted, RAW and PACKED in turn, 57 refused) over 350 frames, with 61 load results from 15 cycles before to 59 after a frame's close; 0 wrong IDs, 0 lost frames, each of the 296 dumps (148 raw, 148 packed, 65 cut) in the format, layout and base of the one table active at its pass start, decided from the LD_INFO reads; 359 s of simulator CPU in four parts | `make test` (top_packed_storm_part1 to top_packed_storm_part4) |
-| last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,863 cycles, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
+| last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,864 cycles on version 1.5, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
 | firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22), and the histogram row code at full size (every data, address and one or two stored-bit flips or address-bit differences, depth 1 of a harness without state) all pass; the histogram proof runs on the version 1.5 unit at 2 channels, 16 bins and 4 banks of 2 rows with an adversary that flips one stored bit of a quiet row per cycle, with the RAM read data and the row decoders cut and the decoders replaced by the contract that the row code proof shows; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
