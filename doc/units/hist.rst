@@ -363,7 +363,7 @@ them when the buffer enters DRAINING and in every cycle it is PROCESSING.
        of one row
    * - ``hot_flips``
      - the one-bin and four-lane patterns over 100,000 events each with planted flips and an
-       injection armed on the hot row
+       injection armed on the hot row, then 100,000 events on uniform random bins with flips
    * - ``flips``
      - random flips under overlapping frames and random traffic
    * - ``double``

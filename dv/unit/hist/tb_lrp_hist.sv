@@ -1373,7 +1373,7 @@ module tb_lrp_hist;
   endtask
 
   // Both hot patterns again with planted flips, and with an injection armed on the hot row,
-  // which must wait for the row's last update of the frame.
+  // which must wait for the row's last update of the frame, then uniform bins with flips.
   task automatic test_hot_flips();
     int unsigned counted;
     int unsigned overwritten;
@@ -1392,6 +1392,10 @@ module tb_lrp_hist;
       flip_permille = 0;
       wait_injection(2000, "hot row");
     end
+    wait_all_done();
+    flip_permille = 50;
+    measure("uniform random bins with flips", TrafficUniform, TargetEvents / NumLanes);
+    flip_permille = 0;
     wait_all_done();
     $display("hot rows: %0d flips counted, %0d overwritten in flight", flips_counted - counted,
              flips_overwritten - overwritten);
