@@ -178,7 +178,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | packed dump frame of zeros, and with every group at width 16 and saturated bins | 197 and 8,389 beats | 197 and 8,389 beats, each decoded back to the model's bins | `make test` (top_packed_zeros, top_packed_worst) |
 | dump frames with a load result in every cycle from 20 before to 20 after the frame's first word | every frame in the format and layout of the table active at its pass start | all 41 offsets, RAW and PACKED tables in turn, each frame's LD_INFO and memory image as the table active at its pass start | `make test` (top_packed_load_sweep, out_packed_load_sweep) |
 | random commits and descriptor loads under traffic, dumps every frame or two | no wrong ID, no lost frame | 936 commits (803 accepted) and 257 loads (200 accepted, RAW and PACKED in turn, 57 refused) over 350 frames, with 61 load results from 15 cycles before to 59 after a frame's close; 0 wrong IDs, 0 lost frames, each of the 296 dumps (148 raw, 148 packed, 65 cut) in the format, layout and base of the one table active at its pass start, decided from the LD_INFO reads; 359 s of simulator CPU in four parts | `make test` (top_packed_storm_part1 to top_packed_storm_part4) |
-| histogram drops at four events a cycle with ECC, version 1.5 | 0 over 100,000 events for uniform bins, one bin and one bin moving over the four lanes of a row, with and without planted flips | 0 dropped in each of the six patterns (uniform, one bin and four lanes, each without flips and with flips at 5% of cycles and an injection armed on the hot row) in each of five seeds | `make test` (hist_seed1 to hist_seed3, hist_ecc_seed4, hist_ecc_seed5) |
+| histogram drops at four events a cycle with ECC, version 1.5 | 0 over 100,000 events for uniform bins, one bin and one bin moving over the four lanes of a row, with and without planted flips | 0 dropped in each of the six patterns (uniform, one bin and four lanes, each without flips and with a single-bit flip planted in 5% of cycles, half of them in the hot row, the one-bin and four-lane runs with flips also with an injection armed on the hot row) in each of five seeds | `make test` (hist_seed1 to hist_seed3, hist_ecc_seed4, hist_ecc_seed5) |
 | last shot to last point in a packed dump frame, long range, SPATIAL at COLS 8 | 20,000 cycles, no readout stall | 19,864 cycles on version 1.5, 0 stall cycles counted from the ports | `make test` (top_packed_latency) |
 | firmware decoder against the model's images | every bin and field equal, every malformed image refused | 16 images decoded equal, 28 malformed images refused with their codes | `make test` (sw_decoder) |
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
