@@ -16,6 +16,7 @@ all: lint elab test
 
 # LINT
 lint: lint-verilator lint-slang
+	$(PYTHON) rtl/gen/gen_ecc_matrix.py --check
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint/waivers.vlt -F $(RTL_LIST)
