@@ -2149,7 +2149,7 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.csv``) holds deliberate test bugs. Each row is one RTL
 line changed by one operator from a fixed list, on a line drawn with shuf, and names the unit
-whose tests must catch it. 35 of the 70 rows are in control logic. ``make mutants`` applies each
+whose tests must catch it. 46 of the 91 rows are in control logic. ``make mutants`` applies each
 row to a copy of the tree and runs every test of its unit. Only a failing check of the
 testbench, an assertion or the cycle watchdog kills a mutant, and a build error or a wall-clock
 time-out does not. A survivor is proved equivalent by ``make mutants-equiv`` or gets a test
@@ -2196,15 +2196,40 @@ Running).
      - 2
      - 0
      - 0
-   * - all
-     - 66
-     - 59
-     - 5
-     - 2
+   * - pre-window read step and shared centroid weights
+     - 4
+     - 4
      - 0
+     - 0
+     - 0
+   * - packed dumps
+     - 10
+     - 9
+     - 1
+     - 0
+     - 0
+   * - ECC on the histogram SRAM
+     - 11
+     - 10
+     - 0
+     - 0
+     - 1
+   * - all
+     - 91
+     - 82
+     - 6
+     - 2
+     - 1
 
-Every row was run by ``make mutants`` on the RTL of commit c4abf42, and the equivalent rows were
-proved by the script of ``make mutants-equiv``. Rows 43 and 45 of the pre-window rate unit are
+The rows up to adaptive shot counts were run by ``make mutants`` on the RTL of commit c4abf42,
+the later draws on the RTL of their feature, and every row runs again in each CI run. The
+equivalent rows were proved by the script of ``make mutants-equiv``. The ECC rows were run on
+version 1.5 with ``make mutants MUTANT_ARGS="--ids ..."``. Row 99 survives: it sets the reset
+value of the background unit's UE flag to one, and the first beat after reset, which under the
+readout's order starts a channel, overwrites it before the flag is read. The unit alone accepts
+any first beat, so the prover's sequential method finds a difference, and no unit test can reach
+the row without breaking the unit's input order. It is listed in ``dv/known_failures.txt`` and
+the README's known issues, and it is not waived. Rows 43 and 45 of the pre-window rate unit are
 waived with their reasons. Row 77 resets the round-robin pointer of the output unit's
 write-address arbiter to the point stream. It changes only which stream goes first when both
 offer their first burst in the same cycle after reset. The interface specification leaves that
