@@ -64,9 +64,10 @@ def build(case):
     capture = ecc.capture_word(0, *clear_place, ecc.flip_syndrome(*CLEAR_BITS))
     ecc.totals(case, ce=1, ue=1, status=ecc.STATUS_UE | ecc.STATUS_INJECT_FIRED, capture=capture)
 
-    # with no frame running, nothing matches and the injection stays armed
+    # with no frame running, nothing matches, not even any row of the bank, and the injection
+    # stays armed
     ecc.clear_status(case)
-    armed = ecc.inject_word(0, 0, 0)
+    armed = ecc.inject_word(0, 0, 0, any_row=True)
     case.write(ecc.ECC_INJECT, armed)
     case.idle(ARMED_IDLE)
     case.read(ecc.ECC_INJECT, armed, 0xFFFFFFFF)

@@ -291,6 +291,12 @@ Each line is a failing test, a missed target, a feature not yet built or a weakn
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
 is listed in `dv/known_failures.txt`.
 
+- `out_random_seed1` fails in the Verilator build that `make coverage` runs, and passes in the
+  simulator of `make test`. In Verilator the point stream's bursts fall one behind the
+  testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
+  before version 1.5, whose only change in the output unit is trailer bit 56, and whose change in
+  its testbench draws the trailer flags into the wider flag record. The cause is not yet found,
+  and the test is listed in `dv/known_failures.txt`, so coverage takes no data from it.
 - ECC: `lrp_hist` was not laid out again at 8 channels with its check macros, so the routed
   figures and the routed-netlist equivalence of the changed units (`lrp_hist`, and the units
   that carry the UE flag) and `make gls` on version 1.5 are still owed. Whole-block synthesis of
