@@ -2455,3 +2455,13 @@ next commit removed. No run on 8 idle cores was made of this tree by hand, becau
 held the 2-core run. The CI run of the landing that followed (c151225, the same steps) passed in
 1,222 s (20 minutes) on that machine's 8 cores, which is within the target of about 30 minutes.
 That figure is the CI record of the landing and comes without a CPU time.
+
+Version 1.5 adds the ECC tests, the row code proof and the rewritten histogram proof. A clean
+clone of d0f9e31 with an empty HOME took 1,975 s (33 minutes) on the machine's 6 cores and
+11,758 s of CPU: ``make test`` 4,620 s, coverage 4,855 s, proofs 1,053 s, mutants 781 s, the
+four-state run 376 s, the mutant proofs 50 s and lint and elab 22 s. That CPU time needs at least
+98 minutes on 2 cores, so the 2-core target is missed by this version, and no 2-core run was
+made. An earlier clean-clone run of the same tree without the last fixes failed on a Yices trial
+of the row code proof that had been committed by mistake (since removed), on the cover point of
+an armed ANY_ROW injection (now hit by ``top_ecc_inject``) and on ``out_random_seed1`` in the
+Verilator build (now a listed known failure).

@@ -127,10 +127,12 @@ before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96):
 | `.ci/run`, clean clone of 4731c96 (version 1.4), empty HOME, on 2026-12-21 | 8, idle | 2,565 s | 19,753 s: `make test` 8,449 s, coverage 6,692 s, proofs 2,099 s, mutants 1,503 s, four-state 880 s, mutant proofs 97 s, lint 30 s | 454 passed, 1 failed (`out_load_race` in Verilator, since listed as a known failure) |
 | the same tree on 2 cores, by its CPU time | 2 | at least 9,877 s (165 minutes) | 19,753 s | not run |
 | `.ci/run` of c151225 (version 1.4 with the CI cuts) by the landing's CI, on 2026-12-21 | 8 | 1,222 s | not recorded | passed |
+| `.ci/run`, clean clone of d0f9e31 (version 1.5), empty HOME, on 2026-12-22 | 6 | 1,975 s | 11,758 s: `make test` 4,620 s, coverage 4,855 s, proofs 1,053 s, mutants 781 s, four-state 376 s, mutant proofs 50 s, lint and elab 22 s | 549 passed, 2 failed, both listed known issues (mutant 99 and `out_random_seed1` in the coverage build), exit 0 |
 
-The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. The last
-measured runs meet both: 73 minutes on 2 cores (f1d4854, in the verification note) and 20
-minutes on 8 cores (c151225). Each feature adds to them, see Known issues.
+The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. Version 1.4
+met both (73 minutes on 2 cores for f1d4854, in the verification note, and 20 minutes on 8 cores
+for c151225). Version 1.5 took 33 minutes on 6 cores, and its 11,758 s of CPU cannot fit in 90
+minutes on 2 cores, so the 2-core target is missed, see Known issues.
 
 ## Measured results
 
@@ -185,7 +187,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22), and the histogram row code at full size (every data, address and one or two stored-bit flips or address-bit differences, depth 1 of a harness without state) all pass; the histogram proof runs on the version 1.5 unit at 2 channels, 16 bins and 4 banks of 2 rows with an adversary that flips one stored bit of a quiet row per cycle, with the RAM read data and the row decoders cut and the decoders replaced by the contract that the row code proof shows; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer, of the DMA pass binding, of the row code and of the histogram | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench (6 of 6 with the flagged-channel bug of version 1.5), 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench, 4 of 4 by the row code proof and its testbench, 5 of 5 by the histogram proof and its testbench; the last two and the flagged-channel bug were run on 2026-12-21 on version 1.5, script by script, and the whole `make formal-bugs` was not run again | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers) | `make regs-bugs` |
-| line and branch coverage of the RTL | 90% | 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points hit, over all 212 tests that start a simulator, every one passing in Verilator, on 2026-12-21; the coverage list made from that run keeps 131 tests, 15 of the 96 top-level cases, which reach exactly the same points | `make coverage-select` |
+| line and branch coverage of the RTL | 90% | version 1.5: 99.8% of lines (1,808 of 1,812), 99.9% of branches (2,143 of 2,146), 134 of 134 cover points hit, from the coverage list of version 1.4 and every test that it does not name, in the clean-clone CI run of d0f9e31 on 2026-12-22 (`out_random_seed1` failed in Verilator and gave no data); version 1.4: 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points over all 212 tests in Verilator (`make coverage-select`), whose list keeps 131 tests, 15 of the 96 top-level cases | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 82 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); the 11 rows of the ECC draw (93 to 104, 95 replaced by 104) were run on 2026-12-21 by `make mutants MUTANT_ARGS="--ids ..."`, the other rows by CI | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +209 ps by ideal clocks and fan-out wires and +222 ps by the layout estimate on version 1.5 RTL (commit 75670e5) on 2026-12-21, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`'s confidence divider; by the estimate from a histogram bank's decode stage into its add stage) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.4 RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
@@ -291,6 +293,11 @@ Each line is a failing test, a missed target, a feature not yet built or a weakn
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
 is listed in `dv/known_failures.txt`.
 
+- CI time: the version 1.5 run took 1,975 s on 6 cores and 11,758 s of CPU, against 8,639 s for
+  version 1.4. Even perfectly shared, that CPU needs 98 minutes on 2 cores, over the target of
+  90 minutes. No 2-core run of version 1.5 was made. The coverage list was not made again after
+  ECC, so coverage runs every new test beside the old list, and the histogram proof doubled to
+  about 250 s. These are the first places to cut.
 - `out_random_seed1` fails in the Verilator build that `make coverage` runs, and passes in the
   simulator of `make test`. In Verilator the point stream's bursts fall one behind the
   testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
