@@ -3,7 +3,9 @@ set clock_period 3000
 set input_max 900
 set input_min 100
 set output_max 900
-set output_min 100
+# A unit's output feeds another unit's input, which assumes no change before 100 ps after the
+# edge, so the output must hold its value that long.
+set output_min -100
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 # Setup keeps 100 ps for jitter and the tree before it is built. Hold compares one edge with
