@@ -75,7 +75,10 @@ pnr:
 	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 		PNR_SYN_DIR=$(abspath syn) PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(abspath $(PNR_NETLIST)) \
 		WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
-	$(PYTHON) syn/read_reports.py pnr $(PNR_DIR) $(PNR_TOP)
+	status=0; \
+	$(PYTHON) syn/read_reports.py pnr $(PNR_DIR) $(PNR_TOP) || status=1; \
+	$(PYTHON) syn/routed_nets.py $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.def || status=1; \
+	exit $$status
 
 # EQUIVALENCE
 # Each unit of the block's netlist is proved against its own RTL. The whole block, even with the

@@ -1,6 +1,8 @@
-"""Summarize the synthesis reports per unit, or the layout reports after route.
+"""Summarize the synthesis reports per unit, or the layout reports after route, and judge them.
 
-A missing report, a missing section or a line that does not parse ends the run with an error.
+Synthesis fails on any endpoint under the slack margin, by ideal clocks or by the layout estimate.
+Layout fails on negative setup or hold slack at either corner and on any router DRC fault. A
+missing report, a missing section or a line that does not parse fails as well.
 """
 
 import json
@@ -14,6 +16,8 @@ MACRO_PREFIX = "fakeregfile"
 REGISTER_CELL = re.compile(r"^(DFF|SDF|DHL|DLL)")
 SLACK_TARGET = 150.0
 MEMORY_LIMIT = 4096
+# Timers give a slack of about 1e30 where no path is timed.
+NO_PATH_SLACK = 1e29
 
 
 class ReportError(Exception):
@@ -88,10 +92,19 @@ def parse_endpoints(text, top):
 
 
 def parse_estimate(text):
-    slacks = [float(value) for value in re.findall(r"^Path from .*, slack (-?[\d.]+)$", text, re.M)]
-    if not slacks:
+    if not re.search(r"^Module \S+: period ", text, re.M):
+        raise ReportError("the estimate has no module header")
+    paths = []
+    for line in text.splitlines():
+        if not line.startswith("Path from "):
+            continue
+        match = re.fullmatch(r"Path from (\S+) to (\S+): .*, slack (-?[\d.]+)", line)
+        if not match:
+            raise ReportError(f"estimate path line not understood: {line[:160]}")
+        paths.append((float(match.group(3)), match.group(1), match.group(2)))
+    if not paths:
         raise ReportError("the estimate lists no path")
-    return min(slacks)
+    return min(paths)
 
 
 def parse_arrays(text):
@@ -173,7 +186,7 @@ def summarize_outputs(ports, paths):
 def synth(folder, top):
     modules = parse_cells(read(folder / f"{top}.cells.rpt"))
     worst = parse_endpoints(read(folder / f"{top}.endpoints.rpt"), top)
-    estimate = parse_estimate(read(folder / f"{top}.estimate.rpt"))
+    estimate, estimate_start, estimate_end = parse_estimate(read(folder / f"{top}.estimate.rpt"))
     arrays = parse_arrays(read(folder / f"{top}.registers.tsv"))
     if "design hierarchy" in modules:
         total = modules["design hierarchy"]
@@ -198,7 +211,8 @@ def synth(folder, top):
         print(f"| {top} (whole) | {total['cells']:,} | {total['area']:,.0f} | "
               f"{total['registers']:,} | {total['macros']} | {block_worst:.0f} | {all_under} |")
     print()
-    print(f"worst slack by the layout estimate: {estimate:.0f} ps")
+    print(f"worst slack by the layout estimate: {estimate:.0f} ps, from {estimate_start} to "
+          f"{estimate_end}")
     print(f"worst slack by ideal clocks and fan-out wires: {block_worst:.0f} ps")
     print()
     print("worst path per unit (ideal clocks):")
@@ -215,6 +229,15 @@ def synth(folder, top):
             print(f"  {name}: {count} bits")
     else:
         print(f"no register array over {MEMORY_LIMIT} bits outside the RAM wrapper")
+
+    failures = []
+    if all_under:
+        failures.append(f"endpoints under the {SLACK_TARGET:.0f} ps margin by ideal clocks: "
+                        f"{all_under}, the worst at {block_worst:.0f} ps")
+    if estimate < SLACK_TARGET:
+        failures.append(f"the layout estimate leaves {estimate:.0f} ps, under the "
+                        f"{SLACK_TARGET:.0f} ps margin, from {estimate_start} to {estimate_end}")
+    return failures
 
 
 # LAYOUT
@@ -298,7 +321,9 @@ def pnr(folder, top):
     figures = [
         ("setup WNS at WC (ps)", corner_figure(corners, "setup", "worst slack", "WC")),
         ("setup TNS at WC (ps)", corner_figure(corners, "setup", "total negative slack", "WC")),
+        ("setup WNS at BC (ps)", corner_figure(corners, "setup", "worst slack", "BC")),
         ("hold WNS at BC (ps)", corner_figure(corners, "hold", "worst slack", "BC")),
+        ("hold TNS at BC (ps)", corner_figure(corners, "hold", "total negative slack", "BC")),
         ("hold WNS at WC (ps)", corner_figure(corners, "hold", "worst slack", "WC")),
         ("core area (um2)", metric(final, "finish__design__core__area")),
         ("utilization", metric(final, "finish__design__instance__utilization")),
@@ -318,15 +343,33 @@ def pnr(folder, top):
     if faults:
         summarize_drc(faults)
 
+    failures = []
+    for check in ("setup", "hold"):
+        for corner in ("WC", "BC"):
+            slack = corner_figure(corners, check, "worst slack", corner)
+            if slack < 0:
+                failures.append(f"negative {check} slack at {corner}: {slack:.1f} ps")
+            elif slack >= NO_PATH_SLACK:
+                failures.append(f"no {check} path timed at {corner}")
+    if drc_count:
+        failures.append(f"{drc_count} router DRC faults left after route")
+    return failures
+
 
 def main():
     if len(sys.argv) != 4 or sys.argv[1] not in ("synth", "pnr"):
         sys.exit("usage: read_reports.py synth|pnr FOLDER TOP")
     kind, folder, top = sys.argv[1], Path(sys.argv[2]), sys.argv[3]
     try:
-        (synth if kind == "synth" else pnr)(folder, top)
+        failures = (synth if kind == "synth" else pnr)(folder, top)
     except ReportError as error:
-        sys.exit(f"read_reports.py: {error}")
+        sys.exit(f"FAIL read_reports.py: {error}")
+    print()
+    for failure in failures:
+        print(f"FAIL {top}: {failure}")
+    if failures:
+        sys.exit(1)
+    print(f"PASS {top}: every {kind} gate is met")
 
 
 if __name__ == "__main__":

@@ -6,7 +6,7 @@ from pathlib import Path
 def read_nets(text):
     section = re.search(r"^NETS (\d+) ;\n(.*?)^END NETS", text, re.M | re.S)
     if not section:
-        sys.exit("routed_nets.py: the DEF has no NETS section")
+        sys.exit("FAIL routed_nets.py: the DEF has no NETS section")
     declared = int(section.group(1))
     nets = []
     for entry in re.split(r"^\s*- ", section.group(2), flags=re.M)[1:]:
@@ -16,21 +16,27 @@ def read_nets(text):
         pins = len(re.findall(r"\(\s*\S+\s+\S+\s*\)", head))
         nets.append((name, pins, "ROUTED" in body))
     if len(nets) != declared:
-        sys.exit(f"routed_nets.py: NETS declares {declared} nets, {len(nets)} read")
+        sys.exit(f"FAIL routed_nets.py: NETS declares {declared} nets, {len(nets)} read")
     return nets
 
 
 def main():
     if len(sys.argv) != 2:
         sys.exit("usage: routed_nets.py 6_final.def")
-    nets = read_nets(Path(sys.argv[1]).read_text())
+    path = Path(sys.argv[1])
+    if not path.is_file():
+        sys.exit(f"FAIL routed_nets.py: missing layout {path}")
+    nets = read_nets(path.read_text())
     joined = [net for net in nets if net[1] >= 2]
     open_nets = [net for net in joined if not net[2]]
     print(f"nets {len(nets):,}, with two or more pins {len(joined):,}, without a wire "
           f"{len(open_nets):,}")
     for name, pins, _ in open_nets[:20]:
         print(f"  {name} ({pins} pins)")
-    sys.exit(1 if open_nets else 0)
+    if open_nets:
+        sys.exit(f"FAIL routed_nets.py: {len(open_nets):,} nets of two or more pins have no wire")
+    if not joined:
+        sys.exit("FAIL routed_nets.py: no net with two or more pins")
 
 
 if __name__ == "__main__":
