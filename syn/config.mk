@@ -74,10 +74,8 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 
 export HOLD_SLACK_MARGIN ?= 20
 
-# The router stops after 20 passes. Units without macros end clean within ten. Faults left at the
-# register-file pins are routed again from the wires already laid (route_again.tcl).
+# The router stops after 20 passes. Units without macros end clean within ten.
 export DETAILED_ROUTE_END_ITERATION = 20
-export POST_DETAIL_ROUTE_TCL = $(PNR_SYN_DIR)/route_again.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/corner_report.tcl
