@@ -281,7 +281,8 @@ when all of these hold: ``CTRL.ENABLE`` is set, a configuration has been accepte
 the init sweep is done, and the next buffer is FREE, all in the boundary cycle itself. The first
 boundary after these hold comes within 16 cycles, and none comes if ENABLE is cleared before it.
 A later boundary comes at the next frame's first slot time, which is the last
-slot time of the previous frame plus one dithered interval. If the next buffer is not FREE then,
+slot time of the previous frame plus one dithered interval of the previous frame (its
+PERIOD_CYC and dither settings, with ``dither(shots - 1)``). If the next buffer is not FREE then,
 the sequencer holds with triggers and gates off, counts each held cycle, sets ``STATUS.HELD``
 and raises ``IrqFrameHeld``, and starts the frame in the first cycle the buffer is FREE (see
 Update cycles).
@@ -290,7 +291,9 @@ The sequencer decides every boundary and every slot in the cycle before it and r
 ``frame_sync_o``, ``laser_trig_o`` and ``spad_gate_o``, so each pin follows its decision by
 exactly one cycle. Every cycle number in this section is the cycle in which the pin shows the
 event. The decision for cycle B uses the values that ENABLE and the buffer state will have in
-B, so the rules above hold at the pin.
+B, so the rules above hold at the pin. A CTRL or DMA_CTRL write that completes in cycle W acts on
+boundaries from W + 1, like a commit. A write that sets ENABLE while the next buffer is not FREE
+makes the boundary due from W + 1, so the sequencer holds from W + 1 until the buffer is FREE.
 
 Clearing ``CTRL.ENABLE`` lets the current frame run to its end. No new boundary follows, and the
 started frames are processed completely.
@@ -495,8 +498,8 @@ In a zoom frame, the window table comes from the zoom tracks when the profile's 
 and from the committed manual windows when it is MANUAL. A coarse frame has no valid windows.
 
 A frame is a dump frame when its profile's dump interval N is nonzero and the number of frames
-run with that profile since the last accepted commit is a multiple of N. The first frame of each
-profile after a commit is therefore a dump frame.
+run with that profile under the frame's configuration ID is a multiple of N. The first frame of
+each profile under a new ID is therefore a dump frame.
 
 Commit
 ~~~~~~
@@ -601,8 +604,8 @@ Calibration tables
 ~~~~~~~~~~~~~~~~~~
 
 Four shadow tables load through ``CAL_ADDR`` and ``CAL_DATA``. Every entry resets to zero. ``CAL_ADDR`` selects the table
-and the index. A write of ``CAL_DATA`` writes the entry and then increments the index, wrapping
-at the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged. An index at or past the
+and the index. A write of ``CAL_DATA`` writes the entry and then sets the index to (index + 1)
+modulo the table's size. A read of ``CAL_DATA`` returns the entry and leaves the index unchanged. An index at or past the
 table's size addresses the entry at the index modulo the size. Bits of ``CAL_DATA`` outside the
 entry format read as zero and are ignored on writes.
 
@@ -790,6 +793,13 @@ below carry the stated fraction bits, and every rounding is written out. ``>>`` 
 value is an arithmetic shift. Division ``/`` is exact rational division, and ``floor`` and
 ``round`` say how its result is made an integer. ``round`` is half away from zero.
 
+A frame's last point comes within 20,000 cycles of its last slot, fired or refused, when
+``spad_off + tdc_bound`` is below 833 cycles and the frame's first slot comes at least one
+dithered interval of its own profile after the previous frame's last slot, as it does between
+frames of one profile. Otherwise the frame's readout can first wait for the previous frame's,
+and the bound does not hold (a one-slot profile B after a short-period profile A in INTERLEAVE,
+for example).
+
 Pile-up correction
 ~~~~~~~~~~~~~~~~~~
 
@@ -918,8 +928,7 @@ filter holds one frame at a time. The channels of a frame without SPATIAL pass w
 but a frame's first channel waits until the previous frame has left the filter. After a commit
 that clears SPATIAL, or after a SPATIAL frame in INTERLEAVE, the next frame's readout can
 therefore wait up to ``(COLS + 1) * 256 + 16`` cycles, and one boundary can be held for as long.
-That frame's last point still comes within 20,000 cycles of its last shot at the settings that
-validation accepts.
+The latency bound of Processing still holds for that frame.
 
 Matched filter
 ~~~~~~~~~~~~~~
@@ -1247,7 +1256,10 @@ then writes the stream to ``DMA_LOAD``. The descriptors move into the stream's i
 one dimension and one modifier per cycle. The inactive table becomes active in one cycle at the
 first pass start after the load was accepted, so a pass never runs on a mix of old and new
 descriptors. A load whose result arrives in the cycle of a pass start is used by that pass. A
-new load cancels an accepted load that has not yet become active. A refused load leaves the active table unchanged and sets the reason in
+load takes its stream's staging entries as they stand when the DMA_LOAD write completes. A
+DMA_LOAD write that completes in W cancels the stream's pending table (an accepted load that has
+not yet become active) from W + 1, whether the new load is then accepted or refused, and a pass
+that starts from W + 1 until the new result runs the active table. A refused load leaves the active table unchanged and sets the reason in
 ``DMA_STATUS`` with ``IrqDmaRefused``. A write to ``DMA_LOAD`` while a load is moving gets
 ``pslverr``. An accepted write clears that stream's LOADED bit and reason, and sets LOAD_BUSY
 until the result arrives, which sets them again.
@@ -1255,9 +1267,11 @@ until the result arrives, which sets them again.
 Errors
 ~~~~~~
 
-A SLVERR or DECERR response aborts the rest of that stream's current pass. Bursts already issued
-complete, the pass's remaining data is consumed and discarded without stalling processing, and
-the address state advances exactly as for a complete pass, so the next pass lands in its slot.
+A SLVERR or DECERR response accepted in cycle E aborts the rest of that stream's current pass.
+Bursts already issued or queued for the address channel in E complete, and at most one of them
+raises AWVALID after E, as the next address. The pass's remaining data is consumed and discarded
+without stalling processing, and the address state advances exactly as for a complete pass, so
+the next pass lands in its slot.
 The first such burst's address is captured in ``DMA_ERR_ADDR`` while ``DMA_STATUS.ERROR`` is
 clear, ``DMA_STATUS.ERROR`` is set, and ``IrqDmaError`` is raised. The frame's trailer carries the
 DMA error flag.
@@ -1370,7 +1384,7 @@ The bounds follow from the block size:
 A group of 16 bins arrives in four readout cycles and makes at most 261 bits, about 0.51 beats
 per cycle, and a small queue absorbs the five header and trailer beats. Packing therefore never
 stalls the readout while the AXI port accepts a beat per cycle. The point stream and the
-latency from a frame's last shot to its last point do not depend on the format.
+latency from a frame's last slot to its last point do not depend on the format.
 
 Format and pass start
 .....................
@@ -1671,7 +1685,8 @@ Register map
      - COUNTER_CLEAR
      - WO
      - 
-     - 0 CLEAR, clears 0x108 to 0x110, ``ECC_CE_COUNT`` and ``ECC_UE_COUNT``
+     - 0 CLEAR (a write of 1 clears 0x108 to 0x110, ``ECC_CE_COUNT`` and ``ECC_UE_COUNT``; a
+       write of 0 has no effect)
    * - 0x120
      - LF_NUMBER
      - RO
@@ -1763,7 +1778,8 @@ Register map
      - DMA_STATUS
      - RO, bits 0 and 17 W1C
      - 0
-     - 0 ERROR, 1 ERROR_STREAM, 3:2 ERROR_RESP, 4 HIST_LOADED, 5 POINTS_LOADED, 10:8
+     - 0 ERROR, 1 ERROR_STREAM, 3:2 ERROR_RESP, 4 HIST_LOADED, 5 POINTS_LOADED (the stream's
+       last load was accepted), 10:8
        HIST_LOAD_REASON, 14:12 POINTS_LOAD_REASON, 16 LOAD_BUSY, 17 DUMP_CUT (a packed frame
        was cut by its pattern)
    * - 0x208
@@ -2231,9 +2247,8 @@ the last clear. A W1C write of DUMP_CUT follows the same rule. Each of the two b
 only by a 1 in its own position.
 
 The result of a descriptor load lands at W + 7 when none of its descriptor beats waits. The
-beats wait only while the same stream has a pass start that is about to make an earlier accepted
-load active, that is when a ``DMA_LOAD`` follows an accepted load of that stream before the
-earlier load became active. They then wait until the stream's current pass has produced its last
+beats wait only when a pass start has already taken the stream's pending table and the previous
+pass has not yet produced its last address. They then wait until that pass has produced its last
 address, so the result lands no later than the later of W + 7 and A'' + 8, where A'' is the
 trailer cycle of the frame whose pass was running. The same result sets DMA_REFUSED in
 ``IRQ_STATUS``.
@@ -2249,6 +2264,11 @@ Where requests meet
      - outcome
    * - commit completes in a boundary cycle
      - the boundary takes the old committed bank; the commit applies at the next boundary
+   * - a CTRL write that clears ENABLE completes in a due boundary cycle B, or in A + 2 that
+       ends a hold
+     - the boundary comes and its frame runs; a write that completes one cycle earlier stops it
+   * - a DMA_CTRL write completes in a boundary cycle B
+     - the frame that starts at B keeps the stream enables from before the write
    * - two accepted commits before a boundary
      - the second replaces the first, whose ID never becomes active
    * - a W1C write completing in cycle W and an event on that bit whose first read is W + 1 or

@@ -173,7 +173,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | AUTO on saturating, steady and dark channels, model, 24 frames of 512 shots | fewer saturated channels and gate-on shot-channels | saturated channels per frame 8.00 without AUTO, 1.33 with it (0 in the last 12 frames); SPAD gate-on shot-channels per frame 32,768 without, 24,416 with (23,168 in the last 12); no channel moved both up and down, dark channels stayed at 0 | `make test` (model_selftest) |
 | AUTO state against the model, frame by frame | equal, no oscillation | every ADAPT_STATE read and every point equal to the model; saturating channels 0 to 3, weak channels 3 to 0, no channel rose and fell in turn, stray counts at zero ambient never raised a shift | `make test` (top_adapt_auto_steady) |
 | fewest shots accepted with ADAPT at SHIFT_MAX 7 | 16 selected slots | 1,921 shots accepted and run, 1,920 refused with reason 14 | `make test` (top_adapt_fewest_shots) |
-| last shot to last point | 20,000 cycles | on version 1.5, one cycle more than version 1.4 each from the readout's decode stage: 17,175 cycles (top_latency, top_coarse_basic), 17,212 cycles with 64 windowed channels and the pass (top_fine_latency), 19,901 cycles with SPATIAL at COLS 8 and the long-range setting (top_spatial_latency, and top_ecc_spatial_latency with planted flips), 17,630 cycles with ADAPT at the long-range setting (top_adapt_latency) | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_ecc_spatial_latency, top_adapt_latency) |
+| last slot to last point, within the scope that the interface specification gives (Processing) | 20,000 cycles | on version 1.5, one cycle more than version 1.4 each from the readout's decode stage: 17,175 cycles (top_latency, top_coarse_basic), 17,212 cycles with 64 windowed channels and the pass (top_fine_latency), 19,901 cycles with SPATIAL at COLS 8 and the long-range setting (top_spatial_latency, and top_ecc_spatial_latency with planted flips), 17,630 cycles with ADAPT at the long-range setting (top_adapt_latency) | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_ecc_spatial_latency, top_adapt_latency) |
 | held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
 | held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
@@ -284,8 +284,8 @@ next boundary (interface specification, Zoom tracks). Version 1.3 also answers t
 adds where version 1.2 gave `pslverr`, and so does version 1.4. In version 1.4 a histogram
 pass starts when the DMA takes a dump frame's first readout word, in front of the packer, so a
 load result that arrives in the few cycles before the frame's first element now waits for the
-next pass (interface specification, Packed dumps). The remaining later work is not built: ECC on
-the histogram SRAM and coded shot sequences.
+next pass (interface specification, Packed dumps). Of the later work, only coded shot sequences
+are not built.
 
 ## Known issues
 
@@ -321,6 +321,13 @@ is listed in `dv/known_failures.txt`.
   injections are single-bit. It asserts conservation, no UE and valid code words, but not the CE
   counts, the first-UE capture, the UE flags or the injection's fire and refusal, which the unit
   and top-level tests check.
+- Latency: the bound of 20,000 cycles from a frame's last slot to its last point holds only
+  within the scope that the interface specification gives (Processing): a shot window below 833
+  cycles, and a frame whose first slot comes at least one dithered interval of its own profile
+  after the previous frame's last slot. Outside it, for example a one-slot profile after a
+  short-period profile in INTERLEAVE, or a shot window of thousands of cycles, the readout can
+  first wait for the previous frame's and the bound is exceeded. No committed test measures those
+  settings.
 - ECC: the last shot to last point at the long-range setting with SPATIAL at COLS 8 is 19,901
   cycles against the limit of 20,000, 99 cycles of margin, one cycle more than version 1.4 from
   the readout's decode stage.
