@@ -34,7 +34,7 @@ package lrp_pkg;
   localparam int unsigned ProcessingCycles = 17000;  // readout, drain and tail of one frame
 
   // EYE SAFETY
-  localparam int unsigned SafetyWindowCycles = 333333;  // 1 ms
+  localparam int unsigned SafetyWindowCycles = 333500;  // 1 ms at the fastest clock, 333.5 MHz
   localparam int unsigned SafetyRingDepth = 1024;
   localparam int unsigned SafetyCapWidth = 11;  // cap of 0 to 1024 shots
   localparam int unsigned TimeWidth = 32;  // free-running cycle count

@@ -3,7 +3,9 @@ module tb_lrp_shot;
   import lrp_pkg::*;
   import tb_lrp_pkg::*;
 
-  localparam int unsigned Window = SafetyWindowCycles;
+  // The window is typed as specified, 1 ms at the fastest clock of 333.5 MHz, and not taken from
+  // the package, so the model checks the design's figure against the specification.
+  localparam int unsigned Window = 333_500;
   localparam int unsigned CapLatency = 3;
   localparam longint unsigned WatchdogCycles = 64'd6_000_000;
   localparam int unsigned SafetyRingAddrCheck = $clog2(SafetyRingDepth);
@@ -136,6 +138,7 @@ module tb_lrp_shot;
   int unsigned cov_complete_split;
   int unsigned cov_high_shift;
   int unsigned cov_first_refusal_last;
+  int unsigned cov_window_edges;
   bit prev_held;
   bit prev_enable;
   bit prev_cfg_valid;
@@ -704,7 +707,7 @@ module tb_lrp_shot;
     fixed_profile = 1'b1;
     fixed = '{
         shots: 7,
-        period: 3334,
+        period: 3335,
         dither_enable: 1'b1,
         amplitude: 255,
         mask: '1,
@@ -813,6 +816,105 @@ module tb_lrp_shot;
     fixed_profile = 1'b0;
   endtask
 
+  // Cycles from the reset release to the first boundary, with the cap written after Settle cycles
+  // and ENABLE after Settle + start cycles
+  localparam int unsigned Settle = 10;
+
+  task automatic boundary_after_release(input longint unsigned release_cycle,
+                                        input int unsigned start, output longint unsigned offset);
+    run_cycles(Settle);
+    safety_cap = 11'd1;
+    random_snapshot();
+    start_running(start);
+    while (!frame_sync) run_cycles(1);
+    offset = cycle - release_cycle;
+  endtask
+
+  // Fires of the trigger pin up to and including cycle last
+  task automatic collect_fires(longint unsigned last, ref longint unsigned fires[$]);
+    while (cycle <= last) begin
+      if (laser_trig) fires.push_back(cycle);
+      run_cycles(1);
+    end
+  endtask
+
+  task automatic test_window_edge();
+    // A cap of 1 with a slot every 333 cycles. The phase of the slots is set from a first start,
+    // so that one run has a slot in the last refused cycle after the release and another in the
+    // first permitted one.
+    localparam int unsigned Period = 333;
+    localparam int unsigned SlotsPerWindow = (Window + Period - 1) / Period;
+    longint unsigned release_cycle;
+    longint unsigned lead;
+    longint unsigned offset;
+    longint unsigned start;
+    longint unsigned first_fire;
+    longint unsigned fires[$];
+    fixed_profile = 1'b1;
+    fixed = '{
+        shots: 2010,
+        period: Period,
+        dither_enable: 1'b0,
+        amplitude: 0,
+        mask: '1,
+        spad_on: 0,
+        spad_off: 200,
+        tdc_bound: 40,
+        cfg_id: 0,
+        shifts: '0
+    };
+    release_min = 100;
+    release_span = 1000;
+
+    // lead of the boundary over the start delay
+    apply_reset(2);
+    boundary_after_release(last_reset_cycle, Period, offset);
+    lead = offset - Period;
+
+    // slot in cycle R + Window - 1 refused, the next one fired, then one fire per window
+    apply_reset(2);
+    release_cycle = last_reset_cycle;
+    start = Period + (Window - 1 - lead) % Period;
+    boundary_after_release(release_cycle, int'(start), offset);
+    check(offset % Period == (Window - 1) % Period, $sformatf(
+          "edge case: boundary %0d cycles after the release, phase not set", offset));
+    first_fire = release_cycle + Window - 1 + Period;
+    collect_fires(first_fire + Period * SlotsPerWindow + Period, fires);
+    check(fires.size() > 0 && fires[0] == first_fire, $sformatf(
+          "edge case: first fire %0d cycles after the release, expected %0d",
+          (fires.size() > 0) ? fires[0] - release_cycle : 0,
+          first_fire - release_cycle
+          ));
+    if (fires.size() > 1) begin
+      check(fires[1] - fires[0] != Period * (SlotsPerWindow - 1), $sformatf(
+            "edge case: fires %0d cycles apart with a cap of 1", fires[1] - fires[0]));
+      check(fires[1] - fires[0] == Period * SlotsPerWindow, $sformatf(
+            "edge case: second fire %0d cycles after the first, expected %0d",
+            fires[1] - fires[0],
+            Period * SlotsPerWindow
+            ));
+    end
+    check(fires.size() == 2, $sformatf("edge case: %0d fires, expected 2", fires.size()));
+
+    // slot in cycle R + Window fired
+    apply_reset(2);
+    release_cycle = last_reset_cycle;
+    start = Period + (Window - lead) % Period;
+    boundary_after_release(release_cycle, int'(start), offset);
+    check(offset % Period == Window % Period, $sformatf(
+          "edge case: boundary %0d cycles after the release, phase not set", offset));
+    fires.delete();
+    collect_fires(release_cycle + Window + Period, fires);
+    check(fires.size() == 1 && fires[0] == release_cycle + Window, $sformatf(
+          "edge case: %0d fires, the first %0d cycles after the release, expected 1 and %0d",
+          fires.size(),
+          (fires.size() > 0) ? fires[0] - release_cycle : 0,
+          Window
+          ));
+    cov_window_edges++;
+    fixed_profile = 1'b0;
+  endtask
+
   initial begin
     // the simulator's seed drives the stimulus unless +seed gives one
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -852,6 +954,7 @@ module tb_lrp_shot;
     if (test_name == "all" || test_name == "last") test_last_slot();
     if (test_name == "all") apply_reset(2);
     if (test_name == "all" || test_name == "short") test_short_slots();
+    if (test_name == "all" || test_name == "edge") test_window_edge();
 
     // every directed case must have happened
     if (test_name == "all" || test_name == "dither") begin
@@ -872,6 +975,9 @@ module tb_lrp_shot;
       check(cov_close_after_last > 0, "no frame close in the cycle after a fired last slot");
       check(cov_high_shift > 0, "no frame with a shift of 7");
       check(cov_first_refusal_last > 0, "no frame whose only refusal was its last slot");
+    end
+    if (test_name == "all" || test_name == "edge") begin
+      check(cov_window_edges > 0, "window edge case not run");
     end
     check(cov_unselected_gates > 0, "no fired slot that left an enabled channel unselected");
     check(cov_all_zero_shifts > 0, "no frame with every shift 0");
