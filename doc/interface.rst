@@ -15,8 +15,8 @@ named here.
 Clock and reset
 ---------------
 
-One clock, ``clk_i``, runs the whole block at 333.33 MHz (3.0 ns). Every port is synchronous to
-its rising edge. There is one reset domain.
+One clock, ``clk_i``, runs the whole block at 333.33 MHz (3.0 ns) nominal and at most 333.5 MHz
+(+0.05%). Every port is synchronous to its rising edge. There is one reset domain.
 
 ``rst_ni`` is asynchronous and active low. It is synchronized inside with two stages, so the
 internal reset is released on the second rising edge after ``rst_ni`` rises. While the internal
@@ -31,7 +31,7 @@ The bus peers (APB master, stream sink, AXI slave) are reset with the block. Aft
 register holds its reset value and no configuration is valid. The histogram init sweep then
 writes zero to both buffers, the zero code word of every row (1,024 cycles, see ECC on the
 histogram SRAM), and no frame can start before it ends. The
-eye-safety limiter refuses every trigger for one full window (333,333 cycles) after release, as if
+eye-safety limiter refuses every trigger for one full window (333,500 cycles) after release, as if
 the cap had just been reached.
 
 An APB transfer whose setup phase is the first cycle after release completes with no wait state.
@@ -341,10 +341,12 @@ Eye-safety limiter
 ~~~~~~~~~~~~~~~~~~
 
 A trigger at cycle t is permitted only while fewer than ``cap`` shots fired in cycles
-t - 333,332 to t - 1, so no window of 333,333 cycles (1 ms) ever holds more than ``cap`` shots.
+t - 333,499 to t - 1, so no window of 333,500 cycles ever holds more than ``cap`` shots. That
+window is 1 ms at the fastest clock of 333.5 MHz and 1.0005 ms at 3.0 ns, so no 1 ms window holds
+more than ``cap`` shots at any allowed clock.
 The limiter keeps the last 1,024 fire times in a ring, so the cap is at most 1,024. A cap of 0
 refuses every trigger. After the internal reset is released, every trigger is refused until
-cycle R + 333,333, where R is the first cycle after release. A window that spans a reset therefore
+cycle R + 333,500, where R is the first cycle after release. A window that spans a reset therefore
 never holds more than ``cap`` shots, provided the reset lasts at least one cycle.
 
 ``SAFETY_CAP`` resets to 1,024 and can be lowered but never raised. Its lock bit freezes it until

@@ -147,7 +147,7 @@ any value in any boundary cycle. Reset is asserted in the first cycle only.
      - 17,000 cycles, or 17,000 + (COLS + 1) * 256 with SPATIAL
    * - eye-safety window and ring of fire times
      - 8 cycles, 4 entries
-     - 333,333 cycles, 1,024 entries
+     - 333,500 cycles, 1,024 entries
    * - channels, lanes, bins, configuration ID, buffers
      - full size
      - 64, 4, 1,024, 8 bits, 2

@@ -143,7 +143,7 @@ These rules fill gaps in the interface specification.
 Eye-safety limiter
 ------------------
 
-A trigger at cycle t is permitted when the cap-th most recent fire lies at or before t - 333,333,
+A trigger at cycle t is permitted when the cap-th most recent fire lies at or before t - 333,500,
 or when fewer than cap fires are on record. The ring holds the fire time stamps (32-bit cycle
 count since the reset release), and the permit test compares one entry, at ``write_pointer - cap``.
 ``permit_next_o`` is the permit for the next cycle, which the sequencer registers into the
@@ -158,11 +158,11 @@ read three cycles ahead of the trigger fetches both candidates, the entry at
 and the results are registered. The decision cycle only picks one of the two flags by the
 registered fire, so no adder lies between the RAM and the trigger and gate flops.
 
-- After the reset release every trigger is refused until cycle R + 333,333, where R is the first
+- After the reset release every trigger is refused until cycle R + 333,500, where R is the first
   cycle after release.
 - A cap of 0 refuses every trigger. A cap above 1,024 is taken as 1,024.
 - A change of ``safety_cap_i`` applies to triggers from the third cycle after it.
-- The limiter counts the fires since the last quiet window (no fire for 333,333 cycles). Older
+- The limiter counts the fires since the last quiet window (no fire for 333,500 cycles). Older
   fires are out of every later window, and dropping them keeps every compared time stamp younger
   than 2^31 cycles, so the wrapping time stamps never alias.
 - With a cap of 1, the entry to compare can be a fire of the last two cycles, which the early
@@ -203,8 +203,9 @@ Verification
 The unit testbench (``dv/unit/shot``) runs the full-size limiter against a cycle model written
 from the specification. It checks every output in every cycle, the gates per channel against
 the shifts of the frame, the eight counts and complete bits of every frame close and the level
-bits of ``shot_counts_o``, and it counts the fires on
-``laser_trig_o`` in every sliding window of 333,333 cycles, across resets. In every cycle it also
+bits of ``shot_counts_o``, and it counts the fires on ``laser_trig_o`` in every sliding window
+of 333,500 cycles, across resets. The model types that window as specified instead of taking it
+from the package, so a wrong package figure fails the test. In every cycle it also
 checks that the limiter's ``fire_i`` equals the trigger pin and that the ring's write pointer
 advanced by the previous cycle's pulse, that no gate bit is high outside its shot's window or
 while held, and that the trigger, frame sync and gate pins keep their value from just after the
@@ -213,7 +214,10 @@ clock edge to the falling edge while every input changes in between. The stimulu
 next snapshot in the cycle before a boundary as a commit would. Its phases cover
 dithered frames with holds and ENABLE toggled, dither that pushes a shot into a cap of 100, a
 reset in a burst at the cap, a cap of 0, refused last slots, a close one cycle after a fired last
-slot and slots two cycles apart. The shifts are drawn per channel within what validation
+slot and slots two cycles apart. A directed case runs a cap of 1 with a slot every 333 cycles,
+placed once in R + 333,499 (refused, the next slot fires) and once in R + 333,500 (fires). In the
+first run the slot 333,333 cycles after the fire must be refused and the one 333,666 cycles after
+it must fire. The shifts are drawn per channel within what validation
 accepts (at least 16 selected slots), with a quarter of the frames all zero and a quarter with
 most channels on the largest shift. The shot counts of the random frames are rarely a multiple
 of 2^s, refused slots under the limiter fall on selected slots, and one phase sets a cap of 0 for
@@ -227,6 +231,9 @@ The formal job (``formal/safety``) proves with abc pdr, unbounded, that no windo
 holds more than ``min(cap, 4)`` fires with a ring of 4, free requests, free caps and free resets
 after an initial one. The task ``prove`` grants a request by ``permit_o`` in its own cycle, and
 ``prove_registered`` registers it with ``permit_next_o`` into a trigger flop, as the sequencer
-does. A bounded run (smtbmc, 48 steps) checks a window of 8 cycles. The same
+does. A bounded run (smtbmc, 48 steps) checks a window of 8 cycles. The window, the ring and the
+time width are parameters of the limiter and of the check, which keeps one flop per cycle of the
+window, so the proof runs the unit's own RTL at a small window and the 7-bit time stamps wrap
+as the full unit's do. The same
 check is a concurrent assertion in ``lrp_safety_check``, bound into ``lrp_safety`` by
 ``lrp_safety_bind.sv`` for the small-instance simulation ``tb_lrp_safety``.
