@@ -167,8 +167,11 @@ def ambient_level(frame, channel, values):
         if frame["fine"]:
             delta = frame["tau_f"] << frame["zoom_shift"]
             shots = channel_shots(frame, channel)
+            # Python integers, so S * U, N * Delta and the dividend never wrap
+            assert all(type(v) is int for v in (count, shots, span, delta))
             divisor = max(1, shots * span - count * delta)
             return min(AMBIENT_MAX, ((count * shots) << (16 + frame["zoom_shift"])) // divisor)
+        assert type(count) is int and type(span) is int
         return min(AMBIENT_MAX, (count << (16 + frame["zoom_shift"])) // span)
     blocks = []
     for window, (valid, _) in enumerate(windows):
@@ -675,6 +678,136 @@ class FineStats:
               f"{len(self.seen)} corners reached")
 
 
+# GATES PAST 2^14 TICKS
+
+GATE_END_MAX = (1 << 15) - 1  # GATE_END and RANGE_END are 15 bits
+
+
+def wide_out_of_window_count(rng, shots, span, delta):
+    """N with N * Delta small, between 2^30 and S * U, at or just below S * U, between S * U
+    and 2^31, past 2^31, or the largest count. A band with no count falls back to a small N."""
+    exposure = shots * span
+    bands = [
+        (0, 20000),
+        (-(-(1 << 30) // delta), (exposure - 1) // delta),
+        (exposure // delta, exposure // delta),
+        (exposure // delta + 1, ((1 << 31) - 1) // delta),
+        (-(-(1 << 31) // delta), OOW_MAX),
+        (OOW_MAX, OOW_MAX),
+    ]
+    low, high = bands[int(rng.integers(0, len(bands)))]
+    high = min(high, OOW_MAX)
+    if low > high:
+        low, high = bands[0]
+    return int(rng.integers(low, high + 1))
+
+
+def build_wide_gate_frames(rng):
+    frames = []
+
+    # Fine frames whose S x U passes 2^30, and the gate [0, 16385) of 16,385 ticks
+    # (shots, tau_f, zoom_shift, gate, channels)
+    plans = [
+        (COUNT_MAX, 127, 0, (0, GATE_END_MAX), list(range(0, 16))),
+        (int(rng.integers(45000, COUNT_MAX + 1)), 127, 3,
+         (int(rng.integers(0, 1000)), int(rng.integers(28000, GATE_END_MAX + 1))),
+         list(range(16, 28))),
+        (int(rng.integers(40000, COUNT_MAX + 1)), int(rng.integers(1, 128)), 2, (0, 30000),
+         list(range(28, 40))),
+        (int(rng.integers(45000, COUNT_MAX + 1)), int(rng.integers(1, 128)), 1,
+         (int(rng.integers(0, 2000)), GATE_END_MAX), list(range(40, 52))),
+        (50000, 127, 1, (0, (1 << 14) + 1), list(range(52, 64))),
+    ]
+    for shots, tau_f, zoom_shift, gate, channels in plans:
+        frame = new_frame(len(frames) % 2, shots, True, int(rng.integers(0, 128)), zoom=True,
+                          zoom_shift=zoom_shift, gate=gate, ambient=(0, 64), fine=True,
+                          tau_f=tau_f)
+        delta = tau_f << zoom_shift
+        for position, channel in enumerate(channels):
+            if position == len(channels) // 2:
+                windows = [(0, 0), (0, 0)]  # coarse channel, so U is the whole gate
+            else:
+                windows = fine_windows(rng, delta)
+            span = out_of_window_span(gate[0], gate[1], windows, zoom_shift)
+            frame["windows"][channel] = windows
+            frame["oow"][channel] = wide_out_of_window_count(rng, shots, span, delta)
+            frame["prewin"][channel] = [pre_window_count(rng, shots) if valid else 0
+                                        for valid, _ in windows]
+            frame["channels"].append((channel, fine_histogram(rng, shots, tau_f, windows), -1))
+        frames.append(frame)
+
+    # Zoom frame without FINE_PILEUP, where U alone passes 2^14
+    frame = new_frame(len(frames) % 2, 400, True, 8, zoom=True, zoom_shift=2,
+                      gate=(0, GATE_END_MAX), ambient=(10, 50))
+    for channel in range(0, 64, 5):
+        if channel != 30:
+            frame["windows"][channel] = fine_windows(rng, 8 << 2)
+        frame["oow"][channel] = OOW_MAX if channel % 3 == 0 else int(rng.integers(0, 200000))
+        frame["channels"].append((channel, rng.poisson(rng.uniform(1, 40), NUM_BINS), -1))
+    frames.append(frame)
+
+    # Coarse frame with the gate past 2^14
+    frame = new_frame(len(frames) % 2, 400, True, 8, gate=(1000, GATE_END_MAX),
+                      ambient=(0, NUM_BINS))
+    for channel in range(3, 64, 12):
+        rates = echo_rates(rng, RATED_EVENTS_PER_SHOT / NUM_BINS)
+        frame["channels"].append((channel, dead_time_histogram(rng, rates, 400, 8, False), -1))
+    frames.append(frame)
+    return frames
+
+
+class WideGateStats:
+    """Corners of the frames with gates past 2^14 ticks."""
+
+    def __init__(self):
+        self.seen = set()
+
+    def record(self, frame, channel, windowed, ambient):
+        gate_length = frame["gate_end"] - frame["gate_start"]
+        if not windowed:
+            if gate_length > (1 << 14):
+                self.seen.add(("coarse", "gate above 2^14"))
+            return
+        span = out_of_window_span(frame["gate_start"], frame["gate_end"],
+                                  frame["windows"][channel], frame["zoom_shift"])
+        if span <= (1 << 14):
+            return
+        if not frame["fine"]:
+            self.seen.add(("plain", "span above 2^14"))
+            return
+        shots = channel_shots(frame, channel)
+        count = frame["oow"][channel]
+        exposure = shots * span
+        dead = count * (frame["tau_f"] << frame["zoom_shift"])
+        self.seen.add(("fine", "zoom_shift", frame["zoom_shift"]))
+        if exposure < (1 << 30):
+            return
+        assert shots > (1 << 15)
+        if dead >= exposure:
+            self.seen.add(("fine", "difference clamped at 1"))
+        if dead >= (1 << 31):
+            self.seen.add(("fine", "N x Delta at or above 2^31"))
+        if dead < exposure and ambient < AMBIENT_MAX:
+            self.seen.add(("fine", "S x U at or above 2^30, level below the cap"))
+            if dead >= (1 << 30):
+                self.seen.add(("fine", "N x Delta at or above 2^30, difference positive"))
+            wrapped = max(1, exposure % (1 << 30) - dead)
+            level = min(AMBIENT_MAX, ((count * shots) << (16 + frame["zoom_shift"])) // wrapped)
+            if level != ambient:
+                self.seen.add(("fine", "S x U on 30 bits would change the level"))
+
+    def check(self):
+        wanted = {("coarse", "gate above 2^14"), ("plain", "span above 2^14"),
+                  ("fine", "difference clamped at 1"), ("fine", "N x Delta at or above 2^31"),
+                  ("fine", "S x U at or above 2^30, level below the cap"),
+                  ("fine", "N x Delta at or above 2^30, difference positive"),
+                  ("fine", "S x U on 30 bits would change the level")}
+        wanted |= {("fine", "zoom_shift", z) for z in range(4)}
+        missing = wanted - self.seen
+        assert not missing, f"wide-gate corners not reached: {sorted(missing)}"
+        print(f"model: {len(self.seen)} wide-gate corners reached")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir")
@@ -687,6 +820,8 @@ def main():
     parser.add_argument("--mixed", action="store_true",
                         help="the fine-window frames with frames between them that FINE_PILEUP "
                         "does not act on")
+    parser.add_argument("--wide-gate", action="store_true",
+                        help="frames whose gates and out-of-window spans pass 2^14 ticks")
     parser.add_argument("--ue", action="store_true",
                         help="flag an uncorrectable error on one beat of some channels")
     args = parser.parse_args()
@@ -705,6 +840,8 @@ def main():
         frames = build_mixed_frames(rng)
     elif args.adapt:
         frames = build_adapt_frames(rng)
+    elif args.wide_gate:
+        frames = build_wide_gate_frames(rng)
     else:
         frames = build_frames(rng)
         # Pre-window counts are drawn apart, so the release frames stay as they were. With
@@ -723,6 +860,7 @@ def main():
     errors_by_key = {}
     fine_stats = FineStats()
     adapt_stats = AdaptStats()
+    wide_gate_stats = WideGateStats()
     config_lines = [f"{len(frames)}"]
     beat_lines = []
     value_lines = []
@@ -783,6 +921,7 @@ def main():
                     int(windowed), int(last_channel), int(last_channel and last_frame))))
             ambient = ambient_level(frame, channel, values)
             ambients.append(ambient)
+            wide_gate_stats.record(frame, channel, windowed, ambient)
             if windowed:
                 span = out_of_window_span(frame["gate_start"], frame["gate_end"],
                                           frame["windows"][channel], frame["zoom_shift"])
@@ -814,12 +953,14 @@ def main():
               f"max relative error {relative:.2e} where the value is at least 16 counts")
     if args.adapt:
         adapt_stats.check()
+    elif args.wide_gate:
+        wide_gate_stats.check()
     else:
         assert min(spans) < MIN_OOW_SPAN <= max(spans)
         assert AMBIENT_MAX in ambients, "no capped out-of-window level"
     if args.fine or args.mixed:
         fine_stats.check()
-    elif not args.adapt:
+    elif not args.adapt and not args.wide_gate:
         assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"
         assert both_past_gate, "no pair of windows that both end after the gate end"
     print(f"model: windowed levels below 1/16 count per bin {sorted(a for a in low_levels if a)}")
