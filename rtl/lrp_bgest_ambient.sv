@@ -48,7 +48,7 @@ module lrp_bgest_ambient
   localparam int unsigned SpanBytes = 2;  // U below 2^16
   localparam int unsigned RateWidth = OutOfWindowWidth + ShotCountWidth;  // N * S
   localparam int unsigned DeadWidth = OutOfWindowWidth + DeltaWidth;  // N * Delta
-  localparam int unsigned ExposureWidth = ShotCountWidth + TickWidth;  // S * U, U up to 2^14
+  localparam int unsigned ExposureWidth = ShotCountWidth + RangeWidth;  // S * U, U below 2^15
   localparam int unsigned DividendWidth = RateWidth + AmbientFracBits + (1 << ZoomShiftWidth) - 1;
   localparam int unsigned DivisorWidth = ExposureWidth;
   localparam int unsigned CountShift = AmbientFracBits;  // plus the zoom shift
@@ -299,8 +299,9 @@ module lrp_bgest_ambient
   end
 
   // N * S, S * U and N * Delta are summed from 16 x 8-bit products over two steps, and the
-  // difference is clamped at 1 before it reaches the divider. S * U stays below 2^30 because U
-  // is at most 2^14, so N * Delta at or above 2^30 already makes the difference negative.
+  // difference is clamped at 1 before it reaches the divider. U is at most the gate length,
+  // which is below 2^15, so S * U stays below 2^31 and N * Delta at or above 2^31 already
+  // makes the difference negative.
   always_ff @(posedge clk_i) begin
     unique case (state_q)
       StateProducts: begin
@@ -387,15 +388,28 @@ module lrp_bgest_ambient
                    DividendWidth >= OutOfWindowWidth + CountShift + (1 << ZoomShiftWidth) - 1)
   `LRP_ASSERT_INIT(DividendHoldsRate, DividendWidth >= SumWidth + SumShift)
   `LRP_ASSERT_INIT(BytesCoverCount, CountBytes * ByteWidth == OutOfWindowWidth && CountBytes == 3)
+  `LRP_ASSERT_INIT(BytesCoverSpan, SpanBytes * ByteWidth >= RangeWidth)
+  `LRP_ASSERT_INIT(DivisorHoldsExposure, DivisorWidth >= ShotCountWidth + RangeWidth)
   `LRP_ASSERT(
       RateExact,
-      state_q == StateExcess |-> rate_q == RateWidth'(count_q) * shots_q && dead_q == DeadWidth'(count_q) * delta_q && exposure_q == ExposureWidth'(shots_q) * span_q,
+      state_q == StateExcess |-> 64'(rate_q) == 64'(count_q) * 64'(shots_q) && 64'(dead_q) == 64'(count_q) * 64'(delta_q) && 64'(exposure_q) == 64'(shots_q) * 64'(span_q),
       clk_i, rst_ni)
-  `LRP_ASSERT(ExposureFits, state_q == StateProducts |-> span_q <= SpanWidth'(1 << TickWidth),
-              clk_i, rst_ni)
+  `LRP_ASSERT(ExposureFits, state_q == StateProducts |-> (span_q >> RangeWidth) == '0, clk_i,
+              rst_ni)
   `LRP_ASSERT(GateOrdered, state_q == StateSpan |-> gate_length_q >= covered_q, clk_i, rst_ni)
   `LRP_ASSERT(InfoHeldUntilTaken,
               info_valid_o && !info_ready_i |=> info_valid_o && $stable(info_o), clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // max(1, S * U - N * Delta) on 64 bits
+  logic signed [63:0] exact_difference;
+  logic        [63:0] exact_excess;
+
+  assign exact_difference = $signed(64'(exposure_q)) - $signed(64'(dead_q));
+  assign exact_excess = exact_difference > 64'sd1 ? 64'(exact_difference) : 64'd1;
+
+  `LRP_ASSERT(ExcessExact, state_q == StateStart |-> 64'(excess_q) == exact_excess, clk_i, rst_ni)
+`endif
 
 endmodule

@@ -12,7 +12,7 @@ lrp_divider
      - cycles per division
      - divisions per channel
    * - ``lrp_bgest_ambient``
-     - 59, 30 bits
+     - 59, 31 bits
      - 60
      - one, the ambient level
    * - ``lrp_bgest_prewin``
