@@ -206,8 +206,8 @@ module lrp_ingress_lane
   end
 
   // ALIGNMENT
-  // An aligned event that passed the gate on d is gated here when d + o_t leaves the range. The
-  // range end is at most 2^14, so a non-negative aligned delay fits the unsigned delay width.
+  // An aligned event that passed the gate on d is gated here when d + o_t leaves the range. d is
+  // below 2^14 and o_t at most 512, so a non-negative aligned delay fits the unsigned delay width.
   assign outside_range = compare_aligned_delay_q[DelayWidth] ||
       (DelayWidth'(compare_aligned_delay_q) >= DelayWidth'(compare_range_end_q));
   assign aligned_full = DelayWidth'(compare_aligned_delay_q) >> compare_bin_shift_q;
