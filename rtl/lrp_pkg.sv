@@ -22,7 +22,7 @@ package lrp_pkg;
   // TIME
   localparam int unsigned TickWidth = 14;  // 125 ps ticks from the shot's trigger
   localparam int unsigned DelayWidth = TickWidth + 1;  // signed event minus start
-  localparam int unsigned RangeWidth = TickWidth + 1;  // range end up to 2**14
+  localparam int unsigned RangeWidth = TickWidth + 1;  // range and gate ends up to 2**15 - 1
   localparam int unsigned CycleFieldWidth = 12;  // SPAD and TDC settings in cycles
   localparam int unsigned SpadWindowMaxCycles = 682;  // 2**14 ticks at 3.0 ns per cycle
   localparam int unsigned ShotCountWidth = 16;
