@@ -1497,7 +1497,9 @@ shifts are latched into the LAST_FRAME registers, ``FRAMES_DONE`` increments and
 ``IrqFrameDone`` is raised. A frame that the histogram stream wrote also updates the last-dump
 registers, and a cut packed frame sets ``DMA_STATUS.DUMP_CUT`` and raises ``IrqDumpCut`` (see
 Packed dumps). Its zoom track updates and AUTO results wait for the next boundary on its buffer
-(see Zoom tracks and AUTO state). Frames complete in the order they started.
+(see Zoom tracks and AUTO state). Frames complete in the order they started. When the sink
+takes the trailers of the two buffers' frames back to back, the two frames complete in
+consecutive cycles.
 
 Point-stream backpressure stalls processing, and processing stalls the readout. A stalled
 readout delays the buffer's return to FREE, which holds the next boundary. Nothing is dropped on

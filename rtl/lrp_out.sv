@@ -309,7 +309,6 @@ module lrp_out
   // ASSERTIONS
   `LRP_ASSERT(DumpStable, dump_valid_i && !dump_ready_o |=> dump_valid_i && $stable(dump_i), clk_i,
               rst_ni)
-  `LRP_ASSERT(FrameDoneOneCycle, frame_done_o.valid |=> !frame_done_o.valid, clk_i, rst_ni)
   `LRP_ASSERT(DescHandshakeKnown, desc_valid_i |-> !$isunknown(desc_ready_o), clk_i, rst_ni)
   `LRP_ASSERT(FirstWordOnlyIdle, compress_valid && !hist_open_q |-> compress_idle, clk_i, rst_ni)
   `LRP_ASSERT(CutEndsPackedPass, hist_cut |-> dump_format_q[hist_cut_buffer] == DumpPacked, clk_i,

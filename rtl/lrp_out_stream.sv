@@ -254,4 +254,29 @@ module lrp_out_stream
   `LRP_ASSERT(CountInRange, point_count_q <= PointCountWidth'(NumChannels * NumEchoes), clk_i,
               rst_ni)
 
+  // Trailers of both buffers can leave in consecutive cycles, so frame done is checked per
+  // buffer: once for each trailer, and never again for a buffer before its next trailer.
+`ifndef SYNTHESIS
+  logic [NumBuffers-1:0] trailer_queued_q;  // trailer queued, its frame done not yet raised
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trailer_queued_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBuffers; b++) begin
+        if (push_trailer && trailer_buffer_q == buffer_t'(b)) begin
+          trailer_queued_q[b] <= 1'b1;
+        end else if (frame_done_q.valid && frame_done_q.buffer == buffer_t'(b)) begin
+          trailer_queued_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `LRP_ASSERT(OneTrailerPerBuffer, push_trailer |-> !trailer_queued_q[trailer_buffer_q], clk_i,
+              rst_ni)
+  `LRP_ASSERT(FrameDoneAfterTrailer, frame_done_o.valid |-> trailer_queued_q[frame_done_o.buffer],
+              clk_i, rst_ni)
+`endif
+
 endmodule

@@ -49,7 +49,11 @@ Echo items become records in arrival order. A channel end produces no record. A 
 moves the frame into a waiting trailer, and the trailer is sent once every burst of the frame
 on both streams has its response. This keeps the trailer's DMA error flag final. While a
 trailer waits, the unit takes no further point items, so the next frame's records never pass
-it. ``frame_done_o`` pulses in the cycle after the trailer is accepted.
+it. ``frame_done_o`` pulses in the cycle after the trailer is accepted. Both buffers' trailers
+can wait in the output queue while the sink stalls, so frame done can be high in two
+consecutive cycles, once for each buffer. Its consumers all act per buffer. An assertion checks
+that a buffer's frame done follows a trailer of that buffer, and that a buffer never has a second
+trailer queued before its frame done.
 
 The trailer's dropped, saturated, ingress error and UE bits (49, 50, 51 and 56) come from
 ``frame_flags_i`` of the frame's buffer, which the register file keeps per frame. Bit 56 is set
@@ -431,6 +435,10 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - DECERR on the point stream
    * - ``empty``
      - frames without points, streams disabled
+   * - ``trailer_pair``
+     - the sink holds the stream until the trailers of two empty frames wait, then takes them in
+       consecutive cycles; frame done must come in two consecutive cycles while the third
+       frame waits
    * - ``age``
      - point pattern whose two inner dimensions wrap on every iteration, AGE counters
    * - ``random``

@@ -125,6 +125,7 @@ module tb_lrp_out;
   int ue_frames = 0;
   int ue_channels = 0;
   bit awready_hold = 0;  // address ready held low
+  bit tready_hold = 0;  // stream ready held low
 
   // INPUT START TIMES
   // The point driver normally waits for each channel's dump. Unpaced, it sends the first frame's
@@ -975,10 +976,12 @@ module tb_lrp_out;
   // POINT STREAM CHECK
   int expected_points[MaxFrames];
   int frame_records_seen;
+  bit done_last_cycle = 0;
+  int paired_dones = 0;  // frame done in two consecutive cycles
 
   always @(posedge clk) begin
     if (rst_n && !kill) begin
-      tready <= percent_chance(tready_pct);
+      tready <= !tready_hold && percent_chance(tready_pct);
       if (tvalid && tready) begin
         automatic int k = next_trailer_frame;
         if (k >= num_frames) begin
@@ -1035,7 +1038,9 @@ module tb_lrp_out;
         if (k < num_frames) check_dump_result(k);
         done_seen[k] = 1;
         next_done_frame++;
+        if (done_last_cycle) paired_dones++;
       end
+      done_last_cycle = frame_done.valid;
     end else begin
       tready <= 1'b0;
     end
@@ -2242,6 +2247,25 @@ module tb_lrp_out;
     check(pack_hold_cycles > 1000, $sformatf("beat held in %0d cycles", pack_hold_cycles));
   endtask
 
+  // The sink holds the stream until the trailers of two empty frames wait in the output queue,
+  // so they are taken in consecutive cycles while the third frame's start waits for the first.
+  task automatic test_trailer_pair();
+    set_frames(4, 0, 1, 1, 0, 0);
+    for (int k = 2; k < 4; k++) prepare_frame(k, 4, 50);
+    tready_pct  = 100;
+    tready_hold = 1;
+    fork
+      run_frames();
+      begin
+        while (!kill && !(trailer_queued(1) && dut.u_stream.fifo_count == 2)) @(negedge clk);
+        repeat (10) @(negedge clk);
+        check(!started[2], "third frame started before the held trailers left");
+        tready_hold = 0;
+      end
+    join
+    check(paired_dones > 0, "no frame done in two consecutive cycles");
+  endtask
+
   // Full-width frames, every readout word offered at once and the slave always ready
   task automatic test_packed_throughput();
     dump_gap_pct = 0;
@@ -2321,6 +2345,7 @@ module tb_lrp_out;
       "packed_backpressure": test_packed_backpressure();
       "packed_throughput": test_packed_throughput();
       "packed_reset": test_packed_reset();
+      "trailer_pair": test_trailer_pair();
       default: check(0, {"unknown test ", test_name});
     endcase
     final_checks();
