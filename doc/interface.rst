@@ -798,22 +798,26 @@ every windowed channel in a profile with FINE_PILEUP clear, ``c[i] = h[i] << 8``
 
 A coarse channel in a profile with pile-up enabled is corrected with the dead-time form. With S
 the channel's fired shots ``S_c`` (the frame's fired shots with ADAPT OFF, see Adaptive shot
-counts) and a dead time of tau bins:
+counts) and a dead time of tau bins, ``W``, ``D``, ``D'`` and ``E`` are counts with 8 fraction
+bits:
 
 - ``W[i]`` is the sum of ``h[j]`` for j from max(0, i - tau) to i - 1, or from 0 to i - 1 when tau
-  is 0 (the classic first-photon form);
-- ``D = S - W[i]`` (signed), ``D' = max(D, 1)``, ``E = D' - h[i]``;
-- if ``E < 1`` then ``E = 1`` and the channel is flagged pile-up clamped;
+  is 0 (the classic first-photon form), shifted left by 8;
+- ``D = (S << 8) - W[i]`` (signed), ``D' = max(D, 256)``, ``E = D' - (h[i] << 8)``;
+- if ``E < 256`` then ``E = 256`` and the channel is flagged pile-up clamped;
 - ``c[i] = min(2^26 - 1, (S * (L(D') - L(E)) * 45426 + 2^27) >> 28)``.
 
-``L(x)`` is a fixed-point log2 in UQ4.20 for x from 1 to 65,535. With e the index of the
-leading one of x, ``f = (x << (15 - e)) mod 2^15`` (15 fraction bits below the leading one),
-``k = f >> 6`` and ``r = f mod 64``:
+``L(x)`` is a fixed-point log2 in UQ5.20 (25 bits) for x from 1 to 2^24 - 1. With e the index of
+the leading one of x, ``f = floor(x * 2^(15 - e)) mod 2^15`` (the 15 bits below the leading
+one), ``k = f >> 6`` and ``r = f mod 64``:
 
 ``L(x) = e * 2^20 + T[k] + (((T[k+1] - T[k]) * r) >> 6)``, with
 ``T[k] = round(2^20 * log2(1 + k/512))`` for k from 0 to 512.
 
-45,426 is ``round(2^16 * ln 2)``.
+45,426 is ``round(2^16 * ln 2)``. Note that ``L(x << 8) = L(x) + 8 * 2^20`` exactly, because the
+15 bits below the leading one do not change. Where ``W[i]`` has no fraction, which is every bin
+of a coarse channel and every bin at or beyond ``tau_f`` of a fine-window segment, ``c[i]`` is
+therefore the same as with ``W``, ``D'`` and ``E`` taken as whole counts.
 
 Fine-window pile-up correction
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -826,10 +830,12 @@ not offered for them.
 
 - ``s_w = min(tau_f << zoom_shift, start_w)`` ticks, as for the pre-window count.
 - ``Q_w = ceil((P_w << 16) / s_w)`` (at most 32 bits) when ``s_w > 0``, else 0.
-- ``R_w[i] = (Q_w * min((tau_f - i) << zoom_shift, s_w)) >> 16`` for ``i < tau_f``, else 0.
-  The ceiling makes ``R_w[0] = P_w`` exactly.
+- ``R_w[i] = (Q_w * min((tau_f - i) << zoom_shift, s_w)) >> 8`` for ``i < tau_f``, else 0.
+  This is the pre-window share with 8 fraction bits. Because of the ceiling, and because
+  ``s_w`` is below 1,024, ``R_w[0]`` is ``P_w << 8`` plus 0 to 3, so it exceeds ``P_w`` by at
+  most 3/256 of a count.
 - ``W[i]`` is ``R_w[i]`` plus the sum of ``h[j]`` of the same segment for j from
-  ``max(0, i - tau_f)`` to i - 1.
+  ``max(0, i - tau_f)`` to i - 1, shifted left by 8.
 - ``D``, ``D'``, ``E``, the clamp flag and ``c[i]`` then follow the rules above.
 
 The pre-window detections are taken as spread evenly over the span. The segment of a window that
