@@ -34,23 +34,28 @@ module lrp_bgest_coates
   localparam int unsigned LaneSumWidth = CountWidth + 2;
   localparam int unsigned DelayDepth = 1 << $clog2((DeadTimeMax >> LaneWidth) + 1);
   localparam int unsigned DelayAddrWidth = $clog2(DelayDepth);
-  localparam int unsigned LiveWidth = RunningSumWidth + 2;  // signed S - R - W
+  localparam int unsigned LiveFracBits = 8;  // W, D, D' and E
+  localparam int unsigned LiveWidth = RunningSumWidth + 2;  // signed whole part of S - R - W
+  localparam int unsigned UnsharedWidth = LiveWidth + LiveFracBits;  // signed S - R
   localparam int unsigned SegmentGroupWidth = $clog2(SegmentBins / BinsPerGroup);
   localparam int unsigned SegmentGroups = SegmentBins / BinsPerGroup;
   localparam int unsigned IndexWidth = SegmentGroupWidth + LaneWidth;
   localparam int unsigned SpreadHalfWidth = SpreadWidth / 2;
   localparam int unsigned SpreadProductWidth = SpreadHalfWidth + SpanWidth;
-  localparam int unsigned ShareWidth = SpreadProductWidth;  // R_w, at most P_w in range
+  localparam int unsigned ShareWidth = SpreadProductWidth + LiveFracBits;  // R_w
+  localparam int unsigned ShareLowWidth = SpreadProductWidth - (SpreadFracBits - LiveFracBits);
+  localparam logic [ShareWidth-1:0] ShareMax = (ShareWidth'(CountMax) << LiveFracBits) + ShareWidth'(3);
   localparam int unsigned ReachLowWidth = SpanWidth / 2;
   localparam int unsigned PartWidth = SpreadHalfWidth + SpanWidth - ReachLowWidth;
-  localparam int unsigned EscapeWidth = CountWidth + 1;  // signed D' - h
+  localparam int unsigned EscapeWidth = CountWidth + 1;  // signed whole part of D' - h
+  localparam int unsigned DifferenceWidth = LogFracBits + $clog2(CountWidth);  // L(D') - L(E)
   localparam int unsigned LnTwoQ16 = 45426;  // round(2^16 * ln 2)
   localparam int unsigned ScaleWidth = 32;  // S * 45426
   localparam int unsigned HalfWidth = 16;
   localparam int unsigned NumHalves = 2;
   localparam int unsigned LowHalf = 0;
   localparam int unsigned HighHalf = 1;
-  localparam int unsigned LogHighWidth = LogWidth - HalfWidth;
+  localparam int unsigned LogHighWidth = DifferenceWidth - HalfWidth;
   localparam int unsigned CrossWidth = 2 * HalfWidth + 1;
   localparam int unsigned RoundShift = 12;  // 28 minus the 16 bits dropped below the sum
   localparam int unsigned RoundedWidth = HalfWidth + 1;
@@ -59,9 +64,11 @@ module lrp_bgest_coates
   localparam int unsigned ResultWidth = HighSumWidth + HalfWidth - RoundShift;
   localparam logic [HalfWidth-1:0] RoundBit = HalfWidth'(1 << (RoundShift - 1));
   localparam logic [ValueWidth-1:0] ValueMax = '1;
+  localparam logic [LogInputWidth-1:0] LiveOne = LogInputWidth'(1 << LiveFracBits);
 
   typedef logic [RunningSumWidth-1:0] running_t;
   typedef running_t [BinsPerGroup-1:0] prefixes_t;
+  typedef logic [LogInputWidth-1:0] live_t;  // UQ16.8
 
   // STAGE VALIDS AND TAGS
   logic [Latency:1] valid_q;
@@ -167,18 +174,18 @@ module lrp_bgest_coates
     end
   end
 
-  // R is not summed here. Only the low product's bits above the point are kept, and stage 5
+  // R is not summed here. The low product keeps 8 of its bits below the point, and stage 5
   // subtracts both terms from S.
   logic [SpreadProductWidth-1:0] spread_high_4_q [BinsPerGroup];  // Q_w[31:16] * reach
-  logic [         SpanWidth-1:0] spread_carry_4_q[BinsPerGroup];  // (Q_w[15:0] * reach) >> 16
+  logic [     ShareLowWidth-1:0] spread_carry_4_q[BinsPerGroup];  // (Q_w[15:0] * reach) >> 8
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
-        spread_carry_4_q[lane] <= SpanWidth'(
+        spread_carry_4_q[lane] <= ShareLowWidth'(
             (SpreadProductWidth'(part_3_q[lane][LowHalf][LowHalf]) +
              (SpreadProductWidth'(part_3_q[lane][LowHalf][HighHalf]) << ReachLowWidth)) >>
-            SpreadHalfWidth);
+            (SpreadFracBits - LiveFracBits));
         spread_high_4_q[lane] <= SpreadProductWidth'(part_3_q[lane][HighHalf][LowHalf]) +
             (SpreadProductWidth'(part_3_q[lane][HighHalf][HighHalf]) << ReachLowWidth);
       end
@@ -356,10 +363,10 @@ module lrp_bgest_coates
     end
   end
 
-  count_t      [BinsPerGroup-1:0] counts_5_q;
-  running_t    [BinsPerGroup-1:0] window_5_q;
-  logic        [  ScaleWidth-1:0] scale_5_q;
-  logic signed [   LiveWidth-1:0] unshared_5_q[BinsPerGroup];  // S - R
+  count_t      [ BinsPerGroup-1:0] counts_5_q;
+  running_t    [ BinsPerGroup-1:0] window_5_q;
+  logic        [   ScaleWidth-1:0] scale_5_q;
+  logic signed [UnsharedWidth-1:0] unshared_5_q[BinsPerGroup];  // S - R
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
@@ -367,16 +374,18 @@ module lrp_bgest_coates
       scale_5_q  <= scale_4_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         window_5_q[lane] <= prefixes_4_q[lane] - subtrahend[lane];
-        unshared_5_q[lane] <= signed'(LiveWidth'(shots_4_q)) -
-            signed'(LiveWidth'(spread_high_4_q[lane])) -
-            signed'(LiveWidth'(spread_carry_4_q[lane]));
+        unshared_5_q[lane] <= signed'(UnsharedWidth'(shots_4_q) << LiveFracBits) -
+            signed'(UnsharedWidth'(spread_high_4_q[lane]) << LiveFracBits) -
+            signed'(UnsharedWidth'(spread_carry_4_q[lane]));
       end
     end
   end
 
   // STAGE 6: LIVE SHOTS D'
+  // The window sum is whole, so only the whole part of S - R takes part in the subtraction, and
+  // D' >= 1 depends on that part alone. The fraction of S - R is the fraction of D.
   count_t [BinsPerGroup-1:0] counts_6_q;
-  count_t [BinsPerGroup-1:0] live_6_q;
+  live_t  [BinsPerGroup-1:0] live_6_q;
   logic   [  ScaleWidth-1:0] scale_6_q;
 
   always_ff @(posedge clk_i) begin
@@ -385,17 +394,23 @@ module lrp_bgest_coates
       scale_6_q  <= scale_5_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         logic signed [LiveWidth-1:0] live;
-        live = unshared_5_q[lane] - signed'(LiveWidth'(window_5_q[lane]));
-        live_6_q[lane] <= (live < LiveWidth'(1)) ? CountWidth'(1) : CountWidth'(live);
+        live = unshared_5_q[lane][UnsharedWidth-1:LiveFracBits] -
+            signed'(LiveWidth'(window_5_q[lane]));
+        if (live < LiveWidth'(1)) begin
+          live_6_q[lane] <= LiveOne;
+        end else begin
+          live_6_q[lane] <= {CountWidth'(live), unshared_5_q[lane][LiveFracBits-1:0]};
+        end
       end
     end
   end
 
   // STAGE 7: ESCAPES E AND CLAMP
-  count_t [BinsPerGroup-1:0] live_7_q;
-  count_t [BinsPerGroup-1:0] escape_7_q;
-  logic   [BinsPerGroup-1:0] clamped_7_q;
-  logic   [  ScaleWidth-1:0] scale_7_q;
+  // As for D', the count is whole and E >= 1 depends on the whole part alone.
+  live_t [BinsPerGroup-1:0] live_7_q;
+  live_t [BinsPerGroup-1:0] escape_7_q;
+  logic  [BinsPerGroup-1:0] clamped_7_q;
+  logic  [  ScaleWidth-1:0] scale_7_q;
 
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
@@ -403,9 +418,14 @@ module lrp_bgest_coates
       scale_7_q <= scale_6_q;
       for (int lane = 0; lane < BinsPerGroup; lane++) begin
         logic signed [EscapeWidth-1:0] escape;
-        escape = signed'(EscapeWidth'(live_6_q[lane])) - signed'(EscapeWidth'(counts_6_q[lane]));
+        escape = signed'(EscapeWidth'(live_6_q[lane][LogInputWidth-1:LiveFracBits])) -
+            signed'(EscapeWidth'(counts_6_q[lane]));
         clamped_7_q[lane] <= escape < EscapeWidth'(1);
-        escape_7_q[lane]  <= (escape < EscapeWidth'(1)) ? CountWidth'(1) : CountWidth'(escape);
+        if (escape < EscapeWidth'(1)) begin
+          escape_7_q[lane] <= LiveOne;
+        end else begin
+          escape_7_q[lane] <= {CountWidth'(escape), live_6_q[lane][LiveFracBits-1:0]};
+        end
       end
     end
   end
@@ -447,9 +467,10 @@ module lrp_bgest_coates
   end
 
   // STAGE 11: LOG DIFFERENCE
-  // E never exceeds D', so the difference is not negative.
+  // E never exceeds D', so the difference is not negative. Both are at least one count and
+  // below 2^16 counts, so the difference is below 2^24 and the top bit of the logs is dropped.
   logic [BinsPerGroup-1:0] clamped_11_q;
-  logic [LogWidth-1:0] difference[BinsPerGroup];
+  logic [DifferenceWidth-1:0] difference[BinsPerGroup];
 
   // Every lane loads two copies of each operand, one for each half of the other operand, so
   // every operand bit drives exactly one of the four products. The keep attribute stops
@@ -457,11 +478,11 @@ module lrp_bgest_coates
   (* keep *)
   logic [ScaleWidth-1:0] scale_11_q[BinsPerGroup][NumHalves];  // by half of the difference
   (* keep *)
-  logic [LogWidth-1:0] difference_11_q[BinsPerGroup][NumHalves];  // by half of the scale
+  logic [DifferenceWidth-1:0] difference_11_q[BinsPerGroup][NumHalves];  // by half of the scale
 
   always_comb begin
     for (int lane = 0; lane < BinsPerGroup; lane++) begin
-      difference[lane] = log_live[lane] - log_escape[lane];
+      difference[lane] = DifferenceWidth'(log_live[lane] - log_escape[lane]);
     end
   end
 
@@ -500,9 +521,9 @@ module lrp_bgest_coates
         product_mid_12_q[lane][HighHalf] <= scale_11_q[lane][LowHalf][ScaleWidth-1:HalfWidth] *
             difference_11_q[lane][HighHalf][HalfWidth-1:ByteWidth];
         product_side_12_q[lane] <= scale_11_q[lane][HighHalf][HalfWidth-1:0] *
-            difference_11_q[lane][LowHalf][LogWidth-1:HalfWidth];
+            difference_11_q[lane][LowHalf][DifferenceWidth-1:HalfWidth];
         product_high_12_q[lane] <= scale_11_q[lane][HighHalf][ScaleWidth-1:HalfWidth] *
-            difference_11_q[lane][HighHalf][LogWidth-1:HalfWidth];
+            difference_11_q[lane][HighHalf][DifferenceWidth-1:HalfWidth];
       end
     end
   end
@@ -588,9 +609,10 @@ module lrp_bgest_coates
 
   // ASSERTIONS
   `LRP_ASSERT_INIT(DelayCoversDeadTime, DelayDepth * BinsPerGroup > DeadTimeMax)
-  `LRP_ASSERT_INIT(HalvesCoverLog, LogWidth > HalfWidth && LogWidth <= 2 * HalfWidth)
+  `LRP_ASSERT_INIT(HalvesCoverLog, DifferenceWidth > HalfWidth && DifferenceWidth <= 2 * HalfWidth)
   `LRP_ASSERT_INIT(ResultHoldsProduct,
-                   ResultWidth + RoundShift + HalfWidth >= ScaleWidth + LogWidth + 1)
+                   ResultWidth + RoundShift + HalfWidth >= ScaleWidth + DifferenceWidth + 1)
+  `LRP_ASSERT_INIT(LiveHoldsCount, LogInputWidth == CountWidth + LiveFracBits)
   `LRP_ASSERT(
       GroupsAscend,
       advance_i && valid_q[3] && valid_q[4] |-> group_3_q == '0 || group_3_q == group_4_q + 1'b1,
@@ -603,18 +625,20 @@ module lrp_bgest_coates
       valid_q[4] && (group_4_q == '0 || segmented_4_q && group_4_q == group_t'(SegmentGroups)) |-> prefixes_4_q[0] == '0,
       clk_i, rst_ni)
   `LRP_ASSERT(LiveAtLeastEscape,
-              valid_q[7] |-> live_7_q[0] >= escape_7_q[0] && escape_7_q[0] != '0, clk_i, rst_ni)
+              valid_q[7] |-> live_7_q[0] >= escape_7_q[0] && escape_7_q[0] >= LiveOne, clk_i,
+              rst_ni)
   `LRP_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
 
   for (genvar lane = 0; lane < BinsPerGroup; lane++) begin : g_share_checks
     logic [IndexWidth-1:0] index_4;
     logic [ShareWidth-1:0] share_4;
     assign index_4 = {group_4_q[SegmentGroupWidth-1:0], LaneWidth'(lane)};
-    assign share_4 = spread_high_4_q[lane] + ShareWidth'(spread_carry_4_q[lane]);
+    assign share_4 = (ShareWidth'(spread_high_4_q[lane]) << LiveFracBits) +
+        ShareWidth'(spread_carry_4_q[lane]);
     `LRP_ASSERT(ShareOnlyNearStart,
                 valid_q[4] && (!segmented_4_q || index_4 >= IndexWidth'(tau_4_q)) |-> share_4 == '0,
                 clk_i, rst_ni)
-    `LRP_ASSERT(ShareBelowCount, valid_q[4] |-> share_4 <= ShareWidth'(CountMax), clk_i, rst_ni)
+    `LRP_ASSERT(ShareBelowCount, valid_q[4] |-> share_4 <= ShareMax, clk_i, rst_ni)
   end
 
 endmodule

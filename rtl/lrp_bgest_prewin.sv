@@ -286,11 +286,15 @@ module lrp_bgest_prewin
       clk_i, rst_ni)
   `LRP_ASSERT(DoneOnlyWhileDividing, divider_done |-> state_q == StateDivide, clk_i, rst_ni)
   `LRP_ASSERT(CeilingFits, divider_done |-> quotient != '1, clk_i, rst_ni)
-  // The ceiling gives back the count exactly at the span's full length, so R_w[0] = P_w.
-  `LRP_ASSERT(
-      SpreadRestoresCount,
-      divider_done |-> ((64'(spread) * span_q[window_q]) >> SpreadFracBits) == 64'(count_q[window_q]),
-      clk_i, rst_ni)
+  // The ceiling puts R_w[0] at most 3/256 above P_w, because s_w is below 1,024.
+  localparam int unsigned ShareFracBits = 8;  // R_w
+
+  logic [63:0] share_excess;  // R_w[0] - (P_w << 8)
+
+  assign share_excess = ((64'(spread) * span_q[window_q]) >> (SpreadFracBits - ShareFracBits)) -
+      (64'(count_q[window_q]) << ShareFracBits);
+
+  `LRP_ASSERT(SpreadRestoresCount, divider_done |-> share_excess <= 64'd3, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
 
 endmodule

@@ -1,10 +1,10 @@
-// Pipelined fixed-point log2 of a 16-bit count by table and linear interpolation.
+// Pipelined fixed-point log2 of a 24-bit value by table and linear interpolation.
 module lrp_log2
   import lrp_pkg::*;
 #(
-    localparam int unsigned InputWidth = CountWidth,
+    localparam int unsigned InputWidth = LogInputWidth,
     localparam int unsigned ExponentWidth = $clog2(InputWidth),
-    localparam int unsigned MantissaWidth = InputWidth - 1,
+    localparam int unsigned MantissaWidth = 15,  // bits below the leading one
     localparam int unsigned RestWidth = MantissaWidth - LogTableBits
 ) (
     input  logic                  clk_i,
@@ -30,7 +30,9 @@ module lrp_log2
     end
   end
 
-  assign normalized = MantissaWidth'(value_i << (ExponentWidth'(InputWidth - 1) - exponent));
+  // Bits more than 15 places below the leading one are dropped.
+  assign normalized = MantissaWidth'((value_i << (ExponentWidth'(InputWidth - 1) - exponent)) >>
+                                     (InputWidth - 1 - MantissaWidth));
 
   logic [ExponentWidth-1:0] exponent_1_q;
   logic [MantissaWidth-1:0] mantissa_1_q;
@@ -83,5 +85,6 @@ module lrp_log2
 
   `LRP_ASSERT_INIT(WidthsMatch, ExponentWidth + LogFracBits == LogWidth)
   `LRP_ASSERT_INIT(RestWidthMatch, RestWidth == 6)
+  `LRP_ASSERT_INIT(InputHoldsMantissa, InputWidth > MantissaWidth)
 
 endmodule

@@ -19,6 +19,8 @@ LN2_Q16 = 45426
 MIN_OOW_SPAN = 256
 PREWIN_MAX = 0xFFFF
 SPREAD_FRAC_BITS = 16
+LIVE_FRAC_BITS = 8  # W, D, D' and E
+LOG_INPUT_MAX = (1 << 24) - 1
 NUM_SHIFTS = 8
 RATED_EVENTS_PER_SHOT = 16
 LOW_AMBIENT = 0.07  # counts per bin per frame
@@ -31,33 +33,54 @@ log_entries_read = set()
 
 
 def log2_fixed(x):
-    assert 1 <= x <= COUNT_MAX
+    assert 1 <= x <= LOG_INPUT_MAX
     e = x.bit_length() - 1
-    f = (x << (15 - e)) & 0x7FFF
+    f = ((x << (15 - e)) if e <= 15 else (x >> (e - 15))) & 0x7FFF
     k = f >> 6
     r = f & 0x3F
     log_entries_read.add(k)
     return (e << 20) + LOG_TABLE[k] + (((LOG_TABLE[k + 1] - LOG_TABLE[k]) * r) >> 6)
 
 
+def log2_inputs(rng):
+    """Every x below 2^16, then for each exponent e from 16 to 23 every 15-bit fraction f.
+
+    The bits below f do not enter L(x). They are drawn at random, all zeros or all ones."""
+    inputs = list(range(1, COUNT_MAX + 1))
+    for e in range(16, 24):
+        dropped = e - 15
+        for f in range(1 << 15):
+            kind = f % 3
+            if kind == 0:
+                low = int(rng.integers(0, 1 << dropped))
+            else:
+                low = 0 if kind == 1 else (1 << dropped) - 1
+            inputs.append((1 << e) | (f << dropped) | low)
+    inputs.append(LOG_INPUT_MAX)
+    assert len(set(inputs)) == len(inputs) and max(inputs) == LOG_INPUT_MAX
+    return inputs
+
+
 def correct(hist, shots, tau, shares=None):
     """Returns corrected values, the clamp flag and the float64 errors of unclamped bins.
 
-    shares, when given, holds the pre-window share R[i] that adds to each window sum."""
+    shares, when given, holds the pre-window share R[i] with 8 fraction bits that adds to each
+    window sum."""
+    one = 1 << LIVE_FRAC_BITS
     values = []
     clamped = False
     errors = []
     prefix = np.concatenate(([0], np.cumsum(hist, dtype=np.int64)))
     for i, h in enumerate(hist):
         low = 0 if tau == 0 else max(0, i - tau)
-        window = int(prefix[i] - prefix[low])
+        window = int(prefix[i] - prefix[low]) << LIVE_FRAC_BITS
         if shares is not None:
             window += shares[i]
-        live = max(shots - window, 1)
-        escape = live - int(h)
-        bin_clamped = escape < 1
+        live = max((shots << LIVE_FRAC_BITS) - window, one)
+        escape = live - (int(h) << LIVE_FRAC_BITS)
+        bin_clamped = escape < one
         if bin_clamped:
-            escape = 1
+            escape = one
             clamped = True
         c = (shots * (log2_fixed(live) - log2_fixed(escape)) * LN2_Q16 + (1 << 27)) >> 28
         c = min(VALUE_MAX, c)
@@ -73,15 +96,17 @@ def pre_window_span(tau_f, zoom_shift, start):
 
 
 def pre_window_shares(tau_f, zoom_shift, start, count):
-    """R_w[i] of one segment, from the pre-window count spread evenly over its span."""
+    """R_w[i] of one segment with 8 fraction bits, from the pre-window count spread evenly
+    over its span."""
     span = pre_window_span(tau_f, zoom_shift, start)
     spread = -(-(count << SPREAD_FRAC_BITS) // span) if span > 0 else 0
     assert spread < (1 << 32)
     shares = [0] * SEGMENT_BINS
     for i in range(min(tau_f, SEGMENT_BINS)):
-        shares[i] = (spread * min((tau_f - i) << zoom_shift, span)) >> SPREAD_FRAC_BITS
+        shares[i] = ((spread * min((tau_f - i) << zoom_shift, span))
+                     >> (SPREAD_FRAC_BITS - LIVE_FRAC_BITS))
     if span > 0:
-        assert shares[0] == count
+        assert 0 <= shares[0] - (count << LIVE_FRAC_BITS) <= 3
     return shares
 
 
@@ -484,6 +509,91 @@ def build_mixed_frames(rng):
     return frames
 
 
+# FINE-WINDOW SHARE FRAMES
+
+SHARE_GATE = 2000  # ticks
+
+
+def share_timeline(rng, shots, tau_f, starts):
+    """Detections per tick over the gate of one channel. Ambient detections are spread over the
+    gate and each window has a return in its first tau_f bins. The SPAD is dead for tau_f ticks
+    after each detection."""
+    rates = np.full(SHARE_GATE, rng.uniform(0.5, 2.5) / SHARE_GATE)
+    ticks = np.arange(SHARE_GATE)
+    for start in starts:
+        centre = start + rng.uniform(2.0, tau_f - 3.0)
+        width = rng.uniform(1.0, 3.0)
+        pulse = np.exp(-0.5 * ((ticks - centre) / width) ** 2)
+        rates += rng.uniform(0.2, 0.6) * pulse / pulse.sum()
+    detections = np.zeros(SHARE_GATE, dtype=np.int64)
+    dead_until = np.full(shots, -1, dtype=np.int64)
+    hit_probability = 1.0 - np.exp(-rates)
+    for tick in range(SHARE_GATE):
+        detected = (rng.random(shots) < hit_probability[tick]) & (dead_until < tick)
+        detections[tick] = int(detected.sum())
+        dead_until[detected] = tick + tau_f
+    return detections
+
+
+def build_share_frames(rng):
+    """Low shot counts with returns in the first tau_f bins of windows that start at tau_f or
+    later, so that every share R_w[i] below tau_f has a fraction."""
+    frames = []
+    for index, (shots, tau_f) in enumerate(((25, 20), (31, 37), (40, 48), (33, 60), (28, 41))):
+        frame = new_frame(index % 2, shots, True, int(rng.integers(0, 128)), zoom=True,
+                          zoom_shift=0, gate=(0, SHARE_GATE), ambient=(0, 64), fine=True,
+                          tau_f=tau_f)
+        for channel in range(index, NUM_CHANNELS, 4):
+            first = int(rng.integers(tau_f, 400))
+            starts = [first, int(rng.integers(first + SEGMENT_BINS, 1400))]
+            detections = share_timeline(rng, shots, tau_f, starts)
+            hist = np.zeros(NUM_BINS, dtype=np.int64)
+            covered = np.zeros(SHARE_GATE, dtype=bool)
+            for window, start in enumerate(starts):
+                hist[window * SEGMENT_BINS:(window + 1) * SEGMENT_BINS] = \
+                    detections[start:start + SEGMENT_BINS]
+                covered[start:start + SEGMENT_BINS] = True
+            frame["windows"][channel] = [(1, start) for start in starts]
+            frame["prewin"][channel] = [int(detections[start - tau_f:start].sum())
+                                        for start in starts]
+            frame["oow"][channel] = int(detections[~covered].sum())
+            frame["channels"].append((channel, hist, -1))
+        frames.append(frame)
+    return frames
+
+
+def share_accuracy(frame, channel, hist, values):
+    """Largest error in counts of the corrected values below tau_f against float64 math with
+    the share spread evenly and not rounded. The whole-count share is given for comparison."""
+    tau_f = frame["tau_f"]
+    shots = channel_shots(frame, channel)
+    largest = {"fraction": 0.0, "whole": 0.0}
+    for window in range(2):
+        _, start = frame["windows"][channel][window]
+        count = frame["prewin"][channel][window]
+        span = pre_window_span(tau_f, frame["zoom_shift"], start)
+        segment = hist[window * SEGMENT_BINS:(window + 1) * SEGMENT_BINS]
+        shares = pre_window_shares(tau_f, frame["zoom_shift"], start, count)
+        for i in range(tau_f):
+            window_sum = sum(segment[max(0, i - tau_f):i])
+            share = count * min(tau_f - i, span) / span
+            live = max(shots - window_sum - share, 1.0)
+            escape = live - segment[i]
+            whole_live = max(shots - window_sum - (shares[i] >> LIVE_FRAC_BITS), 1)
+            whole_escape = whole_live - segment[i]
+            if escape < 1 or whole_escape < 1:
+                continue
+            exact = shots * math.log(live / escape)
+            whole = (shots * (log2_fixed(whole_live << LIVE_FRAC_BITS) -
+                              log2_fixed(whole_escape << LIVE_FRAC_BITS)) * LN2_Q16
+                     + (1 << 27)) >> 28
+            value = values[window * SEGMENT_BINS + i]
+            largest["fraction"] = max(largest["fraction"],
+                                      abs(value / (1 << VALUE_FRAC_BITS) - exact))
+            largest["whole"] = max(largest["whole"], abs(whole / (1 << VALUE_FRAC_BITS) - exact))
+    return largest
+
+
 # ADAPTIVE SHOT COUNTS
 
 def adapt_frame(rng, frame, fired, channels, histogram):
@@ -679,7 +789,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("outdir")
     parser.add_argument("--seed", type=int, default=20261220)
-    parser.add_argument("--log2", action="store_true", help="write only L(x) for every x")
+    parser.add_argument("--log2", action="store_true",
+                        help="write only L(x), for every x below 2^16 and a sample above")
     parser.add_argument("--fine", action="store_true",
                         help="fine-window pile-up correction frames instead of the release set")
     parser.add_argument("--adapt", action="store_true",
@@ -687,20 +798,27 @@ def main():
     parser.add_argument("--mixed", action="store_true",
                         help="the fine-window frames with frames between them that FINE_PILEUP "
                         "does not act on")
+    parser.add_argument("--share", action="store_true",
+                        help="fine-window frames at low shot counts with returns in the first "
+                        "tau_f bins of each window")
     parser.add_argument("--ue", action="store_true",
                         help="flag an uncorrectable error on one beat of some channels")
     args = parser.parse_args()
     os.makedirs(args.outdir, exist_ok=True)
     if args.log2:
+        inputs = log2_inputs(np.random.default_rng(args.seed))
         with open(os.path.join(args.outdir, "log2.txt"), "w", encoding="ascii") as handle:
-            for x in range(1, COUNT_MAX + 1):
+            for x in inputs:
                 handle.write(f"{x} {log2_fixed(x)}\n")
         assert log_entries_read == set(range(1 << 9))
-        print(f"model: L(x) for x from 1 to {COUNT_MAX}")
+        print(f"model: L(x) for {len(inputs)} inputs, every x from 1 to {COUNT_MAX} and every "
+              f"exponent and 15-bit fraction above it")
         return
     rng = np.random.default_rng(args.seed)
     if args.fine:
         frames = build_fine_frames(rng)
+    elif args.share:
+        frames = build_share_frames(rng)
     elif args.mixed:
         frames = build_mixed_frames(rng)
     elif args.adapt:
@@ -721,6 +839,7 @@ def main():
     ue_places = set()
 
     errors_by_key = {}
+    share_errors = {"fraction": 0.0, "whole": 0.0}
     fine_stats = FineStats()
     adapt_stats = AdaptStats()
     config_lines = [f"{len(frames)}"]
@@ -752,7 +871,10 @@ def main():
             corrected = frame["pileup"] and not windowed
             if windowed and frame["fine"]:
                 values, clamped = correct_fine(frame, channel, hist)
-                if not args.adapt:
+                if args.share:
+                    for key, error in share_accuracy(frame, channel, hist, values).items():
+                        share_errors[key] = max(share_errors[key], error)
+                elif not args.adapt:
                     fine_stats.record(frame, channel, hist, clamped)
             elif corrected:
                 values, clamped, errors = correct(hist, channel_shots(frame, channel),
@@ -812,13 +934,20 @@ def main():
         relative = max(abs(e) / exact for e, exact in errors if exact >= 16.0)
         print(f"model: {key}: {len(errors)} bins, max error {absolute:.4f} counts, "
               f"max relative error {relative:.2e} where the value is at least 16 counts")
-    if args.adapt:
+    if args.share:
+        # The share with its fraction must come closer to float64 than the whole-count share.
+        print(f"model: bins below tau_f, largest error against float64 {share_errors['fraction']:.4f} "
+              f"counts, {share_errors['whole']:.4f} counts with the share in whole counts")
+        assert share_errors["fraction"] < share_errors["whole"]
+    elif args.adapt:
         adapt_stats.check()
     else:
         assert min(spans) < MIN_OOW_SPAN <= max(spans)
         assert AMBIENT_MAX in ambients, "no capped out-of-window level"
     if args.fine or args.mixed:
         fine_stats.check()
+    elif args.share:
+        pass
     elif not args.adapt:
         assert log_entries_read == set(range(1 << 9)), "log2 table entries never read"
         assert both_past_gate, "no pair of windows that both end after the gate end"
