@@ -135,8 +135,7 @@ module lrp_bgest
     end
   end
 
-  assign in_ready_o = advance && !hold;
-  assign pass       = in_valid_q && !hold;
+  assign pass = in_valid_q && !hold;
 
   // CHANNEL SHOTS
   // The shift is registered with the beat, so only the 8:1 select of S_c sits ahead of the
@@ -479,6 +478,17 @@ module lrp_bgest
   assign advance  = out_count_q != 2'(OutDepth) && !(valid_4_q && meta_4_q.last_in_channel &&
       !job_ready);
   assign out_push = advance && valid_4_q;
+
+  // The ready takes its own copy of the advance condition, because behind the enable tree of
+  // the stages it was the unit's latest path by the layout estimate. The keep attribute stops
+  // synthesis from joining the copy with advance again.
+  (* keep *)
+  logic ready_advance;
+
+  assign ready_advance = out_count_q != 2'(OutDepth) &&
+      !(valid_4_q && meta_4_q.last_in_channel && !job_ready);
+  assign in_ready_o = ready_advance && !hold;
+
   assign out_pop = out_valid_o && out_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -621,5 +631,6 @@ module lrp_bgest
   `LRP_ASSERT_KNOWN(InfoValidKnown, info_valid_o, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(InfoKnown, info_valid_o ? info_o : '0, clk_i, rst_ni)
   `LRP_ASSERT_KNOWN(InReadyKnown, in_ready_o, clk_i, rst_ni)
+  `LRP_ASSERT(ReadyCopyMatches, ready_advance == advance, clk_i, rst_ni)
 
 endmodule
