@@ -2173,9 +2173,9 @@ Running).
      - waived
      - open
    * - whole RTL
-     - 30
+     - 29
      - 28
-     - 2
+     - 1
      - 0
      - 0
    * - fine-window pile-up correction
@@ -2214,10 +2214,16 @@ Running).
      - 0
      - 0
      - 1
+   * - fraction of the pre-window share
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
    * - all
      - 91
-     - 82
-     - 6
+     - 83
+     - 5
      - 2
      - 1
 
