@@ -191,8 +191,8 @@ RTL review
      - With pile-up correction and parabolic interpolation the range error was 0.01565 bin at the
        99.9th percentile against 1/64 bin. Corrected values had 4 fraction bits and the log2 16.
      - major
-     - Corrected and filtered values carry 8 fraction bits, and the log2 is UQ4.20 from a
-       513-entry table.
+     - Corrected and filtered values carry 8 fraction bits, and the log2 has 20 fraction bits
+       from a 513-entry table.
      - ``bgest_log2_sweep``, ``bgest_c_bp4``, ``range_accuracy_model``, ``top_range_pileup``
    * - R3-5
      - A histogram dump whose rows start or end inside a 16-byte line took two beats per eight

@@ -36,13 +36,14 @@ frame_sync_o ◄─    ▲ buffer states            4 tagged updates per cycle  
   saturation with exact accounting.
 - Shadow, committed and per-buffer snapshot configuration, so a frame always runs on the
   settings its data was taken with. Commits are validated and refused with a reason code.
-- Shot sequencer with LFSR dither and an eye-safety limiter over a sliding 1 ms window that
-  survives reset. The trigger, frame sync and SPAD gate pins and the APB response come from
-  flops.
+- Shot sequencer with LFSR dither and an eye-safety limiter over a sliding window of 333,500
+  cycles (1 ms at the fastest specified clock, 333.5 MHz) that survives reset. The trigger,
+  frame sync and SPAD gate pins and the APB response come from flops.
 - Pre-window counts per buffer, channel and zoom window, and with FINE_PILEUP a second pass of
   dead-time correction over the fine windows that adds each window's pre-window share, with a
   dead-time corrected ambient rate for windowed channels.
-- Dead-time Coates pile-up correction with a UQ4.20 logarithm, corrected and filtered values
+- Dead-time Coates pile-up correction with a UQ5.20 logarithm of counts carried with 8 fraction
+  bits, so a fine window's pre-window share keeps its fraction, corrected and filtered values
   with 8 fraction bits, an ambient level and threshold with 16 fraction bits, a 16-tap matched
   filter, non-maximum suppression, the four strongest echoes, parabolic or centroid
   interpolation to 1/64 bin, zero offsets, intensity and confidence.
