@@ -89,6 +89,10 @@ if {$top eq "lrp_top"} {
 read_rtl -top $top {*}$rtl_args $sources
 link_design $top
 read_sdc $sdc
+# Nets of more than 16 readers are buffered here instead of being left to layout. Unbuffered, the
+# report by ideal clocks timed fan-outs of 20 to 45 behind x1 cells and put some endpoints under
+# the 150 ps margin that the estimate met.
+set_max_fanout 16 [current_design]
 
 # The goal stays balanced: the speed goal frees the period, and the build then aims past the clock.
 file delete -force $out_dir/$top.stages
