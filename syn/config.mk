@@ -28,8 +28,12 @@ export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
 
 # The histogram unit's MY macros kept router faults at their pin edges where those followed an
 # even strap. Its pairs are placed 32.4 um apart, so that every MY pin edge follows an odd one.
+# The output unit takes the same placement, with which its layout closed where the default pitch
+# had left faults at the pin edges.
 MACRO_SLOT_PITCH_lrp_hist = 32.4
 MACRO_MY_STRAP_PARITY_lrp_hist = 1
+MACRO_SLOT_PITCH_lrp_out = 32.4
+MACRO_MY_STRAP_PARITY_lrp_out = 1
 export MACRO_SLOT_PAIRS ?= $(MACRO_SLOT_PAIRS_$(PNR_TOP))
 export MACRO_SLOT_PITCH ?= $(MACRO_SLOT_PITCH_$(PNR_TOP))
 export MACRO_MY_STRAP_PARITY ?= $(MACRO_MY_STRAP_PARITY_$(PNR_TOP))
