@@ -11,6 +11,31 @@ stages of its synthesis as hints (``EQUIV_STAGES=build/synth/lrp_hist.stages``).
 hints its routed netlist found no answer within the 3,000 s budget, with 11 compare points open,
 and with them it was proved in 13 s.
 
+Constraints and sign-off
+------------------------
+
+Every unit is laid out from ``syn/lrp_top.sdc``. It has one clock of 3,000 ps with 100 ps of
+setup uncertainty and 20 ps of hold uncertainty. Every data port has a maximum delay of 900 ps
+and a minimum delay that keeps its value for 100 ps after the edge, which is an input delay of
+100 ps and an output delay of -100 ps. A unit's output feeds another unit's input, so both ends
+of a wire between units are checked for hold against the same 100 ps, and so are the pins to the
+SPAD die, the laser driver and the bus peers.
+
+The targets are gates that fail:
+
+- ``make synth`` fails on any endpoint under the 150 ps margin at the slow corner, by ideal
+  clocks or by the layout estimate. Synthesis buffers every net of more than 16 readers itself,
+  so that the timing by ideal clocks sees buffer trees like those that layout builds.
+- ``make pnr`` fails on negative setup or hold slack at WC or at BC, on any router DRC fault
+  left after detailed route, and on any net of two or more pins without a wire
+  (``syn/routed_nets.py`` on ``6_final.def``).
+- A report, section or line that the readers cannot find or parse fails the target too.
+
+``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
+from the block's netlist of commit 56f8ec6 (``make synth``). The other units were laid out with
+an output delay of +100 ps, which left the hold check of every output empty, so their outputs are
+not signed off for hold.
+
 Units without macros
 --------------------
 
@@ -24,11 +49,15 @@ left without a wire in any of them. Each routed netlist was proved equal to the 
 by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
 keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again from the
 block's netlist of the final RTL, with the shared centroid weights and their products split into
-halves, and its routed netlist was proved equal to that RTL. ``lrp_bgest`` was laid
-out again on 2026-12-21 from the block's netlist after its pre-window rate job moved its snapshot
-reads to the read step, and its routed netlist was proved equal to that RTL. That proof ran on a
-machine with a load of about 28 on 8 cores and took eight times as long as the one of the
-previous layout (265 s). Times are wall-clock on a machine shared with other runs.
+halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on a machine
+shared with other runs.
+
+``lrp_bgest`` was laid out on 2026-12-23 under the constraints above (``make pnr
+PNR_TOP=lrp_bgest PNR_CORES=3``). Its RTL carries 8 fraction bits of the pre-window share into
+the logarithm and sizes the ambient exposure for gates up to 2^15 ticks. The unit meets setup and
+hold at WC and at BC, the one call of detailed route left no fault, and no net with two or more
+pins is left without a wire. Its routed netlist was proved equal to the RTL with the stages of
+the same synthesis as hints (``EQUIV_STAGES=build/synth/lrp_top.stages``).
 
 .. list-table::
    :header-rows: 1
@@ -90,13 +119,13 @@ previous layout (265 s). Times are wall-clock on a machine shared with other run
      - 863
      - 187
    * - ``lrp_bgest``
-     - 50%, 55.7%
-     - 88,992
-     - +887.7
-     - +17.3
+     - 50%, 54.6%
+     - 87,150
+     - +954.7
+     - +17.6
      - 0
-     - 655
-     - 2,089
+     - 163
+     - 863
 
 The worst setup paths of ``lrp_adapt`` and ``lrp_zoom`` run from ``boundary_buffer_i`` to
 ``auto_shifts_o`` and ``auto_windows_o`` through logic alone, so both port delays of 900 ps fall
@@ -143,28 +172,20 @@ Before detailed route, ``syn/macro_pin_access.tcl`` (``PRE_DETAIL_ROUTE_TCL``) f
 points of every wired macro pin and writes them to ``5_macro_pin_access.rpt``. A pin without one
 stops the run.
 ``syn/read_reports.py pnr`` counts the DRC faults left after route by type and layer and lists
-the first of them. ``syn/fault_places.py`` places each fault of a DRC report against the macro
-pin edges that the placement script logged, with the nearest pin. The reports that detailed route
-writes every five iterations still hold some 3,000 spacing faults at the macro pin edges. The
-last pass of the call clears all but a few of them, so only the report at the end of a call
-counts (Tools, Router faults at the register-file pins).
+the first of them. The reports that detailed route writes every five iterations still hold some
+3,000 spacing faults at the macro pin edges. The last pass of the call clears all but a few of
+them, so only the report at the end of the call counts (Tools, Router faults at the register-file
+pins).
 
-``lrp_shot`` and ``lrp_out`` were laid out again on 2026-12-21 from the block's netlist of the
-version 1.3 RTL (``make pnr PNR_TOP=<unit>``) with the committed settings, ``lrp_shot`` last
-after it gained the zoom unit's copy of the boundary register. Every macro pin had an
-access point. Both units met setup at WC and hold at BC with no DRC fault after the first call
-of detailed route, no net with two or more pins is left without a wire, and each routed netlist
-was proved equal to the version 1.3 RTL.
-
-``lrp_out`` was laid out once more on 2026-12-21, with the packer, from the block's netlist of
-the version 1.4 RTL at commit 3711476 (``make pnr PNR_TOP=lrp_out``) with the committed
-settings. It ran on 2 cores (``PNR_CORES=2``) beside a gate-level run, and the flow's stages took
-576 s of the 686 s of the call. The packer adds about 19,000 cells after layout. Every macro pin
-had an access point, the first call of detailed route left no fault, so no further call ran, and
-no net with two or more pins is left without a wire (``syn/routed_nets.py``, 89,400 such nets).
-The unit meets setup at WC and hold at both corners (+35.0 ps at WC). Its routed netlist was
-proved equal to the version 1.4 RTL without hints in 93 s, and so was the synthesized ``lrp_out``
-of the block's netlist in 76 s, both by the wall time of ``make equiv``.
+``lrp_shot`` and ``lrp_out`` were laid out on 2026-12-23 under the constraints above by ``make
+pnr PNR_TOP=<unit> PNR_CORES=3`` with the committed settings. ``lrp_shot`` has the safety window
+of 333,500 cycles, and ``lrp_out`` checks frame done per buffer. ``lrp_out`` places its pairs
+32.4 um apart with every MY pin edge after an odd strap, as ``lrp_hist`` does, because at the
+default pitch of 27 um the one call of detailed route left 36 faults at the pin edges (What the
+placement changed). Every macro pin had an access point, the one call of detailed route left no
+fault, and no net with two or more pins is left without a wire. Both units meet setup and hold
+at WC and at BC. Their routed netlists were proved equal to the RTL without hints. Times are the
+wall time of the ``make`` call on a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -179,32 +200,23 @@ of the block's netlist in 76 s, both by the wall time of ``make equiv``.
      - layout (s)
      - equivalence (s)
    * - ``lrp_shot``
-     - 45%, 52.4%
-     - 9,547
+     - 45%, 53.1%
+     - 10,066
      - 4
-     - +672.8
-     - +19.6
+     - +688.7
+     - +19.7
      - 0
-     - 103
-     - 2
-   * - ``lrp_out`` (version 1.3)
-     - 35%, 39.2%
-     - 69,834
+     - 134
+     - 3
+   * - ``lrp_out``
+     - 35%, 39.0%
+     - 89,382
      - 6
-     - +712.7
-     - +14.6
+     - +742.7
+     - +16.5
      - 0
-     - 444
-     - 42
-   * - ``lrp_out`` (version 1.4)
-     - 35%, 39.7%
-     - 88,766
-     - 6
-     - +654.3
-     - +15.9
-     - 0
-     - 576
-     - 93
+     - 197
+     - 17
 
 ``lrp_hist`` was laid out four times on 2026-12-21 from its 8-channel netlist of the version 1.3
 RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the
@@ -296,15 +308,29 @@ once, so we cannot tell how much of the difference is the strap parity and how m
 start. The first call of detailed route took 58 minutes of CPU time in 47, on the same loaded
 machine.
 
+Repair scripts outside the flow
+-------------------------------
+
+Two scripts in ``syn/`` served the repair of earlier layouts and are not run by ``make pnr``.
+Both run at commit 222251b, where ``route_again.tcl`` is still the flow's post-route hook.
+
+- ``syn/route_again.tcl`` calls detailed route again from the wires already laid while faults
+  remain, three calls at most in all. The committed layout of ``lrp_spatial`` closed only in its
+  third call. A new layout of that unit with the flow as it stands fails the DRC gate unless its
+  first call closes.
+- ``syn/fault_places.py`` places each fault of a DRC report against the macro pin edges that the
+  placement script logged (``2_2_floorplan_macro.log``), with the nearest pin, and is run by hand.
+
 What the placement changed
 --------------------------
 
 Each line is one ``make pnr`` run, with the setting named changed on the command line or in a
-copy of the placement script. The ``lrp_out`` lines are from its RTL before the timing changes to
-the DMA modifier sums and the packer. The DRC count is that of ``5_route_drc.rpt`` after the 20
-passes of one call of detailed route. The line on further calls of version 1.1, and the second
-figure of the version 1.3 lines, give it after the two further calls of ``syn/route_again.tcl``.
-The version 1.3 lines are from 2026-12-21.
+copy of the placement script. The first two ``lrp_out`` lines are from its RTL before the timing
+changes to the DMA modifier sums and the packer, and the last three from version 1.5 on
+2026-12-23. The DRC count is that of ``5_route_drc.rpt`` after the 20 passes of one call of
+detailed route. The line on further calls of version 1.1, and the second figure of the version
+1.3 lines, give it after the two further calls of ``syn/route_again.tcl``. The version 1.3 lines
+are from 2026-12-21.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +397,18 @@ The version 1.3 lines are from 2026-12-21.
    * - ``lrp_spatial`` (7 slots, version 1.3)
      - script, pairs, 30% utilization, a buffer for each write data pin
      - 29, then 0
+     - yes
+   * - ``lrp_out`` (netlist of commit 222251b)
+     - script, pairs 27 um apart, 35% utilization
+     - 0
+     - yes
+   * - ``lrp_out`` (netlist of commit 56f8ec6, with the fan-out limit)
+     - the same
+     - 36
+     - no, extraction stops on shorts of 10 nets
+   * - ``lrp_out`` (netlist of commit 56f8ec6, with the fan-out limit)
+     - pairs 32.4 um apart, every MY pin edge after an odd strap, 35% utilization
+     - 0
      - yes
 
 The automatic placer's faults all lie on M4 at macro pins. In ``lrp_shot`` they are at the one
