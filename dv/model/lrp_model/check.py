@@ -16,7 +16,6 @@ from .regmap import FORMAT_PACKED
 from .process import NUM_CHANNELS, filtered_channels, is_windowed, out_of_window_span, process_frame
 from .readback import ReadModel, error_responses, irq_events, irq_status_at
 from .replay import Replay
-from .sequencer import SAFETY_WINDOW
 
 LATENCY_LIMIT = 20000
 RANGE_LIMIT = 1 / 64
@@ -154,12 +153,12 @@ def check_withheld(replay, log):
 
 def check_safety(replay, log):
     for epoch in replay.epochs:
-        early = [t for t in epoch.triggers if t < epoch.release + SAFETY_WINDOW]
+        early = [t for t in epoch.triggers if t < epoch.release + rm.SAFETY_WINDOW]
         log.expect(not early, f"epoch {epoch.index}: triggers within one window of reset release: {early[:3]}")
         start = 0
         worst = 0
         for end, cycle in enumerate(epoch.triggers):
-            while cycle - epoch.triggers[start] >= SAFETY_WINDOW:
+            while cycle - epoch.triggers[start] >= rm.SAFETY_WINDOW:
                 start += 1
             count = end - start + 1
             cap = replay.cap_at(epoch, cycle)

@@ -14,7 +14,7 @@ from .histstore import Fault, write_faults
 from .regmap import Profile
 
 CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases")
-RELEASE_IDLE = 333400  # one safety window after reset release, with margin
+RELEASE_IDLE = rm.SAFETY_WINDOW + 100  # the refusal after reset release, with margin
 TICKS_PER_CYCLE = 24
 LANES = 4  # TDC events per cycle
 

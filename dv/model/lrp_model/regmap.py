@@ -71,7 +71,7 @@ ECC_INJECT_FIELDS = 0x7FFFFF7F  # every field but ARM, which reads ARMED
 
 ID_VALUE = 0x4C525015
 COMMIT_CYCLES = 9
-SAFETY_WINDOW = 333333
+SAFETY_WINDOW = 333_500  # cycles, 1 ms at the fastest clock of 333.5 MHz
 INIT_SWEEP_CYCLES = 1024
 PROCESSING_CYCLES = 17000
 SPATIAL_CHANNEL_CYCLES = 256  # filter delay per channel of look-ahead

@@ -1,8 +1,9 @@
 from collections import deque
 
+from .regmap import SAFETY_WINDOW
+
 LFSR_SEED = 0xACE1
 LFSR_TAPS = 0xB400
-SAFETY_WINDOW = 333333
 
 
 def lfsr_advance(state):

@@ -9,7 +9,7 @@ from lrp_model import check, ecc
 from lrp_model import regmap as rm
 from lrp_model.casefiles import Observations, load_case_json, parse_apb_writes, parse_shots
 from lrp_model.check import Log
-from lrp_model.gen import CaseBuilder, base_profile
+from lrp_model.gen import RELEASE_IDLE, CaseBuilder, base_profile
 from lrp_model.histstore import read_faults, spread_flags
 from lrp_model.process import Snapshot, channel_weights, filtered_channels
 from lrp_model.records import decode_trailer
@@ -391,7 +391,7 @@ def test_reset_wipes_stored_flips_and_disarms(tmp_path_factory):
     case.read(rm.ECC_STATUS, 0, 0xFFFFFFFF)
     case.flip_bin("release", 0, 0, 1, 62, 0, 9)
     case.flip_bin("release", 0, 2000, 0, 62, 0, 11)
-    case.idle(333400)
+    case.idle(RELEASE_IDLE)
     configure()
     case.enable()
     case.wait_frames(3)

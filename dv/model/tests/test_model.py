@@ -45,15 +45,22 @@ def test_slots_use_state_after_each_advance():
 
 
 def test_limiter_window_and_release():
+    assert rm.SAFETY_WINDOW == 333_500
     limiter = Limiter(release_cycle=0, cap=2)
-    assert not limiter.permits(333332)
-    assert limiter.permits(333333)
-    limiter.fire(333333)
-    limiter.fire(333400)
-    assert not limiter.permits(333500)
-    # the first shot leaves the window 333,333 cycles after it fired
-    assert not limiter.permits(333333 + 333332)
-    assert limiter.permits(333333 + 333333)
+    assert not limiter.permits(333_499)
+    assert limiter.permits(333_500)
+    limiter.fire(333_500)
+    limiter.fire(333_600)
+    assert not limiter.permits(333_700)
+    # the first shot leaves the window 333,500 cycles after it fired
+    assert not limiter.permits(333_500 + 333_499)
+    assert limiter.permits(333_500 + 333_500)
+
+    # one slot every 333 cycles: a 1,001-slot gap spans 999,999 ns at 3.0 ns and is refused
+    limiter = Limiter(release_cycle=0, cap=1)
+    limiter.fire(333_666)
+    assert not limiter.permits(333_666 + 1_001 * 333)
+    assert limiter.permits(333_666 + 1_002 * 333)
     assert not Limiter(0, cap=0).permits(10 ** 7)
 
 

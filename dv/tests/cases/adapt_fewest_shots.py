@@ -21,7 +21,7 @@ def build(case):
     plain = base_profile(shots=SHOTS, period_cyc=330, dither_enable=0, dither_amplitude=0, spad_off=250,
                          tdc_bound=40, bin_shift=2, gate_end=4096, range_end=4096, ambient_start=896,
                          ambient_length=128)
-    assert 333333 // plain.period_cyc < 1024
+    assert rm.SAFETY_WINDOW // plain.period_cyc < 1024
 
     case.startup()
     case.program_kernel(0, [1, 2, 1], 1)

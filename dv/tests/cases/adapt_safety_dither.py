@@ -8,11 +8,11 @@ from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
 from lrp_model.sequencer import LFSR_SEED, Limiter, frame_slots  # noqa: E402
 
-SEED = "adapt_safety_cap400_dither100"
+SEED = "adapt_safety_cap400_dither96"
 CAP = 400
 FRAMES = 14
 SHIFT_MAX = 3
-ZERO_FRAME = 10  # fires only slots 119 and 121 to 124, so count[3] is 0 and count[0] is 5
+ZERO_FRAME = 10  # fires only slots 121 to 124, so count[3] is 0 and count[0] is 4
 
 
 def schedule(profile):
@@ -37,7 +37,7 @@ def build(case):
     case.cover = ["suppressed", "zero_shot_frame"]
     case.plusargs["max_cycles"] = 3000000
     # 125 shots is no multiple of 2, 4 or 8, and ceil(125 / 8) is the 16 that SHIFT_MAX 3 needs
-    plain = base_profile(shots=125, period_cyc=242, dither_amplitude=100, spad_off=100, tdc_bound=20, bin_shift=1,
+    plain = base_profile(shots=125, period_cyc=242, dither_amplitude=96, spad_off=100, tdc_bound=20, bin_shift=1,
                          gate_end=2048, range_end=2048, kernel=0)
     profile = auto(plain, SHIFT_MAX, conf_high=64, int_low=8, int_high=32)
     counts = schedule(profile)

@@ -5,7 +5,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import ecc_common as ecc  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
-from lrp_model.gen import Scene  # noqa: E402
+from lrp_model.gen import RELEASE_IDLE, Scene  # noqa: E402
 
 SEED = "ecc_reset_with_flips_and_injection"
 # No ambient and returns only in the upper half of the bins, so rows of groups 0 to 7 see no
@@ -61,7 +61,7 @@ def build(case):
     case.read(rm.ID, rm.ID_VALUE, 0xFFFFFFFF)
     ecc.read_exact(case, ecc.ECC_INJECT, 0)
     ecc.totals(case, ce=0, ue=0, status=0)
-    case.idle(333400)
+    case.idle(RELEASE_IDLE)
     configure(case, frame_profile)
     case.enable()
     case.scene(range(4), frame_profile, Scene(ambient=0.0, targets=targets))

@@ -7,7 +7,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from commit_storm import FAULTS, disabled_channels, random_profile, setup  # noqa: E402
 from dma_rotation import HIST_BASE, POINTS_BASE  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
-from lrp_model.gen import Scene  # noqa: E402
+from lrp_model.gen import RELEASE_IDLE, Scene  # noqa: E402
 from lrp_model.sequencer import LFSR_SEED, frame_close, frame_slots  # noqa: E402
 from packed_loads import OFFSET, PACKED, PACKED_ALIGN, RAW, SIZE, STRIDE, check_result, load, stage  # noqa: E402
 
@@ -235,7 +235,7 @@ def build(case):
         for addr in (rm.LD_NUMBER, rm.LD_INFO, rm.LD_LENGTH, rm.LD_NUMBER):
             case.read(addr)
     case.notes.append(f"{frames + 1} frames; loads aimed at " + ", ".join(f"{kinds[k]} {k}" for k in kinds))
-    case.plusargs["max_cycles"] = 333400 + 30000 * (frames + 4)
+    case.plusargs["max_cycles"] = RELEASE_IDLE + 30000 * (frames + 4)
     case.finish()
 
     targets = {channel: [(float(rng.uniform(500, 7500)), 1.0)] for channel in range(64)}

@@ -1,5 +1,5 @@
 from lrp_model import regmap as rm
-from lrp_model.gen import Scene, base_profile
+from lrp_model.gen import RELEASE_IDLE, Scene, base_profile
 
 SEED = "reset_mid_traffic"
 
@@ -30,7 +30,7 @@ def build(case):
     case.read(rm.FRAMES_STARTED, 0, 0xFFFFFFFF)
     case.read(rm.SAFETY_CAP, 0x400, 0xFFFFFFFF)
     case.read(rm.COMMIT_STATUS, 0, 0xFFFFFFFF)
-    case.idle(333400)
+    case.idle(RELEASE_IDLE)
     configure(case, profile)
     case.enable()
     case.scene(range(4), profile, Scene(ambient=0.0005, targets=targets))
