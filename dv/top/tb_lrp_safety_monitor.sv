@@ -19,7 +19,8 @@ module tb_lrp_safety_monitor
 
   localparam logic [ApbAddrWidth-1:0] SafetyCapAddr = 12'h020;
   localparam int unsigned CapReset = SafetyRingDepth;
-  localparam longint Window = longint'(SafetyWindowCycles);
+  // Taken from the specification rather than lrp_pkg, so that a short window in the design fails
+  localparam longint Window = 333_500;  // 1 ms at the fastest clock of 333.5 MHz
 
   longint                      fire_times    [$];
   longint                      release_cycle;
