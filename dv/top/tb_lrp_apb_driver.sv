@@ -25,6 +25,7 @@ module tb_lrp_apb_driver
     output logic   [ChannelWidth-1:0]                 preload_channel_o,
     output logic   [     NumBins-1:0][CountWidth-1:0] preload_counts_o,
     input  logic                                      preload_done_i,
+    output int                                        ready_percent_o,
     output logic                                      done_o
 );
 
@@ -207,7 +208,7 @@ module tb_lrp_apb_driver
     case (op)
       "W", "WE", "PRELOAD": return 3;
       "R": return 4;
-      "RE", "I", "WAITF", "WAITID", "WAITSYNC", "RESET": return 2;
+      "RE", "I", "WAITF", "WAITID", "WAITSYNC", "RESET", "READY": return 2;
       default: return 1;
     endcase
   endfunction
@@ -243,7 +244,7 @@ module tb_lrp_apb_driver
         addr = 32'(number(words[1], 1'b1, where));
         if (words.size() > 2) data = 32'(number(words[2], 1'b1, where));
         if (words.size() > 3) last = 32'(number(words[3], 1'b1, where));
-      end else if (words[0] inside {"I", "WAITF", "WAITSYNC", "RESET"}) begin
+      end else if (words[0] inside {"I", "WAITF", "WAITSYNC", "RESET", "READY"}) begin
         count = number(words[1], 1'b0, where);
       end
 
@@ -267,6 +268,7 @@ module tb_lrp_apb_driver
           align_delta   = int'(count);
         end
         "RESET": reset_design(int'(count));
+        "READY": ready_percent_o = int'(count);
         "PRELOAD": preload_channel(channel_t'(number(words[1], 1'b0, where)), words[2], where);
         "MARK": $fdisplay(marks_fd, "%0d %s", cycle_i, trim(line.substr(5, line.len() - 1)));
         "END": begin
@@ -295,6 +297,7 @@ module tb_lrp_apb_driver
     preload_request_o = 1'b0;
     preload_channel_o = '0;
     preload_counts_o  = '0;
+    ready_percent_o   = plusarg_int("tready_pct", 100);
     done_o            = 1'b0;
     align_pending     = 1'b0;
     bus_held          = 1'b0;

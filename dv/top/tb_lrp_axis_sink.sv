@@ -6,15 +6,15 @@ module tb_lrp_axis_sink
     input  logic                         rst_ni,
     input  longint                       cycle_i,
     input  logic                         active_i,
+    input  int                           ready_percent_i,
     input  logic                         tvalid_i,
     output logic                         tready_o,
     input  logic   [StreamDataWidth-1:0] tdata_i,
     input  logic                         tlast_i,
-    output int                           trailers_o  // since the last reset
+    output int                           trailers_o        // since the last reset
 );
 
   int                     records_fd;
-  int                     ready_percent;
   logic            [63:0] random_q;
   trailer_record_t        trailer;
 
@@ -43,16 +43,15 @@ module tb_lrp_axis_sink
       end
 
       random_q = next_random(random_q);
-      tready_o <= chance(random_q, ready_percent);
+      tready_o <= chance(random_q, ready_percent_i);
     end
   end
 
   initial begin
-    ready_percent = plusarg_int("tready_pct", 100);
-    random_q      = 64'(plusarg_int("seed", 1)) ^ 64'h5354_5245_414D_0001;
-    trailers_o    = 0;
-    tready_o      = 1'b0;
-    records_fd    = open_log("records.txt");
+    random_q   = 64'(plusarg_int("seed", 1)) ^ 64'h5354_5245_414D_0001;
+    trailers_o = 0;
+    tready_o   = 1'b0;
+    records_fd = open_log("records.txt");
   end
 
   final $fclose(records_fd);

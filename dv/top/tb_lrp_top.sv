@@ -22,6 +22,7 @@ module tb_lrp_top;
   logic   [        NumBins-1:0][  CountWidth-1:0] preload_counts;
   logic                                           preload_done;
   int                                             faults_unapplied;
+  int                                             ready_percent;
 
   // DESIGN PORTS
   logic   [   ApbAddrWidth-1:0]                   paddr;
@@ -151,6 +152,7 @@ module tb_lrp_top;
       .preload_channel_o(preload_channel),
       .preload_counts_o (preload_counts),
       .preload_done_i   (preload_done),
+      .ready_percent_o  (ready_percent),
       .done_o           (done)
   );
 
@@ -223,15 +225,16 @@ module tb_lrp_top;
   );
 
   tb_lrp_axis_sink u_axis_sink (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .cycle_i   (cycle),
-      .active_i  (active),
-      .tvalid_i  (m_axis_tvalid),
-      .tready_o  (m_axis_tready),
-      .tdata_i   (m_axis_tdata),
-      .tlast_i   (m_axis_tlast),
-      .trailers_o(trailers)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cycle_i        (cycle),
+      .active_i       (active),
+      .ready_percent_i(ready_percent),
+      .tvalid_i       (m_axis_tvalid),
+      .tready_o       (m_axis_tready),
+      .tdata_i        (m_axis_tdata),
+      .tlast_i        (m_axis_tlast),
+      .trailers_o     (trailers)
   );
 
   tb_lrp_axi_memory u_axi_memory (

@@ -127,6 +127,10 @@ class CaseBuilder:
     def wait_sync(self, delta):
         self.ops.append(f"WAITSYNC {int(delta)}")
 
+    def ready(self, percent):
+        """Chance in percent that the stream sink's tready is high in each cycle from here on."""
+        self.ops.append(f"READY {int(percent)}")
+
     def mark(self, text):
         self.ops.append(f"MARK {text}")
 
