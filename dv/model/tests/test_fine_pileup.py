@@ -200,6 +200,31 @@ def test_corrected_ambient_reduces_to_release_rule():
     assert ambient_level(c, profile, True, windows, 20000, 100) == (1 << 34) - 1
 
 
+@pytest.mark.parametrize("zoom_shift, gate, windows", [
+    (0, (0, 32767), ((1, 0), (0, 0))),  # U = 32,255, the widest span with a window
+    (1, (0, 20000), ((1, 2000), (1, 8000))),
+    (0, (0, 16385), ((0, 0), (1, 20000))),  # window past the gate, U = 16,385
+    (7, (100, 32767), ((1, 30000), (0, 0))),  # window past the gate end
+])
+def test_corrected_ambient_exact_for_wide_gates(zoom_shift, gate, windows):
+    profile = fine_profile(zoom_shift=zoom_shift, fine_dead_time=127, gate_start=gate[0], gate_end=gate[1],
+                           range_end=32767, bin_shift=5)
+    covered = set()
+    for valid, start in windows:
+        if valid:
+            covered.update(range(start, start + (512 << zoom_shift)))
+    span = sum(1 for tick in range(*gate) if tick not in covered)
+    delta = 127 << zoom_shift
+    c = np.zeros(1024, dtype=np.int64)
+    # S x U from below 2^30 to past 2^31, and N x Delta on both sides of S x U
+    for shots in (1, 1000, 32769, 40000, 65535):
+        for count in (0, 1, 255, shots * span // (2 * delta), shots * span // delta, (1 << 24) - 1):
+            live = max(1, shots * span - count * delta)
+            exact = min((1 << 34) - 1, (count * shots << (16 + zoom_shift)) // live)
+            # the replay passes the count as a NumPy integer
+            assert ambient_level(c, profile, True, windows, np.int64(count), shots) == exact
+
+
 def test_block_minimum_uses_corrected_values():
     windows = ((1, 1000), (0, 0))
     profile = fine_profile(zoom_shift=1, gate_start=1000, gate_end=2100)
