@@ -393,7 +393,7 @@ case with both rules, from ``obs/tdc_withheld.txt`` of ``make test-unit``.
    * - ``top_adapt_reasons``
      - 21,255
      - 21,255
-   * - ``top_adapt_safety_dither``
+   * - ``top_adapt_safety_dither``, at a dither of 100 cycles
      - 124,230
      - 125,199
    * - ``top_adapt_unselected``
@@ -409,12 +409,14 @@ case with both rules, from ``obs/tdc_withheld.txt`` of ``make test-unit``.
      - 0
      - 0
 
-In ``top_adapt_safety_dither`` the limiter lets frame 10 fire only slots 119 and 121 to 124, so
-the gates of the channels whose shifts select none of them never open in that frame. The earlier
-rule let their 969 events through, and the frame's ``LF_GATED`` read falls from 969 to 0. The earlier rule let 40,050 events of disabled channels through in
-``top_commit_storm``, 4,588 in ``top_spatial_grid``, 42,914 in ``top_spatial_storm`` and
-134,258 in ``top_adapt_storm``. With this rule they are ``X`` lines. The other 60 top-level cases
-withheld nothing with this rule, so they withheld nothing with the earlier one either.
+In ``top_adapt_safety_dither``, at the dither of 100 cycles and the window of 333,333 cycles that it
+then ran with, the limiter let frame 10 fire only slots 119 and 121 to 124, so the gates of the
+channels whose shifts select none of them never open in that frame. The earlier rule let their 969
+events through, and the frame's ``LF_GATED`` read fell from 969 to 0. The earlier rule let 40,050
+events of disabled channels through in ``top_commit_storm``, 4,588 in ``top_spatial_grid``, 42,914
+in ``top_spatial_storm`` and 134,258 in ``top_adapt_storm``. With this rule they are ``X`` lines.
+The other 60 top-level cases withheld nothing with this rule, so they withheld nothing with the
+earlier one either.
 
 Every case in the table passed with this rule, and so did ``top_coarse_basic``,
 ``top_safety_dither``, ``top_gate_edges``, ``top_zoom_auto``, ``top_start_markers`` and
@@ -615,6 +617,43 @@ of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves,
 waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
 reads happen to fall.
 
+Limits of the limiter, the ambient span and the point stream
+------------------------------------------------------------
+
+These cases run each rule at its stated limit. Each is judged by the checker against the model,
+and where the limit shows only in the timing of two port events, a case file run as a script after
+the checker requires that timing as well.
+
+.. list-table:: Top-level cases at stated limits
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - what it reaches
+   * - ``top_safety_window``
+     - a cap of 1 written while the limiter still refuses after release, then one frame of 2,010
+       slots 333 cycles apart, enabled at once. The first slot at or after R + 333,500 fires, the
+       slot 1,001 slots later (333,333 cycles, 999,999 ns at 3.0 ns) must be refused, and the next
+       one fires. The safety monitor of the testbench holds the specified window of 333,500 cycles
+       rather than the constant of ``lrp_pkg``, and the case file requires exactly these two
+       triggers. The case runs about 690,000 cycles, 13 s in ``make test-unit``.
+   * - ``top_ambient_wide_gate``
+     - BIN_SHIFT 5 and RANGE_END 20,000 under INTERLEAVE: coarse frames with the gate [0, 16,385)
+       and zoom frames with FINE_PILEUP and the gate [0, 20,000), so every windowed channel has an
+       out-of-window span of 17,952 ticks. Every eighth channel has no window and falls back to
+       coarse binning, and every channel has returns.
+   * - ``top_ambient_wide_gate_long``
+     - one zoom frame of 34,000 shots with FINE_PILEUP, the gate [0, 32,767) and one window per
+       channel, so the out-of-window span is 32,255 ticks and S x U is 1,096,670,000, past 2^30.
+       Eight channels carry returns and ambient counts. The frame runs about 11.2 million cycles,
+       165 s in ``make test-unit``.
+   * - ``top_trailers_back_to_back``
+     - frames of 20 slots of 900 cycles with no events. The stream sink holds ``tready`` low (the
+       script's ``READY`` op) until the trailers of frames 0 and 1 both wait and the third boundary
+       is held, then takes every beat. The checker judges ``FRAMES_DONE``, the LF set, ``STATUS``
+       with the buffer states and HELD, and the held boundary at A + 2, and the case file requires
+       the two trailers in consecutive cycles and the third boundary two cycles after the first.
+
 Adaptive shot counts
 --------------------
 
@@ -655,10 +694,10 @@ seeding.
      - SHIFT_MAX 7 at 1,921 shots (16 selected slots at shift 7), refused at 1,920, one MANUAL frame
        and three AUTO frames, with every shift 0 to 7 in the table
    * - ``top_adapt_safety_dither``
-     - AUTO with 125 shots (no multiple of 2, 4 or 8) at a cap of 400 and dither of 100 cycles.
+     - AUTO with 125 shots (no multiple of 2, 4 or 8) at a cap of 400 and dither of 96 cycles.
        The case works out the limiter from the slot schedule: frames 3 and 11 to 13 lose selected
-       slots, frames 4 to 9 fire nothing, and frame 10 fires only slots 119 and 121 to 124, so
-       ``count[3]`` is 0 while ``count[0]`` is 5
+       slots, frames 4 to 9 fire nothing, and frame 10 fires only slots 121 to 124, so
+       ``count[3]`` is 0 while ``count[0]`` is 4
    * - ``top_adapt_unselected``
      - ``X`` events on slots that their channel does not select and on selected ones, at the gate's
        first and last ticks and one tick past it, in the span before a zoom window and inside it, in
