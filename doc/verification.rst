@@ -460,7 +460,7 @@ What leaves CI
   state: both reset paths in mid-traffic (``top_reset_mid_traffic``,
   ``top_adapt_reset_mid_traffic``), the init sweep and the first reads of every counter after
   reset (``top_update_cycles``), the limiter's refusal window after release
-  (``top_safety_dither``), the three gate-level cases (``top_coarse_basic``, ``top_dma_slverr``,
+  (``top_safety_dither``, ``top_safety_window``), the three gate-level cases (``top_coarse_basic``, ``top_dma_slverr``,
   ``top_packed_zeros``), and the first frames of each feature (``top_zoom_auto``,
   ``top_fine_short_frame``, ``top_spatial_short_frame``, ``top_adapt_unselected``,
   ``top_packed_zeros``), and the init sweep's zero code words with flips planted in the release
@@ -1106,14 +1106,13 @@ middle of a line: the first beat of each row's burst carried ``wstrb`` 0xFFC0, t
 
 No other deliberate test bugs were made for these cases.
 
-``make test-unit`` with two jobs ran the eight cases and ``top_coarse_basic``,
-``top_dma_rotation`` and ``top_dma_slverr`` on the testbench with the preload, and all 11
-passed, ``top_packed_cut`` again after its strobe check was added. Each packed case simulates
-402,000 to 490,000 cycles, 333,400 of them the startup idle that every case has, against 377,000
-to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall times were 96 to
-213 s at a load average near 39, and 59 to 132 s when all 11 passed again after a later change of
-the packer. We ran neither ``make test-four-state`` nor ``make coverage``
-on these cases.
+``make test-unit`` with two jobs ran the eight cases and ``top_coarse_basic``, ``top_dma_rotation``
+and ``top_dma_slverr`` on the testbench with the preload, and all 11 passed, ``top_packed_cut``
+again after its strobe check was added. Each packed case simulates 402,000 to 490,000 cycles,
+333,400 of them the startup idle that every case then had, against 377,000 to 455,000 cycles for
+``top_dma_rotation`` and ``top_dma_slverr``. Their wall times were 96 to 213 s at a load average
+near 39, and 59 to 132 s when all 11 passed again after a later change of the packer. We ran neither
+``make test-four-state`` nor ``make coverage`` on these cases.
 
 ECC on the histogram SRAM
 -------------------------

@@ -114,7 +114,7 @@ step's log, a table of step times with the CPU time of each step, and the summed
 `N passed, N failed`. How CI runs, what runs more than once and what leaves CI is described in
 the [verification note](doc/verification.rst), section Continuous integration. Coverage runs
 the tests of `dv/coverage_tests.txt` that `make coverage-select` (outside CI) marked `run`, and
-every test that the list does not name. The four-state run in CI takes the 11 cases of
+every test that the list does not name. The four-state run in CI takes the 12 cases of
 `dv/four_state_tests.txt`, and `make test-four-state-full` runs every top-level case that way
 before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96): 93 passed,
 0 failed, in 798 s on 8 cores and 6,258 s of CPU. `make synth` (about 2.5 minutes), `make pnr`,
