@@ -636,23 +636,25 @@ the checker requires that timing as well.
        slot 1,001 slots later (333,333 cycles, 999,999 ns at 3.0 ns) must be refused, and the next
        one fires. The safety monitor of the testbench holds the specified window of 333,500 cycles
        rather than the constant of ``lrp_pkg``, and the case file requires exactly these two
-       triggers. The case runs about 690,000 cycles, 13 s in ``make test-unit``.
+       triggers. The case runs about 687,000 cycles, 13 to 17 s in ``make test-unit``.
    * - ``top_ambient_wide_gate``
-     - BIN_SHIFT 5 and RANGE_END 20,000 under INTERLEAVE: coarse frames with the gate [0, 16,385)
-       and zoom frames with FINE_PILEUP and the gate [0, 20,000), so every windowed channel has an
-       out-of-window span of 17,952 ticks. Every eighth channel has no window and falls back to
-       coarse binning, and every channel has returns.
+     - coarse frames with the gate [0, 16,385) and zoom frames with FINE_PILEUP and the gate
+       [0, 20,000) in turn under INTERLEAVE, both at BIN_SHIFT 5 and RANGE_END 20,000, so every
+       windowed channel has an out-of-window span of 17,952 ticks. Every eighth channel has no
+       window and falls back to coarse binning, and every channel has returns.
    * - ``top_ambient_wide_gate_long``
      - one zoom frame of 34,000 shots with FINE_PILEUP, the gate [0, 32,767) and one window per
        channel, so the out-of-window span is 32,255 ticks and S x U is 1,096,670,000, past 2^30.
        Eight channels carry returns and ambient counts. The frame runs about 11.2 million cycles,
-       165 s in ``make test-unit``.
+       178 s in ``make test-unit``.
    * - ``top_trailers_back_to_back``
      - frames of 20 slots of 900 cycles with no events. The stream sink holds ``tready`` low (the
        script's ``READY`` op) until the trailers of frames 0 and 1 both wait and the third boundary
        is held, then takes every beat. The checker judges ``FRAMES_DONE``, the LF set, ``STATUS``
        with the buffer states and HELD, and the held boundary at A + 2, and the case file requires
        the two trailers in consecutive cycles and the third boundary two cycles after the first.
+       On a copy of the case whose sink takes 30% of the beats after the hold, as a deliberate test
+       bug, the checker passed and the case file failed with the trailers 6 cycles apart.
 
 Adaptive shot counts
 --------------------
