@@ -30,7 +30,7 @@ def build(case):
     case.commit(reason=0, cfg_id=1)
     case.enable()
 
-    # one frame only: ENABLE is cleared once it has started
+    # one frame, ENABLE cleared once it has started
     targets = {channel: [(1000 + 50 * channel, 1.0)] for channel in range(64)}
     case.scene([0], profile, Scene(ambient=0.0002, targets=targets), shots=2)
     case.wait_sync(8)

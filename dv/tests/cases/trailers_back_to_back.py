@@ -13,8 +13,8 @@ SHOTS = 20
 PERIOD = 900
 FRAME_CYCLES = SHOTS * PERIOD
 
-# Frame 1 closes 2 * FRAME_CYCLES - PERIOD + 382 cycles after the first boundary and is processed
-# within 17,000 cycles, so both trailers wait well before the sink lets them go.
+# Frame 1 closes about two frames after the first boundary and is processed within 17,000 cycles,
+# so both trailers wait some 3,500 cycles before the hold ends.
 HOLD_CYCLES = 2 * FRAME_CYCLES + 20000
 
 
