@@ -1,5 +1,7 @@
 from dataclasses import replace
 
+import numpy as np
+
 from lrp_model import regmap as rm
 from lrp_model.gen import Scene
 from range_scenes import LONG_SHOT, ZOOM_KERNEL, ZOOM_SHIFT, zoom_profile
@@ -113,3 +115,96 @@ def run_phase(case, first, frames, fill):
     case.wait_frames(last + 1)
     case.read_last_frame()
     return last + 1
+
+
+# RETURNS IN THE PRE-WINDOW SHARE
+SHARE_GATE = dict(gate_start=0, gate_end=2000)
+SHARE_PERIOD = 700
+SHARE_FRAMES = 18  # per phase, half of them with each profile
+SHARE_WINDOW_LAST = 1488  # window 1 ends at the gate's end
+
+
+class ShareScene(Scene):
+    """Ambient detections per channel and shot over the gate, and returns with a width of whole ticks.
+
+    ambient: channel -> detections per shot; targets: channel -> [(delay, detections per shot, width)]."""
+
+    def __init__(self, ambient, targets, dead_ticks):
+        super().__init__(ambient=0.0, targets={}, dead_ticks=dead_ticks)
+        self.per_channel = ambient
+        self.returns = targets
+
+    def shot(self, rng, profile):
+        start = int(rng.integers(0, self.start_max + 1))
+        span = profile.gate_end - profile.gate_start
+        events = []
+        for channel in self.channels:
+            detected = self.per_channel[channel] / span
+            rate = detected / (1 - detected * self.dead_ticks)
+            delays = list(rng.integers(profile.gate_start, profile.gate_end, size=rng.poisson(rate * span)))
+            for delay, probability, width in self.returns[channel]:
+                photons = -np.log(1 - probability)  # the first photon of a live SPAD is detected
+                hits = rng.poisson(photons)
+                delays += [int(value) for value in np.floor(delay + width * rng.random(hits))]
+            for delay in self.detected(delays):
+                events.append((channel, start + int(delay)))
+        events.sort(key=lambda item: item[1])
+        return start, events
+
+
+def share_profile(fine_dead_time, shots, centroid):
+    return zoom_profile(shots=shots, period_cyc=SHARE_PERIOD, dither_enable=0, dither_amplitude=0, spad_off=600,
+                        tdc_bound=40, zoom_shift=0, fine_pileup=1, fine_dead_time=fine_dead_time,
+                        centroid=centroid, **SHARE_GATE)
+
+
+def share_layout(rng, first_min):
+    """Two windows per channel inside the gate, each starting after a whole fine dead time."""
+    windows = []
+    for channel in range(64):
+        first = int(rng.integers(first_min, SHARE_WINDOW_LAST - 512 - 64))
+        second = int(rng.integers(first + 512 + 32, SHARE_WINDOW_LAST + 1))
+        windows.append(((1, first), (1, second)))
+    return tuple(windows)
+
+
+def share_scene(rng, windows, fine_dead_time):
+    """A return of 1 to 3 ticks in the first fine dead time of each window, a new draw per frame."""
+    ambient = {channel: float(rng.uniform(0.5, 2.5)) for channel in range(64)}
+    targets = {}
+    for channel in range(64):
+        targets[channel] = [(start + float(rng.uniform(3, fine_dead_time - 6)), float(rng.uniform(0.2, 0.6)),
+                             int(rng.integers(1, 4))) for _, start in windows[channel]]
+    return ShareScene(ambient, targets, dead_ticks=fine_dead_time)
+
+
+def share_range(case, taps, label, phases):
+    """Parabolic (A) and centroid (B) zoom frames in turn with returns in the pre-window share, one
+    phase per ((tau_f, shots) of A, (tau_f, shots) of B), all with one kernel."""
+    case.targets = ["range", "drops"]
+    case.plusargs["max_cycles"] = 3000000
+    case.range_modes = [f"{label}_parabolic", f"{label}_centroid"]
+    longest = max(tau for phase in phases for tau, _ in phase)
+    windows = share_layout(case.rng, longest)
+
+    case.startup()
+    case.program_kernel(1, taps, len(taps) // 2)
+    case.program_windows(windows)
+    case.write(rm.MODE, 2)
+    following = 0
+    for cfg_id, phase in enumerate(phases, start=1):
+        profiles = [share_profile(tau, shots, centroid) for centroid, (tau, shots) in enumerate(phase)]
+        case.program_profile(profiles[0], "A")
+        case.program_profile(profiles[1], "B")
+        case.commit(reason=0, cfg_id=cfg_id)
+
+        def fill(frames, first=following, profiles=profiles):
+            # a new ID starts with profile A
+            for frame in frames:
+                profile = profiles[(frame - first) % 2]
+                name = ("parabolic", "centroid")[profile.centroid]
+                scene = share_scene(case.rng, windows, profile.fine_dead_time)
+                case.scene([frame], profile, scene, label=f"{label}_{name}")
+
+        following = run_phase(case, following, SHARE_FRAMES, fill)
+    case.finish()
