@@ -8,7 +8,8 @@ VALUE_MAX = (1 << 26) - 1  # UQ18.8
 AMBIENT_MAX = (1 << 34) - 1  # UQ18.16
 FILTERED_MIN = -(1 << 39)  # SQ31.8
 FILTERED_MAX = (1 << 39) - 1
-LOG_ONE = 1 << 20  # UQ4.20
+LOG_ONE = 1 << 20  # UQ5.20
+LOG_INPUT_BITS = 24
 LOG_STEPS = 512
 
 
@@ -33,14 +34,14 @@ LOG_TABLE = log_table()
 
 
 def log2_fixed(x):
-    # vectorized, x from 1 to 65535
+    # vectorized, x from 1 to 2^24 - 1
     x = np.asarray(x, dtype=np.int64)
-    if np.any(x < 1) or np.any(x > 65535):
+    if np.any(x < 1) or np.any(x >= 1 << LOG_INPUT_BITS):
         raise ValueError("log2_fixed argument out of range")
     e = np.zeros_like(x)
-    for bit in range(16):
+    for bit in range(LOG_INPUT_BITS):
         e = np.where(x >> bit != 0, bit, e)
-    f = (x << (15 - e)) & 0x7FFF
+    f = np.where(e <= 15, x << np.maximum(15 - e, 0), x >> np.maximum(e - 15, 0)) & 0x7FFF
     k = f >> 6
     r = f & 0x3F
     low = LOG_TABLE[k]

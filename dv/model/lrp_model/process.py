@@ -14,6 +14,7 @@ NUM_WINDOWS = 2
 DISTANCE_MAX = (1 << 20) - 1
 TRACK_MAX = 16383
 VALUE_FRACTION = 8
+SHARE_FRACTION = 8  # of W, D, D' and E in pile-up correction
 AMBIENT_FRACTION = 16
 WEIGHT_FRACTION = 4
 
@@ -103,11 +104,12 @@ def segments(windowed):
 
 
 def coates(h, shots, window):
-    """Dead-time form on the window sums W[i]; returns (c, clamped)."""
-    d_prime = np.maximum(shots - window, 1)
-    e = d_prime - h
-    clamped = bool(np.any(e < 1))
-    e = np.maximum(e, 1)
+    """Dead-time form on the window sums W[i], which carry 8 fraction bits; returns (c, clamped)."""
+    one = 1 << SHARE_FRACTION
+    d_prime = np.maximum((shots << SHARE_FRACTION) - window, one)
+    e = d_prime - (h << SHARE_FRACTION)
+    clamped = bool(np.any(e < one))
+    e = np.maximum(e, one)
     logs = log2_fixed(d_prime) - log2_fixed(e)
     c = (shots * logs * LN2_Q16 + (1 << 27)) >> 28
     return np.minimum(c, VALUE_MAX), clamped
@@ -122,7 +124,7 @@ def pileup_correct(h, shots, dead_time):
         window = prefix
     else:
         window = prefix - prefix[np.maximum(0, index - dead_time)]
-    return coates(h, shots, window)
+    return coates(h, shots, window << SHARE_FRACTION)
 
 
 def pre_window_span(profile, start):
@@ -131,7 +133,7 @@ def pre_window_span(profile, start):
 
 
 def pre_window_share(profile, start, pre_window):
-    """R_w[i] of one segment: the pre-window count spread evenly over its span."""
+    """R_w[i] of one segment: the pre-window count spread evenly over its span, with 8 fraction bits."""
     share = np.zeros(SEGMENT_BINS, dtype=np.int64)
     span = pre_window_span(profile, start)
     if span == 0:
@@ -139,7 +141,7 @@ def pre_window_share(profile, start, pre_window):
     tau = profile.fine_dead_time
     q = -(-(int(pre_window) << 16) // span)
     ahead = np.minimum((tau - np.arange(tau)) << profile.zoom_shift, span)
-    share[:tau] = (q * ahead) >> 16
+    share[:tau] = (q * ahead) >> (16 - SHARE_FRACTION)
     return share
 
 
@@ -153,7 +155,7 @@ def fine_pileup_correct(h, shots, profile, windows, pre_window):
         low = SEGMENT_BINS * w
         segment = h[low:low + SEGMENT_BINS].astype(np.int64)
         prefix = np.concatenate(([0], np.cumsum(segment)))[:-1]
-        window = prefix - prefix[np.maximum(0, index - tau)]
+        window = (prefix - prefix[np.maximum(0, index - tau)]) << SHARE_FRACTION
         if valid:
             window = window + pre_window_share(profile, start, pre_window[w])
         c[low:low + SEGMENT_BINS], segment_clamped = coates(segment, shots, window)

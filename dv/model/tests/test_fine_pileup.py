@@ -3,8 +3,9 @@ from dataclasses import replace
 import numpy as np
 import pytest
 
+from lrp_model import process
 from lrp_model import regmap as rm
-from lrp_model.estimator import estimate_channel
+from lrp_model.estimator import estimate_channel, fine_pileup_float
 from lrp_model.gen import Scene, base_profile, seed_of
 from lrp_model.ingress import accumulate
 from lrp_model.process import (Snapshot, ambient_level, corrected_values, fine_pileup_correct, pre_window_share,
@@ -129,7 +130,9 @@ def test_share_of_first_bin_is_the_count(zoom_shift):
             for pre in [0, 1, 123, 65535] + [int(v) for v in rng.integers(0, 65536, size=8)]:
                 profile = fine_profile(fine_dead_time=tau, zoom_shift=zoom_shift)
                 share = pre_window_share(profile, start, pre)
-                assert share[0] == pre
+                span = min(tau << zoom_shift, start)
+                # the ceiling leaves less than s_w / 2^16 of a count over P_w
+                assert 0 <= share[0] - (pre << 8) <= (span - 1) >> 8
                 assert not share[tau:].any()
                 assert np.all(np.diff(share[:tau]) <= 0)
 
@@ -138,9 +141,50 @@ def test_share_worked_example():
     # tau_f 80, zoom shift 0, span clipped to 50 ticks: Q = ceil(123 * 65536 / 50) = 161,219
     profile = fine_profile(fine_dead_time=80, zoom_shift=0)
     share = pre_window_share(profile, 50, 123)
-    assert share[0] == share[30] == 123
-    assert share[31] == (161219 * 49) >> 16 == 120
-    assert share[79] == 161219 >> 16 == 2
+    assert share[0] == share[30] == (161219 * 50) >> 8 == 123 << 8
+    assert share[31] == (161219 * 49) >> 8 == 30858
+    assert share[79] == 161219 >> 8 == 629  # 2.46 counts, where whole counts gave 2
+
+
+def share_errors(profile, seed, trials=200):
+    """Worst error of c[i] against the float pass, relative to the float value or one count, on
+    returns of 25 to 40 shots in the first tau_f bins of each window."""
+    rng = np.random.default_rng(seed_of(seed))
+    tau = profile.fine_dead_time
+    windows = ((1, 1000), (1, 1600))
+    worst = 0.0
+    for _ in range(trials):
+        shots = int(rng.integers(25, 41))
+        h = rng.poisson(0.03, size=1024)
+        for low in (0, 512):
+            spot = low + int(rng.integers(3, tau - 3))
+            h[spot:spot + 2] += rng.binomial(shots, 0.2, size=2)
+        pre = tuple(int(v) for v in rng.integers(0, 6, size=2))
+        c, _ = fine_pileup_correct(h, shots, profile, windows, pre)
+        reference = fine_pileup_float(h, shots, profile, windows, pre)
+        worst = max(worst, float(np.max(np.abs(c / 256 - reference) / np.maximum(reference, 1.0))))
+    return worst
+
+
+def test_share_keeps_its_fraction_at_low_shot_counts(monkeypatch):
+    profile = fine_profile(fine_dead_time=40, zoom_shift=0)
+    assert share_errors(profile, "fine_share_fraction") < 0.005
+    # the same scenes with the share floored to whole counts
+    whole = process.pre_window_share
+    monkeypatch.setattr(process, "pre_window_share", lambda *args: (whole(*args) >> 8) << 8)
+    assert share_errors(profile, "fine_share_fraction") > 0.02
+
+
+def test_share_leaves_bins_past_tau_f_as_whole_counts():
+    rng = np.random.default_rng(seed_of("fine_share_whole_bins"))
+    tau = 30
+    profile = fine_profile(fine_dead_time=tau, zoom_shift=1)
+    h = rng.poisson(2.0, size=1024)
+    c, _ = fine_pileup_correct(h, 200, profile, ((1, 800), (1, 3000)), (17, 40))
+    whole, _ = fine_pileup_correct(h, 200, profile, ((1, 800), (1, 3000)), (0, 0))
+    for low in (0, 512):
+        assert np.array_equal(c[low + tau:low + 512], whole[low + tau:low + 512])
+        assert not np.array_equal(c[low:low + tau], whole[low:low + tau])
 
 
 def test_window_at_zero_has_no_share():

@@ -74,6 +74,38 @@ def test_log2_fixed_error():
     assert error.max() < 2e-6
 
 
+def test_log2_fixed_wide_inputs():
+    one = 1 << 20
+    # x = 2^24 - 1: e = 23, the 15 bits below the leading one are all ones
+    t511 = round(one * math.log2(1 + 511 / 512))
+    assert log2_fixed((1 << 24) - 1) == 23 * one + t511 + (((one - t511) * 63) >> 6)
+    assert log2_fixed(1 << 23) == 23 * one
+    # bits below the 15 under the leading one are dropped
+    assert log2_fixed(0x123457) == log2_fixed(0x123456) == log2_fixed(0x91A2B) + one
+    with pytest.raises(ValueError):
+        log2_fixed(1 << 24)
+
+
+def test_log2_fixed_of_whole_counts_moves_by_eight():
+    x = np.arange(1, 65536)
+    assert np.array_equal(log2_fixed(x << 8), log2_fixed(x) + 8 * (1 << 20))
+
+
+def test_pileup_equals_whole_count_form():
+    rng = np.random.default_rng(11)
+    for shots, dead_time, rate in ((21, 16, 0.5), (400, 0, 0.02), (9, 4, 3.0)):
+        h = rng.poisson(rate, size=1024)
+        c, clamped = pileup_correct(h, shots, dead_time)
+        prefix = np.concatenate(([0], np.cumsum(h)))[:-1]
+        window = prefix if dead_time == 0 else prefix - prefix[np.maximum(0, np.arange(1024) - dead_time)]
+        live = np.maximum(shots - window, 1)
+        escape = live - h
+        expected = np.minimum((shots * (log2_fixed(live) - log2_fixed(np.maximum(escape, 1))) * 45426
+                               + (1 << 27)) >> 28, (1 << 26) - 1)
+        assert np.array_equal(c, expected)
+        assert clamped == bool(np.any(escape < 1))
+
+
 def test_round_half_away_from_zero():
     assert round_half_away(2.5) == 3
     assert round_half_away(-2.5) == -3

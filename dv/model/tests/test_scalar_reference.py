@@ -16,17 +16,17 @@ TABLE = [math.floor(2 ** 20 * math.log2(1 + k / 512) + 0.5) for k in range(513)]
 
 def log2_scalar(x):
     e = x.bit_length() - 1
-    f = (x << (15 - e)) % (1 << 15)
+    f = math.floor(Fraction(x) * Fraction(2) ** (15 - e)) % (1 << 15)
     k, r = f >> 6, f % 64
     return e * 2 ** 20 + TABLE[k] + (((TABLE[k + 1] - TABLE[k]) * r) >> 6)
 
 
 def coates_scalar(shots, w, count):
-    """(c, clamped) of one bin from its window sum."""
-    d = max(shots - w, 1)
-    e = d - count
-    clamped = e < 1
-    e = max(e, 1)
+    """(c, clamped) of one bin from its window sum, which has 8 fraction bits."""
+    d = max((shots << 8) - w, 256)
+    e = d - (count << 8)
+    clamped = e < 256
+    e = max(e, 256)
     return min((1 << 26) - 1, (shots * (log2_scalar(d) - log2_scalar(e)) * 45426 + (1 << 27)) >> 28), clamped
 
 
@@ -36,7 +36,7 @@ def fine_share_scalar(profile, start, pre, i):
     if span == 0 or i >= tau:
         return 0
     q = (pre * 65536 + span - 1) // span
-    return (q * min((tau - i) << profile.zoom_shift, span)) >> 16
+    return (q * min((tau - i) << profile.zoom_shift, span)) >> 8
 
 
 def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_window, pre_window=(0, 0)):
@@ -48,7 +48,7 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
         c = []
         for i in range(1024):
             low = 0 if profile.dead_time == 0 else max(0, i - profile.dead_time)
-            value, flag = coates_scalar(shots, sum(h[low:i]), h[i])
+            value, flag = coates_scalar(shots, sum(h[low:i]) << 8, h[i])
             c.append(value)
             clamped = clamped or flag
     elif profile.fine_pileup and windowed:
@@ -58,7 +58,7 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
             w, j = divmod(i, 512)
             valid, start = windows[w]
             share = fine_share_scalar(profile, start, pre_window[w], j) if valid else 0
-            value, flag = coates_scalar(shots, share + sum(h[512 * w + max(0, j - tau):i]), h[i])
+            value, flag = coates_scalar(shots, share + (sum(h[512 * w + max(0, j - tau):i]) << 8), h[i])
             c.append(value)
             clamped = clamped or flag
     else:
