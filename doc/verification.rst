@@ -615,6 +615,67 @@ of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves,
 waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
 reads happen to fall.
 
+Returns in the pre-window share
+-------------------------------
+
+The fine-window range cases at 0.1, 1 and 4 counts per fine bin place their returns well inside
+the windows at 400 shots, where the pre-window share ``R_w[i]`` is zero. Two further cases put a
+return in the first ``tau_f`` fine bins of each window at low shot counts, where the share's
+fraction moves ``ln(D'/E)`` most. Their float estimator spreads ``P_w`` evenly over the span
+without rounding.
+
+- ``top_range_fine_share_k5`` and ``top_range_fine_share_k1`` run ZOOM frames with MANUAL
+  windows, ZOOM_SHIFT 0 and FINE_PILEUP under INTERLEAVE, parabolic in profile A and centroid in
+  B, with the 5-tap kernel (1, 2, 3, 2, 1) and the 1-tap kernel respectively.
+- Each case runs two commits of 19 frames. The pairs of FINE_DEAD_TIME and shots are (20, 25)
+  and (60, 40), then (60, 32) and (36, 25) for the 5-tap case, and (44, 40) and (20, 32), then
+  (28, 25) and (60, 36) for the 1-tap case. Shots are 700 cycles without dither, with SPAD_OFF
+  600 and a gate of [0, 2000) ticks.
+- Every window starts at 60 ticks or later, so ``s_w = tau_f``, and both windows of a channel lie
+  in the gate.
+- Each channel sees 0.5 to 2.5 ambient detections per shot over the gate, drawn per frame and
+  channel, and a return of 0.2 to 0.6 detections per shot and 1 to 3 ticks wide in the first
+  ``tau_f`` bins of each window. The SPAD stays dead for ``tau_f`` ticks after each detection.
+
+.. list-table:: Targets measured by ``make test-unit`` on the pre-window share cases
+   :header-rows: 1
+   :widths: 30 14 18 14 12 12
+
+   * - case and mode
+     - matched peaks
+     - 99.9th percentile range error (bins)
+     - peaks beyond 1/64 bin
+     - detection agreement
+     - limit
+   * - ``top_range_fine_share_k5``, parabolic
+     - 4,354
+     - 0.009020
+     - 0
+     - 1.00000
+     - 0.015625, 0.99
+   * - ``top_range_fine_share_k5``, centroid
+     - 3,904
+     - 0.013479
+     - 0
+     - 0.99898
+     - 0.015625, 0.99
+   * - ``top_range_fine_share_k1``, parabolic
+     - 4,940
+     - 0.007976
+     - 0
+     - 0.99879
+     - 0.015625, 0.99
+   * - ``top_range_fine_share_k1``, centroid
+     - 4,365
+     - 0.008043
+     - 0
+     - 0.99863
+     - 0.015625, 0.99
+
+Each case took about 50 s of CPU, most of it in the simulator. The model test
+``test_share_keeps_its_fraction_at_low_shot_counts`` compares the corrected values of such
+scenes with the float pass directly, and fails when the share is floored to whole counts.
+
 Adaptive shot counts
 --------------------
 
