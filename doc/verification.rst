@@ -672,7 +672,7 @@ without rounding.
      - 0.99863
      - 0.015625, 0.99
 
-Each case took about 50 s of CPU, most of it in the simulator. The model test
+Each case took 50 to 60 s of CPU, most of it in the simulator. The model test
 ``test_share_keeps_its_fraction_at_low_shot_counts`` compares the corrected values of such
 scenes with the float pass directly, and fails when the share is floored to whole counts.
 
