@@ -846,8 +846,8 @@ not offered for them.
   This is the pre-window share with 8 fraction bits. Because of the ceiling, and because
   ``s_w`` is below 1,024, ``R_w[0]`` is ``P_w << 8`` plus 0 to 3, so it exceeds ``P_w`` by at
   most 3/256 of a count.
-- ``W[i]`` is ``R_w[i]`` plus the sum of ``h[j]`` of the same segment for j from
-  ``max(0, i - tau_f)`` to i - 1, shifted left by 8.
+- ``W[i] = R_w[i] + (H << 8)``, where H is the sum of ``h[j]`` of the same segment for j from
+  ``max(0, i - tau_f)`` to i - 1.
 - ``D``, ``D'``, ``E``, the clamp flag and ``c[i]`` then follow the rules above.
 
 The pre-window detections are taken as spread evenly over the span. The segment of a window that
