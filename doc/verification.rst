@@ -646,7 +646,7 @@ the checker requires that timing as well.
      - one zoom frame of 34,000 shots with FINE_PILEUP, the gate [0, 32,767) and one window per
        channel, so the out-of-window span is 32,255 ticks and S x U is 1,096,670,000, past 2^30.
        Eight channels carry returns and ambient counts. The frame runs about 11.2 million cycles,
-       178 s in ``make test-unit``.
+       178 to 201 s in ``make test-unit``.
    * - ``top_trailers_back_to_back``
      - frames of 20 slots of 900 cycles with no events. The stream sink holds ``tready`` low (the
        script's ``READY`` op) until the trailers of frames 0 and 1 both wait and the third boundary
