@@ -29,8 +29,8 @@ The target fails when any of the following holds:
   names a test that the manifest lacks,
 - line or branch coverage of the whole RTL is below 90%,
 - a testbench does not build (the others still run, and the report is written),
-- a test that is not listed as a known issue (``dv/known_failures.txt``) fails, or simulates
-  and writes no coverage data,
+- a test that the known-failure list does not give for the Verilator build fails, or
+  simulates and writes no coverage data (see Known failures),
 - an exclusion does not match exactly one source line and at least one point, or an excluded
   point was reached,
 - the design and testbenches hold no cover point, or a cover point was never hit,
@@ -56,7 +56,7 @@ again in two steps:
    run, the commit and whether the design, testbenches or cases had local changes to
    ``run.txt`` in the build folder before the first build starts.
 2. ``dv/scripts/coverage_select.py`` reads each test's data and keeps every unit test and every
-   test that failed as a known issue. It then adds top-level cases greedily, the case with the
+   test that failed as a known failure of the Verilator build. It then adds top-level cases greedily, the case with the
    most points still missing per CPU second of its Verilator run first, until the chosen tests
    reach every covered line, branch and cover point of the full run. Last, each chosen case is
    dropped again, the longest first, if the others still reach all of them.
@@ -2305,6 +2305,40 @@ counts are the sums of the steps' closing lines. A step that fails without count
 (lint, the elaboration check, a coverage figure under its target, a crash) or that never ends
 adds one failure, and any failed step fails the run.
 
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails on the current design, and a mutant row that survives without a proof, is
+listed in ``dv/known_failures.txt`` and in the README's known issues. Each line gives the name
+(``mutant_ID`` for a row), the builds it fails in and the reason. A listed failure is reported
+and counted as failed, and it leaves the step passing only in the builds that its line names.
+In every other build the same test gates as any other.
+
+.. list-table:: Builds of the known-failure list
+   :header-rows: 1
+
+   * - build
+     - runners that read it
+     - a listed entry
+   * - ``simulator``
+     - ``make test``, ``make test-unit``, ``make test-four-state`` and
+       ``make test-four-state-full`` (``run_tests.py``), and the mutant runner
+     - fails without failing the run. The mutant runner leaves the test out of those that may
+       kill a mutant, because it fails on the product in the same simulator.
+   * - ``verilator``
+     - ``make coverage`` and ``make coverage-select``
+     - fails without failing the target, and the selection always runs the test
+   * - ``mutants``
+     - ``make mutants``, for ``mutant_ID`` lines only
+     - survives without failing the target
+
+A test that fails in more than one build names them separated by commas
+(``simulator,verilator``). Every runner reads and checks the whole list before it starts a job,
+and the run fails on a line without a name, builds and a reason, on a build that no runner
+knows, on a mutant row with a build other than ``mutants`` and on a test with ``mutants``.
+``run_tests.py``, ``coverage.py``, ``coverage_select.py`` and ``run_mutants.py`` take another
+list with ``--known``.
+
 What runs more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2464,4 +2498,4 @@ four-state run 376 s, the mutant proofs 50 s and lint and elab 22 s. That CPU ti
 made. An earlier clean-clone run of the same tree without the last fixes failed on a Yices trial
 of the row code proof that had been committed by mistake (since removed), on the cover point of
 an armed ANY_ROW injection (now hit by ``top_ecc_inject``) and on ``out_random_seed1`` in the
-Verilator build (now a listed known failure).
+Verilator build (now a known failure of that build only).

@@ -11,7 +11,7 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
-from run_tests import read_times  # noqa: E402
+from run_tests import KnownListError, read_known, read_times  # noqa: E402
 from slots import Slots  # noqa: E402
 
 
@@ -27,15 +27,17 @@ def read_list(path):
     return entries
 
 
+KNOWN = os.path.join(ROOT, "dv", "known_failures.txt")
 CAUGHT = os.path.join(ROOT, "dv", "mutants", "caught_by.txt")
 CAUGHT_HEADER = ("# The test that killed each mutant, written by dv/mutants/run_mutants.py as caught_by.txt\n"
                  "# in its build folder. This copy is of a make mutants run, and the runner only puts\n"
                  "# that test first.\n")
 
 
-def manifest_tests(unit):
-    # Tests that already fail on the product cannot catch anything, so they are left out.
-    known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
+def manifest_tests(unit, known_path=KNOWN):
+    # Tests known to fail in the simulator already fail on the product and cannot catch
+    # anything, so they are left out. A failure known only in another build does not count.
+    known = read_known(known_path, "simulator")
     names = []
     with open(os.path.join(ROOT, "dv", "tests.txt")) as handle:
         for line in handle:
@@ -75,7 +77,7 @@ def apply_mutant(lines, row):
     return True
 
 
-def run_mutant(row, work):
+def run_mutant(row, work, known_path):
     copy = os.path.join(work, f"m{row['id']}")
     # Tests of the proofs' harnesses read their file lists from formal/, and a missing list
     # would fail them in the copy and count as a kill.
@@ -92,7 +94,7 @@ def run_mutant(row, work):
         return row, "line gone", "", None
     with open(path, "w") as handle:
         handle.writelines(lines)
-    tests = manifest_tests(row["test"])
+    tests = manifest_tests(row["test"], known_path)
     if not tests:
         return row, "no test", "", None
     build = subprocess.run(["slang", "--top", "lrp_top", "-F", "rtl/lrp.f"], cwd=copy,
@@ -129,6 +131,7 @@ def main():
     parser.add_argument("--all", action="store_true", help="every row, not only units in CI")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--known", default=KNOWN)
     args = parser.parse_args()
 
     if not os.environ.get("SIM"):
@@ -141,7 +144,11 @@ def main():
     equivalent = read_list(os.path.join(ROOT, "dv", "mutants", "equivalent.txt"))
     # A survivor listed as mutant_ID among the known failures is reported and counted as failed,
     # but, like a known failing test, does not fail the target
-    known = read_list(os.path.join(ROOT, "dv", "known_failures.txt"))
+    try:
+        known = read_known(args.known, "mutants")
+    except KnownListError as error:
+        print(f"FAILED: known-failure list: {error}")
+        return 1
     if not args.all:
         rows = [r for r in rows if r["unit"] in in_ci]
     if args.ids:
@@ -154,10 +161,11 @@ def main():
     caught_by = {}
     # Mutants of units with the longest tests first, since a survivor runs every one of them
     times = read_times()
-    rows.sort(key=lambda r: -sum(times.get(name, 10) for name in manifest_tests(r["test"])))
+    rows.sort(key=lambda r: -sum(times.get(name, 10)
+                                 for name in manifest_tests(r["test"], args.known)))
     slots = Slots(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(slots.run, 1, run_mutant, row, work) for row in rows]
+        futures = [pool.submit(slots.run, 1, run_mutant, row, work, args.known) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, output, killer = future.result()
             label = f"mutant {row['id']:>2} {row['unit']:<8} {row['file']}:{row['line']}"

@@ -535,6 +535,11 @@ def apply_selection(path, tests, simulated):
 
 def run_all(args):
     start = time.time()
+    # Read before any build, so that a bad list fails at once
+    try:
+        known = run_tests.read_known(args.known, "verilator")
+    except run_tests.KnownListError as error:
+        raise CoverageError(f"known-failure list: {error}")
     build = os.path.abspath(args.build)
     obj_root = os.path.join(build, "obj")
     runs = os.path.join(build, "runs")
@@ -559,10 +564,9 @@ def run_all(args):
         write_record(build, start)
         build_problems = build_and_run(tests, obj_root, runs, args.jobs, args.timeout)
         print(f"builds and tests done after {time.time() - start:.0f} s")
-    known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
     problems = build_problems + measure(tests, build, runs, args.exclusions, known)
     failed = read_results(runs, tests)
-    # A failure listed as a known issue is reported but does not fail the target, as in make test
+    # A failure listed for the Verilator build is reported but does not fail the target
     listed = [name for name in failed if name in known]
     unexpected = [name for name in failed if name not in known]
     if listed:
@@ -590,6 +594,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--only", nargs="*")
     parser.add_argument("--list", help="selection of make coverage-select")
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     parser.add_argument("--report-only", action="store_true")
     args = parser.parse_args()
     try:

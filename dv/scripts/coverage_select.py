@@ -23,7 +23,7 @@ def key_of(point):
 
 
 # FULL RUN
-def full_run(manifest, build):
+def full_run(manifest, build, known_path):
     runs = os.path.join(build, "runs")
     results_path = os.path.join(runs, "results.txt")
     if not os.path.exists(results_path):
@@ -36,7 +36,10 @@ def full_run(manifest, build):
     if absent:
         raise SelectError(f"the coverage run in {build} did not run every test, missing: "
                           f"{' '.join(absent)}")
-    known = run_tests.read_known(os.path.join(ROOT, "dv", "known_failures.txt"))
+    try:
+        known = run_tests.read_known(known_path, "verilator")
+    except run_tests.KnownListError as error:
+        raise SelectError(f"known-failure list: {error}")
     failed = [name for name in simulated if results[name] != "ok"]
     unexpected = [name for name in failed if name not in known]
     if unexpected:
@@ -190,9 +193,10 @@ def main():
     parser.add_argument("build", help="build folder of a coverage run of every test")
     parser.add_argument("out")
     parser.add_argument("--exclusions", default=os.path.join(ROOT, "dv", "coverage_exclusions.txt"))
+    parser.add_argument("--known", default=os.path.join(ROOT, "dv", "known_failures.txt"))
     args = parser.parse_args()
     try:
-        simulated, failed, runs = full_run(args.manifest, args.build)
+        simulated, failed, runs = full_run(args.manifest, args.build, args.known)
         record = read_record(args.build)
 
         per_test = {name: test_points(runs, name) for name in simulated}

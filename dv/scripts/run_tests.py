@@ -24,14 +24,52 @@ def read_manifest(path):
     return tests
 
 
-def read_known(path):
+# Builds that a known failure can concern: the simulator of make test and make test-four-state,
+# the Verilator build of make coverage and make coverage-select, and the mutant runner's verdict
+# on a surviving row (mutant_ID)
+SCOPES = ("simulator", "verilator", "mutants")
+
+
+class KnownListError(Exception):
+    pass
+
+
+def read_known(path, scope):
+    """Name and reason of each entry of the known-failure list that concerns the given build.
+
+    Every line is checked, whatever the build asked for, so that a malformed line or a build
+    that no runner knows fails each runner rather than being passed over."""
+    if scope not in SCOPES:
+        raise KnownListError(f"no build named {scope}")
     known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
+    if not os.path.exists(path):
+        return known
+    seen = set()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            fields = line.split(None, 2)
+            if len(fields) < 3:
+                raise KnownListError(f"{path}:{number} needs a name, its builds and a reason")
+            name, builds, reason = fields
+            builds = builds.split(",")
+            unknown = [word for word in builds if word not in SCOPES]
+            if unknown:
+                raise KnownListError(f"{path}:{number} names a build that no runner knows: "
+                                     f"{' '.join(unknown)} (known: {' '.join(SCOPES)})")
+            # A mutant row has a verdict only in the mutant runner, and a test none there
+            if name.startswith("mutant_") and builds != ["mutants"]:
+                raise KnownListError(f"{path}:{number} gives a mutant row a build other than mutants")
+            if not name.startswith("mutant_") and "mutants" in builds:
+                raise KnownListError(f"{path}:{number} gives a test the build mutants, which "
+                                     "judges mutant rows only")
+            for build in builds:
+                if (name, build) in seen:
+                    raise KnownListError(f"{path}:{number} lists {name} for {build} again")
+                seen.add((name, build))
+                if build == scope:
                     known[name] = reason.strip()
     return known
 
@@ -131,7 +169,12 @@ def main():
             return 1
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
-    known = read_known(args.known)
+    try:
+        known = read_known(args.known, "simulator")
+    except KnownListError as error:
+        print(f"FAILED  known-failure list: {error}")
+        print("0 passed, 1 failed")
+        return 1
     passed = failed = known_failed = 0
     slots = Slots(args.jobs)
     seconds_taken, cpu_taken = {}, {}
