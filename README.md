@@ -93,7 +93,7 @@ make elab             # synthesis front end: no latch, loop, undriven or multipl
 make test             # unit and top-level tests on fixed seeds, with assertions on
 make test-four-state  # the cases of dv/four_state_tests.txt again, unreset from the unknown state
 make test-four-state-full  # every top-level case that way, before a release
-make mutants          # the 80 planted one-line faults, each against its unit's tests
+make mutants          # the planted one-line faults of dv/mutants/mutants.csv, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
 make formal-bugs      # deliberate test bugs against the proofs and their testbenches
@@ -292,7 +292,8 @@ are not built.
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
-is listed in `dv/known_failures.txt`.
+is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `verilator` or
+`mutants`), and is excused only in those builds.
 
 - CI time: the version 1.5 run took 1,975 s on 6 cores and 11,758 s of CPU, against 8,639 s for
   version 1.4. Even perfectly shared, that CPU needs 98 minutes on 2 cores, over the target of
@@ -304,7 +305,8 @@ is listed in `dv/known_failures.txt`.
   testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
   before version 1.5, whose only change in the output unit is trailer bit 56, and whose change in
   its testbench draws the trailer flags into the wider flag record. The cause is not yet found,
-  and the test is listed in `dv/known_failures.txt`, so coverage takes no data from it.
+  and the test is listed in `dv/known_failures.txt` for the Verilator build only, so coverage
+  takes no data from it, while `make test` still fails on it and it can kill mutants.
 - ECC: `lrp_hist` was not laid out again at 8 channels with its check macros, so the routed
   figures and the routed-netlist equivalence of the changed units (`lrp_hist`, and the units
   that carry the UE flag) and `make gls` on version 1.5 are still owed. Whole-block synthesis of
@@ -313,7 +315,7 @@ is listed in `dv/known_failures.txt`.
   which the first beat of a channel overwrites, and under the readout's order the first beat
   after reset starts a channel. The unit alone accepts any first beat, so the equivalence prover
   finds a difference, and no test can reach it without breaking the unit's input order. It is
-  listed in `dv/known_failures.txt`.
+  listed in `dv/known_failures.txt` for the mutant runner.
 - ECC: the coverage list was not made again after ECC. `make coverage` runs the list and every
   test that it does not name, which includes every new test.
 - ECC: the histogram proof runs at 2 channels, 16 bins and 4 banks of 2 rows, with the RAM read
