@@ -189,7 +189,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer, of the DMA pass binding, of the row code and of the histogram | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench (6 of 6 with the flagged-channel bug of version 1.5), 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench, 4 of 4 by the row code proof and its testbench, 5 of 5 by the histogram proof and its testbench; the last two and the flagged-channel bug were run on 2026-12-21 on version 1.5, script by script, and the whole `make formal-bugs` was not run again | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers) | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5: 99.8% of lines (1,808 of 1,812), 99.9% of branches (2,143 of 2,146), 134 of 134 cover points hit, from the coverage list of version 1.4 and every test that it does not name, in the clean-clone CI run of d0f9e31 on 2026-12-22 (`out_random_seed1` failed in Verilator and gave no data); version 1.4: 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points over all 212 tests in Verilator (`make coverage-select`), whose list keeps 131 tests, 15 of the 96 top-level cases | `make coverage`, `make coverage-select` |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 82 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); the 11 rows of the ECC draw (93 to 104, 95 replaced by 104) were run on 2026-12-21 by `make mutants MUTANT_ARGS="--ids ..."`, the other rows by CI | `make mutants`, `make mutants-equiv` |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 83 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +209 ps by ideal clocks and fan-out wires and +222 ps by the layout estimate on version 1.5 RTL (commit 75670e5) on 2026-12-21, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`'s confidence divider; by the estimate from a histogram bank's decode stage into its add stage) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.4 RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
 | clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap; not yet laid out on version 1.5, whose check macros double its macros to 64 at 8 channels) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
