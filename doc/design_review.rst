@@ -553,3 +553,77 @@ found five faults. All five were fixed in the plan before the RTL was written.
        cycle by cycle over the four lanes of one row.
      - ``hist_seed1`` to ``hist_seed3`` (that pattern at four events a cycle over 100,000 events
        with and without flips, zero drops), ``top_ecc_hot_bin``
+
+Review of version 1.5
+---------------------
+
+Version 1.5 as built, with its constraints and its sign-off and test scripts, was read against
+the requirements and the specification, and each fault below was shown with a legal input. Each
+was fixed in the RTL, the specification, the constraints or the scripts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - VR-1
+     - The eye-safety window was 333,333 cycles, 999,999 ns at 3.0 ns. With a cap of 1 and a
+       slot every 333 cycles, two triggers 333,333 cycles apart both fired, so one 1 ms window
+       held two shots, and a faster clock shortened the window further.
+     - critical
+     - The specification states the fastest clock (333.5 MHz, 333.33 MHz + 0.05%), and the window
+       is 333,500 cycles, 1 ms at that clock.
+     - ``shot_seed1`` to ``shot_seed3`` (the window's edges at release and between fires, typed
+       from the specification), ``top_safety_window``, ``safety_small``, the limiter proof of
+       ``make formal``
+   * - VR-2
+     - The fine-window pass floored the pre-window share to whole counts. At 25 to 40 shots with
+       returns in the first ``tau_f`` fine bins of each window, 0.34% to 1.13% of peaks by mode
+       lay more than 1/64 bin from a float64 estimator with the share spread evenly, against a
+       target of 0.1%.
+     - major
+     - W, D, D' and E carry 8 fraction bits for every corrected channel, and the log2 takes
+       24-bit values. Coarse channels and bins from ``tau_f`` on keep their values bit for bit.
+     - ``top_range_fine_share_k5``, ``top_range_fine_share_k1``, ``bgest_fine_share_bp3``,
+       ``bgest_fine_share_fullrate``, ``bgest_log2_sweep``
+   * - VR-3
+     - The dead-time exposure S x U was sized for a gate of at most 2^14 ticks, but validation
+       accepts gates up to 32,767 ticks. A gate of [0, 16,385) at BIN_SHIFT 5 tripped an
+       assertion, and with more than 32,768 fired shots the divisor wrapped and the ambient level
+       of a FINE_PILEUP windowed channel was wrong.
+     - major
+     - S x U, the difference and the divisor are sized for every accepted gate, and the
+       assertions state the real bounds.
+     - ``top_ambient_wide_gate``, ``top_ambient_wide_gate_long``, ``bgest_wide_gate_bp2``,
+       ``bgest_wide_gate_fullrate``
+   * - VR-4
+     - With the point stream stalled until the trailers of both buffers waited, the two
+       trailers left in consecutive cycles and an assertion that forbade frame done in two
+       consecutive cycles failed, although every consumer takes frame done per buffer.
+     - minor
+     - The assertion is replaced by the per-buffer invariant: one frame done per trailer.
+     - ``top_trailers_back_to_back``, ``out_trailer_pair``
+   * - VR-5
+     - Every output had a minimum delay of +100 ps, so its hold requirement was -80 ps and no
+       path between units or to the neighbouring dies was ever checked for hold.
+     - major
+     - Outputs have a minimum delay of -100 ps, the 100 ps after the edge that every input
+       assumes.
+     - ``make pnr`` of ``lrp_shot``, ``lrp_bgest`` and ``lrp_out`` (hold at BC)
+   * - VR-6
+     - ``make pnr`` and ``make synth`` exited 0 with negative slack, router DRC faults or
+       endpoints under the margin, and no target checked for unrouted nets.
+     - major
+     - Both targets fail on each sign-off figure, and on a report line they cannot read.
+     - ``make pnr``, ``make synth``
+   * - VR-7
+     - The known failure of ``out_random_seed1`` in the coverage build was keyed by test name
+       only, so ``make test`` excused the same test in the simulator and the mutant runner left
+       it out of the tests that may kill a mutant.
+     - medium
+     - Each known failure names the builds it concerns.
+     - ``make test``, ``make coverage``, ``make mutants``
