@@ -157,6 +157,8 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | detection agreement, every mode above | 99% | 99.94% or more in every mode (pile-up parabolic 99.94%, pile-up coarse 99.97%, every other mode 100%) | same tests |
 | range error, 99.9th percentile, zoom frames with fine-window correction, 0.1 / 1 / 4 counts per fine bin | 1/64 bin | 0.0078 / 0.0078 / 0.0078 bin, 2,816 peaks each | `make test` (top_range_fine_0p1, top_range_fine_1, top_range_fine_4) |
 | detection agreement, same fine-window modes | 99% | 100% in each | same tests |
+| range error, 99.9th percentile, fine windows at 25 to 40 shots with returns in the first fine dead time of each window, 5-tap / 1-tap kernel, parabolic and centroid | 1/64 bin, at most 0.1% of peaks beyond | 5-tap 0.0090 (parabolic) and 0.0135 (centroid) bin over 4,354 and 3,904 peaks, 1-tap 0.0080 and 0.0080 bin over 4,940 and 4,365 peaks, 0 peaks beyond 1/64 bin in each | `make test` (top_range_fine_share_k5, top_range_fine_share_k1) |
+| detection agreement, same cases | 99% | 100% and 99.90% (5-tap), 99.88% and 99.86% (1-tap) | same tests |
 | false echoes per channel and frame, same fine-window modes | reported | 0 in 704 channel frames each, with and without the pass | same tests |
 | false echoes in AUTO windows overlapping by 312 bins, pass on | 0 | 0 in 576 channel frames | `make test` (top_fine_overlap) |
 | fine range bias of a strong return, 1 count per fine bin, model | smaller with the pass | -4.94 ticks without the pass, +0.06 ticks with it, over 128 returns | `make test` (model_selftest) |
@@ -177,6 +179,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | last slot to last point, within the scope that the interface specification gives (Processing) | 20,000 cycles | on version 1.5, one cycle more than version 1.4 each from the readout's decode stage: 17,175 cycles (top_latency, top_coarse_basic), 17,212 cycles with 64 windowed channels and the pass (top_fine_latency), 19,901 cycles with SPATIAL at COLS 8 and the long-range setting (top_spatial_latency, and top_ecc_spatial_latency with planted flips), 17,630 cycles with ADAPT at the long-range setting (top_adapt_latency) | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_ecc_spatial_latency, top_adapt_latency) |
 | held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
 | held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
+| shots in any 1 ms window at the fastest specified clock (333.5 MHz) | at most the cap | a cap of 1 and slots 333 cycles apart: the slot 333,333 cycles after a fire is refused and the one 333,666 cycles after it fires, and no trigger comes before 333,500 cycles after the reset release | `make test` (top_safety_window, shot_seed1 to shot_seed3) |
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
 | packed dump frame of zeros, and with every group at width 16 and saturated bins | 197 and 8,389 beats | 197 and 8,389 beats, each decoded back to the model's bins | `make test` (top_packed_zeros, top_packed_worst) |
 | dump frames with a load result in every cycle from 20 before to 20 after the frame's first word | every frame in the format and layout of the table active at its pass start | all 41 offsets, RAW and PACKED tables in turn, each frame's LD_INFO and memory image as the table active at its pass start | `make test` (top_packed_load_sweep, out_packed_load_sweep) |
@@ -300,6 +303,26 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   90 minutes. No 2-core run of version 1.5 was made. The coverage list was not made again after
   ECC, so coverage runs every new test beside the old list, and the histogram proof doubled to
   about 250 s. These are the first places to cut.
+- Ambient: the out-of-window span U counts every tick of the gate, but an event delay of 2^14
+  ticks or more after the shot's start marker cannot be presented, so with a gate past 2^14 ticks
+  the ambient level is lower than the true rate. The level is exact for the specified formula,
+  which is what `top_ambient_wide_gate` and `top_ambient_wide_gate_long` check.
+- Fine-window share: `bgest_log2_sweep` checks every input of the log2 below 2^16, and above it
+  every 15-bit fraction below the leading one of every exponent, not every input. The bits below
+  those 15 do not enter the result. The model's test of the corrected ambient level at S x U past
+  2^31 computes its expected value with the same integer formula as the model.
+- Fine-window share: the review's cases reported 97 to 98% detection agreement before the fix.
+  Our cases with the same description kept 99.36% or more before the fix, and missed only the
+  range target (0.34% to 1.13% of peaks beyond 1/64 bin).
+- `lrp_bgest` forms `in_ready_o` from a copy of the pipeline's advance condition that a keep
+  attribute holds apart, because behind the stages' enable tree its path had +48 ps by the layout
+  estimate. The unit alone keeps only +156 ps by the estimate, at the output ports of its log2.
+- `top_trailers_back_to_back` relies on each frame's processing ending within 17,000 cycles, with
+  about 3,500 cycles of margin; its case file fails if the third boundary does not come then.
+- The withheld-event figures of `top_adapt_safety_dither` in the verification note were taken at
+  its earlier dither of 100 cycles and the earlier window. The case now runs a dither of 96
+  cycles, which keeps its point at the window of 333,500 cycles, and those figures were not taken
+  again.
 - `out_random_seed1` fails in the Verilator build that `make coverage` runs, and passes in the
   simulator of `make test`. In Verilator the point stream's bursts fall one behind the
   testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
