@@ -303,9 +303,9 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   90 minutes. No 2-core run of version 1.5 was made. The coverage list was not made again after
   ECC, so coverage runs every new test beside the old list, and the histogram proof doubled to
   about 250 s. These are the first places to cut.
-- Ambient: the out-of-window span U counts every tick of the gate, but an event delay of 2^14
-  ticks or more after the shot's start marker cannot be presented, so with a gate past 2^14 ticks
-  the ambient level is lower than the true rate. The level is exact for the specified formula,
+- Ambient: the out-of-window span U counts every tick of the gate, but timestamps have 14 bits,
+  so no event's delay after its shot's start marker reaches 2^14 ticks less the marker's time.
+  With a gate past that point the ambient level is lower than the true rate. The level is exact for the specified formula,
   which is what `top_ambient_wide_gate` and `top_ambient_wide_gate_long` check.
 - Fine-window share: `bgest_log2_sweep` checks every input of the log2 below 2^16, and above it
   every 15-bit fraction below the leading one of every exponent, not every input. The bits below
