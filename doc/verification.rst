@@ -29,8 +29,8 @@ The target fails when any of the following holds:
   names a test that the manifest lacks,
 - line or branch coverage of the whole RTL is below 90%,
 - a testbench does not build (the others still run, and the report is written),
-- a test that is not listed as a known issue (``dv/known_failures.txt``) fails, or simulates
-  and writes no coverage data,
+- a test that the known-failure list does not give for the Verilator build fails, or
+  simulates and writes no coverage data (see Known failures),
 - an exclusion does not match exactly one source line and at least one point, or an excluded
   point was reached,
 - the design and testbenches hold no cover point, or a cover point was never hit,
@@ -56,7 +56,7 @@ again in two steps:
    run, the commit and whether the design, testbenches or cases had local changes to
    ``run.txt`` in the build folder before the first build starts.
 2. ``dv/scripts/coverage_select.py`` reads each test's data and keeps every unit test and every
-   test that failed as a known issue. It then adds top-level cases greedily, the case with the
+   test that failed as a known failure of the Verilator build. It then adds top-level cases greedily, the case with the
    most points still missing per CPU second of its Verilator run first, until the chosen tests
    reach every covered line, branch and cover point of the full run. Last, each chosen case is
    dropped again, the longest first, if the others still reach all of them.
@@ -393,7 +393,7 @@ case with both rules, from ``obs/tdc_withheld.txt`` of ``make test-unit``.
    * - ``top_adapt_reasons``
      - 21,255
      - 21,255
-   * - ``top_adapt_safety_dither``
+   * - ``top_adapt_safety_dither``, at a dither of 100 cycles
      - 124,230
      - 125,199
    * - ``top_adapt_unselected``
@@ -409,12 +409,14 @@ case with both rules, from ``obs/tdc_withheld.txt`` of ``make test-unit``.
      - 0
      - 0
 
-In ``top_adapt_safety_dither`` the limiter lets frame 10 fire only slots 119 and 121 to 124, so
-the gates of the channels whose shifts select none of them never open in that frame. The earlier
-rule let their 969 events through, and the frame's ``LF_GATED`` read falls from 969 to 0. The earlier rule let 40,050 events of disabled channels through in
-``top_commit_storm``, 4,588 in ``top_spatial_grid``, 42,914 in ``top_spatial_storm`` and
-134,258 in ``top_adapt_storm``. With this rule they are ``X`` lines. The other 60 top-level cases
-withheld nothing with this rule, so they withheld nothing with the earlier one either.
+In ``top_adapt_safety_dither``, at the dither of 100 cycles and the window of 333,333 cycles that it
+then ran with, the limiter let frame 10 fire only slots 119 and 121 to 124, so the gates of the
+channels whose shifts select none of them never open in that frame. The earlier rule let their 969
+events through, and the frame's ``LF_GATED`` read fell from 969 to 0. The earlier rule let 40,050
+events of disabled channels through in ``top_commit_storm``, 4,588 in ``top_spatial_grid``, 42,914
+in ``top_spatial_storm`` and 134,258 in ``top_adapt_storm``. With this rule they are ``X`` lines.
+The other 60 top-level cases withheld nothing with this rule, so they withheld nothing with the
+earlier one either.
 
 Every case in the table passed with this rule, and so did ``top_coarse_basic``,
 ``top_safety_dither``, ``top_gate_edges``, ``top_zoom_auto``, ``top_start_markers`` and
@@ -458,7 +460,7 @@ What leaves CI
   state: both reset paths in mid-traffic (``top_reset_mid_traffic``,
   ``top_adapt_reset_mid_traffic``), the init sweep and the first reads of every counter after
   reset (``top_update_cycles``), the limiter's refusal window after release
-  (``top_safety_dither``), the three gate-level cases (``top_coarse_basic``, ``top_dma_slverr``,
+  (``top_safety_dither``, ``top_safety_window``), the three gate-level cases (``top_coarse_basic``, ``top_dma_slverr``,
   ``top_packed_zeros``), and the first frames of each feature (``top_zoom_auto``,
   ``top_fine_short_frame``, ``top_spatial_short_frame``, ``top_adapt_unselected``,
   ``top_packed_zeros``), and the init sweep's zero code words with flips planted in the release
@@ -615,6 +617,106 @@ of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves,
 waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
 reads happen to fall.
 
+Limits of the limiter, the ambient span and the point stream
+------------------------------------------------------------
+
+These cases run each rule at its stated limit. Each is judged by the checker against the model,
+and where the limit shows only in the timing of two port events, a case file run as a script after
+the checker requires that timing as well.
+
+.. list-table:: Top-level cases at stated limits
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - what it reaches
+   * - ``top_safety_window``
+     - a cap of 1 written while the limiter still refuses after release, then one frame of 2,010
+       slots 333 cycles apart, enabled at once. The first slot at or after R + 333,500 fires, the
+       slot 1,001 slots later (333,333 cycles, 999,999 ns at 3.0 ns) must be refused, and the next
+       one fires. The safety monitor of the testbench holds the specified window of 333,500 cycles
+       rather than the constant of ``lrp_pkg``, and the case file requires exactly these two
+       triggers. The case runs about 687,000 cycles, 13 to 17 s in ``make test-unit``.
+   * - ``top_ambient_wide_gate``
+     - coarse frames with the gate [0, 16,385) and zoom frames with FINE_PILEUP and the gate
+       [0, 20,000) in turn under INTERLEAVE, both at BIN_SHIFT 5 and RANGE_END 20,000, so every
+       windowed channel has an out-of-window span of 17,952 ticks. Every eighth channel has no
+       window and falls back to coarse binning, and every channel has returns.
+   * - ``top_ambient_wide_gate_long``
+     - one zoom frame of 34,000 shots with FINE_PILEUP, the gate [0, 32,767) and one window per
+       channel, so the out-of-window span is 32,255 ticks and S x U is 1,096,670,000, past 2^30.
+       Eight channels carry returns and ambient counts. The frame runs about 11.2 million cycles,
+       178 to 201 s in ``make test-unit``.
+   * - ``top_trailers_back_to_back``
+     - frames of 20 slots of 900 cycles with no events. The stream sink holds ``tready`` low (the
+       script's ``READY`` op) until the trailers of frames 0 and 1 both wait and the third boundary
+       is held, then takes every beat. The checker judges ``FRAMES_DONE``, the LF set, ``STATUS``
+       with the buffer states and HELD, and the held boundary at A + 2, and the case file requires
+       the two trailers in consecutive cycles and the third boundary two cycles after the first.
+       On a copy of the case whose sink takes 30% of the beats after the hold, as a deliberate test
+       bug, the checker passed and the case file failed with the trailers 6 cycles apart.
+
+Returns in the pre-window share
+-------------------------------
+
+The fine-window range cases at 0.1, 1 and 4 counts per fine bin place their returns well inside
+the windows at 400 shots, where the pre-window share ``R_w[i]`` is zero. Two further cases put a
+return in the first ``tau_f`` fine bins of each window at low shot counts, where the share's
+fraction moves ``ln(D'/E)`` most. Their float estimator spreads ``P_w`` evenly over the span
+without rounding.
+
+- ``top_range_fine_share_k5`` and ``top_range_fine_share_k1`` run ZOOM frames with MANUAL
+  windows, ZOOM_SHIFT 0 and FINE_PILEUP under INTERLEAVE, parabolic in profile A and centroid in
+  B, with the 5-tap kernel (1, 2, 3, 2, 1) and the 1-tap kernel respectively.
+- Each case runs two commits of 19 frames. The pairs of FINE_DEAD_TIME and shots are (20, 25)
+  and (60, 40), then (60, 32) and (36, 25) for the 5-tap case, and (44, 40) and (20, 32), then
+  (28, 25) and (60, 36) for the 1-tap case. Shots are 700 cycles without dither, with SPAD_OFF
+  600 and a gate of [0, 2000) ticks.
+- Every window starts at 60 ticks or later, so ``s_w = tau_f``, and both windows of a channel lie
+  in the gate.
+- Each channel sees 0.5 to 2.5 ambient detections per shot over the gate, drawn per frame and
+  channel, and a return of 0.2 to 0.6 detections per shot and 1 to 3 ticks wide in the first
+  ``tau_f`` bins of each window. The SPAD stays dead for ``tau_f`` ticks after each detection.
+
+.. list-table:: Targets measured by ``make test-unit`` on the pre-window share cases
+   :header-rows: 1
+   :widths: 30 14 18 14 12 12
+
+   * - case and mode
+     - matched peaks
+     - 99.9th percentile range error (bins)
+     - peaks beyond 1/64 bin
+     - detection agreement
+     - limit
+   * - ``top_range_fine_share_k5``, parabolic
+     - 4,354
+     - 0.009020
+     - 0
+     - 1.00000
+     - 0.015625, 0.99
+   * - ``top_range_fine_share_k5``, centroid
+     - 3,904
+     - 0.013479
+     - 0
+     - 0.99898
+     - 0.015625, 0.99
+   * - ``top_range_fine_share_k1``, parabolic
+     - 4,940
+     - 0.007976
+     - 0
+     - 0.99879
+     - 0.015625, 0.99
+   * - ``top_range_fine_share_k1``, centroid
+     - 4,365
+     - 0.008043
+     - 0
+     - 0.99863
+     - 0.015625, 0.99
+
+Each case took 50 to 60 s of CPU, most of it in the simulator. The model test
+``test_share_keeps_its_fraction_at_low_shot_counts`` compares the corrected values of such
+scenes with the float pass directly, and fails when the share is floored to whole counts.
+
 Adaptive shot counts
 --------------------
 
@@ -655,10 +757,10 @@ seeding.
      - SHIFT_MAX 7 at 1,921 shots (16 selected slots at shift 7), refused at 1,920, one MANUAL frame
        and three AUTO frames, with every shift 0 to 7 in the table
    * - ``top_adapt_safety_dither``
-     - AUTO with 125 shots (no multiple of 2, 4 or 8) at a cap of 400 and dither of 100 cycles.
+     - AUTO with 125 shots (no multiple of 2, 4 or 8) at a cap of 400 and dither of 96 cycles.
        The case works out the limiter from the slot schedule: frames 3 and 11 to 13 lose selected
-       slots, frames 4 to 9 fire nothing, and frame 10 fires only slots 119 and 121 to 124, so
-       ``count[3]`` is 0 while ``count[0]`` is 5
+       slots, frames 4 to 9 fire nothing, and frame 10 fires only slots 121 to 124, so
+       ``count[3]`` is 0 while ``count[0]`` is 4
    * - ``top_adapt_unselected``
      - ``X`` events on slots that their channel does not select and on selected ones, at the gate's
        first and last ticks and one tick past it, in the span before a zoom window and inside it, in
@@ -1067,14 +1169,13 @@ middle of a line: the first beat of each row's burst carried ``wstrb`` 0xFFC0, t
 
 No other deliberate test bugs were made for these cases.
 
-``make test-unit`` with two jobs ran the eight cases and ``top_coarse_basic``,
-``top_dma_rotation`` and ``top_dma_slverr`` on the testbench with the preload, and all 11
-passed, ``top_packed_cut`` again after its strobe check was added. Each packed case simulates
-402,000 to 490,000 cycles, 333,400 of them the startup idle that every case has, against 377,000
-to 455,000 cycles for ``top_dma_rotation`` and ``top_dma_slverr``. Their wall times were 96 to
-213 s at a load average near 39, and 59 to 132 s when all 11 passed again after a later change of
-the packer. We ran neither ``make test-four-state`` nor ``make coverage``
-on these cases.
+``make test-unit`` with two jobs ran the eight cases and ``top_coarse_basic``, ``top_dma_rotation``
+and ``top_dma_slverr`` on the testbench with the preload, and all 11 passed, ``top_packed_cut``
+again after its strobe check was added. Each packed case simulates 402,000 to 490,000 cycles,
+333,400 of them the startup idle that every case then had, against 377,000 to 455,000 cycles for
+``top_dma_rotation`` and ``top_dma_slverr``. Their wall times were 96 to 213 s at a load average
+near 39, and 59 to 132 s when all 11 passed again after a later change of the packer. We ran neither
+``make test-four-state`` nor ``make coverage`` on these cases.
 
 ECC on the histogram SRAM
 -------------------------
@@ -2311,6 +2412,40 @@ counts are the sums of the steps' closing lines. A step that fails without count
 (lint, the elaboration check, a coverage figure under its target, a crash) or that never ends
 adds one failure, and any failed step fails the run.
 
+Known failures
+~~~~~~~~~~~~~~
+
+A test that fails on the current design, and a mutant row that survives without a proof, is
+listed in ``dv/known_failures.txt`` and in the README's known issues. Each line gives the name
+(``mutant_ID`` for a row), the builds it fails in and the reason. A listed failure is reported
+and counted as failed, and it leaves the step passing only in the builds that its line names.
+In every other build the same test gates as any other.
+
+.. list-table:: Builds of the known-failure list
+   :header-rows: 1
+
+   * - build
+     - runners that read it
+     - a listed entry
+   * - ``simulator``
+     - ``make test``, ``make test-unit``, ``make test-four-state`` and
+       ``make test-four-state-full`` (``run_tests.py``), and the mutant runner
+     - fails without failing the run. The mutant runner leaves the test out of those that may
+       kill a mutant, because it fails on the product in the same simulator.
+   * - ``verilator``
+     - ``make coverage`` and ``make coverage-select``
+     - fails without failing the target, and the selection always runs the test
+   * - ``mutants``
+     - ``make mutants``, for ``mutant_ID`` lines only
+     - survives without failing the target
+
+A test that fails in more than one build names them separated by commas
+(``simulator,verilator``). Every runner reads and checks the whole list before it starts a job,
+and the run fails on a line without a name, builds and a reason, on a build that no runner
+knows, on a mutant row with a build other than ``mutants`` and on a test with ``mutants``.
+``run_tests.py``, ``coverage.py``, ``coverage_select.py`` and ``run_mutants.py`` take another
+list with ``--known``.
+
 What runs more than once
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2470,4 +2605,4 @@ four-state run 376 s, the mutant proofs 50 s and lint and elab 22 s. That CPU ti
 made. An earlier clean-clone run of the same tree without the last fixes failed on a Yices trial
 of the row code proof that had been committed by mistake (since removed), on the cover point of
 an armed ANY_ROW injection (now hit by ``top_ecc_inject``) and on ``out_random_seed1`` in the
-Verilator build (now a listed known failure).
+Verilator build (now a known failure of that build only).

@@ -93,7 +93,7 @@ make elab             # synthesis front end: no latch, loop, undriven or multipl
 make test             # unit and top-level tests on fixed seeds, with assertions on
 make test-four-state  # the cases of dv/four_state_tests.txt again, unreset from the unknown state
 make test-four-state-full  # every top-level case that way, before a release
-make mutants          # the 80 planted one-line faults, each against its unit's tests
+make mutants          # the planted one-line faults of dv/mutants/mutants.csv, each against its unit's tests
 make mutants-equiv    # proofs that the surviving mutants equal the product
 make formal           # SymbiYosys proofs
 make formal-bugs      # deliberate test bugs against the proofs and their testbenches
@@ -115,7 +115,7 @@ step's log, a table of step times with the CPU time of each step, and the summed
 `N passed, N failed`. How CI runs, what runs more than once and what leaves CI is described in
 the [verification note](doc/verification.rst), section Continuous integration. Coverage runs
 the tests of `dv/coverage_tests.txt` that `make coverage-select` (outside CI) marked `run`, and
-every test that the list does not name. The four-state run in CI takes the 11 cases of
+every test that the list does not name. The four-state run in CI takes the 12 cases of
 `dv/four_state_tests.txt`, and `make test-four-state-full` runs every top-level case that way
 before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96): 93 passed,
 0 failed, in 798 s on 8 cores and 6,258 s of CPU. `make synth` (about 2.5 minutes), `make pnr`,
@@ -157,6 +157,8 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | detection agreement, every mode above | 99% | 99.94% or more in every mode (pile-up parabolic 99.94%, pile-up coarse 99.97%, every other mode 100%) | same tests |
 | range error, 99.9th percentile, zoom frames with fine-window correction, 0.1 / 1 / 4 counts per fine bin | 1/64 bin | 0.0078 / 0.0078 / 0.0078 bin, 2,816 peaks each | `make test` (top_range_fine_0p1, top_range_fine_1, top_range_fine_4) |
 | detection agreement, same fine-window modes | 99% | 100% in each | same tests |
+| range error, 99.9th percentile, fine windows at 25 to 40 shots with returns in the first fine dead time of each window, 5-tap / 1-tap kernel, parabolic and centroid | 1/64 bin, at most 0.1% of peaks beyond | 5-tap 0.0090 (parabolic) and 0.0135 (centroid) bin over 4,354 and 3,904 peaks, 1-tap 0.0080 and 0.0080 bin over 4,940 and 4,365 peaks, 0 peaks beyond 1/64 bin in each | `make test` (top_range_fine_share_k5, top_range_fine_share_k1) |
+| detection agreement, same cases | 99% | 100% and 99.90% (5-tap), 99.88% and 99.86% (1-tap) | same tests |
 | false echoes per channel and frame, same fine-window modes | reported | 0 in 704 channel frames each, with and without the pass | same tests |
 | false echoes in AUTO windows overlapping by 312 bins, pass on | 0 | 0 in 576 channel frames | `make test` (top_fine_overlap) |
 | fine range bias of a strong return, 1 count per fine bin, model | smaller with the pass | -4.94 ticks without the pass, +0.06 ticks with it, over 128 returns | `make test` (model_selftest) |
@@ -177,6 +179,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | last slot to last point, within the scope that the interface specification gives (Processing) | 20,000 cycles | on version 1.5, one cycle more than version 1.4 each from the readout's decode stage: 17,175 cycles (top_latency, top_coarse_basic), 17,212 cycles with 64 windowed channels and the pass (top_fine_latency), 19,901 cycles with SPATIAL at COLS 8 and the long-range setting (top_spatial_latency, and top_ecc_spatial_latency with planted flips), 17,630 cycles with ADAPT at the long-range setting (top_adapt_latency) | `make test` (top_latency, top_coarse_basic, top_fine_latency, top_spatial_latency, top_ecc_spatial_latency, top_adapt_latency) |
 | held boundaries, shortest accepted frames | 0 | 0 in 10 frames of 17,000 cycles with 64 windowed channels and the pass; 0 at 19,304-cycle SPATIAL frames at COLS 8 and in INTERLEAVE with one profile filtered | `make test` (top_fine_short_frame, top_spatial_short_frame) |
 | held boundaries after a commit that clears SPATIAL, shortest frames | 1, last point within 20,000 cycles | 1 (1,431 cycles), last point at 19,445 cycles | `make test` (top_spatial_commit_off) |
+| shots in any 1 ms window at the fastest specified clock (333.5 MHz) | at most the cap | a cap of 1 and slots 333 cycles apart: the slot 333,333 cycles after a fire is refused and the one 333,666 cycles after it fires, and no trigger comes before 333,500 cycles after the reset release | `make test` (top_safety_window, shot_seed1 to shot_seed3) |
 | random commits under traffic | no wrong ID, no lost frame | 1,000 commits, 0 wrong IDs, 0 lost frames; 1,002 commits of SPATIAL, COLS, weights and gate, 0 wrong IDs, 0 lost frames; 1,002 commits of ADAPT, SHIFT_MAX, the marks and the SHOTS table (855 accepted), 0 wrong IDs, 0 lost frames | `make test` (top_commit_storm, top_spatial_storm, top_adapt_storm) |
 | packed dump frame of zeros, and with every group at width 16 and saturated bins | 197 and 8,389 beats | 197 and 8,389 beats, each decoded back to the model's bins | `make test` (top_packed_zeros, top_packed_worst) |
 | dump frames with a load result in every cycle from 20 before to 20 after the frame's first word | every frame in the format and layout of the table active at its pass start | all 41 offsets, RAW and PACKED tables in turn, each frame's LD_INFO and memory image as the table active at its pass start | `make test` (top_packed_load_sweep, out_packed_load_sweep) |
@@ -189,7 +192,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer, of the DMA pass binding, of the row code and of the histogram | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench (6 of 6 with the flagged-channel bug of version 1.5), 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench, 4 of 4 by the row code proof and its testbench, 5 of 5 by the histogram proof and its testbench; the last two and the flagged-channel bug were run on 2026-12-21 on version 1.5, script by script, and the whole `make formal-bugs` was not run again | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers) | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5: 99.8% of lines (1,808 of 1,812), 99.9% of branches (2,143 of 2,146), 134 of 134 cover points hit, from the coverage list of version 1.4 and every test that it does not name, in the clean-clone CI run of d0f9e31 on 2026-12-22 (`out_random_seed1` failed in Verilator and gave no data); version 1.4: 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points over all 212 tests in Verilator (`make coverage-select`), whose list keeps 131 tests, 15 of the 96 top-level cases | `make coverage`, `make coverage-select` |
-| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 82 killed, 6 proved equivalent (20, 24, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); the 11 rows of the ECC draw (93 to 104, 95 replaced by 104) were run on 2026-12-21 by `make mutants MUTANT_ARGS="--ids ..."`, the other rows by CI | `make mutants`, `make mutants-equiv` |
+| mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 83 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +209 ps by ideal clocks and fan-out wires and +222 ps by the layout estimate on version 1.5 RTL (commit 75670e5) on 2026-12-21, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`'s confidence divider; by the estimate from a histogram bank's decode stage into its add stage) | `make synth` |
 | clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.4 RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
 | clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap; not yet laid out on version 1.5, whose check macros double its macros to 64 at 8 channels) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
@@ -292,19 +295,41 @@ are not built.
 
 Each line is a failing test, a missed target, a feature not yet built or a weakness found by
 review or a probe, with its reason. A failing test, or a mutant that survives without a proof,
-is listed in `dv/known_failures.txt`.
+is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `verilator` or
+`mutants`), and is excused only in those builds.
 
 - CI time: the version 1.5 run took 1,975 s on 6 cores and 11,758 s of CPU, against 8,639 s for
   version 1.4. Even perfectly shared, that CPU needs 98 minutes on 2 cores, over the target of
   90 minutes. No 2-core run of version 1.5 was made. The coverage list was not made again after
   ECC, so coverage runs every new test beside the old list, and the histogram proof doubled to
   about 250 s. These are the first places to cut.
+- Ambient: the out-of-window span U counts every tick of the gate, but timestamps have 14 bits,
+  so no event's delay after its shot's start marker reaches 2^14 ticks less the marker's time.
+  With a gate past that point the ambient level is lower than the true rate. The level is exact for the specified formula,
+  which is what `top_ambient_wide_gate` and `top_ambient_wide_gate_long` check.
+- Fine-window share: `bgest_log2_sweep` checks every input of the log2 below 2^16, and above it
+  every 15-bit fraction below the leading one of every exponent, not every input. The bits below
+  those 15 do not enter the result. The model's test of the corrected ambient level at S x U past
+  2^31 computes its expected value with the same integer formula as the model.
+- Fine-window share: the review's cases reported 97 to 98% detection agreement before the fix.
+  Our cases with the same description kept 99.36% or more before the fix, and missed only the
+  range target (0.34% to 1.13% of peaks beyond 1/64 bin).
+- `lrp_bgest` forms `in_ready_o` from a copy of the pipeline's advance condition that a keep
+  attribute holds apart, because behind the stages' enable tree its path had +48 ps by the layout
+  estimate. The unit alone keeps only +156 ps by the estimate, at the output ports of its log2.
+- `top_trailers_back_to_back` relies on each frame's processing ending within 17,000 cycles, with
+  about 3,500 cycles of margin; its case file fails if the third boundary does not come then.
+- The withheld-event figures of `top_adapt_safety_dither` in the verification note were taken at
+  its earlier dither of 100 cycles and the earlier window. The case now runs a dither of 96
+  cycles, which keeps its point at the window of 333,500 cycles, and those figures were not taken
+  again.
 - `out_random_seed1` fails in the Verilator build that `make coverage` runs, and passes in the
   simulator of `make test`. In Verilator the point stream's bursts fall one behind the
   testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
   before version 1.5, whose only change in the output unit is trailer bit 56, and whose change in
   its testbench draws the trailer flags into the wider flag record. The cause is not yet found,
-  and the test is listed in `dv/known_failures.txt`, so coverage takes no data from it.
+  and the test is listed in `dv/known_failures.txt` for the Verilator build only, so coverage
+  takes no data from it, while `make test` still fails on it and it can kill mutants.
 - ECC: `lrp_hist` was not laid out again at 8 channels with its check macros, so the routed
   figures and the routed-netlist equivalence of the changed units (`lrp_hist`, and the units
   that carry the UE flag) and `make gls` on version 1.5 are still owed. Whole-block synthesis of
@@ -313,7 +338,7 @@ is listed in `dv/known_failures.txt`.
   which the first beat of a channel overwrites, and under the readout's order the first beat
   after reset starts a channel. The unit alone accepts any first beat, so the equivalence prover
   finds a difference, and no test can reach it without breaking the unit's input order. It is
-  listed in `dv/known_failures.txt`.
+  listed in `dv/known_failures.txt` for the mutant runner.
 - ECC: the coverage list was not made again after ECC. `make coverage` runs the list and every
   test that it does not name, which includes every new test.
 - ECC: the histogram proof runs at 2 channels, 16 bins and 4 banks of 2 rows, with the RAM read
