@@ -57,7 +57,8 @@ PNR_TOP=lrp_bgest PNR_CORES=3``). Its RTL carries 8 fraction bits of the pre-win
 the logarithm and sizes the ambient exposure for gates up to 2^15 ticks. The unit meets setup and
 hold at WC and at BC, the one call of detailed route left no fault, and no net with two or more
 pins is left without a wire. Its routed netlist was proved equal to the RTL with the stages of
-the same synthesis as hints (``EQUIV_STAGES=build/synth/lrp_top.stages``).
+the same synthesis as hints (``EQUIV_STAGES=build/synth/lrp_top.stages``) in the time of the table,
+and without hints in 698 s.
 
 .. list-table::
    :header-rows: 1
