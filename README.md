@@ -193,50 +193,55 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers) | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5: 99.8% of lines (1,808 of 1,812), 99.9% of branches (2,143 of 2,146), 134 of 134 cover points hit, from the coverage list of version 1.4 and every test that it does not name, in the clean-clone CI run of d0f9e31 on 2026-12-22 (`out_random_seed1` failed in Verilator and gave no data); version 1.4: 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points over all 212 tests in Verilator (`make coverage-select`), whose list keeps 131 tests, 15 of the 96 top-level cases | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 83 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +209 ps by ideal clocks and fan-out wires and +222 ps by the layout estimate on version 1.5 RTL (commit 75670e5) on 2026-12-21, every endpoint above 150 ps by both (worst by ideal clocks in `lrp_range`'s confidence divider; by the estimate from a histogram bank's decode stage into its add stage) | `make synth` |
-| clock after layout, units without macros | setup met at WC, hold met at BC, zero DRC | met on version 1.4 RTL for `lrp_range` (+602 ps setup, +18.7 ps hold) and `lrp_bgest` (+888, +17.3); on version 1.3 RTL for `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
-| clock after layout, units with register-file macros | the same | met with zero DRC for `lrp_shot` (+673 ps setup, +19.6 ps hold) on version 1.3 RTL and `lrp_out` with the packer (+654 ps, +15.9 ps) on version 1.4 RTL; met with zero DRC on version 1.3 RTL, in a third attempt each, for `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap; not yet laid out on version 1.5, whose check macros double its macros to 64 at 8 channels) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | synthesized netlists of all twelve units proved equal on version 1.3 RTL, those of `lrp_range`, `lrp_shot`, `lrp_zoom`, `lrp_adapt` and `lrp_bgest` from the final run, `lrp_bgest` only with the synthesis stages as hints (undecided without them within its budget); routed netlists of `lrp_range`, `lrp_shot` and `lrp_bgest` proved on version 1.4 RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved, and the synthesized and routed `lrp_out` of version 1.4 from the whole-block run, without hints; of version 1.5 only the synthesized `lrp_regs` of its unit run was proved (on 2026-12-21), and the version 1.5 `lrp_hist` netlists were not compared | `make equiv` |
-| gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr and top_packed_zeros (packed dump frames of zeros) pass the testbench and the checker on the synthesized netlist of version 1.4 RTL (commit 3711476), from the unknown state, with no unknown output after reset; not yet run on version 1.5 | `make gls` |
-| area, whole block | | 543,818 cells (105,117 registers) and 374 register-file macros, 184,648 um2, on version 1.5 RTL; ECC adds 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +215 ps by ideal clocks and fan-out wires and +299 ps by the layout estimate on the fixed version 1.5 RTL (commit 51ab8cf) on 2026-12-23, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in `lrp_regs` and `lrp_shot`; by the estimate from the sequencer's boundary register into the register file's snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the same RTL left 33 endpoints under 150 ps by ideal clocks | `make synth` |
+| clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | `lrp_bgest` on the fixed version 1.5 RTL under the corrected output constraints: +954.7 ps setup at WC, +17.6 ps hold at BC, 0 DRC, 0 nets without a wire; earlier layouts under the previous SDC, whose output hold check was empty: on version 1.4 RTL `lrp_range` (+602 ps setup, +18.7 ps hold); on version 1.3 RTL `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
+| clock after layout, units with register-file macros | the same | on the fixed version 1.5 RTL under the corrected output constraints, with zero DRC and every net routed: `lrp_shot` (+688.7 ps setup at WC, +19.7 ps hold at BC) and `lrp_out` (+742.7 ps, +16.5 ps, with the macro pitch of `lrp_hist`); under the previous SDC, on version 1.3 RTL, in a third attempt each, `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap; not yet laid out on version 1.5, whose check macros double its macros to 64 at 8 channels) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | routed netlists of `lrp_shot`, `lrp_out` and `lrp_bgest` of the fixed version 1.5 RTL proved equal on 2026-12-23, `lrp_bgest` both with and without the synthesis stages as hints; synthesized netlists of all twelve units proved equal on version 1.3 RTL; routed netlists of `lrp_range` proved on version 1.4 RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved; of version 1.5 the synthesized `lrp_regs` of its unit run was proved (on 2026-12-21), and the version 1.5 `lrp_hist` netlists were not compared | `make equiv` |
+| gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr and top_packed_zeros (packed dump frames of zeros) pass the testbench and the checker on the synthesized netlist of version 1.4 RTL (commit 3711476), from the unknown state, with no unknown output after reset; not yet run on version 1.5 or with the fan-out limit of synthesis | `make gls` |
+| area, whole block | | 569,776 cells (105,281 registers) and 374 register-file macros, 186,263 um2, on the fixed version 1.5 RTL with the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
 are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
 `lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
 `lrp_spatial` was laid out with a ring of 7 slots (28 macros) rather than 19 (76 macros). The
-figures of the synthesized block and of `lrp_out` were taken on 2026-12-21 on version 1.4 RTL,
-those of `lrp_adapt`, of the units that adaptive shot counts changed and of `lrp_hist` on the
-same day on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version 1.2 RTL, and `lrp_mf` on
-release 1.1 RTL. Each layout took 2 to 18 minutes per unit (43 minutes for the first `lrp_hist`
-attempt on a loaded machine), each netlist's equivalence proof 2 s to 50 minutes, and the
-gate-level cases 51 to 66 minutes each on version 1.4, run side by side on a machine with a
-load of 21 to 26 on 8 cores.
+outputs have a minimum delay of -100 ps, so each output holds its value for the 100 ps after the
+edge that every input assumes. `make pnr` fails on negative setup or hold slack at either corner,
+on a router DRC fault and on a net without a wire, and `make synth` on an endpoint under 150 ps.
+`lrp_shot`, `lrp_out` and `lrp_bgest` were laid out under these rules on 2026-12-23 from the
+block's netlist of the fixed version 1.5 RTL, in 134 to 197 s each, with equivalence proofs of 3
+to 863 s. The other units keep layouts made under the previous SDC, whose output hold check was
+empty, so their output hold is not signed off: those of `lrp_adapt`, of the units that adaptive
+shot counts changed and of `lrp_hist` on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version
+1.2 RTL, and `lrp_mf` on release 1.1 RTL. The layout repair scripts `syn/route_again.tcl`
+(further calls of detailed route) and `syn/fault_places.py` are no longer part of the flow. They
+last ran at commit 222251b. The gate-level cases took 51 to 66 minutes each on version 1.4, run
+side by side on a machine with a load of 21 to 26 on 8 cores.
 
 ### Synthesis by unit
 
-Measured by `make synth` on the whole block of version 1.5 RTL (commit 75670e5) on 2026-12-21,
-with the units kept as modules. The run took 101 s and 149 s of CPU on 2 cores. Slack is by
-ideal clocks and fan-out wires at the slow corner.
+Measured by `make synth` on the whole block of the fixed version 1.5 RTL (commit 51ab8cf) on
+2026-12-23, with the units kept as modules and nets of more than 16 readers buffered. The run took
+103 s on 3 threads. Slack is by ideal clocks and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 82,668 | 13,895 | 21,744 | 0 | 429 |
-| lrp_shot | 5,180 | 1,870 | 947 | 4 | 485 |
-| lrp_ingress | 52,877 | 8,150 | 9,013 | 0 | 867 |
-| lrp_hist | 86,691 | 91,472 | 13,107 | 288 | 616 |
-| lrp_bgest | 74,362 | 10,043 | 11,598 | 0 | 310 |
-| lrp_spatial | 46,851 | 27,682 | 7,967 | 76 | 360 |
-| lrp_mf | 51,712 | 7,257 | 7,743 | 0 | 743 |
-| lrp_peak | 16,753 | 2,750 | 3,576 | 0 | 254 |
-| lrp_range | 24,097 | 3,528 | 4,501 | 0 | 209 |
-| lrp_zoom | 29,065 | 4,740 | 6,786 | 0 | 313 |
-| lrp_adapt | 7,235 | 930 | 652 | 0 | 1,217 |
-| lrp_out | 66,319 | 12,329 | 17,481 | 6 | 444 |
-| whole block | 543,818 | 184,648 | 105,117 | 374 | 209 |
+| lrp_regs | 87,155 | 14,182 | 21,744 | 0 | 215 |
+| lrp_shot | 5,408 | 1,884 | 946 | 4 | 215 |
+| lrp_ingress | 55,438 | 8,278 | 9,013 | 0 | 909 |
+| lrp_hist | 91,703 | 91,778 | 13,107 | 288 | 588 |
+| lrp_bgest | 74,675 | 10,041 | 11,763 | 0 | 264 |
+| lrp_spatial | 49,842 | 27,900 | 7,967 | 76 | 361 |
+| lrp_mf | 54,009 | 7,404 | 7,743 | 0 | 769 |
+| lrp_peak | 17,919 | 2,831 | 3,576 | 0 | 320 |
+| lrp_range | 25,186 | 3,604 | 4,501 | 0 | 223 |
+| lrp_zoom | 30,780 | 4,853 | 6,786 | 0 | 1,030 |
+| lrp_adapt | 7,824 | 951 | 652 | 0 | 390 |
+| lrp_out | 69,813 | 12,553 | 17,481 | 6 | 462 |
+| whole block | 569,776 | 186,263 | 105,281 | 374 | 215 |
 
-ECC takes `lrp_hist` from 50,202 to 86,691 cells, 7,776 to 13,107 registers and 256 to 288
-macros against the version 1.4 run. The added registers are the bank pipelines' 72-bit decode,
+ECC took `lrp_hist` from 50,202 to 86,691 cells, 7,776 to 13,107 registers and 256 to 288
+macros between the version 1.4 and 1.5 runs, before the fan-out limit. The added registers are the bank pipelines' 72-bit decode,
 add and write stages, the readout's held lanes (48 counts) and decode stage, and the summing of
 the row reports. The 32 check macros hold one byte per data macro.
 
@@ -323,6 +328,18 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   its earlier dither of 100 cycles and the earlier window. The case now runs a dither of 96
   cycles, which keeps its point at the window of 333,500 cycles, and those figures were not taken
   again.
+- Layout: only `lrp_shot`, `lrp_out` and `lrp_bgest` were laid out under the corrected output
+  constraints. The other nine units keep layouts whose output hold check was empty, from older
+  RTL and from netlists without the fan-out limit, so their output hold and the paths between
+  units are not signed off. The committed `lrp_spatial` layout closed only in the third call of
+  detailed route, which the flow no longer makes, so a new layout of it fails `make pnr` unless
+  its first call closes.
+- Layout: `lrp_out` from the fan-out-limited netlist left 36 router faults at one macro's read
+  pins at the default macro pitch, and closed with the pitch and strap parity of `lrp_hist`. Each
+  setting ran once, so part of the difference may be the new start.
+- Synthesis: a change anywhere in the RTL redraws the whole netlist, and the worst slack of
+  unchanged paths moved by up to about 360 ps between runs (`lrp_shot` from +485 to +124 ps by
+  ideal clocks), so `make synth` can fail its margin after an unrelated change.
 - `out_random_seed1` fails in the Verilator build that `make coverage` runs, and passes in the
   simulator of `make test`. In Verilator the point stream's bursts fall one behind the
   testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
