@@ -129,6 +129,7 @@ before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96):
 | the same tree on 2 cores, by its CPU time | 2 | at least 9,877 s (165 minutes) | 19,753 s | not run |
 | `.ci/run` of c151225 (version 1.4 with the CI cuts) by the landing's CI, on 2026-12-21 | 8 | 1,222 s | not recorded | passed |
 | `.ci/run`, clean clone of d0f9e31 (version 1.5), empty HOME, on 2026-12-22 | 6 | 1,975 s | 11,758 s: `make test` 4,620 s, coverage 4,855 s, proofs 1,053 s, mutants 781 s, four-state 376 s, mutant proofs 50 s, lint and elab 22 s | 549 passed, 2 failed, both listed known issues (mutant 99 and `out_random_seed1` in the coverage build), exit 0 |
+| `.ci/run`, clean clone of a8860c2 (version 1.5 with the review's fixes), empty HOME, on 2026-12-23 | 8, shared with layout runs | 2,952 s | 15,993 s: coverage 7,001 s, `make test` 6,009 s, proofs 1,370 s, mutants 978 s, four-state 566 s, mutant proofs 43 s, lint and elab 25 s | 571 passed, 2 failed, both listed known issues (mutant 99 and `out_random_seed1` in the coverage build), exit 0 |
 
 The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. Version 1.4
 met both (73 minutes on 2 cores for f1d4854, in the verification note, and 20 minutes on 8 cores
@@ -305,7 +306,9 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
 
 - CI time: the version 1.5 run took 1,975 s on 6 cores and 11,758 s of CPU, against 8,639 s for
   version 1.4. Even perfectly shared, that CPU needs 98 minutes on 2 cores, over the target of
-  90 minutes. No 2-core run of version 1.5 was made. The coverage list was not made again after
+  90 minutes. The run with the review's fixes took 15,993 s of CPU on 8 cores that the layout
+  runs shared, so its CPU time is inflated by the load, and it adds about 200 s of simulation in
+  `top_ambient_wide_gate_long`. No 2-core run of version 1.5 was made. The coverage list was not made again after
   ECC, so coverage runs every new test beside the old list, and the histogram proof doubled to
   about 250 s. These are the first places to cut.
 - Ambient: the out-of-window span U counts every tick of the gate, but timestamps have 14 bits,
