@@ -34,7 +34,7 @@ module lrp_bgest_coates
   localparam int unsigned LaneSumWidth = CountWidth + 2;
   localparam int unsigned DelayDepth = 1 << $clog2((DeadTimeMax >> LaneWidth) + 1);
   localparam int unsigned DelayAddrWidth = $clog2(DelayDepth);
-  localparam int unsigned LiveFracBits = 8;  // W, D, D' and E
+  localparam int unsigned LiveFracBits = ShareFracBits;  // W, D, D' and E
   localparam int unsigned LiveWidth = RunningSumWidth + 2;  // signed whole part of S - R - W
   localparam int unsigned UnsharedWidth = LiveWidth + LiveFracBits;  // signed S - R
   localparam int unsigned SegmentGroupWidth = $clog2(SegmentBins / BinsPerGroup);

@@ -287,8 +287,6 @@ module lrp_bgest_prewin
   `LRP_ASSERT(DoneOnlyWhileDividing, divider_done |-> state_q == StateDivide, clk_i, rst_ni)
   `LRP_ASSERT(CeilingFits, divider_done |-> quotient != '1, clk_i, rst_ni)
   // The ceiling puts R_w[0] at most 3/256 above P_w, because s_w is below 1,024.
-  localparam int unsigned ShareFracBits = 8;  // R_w
-
   logic [63:0] share_excess;  // R_w[0] - (P_w << 8)
 
   assign share_excess = ((64'(spread) * span_q[window_q]) >> (SpreadFracBits - ShareFracBits)) -

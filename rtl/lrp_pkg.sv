@@ -64,7 +64,8 @@ package lrp_pkg;
   localparam int unsigned ValueWidth = 26;  // UQ18.8 corrected value
   localparam int unsigned FilteredWidth = 40;  // SQ31.8 filtered value
   localparam int unsigned LogFracBits = 20;
-  localparam int unsigned LogInputWidth = 24;  // UQ16.8 D' and E
+  localparam int unsigned ShareFracBits = 8;  // pre-window share R_w, W, D, D' and E
+  localparam int unsigned LogInputWidth = CountWidth + ShareFracBits;  // UQ16.8 D' and E
   localparam int unsigned LogWidth = 25;  // UQ5.20 log2
   localparam int unsigned LogTableBits = 9;
   localparam int unsigned AmbientFracBits = 16;
