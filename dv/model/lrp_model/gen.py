@@ -17,6 +17,7 @@ CASES_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..",
 RELEASE_IDLE = rm.SAFETY_WINDOW + 100  # the refusal after reset release, with margin
 TICKS_PER_CYCLE = 24
 LANES = 4  # TDC events per cycle
+TICK_LIMIT = 1 << 14  # times on the TDC ports
 
 
 def seed_of(name):
@@ -31,6 +32,13 @@ def base_profile(**fields):
                       range_end=8192, tdc_bound=40, ambient_start=896, ambient_length=128, kernel=0,
                       threshold_k=64, nms_radius=2, miss_limit=2)
     return replace(profile, **fields)
+
+
+def check_times(name, start, events):
+    """Start and event times must fit the TDC's 14-bit time ports, which would otherwise wrap them."""
+    wrong = [time for _, time in events if not 0 <= time < TICK_LIMIT]
+    if not 0 <= start < TICK_LIMIT or wrong:
+        raise ValueError(f"{name}: start {start} or event times {wrong[:4]} outside 0 to {TICK_LIMIT - 1}")
 
 
 class Scene:
@@ -287,11 +295,13 @@ class CaseBuilder:
                 self.scene_labels[frame] = label
             for ordinal in range(shots or profile.shots):
                 start, events = scene.shot(self.rng, profile)
+                check_times(self.name, start, events)
                 if len(events) > capacity:
                     raise ValueError(f"{self.name}: {len(events)} events exceed the {capacity} a shot can carry")
                 book[(frame, ordinal)] = {"start_time": start, "events": events, "close": close, "raw": []}
 
     def shot_events(self, frame, ordinal, start, events, close, raw=()):
+        check_times(self.name, start, events)
         capacity = 4 * (close - self.plusargs["marker_delay"])
         if len(events) > capacity:
             raise ValueError(f"{self.name}: {len(events)} events exceed the {capacity} a shot can carry")

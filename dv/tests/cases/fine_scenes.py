@@ -147,7 +147,9 @@ class ShareScene(Scene):
                 hits = rng.poisson(photons)
                 delays += [int(value) for value in np.floor(delay + width * rng.random(hits))]
             for delay in self.detected(delays):
-                events.append((channel, start + int(delay)))
+                time = start + int(delay)
+                if time < (1 << 14):
+                    events.append((channel, time))
         events.sort(key=lambda item: item[1])
         return start, events
 
