@@ -6,7 +6,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import trailers_back_to_back as plain  # noqa: E402
 from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.gen import Scene, base_profile  # noqa: E402
-from packed_zeros import PACKED_MIN_BEATS, read_frame_shifts, read_last_dump, setup_packed, strobe_plusargs  # noqa: E402
+from packed_zeros import (PACKED_MIN_BEATS, read_frame_shifts, read_last_dump, setup_packed,  # noqa: E402
+                          strobe_plusargs)
 
 SEED = "trailers_back_to_back_packed_dumps"
 
