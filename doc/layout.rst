@@ -32,21 +32,23 @@ The targets are gates that fail:
 - A report, section or line that the readers cannot find or parse fails the target too.
 
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
-from the block's netlist of commit 56f8ec6 (``make synth``). The other units were laid out with
-an output delay of +100 ps, which left the hold check of every output empty, so their outputs are
-not signed off for hold.
+from the block's netlist of commit 56f8ec6 (``make synth``). ``lrp_adapt``, ``lrp_zoom``,
+``lrp_ingress`` and ``lrp_regs`` are signed off under them from the block's netlist of commit
+6703b21 (``make synth``). The other units were laid out with an output delay of +100 ps, which
+left the hold check of every output empty, so their outputs are not signed off for hold.
 
 Units without macros
 --------------------
 
-The units that adaptive shot counts changed, and the new ``lrp_adapt``, were laid out on
-2026-12-21 from the block's netlist of the version 1.3 RTL (``make synth``, then ``make pnr
-PNR_TOP=<unit>``) with the committed settings. ``lrp_adapt`` holds the AUTO shift tables in under
-1,000 um2 of cells behind 8,464 port bits, so it is set at 4% utilization to give its edge room for
-the pins. Every unit met setup at WC and hold at BC with no DRC fault after the first call of
-detailed route. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more pins
-left without a wire in any of them. Each routed netlist was proved equal to the version 1.3 RTL
-by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
+``lrp_adapt``, ``lrp_zoom``, ``lrp_ingress`` and ``lrp_regs`` were laid out on 2026-12-23 under
+the constraints above, from the block's netlist of commit 6703b21 (``make pnr PNR_TOP=<unit>
+PNR_CORES=2`` with ``PNR_NETLIST`` set to it), with the committed settings. ``lrp_adapt`` holds
+the AUTO shift tables in under 1,000 um2 of cells behind 8,464 port bits, so it is set at 4%
+utilization to give its edge room for the pins. Each of the four meets setup and hold at WC and
+at BC, and the one call of detailed route left no fault. ``syn/routed_nets.py`` reads
+``6_final.def`` and found no net with two or more pins left without a wire in any of them. Each
+routed netlist was proved equal to the RTL by ``make equiv`` as described above, without hints.
+``lrp_peak``, whose RTL adaptive shot counts did not change,
 keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again from the
 block's netlist of the final RTL, with the shared centroid weights and their products split into
 halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on a machine
@@ -73,20 +75,20 @@ and without hints in 698 s.
      - equivalence (s)
    * - ``lrp_adapt``
      - 4%, 5.1%
-     - 12,569
-     - +306.0
-     - +30.1
+     - 12,918
+     - +293.0
+     - +20.2
      - 0
-     - 165
-     - 10
+     - 77
+     - 7
    * - ``lrp_ingress``
-     - 30%, 34.6%
-     - 70,491
-     - +410.2
-     - +17.0
+     - 30%, 34.2%
+     - 71,294
+     - +403.2
+     - +17.6
      - 0
-     - 516
-     - 205
+     - 302
+     - 137
    * - ``lrp_range``
      - 16%, 19.8%
      - 41,273
@@ -104,21 +106,21 @@ and without hints in 698 s.
      - 214
      - 17
    * - ``lrp_zoom``
-     - 25%, 29.0%
-     - 40,015
-     - +115.5
-     - +20.2
+     - 25%, 28.2%
+     - 39,143
+     - +114.5
+     - +18.8
      - 0
-     - 542
-     - 22
+     - 173
+     - 25
    * - ``lrp_regs``
-     - 28%, 37.3%
-     - 131,955
-     - +303.5
-     - +18.0
+     - 28%, 36.8%
+     - 141,609
+     - +516.8
+     - +19.6
      - 0
-     - 863
-     - 187
+     - 477
+     - 67
    * - ``lrp_bgest``
      - 50%, 54.6%
      - 87,150
@@ -130,10 +132,10 @@ and without hints in 698 s.
 
 The worst setup paths of ``lrp_adapt`` and ``lrp_zoom`` run from ``boundary_buffer_i`` to
 ``auto_shifts_o`` and ``auto_windows_o`` through logic alone, so both port delays of 900 ps fall
-on them. In ``lrp_regs`` the hold repair after clock tree synthesis stopped at its buffer limit
-with 21,237 buffers and 424 endpoints still short of the margin, the worst of them counter
-registers fed straight from input ports. The routed netlist meets hold at both corners (+18.0 ps
-at BC, +59.4 ps at WC).
+on them. In ``lrp_regs`` the hold repair after clock tree synthesis found 5,851 endpoints
+short of the margin, the worst of them (-250 ps) registers that take an input port straight, such
+as the ECC capture, and inserted 21,657 buffers. The repair after global route inserted 8,246
+more. The routed netlist meets hold at both corners (+19.6 ps at BC, +64.4 ps at WC).
 
 Register files
 --------------
