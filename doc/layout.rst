@@ -32,7 +32,9 @@ The targets are gates that fail:
 - A report, section or line that the readers cannot find or parse fails the target too.
 
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
-from the block's netlist of commit 56f8ec6 (``make synth``). The other units were laid out with
+from the block's netlist of commit 56f8ec6 (``make synth``).
+``lrp_mf``, ``lrp_peak`` and ``lrp_range`` are signed off under them as well, from the block's
+netlist of commit 6703b21. The other units were laid out with
 an output delay of +100 ps, which left the hold check of every output empty, so their outputs are
 not signed off for hold.
 
@@ -46,11 +48,7 @@ PNR_TOP=<unit>``) with the committed settings. ``lrp_adapt`` holds the AUTO shif
 the pins. Every unit met setup at WC and hold at BC with no DRC fault after the first call of
 detailed route. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more pins
 left without a wire in any of them. Each routed netlist was proved equal to the version 1.3 RTL
-by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
-keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again from the
-block's netlist of the final RTL, with the shared centroid weights and their products split into
-halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on a machine
-shared with other runs.
+by ``make equiv`` as described above. Times are wall-clock on a machine shared with other runs.
 
 ``lrp_bgest`` was laid out on 2026-12-23 under the constraints above (``make pnr
 PNR_TOP=lrp_bgest PNR_CORES=3``). Its RTL carries 8 fraction bits of the pre-window share into
@@ -59,6 +57,13 @@ hold at WC and at BC, the one call of detailed route left no fault, and no net w
 pins is left without a wire. Its routed netlist was proved equal to the RTL with the stages of
 the same synthesis as hints (``EQUIV_STAGES=build/synth/lrp_top.stages``) in the time of the table,
 and without hints in 698 s.
+
+``lrp_mf``, ``lrp_peak`` and ``lrp_range`` were laid out on 2026-12-23 under the constraints
+above, one at a time, from the block's netlist of commit 6703b21 (``make pnr PNR_TOP=<unit>
+PNR_NETLIST=build/synth/lrp_top.v PNR_CORES=2``) with the committed settings. Each meets setup
+and hold at WC and at BC, the one call of detailed route left no fault, and no net with two or
+more pins is left without a wire. Each routed netlist was proved equal to the RTL without hints.
+The times are the wall time of the ``make`` call.
 
 .. list-table::
    :header-rows: 1
@@ -87,22 +92,30 @@ and without hints in 698 s.
      - 0
      - 516
      - 205
+   * - ``lrp_mf``
+     - 45%, 47.5%
+     - 59,667
+     - +1,131.0
+     - +18.9
+     - 0
+     - 322
+     - 492
    * - ``lrp_range``
-     - 16%, 19.8%
-     - 41,273
-     - +602.4
-     - +18.7
+     - 16%, 19.7%
+     - 37,502
+     - +555.9
+     - +17.6
      - 0
-     - 118
-     - 105
-   * - ``lrp_peak`` (version 1.2)
-     - 18%, 20.2%
-     - 22,003
-     - +690.2
-     - +20.0
+     - 157
+     - 140
+   * - ``lrp_peak``
+     - 18%, 19.8%
+     - 22,399
+     - +685.2
+     - +20.5
      - 0
-     - 214
-     - 17
+     - 82
+     - 70
    * - ``lrp_zoom``
      - 25%, 29.0%
      - 40,015
