@@ -33,26 +33,25 @@ The targets are gates that fail:
 
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
 from the block's netlist of commit 56f8ec6 (``make synth``). ``lrp_adapt``, ``lrp_zoom``,
-``lrp_ingress`` and ``lrp_regs`` are signed off under them from the block's netlist of commit
-6703b21 (``make synth``). The other units were laid out with an output delay of +100 ps, which
-left the hold check of every output empty, so their outputs are not signed off for hold.
+``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and ``lrp_range`` are signed off under
+them from the block's netlist of commit 6703b21 (``make synth``), whose RTL differs from that of
+56f8ec6 only in where a package constant is declared. The other units were laid out with an
+output delay of +100 ps, which left the hold check of every output empty, so their outputs are
+not signed off for hold.
 
 Units without macros
 --------------------
 
-``lrp_adapt``, ``lrp_zoom``, ``lrp_ingress`` and ``lrp_regs`` were laid out on 2026-12-23 under
-the constraints above, from the block's netlist of commit 6703b21 (``make pnr PNR_TOP=<unit>
-PNR_CORES=2`` with ``PNR_NETLIST`` set to it), with the committed settings. ``lrp_adapt`` holds
-the AUTO shift tables in under 1,000 um2 of cells behind 8,464 port bits, so it is set at 4%
-utilization to give its edge room for the pins. Each of the four meets setup and hold at WC and
-at BC, and the one call of detailed route left no fault. ``syn/routed_nets.py`` reads
-``6_final.def`` and found no net with two or more pins left without a wire in any of them. Each
-routed netlist was proved equal to the RTL by ``make equiv`` as described above, without hints.
-``lrp_peak``, whose RTL adaptive shot counts did not change,
-keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again from the
-block's netlist of the final RTL, with the shared centroid weights and their products split into
-halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on a machine
-shared with other runs.
+``lrp_adapt``, ``lrp_zoom``, ``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and
+``lrp_range`` were laid out on 2026-12-23 under the constraints above, one at a time, from the
+block's netlist of commit 6703b21 (``make pnr PNR_TOP=<unit> PNR_CORES=2`` with ``PNR_NETLIST``
+set to it), with the committed settings. ``lrp_adapt`` holds the AUTO shift tables in under
+1,000 um2 of cells behind 8,464 port bits, so it is set at 4% utilization to give its edge room
+for the pins. Each unit meets setup and hold at WC and at BC, and the one call of detailed route
+left no fault. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more
+pins left without a wire in any of them. Each routed netlist was proved equal to the RTL by
+``make equiv`` as described above, without hints. The times are the wall time of the ``make``
+call on a machine shared with other runs.
 
 ``lrp_bgest`` was laid out on 2026-12-23 under the constraints above (``make pnr
 PNR_TOP=lrp_bgest PNR_CORES=3``). Its RTL carries 8 fraction bits of the pre-window share into
@@ -89,22 +88,30 @@ and without hints in 698 s.
      - 0
      - 302
      - 137
+   * - ``lrp_mf``
+     - 45%, 47.5%
+     - 59,667
+     - +1,131.0
+     - +18.9
+     - 0
+     - 322
+     - 492
    * - ``lrp_range``
-     - 16%, 19.8%
-     - 41,273
-     - +602.4
-     - +18.7
+     - 16%, 19.7%
+     - 37,502
+     - +555.9
+     - +17.6
      - 0
-     - 118
-     - 105
-   * - ``lrp_peak`` (version 1.2)
-     - 18%, 20.2%
-     - 22,003
-     - +690.2
-     - +20.0
+     - 157
+     - 140
+   * - ``lrp_peak``
+     - 18%, 19.8%
+     - 22,399
+     - +685.2
+     - +20.5
      - 0
-     - 214
-     - 17
+     - 82
+     - 70
    * - ``lrp_zoom``
      - 25%, 28.2%
      - 39,143
