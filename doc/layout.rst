@@ -31,6 +31,11 @@ The targets are gates that fail:
   (``syn/routed_nets.py`` on ``6_final.def``).
 - A report, section or line that the readers cannot find or parse fails the target too.
 
+The fast library gives XOR2x1, XOR2x2 and XNOR2x2 an unconditional non-unate arc from each
+input besides the two conditional unate arcs that the slow library has. The timer links the cells
+of the slow library, so it leaves the extra arc out with a warning and times each input
+at BC by the two conditional arcs, which cover both senses.
+
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
 from the block's netlist of commit 56f8ec6 (``make synth``). ``lrp_adapt``, ``lrp_zoom``,
 ``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and ``lrp_range`` are signed off under
