@@ -48,12 +48,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The units carry the configuration snapshot on wide ports, so their die is sized by the pins that
 # its edge must hold rather than by cell area. lrp_adapt has 8,464 port bits but under 1,000 um2
 # of cells. At the default of 45% its edge would have tracks for about half of them, so it is set
-# at 4%. The reduced histogram unit is sized to hold its 32 register files in two rows of eight
-# pairs 32.4 um apart, and the spatial filter with a ring of seven slots its 28 register files in
-# two rows of seven pairs.
+# at 4%. The reduced histogram unit keeps its check bytes in flops, 32,768 of its 44,519 register
+# bits. It is set at 45%, which gives a core wide enough for its 32 register files in two rows of
+# eight pairs 32.4 um apart and too narrow for nine. The spatial filter with a ring of seven slots
+# holds its 28 register files in two rows of seven pairs.
 UTILIZATION_lrp_adapt = 4
 UTILIZATION_lrp_bgest = 50
-UTILIZATION_lrp_hist = 19
+UTILIZATION_lrp_hist = 45
 UTILIZATION_lrp_ingress = 30
 UTILIZATION_lrp_mf = 45
 UTILIZATION_lrp_out = 35
