@@ -6,10 +6,11 @@ the block's netlist with one configuration (``syn/config.mk``) and one SDC. ``lr
 out at 8 channels, from its own netlist (``make synth SYNTH_TOP=lrp_hist
 SYNTH_PARAMETERS=ChannelCount=8``). Every routed netlist is proved equal to its RTL by
 ``make equiv`` with ``EQUIV_TOPS`` and ``EQUIV_NETLIST`` set to the unit and its
-``6_final.v``. The reduced histogram unit also needs ``EQUIV_PARAMETERS=ChannelCount=8`` and the
-stages of its synthesis as hints (``EQUIV_STAGES=build/synth/lrp_hist.stages``). Without the
-hints its routed netlist found no answer within the 3,000 s budget, with 11 compare points open,
-and with them it was proved in 13 s.
+``6_final.v``. The reduced histogram unit also needs ``EQUIV_PARAMETERS=ChannelCount=8``. Its
+routed netlist of version 1.5 is proved without hints. That of version 1.3 found no answer within
+the 3,000 s budget without the stages of its synthesis as hints
+(``EQUIV_STAGES=build/synth/lrp_hist.stages``), with 11 compare points open, and with them it was
+proved in 13 s.
 
 Constraints and sign-off
 ------------------------
@@ -32,9 +33,11 @@ The targets are gates that fail:
 - A report, section or line that the readers cannot find or parse fails the target too.
 
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
-from the block's netlist of commit 56f8ec6 (``make synth``). The other units were laid out with
-an output delay of +100 ps, which left the hold check of every output empty, so their outputs are
-not signed off for hold.
+from the block's netlist of commit 56f8ec6 (``make synth``). ``lrp_hist`` is laid out under them
+at 8 channels, from its own netlist of commit 6703b21, and meets the layout gates, but that
+netlist misses the synthesis margin on one path (Register files). The other units were laid out
+with an output delay of +100 ps, which left the hold check of every output empty, so their
+outputs are not signed off for hold.
 
 Units without macros
 --------------------
@@ -219,6 +222,78 @@ wall time of the ``make`` call on a machine shared with other runs.
      - 197
      - 17
 
+``lrp_hist`` was laid out on 2026-12-23 under the constraints above, at 8 channels from its own
+netlist of the RTL of commit 6703b21 (``make synth SYNTH_TOP=lrp_hist
+SYNTH_PARAMETERS=ChannelCount=8``, then ``make pnr PNR_TOP=lrp_hist
+PNR_NETLIST=build/synth/lrp_hist.v PNR_CORES=2``). At 8 channels a bank has 128 rows, and its
+check bytes make an array of 1,024 bits. That is under the 4,096 bits up to which the RAM wrapper
+keeps an array in flops, so the 32 banks hold their check bytes in 32,768 flops and the unit has
+the 32 data macros alone. At 64 channels the check bytes of a bank fill a macro of their own, and
+the block's netlist of the same commit has 288 macros in ``lrp_hist``, nine a bank. The reduced
+layout thus does not show how the check macros route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - worst slack, ideal clocks
+     - worst slack, estimate
+     - run time
+   * - 8 channels
+     - 198,399
+     - 44,519
+     - 32
+     - 36,500
+     - +346 ps
+     - +3 ps
+     - 33 s
+
+``make synth`` fails on this netlist, because by the estimate the path from ``ecc_inject_i`` to
+``ecc_inject_fired_o`` keeps 3 ps, under the 150 ps margin. The path runs through logic alone
+from an input to an output, so both port delays of 900 ps fall on it. It is also the worst path
+by ideal clocks. In the block it runs from the injection register of ``lrp_regs`` back to that
+unit's registers, and the block's netlist meets the margin.
+
+The placement of version 1.3 was kept, pairs 32.4 um apart with every MY pin edge after an odd
+strap, in two rows of eight. The utilization was raised to 45%, since at the 19% set for version
+1.3 the larger netlist would have given a core 438 um wide, with thirteen pairs in its first row.
+The placement script found no write data pin to buffer, because each write data bit reaches one
+macro pin. Every macro pin had an access point. The one call of detailed route ended with no fault
+after its seventh iteration, and of 225,547 nets with two or more pins none is left without a wire
+(``syn/routed_nets.py``). Hold repair after clock tree synthesis inserted 13,690 buffers. The worst
+setup path after route is the injection path above, with +352.8 ps at WC. The layout time is the
+wall time of the ``make`` call, on a machine with a load of 5 to 18 on 8 cores. The routed netlist
+was proved equal to the RTL by ``make equiv EQUIV_TOPS=lrp_hist`` with
+``EQUIV_PARAMETERS=ChannelCount=8`` and no hints in the time of the table, and with the stages as
+hints in 176 s, the two proofs running side by side. The synthesized netlist was proved with the
+stages as hints in 301 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lrp_hist`` run
+     - utilization, set and final
+     - cells
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - unrouted nets
+     - layout (s)
+     - equivalence (s)
+   * - 8 channels, version 1.5
+     - 45%, 48.1%
+     - 229,165
+     - +352.8
+     - +14.2
+     - 0
+     - 0
+     - 1,144
+     - 107
+
 ``lrp_hist`` was laid out four times on 2026-12-21 from its 8-channel netlist of the version 1.3
 RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the
 settings then committed, and the second added a buffer in front of every write data pin of the
@@ -331,7 +406,7 @@ changes to the DMA modifier sums and the packer, and the last three from version
 2026-12-23. The DRC count is that of ``5_route_drc.rpt`` after the 20 passes of one call of
 detailed route. The line on further calls of version 1.1, and the second figure of the version
 1.3 lines, give it after the two further calls of ``syn/route_again.tcl``. The version 1.3 lines
-are from 2026-12-21.
+are from 2026-12-21, and the ``lrp_hist`` line of version 1.5 from 2026-12-23.
 
 .. list-table::
    :header-rows: 1
@@ -395,6 +470,11 @@ are from 2026-12-21.
        each write data pin
      - 0
      - yes
+   * - ``lrp_hist`` (8 channels, version 1.5)
+     - pairs 32.4 um apart, every MY pin edge after an odd strap, 45% utilization, no write data
+       pin shared
+     - 0
+     - yes
    * - ``lrp_spatial`` (7 slots, version 1.3)
      - script, pairs, 30% utilization, a buffer for each write data pin
      - 29, then 0
@@ -418,15 +498,15 @@ macro whose M5 track ran through its pins (Tools, Router faults at the register-
 trace each fault. With the pin edges on M5 tracks the router drops a V4 via on every
 pin edge, which the checker accepts.
 
-In ``lrp_hist`` each write data bit of a bank drives four pins of a macro 2.3 um apart (one per
-lane of the 64-bit word). On version 1.1 the faults left lay within 0.2 um of a pin edge, on V4
-and M5, where the router reports more nets than tracks, and most were on the write data pins. On
-version 1.3 every fault left lies within 0.05 um of a pin edge, on the M5 track of the edge or on
-V4, and every one is at a macro placed MY. All but two of the 50 in the two runs are at the four
-MY macros whose pin edges lie at x = 57.852, 111.852, 165.852 and 219.852 um. The faults left
-after the further calls were counted with the DRC reader of ``syn/read_reports.py``, which in the
-first run stops at the missing corner report before it counts them, so it was called on the DRC
-report alone there. Their nets were looked up in the database after global route:
+In ``lrp_hist`` of version 1.3 each write data bit of a bank drove four pins of a macro 2.3 um apart
+(one per lane of the 64-bit word). On version 1.1 the faults left lay within 0.2 um of a pin edge,
+on V4 and M5, where the router reports more nets than tracks, and most were on the write data pins.
+On version 1.3 every fault left lies within 0.05 um of a pin edge, on the M5 track of the edge or on
+V4, and every one is at a macro placed MY. All but two of the 50 in the two runs are at the four MY
+macros whose pin edges lie at x = 57.852, 111.852, 165.852 and 219.852 um. The faults left after the
+further calls were counted with the DRC reader of ``syn/read_reports.py``, which in the first run
+stops at the missing corner report before it counts them, so it was called on the DRC report alone
+there. Their nets were looked up in the database after global route:
 
 - Settings before the pin buffers: 27 of the 36 faults, both shorts among them, are on write
   data nets, 8 lie between ``rdata_out[42]`` and ``rdata_out[43]`` of the four macros in the top
