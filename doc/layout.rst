@@ -6,10 +6,11 @@ the block's netlist with one configuration (``syn/config.mk``) and one SDC. ``lr
 out at 8 channels, from its own netlist (``make synth SYNTH_TOP=lrp_hist
 SYNTH_PARAMETERS=ChannelCount=8``). Every routed netlist is proved equal to its RTL by
 ``make equiv`` with ``EQUIV_TOPS`` and ``EQUIV_NETLIST`` set to the unit and its
-``6_final.v``. The reduced histogram unit also needs ``EQUIV_PARAMETERS=ChannelCount=8`` and the
-stages of its synthesis as hints (``EQUIV_STAGES=build/synth/lrp_hist.stages``). Without the
-hints its routed netlist found no answer within the 3,000 s budget, with 11 compare points open,
-and with them it was proved in 13 s.
+``6_final.v``. The reduced histogram unit also needs ``EQUIV_PARAMETERS=ChannelCount=8``. Its
+routed netlist of version 1.5 is proved without hints. That of version 1.3 found no answer within
+the 3,000 s budget without the stages of its synthesis as hints
+(``EQUIV_STAGES=build/synth/lrp_hist.stages``), with 11 compare points open, and with them it was
+proved in 13 s.
 
 Constraints and sign-off
 ------------------------
@@ -31,26 +32,34 @@ The targets are gates that fail:
   (``syn/routed_nets.py`` on ``6_final.def``).
 - A report, section or line that the readers cannot find or parse fails the target too.
 
+The fast library gives XOR2x1, XOR2x2 and XNOR2x2 an unconditional non-unate arc from each
+input besides the two conditional unate arcs that the slow library has. The timer links the cells
+of the slow library, so it leaves the extra arc out with a warning and times each input
+at BC by the two conditional arcs, which cover both senses.
+
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
-from the block's netlist of commit 56f8ec6 (``make synth``). The other units were laid out with
-an output delay of +100 ps, which left the hold check of every output empty, so their outputs are
+from the block's netlist of commit 56f8ec6 (``make synth``). ``lrp_adapt``, ``lrp_zoom``,
+``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and ``lrp_range`` are signed off under
+them from the block's netlist of commit 6703b21 (``make synth``), whose RTL differs from that of
+56f8ec6 only in where a package constant is declared. ``lrp_hist`` is laid out under them at 8
+channels, from its own netlist of commit 6703b21, and meets the layout gates, but that netlist
+misses the synthesis margin on one path (Register files). The other units were laid out with an
+output delay of +100 ps, which left the hold check of every output empty, so their outputs are
 not signed off for hold.
 
 Units without macros
 --------------------
 
-The units that adaptive shot counts changed, and the new ``lrp_adapt``, were laid out on
-2026-12-21 from the block's netlist of the version 1.3 RTL (``make synth``, then ``make pnr
-PNR_TOP=<unit>``) with the committed settings. ``lrp_adapt`` holds the AUTO shift tables in under
-1,000 um2 of cells behind 8,464 port bits, so it is set at 4% utilization to give its edge room for
-the pins. Every unit met setup at WC and hold at BC with no DRC fault after the first call of
-detailed route. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more pins
-left without a wire in any of them. Each routed netlist was proved equal to the version 1.3 RTL
-by ``make equiv`` as described above. ``lrp_peak``, whose RTL adaptive shot counts did not change,
-keeps its figures from the layout of version 1.2. ``lrp_range`` was laid out again from the
-block's netlist of the final RTL, with the shared centroid weights and their products split into
-halves, and its routed netlist was proved equal to that RTL. Times are wall-clock on a machine
-shared with other runs.
+``lrp_adapt``, ``lrp_zoom``, ``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and
+``lrp_range`` were laid out on 2026-12-23 under the constraints above, one at a time, from the
+block's netlist of commit 6703b21 (``make pnr PNR_TOP=<unit> PNR_CORES=2`` with ``PNR_NETLIST``
+set to it), with the committed settings. ``lrp_adapt`` holds the AUTO shift tables in under
+1,000 um2 of cells behind 8,464 port bits, so it is set at 4% utilization to give its edge room
+for the pins. Each unit meets setup and hold at WC and at BC, and the one call of detailed route
+left no fault. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more
+pins left without a wire in any of them. Each routed netlist was proved equal to the RTL by
+``make equiv`` as described above, without hints. The times are the wall time of the ``make``
+call on a machine shared with other runs.
 
 ``lrp_bgest`` was laid out on 2026-12-23 under the constraints above (``make pnr
 PNR_TOP=lrp_bgest PNR_CORES=3``). Its RTL carries 8 fraction bits of the pre-window share into
@@ -73,52 +82,60 @@ and without hints in 698 s.
      - equivalence (s)
    * - ``lrp_adapt``
      - 4%, 5.1%
-     - 12,569
-     - +306.0
-     - +30.1
-     - 0
-     - 165
-     - 10
-   * - ``lrp_ingress``
-     - 30%, 34.6%
-     - 70,491
-     - +410.2
-     - +17.0
-     - 0
-     - 516
-     - 205
-   * - ``lrp_range``
-     - 16%, 19.8%
-     - 41,273
-     - +602.4
-     - +18.7
-     - 0
-     - 118
-     - 105
-   * - ``lrp_peak`` (version 1.2)
-     - 18%, 20.2%
-     - 22,003
-     - +690.2
-     - +20.0
-     - 0
-     - 214
-     - 17
-   * - ``lrp_zoom``
-     - 25%, 29.0%
-     - 40,015
-     - +115.5
+     - 12,918
+     - +293.0
      - +20.2
      - 0
-     - 542
-     - 22
-   * - ``lrp_regs``
-     - 28%, 37.3%
-     - 131,955
-     - +303.5
-     - +18.0
+     - 77
+     - 7
+   * - ``lrp_ingress``
+     - 30%, 34.2%
+     - 71,294
+     - +403.2
+     - +17.6
      - 0
-     - 863
-     - 187
+     - 302
+     - 137
+   * - ``lrp_mf``
+     - 45%, 47.5%
+     - 59,667
+     - +1,131.0
+     - +18.9
+     - 0
+     - 322
+     - 492
+   * - ``lrp_range``
+     - 16%, 19.7%
+     - 37,502
+     - +555.9
+     - +17.6
+     - 0
+     - 157
+     - 140
+   * - ``lrp_peak``
+     - 18%, 19.8%
+     - 22,399
+     - +685.2
+     - +20.5
+     - 0
+     - 82
+     - 70
+   * - ``lrp_zoom``
+     - 25%, 28.2%
+     - 39,143
+     - +114.5
+     - +18.8
+     - 0
+     - 173
+     - 25
+   * - ``lrp_regs``
+     - 28%, 36.8%
+     - 141,609
+     - +516.8
+     - +19.6
+     - 0
+     - 477
+     - 67
    * - ``lrp_bgest``
      - 50%, 54.6%
      - 87,150
@@ -130,10 +147,10 @@ and without hints in 698 s.
 
 The worst setup paths of ``lrp_adapt`` and ``lrp_zoom`` run from ``boundary_buffer_i`` to
 ``auto_shifts_o`` and ``auto_windows_o`` through logic alone, so both port delays of 900 ps fall
-on them. In ``lrp_regs`` the hold repair after clock tree synthesis stopped at its buffer limit
-with 21,237 buffers and 424 endpoints still short of the margin, the worst of them counter
-registers fed straight from input ports. The routed netlist meets hold at both corners (+18.0 ps
-at BC, +59.4 ps at WC).
+on them. In ``lrp_regs`` the hold repair after clock tree synthesis found 5,851 endpoints
+short of the margin, the worst of them (-250 ps) registers that take an input port straight, such
+as the ECC capture, and inserted 21,657 buffers. The repair after global route inserted 8,246
+more. The routed netlist meets hold at both corners (+19.6 ps at BC, +64.4 ps at WC).
 
 Register files
 --------------
@@ -218,6 +235,78 @@ wall time of the ``make`` call on a machine shared with other runs.
      - 0
      - 197
      - 17
+
+``lrp_hist`` was laid out on 2026-12-23 under the constraints above, at 8 channels from its own
+netlist of the RTL of commit 6703b21 (``make synth SYNTH_TOP=lrp_hist
+SYNTH_PARAMETERS=ChannelCount=8``, then ``make pnr PNR_TOP=lrp_hist
+PNR_NETLIST=build/synth/lrp_hist.v PNR_CORES=2``). At 8 channels a bank has 128 rows, and its
+check bytes make an array of 1,024 bits. That is under the 4,096 bits up to which the RAM wrapper
+keeps an array in flops, so the 32 banks hold their check bytes in 32,768 flops and the unit has
+the 32 data macros alone. At 64 channels the check bytes of a bank fill a macro of their own, and
+the block's netlist of the same commit has 288 macros in ``lrp_hist``, nine a bank. The reduced
+layout thus does not show how the check macros route.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - cells
+     - registers
+     - macros
+     - area (um2)
+     - worst slack, ideal clocks
+     - worst slack, estimate
+     - run time
+   * - 8 channels
+     - 198,399
+     - 44,519
+     - 32
+     - 36,500
+     - +346 ps
+     - +3 ps
+     - 33 s
+
+``make synth`` fails on this netlist, because by the estimate the path from ``ecc_inject_i`` to
+``ecc_inject_fired_o`` keeps 3 ps, under the 150 ps margin. The path runs through logic alone
+from an input to an output, so both port delays of 900 ps fall on it. It is also the worst path
+by ideal clocks. In the block it runs from the injection register of ``lrp_regs`` back to that
+unit's registers, and the block's netlist meets the margin.
+
+The placement of version 1.3 was kept, pairs 32.4 um apart with every MY pin edge after an odd
+strap, in two rows of eight. The utilization was raised to 45%, since at the 19% set for version
+1.3 the larger netlist would have given a core 438 um wide, with thirteen pairs in its first row.
+The placement script found no write data pin to buffer, because each write data bit reaches one
+macro pin. Every macro pin had an access point. The one call of detailed route ended with no fault
+after its seventh iteration, and of 225,547 nets with two or more pins none is left without a wire
+(``syn/routed_nets.py``). Hold repair after clock tree synthesis inserted 13,690 buffers. The worst
+setup path after route is the injection path above, with +352.8 ps at WC. The layout time is the
+wall time of the ``make`` call, on a machine with a load of 5 to 18 on 8 cores. The routed netlist
+was proved equal to the RTL by ``make equiv EQUIV_TOPS=lrp_hist`` with
+``EQUIV_PARAMETERS=ChannelCount=8`` and no hints in the time of the table, and with the stages as
+hints in 176 s, the two proofs running side by side. The synthesized netlist was proved with the
+stages as hints in 301 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lrp_hist`` run
+     - utilization, set and final
+     - cells
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - unrouted nets
+     - layout (s)
+     - equivalence (s)
+   * - 8 channels, version 1.5
+     - 45%, 48.1%
+     - 229,165
+     - +352.8
+     - +14.2
+     - 0
+     - 0
+     - 1,144
+     - 107
 
 ``lrp_hist`` was laid out four times on 2026-12-21 from its 8-channel netlist of the version 1.3
 RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the
@@ -331,7 +420,7 @@ changes to the DMA modifier sums and the packer, and the last three from version
 2026-12-23. The DRC count is that of ``5_route_drc.rpt`` after the 20 passes of one call of
 detailed route. The line on further calls of version 1.1, and the second figure of the version
 1.3 lines, give it after the two further calls of ``syn/route_again.tcl``. The version 1.3 lines
-are from 2026-12-21.
+are from 2026-12-21, and the ``lrp_hist`` line of version 1.5 from 2026-12-23.
 
 .. list-table::
    :header-rows: 1
@@ -395,6 +484,11 @@ are from 2026-12-21.
        each write data pin
      - 0
      - yes
+   * - ``lrp_hist`` (8 channels, version 1.5)
+     - pairs 32.4 um apart, every MY pin edge after an odd strap, 45% utilization, no write data
+       pin shared
+     - 0
+     - yes
    * - ``lrp_spatial`` (7 slots, version 1.3)
      - script, pairs, 30% utilization, a buffer for each write data pin
      - 29, then 0
@@ -418,15 +512,15 @@ macro whose M5 track ran through its pins (Tools, Router faults at the register-
 trace each fault. With the pin edges on M5 tracks the router drops a V4 via on every
 pin edge, which the checker accepts.
 
-In ``lrp_hist`` each write data bit of a bank drives four pins of a macro 2.3 um apart (one per
-lane of the 64-bit word). On version 1.1 the faults left lay within 0.2 um of a pin edge, on V4
-and M5, where the router reports more nets than tracks, and most were on the write data pins. On
-version 1.3 every fault left lies within 0.05 um of a pin edge, on the M5 track of the edge or on
-V4, and every one is at a macro placed MY. All but two of the 50 in the two runs are at the four
-MY macros whose pin edges lie at x = 57.852, 111.852, 165.852 and 219.852 um. The faults left
-after the further calls were counted with the DRC reader of ``syn/read_reports.py``, which in the
-first run stops at the missing corner report before it counts them, so it was called on the DRC
-report alone there. Their nets were looked up in the database after global route:
+In ``lrp_hist`` of version 1.3 each write data bit of a bank drove four pins of a macro 2.3 um apart
+(one per lane of the 64-bit word). On version 1.1 the faults left lay within 0.2 um of a pin edge,
+on V4 and M5, where the router reports more nets than tracks, and most were on the write data pins.
+On version 1.3 every fault left lies within 0.05 um of a pin edge, on the M5 track of the edge or on
+V4, and every one is at a macro placed MY. All but two of the 50 in the two runs are at the four MY
+macros whose pin edges lie at x = 57.852, 111.852, 165.852 and 219.852 um. The faults left after the
+further calls were counted with the DRC reader of ``syn/read_reports.py``, which in the first run
+stops at the missing corner report before it counts them, so it was called on the DRC report alone
+there. Their nets were looked up in the database after global route:
 
 - Settings before the pin buffers: 27 of the 36 faults, both shorts among them, are on write
   data nets, 8 lie between ``rdata_out[42]`` and ``rdata_out[43]`` of the four macros in the top
