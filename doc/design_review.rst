@@ -578,8 +578,8 @@ was fixed in the RTL, the specification, the constraints or the scripts.
      - The specification states the fastest clock (333.5 MHz, 333.33 MHz + 0.05%), and the window
        is 333,500 cycles, 1 ms at that clock.
      - ``shot_seed1`` to ``shot_seed3`` (the window's edges at release and between fires, typed
-       from the specification), ``top_safety_window``, ``safety_small``, the limiter proof of
-       ``make formal``
+       from the specification), ``top_safety_window``, ``top_safety_ring_edges``,
+       ``safety_small``, the limiter proof of ``make formal``
    * - VR-2
      - The fine-window pass floored the pre-window share to whole counts. At 25 to 40 shots with
        returns in the first ``tau_f`` fine bins of each window, 0.34% to 1.13% of peaks by mode
@@ -588,8 +588,8 @@ was fixed in the RTL, the specification, the constraints or the scripts.
      - major
      - W, D, D' and E carry 8 fraction bits for every corrected channel, and the log2 takes
        24-bit values. Coarse channels and bins from ``tau_f`` on keep their values bit for bit.
-     - ``top_range_fine_share_k5``, ``top_range_fine_share_k1``, ``bgest_fine_share_bp3``,
-       ``bgest_fine_share_fullrate``, ``bgest_log2_sweep``
+     - ``top_range_fine_share_k5``, ``top_range_fine_share_k1``, ``top_fine_share_wide_shift``,
+       ``bgest_fine_share_bp3``, ``bgest_fine_share_fullrate``, ``bgest_log2_sweep``
    * - VR-3
      - The dead-time exposure S x U was sized for a gate of at most 2^14 ticks, but validation
        accepts gates up to 32,767 ticks. A gate of [0, 16,385) at BIN_SHIFT 5 tripped an
@@ -606,7 +606,7 @@ was fixed in the RTL, the specification, the constraints or the scripts.
        consecutive cycles failed, although every consumer takes frame done per buffer.
      - minor
      - The assertion is replaced by the per-buffer invariant: one frame done per trailer.
-     - ``top_trailers_back_to_back``, ``out_trailer_pair``
+     - ``top_trailers_back_to_back``, ``top_trailers_back_to_back_dump``, ``out_trailer_pair``
    * - VR-5
      - Every output had a minimum delay of +100 ps, so its hold requirement was -80 ps and no
        path between units or to the neighbouring dies was ever checked for hold.

@@ -637,6 +637,13 @@ the checker requires that timing as well.
        one fires. The safety monitor of the testbench holds the specified window of 333,500 cycles
        rather than the constant of ``lrp_pkg``, and the case file requires exactly these two
        triggers. The case runs about 687,000 cycles, 13 to 17 s in ``make test-unit``.
+   * - ``top_safety_ring_edges``
+     - the cap at its reset value of 1,024, slots 200 cycles apart with a dither of 76, so the ring
+       fills. One slot is refused exactly 333,499 cycles after the fire that binds it and one fires
+       exactly 333,500 cycles after. The generator checks that a window one cycle shorter or longer
+       would fire other slots. A second frame starts about 2^20 cycles after the last fire and must
+       fire all 150 of its slots, against a ring that keeps fire times modulo 2^20. The case file
+       requires both edges and the 150 fires. About 75 s of simulator CPU.
    * - ``top_ambient_wide_gate``
      - coarse frames with the gate [0, 16,385) and zoom frames with FINE_PILEUP and the gate
        [0, 20,000) in turn under INTERLEAVE, both at BIN_SHIFT 5 and RANGE_END 20,000, so every
@@ -655,6 +662,11 @@ the checker requires that timing as well.
        the two trailers in consecutive cycles and the third boundary two cycles after the first.
        On a copy of the case whose sink takes 30% of the beats after the hold, as a deliberate test
        bug, the checker passed and the case file failed with the trailers 6 cycles apart.
+   * - ``top_trailers_back_to_back_dump``
+     - the case above with every frame a packed dump, over a slow write channel (address ready
+       50%, data ready 30%, responses up to 40 cycles late). Frame 1 has one count in every bin of
+       8 channels, so no point passes the threshold. Once
+       both frames are done, the last-dump registers must give frame 1.
 
 Returns in the pre-window share
 -------------------------------
@@ -716,6 +728,15 @@ without rounding.
 Each case took 50 to 60 s of CPU, most of it in the simulator. The model test
 ``test_share_keeps_its_fraction_at_low_shot_counts`` compares the corrected values of such
 scenes with the float pass directly, and fails when the share is floored to whole counts.
+
+``top_fine_share_wide_shift`` takes the share to zoom shifts 3 and 2, with ``tau_f`` of 127, 90,
+33 and 127, so ``(tau_f - i) << zoom_shift`` reaches 1,016. Window 0 of a channel starts at 0, 1
+or 7 ticks, or just below, at or just above ``tau_f << zoom_shift``, with returns in the first
+``tau_f`` fine bins of each window and in its span, and the gate is [0, 32,767). One channel makes
+``S x U - N x Delta`` negative and another small and positive. The checker judges every point
+and register read against the model. A model copy that cuts the shifted reach to 9 bits, as a
+deliberate test bug, fails on this case and passes on the other share cases. About 46 s of
+simulator CPU.
 
 Adaptive shot counts
 --------------------
