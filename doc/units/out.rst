@@ -410,7 +410,9 @@ bursts from the element sequence. A beat takes elements while each lands right a
 previous one in the same line, and the model counts iterations apart from beats. The AXI memory model checks held payloads, AWSIZE, AWBURST,
 AWLEN, WLAST position, 4 KB boundaries, at most eight outstanding bursts, and every beat's data
 and strobes against the model. It answers after random delays and injects one SLVERR or DECERR
-where a test asks. Records, trailers and ``frame_done_o`` are compared field by field.
+where a test asks. After an error response the model expects the rest of the aborted pass in
+order, with at most one burst whose address rises after the response, and any other burst of the
+stream ends the aborted pass. Records, trailers and ``frame_done_o`` are compared field by field.
 
 .. list-table::
    :header-rows: 1

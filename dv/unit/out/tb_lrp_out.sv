@@ -1088,8 +1088,9 @@ module tb_lrp_out;
 
   // AXI4 WRITE MEMORY
   typedef struct {
-    logic [31:0] addr;
-    int          len;
+    logic [31:0]     addr;
+    int              len;
+    longint unsigned raised;  // cycle in which AWVALID rose
   } aw_t;
 
   typedef struct {
@@ -1103,6 +1104,7 @@ module tb_lrp_out;
     logic [1:0]      resp;
     int              stream;
     int              frame;
+    int              pass_id;
     logic [31:0]     addr;
   } b_t;
 
@@ -1119,6 +1121,9 @@ module tb_lrp_out;
   dma_error_t expected_errors[$];
   logic [7:0] memory[logic [31:0]];
   logic [31:0] aw_order[$];  // accepted addresses, in order
+  longint unsigned aw_raised = 0;
+  longint unsigned abort_cycle[2][int];  // error response of an aborted pass
+  int late_bursts[2][int];  // bursts of an aborted pass whose address rose after the response
 
   function automatic int frame_bursts_left(int k);
     int n = 0;
@@ -1165,10 +1170,12 @@ module tb_lrp_out;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
     end else begin
+      if (awvalid && !aw_wait_q) aw_raised = cycle;
       if (awvalid && awready) begin
         aw_t a;
-        a.addr = awaddr;
-        a.len  = int'(awlen);
+        a.addr   = awaddr;
+        a.len    = int'(awlen);
+        a.raised = aw_raised;
         check(awsize == 3'd4 && awburst == 2'd1 && awaddr[3:0] == 0 && awlen < 16, $sformatf(
               "AW size %0d burst %0d addr %h len %0d", awsize, awburst, awaddr, awlen));
         check((awaddr[11:4] + awlen) < 256, $sformatf("burst at %h crosses 4 KB", awaddr));
@@ -1194,6 +1201,8 @@ module tb_lrp_out;
           x.resp   = b.resp;
           x.addr   = b.addr;
           expected_errors.push_back(x);
+          abort_cycle[b.stream][b.pass_id] = cycle;
+          late_bursts[b.stream][b.pass_id] = 0;
         end
       end
       complete_bursts();
@@ -1248,15 +1257,22 @@ module tb_lrp_out;
     exp_burst x;
     b_t b;
     bit bad = 0;
-    while (exp_q[s].size() > 0 && exp_q[s][0].addr != a.addr &&
-           pass_aborted[s][exp_q[s][0].pass_id]) begin
-      void'(exp_q[s].pop_front());
+    // A stream issues its bursts in order, and after the error response at most one more burst of
+    // the aborted pass raises its address. Any other burst ends the aborted pass, even where the
+    // next pass writes an address that the aborted pass would have reached later.
+    while (exp_q[s].size() > 0 && pass_aborted[s][exp_q[s][0].pass_id]) begin
+      automatic int p = exp_q[s][0].pass_id;
+      if (aborted_burst_due(s, a)) break;
+      while (exp_q[s].size() > 0 && exp_q[s][0].pass_id == p) void'(exp_q[s].pop_front());
     end
     if (exp_q[s].size() == 0) begin
       check(0, $sformatf("unexpected burst at %h", a.addr));
       return;
     end
     x = exp_q[s].pop_front();
+    if (abort_cycle[s].exists(x.pass_id)) begin
+      if (a.raised > abort_cycle[s][x.pass_id]) late_bursts[s][x.pass_id]++;
+    end
     bursts_checked++;
     check(x.addr == a.addr && x.len == a.len, $sformatf(
           "stream %0d burst %h len %0d, expected %h len %0d", s, a.addr, a.len, x.addr, x.len));
@@ -1276,6 +1292,7 @@ module tb_lrp_out;
     b.resp = bad ? bad_resp : 2'b00;
     b.stream = s;
     b.frame = x.frame;
+    b.pass_id = x.pass_id;
     b.addr = a.addr;
     if (b_q.size() > 0 && b.due < b_q[b_q.size()-1].due) b.due = b_q[b_q.size()-1].due;
     b_q.push_back(b);
@@ -1293,6 +1310,13 @@ module tb_lrp_out;
         end
       end
     end
+  endfunction
+
+  function automatic bit aborted_burst_due(int s, aw_t a);
+    automatic int p = exp_q[s][0].pass_id;
+    if (exp_q[s][0].addr != a.addr) return 0;
+    if (!abort_cycle[s].exists(p) || a.raised <= abort_cycle[s][p]) return 1;
+    return late_bursts[s][p] == 0;
   endfunction
 
   // WATCHDOG
