@@ -435,6 +435,10 @@ stream ends the aborted pass. Records, trailers and ``frame_done_o`` are compare
      - SLVERR in the middle of a dump, later frames checked in their slots
    * - ``decerr_points``
      - DECERR on the point stream
+   * - ``decerr_overlap``
+     - DECERR on the point stream where each pass starts 40 rows above the one before, so the
+       next pass writes lines that the aborted pass would have reached later; the next frame's
+       first row is checked in memory
    * - ``empty``
      - frames without points, streams disabled
    * - ``trailer_pair``

@@ -1621,6 +1621,40 @@ module tb_lrp_out;
     check(errors_returned >= 1, "no error returned");
   endtask
 
+  // Each point pass starts 40 rows above the one before, so the pass after an error writes a line
+  // that the aborted pass would have reached later.
+  task automatic test_decerr_overlap();
+    mtable_t t = default_table();
+    logic [63:0] first_row[2];
+    t.dims[0].size = 2;
+    t.dims[1].stride = 8;
+    t.dims[1].size = 128;
+    t.mods[0].valid = 1;
+    t.mods[0].target = 1;
+    t.mods[0].param = 0;
+    t.mods[0].displacement = 320;
+    t.mods[0].count = 4;
+    t.num_dims = 2;
+    t.num_mods = 1;
+    load(1, t, 0);
+    set_frames(3, 0, 1, 1, 4, 60);
+    bad_lo   = PointsBase + 32'h80;
+    bad_hi   = bad_lo + 32'h10;
+    bad_resp = 2'b11;
+    run_frames();
+    check(errors_returned == 1 && frame_dma_error[0] && !frame_dma_error[1], $sformatf(
+          "errors %0d", errors_returned));
+
+    // Frame 1 starts on a row of frame 0 past its failing line, below frame 2
+    for (int e = 0; e < 2; e++) begin
+      for (int h = 0; h < 4; h++) begin
+        first_row[e][16*h+:16] = memory_half(PointsBase + 32'h0a00 + 32'(8 * e + 2 * h));
+      end
+    end
+    check(first_row[0] === slot_values[1][0] && first_row[1] === slot_values[1][1], $sformatf(
+          "line %h holds %h %h, not frame 1", PointsBase + 32'h0a00, first_row[1], first_row[0]));
+  endtask
+
   task automatic test_empty();
     set_frames(4, 0, 1, 1, 0, 0);
     frames[1].dma_points = 0;
@@ -2347,6 +2381,7 @@ module tb_lrp_out;
       "refused": test_refused();
       "slverr": test_slverr();
       "decerr_points": test_decerr_points();
+      "decerr_overlap": test_decerr_overlap();
       "empty": test_empty();
       "age": test_age();
       "random": begin
