@@ -410,7 +410,9 @@ bursts from the element sequence. A beat takes elements while each lands right a
 previous one in the same line, and the model counts iterations apart from beats. The AXI memory model checks held payloads, AWSIZE, AWBURST,
 AWLEN, WLAST position, 4 KB boundaries, at most eight outstanding bursts, and every beat's data
 and strobes against the model. It answers after random delays and injects one SLVERR or DECERR
-where a test asks. Records, trailers and ``frame_done_o`` are compared field by field.
+where a test asks. After an error response the model expects the rest of the aborted pass in
+order, with at most one burst whose address rises after the response, and any other burst of the
+stream ends the aborted pass. Records, trailers and ``frame_done_o`` are compared field by field.
 
 .. list-table::
    :header-rows: 1
@@ -433,6 +435,10 @@ where a test asks. Records, trailers and ``frame_done_o`` are compared field by 
      - SLVERR in the middle of a dump, later frames checked in their slots
    * - ``decerr_points``
      - DECERR on the point stream
+   * - ``decerr_overlap``
+     - DECERR on the point stream where each pass starts 40 rows above the one before, so the
+       next pass writes lines that the aborted pass would have reached later; the next frame's
+       first row is checked in memory
    * - ``empty``
      - frames without points, streams disabled
    * - ``trailer_pair``

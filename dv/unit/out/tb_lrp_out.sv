@@ -1088,8 +1088,9 @@ module tb_lrp_out;
 
   // AXI4 WRITE MEMORY
   typedef struct {
-    logic [31:0] addr;
-    int          len;
+    logic [31:0]     addr;
+    int              len;
+    longint unsigned raised;  // cycle in which AWVALID rose
   } aw_t;
 
   typedef struct {
@@ -1103,6 +1104,7 @@ module tb_lrp_out;
     logic [1:0]      resp;
     int              stream;
     int              frame;
+    int              pass_id;
     logic [31:0]     addr;
   } b_t;
 
@@ -1119,6 +1121,9 @@ module tb_lrp_out;
   dma_error_t expected_errors[$];
   logic [7:0] memory[logic [31:0]];
   logic [31:0] aw_order[$];  // accepted addresses, in order
+  longint unsigned aw_raised = 0;
+  longint unsigned abort_cycle[2][int];  // error response of an aborted pass
+  int late_bursts[2][int];  // bursts of an aborted pass whose address rose after the response
 
   function automatic int frame_bursts_left(int k);
     int n = 0;
@@ -1165,10 +1170,12 @@ module tb_lrp_out;
       wready  <= 1'b0;
       bvalid  <= 1'b0;
     end else begin
+      if (awvalid && !aw_wait_q) aw_raised = cycle;
       if (awvalid && awready) begin
         aw_t a;
-        a.addr = awaddr;
-        a.len  = int'(awlen);
+        a.addr   = awaddr;
+        a.len    = int'(awlen);
+        a.raised = aw_raised;
         check(awsize == 3'd4 && awburst == 2'd1 && awaddr[3:0] == 0 && awlen < 16, $sformatf(
               "AW size %0d burst %0d addr %h len %0d", awsize, awburst, awaddr, awlen));
         check((awaddr[11:4] + awlen) < 256, $sformatf("burst at %h crosses 4 KB", awaddr));
@@ -1194,6 +1201,8 @@ module tb_lrp_out;
           x.resp   = b.resp;
           x.addr   = b.addr;
           expected_errors.push_back(x);
+          abort_cycle[b.stream][b.pass_id] = cycle;
+          late_bursts[b.stream][b.pass_id] = 0;
         end
       end
       complete_bursts();
@@ -1248,15 +1257,22 @@ module tb_lrp_out;
     exp_burst x;
     b_t b;
     bit bad = 0;
-    while (exp_q[s].size() > 0 && exp_q[s][0].addr != a.addr &&
-           pass_aborted[s][exp_q[s][0].pass_id]) begin
-      void'(exp_q[s].pop_front());
+    // A stream issues its bursts in order, and after the error response at most one more burst of
+    // the aborted pass raises its address. Any other burst ends the aborted pass, even where the
+    // next pass writes an address that the aborted pass would have reached later.
+    while (exp_q[s].size() > 0 && pass_aborted[s][exp_q[s][0].pass_id]) begin
+      automatic int p = exp_q[s][0].pass_id;
+      if (aborted_burst_due(s, a)) break;
+      while (exp_q[s].size() > 0 && exp_q[s][0].pass_id == p) void'(exp_q[s].pop_front());
     end
     if (exp_q[s].size() == 0) begin
       check(0, $sformatf("unexpected burst at %h", a.addr));
       return;
     end
     x = exp_q[s].pop_front();
+    if (abort_cycle[s].exists(x.pass_id)) begin
+      if (a.raised > abort_cycle[s][x.pass_id]) late_bursts[s][x.pass_id]++;
+    end
     bursts_checked++;
     check(x.addr == a.addr && x.len == a.len, $sformatf(
           "stream %0d burst %h len %0d, expected %h len %0d", s, a.addr, a.len, x.addr, x.len));
@@ -1276,6 +1292,7 @@ module tb_lrp_out;
     b.resp = bad ? bad_resp : 2'b00;
     b.stream = s;
     b.frame = x.frame;
+    b.pass_id = x.pass_id;
     b.addr = a.addr;
     if (b_q.size() > 0 && b.due < b_q[b_q.size()-1].due) b.due = b_q[b_q.size()-1].due;
     b_q.push_back(b);
@@ -1293,6 +1310,13 @@ module tb_lrp_out;
         end
       end
     end
+  endfunction
+
+  function automatic bit aborted_burst_due(int s, aw_t a);
+    automatic int p = exp_q[s][0].pass_id;
+    if (exp_q[s][0].addr != a.addr) return 0;
+    if (!abort_cycle[s].exists(p) || a.raised <= abort_cycle[s][p]) return 1;
+    return late_bursts[s][p] == 0;
   endfunction
 
   // WATCHDOG
@@ -1595,6 +1619,40 @@ module tb_lrp_out;
     bad_resp = 2'b11;
     run_frames();
     check(errors_returned >= 1, "no error returned");
+  endtask
+
+  // Each point pass starts 40 rows above the one before, so the pass after an error writes a line
+  // that the aborted pass would have reached later.
+  task automatic test_decerr_overlap();
+    mtable_t t = default_table();
+    logic [63:0] first_row[2];
+    t.dims[0].size = 2;
+    t.dims[1].stride = 8;
+    t.dims[1].size = 128;
+    t.mods[0].valid = 1;
+    t.mods[0].target = 1;
+    t.mods[0].param = 0;
+    t.mods[0].displacement = 320;
+    t.mods[0].count = 4;
+    t.num_dims = 2;
+    t.num_mods = 1;
+    load(1, t, 0);
+    set_frames(3, 0, 1, 1, 4, 60);
+    bad_lo   = PointsBase + 32'h80;
+    bad_hi   = bad_lo + 32'h10;
+    bad_resp = 2'b11;
+    run_frames();
+    check(errors_returned == 1 && frame_dma_error[0] && !frame_dma_error[1], $sformatf(
+          "errors %0d", errors_returned));
+
+    // Frame 1 starts on a row of frame 0 past its failing line, below frame 2
+    for (int e = 0; e < 2; e++) begin
+      for (int h = 0; h < 4; h++) begin
+        first_row[e][16*h+:16] = memory_half(PointsBase + 32'h0a00 + 32'(8 * e + 2 * h));
+      end
+    end
+    check(first_row[0] === slot_values[1][0] && first_row[1] === slot_values[1][1], $sformatf(
+          "line %h holds %h %h, not frame 1", PointsBase + 32'h0a00, first_row[1], first_row[0]));
   endtask
 
   task automatic test_empty();
@@ -2323,6 +2381,7 @@ module tb_lrp_out;
       "refused": test_refused();
       "slverr": test_slverr();
       "decerr_points": test_decerr_points();
+      "decerr_overlap": test_decerr_overlap();
       "empty": test_empty();
       "age": test_age();
       "random": begin
