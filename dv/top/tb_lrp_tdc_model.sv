@@ -80,6 +80,14 @@ module tb_lrp_tdc_model
     return (longint'(epoch) << 48) | (longint'(frame_number) << 24) | longint'(shot);
   endfunction
 
+  // A time past the TDC's ports would be cut silently, so it fails the case instead
+  function automatic logic [TickWidth-1:0] tick_of(longint value, string where);
+    if (value < 0 || value >= (1 << TickWidth)) begin
+      score::fail($sformatf("%s: time %0d outside the TDC's %0d bits", where, value, TickWidth));
+    end
+    return value[TickWidth-1:0];
+  endfunction
+
   // SHOTS.TXT
   task automatic load_shots();
     int     fd;
@@ -121,7 +129,7 @@ module tb_lrp_tdc_model
           events                 = (value[3] > 0) ? value[3] : 0;
           shot_first[key]        = event_channel.size();
           shot_events[key]       = events;
-          shot_start[key]        = value[2];
+          shot_start[key]        = int'(tick_of(value[2], where));
           shot_close[key]        = value[4];
           shot_inject_first[key] = injections.size();
           shot_inject_count[key] = 0;
@@ -137,7 +145,7 @@ module tb_lrp_tdc_model
               break;
             end
             event_channel.push_back(ChannelWidth'(number(words[0], 1'b0, where)));
-            event_time.push_back(TickWidth'(number(words[1], 1'b0, where)));
+            event_time.push_back(tick_of(number(words[1], 1'b0, where), where));
           end
         end
         "X", "M": begin
@@ -147,7 +155,7 @@ module tb_lrp_tdc_model
             injections.push_back(
                 '{marker: words[0] == "M", offset: value[0],
                 channel: (words[0] == "X") ? value[1][ChannelWidth-1:0] : '0,
-                time_tick: (words[0] == "X") ? value[2][TickWidth-1:0] : value[1][TickWidth-1:0]});
+                time_tick: tick_of((words[0] == "X") ? value[2] : value[1], where)});
             shot_inject_count[key]++;
           end
         end
@@ -164,7 +172,7 @@ module tb_lrp_tdc_model
           if (words.size() < 4) score::fail({where, ": G needs cycle, channel and time"});
           global_events.push_back('{epoch: epoch, offset: longint'(value[0]),
                                   channel: value[1][ChannelWidth-1:0],
-                                  time_tick: value[2][TickWidth-1:0]});
+                                  time_tick: tick_of(value[2], where)});
         end
         default: score::fail({where, ": unknown line ", words[0]});
       endcase
