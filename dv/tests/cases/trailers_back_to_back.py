@@ -51,11 +51,11 @@ def build(case):
 
 # TRAILER JUDGE
 # Run as a script on the case folder after the checker
-def main(argv):
+def main(argv, name="trailers_back_to_back"):
     """The trailers of frames 0 and 1 were accepted in consecutive cycles, after the third boundary had
     come due, and that boundary came BUFFER_FREE_DELAY cycles after the first of them."""
     if len(argv) != 2:
-        print("usage: trailers_back_to_back.py <case_dir>")
+        print(f"usage: {name}.py <case_dir>")
         return 2
     obs = Observations(argv[1])
     trailers = [cycle for cycle, _, last in obs.records if last]
@@ -73,10 +73,10 @@ def main(argv):
         if obs.syncs[2] != first + BUFFER_FREE_DELAY:
             failures.append(f"third boundary at {obs.syncs[2]}, expected {first + BUFFER_FREE_DELAY}")
     for failure in failures:
-        print(f"FAIL trailers_back_to_back: {failure}")
+        print(f"FAIL {name}: {failure}")
     if failures:
         return 1
-    print(f"PASS trailers_back_to_back trailers at {first} and {second}, held boundary at {obs.syncs[2]}")
+    print(f"PASS {name} trailers at {first} and {second}, held boundary at {obs.syncs[2]}")
     return 0
 
 

@@ -72,4 +72,4 @@ def build(case):
 
 
 if __name__ == "__main__":
-    sys.exit(plain.main(sys.argv))
+    sys.exit(plain.main(sys.argv, "trailers_back_to_back_dump"))
