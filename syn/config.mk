@@ -28,12 +28,15 @@ export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
 
 # The histogram unit's MY macros kept router faults at their pin edges where those followed an
 # even strap. Its pairs are placed 32.4 um apart, so that every MY pin edge follows an odd one.
-# The output unit takes the same placement, with which its layout closed where the default pitch
-# had left faults at the pin edges.
+# The output unit and the spatial filter take the same placement. The output unit's layout closed
+# with it where the default pitch had left faults at the pin edges, and the spatial filter's
+# first call of detailed route had left them at the MY edges after an even strap.
 MACRO_SLOT_PITCH_lrp_hist = 32.4
 MACRO_MY_STRAP_PARITY_lrp_hist = 1
 MACRO_SLOT_PITCH_lrp_out = 32.4
 MACRO_MY_STRAP_PARITY_lrp_out = 1
+MACRO_SLOT_PITCH_lrp_spatial = 32.4
+MACRO_MY_STRAP_PARITY_lrp_spatial = 1
 export MACRO_SLOT_PAIRS ?= $(MACRO_SLOT_PAIRS_$(PNR_TOP))
 export MACRO_SLOT_PITCH ?= $(MACRO_SLOT_PITCH_$(PNR_TOP))
 export MACRO_MY_STRAP_PARITY ?= $(MACRO_MY_STRAP_PARITY_$(PNR_TOP))
@@ -50,7 +53,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # of cells. At the default of 45% its edge would have tracks for about half of them, so it is set
 # at 4%. The reduced histogram unit is sized to hold its 32 register files in two rows of eight
 # pairs 32.4 um apart, and the spatial filter with a ring of seven slots its 28 register files in
-# two rows of seven pairs.
+# two rows of seven pairs 32.4 um apart, with room to move them by a strap.
 UTILIZATION_lrp_adapt = 4
 UTILIZATION_lrp_bgest = 50
 UTILIZATION_lrp_hist = 19
@@ -61,7 +64,7 @@ UTILIZATION_lrp_peak = 18
 UTILIZATION_lrp_range = 16
 UTILIZATION_lrp_regs = 28
 UTILIZATION_lrp_shot = 45
-UTILIZATION_lrp_spatial = 30
+UTILIZATION_lrp_spatial = 24
 UTILIZATION_lrp_zoom = 25
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_TOP)),45)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
