@@ -36,6 +36,11 @@ from the block's netlist of commit 56f8ec6 (``make synth``). The other units wer
 an output delay of +100 ps, which left the hold check of every output empty, so their outputs are
 not signed off for hold.
 
+``lrp_spatial`` was laid out again under these constraints and gates on 2026-12-23, at its reduced
+size and from its own netlist of commit 6703b21. It meets setup and hold at WC and at BC, and no
+net is left without a wire, but the one call of detailed route leaves 14 faults. It fails the DRC
+gate and is not signed off (Spatial filter).
+
 Units without macros
 --------------------
 
@@ -316,9 +321,9 @@ Two scripts in ``syn/`` served the repair of earlier layouts and are not run by 
 Both run at commit 222251b, where ``route_again.tcl`` is still the flow's post-route hook.
 
 - ``syn/route_again.tcl`` calls detailed route again from the wires already laid while faults
-  remain, three calls at most in all. The committed layout of ``lrp_spatial`` closed only in its
-  third call. A new layout of that unit with the flow as it stands fails the DRC gate unless its
-  first call closes.
+  remain, three calls at most in all. The layout of ``lrp_spatial`` from the version 1.3 RTL
+  closed only in its third call. Its layouts of version 1.5, with the one call of the flow, did
+  not close.
 - ``syn/fault_places.py`` places each fault of a DRC report against the macro pin edges that the
   placement script logged (``2_2_floorplan_macro.log``), with the nearest pin, and is run by hand.
 
@@ -331,7 +336,7 @@ changes to the DMA modifier sums and the packer, and the last three from version
 2026-12-23. The DRC count is that of ``5_route_drc.rpt`` after the 20 passes of one call of
 detailed route. The line on further calls of version 1.1, and the second figure of the version
 1.3 lines, give it after the two further calls of ``syn/route_again.tcl``. The version 1.3 lines
-are from 2026-12-21.
+are from 2026-12-21, and the ``lrp_spatial`` lines of version 1.5 from 2026-12-23.
 
 .. list-table::
    :header-rows: 1
@@ -399,6 +404,15 @@ are from 2026-12-21.
      - script, pairs, 30% utilization, a buffer for each write data pin
      - 29, then 0
      - yes
+   * - ``lrp_spatial`` (7 slots, version 1.5)
+     - pairs 32.4 um apart, every MY pin edge after an odd strap, 24% utilization, a buffer for
+       each write data pin
+     - 14
+     - yes
+   * - ``lrp_spatial`` (7 slots, version 1.5)
+     - the same, with a placement density of 0.40
+     - 26
+     - no, the flow stops on an unrouted net
    * - ``lrp_out`` (netlist of commit 222251b)
      - script, pairs 27 um apart, 35% utilization
      - 0
@@ -454,8 +468,9 @@ and 28 macros instead of 19 slots and 76, and takes grids of one and two columns
 256 x 104 bits is two macros deep and two wide, and the top 24 data pins of the second column are
 tied off. Every slot is written from the input beat, so each write data bit drives the same pin
 of all 14 macros of its column. The full size was synthesized and proved but not laid out,
-because a layout of 32 macros had taken 41 minutes on the loaded machine. The figures below were
-taken on 2026-12-21.
+because a layout of 32 macros had taken 41 minutes on the loaded machine. The first two rows of
+the table below were taken on 2026-12-21. The third is the netlist of the RTL of commit 6703b21,
+synthesized on 2026-12-23 with two threads (``SYNTH_THREADS=2``).
 
 The reduced netlist is made by ``make synth SYNTH_TOP=lrp_spatial SYNTH_PARAMETERS=ColsLimit=2``
 and the full one without the parameter. Slack is at the slow corner, by ideal clocks and by the
@@ -488,9 +503,18 @@ estimate of the layout.
      - +366 ps
      - +283 ps
      - 13 s
+   * - reduced, commit 6703b21
+     - 38,575
+     - 7,085
+     - 28
+     - 13,213
+     - +416 ps
+     - +514 ps
+     - 8 s
 
-Both sizes keep the 150 ps margin on every path. The worst path by ideal clocks ends in a product
-of the level unit, and by the estimate it runs from the FIFO count to ``in_ready_o``.
+Every netlist of the table keeps the 150 ps margin on every path. In each, the worst path by ideal
+clocks ends in a product of the level unit, and by the estimate it runs from the FIFO count to
+``in_ready_o``.
 
 The reduced netlist was laid out three times by ``make pnr PNR_TOP=lrp_spatial`` with
 ``PNR_NETLIST`` set to it, with the macros placed by ``syn/macro_place.tcl`` in two rows of seven
@@ -518,10 +542,10 @@ pairs. Every macro pin had an access point in every run. The DRC count is that o
      - yes
      - 32 minutes
 
-The machine was less loaded during the second run. The first setting is kept
-(``UTILIZATION_lrp_spatial``). Neither of the first two runs meets the layout targets, and setup
-at WC and hold at BC were not measured after route. Before detailed route, the global route report
-of the first run gave a worst setup slack of +521 ps at WC.
+The machine was less loaded during the second run. The first setting was kept for the third run.
+Neither of the first two runs meets the layout targets, and setup at WC and hold at BC were not
+measured after route. Before detailed route, the global route report of the first run gave a worst
+setup slack of +521 ps at WC.
 
 The faults left lie at the pin edges of the macros, on the M5 track of the edge, and at every place
 that the router lists it reports more nets than tracks. Those of the first run and all but 4 of the
@@ -570,8 +594,73 @@ clear the first call, and from one run we cannot tell whether they, or the new s
 further calls close. No net with two or more pins is left without a wire
 (``syn/routed_nets.py``). The first call of detailed route took 34 minutes of CPU time in 25 on a
 machine with a load of about 20 on 8 cores.
-The strap parity of the fourth ``lrp_hist`` layout was not tried on ``lrp_spatial``, whose
-committed setting is that of this third run.
+
+The reduced netlist of version 1.5 (commit 6703b21) was laid out twice on 2026-12-23 under the
+constraints and gates above, by ``make pnr PNR_TOP=lrp_spatial
+PNR_NETLIST=build/synth/lrp_spatial.v PNR_CORES=2``, with the flow's one call of detailed route.
+Neither layout meets the targets.
+
+The first run took the placement of the fourth ``lrp_hist`` layout. The pairs stand 32.4 um apart
+(``MACRO_SLOT_PITCH_lrp_spatial``) and every MY pin edge follows an odd strap
+(``MACRO_MY_STRAP_PARITY_lrp_spatial``). Two rows of seven such pairs, with room to move them by
+one strap, need a core about 233 um wide, so the unit was set at 24% utilization. The write data
+pins keep their buffers. These settings are now committed. Every macro pin had an access point,
+and 504 macro pins, 18 of each macro, still share a net with another. The call left 14 faults.
+The layout meets setup at WC and hold at BC, and no net with two or more pins is left without a
+wire (``syn/routed_nets.py``). Its routed netlist was proved equal to the RTL without hints.
+
+The faults no longer lie at MY pin edges alone. They are at 9 places, each
+within 0.5 um of a pin edge, at R0 and at MY edges of both rows (``syn/fault_places.py``):
+
+- 10 are on the nets of tie cells that hold write mask pins high. Five of them lie at one place on
+  V6 and M7, 0.34 um outside the R0 pin edge of a top-row macro, against a read data net. The
+  other five are cut spacing on V3 and V4, four of them at three macros of ring slot 6.
+- 2 are at write data pins, between the nets of two pin buffers.
+- 2 are M5 end-of-line keep-out between two read data nets, near the top of an R0 pin edge.
+
+The flow's tie repair gives each constant pin its own tie cell (1,819 tie-high and 336 tie-low
+cells). Of these, 1,785, and 1,416 of the 1,456 write data buffers, stand within 10 um of the inner
+side of a macro row, at the ends of the channels, where global route also found its tightest area.
+The second run kept the settings of the first and lowered the placement density from 0.60 to 0.40
+(``PLACE_DENSITY``) to spread those cells. Its call left 26 faults, 22 of them cut spacing on V4 to
+V6, with a corner spacing fault on M5, a short on M6, one on M7 and an open net on M1. The flow
+stopped on the unrouted net after detailed route, so there is no timing after route. The density is
+left at the default.
+
+The first call of detailed route took 19 minutes of CPU time in 15 in the first run and 18 in 11 in
+the second, on a machine with a load of about 19 on 8 cores when it was read. Times in the table are
+the wall time of the ``make`` call.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``lrp_spatial`` run, version 1.5
+     - utilization, set and final
+     - cells
+     - setup WNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC faults
+     - unrouted nets
+     - layout (s)
+     - equivalence (s)
+   * - pairs 32.4 um apart, every MY pin edge after an odd strap
+     - 24%, 26.3%
+     - 57,256
+     - +393.1
+     - +18.2
+     - 14
+     - 0
+     - 1,169
+     - 23, without hints
+   * - the same, with a placement density of 0.40
+     - 24%, not measured
+     - not measured
+     - not measured
+     - not measured
+     - 26
+     - 1 open
+     - 753
+     - not run
 
 Equivalence was proved by ``make equiv EQUIV_TOPS=lrp_spatial`` with ``EQUIV_NETLIST`` set to
 the netlist, ``EQUIV_PARAMETERS=ColsLimit=2`` for the reduced size and, where stated, the stages
@@ -608,6 +697,10 @@ of the same synthesis as hints (``EQUIV_STAGES``).
      - stages
      - equal
      - 142 s
+   * - routed, first layout of version 1.5 (``6_final.v``)
+     - none
+     - equal
+     - 23 s
 
-The routed netlist of the second layout was not proved. The proofs of the third layout ran on the
-loaded machine.
+The routed netlist of the second layout was not proved, nor that of the second layout of version
+1.5, which has no ``6_final.v``. The proofs of the third layout ran on the loaded machine.
