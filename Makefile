@@ -156,9 +156,12 @@ mutants-equiv:
 # from coverage-select, which runs every test and is not part of CI.
 COVERAGE_LIST := dv/coverage_tests.txt
 
+# A top-level case runs about five times as long in the coverage build as in the simulator, and
+# top_ambient_wide_gate_long took 1,675 s of wall time on a loaded machine, so each test is given an
+# hour. The cycle watchdog of each testbench still ends a hung run.
 coverage:
 	$(PYTHON) dv/scripts/coverage.py dv/tests.txt --jobs $(JOBS) --build $(BUILD)/coverage \
-		--list $(COVERAGE_LIST)
+		--list $(COVERAGE_LIST) --timeout 3600
 
 # The full run is given four hours of wall time per test, because on a shared machine a case
 # can take many times its CPU time. The cycle watchdog of each testbench still ends a hung run.
