@@ -83,8 +83,10 @@ export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 
 export HOLD_SLACK_MARGIN ?= 20
 
-# The router stops after 20 passes. Units without macros end clean within ten.
-export DETAILED_ROUTE_END_ITERATION = 20
+# The router stops after 20 passes by default. Units without macros end clean within ten.
+# The spatial filter needs passes beyond 20 to clear its last faults, so it takes the most, 64.
+DETAILED_ROUTE_END_ITERATION_lrp_spatial = 64
+export DETAILED_ROUTE_END_ITERATION = $(or $(DETAILED_ROUTE_END_ITERATION_$(PNR_TOP)),20)
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(PNR_SYN_DIR)/corner_report.tcl
