@@ -45,10 +45,9 @@ them from the block's netlist of commit 6703b21 (``make synth``), whose RTL diff
 channels, from its own netlist of commit 6703b21, and meets the layout gates, but that netlist
 misses the synthesis margin on one path (Register files).
 
-``lrp_spatial`` was laid out again under these constraints and gates on 2026-12-23, at its reduced
-size and from its own netlist of commit 6703b21. It meets setup and hold at WC and at BC, and no
-net is left without a wire, but the one call of detailed route leaves 14 faults. It fails the DRC
-gate and is not signed off (Spatial filter).
+``lrp_spatial`` is signed off under them at its reduced size, from its own netlist of commit
+6703b21, laid out on 2026-12-23 with up to 64 passes in the one call of detailed route (Spatial
+filter).
 
 Units without macros
 --------------------
@@ -409,8 +408,8 @@ Both run at commit 222251b, where ``route_again.tcl`` is still the flow's post-r
 
 - ``syn/route_again.tcl`` calls detailed route again from the wires already laid while faults
   remain, three calls at most in all. The layout of ``lrp_spatial`` from the version 1.3 RTL
-  closed only in its third call. Its layouts of version 1.5, with the one call of the flow, did
-  not close.
+  closed only in its third call. Of version 1.5 it closes in the one call of the flow, given up
+  to 64 passes.
 - ``syn/fault_places.py`` places each fault of a DRC report against the macro pin edges that the
   placement script logged (``2_2_floorplan_macro.log``), with the nearest pin, and is run by hand.
 
@@ -421,8 +420,9 @@ Each line is one ``make pnr`` run, with the setting named changed on the command
 copy of the placement script. The first two ``lrp_out`` lines are from its RTL before the timing
 changes to the DMA modifier sums and the packer, and the last three from version 1.5 on
 2026-12-23. The DRC count is that of ``5_route_drc.rpt`` after the 20 passes of one call of
-detailed route. The line on further calls of version 1.1, and the second figure of the version
-1.3 lines, give it after the two further calls of ``syn/route_again.tcl``. The version 1.3 lines
+detailed route, or up to 64 where the line says so. The line on further calls of version 1.1, and
+the second figure of the version 1.3 lines, give it after the two further calls of
+``syn/route_again.tcl``. The version 1.3 lines
 are from 2026-12-21, and the ``lrp_hist`` and ``lrp_spatial`` lines of version 1.5 from
 2026-12-23.
 
@@ -506,6 +506,11 @@ are from 2026-12-21, and the ``lrp_hist`` and ``lrp_spatial`` lines of version 1
      - the same, with a placement density of 0.40
      - 26
      - no, the flow stops on an unrouted net
+   * - ``lrp_spatial`` (7 slots, version 1.5)
+     - pairs 32.4 um apart, every MY pin edge after an odd strap, 24% utilization, a buffer for
+       each write data pin, up to 64 passes of detailed route
+     - 0
+     - yes
    * - ``lrp_out`` (netlist of commit 222251b)
      - script, pairs 27 um apart, 35% utilization
      - 0
@@ -688,10 +693,11 @@ further calls close. No net with two or more pins is left without a wire
 (``syn/routed_nets.py``). The first call of detailed route took 34 minutes of CPU time in 25 on a
 machine with a load of about 20 on 8 cores.
 
-The reduced netlist of version 1.5 (commit 6703b21) was laid out twice on 2026-12-23 under the
-constraints and gates above, by ``make pnr PNR_TOP=lrp_spatial
-PNR_NETLIST=build/synth/lrp_spatial.v PNR_CORES=2``, with the flow's one call of detailed route.
-Neither layout meets the targets.
+The reduced netlist of version 1.5 (commit 6703b21) was laid out three times on 2026-12-23 under
+the constraints and gates above, by ``make pnr PNR_TOP=lrp_spatial
+PNR_NETLIST=build/synth/lrp_spatial.v``, with the flow's one call of detailed route. The first two
+ran on 2 cores with 20 passes and do not meet the targets. The third ran on 3 cores with up to 64
+passes and meets them, so ``lrp_spatial`` is signed off from it.
 
 The first run took the placement of the fourth ``lrp_hist`` layout. The pairs stand 32.4 um apart
 (``MACRO_SLOT_PITCH_lrp_spatial``) and every MY pin edge follows an odd strap
@@ -720,9 +726,22 @@ V6, with a corner spacing fault on M5, a short on M6, one on M7 and an open net 
 stopped on the unrouted net after detailed route, so there is no timing after route. The density is
 left at the default.
 
+The third run kept the settings of the first and let the call take up to 64 passes
+(``DETAILED_ROUTE_END_ITERATION_lrp_spatial``, now committed). Every other unit keeps 20. In the
+first run the count had nearly stopped falling. From the seventh pass on it lay between 3,100 and
+3,620, and the exact solver that the router runs on the faults left after its passes took it to
+14, with no pass left to go on. The third run gave the same counts in passes 0 to 20, after which
+the solver left 9. The router then ran two short passes, which left 5 and then 3. The solver
+cleared those, and then the 8 that a reroute of five nets at their slew or load limit made. We
+did not find why the solver left 9 here and 14 in the first run. No fault is left, every macro pin
+had an access point, the layout meets setup at WC and hold at BC, and no net with two or more pins
+is left without a wire (``syn/routed_nets.py``). Its routed netlist was proved equal to the RTL
+without hints.
+
 The first call of detailed route took 19 minutes of CPU time in 15 in the first run and 18 in 11 in
-the second, on a machine with a load of about 19 on 8 cores when it was read. Times in the table are
-the wall time of the ``make`` call.
+the second, on a machine with a load of about 19 on 8 cores when it was read. In the third it took
+18 minutes of CPU time in 8, with a load of 7 to 10. Times in the table are the wall time of the
+``make`` call.
 
 .. list-table::
    :header-rows: 1
@@ -754,6 +773,15 @@ the wall time of the ``make`` call.
      - 1 open
      - 753
      - not run
+   * - the first setting, with up to 64 passes of detailed route
+     - 24%, 26.3%
+     - 57,256
+     - +393.1
+     - +18.3
+     - 0
+     - 0
+     - 598
+     - 15, without hints
 
 Equivalence was proved by ``make equiv EQUIV_TOPS=lrp_spatial`` with ``EQUIV_NETLIST`` set to
 the netlist, ``EQUIV_PARAMETERS=ColsLimit=2`` for the reduced size and, where stated, the stages
@@ -794,6 +822,10 @@ of the same synthesis as hints (``EQUIV_STAGES``).
      - none
      - equal
      - 23 s
+   * - routed, third layout of version 1.5 (``6_final.v``)
+     - none
+     - equal
+     - 15 s
 
 The routed netlist of the second layout was not proved, nor that of the second layout of version
 1.5, which has no ``6_final.v``. The proofs of the third layout ran on the loaded machine.
