@@ -195,9 +195,9 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.4 and every test that it does not name, in the clean-clone CI run of a8860c2 on 2026-12-23 (`out_random_seed1` failed in Verilator and gave no data); version 1.4: 99.8% of lines (1,683 of 1,687), 99.9% of branches (2,055 of 2,057), 99 of 99 cover points over all 212 tests in Verilator (`make coverage-select`), whose list keeps 131 tests, 15 of the 96 top-level cases | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 83 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +215 ps by ideal clocks and fan-out wires and +299 ps by the layout estimate on the fixed version 1.5 RTL (commit 51ab8cf) on 2026-12-23, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in `lrp_regs` and `lrp_shot`; by the estimate from the sequencer's boundary register into the register file's snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the same RTL left 33 endpoints under 150 ps by ideal clocks | `make synth` |
-| clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | `lrp_bgest` on the fixed version 1.5 RTL under the corrected output constraints: +954.7 ps setup at WC, +17.6 ps hold at BC, 0 DRC, 0 nets without a wire; earlier layouts under the previous SDC, whose output hold check was empty: on version 1.4 RTL `lrp_range` (+602 ps setup, +18.7 ps hold); on version 1.3 RTL `lrp_adapt` (+306, +30.1), `lrp_zoom` (+116, +20.2), `lrp_ingress` (+410, +17.0, unchanged since) and `lrp_regs` (+304, +18.0); `lrp_peak` (+690, +20.0) on version 1.2 RTL and `lrp_mf` on release 1.1 RTL; version 1.5 changed `lrp_range`, `lrp_adapt`, `lrp_zoom`, `lrp_regs` and `lrp_peak` (the UE flag and the ECC registers), and none of them was laid out again | `make pnr` |
-| clock after layout, units with register-file macros | the same | on the fixed version 1.5 RTL under the corrected output constraints, with zero DRC and every net routed: `lrp_shot` (+688.7 ps setup at WC, +19.7 ps hold at BC) and `lrp_out` (+742.7 ps, +16.5 ps, with the macro pitch of `lrp_hist`); under the previous SDC, on version 1.3 RTL, in a third attempt each, `lrp_hist` at 8 channels (+1,206.6 ps, +15.5 ps; macro pairs 32.4 um apart with every MY pin edge past an odd power strap; not yet laid out on version 1.5, whose check macros double its macros to 64 at 8 channels) and `lrp_spatial` with a ring of 7 slots and 28 macros (+508.3 ps, +17.2 ps; a buffer of its own on each of 1,456 write-data pins) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | routed netlists of `lrp_shot`, `lrp_out` and `lrp_bgest` of the fixed version 1.5 RTL proved equal on 2026-12-23, `lrp_bgest` both with and without the synthesis stages as hints; synthesized netlists of all twelve units proved equal on version 1.3 RTL; routed netlists of `lrp_range` proved on version 1.4 RTL, of `lrp_adapt`, `lrp_zoom`, `lrp_ingress` and `lrp_regs` on version 1.3 RTL, `lrp_hist` (8 channels, third attempt) on version 1.3 RTL with hints, `lrp_spatial` (7 slots, third attempt) on version 1.3 RTL without hints, `lrp_peak` on version 1.2 RTL, and `lrp_mf` on release 1.1 RTL; synthesized `lrp_out_compress` and `lrp_regs` of version 1.4 proved; of version 1.5 the synthesized `lrp_regs` of its unit run was proved (on 2026-12-21), and the version 1.5 `lrp_hist` netlists were not compared | `make equiv` |
+| clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | every unit on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and 0 nets without a wire, setup at WC and hold at BC: `lrp_bgest` +954.7 ps and +17.6 ps (block netlist of 56f8ec6); from the block netlist of 6703b21 `lrp_mf` +1,131.0 and +18.9, `lrp_peak` +685.2 and +20.5, `lrp_range` +555.9 and +17.6, `lrp_regs` +516.8 and +19.6, `lrp_ingress` +403.2 and +17.6, `lrp_adapt` +293.0 and +20.2, `lrp_zoom` +114.5 and +18.8 | `make pnr` |
+| clock after layout, units with register-file macros | the same | on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and every net routed: `lrp_shot` (+688.7 ps setup at WC, +19.7 ps hold at BC) and `lrp_out` (+742.7 ps, +16.5 ps, with the macro pitch of `lrp_hist`) from the block netlist; `lrp_hist` at 8 channels from its own netlist (+352.8 ps, +14.2 ps; 32 macros, because at 8 channels the check bytes stay in flops; its reduced netlist misses the synthesis margin, see Known issues); `lrp_spatial` with a ring of 7 slots and 28 macros from its own netlist (+393.1 ps, +18.3 ps, in a third attempt that lets the one call of detailed route take up to 64 passes) | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of the fixed version 1.5 RTL proved equal on 2026-12-23: `lrp_shot`, `lrp_out`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs`, `lrp_mf`, `lrp_peak` and `lrp_range` from the block netlist, `lrp_hist` at 8 channels and `lrp_spatial` at 7 slots from their own netlists, each without hints, and `lrp_bgest` and `lrp_hist` also with the synthesis stages as hints; the synthesized 8-channel `lrp_hist` proved with hints; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
 | gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr and top_packed_zeros (packed dump frames of zeros) pass the testbench and the checker on the synthesized netlist of version 1.4 RTL (commit 3711476), from the unknown state, with no unknown output after reset; not yet run on version 1.5 or with the fan-out limit of synthesis | `make gls` |
 | area, whole block | | 569,776 cells (105,281 registers) and 374 register-file macros, 186,263 um2, on the fixed version 1.5 RTL with the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
@@ -209,14 +209,14 @@ are placed by a script on the track grid (`syn/macro_place.tcl`, described in th
 outputs have a minimum delay of -100 ps, so each output holds its value for the 100 ps after the
 edge that every input assumes. `make pnr` fails on negative setup or hold slack at either corner,
 on a router DRC fault and on a net without a wire, and `make synth` on an endpoint under 150 ps.
-`lrp_shot`, `lrp_out` and `lrp_bgest` were laid out under these rules on 2026-12-23 from the
-block's netlist of the fixed version 1.5 RTL, in 134 to 197 s each, with equivalence proofs of 3
-to 863 s. The other units keep layouts made under the previous SDC, whose output hold check was
-empty, so their output hold is not signed off: those of `lrp_adapt`, of the units that adaptive
-shot counts changed and of `lrp_hist` on version 1.3 RTL, `lrp_peak` and `lrp_spatial` on version
-1.2 RTL, and `lrp_mf` on release 1.1 RTL. The layout repair scripts `syn/route_again.tcl`
-(further calls of detailed route) and `syn/fault_places.py` are no longer part of the flow. They
-last ran at commit 222251b. The gate-level cases took 51 to 66 minutes each on version 1.4, run
+Every unit was laid out under these rules on 2026-12-23, `lrp_shot`, `lrp_out` and `lrp_bgest`
+from the block's netlist of commit 56f8ec6, the other units without macros from that of 6703b21
+(the same RTL but for where a package constant is declared), and `lrp_hist` and `lrp_spatial` from
+their own reduced netlists of 6703b21. The layouts took 77 to 1,144 s each on a shared machine, and
+the equivalence proofs 7 to 863 s. The detailed route of `lrp_spatial` may take up to 64 passes in
+its one call, against 20 for the other units, because at 20 it left 14 faults. The layout repair
+scripts `syn/route_again.tcl` (further calls of detailed route) and `syn/fault_places.py` are no
+longer part of the flow. They last ran at commit 222251b. The gate-level cases took 51 to 66 minutes each on version 1.4, run
 side by side on a machine with a load of 21 to 26 on 8 cores.
 
 ### Synthesis by unit
@@ -331,29 +331,27 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   its earlier dither of 100 cycles and the earlier window. The case now runs a dither of 96
   cycles, which keeps its point at the window of 333,500 cycles, and those figures were not taken
   again.
-- Layout: only `lrp_shot`, `lrp_out` and `lrp_bgest` were laid out under the corrected output
-  constraints. The other nine units keep layouts whose output hold check was empty, from older
-  RTL and from netlists without the fan-out limit, so their output hold and the paths between
-  units are not signed off. The committed `lrp_spatial` layout closed only in the third call of
-  detailed route, which the flow no longer makes, so a new layout of it fails `make pnr` unless
-  its first call closes.
+- Layout: each unit was laid out alone against the port budgets of the SDC (900 ps of delay
+  and 100 ps of hold at each port), and the whole block was not laid out, so the paths between
+  units are signed off only through those budgets. `lrp_zoom` meets setup at WC with +114.5 ps,
+  which passes the layout gate but is under the 150 ps that synthesis keeps.
+- Layout: `lrp_hist` is laid out at 8 channels, where each bank's check bytes (1,024 bits) stay
+  in flops, so the layout has the 32 data macros alone and does not show how the 32 check macros
+  of the full size route. Its 8-channel netlist fails the synthesis gate by the layout estimate:
+  the path from `ecc_inject_i` to `ecc_inject_fired_o` runs through logic alone from an input to
+  an output, so both port delays of 900 ps fall on it, and it keeps +3 ps, against 150 ps. In the
+  block it runs from the injection register of `lrp_regs` back to that unit, and the whole-block
+  `make synth` meets the margin. The layout meets it with +352.8 ps. One synthesis run was made.
+- Layout: `lrp_spatial` closed in its third attempt, with up to 64 passes of detailed route.
+  The main passes gave the same counts as at 20 passes, and the router's closing stage left 9
+  faults rather than the 14 of the first attempt before the further passes cleared them, for a
+  cause not found. Each setting ran once.
 - Layout: `lrp_out` from the fan-out-limited netlist left 36 router faults at one macro's read
   pins at the default macro pitch, and closed with the pitch and strap parity of `lrp_hist`. Each
   setting ran once, so part of the difference may be the new start.
 - Synthesis: a change anywhere in the RTL redraws the whole netlist, and the worst slack of
   unchanged paths moved by up to about 360 ps between runs (`lrp_shot` from +485 to +124 ps by
   ideal clocks), so `make synth` can fail its margin after an unrelated change.
-- `out_random_seed1` fails in the Verilator build that `make coverage` runs, and passes in the
-  simulator of `make test`. In Verilator the point stream's bursts fall one behind the
-  testbench's expectation after an error response, from cycle 182,618 on. It passed in Verilator
-  before version 1.5, whose only change in the output unit is trailer bit 56, and whose change in
-  its testbench draws the trailer flags into the wider flag record. The cause is not yet found,
-  and the test is listed in `dv/known_failures.txt` for the Verilator build only, so coverage
-  takes no data from it, while `make test` still fails on it and it can kill mutants.
-- ECC: `lrp_hist` was not laid out again at 8 channels with its check macros, so the routed
-  figures and the routed-netlist equivalence of the changed units (`lrp_hist`, and the units
-  that carry the UE flag) and `make gls` on version 1.5 are still owed. Whole-block synthesis of
-  version 1.5 meets every endpoint (`make synth`).
 - ECC: mutant 99 survives unproved. It sets the reset value of the background unit's UE flag,
   which the first beat of a channel overwrites, and under the readout's order the first beat
   after reset starts a channel. The unit alone accepts any first beat, so the equivalence prover
@@ -479,14 +477,6 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   its paths from the input register from +104 ps to above +300 ps by the estimate. The shared
   centroid weights of `lrp_range` first missed the margin by ideal clocks (+132 ps) and were split
   into 16 x 8 halves. The final run keeps every endpoint above 150 ps by both measures.
-- Layout: `lrp_hist` at 8 channels and `lrp_spatial` with a ring of 7 slots reached zero DRC
-  only in their third attempts, each run once, so repeatability is not shown. For `lrp_hist` the
-  committed setting (pairs 32.4 um apart, every MY pin edge just past an odd strap) closed in the
-  first detailed route, and a run with every macro at R0 needed a second. The strap parity was
-  not tried on `lrp_spatial`. Neither the whole block nor `lrp_hist` at full size was laid out.
-- Timing: the unit synthesis of `lrp_spatial` for its third layout gave +75 ps by the layout
-  estimate from the FIFO count to `in_ready_o`, under the 150 ps margin, where the earlier
-  netlist had +283 ps. After route the unit meets setup at WC by +508 ps.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
   one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The
   synthesized `lrp_bgest` of version 1.3 was undecided within the 3,000 s budget in two runs,
@@ -554,7 +544,15 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
 - A DMA pass start is not visible at the ports, so a load or base write between a frame's close
   and its trailer is judged by trying each order against the memory image.
 - The checker's memory image treats only histogram passes as cut short by a write error. A
-  point-stream error is checked by the output unit test (`out_decerr_points`) only.
+  point-stream error is checked by the output unit tests (`out_decerr_points`, `out_decerr_overlap`)
+  only.
+- The output unit testbench ends an aborted pass at the first burst that is not its next one.
+  When the one burst that may still raise AWVALID after the error response has the address of the
+  next pass's first burst, the testbench takes it as the aborted pass's. A wrong guess there shows
+  as a failure one burst behind, never as a pass.
+- The top-level checker does not judge slots within 2 cycles of a SAFETY_CAP write or of the end
+  of the refusal after the reset release, so the exact release edge and the cycle from which a new
+  cap applies are checked only by the shot unit tests typed from the specification.
 - The two configuration snapshots (7,312 bits) are held in flops outside the RAM wrapper, because
   acquisition and processing read every field of them in every cycle.
 - The AXI-Stream and AXI write-data outputs pass through the output queues' read multiplexers
