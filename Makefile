@@ -98,11 +98,12 @@ equiv:
 # GATE-LEVEL SIMULATION
 # Top-level cases on the synthesized netlist with the platform's cell models, started from the
 # unknown state with the first reset late, as in the four-state top-level run. Every output must
-# be known once the reset is released, idle payload included. The histogram preload forces the
-# bank RAM wrappers, which the netlist no longer has, so a stand-in that fails any preload takes
-# its place.
+# be known once the reset is released, idle payload included. The histogram preload and backdoor
+# force or reach into the bank RAM wrappers, which the netlist no longer has, so stand-ins that
+# fail any preload, planted fault or peek take their place. ecc_inject sets its flips through
+# ECC_INJECT instead, so it carries the corrected and uncorrectable paths to the netlist.
 GLS_NETLIST ?= $(BUILD)/synth/lrp_top.v
-GLS_CASES ?= coarse_basic dma_slverr packed_zeros
+GLS_CASES ?= coarse_basic dma_slverr packed_zeros ecc_inject
 GLS_DIR = $(abspath $(BUILD)/gls)
 GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
