@@ -460,8 +460,9 @@ What leaves CI
   state: both reset paths in mid-traffic (``top_reset_mid_traffic``,
   ``top_adapt_reset_mid_traffic``), the init sweep and the first reads of every counter after
   reset (``top_update_cycles``), the limiter's refusal window after release
-  (``top_safety_dither``, ``top_safety_window``), the three gate-level cases (``top_coarse_basic``, ``top_dma_slverr``,
-  ``top_packed_zeros``), and the first frames of each feature (``top_zoom_auto``,
+  (``top_safety_dither``, ``top_safety_window``), the four gate-level cases (``top_coarse_basic``,
+  ``top_dma_slverr``, ``top_packed_zeros``, ``top_ecc_inject``), and the first frames of each
+  feature (``top_zoom_auto``,
   ``top_fine_short_frame``, ``top_spatial_short_frame``, ``top_adapt_unselected``,
   ``top_packed_zeros``), and the init sweep's zero code words with flips planted in the release
   cycle (``top_ecc_free_sweep``). A four-state
