@@ -413,6 +413,8 @@ and strobes against the model. It answers after random delays and injects one SL
 where a test asks. After an error response the model expects the rest of the aborted pass in
 order, with at most one burst whose address rises after the response, and any other burst of the
 stream ends the aborted pass. Records, trailers and ``frame_done_o`` are compared field by field.
+In ``error_stall`` the model also holds the address ready low from a failing burst's address and
+holds that burst's response until the test lets it go.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +441,12 @@ stream ends the aborted pass. Records, trailers and ``frame_done_o`` are compare
      - DECERR on the point stream where each pass starts 40 rows above the one before, so the
        next pass writes lines that the aborted pass would have reached later; the next frame's
        first row is checked in memory
+   * - ``error_stall``
+     - fourteen frames, each failing one line in the middle of one stream's pass, the two streams
+       in turn, SLVERR and DECERR. The address ready is held low from the failing burst's
+       address for 200 cycles, so the unit holds at least four bursts of the pass that it has not
+       issued, and then the response and the ready are let go from 3 cycles apart in one order
+       to 3 in the other. Every clean pass is checked in its slot at its frame done
    * - ``empty``
      - frames without points, streams disabled
    * - ``trailer_pair``

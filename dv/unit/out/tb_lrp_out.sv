@@ -241,6 +241,7 @@ module tb_lrp_out;
     int pass_id;
     logic [31:0] addr;
     int len;
+    int last_element;  // index of the burst's last element in the pass
     logic [AxiDataWidth-1:0] data[16];
     logic [AxiStrbWidth-1:0] strb[16];
   endclass
@@ -254,6 +255,7 @@ module tb_lrp_out;
     logic [27:0] line;
     logic [AxiDataWidth-1:0] data;
     logic [AxiStrbWidth-1:0] strb;
+    int last_element;
   } mbeat_t;
 
   // Frame contents
@@ -409,6 +411,7 @@ module tb_lrp_out;
         beat.data[(lane*esize+b)*8+:8] = value[b*8+:8];
         beat.strb[lane*esize+b] = 1'b1;
       end
+      beat.last_element = e;
 
       // Advance the index vector, applying modifiers on each dimension that wraps
       carry = 1;
@@ -451,6 +454,7 @@ module tb_lrp_out;
       end
       burst.data[burst.len] = beats[i].data;
       burst.strb[burst.len] = beats[i].strb;
+      burst.last_element = beats[i].last_element;
     end
     if (burst != null) exp_q[s].push_back(burst);
   endfunction
@@ -1124,6 +1128,18 @@ module tb_lrp_out;
   longint unsigned aw_raised = 0;
   longint unsigned abort_cycle[2][int];  // error response of an aborted pass
   int late_bursts[2][int];  // bursts of an aborted pass whose address rose after the response
+  int bursts_after_error[2][int];  // bursts of an aborted pass completed after the response
+
+  // Error under an address stall: the address ready is held from the failing burst's address,
+  // and the failing response is held until the test lets it go
+  bit stall_test = 0;
+  bit stall_armed = 0;
+  bit stall_waiting = 0;  // address ready held since the failing burst's address
+  bit hold_error_response = 0;
+  longint stall_error_cycle = -1;
+  longint stall_ready_cycle = -1;  // first address taken after the stall
+  int stall_held_bursts;
+  int stall_pass;
 
   function automatic int frame_bursts_left(int k);
     int n = 0;
@@ -1173,6 +1189,16 @@ module tb_lrp_out;
       if (awvalid && !aw_wait_q) aw_raised = cycle;
       if (awvalid && awready) begin
         aw_t a;
+        if (stall_waiting) begin
+          stall_ready_cycle = cycle;
+          stall_waiting = 0;
+        end
+        if (stall_armed && bad_lo >= {awaddr[31:4], 4'h0} &&
+            bad_lo < {awaddr[31:4] + 28'(awlen) + 28'd1, 4'h0}) begin
+          awready_hold  = 1;
+          stall_armed   = 0;
+          stall_waiting = 1;
+        end
         a.addr   = awaddr;
         a.len    = int'(awlen);
         a.raised = aw_raised;
@@ -1203,12 +1229,18 @@ module tb_lrp_out;
           expected_errors.push_back(x);
           abort_cycle[b.stream][b.pass_id] = cycle;
           late_bursts[b.stream][b.pass_id] = 0;
+          bursts_after_error[b.stream][b.pass_id] = 0;
+          if (stall_test && stall_error_cycle < 0) begin
+            stall_error_cycle = cycle;
+            stall_held_bursts = held_bursts(b.stream, b.pass_id, b.frame);
+            stall_pass = b.pass_id;
+          end
         end
       end
       complete_bursts();
       awready <= percent_chance(awready_pct) && !awready_hold;
       wready  <= percent_chance(wready_pct);
-      if (b_q.size() > 0 && b_q[0].due <= cycle) begin
+      if (b_q.size() > 0 && b_q[0].due <= cycle && !(hold_error_response && b_q[0].resp[1])) begin
         bvalid <= 1'b1;
         bresp  <= b_q[0].resp;
       end else begin
@@ -1272,6 +1304,7 @@ module tb_lrp_out;
     x = exp_q[s].pop_front();
     if (abort_cycle[s].exists(x.pass_id)) begin
       if (a.raised > abort_cycle[s][x.pass_id]) late_bursts[s][x.pass_id]++;
+      bursts_after_error[s][x.pass_id]++;
     end
     bursts_checked++;
     check(x.addr == a.addr && x.len == a.len, $sformatf(
@@ -1653,6 +1686,163 @@ module tb_lrp_out;
     end
     check(first_row[0] === slot_values[1][0] && first_row[1] === slot_values[1][1], $sformatf(
           "line %h holds %h %h, not frame 1", PointsBase + 32'h0a00, first_row[1], first_row[0]));
+  endtask
+
+  // ERROR UNDER AN ADDRESS STALL
+  // Frame k fails a line in the middle of stream k % 2's pass, SLVERR or DECERR by pairs of
+  // frames, and the last two frames are clean. The address ready is held low from the failing
+  // burst's address for StallCycles, so the unit holds several bursts of the pass, and then the
+  // failing response and the address ready are let go a lead of -3 to +3 cycles apart.
+  localparam int unsigned StallCycles = 200;
+  localparam int unsigned StallLeads = 7;
+  localparam int unsigned StallEvents = 2 * StallLeads;
+  localparam int unsigned MinHeldBursts = 4;
+
+  int point_slots_taken[MaxFrames];  // point slots of the frame that the unit has taken
+  int event_pass[StallEvents];
+  int event_held[StallEvents];
+  longint event_error_cycle[StallEvents];
+  longint event_ready_cycle[StallEvents];
+
+  always @(posedge clk) begin
+    if (rst_n && !kill && point_valid && point_ready) begin
+      automatic int k = buffer_frame[point.buffer];
+      automatic int n = NumEchoes * int'(point.channel) + int'(point.echo) + 1;
+      if (point.kind == ItemChannelEnd) n = NumEchoes * (int'(point.channel) + 1);
+      if (point.kind == ItemFrameEnd) n = PointElems;
+      if (n > point_slots_taken[k]) point_slots_taken[k] = n;
+    end
+  end
+
+  // Bursts of pass p whose elements the unit has all taken and whose address it has not handed
+  // over yet
+  function automatic int held_bursts(int s, int p, int k);
+    automatic int taken = (s == 0) ? BinsPerGroup * dump_beats_sent[k] : point_slots_taken[k];
+    int n = 0;
+    foreach (exp_q[s][i]) if (exp_q[s][i].pass_id == p && exp_q[s][i].last_element < taken) n++;
+    foreach (aw_q[i]) if (address_stream(aw_q[i].addr) == s) n--;
+    return n;
+  endfunction
+
+  // Rows of 8 elements 16 apart, one beat and one burst each, in four slots of 16,384 elements
+  function automatic mtable_t stall_hist_table();
+    mtable_t t = table_1d(0, 1, 8);
+    t.dims[1].offset = 0;
+    t.dims[1].stride = 16;
+    t.dims[1].size = 512;
+    t.mods[0].valid = 1;
+    t.mods[0].target = 1;
+    t.mods[0].param = 0;
+    t.mods[0].subtract = 0;
+    t.mods[0].displacement = 16384;
+    t.mods[0].count = 4;
+    t.num_dims = 2;
+    t.num_mods = 1;
+    return t;
+  endfunction
+
+  // Every fourth element, one burst each, in four slots of 1,024 elements
+  function automatic mtable_t stall_points_table();
+    mtable_t t = table_1d(0, 4, 256);
+    t.mods[0].valid = 1;
+    t.mods[0].target = 0;
+    t.mods[0].param = 0;
+    t.mods[0].subtract = 0;
+    t.mods[0].displacement = 1024;
+    t.mods[0].count = 4;
+    t.num_mods = 1;
+    return t;
+  endfunction
+
+  function automatic logic [31:0] stall_slot(int s, int k);
+    return (s == 0) ? HistBase + 32'((k % 4) * 32768) : PointsBase + 32'((k % 4) * 8192);
+  endfunction
+
+  task automatic stall_event(int k);
+    automatic int s = k % 2;
+    automatic int lead = k / 2 - int'(StallLeads / 2);
+    while (!kill && !started[k]) @(negedge clk);
+    bad_lo = stall_slot(s, k) + ((s == 0) ? 32'h2000 : 32'h1000);
+    bad_hi = bad_lo + 32'h10;
+    bad_resp = ((k / 2) % 2 == 0) ? 2'b10 : 2'b11;
+    stall_error_cycle = -1;
+    stall_ready_cycle = -1;
+    hold_error_response = 1;
+    stall_armed = 1;
+    while (!kill && !stall_waiting) @(negedge clk);
+    repeat (StallCycles) @(negedge clk);
+
+    if (lead >= 0) begin
+      hold_error_response = 0;
+      repeat (lead) @(negedge clk);
+      awready_hold = 0;
+    end else begin
+      awready_hold = 0;
+      repeat (-lead) @(negedge clk);
+      hold_error_response = 0;
+    end
+    while (!kill && (stall_error_cycle < 0 || stall_ready_cycle < 0)) @(negedge clk);
+    event_pass[k] = stall_pass;
+    event_held[k] = stall_held_bursts;
+    event_error_cycle[k] = stall_error_cycle;
+    event_ready_cycle[k] = stall_ready_cycle;
+  endtask
+
+  // A clean pass is checked in its slot at its frame done, before the slot is written again
+  function automatic void check_stall_slot(int s, int k);
+    bit ok = 1;
+    if (s == 0) begin
+      for (int e = 0; e < 4096; e++) begin
+        automatic logic [31:0] addr = stall_slot(0, k) + 32'(2 * (16 * (e / 8) + e % 8));
+        if (memory_half(addr) !== hist_values[k][e]) ok = 0;
+      end
+    end else begin
+      for (int e = 0; e < int'(PointElems); e++) begin
+        for (int h = 0; h < 4; h++) begin
+          automatic logic [31:0] addr = stall_slot(1, k) + 32'(32 * e + 2 * h);
+          if (memory_half(addr) !== slot_values[k][e][16*h+:16]) ok = 0;
+        end
+      end
+    end
+    check(ok, $sformatf("stream %0d slot %0d does not hold frame %0d", s, k % 4, k));
+  endfunction
+
+  task automatic test_error_stall();
+    awready_pct = 100;
+    dump_gap_pct = 0;
+    point_gap_pct = 0;
+    points_unpaced = 1;
+    stall_test = 1;
+    load(0, stall_hist_table(), 0);
+    load(1, stall_points_table(), 0);
+    set_frames(StallEvents + 2, 1, 1, 1, 4, 60);
+    fork
+      run_frames();
+      for (int k = 0; k < StallEvents && !kill; k++) stall_event(k);
+      for (int k = 0; k < StallEvents + 2 && !kill; k++) begin
+        while (!kill && !done_seen[k]) @(negedge clk);
+        for (int s = 0; s < 2; s++) begin
+          if (k >= StallEvents || s != k % 2) check_stall_slot(s, k);
+        end
+      end
+    join
+
+    // A second burst of an aborted pass raised after the response has already failed in
+    // check_burst, as an unexpected burst or against the next pass, so the count is only shown
+    check(errors_returned == StallEvents, $sformatf(
+          "%0d error responses for %0d failing lines", errors_returned, StallEvents));
+    for (int k = 0; k < StallEvents; k++) begin
+      automatic int s = k % 2;
+      automatic int p = event_pass[k];
+      $display(
+          "tb_lrp_out %s: frame %0d stream %0d resp %0d: %0d bursts held at the response, address taken %0d cycles from it, %0d bursts of the pass completed after it, %0d raised after it",
+          test_name, k, s, ((k / 2) % 2 == 0) ? 2 : 3, event_held[k],
+          event_ready_cycle[k] - event_error_cycle[k], bursts_after_error[s][p], late_bursts[s][p]);
+      check(frame_dma_error[k] && abort_cycle[s].exists(p), $sformatf(
+            "frame %0d stream %0d has no error", k, s));
+      check(event_held[k] >= int'(MinHeldBursts), $sformatf(
+            "frame %0d: the unit held %0d bursts of the pass at the response", k, event_held[k]));
+    end
   endtask
 
   task automatic test_empty();
@@ -2382,6 +2572,7 @@ module tb_lrp_out;
       "slverr": test_slverr();
       "decerr_points": test_decerr_points();
       "decerr_overlap": test_decerr_overlap();
+      "error_stall": test_error_stall();
       "empty": test_empty();
       "age": test_age();
       "random": begin
