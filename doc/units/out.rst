@@ -510,6 +510,36 @@ each such trailer. Every other test keeps ``ue`` clear and expects the bit clear
 clear failed ``out_ue_rotation`` with 3 errors in 89,913 checks, one for each flagged frame (a
 deliberate test bug, applied to a copy only).
 
+We ran the error tests against copies of ``lrp_out_axi`` whose arbiter saw a pass's abort 1, 3
+or 4,095 cycles late, so that it kept issuing the aborted pass's bursts after the response. These
+are deliberate test bugs, applied to copies outside the repository only. ``error_stall`` failed
+on every copy at its first failing line (frame 0, histogram stream, first address after the stall
+taken 3 cycles before the response), where a second burst of the aborted pass raised its address
+after the response. ``slverr`` and ``packed_slverr`` caught only the two longer delays, by a burst
+shorter than expected, and ``decerr_points`` and ``decerr_overlap`` caught none of them.
+
+A delay shows only where the address ready returns soon enough after the response. We ran the
+copies again with one lead for every failing line, and then with only the point stream's lines
+failing. On both streams the 1-cycle delay was caught where the first address after the stall
+was taken 3 cycles before to 0 cycles after the response, and the 3-cycle delay from 3 before to
+2 after. The later leads of ``error_stall`` alone would miss a 1-cycle delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - deliberate test bug
+     - failed
+     - passed
+   * - abort seen 1 cycle late
+     - ``error_stall``
+     - ``slverr``, ``packed_slverr``, ``decerr_points``, ``decerr_overlap``
+   * - abort seen 3 cycles late
+     - ``error_stall``, ``slverr``, ``packed_slverr``
+     - ``decerr_points``, ``decerr_overlap``
+   * - abort seen 4,095 cycles late
+     - ``error_stall``, ``slverr``, ``packed_slverr``
+     - ``decerr_points``, ``decerr_overlap``
+
 The two streams reach their burst queues through different front ends, so ``reset_order``
 searches for the start times. It starts the point items from 40 cycles behind to 40 cycles
 ahead of the dump, each try from reset, and keeps the first try in which the arbiter's burst
