@@ -544,8 +544,12 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
 - A DMA pass start is not visible at the ports, so a load or base write between a frame's close
   and its trailer is judged by trying each order against the memory image.
 - The checker's memory image treats only histogram passes as cut short by a write error. A
-  point-stream error is checked by the output unit tests (`out_decerr_points`, `out_decerr_overlap`)
-  only.
+  point-stream error is checked by the output unit tests (`out_decerr_points`, `out_decerr_overlap`,
+  `out_error_stall`) only.
+- `out_error_stall` catches an abort seen 1 cycle late only where the address channel frees
+  between 3 cycles before and the cycle of the error response, and 3 cycles late up to 2 cycles
+  after it. Which bursts wait in the output queues is not visible at the ports, and a burst dropped
+  from the address skid before its data left would not be seen.
 - The output unit testbench ends an aborted pass at the first burst that is not its next one.
   When the one burst that may still raise AWVALID after the error response has the address of the
   next pass's first burst, the testbench takes it as the aborted pass's. A wrong guess there shows
