@@ -50,7 +50,7 @@ again in two steps:
 1. It runs every test that starts a simulator in Verilator, into ``build/coverage-full``, with
    the checks and the report of ``make coverage``. Each test keeps its own data in its folder,
    and its wall and CPU time go to ``runs/times.txt``. A test may take four hours of wall time
-   here instead of the 30 minutes of ``make coverage``, because on a shared machine a top-level
+   here instead of the hour of ``make coverage``, because on a shared machine a top-level
    case took many times its CPU time and a time-out fails it. The cycle watchdog of each
    testbench still ends a hung run. ``dv/scripts/coverage.py`` writes the start time of the
    run, the commit and whether the design, testbenches or cases had local changes to
@@ -72,13 +72,14 @@ line per test of the full run, ``run NAME`` or ``skip NAME``. The script fails w
 or lacks one of these entries. Note that any later run of ``coverage.py`` into the same folder
 writes a new record.
 
-The current list comes from a full run on 2026-12-21 of all 212 tests that start a simulator,
-every one of which passed in Verilator. That run covered 1,683 of 1,687 lines, 2,055 of 2,057
-branches and 99 of 99 cover points. The list keeps 131 tests, 15 of the 96 top-level cases among
-them, which took 1,747 s of the 9,545 s of test CPU time of the full run. The full run took
-2,897 s of wall time and 10,149 s of CPU on four cores of a shared machine (``JOBS=4``). Seven of
-the 26 testbenches were built in it, with 574 s of CPU, and the others were left up to date by
-earlier runs on the same sources.
+The current list comes from a full run on 2026-12-23 of all 265 tests of version 1.5 (commit
+6703b21) that start a simulator. Every one passed in Verilator except ``out_random_seed1``, a
+known failure of that build then, whose testbench fault has since been mended, and which the
+list runs in every coverage run. That run covered 1,819 of 1,823 lines, 2,149 of 2,152
+branches and 134 of 134 cover points. The list keeps 165 tests, 15 of the 115 top-level cases
+among them, which took 2,832 s of the 16,876 s of test CPU time of the full run. The full run
+took 7,240 s of wall time and 18,660 s of CPU on three cores of a shared machine (``JOBS=3``),
+builds included.
 
 A test that the list does not name was not in the full run, so ``make coverage`` runs it. A new
 test is therefore measured from its first CI run, and a renamed or removed test fails the target

@@ -357,8 +357,6 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   after reset starts a channel. The unit alone accepts any first beat, so the equivalence prover
   finds a difference, and no test can reach it without breaking the unit's input order. It is
   listed in `dv/known_failures.txt` for the mutant runner.
-- ECC: the coverage list was not made again after ECC. `make coverage` runs the list and every
-  test that it does not name, which includes every new test.
 - ECC: the histogram proof runs at 2 channels, 16 bins and 4 banks of 2 rows, with the RAM read
   data and the row decoders cut and the decoders replaced by the contract that the row code
   proof shows. Its adversary flips at most one stored bit of a quiet row per cycle, and its
