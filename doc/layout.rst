@@ -313,8 +313,9 @@ stages as hints in 301 s.
 ``lrp_hist`` was laid out four times on 2026-12-21 from its 8-channel netlist of the version 1.3
 RTL, the first two times from a netlist of 32,777 cells after synthesis. The first run used the
 settings then committed, and the second added a buffer in front of every write data pin of the
-macros (``MACRO_PIN_BUFFERS_lrp_hist``), which is now committed. Every macro pin had an access
-point in both runs. Neither of the two layouts meets the targets, because router faults are left
+macros (``MACRO_PIN_BUFFERS_lrp_hist``). Version 1.5 drops that setting, because each of its
+write data bits reaches one macro pin, so the setting gave no pin a buffer. Every macro pin had
+an access point in both runs. Neither of the two layouts meets the targets, because router faults are left
 after the three calls of detailed route. In the first, extraction stops on the shorts of 4 nets,
 so it has no timing after route. The second has no short and meets setup at WC and hold at BC.
 In it no net with two or more pins is left without a wire (``syn/routed_nets.py``), and its

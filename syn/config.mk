@@ -20,9 +20,7 @@ export MACRO_ROWS_HALO_Y = 2
 export PRE_DETAIL_ROUTE_TCL = $(PNR_SYN_DIR)/macro_pin_access.tcl
 
 # Each write data bit of the spatial filter drives the same pin of every macro in its column, and
-# the placement script gives each of those pins a buffer of its own. Each write data bit of the
-# histogram unit reaches one macro pin, so its setting buffers none.
-MACRO_PIN_BUFFERS_lrp_hist = wdata_in
+# the placement script gives each of those pins a buffer of its own.
 MACRO_PIN_BUFFERS_lrp_spatial = wdata_in
 export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
 
