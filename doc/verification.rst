@@ -2628,4 +2628,13 @@ four-state run 376 s, the mutant proofs 50 s and lint and elab 22 s. That CPU ti
 made. An earlier clean-clone run of the same tree without the last fixes failed on a Yices trial
 of the row code proof that had been committed by mistake (since removed), on the cover point of
 an armed ANY_ROW injection (now hit by ``top_ecc_inject``) and on ``out_random_seed1`` in the
-Verilator build (now a known failure of that build only).
+Verilator build (a testbench fault, since mended).
+
+With the review's fixes and the coverage list made again on version 1.5, a clean clone of
+7abf163 with an empty HOME took 2,647 s (44 minutes) on 8 cores with nothing else running, and
+14,537 s of CPU: ``make test`` 6,313 s, coverage 4,915 s, proofs 1,607 s, mutants 1,043 s, the
+four-state run 593 s, the mutant proofs 40 s and lint and elab 26 s. It passed, with mutant 99
+as the one listed failure. ``make test`` was the longest step in wall time. Each test of
+``make coverage`` now has an hour of wall time, because ``top_ambient_wide_gate_long`` took
+1,675 s in the coverage build of an earlier run on a loaded machine and failed the 30-minute
+limit in another. Both CI targets are missed by this version.
