@@ -2636,5 +2636,7 @@ With the review's fixes and the coverage list made again on version 1.5, a clean
 four-state run 593 s, the mutant proofs 40 s and lint and elab 26 s. It passed, with mutant 99
 as the one listed failure. ``make test`` was the longest step in wall time. Each test of
 ``make coverage`` now has an hour of wall time, because ``top_ambient_wide_gate_long`` took
-1,675 s in the coverage build of an earlier run on a loaded machine and failed the 30-minute
-limit in another. Both CI targets are missed by this version.
+1,675 s in the coverage build of an earlier run on a loaded machine, within 125 s of the old
+30-minute limit. Another run failed in coverage on a second test besides the then-listed
+``out_random_seed1``, and the part of its log that we have does not name it. That case is the
+likely one, but this was not shown. Both CI targets are missed by this version.
