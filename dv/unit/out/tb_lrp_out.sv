@@ -1726,18 +1726,11 @@ module tb_lrp_out;
 
   // Rows of 8 elements 16 apart, one beat and one burst each, in four slots of 16,384 elements
   function automatic mtable_t stall_hist_table();
-    mtable_t t = table_1d(0, 1, 8);
-    t.dims[1].offset = 0;
+    mtable_t t = rotation_table();
+    t.dims[0].size = 8;
     t.dims[1].stride = 16;
     t.dims[1].size = 512;
-    t.mods[0].valid = 1;
-    t.mods[0].target = 1;
-    t.mods[0].param = 0;
-    t.mods[0].subtract = 0;
     t.mods[0].displacement = 16384;
-    t.mods[0].count = 4;
-    t.num_dims = 2;
-    t.num_mods = 1;
     return t;
   endfunction
 
