@@ -3,7 +3,7 @@ from dataclasses import replace
 import numpy as np
 
 from lrp_model import regmap as rm
-from lrp_model.gen import base_profile
+from lrp_model.gen import TICK_LIMIT, base_profile
 
 SPIKE_KERNEL = [1]  # a single tap, so echo 0's intensity is the count of its bin less the background
 INT_LOW = 40
@@ -73,7 +73,7 @@ class ChannelScene:
                     if not kept or delay > kept[-1] + self.dead_ticks:
                         kept.append(delay)
                 delays = kept
-            events += [(channel, start + delay) for delay in delays if 0 <= start + delay < (1 << 14)]
+            events += [(channel, start + delay) for delay in delays if 0 <= start + delay < TICK_LIMIT]
         events.sort(key=lambda item: item[1])
         return start, events
 

@@ -3,7 +3,7 @@ from dataclasses import replace
 import numpy as np
 
 from lrp_model import regmap as rm
-from lrp_model.gen import Scene
+from lrp_model.gen import TICK_LIMIT, Scene
 from range_scenes import LONG_SHOT, ZOOM_KERNEL, ZOOM_SHIFT, zoom_profile
 
 FINE_DEAD_TIME = 16  # fine bins, 32 ticks (4 ns)
@@ -148,7 +148,7 @@ class ShareScene(Scene):
                 delays += [int(value) for value in np.floor(delay + width * rng.random(hits))]
             for delay in self.detected(delays):
                 time = start + int(delay)
-                if time < (1 << 14):
+                if time < TICK_LIMIT:
                     events.append((channel, time))
         events.sort(key=lambda item: item[1])
         return start, events

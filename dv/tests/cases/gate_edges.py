@@ -1,7 +1,7 @@
 from dataclasses import replace
 
 from lrp_model import regmap as rm
-from lrp_model.gen import base_profile
+from lrp_model.gen import TICK_LIMIT, base_profile
 
 SEED = "gate_edges_exact_ticks"
 EDGE_CHANNELS = 16
@@ -11,12 +11,12 @@ def edge_events(profile, start):
     """Delays on and around every gate edge, and the last bin of the range."""
     delays = [-start, -1, 0, profile.gate_start - 1, profile.gate_start, profile.gate_start + 1,
               profile.gate_end - 1, profile.gate_end, profile.range_end - 1, profile.range_end,
-              (1 << 14) - 1 - start]
+              TICK_LIMIT - 1 - start]
     events = []
     for channel in range(EDGE_CHANNELS):
         for delay in delays:
             time = start + delay
-            if 0 <= time < (1 << 14):
+            if 0 <= time < TICK_LIMIT:
                 events.extend([(channel, time)] * (1 + channel % 3))
     return events
 
