@@ -34,15 +34,16 @@ def frame_close(slots, profile):
 class Limiter:
     """Sliding-window trigger budget on fired shots of one reset epoch."""
 
-    def __init__(self, release_cycle, cap=1024):
-        self.blocked_until = release_cycle + SAFETY_WINDOW
+    def __init__(self, release_cycle, cap=1024, window=SAFETY_WINDOW):
+        self.blocked_until = release_cycle + window
         self.cap = cap
+        self.window = window
         self.fired = deque()
 
     def permits(self, cycle):
         if cycle < self.blocked_until:
             return False
-        while self.fired and self.fired[0] < cycle - (SAFETY_WINDOW - 1):
+        while self.fired and self.fired[0] < cycle - (self.window - 1):
             self.fired.popleft()
         return len(self.fired) < self.cap
 

@@ -1,13 +1,12 @@
 import os
 import sys
-from collections import deque
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from lrp_model import regmap as rm  # noqa: E402
 from lrp_model.casefiles import Observations  # noqa: E402
 from lrp_model.gen import base_profile  # noqa: E402
-from lrp_model.sequencer import LFSR_SEED, frame_slots  # noqa: E402
+from lrp_model.sequencer import LFSR_SEED, Limiter, frame_slots  # noqa: E402
 
 SEED = "safety_ring_edges_cap1024"
 CAP = 1024  # the reset value, so the ring is full whenever the cap binds
@@ -34,14 +33,12 @@ def profile_of(shots):
 
 def limiter_run(slots, window, cap=CAP):
     """Fired flags of a slot train under a limiter of the given window, from an empty window."""
-    fired = deque()
+    limiter = Limiter(slots[0] - window, cap, window)
     flags = []
     for slot in slots:
-        while fired and fired[0] < slot - (window - 1):
-            fired.popleft()
-        flags.append(len(fired) < cap)
+        flags.append(limiter.permits(slot))
         if flags[-1]:
-            fired.append(slot)
+            limiter.fire(slot)
     return flags
 
 
