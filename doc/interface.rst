@@ -366,7 +366,7 @@ Every channel c of a frame has a shift ``s_c`` of 0 to 7, held in the frame's sn
 before, and the limiter and the frame timing do not depend on the shifts. A channel's gate opens
 only for its selected slots, and the ingress takes only events from shots of selected slots (see
 Triggers and gates, Gating and binning and Pre-window counts). A channel with ``s_c = 0`` behaves
-exactly as in version 1.2.
+exactly as in version 1.2, apart from the centroid's outer weights (see Interpolation).
 
 The profile's ADAPT field selects where the shifts come from, and SHIFT_MAX bounds them:
 
@@ -390,9 +390,8 @@ channel and its histogram, out-of-window count N and pre-window counts are 0. Ev
 gives 0 (corrected values, ambient levels and pre-window shares), and the channel has no echo.
 
 Intensity is reported for the frame's full shot count, see Distance, intensity and confidence.
-Distance, confidence and the threshold use the channel's own histogram and need no scaling. The
-centroid of a channel with ``s_c`` above 0 shares its outer weights by the drops on both sides of
-the peak (see Interpolation). A histogram dump holds the raw counts, which firmware scales with the latched counts
+Distance, confidence and the threshold use the channel's own histogram and need no scaling. A
+histogram dump holds the raw counts, which firmware scales with the latched counts
 ``LF_SHIFT_SHOTS`` and shifts ``LF_SHIFTS``, or with the counts and shifts in the header of a
 packed dump (see Packed dumps).
 
@@ -664,8 +663,9 @@ ECC on the histogram SRAM
 Every histogram count is stored under a single-error-correcting, double-error-detecting code.
 A single-bit error in a stored row is corrected and counted, and a double-bit error is detected,
 counted and flags the channel whose counts it hit. There is no enable. Without errors the
-corrected data equals the stored data, so version 1.4 settings give version 1.4 points, trailers
-apart from bit 56, and memory images bit for bit.
+corrected data equals the stored data, so version 1.4 settings give version 1.4 trailers apart
+from bit 56, memory images, and points apart from those of the centroid method (see
+Interpolation), bit for bit.
 
 Rows. Each buffer has 16 banks of 4,096 counts, and bank address ``a = {channel, bin[9:4]}``
 holds the bin of the channel whose bank is ``bank_of(channel, bin)`` (the bank hash of
@@ -987,38 +987,24 @@ Interpolation
 ~~~~~~~~~~~~~
 
 The sub-bin offset ``delta`` is in 1/64 bin. It lies within -32 to 32 for the parabolic method
-and within -128 to 128 for the centroid method, whose outer weights can exceed the peak's with
-a radius of 1.
+and within -64 to 64 for the centroid method.
 
 - Parabolic: ``delta = round(32 * (y[i+1] - y[i-1]) / (2 y[i] - y[i-1] - y[i+1]))``. The
   divisor is positive at a candidate.
-- Centroid: with ``w[j] = max(y[i+j] - Bc, 0)`` for j from -2 to 2, the outer weights are
-  limited by the drop on the far side of the peak, ``u[-2] = min(w[-2], 16 (y[i] - y[i+1]))`` and
-  ``u[2] = min(w[2], 16 (y[i] - y[i-1]))``, and ``u[j] = w[j]`` for j from -1 to 1. Then
-  ``delta = round(64 * sum(j * u[j]) / sum(u[j]))``. The divisor is positive because ``y[i] << 8
-  > T >= B`` when k and sigma are not negative, so ``u[0] = w[0] > 0``.
+- Centroid: with ``w[j] = max(y[i+j] - Bc, 0)`` for j from -2 to 2, the rise ``r = y[i] -
+  y[i-1]`` (positive at a candidate), the fall ``f = y[i] - y[i+1]`` (not negative) and the outer
+  weights capped at the peak weight, ``v[j] = min(w[j], w[0])`` for j = -2 and 2, the weights are
 
-The limits keep the centroid continuous where two bins tie for the peak. When ``y[i+1]`` equals
-``y[i]``, ``u[-2]`` is 0 from bin i, and from bin i + 1 the weight two bins to its right is 0,
-so both bins give the window ``y[i-1] .. y[i+2]`` as long as the other drops exceed 1/16 of the
-outer weights. A tie broken the other way by rounding then moves the result by a small amount
-only.
+  - ``u[-2] = v[-2] * f / (r + f)`` and ``u[2] = v[2] * r / (r + f)``;
+  - ``u[j] = w[j]`` for j from -1 to 1;
 
-A channel with ``s_c > 0`` (see Adaptive shot counts) shares the outer centroid weights between
-the two sides by the drops instead of limiting them. Such a channel takes fewer shots, so its
-filtered values have flat tops on which the drops next to a tie are often below 1/16 of the outer
-weights. The shared weights keep the centroid continuous at a tie whatever the drops. A channel
-with ``s_c = 0`` keeps the limits above.
+  and ``delta = round(64 * sum(j * u[j]) / sum(u[j]))``.
 
-With the rise ``r = y[i] - y[i-1]`` (positive at a candidate), the fall ``f = y[i] - y[i+1]`` and
-the outer weights capped at the peak weight, ``v[j] = min(w[j], w[0])`` for j = -2 and 2, the
-weights are
-
-- ``u[-2] = v[-2] * f / (r + f)`` and ``u[2] = v[2] * r / (r + f)``;
-- ``u[j] = w[j]`` for j from -1 to 1.
-
-At a tie f is 0, so bin i gives the window ``y[i-1] .. y[i+2]`` with ``u[2] = v[2]``, and bin
-i + 1, whose rise tends to 0, gives the same window. With the cap, ``delta`` lies within -64 to 64.
+The outer weights are shared between the two sides by the drops, so the centroid stays
+continuous where two bins tie for the peak. At a tie f is 0, so bin i gives the window ``y[i-1]
+.. y[i+2]`` with ``u[2] = v[2]``, and bin i + 1, whose rise tends to 0, gives the same window. A
+tie broken the other way by rounding then moves the result by a small amount only. The rule is
+the same for every channel, whatever its shift ``s_c`` (see Adaptive shot counts).
 
 The block evaluates these weights on reduced operands and divides once:
 
