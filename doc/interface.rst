@@ -353,7 +353,7 @@ cycle R + 333,500, where R is the first cycle after release. A window that spans
 never holds more than ``cap`` shots, provided the reset lasts at least one cycle.
 
 ``SAFETY_CAP`` resets to 1,024 and can be lowered but never raised. Its lock bit freezes it until
-reset. A new cap applies to triggers from the third cycle after the write completes. A cap
+reset. A new cap applies to triggers from the fourth cycle after the write completes. A cap
 above 1,024 acts as 1,024. A slot in the cycle right after a fired shot is refused, which
 validation makes impossible for real slots.
 
@@ -795,12 +795,20 @@ below carry the stated fraction bits, and every rounding is written out. ``>>`` 
 value is an arithmetic shift. Division ``/`` is exact rational division, and ``floor`` and
 ``round`` say how its result is made an integer. ``round`` is half away from zero.
 
-A frame's last point comes within 20,000 cycles of its last slot, fired or refused, when
-``spad_off + tdc_bound`` is below 833 cycles and the frame's first slot comes at least one
-dithered interval of its own profile after the previous frame's last slot, as it does between
-frames of one profile. Otherwise the frame's readout can first wait for the previous frame's,
-and the bound does not hold (a one-slot profile B after a short-period profile A in INTERLEAVE,
-for example).
+Frames are processed one at a time, in frame order. A frame's last point comes within 20,000
+cycles of its last slot, fired or refused, when the frame and every earlier frame back to the
+nearest one that closed after the previous frame's trailer, or back to the first frame after
+reset, meet two conditions:
+
+- ``spad_off + tdc_bound`` is below 833 cycles;
+- the frame's first slot comes at least the shortest interval of its own profile (PERIOD_CYC
+  less the dither amplitude) after the previous frame's last slot, as it always does between
+  frames of one profile.
+
+Otherwise a readout can wait for the previous one, and the wait passes on to the frames behind
+it, so the bound does not hold. A one-slot profile B after a short-period profile A in
+INTERLEAVE is an example, and it can delay the next frame of A as well, although that frame
+meets the second condition itself.
 
 Pile-up correction
 ~~~~~~~~~~~~~~~~~~

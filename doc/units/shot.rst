@@ -161,7 +161,9 @@ registered fire, so no adder lies between the RAM and the trigger and gate flops
 - After the reset release every trigger is refused until cycle R + 333,500, where R is the first
   cycle after release.
 - A cap of 0 refuses every trigger. A cap above 1,024 is taken as 1,024.
-- A change of ``safety_cap_i`` applies to triggers from the third cycle after it.
+- A change of ``safety_cap_i`` applies to triggers from the third cycle after it. The register
+  file changes the input in the cycle after the write completes, so a write applies from the
+  fourth cycle after it completes.
 - The limiter counts the fires since the last quiet window (no fire for 333,500 cycles). Older
   fires are out of every later window, and dropping them keeps every compared time stamp younger
   than 2^31 cycles, so the wrapping time stamps never alias.
