@@ -320,9 +320,6 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   every 15-bit fraction below the leading one of every exponent, not every input. The bits below
   those 15 do not enter the result. The model's test of the corrected ambient level at S x U past
   2^31 computes its expected value with the same integer formula as the model.
-- Fine-window share: the review's cases reported 97 to 98% detection agreement before the fix.
-  Our cases with the same description kept 99.36% or more before the fix, and missed only the
-  range target (0.34% to 1.13% of peaks beyond 1/64 bin).
 - `lrp_bgest` forms `in_ready_o` from a copy of the pipeline's advance condition that a keep
   attribute holds apart, because behind the stages' enable tree its path had +48 ps by the layout
   estimate. The unit alone keeps only +156 ps by the estimate, at the output ports of its log2.
@@ -365,12 +362,13 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   counts, the first-UE capture, the UE flags or the injection's fire and refusal, which the unit
   and top-level tests check.
 - Latency: the bound of 20,000 cycles from a frame's last slot to its last point holds only
-  within the scope that the interface specification gives (Processing): a shot window below 833
-  cycles, and a frame whose first slot comes at least one dithered interval of its own profile
-  after the previous frame's last slot. Outside it, for example a one-slot profile after a
-  short-period profile in INTERLEAVE, or a shot window of thousands of cycles, the readout can
-  first wait for the previous frame's and the bound is exceeded. No committed test measures those
-  settings.
+  within the scope that the interface specification gives (Processing). The frame and every
+  earlier frame back to the nearest one that closed after the previous frame's trailer (or to the
+  first after reset) must have a shot window below 833 cycles and a first slot at least the
+  shortest interval of its own profile after the previous frame's last slot. Outside it, for
+  example a one-slot profile after a short-period profile in INTERLEAVE, or a shot window of
+  thousands of cycles, a readout can wait for the previous one, that wait passes on to the frames
+  behind it, and the bound is exceeded. No committed test measures those settings.
 - ECC: the last shot to last point at the long-range setting with SPATIAL at COLS 8 is 19,901
   cycles against the limit of 20,000, 99 cycles of margin, one cycle more than version 1.4 from
   the readout's decode stage.
@@ -555,7 +553,10 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   as a failure one burst behind, never as a pass.
 - The top-level checker does not judge slots within 2 cycles of a SAFETY_CAP write or of the end
   of the refusal after the reset release, so the exact release edge and the cycle from which a new
-  cap applies are checked only by the shot unit tests typed from the specification.
+  cap applies are checked only by the shot unit tests typed from the specification. It also
+  judges the slot 3 cycles after a write by the new cap, which the block applies only from the
+  fourth cycle, so a lowering that would refuse exactly that slot gives a false failure (never a
+  false pass). No committed case has such a slot.
 - The two configuration snapshots (7,312 bits) are held in flops outside the RAM wrapper, because
   acquisition and processing read every field of them in every cycle.
 - The AXI-Stream and AXI write-data outputs pass through the output queues' read multiplexers
