@@ -145,13 +145,8 @@ def peaks_float(channel, c, ambient, variance, snapshot):
             weights = np.maximum(np.array(values) - background, 0.0)
             rise = max(values[2] - values[1], 0.0)
             fall = max(values[2] - values[3], 0.0)
-            if snapshot.shifts[channel]:
-                # shared by the drops
-                weights[0] = min(weights[0], weights[2]) * fall / (rise + fall)
-                weights[4] = min(weights[4], weights[2]) * rise / (rise + fall)
-            else:
-                weights[0] = min(weights[0], 16 * fall)
-                weights[4] = min(weights[4], 16 * rise)
+            weights[0] = min(weights[0], weights[2]) * fall / (rise + fall)
+            weights[4] = min(weights[4], weights[2]) * rise / (rise + fall)
             delta = float(np.dot(np.arange(-2, 3), weights) / weights.sum())
         else:
             delta = 0.5 * (values[3] - values[1]) / (2 * values[2] - values[1] - values[3])

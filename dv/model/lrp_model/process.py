@@ -327,13 +327,13 @@ def neighbourhood(y, i, windowed, background):
     return [int(y[j]) if low <= j < high else background for j in range(i - 2, i + 3)]
 
 
-DROP_BITS = 15  # reduced drops of the shared centroid weights
+DROP_BITS = 15  # reduced drops of the centroid weights
 WEIGHT_BITS = 16  # reduced weights, set by the peak weight
 
 
 def shared_weights(values, background):
-    """U[-2..2] of a channel with s_c > 0: the outer weights shared by the two drops, on operands
-    reduced to 15 and 16 bits."""
+    """U[-2..2]: the outer weights capped at the peak weight and shared by the two drops, on
+    operands reduced to 15 and 16 bits."""
     ym2, ym1, y0, yp1, yp2 = values
     weights = [max(v - background, 0) for v in values]
     weights[0] = min(weights[0], weights[2])
@@ -347,17 +347,11 @@ def shared_weights(values, background):
     return [fall * reduced[0], total * reduced[1], total * reduced[2], total * reduced[3], rise * reduced[4]]
 
 
-def interpolate(values, background, centroid, shared=False):
+def interpolate(values, background, centroid):
     ym2, ym1, y0, yp1, yp2 = values
     if not centroid:
         return round_half_away(Fraction(32 * (yp1 - ym1), 2 * y0 - ym1 - yp1))
-    if shared:
-        weights = shared_weights(values, background)
-    else:
-        weights = [max(v - background, 0) for v in values]
-        # outer weights limited by the drop on the far side, so a tie for the peak keeps one window
-        weights[0] = min(weights[0], 16 * (y0 - yp1))
-        weights[4] = min(weights[4], 16 * (y0 - ym1))
+    weights = shared_weights(values, background)
     return round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)), sum(weights)))
 
 
@@ -412,7 +406,7 @@ def detect(channel, values, snapshot, shots=0):
         if len(echoes) == 4 or int(y[i]) << (AMBIENT_FRACTION - VALUE_FRACTION) <= limit:
             break
         neighbours = neighbourhood(y, i, windowed, carried)
-        delta = interpolate(neighbours, carried, profile.centroid, shift > 0)
+        delta = interpolate(neighbours, carried, profile.centroid)
         height = int(y[i]) - carried
         raw = min(65535, max(0, height) >> VALUE_FRACTION)
         confidence = 255 if sigma == 0 else min(255, (height << 11) // sigma)

@@ -7,6 +7,7 @@ import pytest
 
 from lrp_model import regmap as rm
 from lrp_model.dma import StreamTable, check_load, default_staging
+from lrp_model.estimator import estimate_channel
 from lrp_model.fixed import log2_fixed, round_half_away
 from lrp_model.gen import base_profile, seed_of
 from lrp_model.ingress import Ingress, classify
@@ -218,19 +219,53 @@ def test_peak_rules():
     assert candidates(y, 2, False) == [10, 20]
 
 
+def moment(weights):
+    return round_half_away(Fraction(64 * sum(j * u for j, u in zip(range(-2, 3), weights)), sum(weights)))
+
+
 def test_interpolation():
     assert interpolate([0, 10, 20, 15, 0], 0, False) == 11  # round(160 / 15)
     assert interpolate([0, 5, 10, 5, 0], 0, True) == 0
     assert interpolate([0, 0, 10, 10, 10], 0, True) == 64  # centroid is not limited to half a bin
-    # a tie on the right limits the weight two bins left to 16 times a drop of 0
+    # a tie on the right leaves the weight two bins left no share
     assert interpolate([6, 0, 10, 10, 10], 0, True) == 64
-    assert interpolate([0, 2, 10, 9, 8], 0, True) == round_half_away(Fraction(64 * (-2 + 9 + 2 * 8), 2 + 10 + 9 + 8))
-    assert interpolate([10, 2, 10, 9, 8], 0, True) == round_half_away(Fraction(64 * (-2 * 10 - 2 + 9 + 2 * 8),
-                                                                               10 + 2 + 10 + 9 + 8))
+    # r = 8 and f = 1 share w[2] = 8 as 8 * 8 / 9, where a limit of 16 drops kept all of it (51)
+    assert interpolate([0, 2, 10, 9, 8], 0, True) == moment([0, 9 * 2, 9 * 10, 9 * 9, 8 * 8]) == 48
+    assert interpolate([10, 2, 10, 9, 8], 0, True) == moment([1 * 10, 9 * 2, 9 * 10, 9 * 9, 8 * 8]) == 42
+    # outer weights above the peak weight are capped at it
+    assert interpolate([30, 4, 10, 6, 25], 0, True) == moment([4 * 10, 10 * 4, 10 * 10, 10 * 6, 6 * 10])
     # the plateau gives nearly the same result from either bin of the tie
     left = interpolate([4, 8, 10, 10, 7], 0, True)
     right = interpolate([8, 10, 10, 7, 3], 0, True) + 64
     assert abs(left - right) <= 1
+
+
+def test_centroid_reduced_operands():
+    # r = 36,000 and f = 13 lose one bit (18,000 and 6), and the weights, capped at w[0] = 200,000,
+    # lose two, so d = 18,006. Unreduced the formula gives 36, and the limits of 16 drops gave 47.
+    values = [404000, 168000, 204000, 203987, 304000]
+    reduced = [6 * 50000, 18006 * 41000, 18006 * 50000, 18006 * 49996, 18000 * 50000]
+    assert interpolate(values, 4000, True) == moment(reduced) == 37
+
+
+def test_centroid_shares_at_every_shift():
+    # Bc = 0 and one tap of 1, so y = h << 8 and no operand is reduced
+    profile = base_profile(centroid=1, threshold_k=0)
+    h = np.zeros(1024, dtype=np.int64)
+    h[498:503] = [30, 20, 40, 39, 36]
+    y = [v << 8 for v in (30, 20, 40, 39, 36)]
+    rise, fall = y[2] - y[1], y[2] - y[3]
+    expected = moment([fall * y[0], (rise + fall) * y[1], (rise + fall) * y[2], (rise + fall) * y[3], rise * y[4]])
+    assert expected == 40  # the limits of 16 drops gave 25
+    exact = (-2 * y[0] * fall / (rise + fall) - y[1] + y[3] + 2 * y[4] * rise / (rise + fall)) / (
+        y[0] * fall / (rise + fall) + y[1] + y[2] + y[3] + y[4] * rise / (rise + fall))
+    for shift in (0, 3):
+        snapshot = replace(coarse_snapshot(profile, [1]), shifts=(shift,) * 64)
+        echo = next(e for e in process_channel(0, h, snapshot, 64, 0, False) if e.bin == 500)
+        assert echo.delta == expected
+        assert echo.distance == (500 * 64 + expected + 32) << 3
+        estimate = next(e for e in estimate_channel(0, h, snapshot, 64, 0) if e[0] == 500)
+        assert estimate[1] == pytest.approx(((500 + exact) * 64 + 32) * 8, abs=1e-6)
 
 
 def test_distance_coarse_and_windowed():

@@ -103,9 +103,16 @@ def reference_channel(h, profile, taps, centre, shots, offset, windows, out_of_w
         n = [y[j] if low <= j < high else bc for j in range(i - 2, i + 3)]
         if profile.centroid:
             wts = [max(v - bc, 0) for v in n]
-            wts[0] = min(wts[0], 16 * (n[2] - n[3]))
-            wts[4] = min(wts[4], 16 * (n[2] - n[1]))
-            delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), wts)), sum(wts)))
+            wts[0] = min(wts[0], wts[2])
+            wts[4] = min(wts[4], wts[2])
+            r, f = n[2] - n[1], n[2] - n[3]
+            while r >= 1 << 15 or f >= 1 << 15:
+                r, f = r // 2, f // 2
+            while wts[2] >= 1 << 16:
+                wts = [w // 2 for w in wts]
+            d = r + f
+            u = [f * wts[0], d * wts[1], d * wts[2], d * wts[3], r * wts[4]]
+            delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), u)), sum(u)))
         else:
             delta = round_half_away(Fraction(32 * (n[3] - n[1]), 2 * n[2] - n[1] - n[3]))
         p = i - centre
