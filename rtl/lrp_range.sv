@@ -25,14 +25,12 @@ module lrp_range
   localparam int unsigned HighWidth = DiffWidth - LowWidth;
   localparam int unsigned WeightWidth = FilteredWidth;  // max(y - Bc, 0) is below 2**40
   localparam int unsigned DeltaDividendWidth = WeightWidth + 2 + SubBinFracBits;
-  localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;  // five weights
-  localparam int unsigned DivisorLowWidth = DeltaDivisorWidth / 2;
-  localparam int unsigned DivisorHighWidth = DeltaDivisorWidth - DivisorLowWidth;
+  localparam int unsigned DeltaDivisorWidth = WeightWidth + 3;
   localparam int unsigned NumeratorWidth = DeltaDividendWidth + 1;  // signed
   localparam int unsigned ConfidenceFracBits = 11;  // 1/8 sigma on a sigma with 16 fraction bits
   localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits;
-  localparam int unsigned DeltaQuotientBits = 8;  // the delta quotient is at most 128
-  localparam int unsigned DeltaWidth = SubBinFracBits + 4;  // signed, -128 to 128 plus offset
+  localparam int unsigned DeltaQuotientBits = 8;  // the delta quotient is at most 64
+  localparam int unsigned DeltaWidth = SubBinFracBits + 4;  // signed, -64 to 64 plus offset
   localparam int unsigned LocalBinWidth = BinWidth + 2;  // signed bin less the kernel centre
   localparam int unsigned BaseWidth = LocalBinWidth + SubBinFracBits + 1;
   localparam int unsigned MaxShift = 7;
@@ -40,7 +38,6 @@ module lrp_range
   localparam int unsigned TotalWidth = ScaledWidth + 2;
   localparam int unsigned TrackShiftWidth = OffsetWidth + 1;  // o_t << 6 of an offset
   localparam int unsigned ParabolicScale = 5;  // 32 = 2**5
-  localparam int unsigned LimitShift = 4;  // outer centroid weights at most 16 drops
   localparam int unsigned DropBits = 15;  // reduced drops of the shared weights
   localparam int unsigned ReducedWidth = 16;  // reduced weights, set by the peak weight
   localparam int unsigned ReductionWidth = $clog2(DiffWidth);
@@ -142,8 +139,8 @@ module lrp_range
     weight_t [NeighbourCount-1:0] weight;
   } difference_stage_t;
 
-  // A channel with s_c > 0 shares the outer centroid weights by the drops. Its outer weights are
-  // capped at the peak weight here, and the drops and weights are reduced a stage later.
+  // The outer weights are capped at the peak weight here, and the drops and weights are reduced a
+  // stage later.
   typedef struct packed {
     item_t                        item;
     interp_e                      interp;
@@ -153,7 +150,6 @@ module lrp_range
     difference_t                  fall;
     difference_t                  slope;
     weight_t [NeighbourCount-1:0] weight;
-    logic                         shared;
     reduction_t                   drop_shift;    // fewest bits that bring both drops below 2^15
     reduction_t                   weight_shift;  // fewest bits that bring w[0] below 2^16
   } limit_stage_t;
@@ -167,11 +163,6 @@ module lrp_range
     weight_t                              peak_weight;
     numerator_t                           numerator;
     denominator_t                         denominator;
-    logic signed [DiffWidth:0]            moment_inner;    // w[1] - w[-1]
-    logic signed [DiffWidth:0]            moment_outer;    // w[2] - w[-2]
-    logic [WeightWidth:0]                 weight_low;      // w[-2] + w[-1]
-    logic [WeightWidth:0]                 weight_high;     // w[1] + w[2]
-    logic                                 shared;
     reduced_drop_t                        rise_reduced;
     reduced_drop_t                        fall_reduced;
     reduced_weight_t [NeighbourCount-1:0] weight_reduced;
@@ -186,28 +177,25 @@ module lrp_range
     weight_t                           peak_weight;
     numerator_t                        numerator;
     denominator_t                      denominator;
-    logic                              shared;
     shared_half_t [NeighbourCount-1:0] shared_low;   // U[-2] .. U[2] by bits 7:0 of w'[j]
     shared_half_t [NeighbourCount-1:0] shared_high;  // the same by bits 15:8
   } centroid_stage_t;
 
   typedef struct packed {
-    item_t                       item;
-    sigma_t                      sigma;
-    local_bin_t                  local_bin;
-    intensity_t                  intensity;
-    weight_t                     peak_weight;
-    numerator_t                  numerator;
-    logic                        add_peak;          // the divisor still lacks the peak weight
-    logic [DivisorLowWidth:0]    denominator_low;   // low half of the sum with its carry
-    logic [DivisorHighWidth-1:0] denominator_high;  // high half before the peak weight
-    logic                        shared;
-    half_sum_t                   moment_low;        // sum(j * U[j]) of the low halves
-    half_sum_t                   moment_high;       // the same of the high halves
-    half_sum_t                   negated_low;       // -sum(j * U[j]) of the low halves
-    half_sum_t                   negated_high;
-    half_sum_t                   total_low;         // sum(U[j]) of the low halves
-    half_sum_t                   total_high;
+    item_t        item;
+    interp_e      interp;
+    sigma_t       sigma;
+    local_bin_t   local_bin;
+    intensity_t   intensity;
+    weight_t      peak_weight;
+    numerator_t   numerator;
+    denominator_t denominator;
+    half_sum_t    moment_low;    // sum(j * U[j]) of the low halves
+    half_sum_t    moment_high;   // the same of the high halves
+    half_sum_t    negated_low;   // -sum(j * U[j]) of the low halves
+    half_sum_t    negated_high;
+    half_sum_t    total_low;     // sum(U[j]) of the low halves
+    half_sum_t    total_high;
   } select_stage_t;
 
   // Magnitude and divide stages
@@ -547,16 +535,6 @@ module lrp_range
     end
   end
 
-  // OUTER WEIGHT LIMITS
-  // w[-2] is held to 16 (y[i] - y[i+1]) and w[2] to 16 (y[i] - y[i-1]). At a tie of y[i] and
-  // y[i+1] either bin then sees the window y[i-1] .. y[i+2], so the centroid does not move when
-  // the tie is broken the other way.
-  function automatic weight_t limited(weight_t weight, difference_t drop);
-    logic [DiffWidth+LimitShift-1:0] scaled;
-    scaled = (DiffWidth + LimitShift)'($unsigned(drop)) << LimitShift;
-    return scaled < (DiffWidth + LimitShift)'(weight) ? WeightWidth'(scaled) : weight;
-  endfunction
-
   // SHARED WEIGHT REDUCTION
   // Right shift that brings a non-negative value below 2^bits, from its leading one
   function automatic reduction_t reduction(logic [DiffWidth-1:0] value, int unsigned bits);
@@ -585,15 +563,9 @@ module lrp_range
     limit_d.fall = difference_q.fall;
     limit_d.slope = difference_q.slope;
     limit_d.weight = difference_q.weight;
-    limit_d.shared = difference_q.interp == InterpCentroid && difference_q.item.shift != '0;
-    if (limit_d.shared) begin
-      limit_d.weight[PeakIndex-2] = capped(difference_q.weight[PeakIndex-2], peak_weight);
-      limit_d.weight[PeakIndex+2] = capped(difference_q.weight[PeakIndex+2], peak_weight);
-    end else begin
-      limit_d.weight[PeakIndex-2] = limited(difference_q.weight[PeakIndex-2], difference_q.fall);
-      limit_d.weight[PeakIndex+2] = limited(difference_q.weight[PeakIndex+2], difference_q.rise);
-    end
-    limit_d.drop_shift   = reduction($unsigned(difference_q.rise | difference_q.fall), DropBits);
+    limit_d.weight[PeakIndex-2] = capped(difference_q.weight[PeakIndex-2], peak_weight);
+    limit_d.weight[PeakIndex+2] = capped(difference_q.weight[PeakIndex+2], peak_weight);
+    limit_d.drop_shift = reduction($unsigned(difference_q.rise | difference_q.fall), DropBits);
     limit_d.weight_shift = reduction({1'b0, peak_weight}, ReducedWidth);
   end
 
@@ -608,18 +580,9 @@ module lrp_range
     partial_d.peak_weight = peak_weight;
     partial_d.numerator = NumeratorWidth'(limit_q.slope) <<< ParabolicScale;
     partial_d.denominator = DeltaDivisorWidth'(limit_q.rise) + DeltaDivisorWidth'(limit_q.fall);
-    partial_d.moment_inner = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+1]})
-        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-1]});
-    partial_d.moment_outer = (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex+2]})
-        - (DiffWidth + 1)'({1'b0, limit_q.weight[PeakIndex-2]});
-    partial_d.weight_low = (WeightWidth + 1)'(limit_q.weight[PeakIndex-2])
-        + (WeightWidth + 1)'(limit_q.weight[PeakIndex-1]);
-    partial_d.weight_high = (WeightWidth + 1)'(limit_q.weight[PeakIndex+1])
-        + (WeightWidth + 1)'(limit_q.weight[PeakIndex+2]);
     partial_d.intensity = (peak_weight >> ValueFracBits) > WeightWidth'(CountMax)
         ? IntensityWidth'(CountMax) : IntensityWidth'(peak_weight >> ValueFracBits);
 
-    partial_d.shared = limit_q.shared;
     partial_d.rise_reduced = reduced_drop_t'($unsigned(limit_q.rise) >> limit_q.drop_shift);
     partial_d.fall_reduced = reduced_drop_t'($unsigned(limit_q.fall) >> limit_q.drop_shift);
     for (int n = 0; n < NeighbourCount; n++) begin
@@ -650,24 +613,16 @@ module lrp_range
   // CENTROID SUMS
   always_comb begin
     reduced_weight_t [NeighbourCount-1:0] multiplier;  // f', d, d, d, r'
-    centroid_d.item        = partial_q.item;
-    centroid_d.interp      = partial_q.interp;
-    centroid_d.sigma       = partial_q.sigma;
-    centroid_d.local_bin   = partial_q.local_bin;
-    centroid_d.intensity   = partial_q.intensity;
-    centroid_d.peak_weight = partial_q.peak_weight;
-    if (partial_q.interp == InterpCentroid) begin
-      centroid_d.numerator = NumeratorWidth'(partial_q.moment_inner) +
-          (NumeratorWidth'(partial_q.moment_outer) <<< 1);
-      centroid_d.denominator = DeltaDivisorWidth'(partial_q.weight_low) +
-          DeltaDivisorWidth'(partial_q.weight_high);
-    end else begin
-      centroid_d.numerator   = partial_q.numerator;
-      centroid_d.denominator = partial_q.denominator;
-    end
+    centroid_d.item         = partial_q.item;
+    centroid_d.interp       = partial_q.interp;
+    centroid_d.sigma        = partial_q.sigma;
+    centroid_d.local_bin    = partial_q.local_bin;
+    centroid_d.intensity    = partial_q.intensity;
+    centroid_d.peak_weight  = partial_q.peak_weight;
+    centroid_d.numerator    = partial_q.numerator;
+    centroid_d.denominator  = partial_q.denominator;
 
     // Shared weight products in 16 x 8 halves
-    centroid_d.shared = partial_q.shared;
     multiplier[PeakIndex-2] = ReducedWidth'(partial_q.fall_reduced);
     multiplier[PeakIndex+2] = ReducedWidth'(partial_q.rise_reduced);
     for (int k = 0; k < InnerCount; k++) begin
@@ -682,8 +637,6 @@ module lrp_range
   end
 
   // SELECT
-  // The centroid divisor adds the peak weight in halves. The low half and its carry are
-  // registered here, and the magnitude stage adds the high half.
   function automatic half_sum_t half_moment(shared_half_t [NeighbourCount-1:0] half);
     return HalfSumWidth'(half[PeakIndex+1]) - HalfSumWidth'(half[PeakIndex-1])
         + (HalfSumWidth'(half[PeakIndex+2]) <<< 1) - (HalfSumWidth'(half[PeakIndex-2]) <<< 1);
@@ -704,26 +657,16 @@ module lrp_range
   endfunction
 
   always_comb begin
-    logic [DivisorLowWidth-1:0] addend_low;
     select_d.item = centroid_q.item;
+    select_d.interp = centroid_q.interp;
     select_d.sigma = centroid_q.sigma;
     select_d.local_bin = centroid_q.local_bin;
     select_d.intensity = centroid_q.intensity;
     select_d.peak_weight = centroid_q.peak_weight;
-    select_d.add_peak = centroid_q.interp == InterpCentroid;
-    if (centroid_q.interp == InterpCentroid) begin
-      select_d.numerator = centroid_q.numerator <<< SubBinFracBits;
-      addend_low = DivisorLowWidth'(centroid_q.peak_weight);
-    end else begin
-      select_d.numerator = centroid_q.numerator;
-      addend_low = '0;
-    end
-    select_d.denominator_low = (DivisorLowWidth + 1)'(centroid_q.denominator[DivisorLowWidth-1:0])
-        + (DivisorLowWidth + 1)'(addend_low);
-    select_d.denominator_high = centroid_q.denominator[DeltaDivisorWidth-1:DivisorLowWidth];
+    select_d.numerator = centroid_q.numerator;
+    select_d.denominator = centroid_q.denominator;
 
     // Shared weight sums, kept in halves until the magnitude stage
-    select_d.shared = centroid_q.shared;
     select_d.moment_low = half_moment(centroid_q.shared_low);
     select_d.moment_high = half_moment(centroid_q.shared_high);
     select_d.negated_low = half_negated(centroid_q.shared_low);
@@ -740,16 +683,10 @@ module lrp_range
   endfunction
 
   always_comb begin
-    logic [DivisorHighWidth-1:0] addend_high;
-    logic [DivisorHighWidth-1:0] high;
-    shared_sum_t shared_moment;
-    shared_sum_t shared_negated;
-    shared_sum_t shared_magnitude;
+    shared_sum_t  shared_moment;
+    shared_sum_t  shared_negated;
+    shared_sum_t  shared_magnitude;
     denominator_t shared_total;
-    addend_high = select_q.add_peak ? DivisorHighWidth'(select_q.peak_weight >> DivisorLowWidth) :
-        '0;
-    high = select_q.denominator_high + addend_high +
-        DivisorHighWidth'(select_q.denominator_low[DivisorLowWidth]);
     magnitude_d.item = select_q.item;
     magnitude_d.sigma = select_q.sigma;
     magnitude_d.local_bin = select_q.local_bin;
@@ -760,12 +697,12 @@ module lrp_range
     shared_magnitude = shared_moment < 0 ? shared_negated : shared_moment;
     shared_total = DeltaDivisorWidth'($unsigned(select_q.total_low)) +
         (DeltaDivisorWidth'($unsigned(select_q.total_high)) << QuarterWidth);
-    if (select_q.shared) begin
+    if (select_q.interp == InterpCentroid) begin
       magnitude_d.denominator = shared_total;
       magnitude_d.negative = shared_moment < 0;
       magnitude_d.magnitude = DeltaDividendWidth'($unsigned(shared_magnitude)) << SubBinFracBits;
     end else begin
-      magnitude_d.denominator = {high, select_q.denominator_low[DivisorLowWidth-1:0]};
+      magnitude_d.denominator = select_q.denominator;
       magnitude_d.negative = select_q.numerator < 0;
       magnitude_d.magnitude = DeltaDividendWidth'(select_q.numerator < 0 ? -select_q.numerator :
           select_q.numerator);
@@ -979,12 +916,11 @@ module lrp_range
   assign limit_fits = limit_drops < (1 << DropBits) &&
       (limit_q.weight[PeakIndex] >> limit_q.weight_shift) < (1 << ReducedWidth);
 
-  `LRP_ASSERT(ReducedFit,
-              valid_q[StageLimit] && limit_q.item.kind == ItemEcho && limit_q.shared |-> limit_fits,
+  `LRP_ASSERT(ReducedFit, valid_q[StageLimit] && limit_q.item.kind == ItemEcho |-> limit_fits,
               clk_i, rst_ni)
   `LRP_ASSERT(
       SharedDivisorPositive,
-      valid_q[StagePartial] && partial_q.item.kind == ItemEcho && partial_q.shared |-> drop_sum_q[1] != '0 && partial_q.weight_reduced[PeakIndex] != '0,
+      valid_q[StagePartial] && partial_q.item.kind == ItemEcho && partial_q.interp == InterpCentroid |-> drop_sum_q[1] != '0 && partial_q.weight_reduced[PeakIndex] != '0,
       clk_i, rst_ni)
 
   // The distance stage sees the frame's offset exactly, unless the ingress aligned the channel.
