@@ -106,8 +106,9 @@ def float_echoes(hist, pileup, centroid):
         hood = [y[j] if 0 <= j < NUM_BINS else background for j in range(i - 2, i + 3)]
         if centroid:
             weights = np.maximum(np.array(hood) - background, 0.0)
-            weights[0] = min(weights[0], ranging.LIMIT_SCALE * (hood[2] - hood[3]))
-            weights[4] = min(weights[4], ranging.LIMIT_SCALE * (hood[2] - hood[1]))
+            rise, fall = hood[2] - hood[1], hood[2] - hood[3]
+            weights[0] = min(weights[0], weights[2]) * fall / (rise + fall)
+            weights[4] = min(weights[4], weights[2]) * rise / (rise + fall)
             delta = float(np.dot(np.arange(-2, 3), weights) / weights.sum())
         else:
             delta = 0.5 * (hood[3] - hood[1]) / (2 * hood[2] - hood[1] - hood[3])

@@ -12,9 +12,9 @@ FILTERED_MIN = -(1 << 39)
 FILTERED_MAX = (1 << 39) - 1
 SIGMA_MAX = (1 << 35) - 1
 DISTANCE_MAX = (1 << 20) - 1
-LIMIT_SCALE = 16  # outer centroid weights at most 16 drops of the peak
 DROP_BITS = 15  # reduced drops of the shared weights
 WEIGHT_BITS = 16  # reduced weights, set by the peak weight
+CENTROID_DELTA_MAX = 64
 POSITION_MAX = (1 << 14) - 1
 INTENSITY_MAX = 65535
 COUNT_MAX = 65535
@@ -48,8 +48,8 @@ def reduction(value, bits):
 
 
 def shared_weights(hood, background):
-    """U[-2..2] of a channel with s_c > 0: outer weights capped at the peak weight and shared by
-    the drops, on drops reduced to 15 bits and weights reduced to 16 bits."""
+    """U[-2..2] of a centroid echo: outer weights capped at the peak weight and shared by the
+    drops, on drops reduced to 15 bits and weights reduced to 16 bits."""
     weights = [max(v - background, 0) for v in hood]
     weights[0] = min(weights[0], weights[2])
     weights[4] = min(weights[4], weights[2])
@@ -63,10 +63,6 @@ def shared_weights(hood, background):
             rise * reduced[4]]
 
 
-def channel_shift(frame, item):
-    return frame.get("shifts", [0] * NUM_CHANNELS)[item["channel"]]
-
-
 def point(frame, item):
     hood, background, sigma = item["hood"], item["background"], item["sigma"]
     peak = hood[2]
@@ -74,14 +70,11 @@ def point(frame, item):
         delta = round_half_away(Fraction(32 * (hood[3] - hood[1]),
                                          2 * peak - hood[1] - hood[3]))
     else:
-        if channel_shift(frame, item):
-            weights = shared_weights(hood, background)
-        else:
-            weights = [max(v - background, 0) for v in hood]
-            weights[0] = min(weights[0], LIMIT_SCALE * (peak - hood[3]))
-            weights[4] = min(weights[4], LIMIT_SCALE * (peak - hood[1]))
+        weights = shared_weights(hood, background)
         delta = round_half_away(Fraction(64 * sum(j * w for j, w in zip(range(-2, 3), weights)),
                                          sum(weights)))
+        if abs(delta) > CENTROID_DELTA_MAX:
+            raise SystemExit(f"model: centroid delta {delta} beyond {CENTROID_DELTA_MAX}")
     p = item["bin"] - frame["centre"]
     offset = frame["offsets"][item["channel"]]
     if item["windowed"]:
@@ -113,6 +106,10 @@ def assign_shots(rng, frame, plan):
     else:
         frame["counts"] = draw_counts(rng)
         frame["shifts"] = draw_shifts(rng, frame["index"])
+    if plan.get("half_shifted"):
+        # Even channels unshifted, odd ones on shifts 1 to 7
+        frame["shifts"] = [0 if channel % 2 == 0 else 1 + (channel // 2) % (NUM_SHIFTS - 1)
+                           for channel in range(NUM_CHANNELS)]
 
 
 def scaled_intensity(intensity, shift, counts):
@@ -158,18 +155,26 @@ def shared_corners(item):
         corners.add("weights whole")
     if weights[0] > weights[2] or weights[4] > weights[2]:
         corners.add("outer weight capped")
+    if weights[0] == weights[2] or weights[4] == weights[2]:
+        corners.add("outer weight at the peak weight")
     if (rise | fall) >> reduction(rise | fall, DROP_BITS) and not rise >> reduction(rise | fall,
                                                                                     DROP_BITS):
         corners.add("rise reduced to 0")
+    if max(rise, fall) == (1 << DROP_BITS) - 1:
+        corners.add("largest whole drop")
+    if max(rise, fall) == 1 << DROP_BITS:
+        corners.add("smallest reduced drop")
+    if weights[2] == (1 << WEIGHT_BITS) - 1:
+        corners.add("largest whole peak weight")
+    if weights[2] == 1 << WEIGHT_BITS:
+        corners.add("smallest reduced peak weight")
     return corners
 
 
-def limit_acts(item):
-    """True when an outer centroid weight is cut by its limit."""
-    hood, background = item["hood"], item["background"]
-    peak = hood[2]
-    return (max(hood[0] - background, 0) > LIMIT_SCALE * (peak - hood[3])
-            or max(hood[4] - background, 0) > LIMIT_SCALE * (peak - hood[1]))
+SHARED_CORNERS = {"tie", "drops reduced", "weights reduced", "weights whole",
+                  "outer weight capped", "outer weight at the peak weight", "rise reduced to 0",
+                  "largest whole drop", "smallest reduced drop", "largest whole peak weight",
+                  "smallest reduced peak weight"}
 
 
 # ECHO SHAPES
@@ -246,14 +251,15 @@ def echo_halfway(rng, stats):
 
 
 def echo_tie(rng, stats):
-    """A Gaussian whose peak ties or nearly ties one neighbour, so one outer weight is limited."""
+    """A Gaussian whose peak ties or nearly ties one neighbour, so one outer weight takes almost
+    all or almost none of its share."""
     hood, background, _ = echo_gaussian(rng, stats)
     drop = int(rng.choice([0, 1, int(rng.integers(2, 1 << 12))]))
     if rng.random() < 0.5:
-        # Tie on the right: w[-2] is limited by 16 (y[i] - y[i+1]).
+        # Tie or near tie on the right, u[-2] near 0
         hood[3] = hood[2] - drop
     else:
-        # Near tie on the left: w[2] is limited by 16 (y[i] - y[i-1]).
+        # Near tie on the left, u[2] near 0
         hood[1] = hood[2] - max(1, drop)
     if valid_echo(hood, background):
         return hood, background, ("tie", None)
@@ -275,8 +281,27 @@ def echo_flat(rng, stats):
     return hood, background, ("flat", None)
 
 
+def echo_edge(rng, stats):
+    """Drops and peak weight on either side of their reduction, and outer values equal to the
+    peak or just above it."""
+    while True:
+        peak = int(rng.integers(-(1 << 36), 1 << 36))
+        weight = int(rng.choice([(1 << WEIGHT_BITS) - 1, 1 << WEIGHT_BITS,
+                                 int(rng.integers(1, 1 << 30))]))
+        edges = [(1 << DROP_BITS) - 1, 1 << DROP_BITS]
+        rise = int(rng.choice(edges + [1, int(rng.integers(1, 1 << 20))]))
+        fall = int(rng.choice(edges + [0, int(rng.integers(0, 1 << 20))]))
+        outer = [peak - int(rng.integers(0, 1 << 20)) for _ in range(2)]
+        for side in (0, 1):
+            outer[side] = int(rng.choice([peak, peak + 1, outer[side]]))
+        hood = [outer[0], peak - rise, peak, peak - fall, outer[1]]
+        background = peak - weight
+        if valid_echo(hood, background):
+            return hood, background, ("edge", None)
+
+
 SHAPES = [echo_parabola, echo_gaussian, echo_extreme, echo_outside, echo_halfway, echo_tie,
-          echo_flat]
+          echo_flat, echo_edge]
 
 
 def echo_with_intensity(rng, intensity):
@@ -402,7 +427,6 @@ def make_frame(rng, index, plan, shots_rng):
         frame["channels"].append({"channel": channel, "windowed": windowed, "echoes": echoes,
                                   "saturated": bool(rng.random() < 0.3),
                                   "pileup": bool(rng.random() < 0.3)})
-    # the shifts decide the centroid form, so they are known before any offset is aimed
     assign_shots(shots_rng, frame, plan)
     if "targets" in plan:
         # Pick each channel's zero offset so its first echo lands exactly on a clamp edge.
@@ -437,7 +461,7 @@ PLANS = [
     {"shapes": [1], "interp": 1, "echoes": 4},
     {"shapes": [4], "interp": 0},
     {"shapes": [2, 3], "interp": 1},
-    {"shapes": [5], "interp": 1, "echoes": 4},
+    {"shapes": [5], "interp": 1, "echoes": 4, "half_shifted": True},
     {"shapes": [2, 3], "interp": 0},
     {"shapes": [0, 1], "bin": 1, "centre": 15, "offset": -(1 << 15), "windowed": False},
     {"shapes": [0, 1], "bin": 1022, "bin_shift": 7, "offset": (1 << 15) - 1, "windowed": False},
@@ -446,7 +470,8 @@ PLANS = [
      "bin": 300, "centre": 0, "targets": [-1, 0, 1]},
     {"shapes": [0, 1], "channels": 12, "echoes": 1, "windowed": False, "bin_shift": 4,
      "bin": 1022, "centre": 0, "targets": [DISTANCE_MAX - 1, DISTANCE_MAX, DISTANCE_MAX + 1]},
-    {"shapes": [6], "interp": 1, "channels": 32, "echoes": 4},
+    {"shapes": [6], "interp": 1, "channels": 32, "echoes": 4, "half_shifted": True},
+    {"shapes": [7], "interp": 1, "channels": 32, "echoes": 4, "half_shifted": True},
 ]
 
 
@@ -484,7 +509,7 @@ def main():
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
 
-    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5, 6]}] * max(0, args.frames - len(PLANS))
+    plans = PLANS + [{"shapes": [0, 1, 2, 3, 4, 5, 6, 7]}] * max(0, args.frames - len(PLANS))
     if args.full:
         plans = [{"shapes": [0, 1, 2, 3, 4, 5], "channels": 64, "echoes": 4}] * args.frames
     else:
@@ -505,8 +530,8 @@ def main():
             ue_channels += channel["ue"]
     configs, channel_lines, items, expected = [], [], [], []
     scale_seen = set()
-    shared_seen = set()
-    stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0, "limited": 0,
+    shared_seen = {False: set(), True: set()}  # by s_c > 0
+    stats = {"echoes": 0, "negative": 0, "saturated": 0, "position_edges": 0,
              "aligned": 0, "aligned_edges": 0,
              "worst_parabola": 0.0,
              "worst_gaussian": 0.0, "deltas": set()}
@@ -560,10 +585,8 @@ def main():
                 stats["aligned"] += aligned(frame, echo)
                 stats["aligned_edges"] += aligned(frame, echo) and position in (0, POSITION_MAX)
                 stats["deltas"].add(delta)
-                if frame["interp"] == 1 and shift:
-                    shared_seen |= shared_corners(echo)
-                else:
-                    stats["limited"] += frame["interp"] == 1 and limit_acts(echo)
+                if frame["interp"] == 1:
+                    shared_seen[shift > 0] |= shared_corners(echo)
                 kind, truth = echo["truth"]
                 if kind == "parabola" and frame["interp"] == 0:
                     stats["worst_parabola"] = max(stats["worst_parabola"],
@@ -594,13 +617,12 @@ def main():
 
     # A parabola sampled on integer bins gives its vertex back to within the rounding of the
     # samples, so the fixed-point delta must sit within one step of 1/64 bin of the truth.
-    if any(frame["interp"] == 1 for frame in frames) and not stats["limited"]:
-        raise SystemExit("model: no centroid had a limited outer weight")
     if not args.full:
-        wanted = {"tie", "drops reduced", "weights reduced", "weights whole", "outer weight capped",
-                  "rise reduced to 0"}
-        if wanted - shared_seen:
-            raise SystemExit(f"model: shared centroid corners not reached: {sorted(wanted - shared_seen)}")
+        for shifted, name in ((False, "s_c = 0"), (True, "s_c > 0")):
+            missing = SHARED_CORNERS - shared_seen[shifted]
+            if missing:
+                raise SystemExit(f"model: shared centroid corners not reached at {name}: "
+                                 f"{sorted(missing)}")
         wanted = {"unscaled", "unscaled without shots", "no shots", "saturated",
                   "I at its maximum saturated", "whole quotient from an inexact ratio",
                   "exactly the maximum", "scaled", "ratio of one", "ratio below one"}
@@ -620,8 +642,8 @@ def main():
         handle.write(f"{len(configs)} {len(items)} {len(expected)}\n")
     print(f"model: {len(frames)} frames, {stats['echoes']} echoes, {stats['negative']} negative "
           f"and {stats['saturated']} saturating distances, {stats['position_edges']} positions on "
-          f"a clamp, {stats['limited']} centroids with a limited outer weight, delta from {min(stats['deltas'])} to "
-          f"{max(stats['deltas'])}, shared centroid corners {len(shared_seen)}, parabolic vertex error at most "
+          f"a clamp, delta from {min(stats['deltas'])} to {max(stats['deltas'])}, shared centroid "
+          f"corners {len(shared_seen[False])} at s_c = 0 and {len(shared_seen[True])} above, parabolic vertex error at most "
           f"{stats['worst_parabola'] * 64:.3f}/64 bin, {stats['aligned']} aligned echoes "
           f"({stats['aligned_edges']} with the position on a clamp), ratio method checked on "
           f"{method_checks} triples")
