@@ -44,21 +44,17 @@ Pipeline
    * - difference
      - high 21 bits of the same differences, the weights ``w[j] = max(y[i+j] - Bc, 0)``
    * - limit
-     - outer centroid weights held to 16 times the drop on the far side of the peak, or capped
-       at the peak weight when the weights are shared, and the shifts that reduce the drops and
-       weights
+     - outer centroid weights capped at the peak weight, and the shifts that reduce the drops
+       and weights
    * - partial
-     - parabolic numerator and divisor, centroid partial sums, intensity, the reduced drops and
-       weights and ``r' + f'``
+     - parabolic numerator and divisor, intensity, the reduced drops and weights and ``r' + f'``
    * - centroid
-     - centroid moment ``sum(j * w[j])`` and four of the five weights, the five products
-       ``U[j]`` of the shared weights, each in two 16 x 8 halves
+     - the five products ``U[j]`` of the shared weights, each in two 16 x 8 halves
    * - select
-     - centroid scale by 64, low half of the fifth weight's add with its carry, choice by the
-       profile's method, and the sums of the shared weights over each set of halves
+     - the sums of the shared weights over each set of halves
    * - magnitude
-     - sign and magnitude of the numerator, high half of the fifth weight's add, or the shared
-       sums joined from their halves
+     - the shared sums joined from their halves, and the sign and magnitude of the delta
+       dividend, chosen by the profile's method
    * - divide
      - the delta and confidence divisions, 53 cycles, and the intensity ratio when the echo
        needs a new one
@@ -97,8 +93,8 @@ shift.
      - bits
      - cycles
    * - delta
-     - ``|32 (y[i+1] - y[i-1])|``, ``|64 sum(j u[j])|`` or ``|64 sum(j U[j])|``
-     - ``2 y[i] - y[i-1] - y[i+1]``, ``sum(u[j])`` or ``sum(U[j])``
+     - ``|32 (y[i+1] - y[i-1])|`` or ``|64 sum(j U[j])|``
+     - ``2 y[i] - y[i-1] - y[i+1]`` or ``sum(U[j])``
      - 48 / 43
      - 16
    * - confidence
@@ -112,11 +108,12 @@ shift.
      - 48 / 16
      - 48
 
-The delta quotient is at most 128, so the delta division is a restoring loop of eight steps
-in ``lrp_range_divide`` rather than an ``lrp_divider``. Its remainder starts at the dividend
-shifted right by 8, which is below the divisor (asserted), and each step brings in one of the 8
-low dividend bits. A step takes two cycles, because its 44-bit subtract is split into halves with
-the borrow registered between them. The confidence division uses an ``lrp_divider``.
+The delta quotient is at most 64, so the delta division is a restoring loop of eight steps in
+``lrp_range_divide`` rather than an ``lrp_divider``. Seven steps would be enough, and the eighth is
+kept so that the loop, its bound and its cycle counts stay as they are. Its remainder starts at the
+dividend shifted right by 8, which is below the divisor (asserted), and each step brings in one of
+the 8 low dividend bits. A step takes two cycles, because its 44-bit subtract is split into halves
+with the borrow registered between them. The confidence division uses an ``lrp_divider``.
 
 .. list-table:: Ports of ``lrp_range_divide``
    :header-rows: 1
@@ -163,22 +160,12 @@ time on which the ingress places windows (see the interface specification, Zoom 
 Shared centroid weights
 -----------------------
 
-A channel with ``s_c > 0`` shares the outer centroid weights by the two drops, ``u[-2] = v[-2]
-f / (r + f)`` and ``u[2] = v[2] r / (r + f)`` with the outer weights capped at the peak weight
-(see the interface specification, Interpolation). Every other echo keeps the limits at 16 drops,
-so a frame with ADAPT OFF gives the results of release 1.2.
-
-We added the form because the limits failed at 16 selected shots. There the histograms hold a
-few counts per bin, and the dead-time correction makes two five-bin sums of the filtered values
-equal in exact arithmetic (for example 16 ln(9/3) and 16 ln(3/1)), so two neighbouring bins tie.
-Each corrected value is rounded to 1/256 count on its own, which breaks the tie by one step,
-and the fixed-point peak then falls on the other bin. The limits give both bins the same window
-only while the drops beside the tie exceed 1/16 of the outer weights, and on these flat tops they
-did not. In ``top_adapt_range_fine_fewest`` (128 shots, 16 selected at shift 3, run by ``make
-test``) four centroid echoes were 0.044 to 0.403 bin from the float64 estimator, and the 99.9th
-percentile was 0.033 bin over 3,318 peaks. With the shared weights a tie gives the same window
-from either bin whatever the drops, and the same case gives 0.00958 bin over 3,320 peaks with a
-detection agreement of 99.8%.
+Every centroid echo shares the outer weights by the two drops, ``u[-2] = v[-2] f / (r + f)``
+and ``u[2] = v[2] r / (r + f)``, with the outer weights capped at the peak weight (see the
+interface specification, Interpolation). The rule is the same whatever the channel's shift
+``s_c``. Where two bins tie for the peak, either bin then gives the same window whatever the
+drops, so a tie that rounding of the filtered values breaks the other way moves the centroid by
+a small amount only. Such ties are common on the flat tops of few-shot histograms.
 
 The weights are not divided by ``r + f``. We multiply every weight by it instead and keep the one
 delta division. To keep the multipliers at 16 x 16, the limit stage finds the shift that brings
@@ -195,14 +182,14 @@ one, and the partial stage applies them:
   three sums of ``H[j]``, each within 28 bits;
 - the magnitude stage joins each pair as ``low + (high << 8)``, which gives ``sum(j * U[j])``,
   its negation and ``sum(U[j])`` within 35 bits, takes the moment or its negation by the sign,
-  and scales it by 64 as for the other centroid.
+  and scales it by 64.
 
 The divisor is at least 1, because the larger drop keeps its leading one, or both drops are
 below 2^15 and the rise is at least 1, and the peak weight keeps its leading one in the same
-way. The halves are exact, so the divisor and moment are those of the full products. The
-pipeline keeps its fourteen stages, and the delta division and its bound (a shifted dividend
-below the divisor) are unchanged, because ``|sum(j * U[j])| <= 2 sum(U[j])``. With the cap the
-delta lies within -64 to 64.
+way. The halves are exact, so the divisor and moment are those of the full products. The cap
+and the shifts keep ``w'[2]`` and ``w'[-2]`` at most ``w'[0]``, and both drops at most d, so
+``U[2]`` and ``U[-2]`` are at most ``U[0]``. Then ``|sum(j * U[j])| <= sum(U[j])``, the delta
+lies within -64 to 64, and the shifted dividend of the delta division stays below the divisor.
 
 Aligned channels
 ----------------
@@ -284,10 +271,15 @@ Timing
 Synthesis builds an adder as a ripple chain wherever the clock leaves room for one, so we keep
 the chains short in the RTL. The 41-bit differences take the low half and difference stages,
 and each step of the delta division takes two cycles with its 44-bit subtract split in halves.
-The 43-bit add of the fifth centroid weight is split the same way, with the low half and its
-carry in the select stage and the high half in the magnitude stage, so the pipeline keeps its
-fourteen stages. The limit stage still compares 44 bits, and the partial, centroid and magnitude
-stages still add 41 to 49 bits.
+The limit stage compares 40 bits for each cap, the partial stage adds the 42-bit parabolic
+divisor, and the magnitude stage joins the 35-bit shared sums and negates the 49-bit parabolic
+numerator.
+
+Every synthesis figure in this note was measured before commit dbc3709, which gave every
+centroid echo the shared weights. That commit removed the limits at 16 drops, the centroid
+stage's numerator add and the add of the fifth centroid weight in the select and magnitude
+stages, which some of the paths below name. The figures after the change are given in the layout
+note.
 
 The unit alone was synthesized for the ASAP7 slow corner at 3.0 ns with the block's constraints
 (``make synth SYNTH_TOP=lrp_range``). The unbuffered figure is the worst slack with ideal clocks
@@ -439,22 +431,22 @@ cycles.
      - +197 ps
      - 0
 
-In the second run the unit's worst path is the limit-to-partial path, whose logic did not
-change, at +193 ps against +231 ps in the first run. The worst endpoints of the new logic are a
-half product at +554 ps, a sum of halves at +621 ps and a join at +738 ps. The centroid stage's
-worst endpoint is the numerator add of the other centroid at +228 ps. The unit's netlist of
-the second run was proved equal to the RTL in 47 s (``make equiv EQUIV_TOPS=lrp_range`` with
-that netlist and no stages). A proof of this RTL against a netlist of the RTL before the split
-(``make synth SYNTH_TOP=lrp_range``, again 23,066 cells) found no relation between the registers
-within the checker's budget, so the equal outputs rest on the unit's tests and the argument
-above.
+In the second run the unit's worst path is the limit-to-partial path, whose logic did not change, at
++193 ps against +231 ps in the first run. The worst endpoints of the new logic are a half product at
++554 ps, a sum of halves at +621 ps and a join at +738 ps. The centroid stage's worst endpoint is
+the numerator add of the limited centroid, since removed, at +228 ps. The unit's netlist of the
+second run was proved equal to the RTL in 47 s (``make equiv EQUIV_TOPS=lrp_range`` with that
+netlist and no stages). A proof of this RTL against a netlist of the RTL before the split (``make
+synth SYNTH_TOP=lrp_range``, again 23,066 cells) found no relation between the registers within the
+checker's budget, so the equal outputs rest on the unit's tests and the argument above.
 
 Rules we fixed
 --------------
 
 - The centroid delta is not clamped. With a radius of 1 the outer neighbours can exceed the
-  peak, and the formula then gives up to 128 in magnitude (the testbench saw 64). The parabolic
-  delta stays within 32, because the divisor bounds the numerator at a candidate.
+  peak, but the cap at the peak weight keeps the delta within 64 in magnitude (see Shared
+  centroid weights). The parabolic delta stays within 32, because the divisor bounds the
+  numerator at a candidate.
 - The window of an echo is bit 9 of its bin on a windowed channel and 0 on a coarse one.
 - ``ItemChannelEnd`` and ``ItemFrameEnd`` keep the kind, buffer, channel, echo count and channel
   flags, ``ue`` among them. Their distance, intensity, raw intensity and confidence are 0. The
@@ -469,16 +461,15 @@ Rules we fixed
 Assertions
 ----------
 
-``lrp_range`` checks both handshakes and that neither drop is negative at an echo. For shared
-weights it checks that the reduced drops and peak weight fit their widths and that ``d`` and
-``w'[0]`` are not 0. In the scale
-stage it checks against the frame's snapshot that an unaligned item carries the frame's offset
-with no track shift, and that an aligned item carries a remainder within -32 to 31 whose
-difference with the track shift is the offset.
-``lrp_range_divide`` checks a nonzero delta divisor at each start, a shifted delta dividend below
-the divisor, a delta quotient of at most 128 at the end of each division, idle dividers at each
-start and no divider result without an echo waiting for it. It also checks that every shifted
-echo leaves the stage with the ratio of its own buffer and shift.
+``lrp_range`` checks both handshakes and that neither drop is negative at an echo. At every echo it
+checks that the reduced drops and peak weight fit their widths, and at every centroid echo that
+``d`` and ``w'[0]`` are not 0. In the scale stage it checks against the frame's snapshot that an
+unaligned item carries the frame's offset with no track shift, and that an aligned item carries a
+remainder within -32 to 31 whose difference with the track shift is the offset. ``lrp_range_divide``
+checks a nonzero delta divisor at each start, a shifted delta dividend below the divisor, a delta
+quotient of at most 128 at the end of each division, idle dividers at each start and no divider
+result without an echo waiting for it. It also checks that every shifted echo leaves the stage with
+the ratio of its own buffer and shift.
 
 Tests
 -----
@@ -492,13 +483,37 @@ offsets chosen so that distances land on -1, 0, 1 and on both sides of ``2^20 - 
 positions are checked on every echo, including positions on both clamps. The model also checks
 that the parabolic delta of a sampled parabola is within 1.5/64 bin of its true vertex.
 
-Flat tops of a few hundred counts, as sparse histograms give, are added for the shared weights:
-a tie or a rise of one step, small drops, and outer values above the peak. Every run without
-``--full`` has one frame of them with the centroid method, and they also appear in the random
-frames. Since the shifts decide the centroid form, they are drawn before the zero offsets are
-aimed at the clamp edges. The model fails unless the shared weights of its run meet a tie, drops
-and weights that are reduced, weights that are not, an outer weight above the peak weight, and a
-rise that is reduced to 0.
+Three kinds of echo are aimed at the shared weights:
+
+- ties and near ties, where one neighbour of a Gaussian peak lies 0 to 4,095 below it;
+- flat tops of a few hundred counts, as sparse histograms give, with a tie or a rise of one
+  step, small drops, and outer values above the peak;
+- edges, with the larger drop at ``2^15 - 1`` or ``2^15``, the peak weight at ``2^16 - 1`` or
+  ``2^16``, and outer values equal to the peak or one above it.
+
+Every run without ``--full`` has one centroid frame of each kind, in which the even channels
+have ``s_c = 0`` and the odd ones shifts of 1 to 7, and the flat tops and edges also appear in
+the random frames. The model fails unless the centroid echoes at ``s_c = 0``, and again those
+at ``s_c > 0``, meet every corner of the shared weights in the table below. It also fails on a
+centroid delta beyond 64 in magnitude.
+
+.. list-table:: Corners of the shared weights
+   :header-rows: 1
+
+   * - corner
+     - condition
+   * - tie
+     - ``f = 0``
+   * - drops reduced, rise reduced to 0
+     - a drop shift above 0, and ``r' = 0`` with it
+   * - largest whole drop, smallest reduced drop
+     - ``max(r, f)`` of ``2^15 - 1`` and of ``2^15``
+   * - weights whole, weights reduced
+     - a weight shift of 0 and above 0
+   * - largest whole peak weight, smallest reduced peak weight
+     - ``w[0]`` of ``2^16 - 1`` and of ``2^16``
+   * - outer weight capped, outer weight at the peak weight
+     - ``w[-2]`` or ``w[2]`` above ``w[0]``, and equal to it
 
 With ``--ue`` (tests ``range_ue``, ``range_ue_spatial_reset`` and ``range_ue_rate``) the model
 flags about 15% of the channels and the last channel of every third frame, drawn from a
@@ -544,21 +559,25 @@ We applied five faults to copies of the RTL and ran ``range`` on each. All five 
      - 4
 
 Four more faults in the shared weights were applied the same way, with the vectors of
-``range`` after the flat tops were added. All four failed:
+``range`` that test the shared weights at every shift (3,329 checks). All four failed:
 
 .. list-table:: Deliberate test bugs in the shared weights, applied to copies only
    :header-rows: 1
 
    * - fault
-     - errors in 3,174 checks
+     - errors in ``range``
    * - rise and fall swapped in ``U[-2]``
-     - 331
+     - 600
    * - ``w[-2]`` not capped at the peak weight
-     - 4
+     - 32
    * - the drop shift taken from the rise alone
-     - 124
-   * - shared weights for every centroid channel, also at ``s_c = 0``
-     - 77
+     - 194
+   * - outer weights limited to 16 drops at ``s_c = 0`` and shared only at ``s_c > 0`` (the
+       RTL of commit db74add)
+     - 155
+
+The last fault also failed every other test of the unit that runs the RTL, with 26 errors
+(``range_scale_rate``) to 248 errors (``range_spatial``).
 
 The testbench drives items and the output ready at random rates, changes each buffer's
 snapshot and counts between frames, and resets the unit in traffic with ``+reset_cycle``. With
@@ -586,7 +605,7 @@ percentile of the range error exceeds 1/64 bin in any of the four cases.
      - 0.00756
    * - centroid
      - off
-     - 0.00780
+     - 0.00781
      - 0.00781
    * - parabolic
      - on
@@ -594,10 +613,9 @@ percentile of the range error exceeds 1/64 bin in any of the four cases.
      - 0.00784
    * - centroid
      - on
-     - 0.00789
-     - 0.01033
+     - 0.00787
+     - 0.00847
 
 With correction on, 35 of the 3,918 echoes have their peak one bin away from the float64 peak.
 The ones we inspected were exact ties, which the float64 sums break either way by their own
-rounding. Without the limits on the outer centroid weights the same scenes gave 0.650 bin for
-the centroid with correction.
+rounding.
