@@ -213,8 +213,9 @@ RTL review
        point break the tie differently, the five-bin window moves by one bin, and the range error
        was 0.53 bin at the 99.9th percentile.
      - major
-     - The outer centroid weights are limited to 16 times the drop on the far side of the peak,
-       so both tied bins see the same window.
+     - The outer centroid weights are capped at the peak weight and shared between the two
+       sides by the drops (interface specification, Interpolation), so both tied bins see the
+       same window.
      - ``range`` (tie and near-tie echoes), ``range_accuracy_model``, ``top_range_accuracy``,
        ``top_range_pileup``
 
@@ -627,3 +628,30 @@ was fixed in the RTL, the specification, the constraints or the scripts.
      - medium
      - Each known failure names the builds it concerns.
      - ``make test``, ``make coverage``, ``make mutants``
+   * - VR-8
+     - Few-shot fine-window frames with the centroid method at ``s_c = 0``. The limits of the
+       outer weights at 16 times the far-side drop turned the last bit of a drop of a few LSBs
+       into up to 16 LSBs of an outer weight, so more than 0.1% of centroid peaks lay beyond 1/64
+       bin of the float64 estimator.
+     - major
+     - Every centroid echo shares its outer weights by the drops, the rule that channels with
+       ``s_c > 0`` already had. Centroid points of earlier releases' settings change.
+     - ``top_range_fine_few_shots``, ``range``, ``range_accuracy_model``
+   * - VR-9
+     - Frames of different profiles under INTERLEAVE. A frame inside the stated latency scope
+       gave its last point 22,454 cycles after its last slot, because its readout waited for the
+       previous one, which had itself waited.
+     - medium
+     - The interface specification states the scope over the chain of frames whose readouts
+       wait on each other (Processing). The block is unchanged.
+     - none, a change of the specification only; ``top_latency``, ``top_fine_latency``,
+       ``top_spatial_latency`` and ``top_adapt_latency`` measure the bound inside the scope
+   * - VR-10
+     - A SAFETY_CAP write that lowers the cap three cycles before a slot at which the count
+       reaches the new cap. The trigger fired, although the specification applied the new cap
+       from the third cycle after the write.
+     - minor
+     - The specification applies a new cap from the fourth cycle after the write, as every path
+       of the block does. The block is unchanged.
+     - ``shot_seed1`` to ``shot_seed3`` (the cap input's timing); the top-level checker does not
+       judge slots near a cap write (README, Known issues)
