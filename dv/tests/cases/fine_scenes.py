@@ -154,10 +154,10 @@ class ShareScene(Scene):
         return start, events
 
 
-def share_profile(fine_dead_time, shots, centroid):
-    return zoom_profile(shots=shots, period_cyc=SHARE_PERIOD, dither_enable=0, dither_amplitude=0, spad_off=600,
-                        tdc_bound=40, zoom_shift=0, fine_pileup=1, fine_dead_time=fine_dead_time,
-                        centroid=centroid, **SHARE_GATE)
+def share_profile(fine_dead_time, shots, centroid, **fields):
+    return zoom_profile(**{"shots": shots, "period_cyc": SHARE_PERIOD, "dither_enable": 0, "dither_amplitude": 0,
+                           "spad_off": 600, "tdc_bound": 40, "zoom_shift": 0, "fine_pileup": 1,
+                           "fine_dead_time": fine_dead_time, "centroid": centroid, **SHARE_GATE, **fields})
 
 
 def share_layout(rng, first_min):
