@@ -740,6 +740,79 @@ and register read against the model. A model copy that cuts the shifted reach to
 deliberate test bug, fails on this case and passes on the other share cases. About 46 s of
 simulator CPU.
 
+Few-shot centroid peaks at s_c = 0
+----------------------------------
+
+``top_range_fine_few_shots`` judges the centroid's outer weights on channels with ``s_c = 0`` in
+few-shot fine-window frames, where many peaks above a threshold K of 4.0 are flat filtered tops
+of two lone counts. The parabolic method runs on the same shots as the control.
+
+- ZOOM frames with MANUAL windows, ZOOM_SHIFT 0, FINE_PILEUP and ADAPT OFF run under INTERLEAVE.
+  Profile A is parabolic and profile B centroid, with the same kernel, FINE_DEAD_TIME and shot
+  count, and every centroid frame replays the shots of the parabolic frame before it.
+- The case makes 20 commits, one for each kernel, (1, 2, 3, 2, 1) or (1), each shot count of 32,
+  35, 38, 39 and 40, and each of two FINE_DEAD_TIME values drawn from 20 to 60. Each commit runs
+  two frame pairs.
+- Shots are 700 cycles without dither, with SPAD_OFF 600, TDC_BOUND 50, a gate of [0, 2,000) and
+  RANGE_END 2,048. Every window starts at 60 ticks or later, so ``s_w = tau_f``.
+- Each channel sees 0.5 to 2.5 ambient detections per shot over the gate and a return of 0.2 to
+  0.6 photons per shot, 1 to 3 ticks wide, in the first ``tau_f`` ticks of each window, drawn per
+  frame pair. The SPAD stays dead for ``tau_f`` ticks after each detection.
+- The checker judges range, detection agreement and peak count for each kernel and method, four
+  modes in all.
+
+Under the earlier rule, which limited the outer weights of an ``s_c = 0`` channel to 16 times the
+drop on the far side, the rise of such a flat top is a few LSBs, and how it rounds depends on the
+shot count. We swept the model against the float estimator outside the simulator with the 5-tap
+kernel at every shot count from 25 to 40 (about 6,000 centroid peaks each, ``tau_f`` of 24, 40
+and 56). About 0.1% or more of the peaks lay beyond 1/64 bin at 32, 35, 38, 39 and 40 shots
+(1.1% at 35), at most 0.05% at 31 and 36, and none at the other counts, 0.13% over all sixteen.
+A case over the whole range would therefore miss by chance only, so this one takes the five
+counts. The 1-tap kernel gave one such peak in about 77,000 and is kept as a second centroid
+mode. With the weights shared by the drops the same sweep found none.
+
+.. list-table:: Targets measured by ``make test-unit TESTS=top_range_fine_few_shots`` before the shared weights
+   :header-rows: 1
+   :widths: 30 14 18 14 12 12
+
+   * - mode
+     - matched peaks
+     - 99.9th percentile range error (bins)
+     - peaks beyond 1/64 bin
+     - detection agreement
+     - limit
+   * - 5-tap, parabolic
+     - 7,538
+     - 0.007974
+     - 0
+     - 0.99907
+     - 0.015625, 0.99
+   * - 5-tap, centroid
+     - 5,016
+     - 0.017495 (MISS)
+     - 22
+     - 0.99940
+     - 0.015625, 0.99
+   * - 1-tap, parabolic
+     - 7,676
+     - 0.007929
+     - 0
+     - 0.99896
+     - 0.015625, 0.99
+   * - 1-tap, centroid
+     - 5,118
+     - 0.008059
+     - 0
+     - 0.99922
+     - 0.015625, 0.99
+
+Before the shared weights, the 5-tap centroid mode missed the range target and the other three
+modes passed. With four other seed names in copies of the case file, run by the same command,
+the simulator missed the same target in all four, at 0.016364 to 0.017592 bin. The model
+against the float estimator missed it in all 20 draws that we tried outside the simulator. The
+case took 80 s of CPU (60 s of wall time) in ``make test-unit`` with one job, generator and
+checker included.
+
 Adaptive shot counts
 --------------------
 
