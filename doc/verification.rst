@@ -771,47 +771,56 @@ A case over the whole range would therefore miss by chance only, so this one tak
 counts. The 1-tap kernel gave one such peak in about 77,000 and is kept as a second centroid
 mode. With the weights shared by the drops the same sweep found none.
 
-.. list-table:: Targets measured by ``make test-unit TESTS=top_range_fine_few_shots`` before the shared weights
+.. list-table:: Targets measured by ``make test-unit TESTS=top_range_fine_few_shots`` with the limited and the shared outer weights
    :header-rows: 1
-   :widths: 30 14 18 14 12 12
+   :widths: 20 12 16 10 16 10 16
 
    * - mode
      - matched peaks
-     - 99.9th percentile range error (bins)
-     - peaks beyond 1/64 bin
+     - p99.9 range error, limited (bins)
+     - beyond 1/64 bin, limited
+     - p99.9 range error, shared (bins)
+     - beyond 1/64 bin, shared
      - detection agreement
-     - limit
    * - 5-tap, parabolic
      - 7,538
      - 0.007974
      - 0
+     - 0.007974
+     - 0
      - 0.99907
-     - 0.015625, 0.99
    * - 5-tap, centroid
      - 5,016
      - 0.017495 (MISS)
      - 22
+     - 0.008789
+     - 0
      - 0.99940
-     - 0.015625, 0.99
    * - 1-tap, parabolic
      - 7,676
      - 0.007929
      - 0
+     - 0.007929
+     - 0
      - 0.99896
-     - 0.015625, 0.99
    * - 1-tap, centroid
      - 5,118
      - 0.008059
      - 0
+     - 0.008126
+     - 0
      - 0.99922
-     - 0.015625, 0.99
 
-Before the shared weights, the 5-tap centroid mode missed the range target and the other three
-modes passed. With four other seed names in copies of the case file, run by the same command,
-the simulator missed the same target in all four, at 0.016364 to 0.017592 bin. The model
-against the float estimator missed it in all 20 draws that we tried outside the simulator. The
-case took 80 s of CPU (60 s of wall time) in ``make test-unit`` with one job, generator and
-checker included.
+The limit is 1/64 bin (0.015625) on the 99.9th percentile and 0.99 on the agreement. The peaks
+and agreement were the same in both runs. With the limited weights the 5-tap centroid mode missed
+the range target and the other three modes passed. With four other seed names in copies of the
+case file, run by the same command, the simulator missed the same target in all four, at
+0.016364 to 0.017592 bin. The model against the float estimator missed it in all 20 draws that we
+tried outside the simulator. With the shared weights every mode passes.
+
+The case takes about 76 to 80 s of CPU (60 s of wall time) in ``make test-unit`` with one job,
+generator and checker included. In the Verilator build (``dv/scripts/coverage.py`` with
+``--only``) it passed in 378 s, after a 99 s build of the testbench.
 
 Adaptive shot counts
 --------------------
