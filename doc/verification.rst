@@ -2426,15 +2426,22 @@ Running).
      - 0
      - 0
      - 0
+   * - shared centroid weights for every channel
+     - 2
+     - 2
+     - 0
+     - 0
+     - 0
    * - all
-     - 91
-     - 83
+     - 93
+     - 85
      - 5
      - 2
      - 1
 
 The rows up to adaptive shot counts were run by ``make mutants`` on the RTL of commit c4abf42,
-the later draws on the RTL of their feature, and every row runs again in each CI run. The
+the later draws on the RTL of their feature, and every row runs again in each CI run. The ten
+rows of the ranging unit were run again on the RTL with the shared weights for every channel. The
 equivalent rows were proved by the script of ``make mutants-equiv``. The ECC rows were run on
 version 1.5 with ``make mutants MUTANT_ARGS="--ids ..."``. Row 99 survives: it sets the reset
 value of the background unit's UE flag to one, and the first beat after reset, which under the
