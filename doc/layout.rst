@@ -39,11 +39,13 @@ at BC by the two conditional arcs, which cover both senses.
 
 ``lrp_shot``, ``lrp_out`` and ``lrp_bgest`` are signed off under these constraints and gates,
 from the block's netlist of commit 56f8ec6 (``make synth``). ``lrp_adapt``, ``lrp_zoom``,
-``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and ``lrp_range`` are signed off under
-them from the block's netlist of commit 6703b21 (``make synth``), whose RTL differs from that of
-56f8ec6 only in where a package constant is declared. ``lrp_hist`` is laid out under them at 8
-channels, from its own netlist of commit 6703b21, and meets the layout gates, but that netlist
-misses the synthesis margin on one path (Register files).
+``lrp_ingress``, ``lrp_regs``, ``lrp_mf`` and ``lrp_peak`` are signed off under them from the
+block's netlist of commit 6703b21 (``make synth``), whose RTL differs from that of 56f8ec6 only
+in where a package constant is declared. ``lrp_range`` is signed off under them from the block's
+netlist of commit 4a85452 (``make synth``), whose RTL differs from that of 6703b21 only in
+``lrp_range``, where every centroid echo takes the shared outer weights. ``lrp_hist`` is laid
+out under them at 8 channels, from its own netlist of commit 6703b21, and meets the layout gates,
+but that netlist misses the synthesis margin on one path (Register files).
 
 ``lrp_spatial`` is signed off under them at its reduced size, from its own netlist of commit
 6703b21, laid out on 2026-12-23 with up to 64 passes in the one call of detailed route (Spatial
@@ -52,16 +54,16 @@ filter).
 Units without macros
 --------------------
 
-``lrp_adapt``, ``lrp_zoom``, ``lrp_ingress``, ``lrp_regs``, ``lrp_mf``, ``lrp_peak`` and
-``lrp_range`` were laid out on 2026-12-23 under the constraints above, one at a time, from the
-block's netlist of commit 6703b21 (``make pnr PNR_TOP=<unit> PNR_CORES=2`` with ``PNR_NETLIST``
-set to it), with the committed settings. ``lrp_adapt`` holds the AUTO shift tables in under
-1,000 um2 of cells behind 8,464 port bits, so it is set at 4% utilization to give its edge room
-for the pins. Each unit meets setup and hold at WC and at BC, and the one call of detailed route
-left no fault. ``syn/routed_nets.py`` reads ``6_final.def`` and found no net with two or more
-pins left without a wire in any of them. Each routed netlist was proved equal to the RTL by
-``make equiv`` as described above, without hints. The times are the wall time of the ``make``
-call on a machine shared with other runs.
+``lrp_adapt``, ``lrp_zoom``, ``lrp_ingress``, ``lrp_regs``, ``lrp_mf`` and ``lrp_peak`` were
+laid out on 2026-12-23 under the constraints above, one at a time, from the block's netlist of
+commit 6703b21, and ``lrp_range`` from that of commit 4a85452 (``make pnr PNR_TOP=<unit>
+PNR_CORES=2`` with ``PNR_NETLIST`` set to it), with the committed settings. ``lrp_adapt``
+holds the AUTO shift tables in under 1,000 um2 of cells behind 8,464 port bits, so it is set at
+4% utilization to give its edge room for the pins. Each unit meets setup and hold at WC and at
+BC, and the one call of detailed route left no fault. ``syn/routed_nets.py`` reads
+``6_final.def`` and found no net with two or more pins left without a wire in any of them. Each
+routed netlist was proved equal to the RTL by ``make equiv`` as described above, without hints.
+The times are the wall time of the ``make`` call on a machine shared with other runs.
 
 ``lrp_bgest`` was laid out on 2026-12-23 under the constraints above (``make pnr
 PNR_TOP=lrp_bgest PNR_CORES=3``). Its RTL carries 8 fraction bits of the pre-window share into
@@ -107,13 +109,13 @@ and without hints in 698 s.
      - 322
      - 492
    * - ``lrp_range``
-     - 16%, 19.7%
-     - 37,502
-     - +555.9
-     - +17.6
+     - 16%, 19.8%
+     - 35,010
+     - +598.9
+     - +18.0
      - 0
-     - 157
-     - 140
+     - 73
+     - 32
    * - ``lrp_peak``
      - 18%, 19.8%
      - 22,399
@@ -146,6 +148,28 @@ and without hints in 698 s.
      - 0
      - 163
      - 863
+
+The block's netlist of commit 4a85452 was made by ``make synth`` on 2026-12-23 with three
+threads (``SYNTH_THREADS=3``) in 71 s and keeps every endpoint above the 150 ps margin, with
++221 ps by ideal clocks and +407 ps by the layout estimate. The share of ``lrp_range`` is given
+below. In the whole-block run of commit 51ab8cf, before the change, the unit had 25,186 cells and
+4,501 registers. Its worst path now runs from the limit stage to the partial stage. The
+synthesized ``lrp_range`` was proved equal to the RTL without hints in 33 s (``make equiv
+EQUIV_TOPS=lrp_range``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - registers
+     - worst slack, ideal clocks
+   * - ``lrp_range``
+     - 23,422
+     - 3,392
+     - 4,298
+     - +253 ps
 
 The worst setup paths of ``lrp_adapt`` and ``lrp_zoom`` run from ``boundary_buffer_i`` to
 ``auto_shifts_o`` and ``auto_windows_o`` through logic alone, so both port delays of 900 ps fall

@@ -195,12 +195,12 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers) | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.5 and every test that it does not name, in the clean-clone CI run of 7abf163 on 2026-12-23; the full run of all 265 tests of commit 6703b21 in Verilator (`make coverage-select`) gave the same figures, and its list keeps 165 tests, 15 of the 115 top-level cases, in 2,832 of 16,876 s of test CPU | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 91 rows: 83 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +215 ps by ideal clocks and fan-out wires and +299 ps by the layout estimate on the fixed version 1.5 RTL (commit 51ab8cf) on 2026-12-23, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in `lrp_regs` and `lrp_shot`; by the estimate from the sequencer's boundary register into the register file's snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the same RTL left 33 endpoints under 150 ps by ideal clocks | `make synth` |
-| clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | every unit on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and 0 nets without a wire, setup at WC and hold at BC: `lrp_bgest` +954.7 ps and +17.6 ps (block netlist of 56f8ec6); from the block netlist of 6703b21 `lrp_mf` +1,131.0 and +18.9, `lrp_peak` +685.2 and +20.5, `lrp_range` +555.9 and +17.6, `lrp_regs` +516.8 and +19.6, `lrp_ingress` +403.2 and +17.6, `lrp_adapt` +293.0 and +20.2, `lrp_zoom` +114.5 and +18.8 | `make pnr` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in a product of the background unit's correction; by the estimate inside the register file, into its snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
+| clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | every unit on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and 0 nets without a wire, setup at WC and hold at BC: `lrp_bgest` +954.7 ps and +17.6 ps (block netlist of 56f8ec6); from the block netlist of 6703b21 `lrp_mf` +1,131.0 and +18.9, `lrp_peak` +685.2 and +20.5, `lrp_regs` +516.8 and +19.6, `lrp_ingress` +403.2 and +17.6, `lrp_adapt` +293.0 and +20.2, `lrp_zoom` +114.5 and +18.8; `lrp_range` with the shared outer centroid weights for every echo +598.9 and +18.0 (block netlist of 4a85452) | `make pnr` |
 | clock after layout, units with register-file macros | the same | on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and every net routed: `lrp_shot` (+688.7 ps setup at WC, +19.7 ps hold at BC) and `lrp_out` (+742.7 ps, +16.5 ps, with the macro pitch of `lrp_hist`) from the block netlist; `lrp_hist` at 8 channels from its own netlist (+352.8 ps, +14.2 ps; 32 macros, because at 8 channels the check bytes stay in flops; its reduced netlist misses the synthesis margin, see Known issues); `lrp_spatial` with a ring of 7 slots and 28 macros from its own netlist (+393.1 ps, +18.3 ps, in a third attempt that lets the one call of detailed route take up to 64 passes) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of the fixed version 1.5 RTL proved equal on 2026-12-23: `lrp_shot`, `lrp_out`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs`, `lrp_mf`, `lrp_peak` and `lrp_range` from the block netlist, `lrp_hist` at 8 channels and `lrp_spatial` at 7 slots from their own netlists, each without hints, and `lrp_bgest` and `lrp_hist` also with the synthesis stages as hints; the synthesized 8-channel `lrp_hist` proved with hints; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of the fixed version 1.5 RTL proved equal on 2026-12-23: `lrp_shot`, `lrp_out`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs`, `lrp_mf`, `lrp_peak` and `lrp_range` (with the shared outer centroid weights for every echo) from the block netlist, `lrp_hist` at 8 channels and `lrp_spatial` at 7 slots from their own netlists, each without hints, and `lrp_bgest` and `lrp_hist` also with the synthesis stages as hints; the synthesized 8-channel `lrp_hist` proved with hints, and the synthesized `lrp_range` of the block netlist of 4a85452 without; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
 | gate-level simulation | every case passes, no output unknown after reset | top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the fan-out limit (commit 6703b21) on 2026-12-23, from the unknown state, with no unknown output after reset, and every recorded output of each equal cycle for cycle to its RTL run; the ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
-| area, whole block | | 569,776 cells (105,281 registers) and 374 register-file macros, 186,263 um2, on the fixed version 1.5 RTL with the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
+| area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
 `syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
@@ -211,36 +211,43 @@ outputs have a minimum delay of -100 ps, so each output holds its value for the 
 edge that every input assumes. `make pnr` fails on negative setup or hold slack at either corner,
 on a router DRC fault and on a net without a wire, and `make synth` on an endpoint under 150 ps.
 Every unit was laid out under these rules on 2026-12-23, `lrp_shot`, `lrp_out` and `lrp_bgest`
-from the block's netlist of commit 56f8ec6, the other units without macros from that of 6703b21
-(the same RTL but for where a package constant is declared), and `lrp_hist` and `lrp_spatial` from
-their own reduced netlists of 6703b21. The layouts took 77 to 1,144 s each on a shared machine, and
-the equivalence proofs 7 to 863 s. The detailed route of `lrp_spatial` may take up to 64 passes in
-its one call, against 20 for the other units, because at 20 it left 14 faults. The layout repair
-scripts `syn/route_again.tcl` (further calls of detailed route) and `syn/fault_places.py` are no
-longer part of the flow. They last ran at commit 222251b. The gate-level cases took 49 to 56 minutes each on version 1.5, run
-side by side on a machine with a load of 8 to 16 on 8 cores.
+from the block's netlist of commit 56f8ec6, `lrp_range` from that of 4a85452, the other units
+without macros from that of 6703b21, and `lrp_hist` and `lrp_spatial` from their own reduced
+netlists of 6703b21. The RTL of 6703b21 differs from that of 56f8ec6 only in where a package
+constant is declared, and from that of 4a85452 only in `lrp_range`. The layouts took 73 to 1,144 s
+each on a shared machine, and the equivalence proofs 7 to 863 s. The detailed route of
+`lrp_spatial` may take up to 64 passes in its one call, against 20 for the other units, because
+at 20 it left 14 faults. The layout repair scripts `syn/route_again.tcl` (further calls of
+detailed route) and `syn/fault_places.py` are no longer part of the flow. They last ran at commit
+222251b. The gate-level cases took 49 to 56 minutes each on version 1.5, run side by side on a
+machine with a load of 8 to 16 on 8 cores.
 
 ### Synthesis by unit
 
-Measured by `make synth` on the whole block of the fixed version 1.5 RTL (commit 51ab8cf) on
-2026-12-23, with the units kept as modules and nets of more than 16 readers buffered. The run took
-103 s on 3 threads. Slack is by ideal clocks and fan-out wires at the slow corner.
+Measured by `make synth` on the whole block of the fixed version 1.5 RTL with the shared outer
+centroid weights for every echo (commit 4a85452) on 2026-12-23, with the units kept as modules and
+nets of more than 16 readers buffered. The run took 71 s on 3 threads. Slack is by ideal clocks
+and fan-out wires at the slow corner.
 
 | unit | cells | area (um2) | registers | macros | worst slack (ps) |
 |---|---|---|---|---|---|
-| lrp_regs | 87,155 | 14,182 | 21,744 | 0 | 215 |
-| lrp_shot | 5,408 | 1,884 | 946 | 4 | 215 |
-| lrp_ingress | 55,438 | 8,278 | 9,013 | 0 | 909 |
-| lrp_hist | 91,703 | 91,778 | 13,107 | 288 | 588 |
-| lrp_bgest | 74,675 | 10,041 | 11,763 | 0 | 264 |
-| lrp_spatial | 49,842 | 27,900 | 7,967 | 76 | 361 |
-| lrp_mf | 54,009 | 7,404 | 7,743 | 0 | 769 |
-| lrp_peak | 17,919 | 2,831 | 3,576 | 0 | 320 |
-| lrp_range | 25,186 | 3,604 | 4,501 | 0 | 223 |
-| lrp_zoom | 30,780 | 4,853 | 6,786 | 0 | 1,030 |
-| lrp_adapt | 7,824 | 951 | 652 | 0 | 390 |
-| lrp_out | 69,813 | 12,553 | 17,481 | 6 | 462 |
-| whole block | 569,776 | 186,263 | 105,281 | 374 | 215 |
+| lrp_regs | 86,930 | 14,165 | 21,744 | 0 | 518 |
+| lrp_shot | 5,417 | 1,887 | 946 | 4 | 519 |
+| lrp_ingress | 55,445 | 8,273 | 9,013 | 0 | 861 |
+| lrp_hist | 91,688 | 91,806 | 13,107 | 288 | 657 |
+| lrp_bgest | 75,854 | 10,138 | 11,763 | 0 | 221 |
+| lrp_spatial | 49,724 | 27,895 | 7,967 | 76 | 341 |
+| lrp_mf | 53,880 | 7,398 | 7,743 | 0 | 764 |
+| lrp_peak | 17,915 | 2,832 | 3,576 | 0 | 254 |
+| lrp_range | 23,422 | 3,392 | 4,298 | 0 | 253 |
+| lrp_zoom | 30,809 | 4,855 | 6,786 | 0 | 906 |
+| lrp_adapt | 7,878 | 953 | 652 | 0 | 1,240 |
+| lrp_out | 69,764 | 12,542 | 17,481 | 6 | 462 |
+| whole block | 568,753 | 186,138 | 105,078 | 374 | 221 |
+
+In the run of commit 51ab8cf, before every centroid echo took the shared outer weights,
+`lrp_range` had 25,186 cells, 3,604 um2 and 4,501 registers, and the block 569,776 cells,
+186,263 um2 and 105,281 registers.
 
 ECC took `lrp_hist` from 50,202 to 86,691 cells, 7,776 to 13,107 registers and 256 to 288
 macros between the version 1.4 and 1.5 runs, before the fan-out limit. The added registers are the bank pipelines' 72-bit decode,
