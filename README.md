@@ -149,31 +149,31 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | dropped events, every event on one bin | 0 | 0 | `make test` (top_zero_drop_one_bin, hist_seed1 to hist_seed3) |
 | dropped events, all 64 channels on one bin | 0 | 0 | `make test` (top_zero_drop_wall) |
 | range error, 99.9th percentile, plain parabolic | 1/64 bin (0.0156) | 0.0076 bin over 3,327 peaks | `make test` (top_range_plain) |
-| range error, 99.9th percentile, plain centroid | 1/64 bin | 0.0078 bin over 3,072 peaks | `make test` (top_range_plain) |
-| range error, 99.9th percentile, pile-up parabolic | 1/64 bin | 0.0079 bin over 3,327 peaks | `make test` (top_range_pileup) |
-| range error, 99.9th percentile, pile-up centroid | 1/64 bin | 0.0079 bin over 3,072 peaks | `make test` (top_range_pileup) |
-| range error, 99.9th percentile, coarse frames | 1/64 bin | 0.0078 bin (plain) and 0.0079 bin (pile-up), 6,399 peaks each | `make test` (top_range_plain, top_range_pileup) |
-| range error, 99.9th percentile, zoom frames | 1/64 bin | 0.0078 bin over 6,400 peaks | `make test` (top_range_zoom) |
+| range error, 99.9th percentile, plain centroid | 1/64 bin | 0.0078 bin over 3,072 peaks on 2026-12-23 | `make test` (top_range_plain) |
+| range error, 99.9th percentile, pile-up parabolic | 1/64 bin | 0.0079 bin over 3,328 peaks on 2026-12-23 | `make test` (top_range_pileup) |
+| range error, 99.9th percentile, pile-up centroid | 1/64 bin | 0.0079 bin over 3,072 peaks on 2026-12-23 | `make test` (top_range_pileup) |
+| range error, 99.9th percentile, coarse frames | 1/64 bin | 0.0078 bin (plain) and 0.0079 bin (pile-up), over 6,399 and 6,400 peaks on 2026-12-23 | `make test` (top_range_plain, top_range_pileup) |
+| range error, 99.9th percentile, zoom frames | 1/64 bin | 0.0078 bin over 6,400 peaks on 2026-12-23 | `make test` (top_range_zoom) |
 | range error, 99.9th percentile, ambient 0.001 / 0.01 / 0.07 counts per bin | 1/64 bin | 0.0076 / 0.0075 / 0.0075 bin, over 6,249 / 6,968 / 5,514 peaks, coarse and zoom each within 0.0076 | `make test` (top_range_night_0p001, top_range_night_0p01, top_range_night_0p07) |
-| range error, 99.9th percentile, normal and high ambient | 1/64 bin | 0.0078 bin (0.1 counts per bin), 0.0077 bin (1.0 counts per coarse bin) | `make test` (top_range_plain, top_range_ambient_high) |
-| detection agreement, every mode above | 99% | 99.94% or more in every mode (pile-up parabolic 99.94%, pile-up coarse 99.97%, every other mode 100%) | same tests |
-| range error, 99.9th percentile, zoom frames with fine-window correction, 0.1 / 1 / 4 counts per fine bin | 1/64 bin | 0.0078 / 0.0078 / 0.0078 bin, 2,816 peaks each | `make test` (top_range_fine_0p1, top_range_fine_1, top_range_fine_4) |
+| range error, 99.9th percentile, normal and high ambient | 1/64 bin | 0.0078 bin (0.1 counts per bin), 0.0077 bin (1.0 counts per coarse bin), on 2026-12-23 | `make test` (top_range_plain, top_range_ambient_high) |
+| detection agreement, every mode above | 99% | 100% in every mode on 2026-12-23 | same tests |
+| range error, 99.9th percentile, zoom frames with fine-window correction, 0.1 / 1 / 4 counts per fine bin | 1/64 bin | 0.0079 / 0.0078 / 0.0078 bin, 2,816 peaks each, on 2026-12-23 | `make test` (top_range_fine_0p1, top_range_fine_1, top_range_fine_4) |
 | detection agreement, same fine-window modes | 99% | 100% in each | same tests |
-| range error, 99.9th percentile, fine windows at 25 to 40 shots with returns in the first fine dead time of each window, 5-tap / 1-tap kernel, parabolic and centroid | 1/64 bin, at most 0.1% of peaks beyond | 5-tap 0.0090 (parabolic) and 0.0135 (centroid) bin over 4,354 and 3,904 peaks, 1-tap 0.0080 and 0.0080 bin over 4,940 and 4,365 peaks, 0 peaks beyond 1/64 bin in each | `make test` (top_range_fine_share_k5, top_range_fine_share_k1) |
+| range error, 99.9th percentile, fine windows at 25 to 40 shots with returns in the first fine dead time of each window, 5-tap / 1-tap kernel, parabolic and centroid | 1/64 bin, at most 0.1% of peaks beyond | 5-tap 0.0090 (parabolic) and 0.0086 (centroid) bin over 4,354 and 3,904 peaks, 1-tap 0.0080 and 0.0082 bin over 4,940 and 4,365 peaks, 0 peaks beyond 1/64 bin in each, on 2026-12-23 | `make test` (top_range_fine_share_k5, top_range_fine_share_k1) |
 | detection agreement, same cases | 99% | 100% and 99.90% (5-tap), 99.88% and 99.86% (1-tap) | same tests |
 | false echoes per channel and frame, same fine-window modes | reported | 0 in 704 channel frames each, with and without the pass | same tests |
 | false echoes in AUTO windows overlapping by 312 bins, pass on | 0 | 0 in 576 channel frames | `make test` (top_fine_overlap) |
 | fine range bias of a strong return, 1 count per fine bin, model | smaller with the pass | -4.94 ticks without the pass, +0.06 ticks with it, over 128 returns | `make test` (model_selftest) |
-| range error, 99.9th percentile, SPATIAL at COLS 8 with Gaussian weights, pile-up off / on | 1/64 bin | 0.0078 / 0.0079 bin over 3,328 / 3,072 peaks | `make test` (top_spatial_range_gauss) |
-| range error, 99.9th percentile, SPATIAL at COLS 8 with the plain sum, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 3,328 / 3,072 peaks | `make test` (top_spatial_range_sum) |
-| range error, 99.9th percentile, SPATIAL at COLS 1, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 3,328 / 3,072 peaks | `make test` (top_spatial_range_cols1) |
+| range error, 99.9th percentile, SPATIAL at COLS 8 with Gaussian weights, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 3,328 / 3,072 peaks on 2026-12-23 | `make test` (top_spatial_range_gauss) |
+| range error, 99.9th percentile, SPATIAL at COLS 8 with the plain sum, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 3,328 / 3,072 peaks on 2026-12-23 | `make test` (top_spatial_range_sum) |
+| range error, 99.9th percentile, SPATIAL at COLS 1, pile-up off / on | 1/64 bin | 0.0078 / 0.0079 bin over 3,328 / 3,072 peaks on 2026-12-23 | `make test` (top_spatial_range_cols1) |
 | detection agreement, same SPATIAL modes | 99% | 100% in each | same tests |
 | false echoes per channel and frame, same SPATIAL modes | reported | 0 in 832 and 768 channel frames of each kernel | same tests |
 | true echoes on a weak wall, model, 256 channel frames | more with the filter | 132 without the filter, 234 with it | `make test` (model_selftest) |
 | echoes at a bright sign's range in its 8 neighbours, 2,000 counts beside sky at 0.5 counts per bin | 0 with the gate | 56 in 7 frames with the gate off, 0 in 6 frames with it on | `make test` (top_spatial_gate) |
 | distance error of a wall with zero offsets 24 ticks apart between neighbours, SPATIAL | reported | mean 0.68 ticks, worst 2.73 ticks over 1,152 echoes | `make test` (top_spatial_align) |
-| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 2, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 5,376 peaks each | `make test` (top_adapt_range_plain, top_adapt_range_pileup) |
-| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 3, zoom frames with FINE_PILEUP, 400 / 128 shots | 1/64 bin | 0.0087 bin over 3,328 peaks at 400 shots; 0.0096 bin over 3,320 peaks at 128 shots (16 selected at shift 3) | `make test` (top_adapt_range_fine, top_adapt_range_fine_fewest) |
+| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 2, pile-up off / on | 1/64 bin | 0.0078 / 0.0078 bin over 5,376 peaks each on 2026-12-23 | `make test` (top_adapt_range_plain, top_adapt_range_pileup) |
+| range error, 99.9th percentile, ADAPT MANUAL with shifts 0 to 3, zoom frames with FINE_PILEUP, 400 / 128 shots | 1/64 bin | 0.0087 bin over 3,328 peaks at 400 shots and 0.0096 bin over 3,320 peaks at 128 shots (16 selected at shift 3), on 2026-12-23 | `make test` (top_adapt_range_fine, top_adapt_range_fine_fewest) |
 | detection agreement, same ADAPT modes | 99% | 100% in each, 99.82% at 128 shots | same tests |
 | AUTO on saturating, steady and dark channels, model, 24 frames of 512 shots | fewer saturated channels and gate-on shot-channels | saturated channels per frame 8.00 without AUTO, 1.33 with it (0 in the last 12 frames); SPAD gate-on shot-channels per frame 32,768 without, 24,416 with (23,168 in the last 12); no channel moved both up and down, dark channels stayed at 0 | `make test` (model_selftest) |
 | AUTO state against the model, frame by frame | equal, no oscillation | every ADAPT_STATE read and every point equal to the model; saturating channels 0 to 3, weak channels 3 to 0, no channel rose and fell in turn, stray counts at zero ambient never raised a shift | `make test` (top_adapt_auto_steady) |
