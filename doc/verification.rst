@@ -692,7 +692,7 @@ without rounding.
   channel, and a return of 0.2 to 0.6 detections per shot and 1 to 3 ticks wide in the first
   ``tau_f`` bins of each window. The SPAD stays dead for ``tau_f`` ticks after each detection.
 
-.. list-table:: Targets measured by ``make test-unit`` on the pre-window share cases
+.. list-table:: Targets measured by ``make test`` on the pre-window share cases on 2026-12-23
    :header-rows: 1
    :widths: 30 14 18 14 12 12
 
@@ -710,7 +710,7 @@ without rounding.
      - 0.015625, 0.99
    * - ``top_range_fine_share_k5``, centroid
      - 3,904
-     - 0.013479
+     - 0.008615
      - 0
      - 0.99898
      - 0.015625, 0.99
@@ -722,7 +722,7 @@ without rounding.
      - 0.015625, 0.99
    * - ``top_range_fine_share_k1``, centroid
      - 4,365
-     - 0.008043
+     - 0.008169
      - 0
      - 0.99863
      - 0.015625, 0.99
@@ -819,7 +819,7 @@ seeding.
 Release 1.2 settings, with ADAPT OFF, are covered by every earlier top-level case, whose scripts
 and traffic are unchanged.
 
-.. list-table:: Targets measured by ``make test-unit`` on the adaptive cases
+.. list-table:: Targets measured by ``make test`` on the adaptive cases on 2026-12-23
    :header-rows: 1
    :widths: 30 22 16 16 16
 
@@ -830,7 +830,7 @@ and traffic are unchanged.
      - limit
    * - ``top_adapt_range_plain``, all frames
      - 5,376
-     - 0.007784
+     - 0.007785
      - 1.00000
      - 0.015625, 0.99
    * - ``top_adapt_range_pileup``, all frames
