@@ -289,10 +289,11 @@ Fine-window pile-up correction (version 1.1), spatial filtering across neighbour
 (version 1.4) are the first four items of the later work of the requirements. Each is off at
 reset (FINE_PILEUP and SPATIAL clear, ADAPT OFF, FORMAT RAW), so the register settings of each
 earlier release give that release's points and memory images bit for bit, which every earlier
-top-level case shows unchanged. The one listed exception is the zoom apply
-rule of version 1.3, which changes AUTO zoom windows after a frame that completed before the
-next boundary (interface specification, Zoom tracks). Version 1.3 also answers the registers it
-adds where version 1.2 gave `pslverr`, and so does version 1.4. In version 1.4 a histogram
+top-level case shows unchanged. Centroid points are one exception, because every centroid echo
+shares its outer weights by the drops (interface specification, Interpolation). The other listed
+exception is the zoom apply rule of version 1.3, which changes AUTO zoom windows after a frame
+that completed before the next boundary (interface specification, Zoom tracks). Version 1.3
+also answers the registers it adds where version 1.2 gave `pslverr`, and so does version 1.4. In version 1.4 a histogram
 pass starts when the DMA takes a dump frame's first readout word, in front of the packer, so a
 load result that arrives in the few cycles before the frame's first element now waits for the
 next pass (interface specification, Packed dumps). Of the later work, only coded shot sequences
@@ -397,12 +398,13 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
 - Adaptive shot counts: the commit storm runs 1,002 commits over 16 frames, so only about 16 of
   its accepted settings run a frame. In the simulation of the proof across units, the adaptive
   profiles make frames longer, so only 2 and 6 boundaries per seed meet an accepted commit.
-- Adaptive shot counts: the range target at the fewest selected shots (16 at shift 3) is met only
-  since channels with a shift above 0 share their outer centroid weights by the drops (interface
-  specification, Interpolation). Over eight further seeds of that case, replayed on the model
-  alone, one centroid peak reached 0.021 bin, and one seed of the 400-shot case gave a parabolic
-  peak on a three-bin flat top at 0.031 bin. Both are single peaks, within the 0.1% that the
-  target allows. The float estimator takes values within a relative 1e-12 of each other as equal,
+- Adaptive shot counts: at the fewest selected shots (16 at shift 3) the range target is met with
+  the outer centroid weights shared by the drops, which every channel uses (interface
+  specification, Interpolation). Eight further seeds of that case and of the 400-shot case were
+  replayed on the model alone only while channels at shift 0 kept limits at 16 drops, and were not
+  replayed on the current rule. They gave one centroid peak at 0.021 bin and one parabolic peak on
+  a three-bin flat top at 0.031 bin. Both are single peaks, within the 0.1% that the target
+  allows. The float estimator takes values within a relative 1e-12 of each other as equal,
   so that an exact tie goes to the lower bin. The range unit's own accuracy script still breaks
   such ties by float64 rounding.
 - Adaptive shot counts: the TDC model withholds every event of a shot whose channel's gate stayed
@@ -568,9 +570,6 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   `lrp_peak_threshold` (an ambient level far above any bin count). The fine-window rate unit
   never waits for the count read port, because no test starts its read in the one cycle in which
   the ambient job holds the port.
-- The centroid weight limits keep the window in place on a two-bin tie only while the far-side
-  drops exceed 1/16 of the outer weights. A probe with a second seed (2,048 channels) found 1 of
-  7,807 pile-up centroid echoes at 0.184 bin, above 1/64.
 - Several single stages in ranging and threshold add or compare 41 to 49 bits, against the rule
   of one 32-bit add per stage. They meet timing with at least +200 ps.
 - The frame number's incrementer relies on a keep attribute in synthesis, without which the
