@@ -855,16 +855,15 @@ last point against the limit of 20,000.
 
 ``top_adapt_range_fine`` runs 400 shots (50 selected at shift 3), as the other fine-window cases
 do. ``top_adapt_range_fine_fewest`` runs the same case at 128 shots, so a channel at shift 3 takes
-the 16 selected shots that validation accepts at least. Before the shared centroid weights of
-channels with a shift above 0 (interface specification, Interpolation), this case missed the
-range target with a 99.9th percentile of 0.033 bins over 3,318 peaks. All four peaks past the
-limit were centroid echoes at shift 3, on flat tops where the float64 values of two neighbouring
-bins tie exactly and the rounding of the fixed-point corrected values puts the right bin one LSB
-higher. The limits at 16 drops then gave the two bins different windows. The float estimator also
-broke exact ties by float64 rounding, against the lower-bin rule of Peak search, and now takes
-values within a relative 1e-12 of each other as equal. With both changes the case meets the
-target (table above). Eight further seeds of it, replayed on the model alone, gave 0.0084 to
-0.0103 bins, with a single peak past 1/64 (0.021 bins) over all of them.
+the 16 selected shots that validation accepts at least. Its hardest peaks are centroid echoes at
+shift 3 on flat tops, where the float64 values of two neighbouring bins tie exactly and the
+rounding of the fixed-point corrected values puts the right bin one LSB higher. Every centroid echo
+shares its outer weights by the drops (interface specification, Interpolation), so both bins give
+the same window and the result moves by a small amount only. The float estimator takes values
+within a relative 1e-12 of each other as equal, so that an exact tie goes to the lower bin as Peak
+search requires. Eight further seeds of the case were replayed on the model alone only while
+channels at shift 0 still kept limits at 16 drops. They gave 0.0084 to 0.0103 bins, with a single
+peak past 1/64 (0.021 bins) over all of them, and were not replayed on the current rule.
 
 A Verilator run of three cases alone (``dv/scripts/coverage.py`` with ``--only
 top_adapt_unselected top_adapt_auto_steady top_adapt_reasons``) hit ``adapt_unselected_event``
