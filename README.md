@@ -161,6 +161,8 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | detection agreement, same fine-window modes | 99% | 100% in each | same tests |
 | range error, 99.9th percentile, fine windows at 25 to 40 shots with returns in the first fine dead time of each window, 5-tap / 1-tap kernel, parabolic and centroid | 1/64 bin, at most 0.1% of peaks beyond | 5-tap 0.0090 (parabolic) and 0.0086 (centroid) bin over 4,354 and 3,904 peaks, 1-tap 0.0080 and 0.0082 bin over 4,940 and 4,365 peaks, 0 peaks beyond 1/64 bin in each, on 2026-12-23 | `make test` (top_range_fine_share_k5, top_range_fine_share_k1) |
 | detection agreement, same cases | 99% | 100% and 99.90% (5-tap), 99.88% and 99.86% (1-tap) | same tests |
+| range error, 99.9th percentile, few-shot fine windows at `s_c = 0` (32 to 40 shots, FINE_DEAD_TIME drawn from 20 to 60, K 4.0), 5-tap / 1-tap kernel, parabolic and centroid on the same shots | 1/64 bin, at most 0.1% of peaks beyond | 5-tap 0.0080 (parabolic) and 0.0088 (centroid) bin over 7,538 and 5,016 peaks, 1-tap 0.0079 and 0.0081 bin over 7,676 and 5,118 peaks, 0 peaks beyond 1/64 bin in each, on 2026-12-23 | `make test` (top_range_fine_few_shots) |
+| detection agreement, same case | 99% | 99.91% and 99.94% (5-tap), 99.90% and 99.92% (1-tap) | same test |
 | false echoes per channel and frame, same fine-window modes | reported | 0 in 704 channel frames each, with and without the pass | same tests |
 | false echoes in AUTO windows overlapping by 312 bins, pass on | 0 | 0 in 576 channel frames | `make test` (top_fine_overlap) |
 | fine range bias of a strong return, 1 count per fine bin, model | smaller with the pass | -4.94 ticks without the pass, +0.06 ticks with it, over 128 returns | `make test` (model_selftest) |
