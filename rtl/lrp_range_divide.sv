@@ -6,7 +6,7 @@ module lrp_range_divide
     parameter int unsigned DivisorWidth = FilteredWidth + 3,
     parameter int unsigned WeightWidth = FilteredWidth,
     parameter int unsigned ConfidenceFracBits = 11,
-    parameter int unsigned QuotientBits = 8,  // the delta quotient is at most 128
+    parameter int unsigned QuotientBits = 8,  // the delta quotient is at most 64
     localparam int unsigned ConfidenceDividendWidth = WeightWidth + ConfidenceFracBits,
     localparam int unsigned RatioFracBits = 2 * ShotCountWidth,
     localparam int unsigned RatioWidth = ShotCountWidth + RatioFracBits
@@ -250,7 +250,7 @@ module lrp_range_divide
   `LRP_ASSERT(DeltaQuotientFits,
               delta_start |-> (magnitude_i >> QuotientBits) < DividendWidth'(denominator_i), clk_i,
               rst_ni)
-  `LRP_ASSERT(DeltaWithinRange, delta_done |-> delta_quotient_q <= QuotientBits'(128), clk_i,
+  `LRP_ASSERT(DeltaWithinRange, delta_done |-> delta_quotient_q <= QuotientBits'(64), clk_i,
               rst_ni)
   `LRP_ASSERT(DividersIdleAtStart, delta_start |-> !delta_busy && !confidence_busy, clk_i, rst_ni)
   `LRP_ASSERT(NoEarlyDone, delta_done |-> !delta_done_q && valid_i, clk_i, rst_ni)

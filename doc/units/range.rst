@@ -467,7 +467,7 @@ checks that the reduced drops and peak weight fit their widths, and at every cen
 unaligned item carries the frame's offset with no track shift, and that an aligned item carries a
 remainder within -32 to 31 whose difference with the track shift is the offset. ``lrp_range_divide``
 checks a nonzero delta divisor at each start, a shifted delta dividend below the divisor, a delta
-quotient of at most 128 at the end of each division, idle dividers at each start and no divider
+quotient of at most 64 at the end of each division, idle dividers at each start and no divider
 result without an echo waiting for it. It also checks that every shifted echo leaves the stage with
 the ratio of its own buffer and shift.
 
@@ -530,7 +530,7 @@ tick, and offsets whose o_t puts an aligned track position on -1, 0 and 1 and on
 Windowed echoes of these frames keep the full offset.
 
 Every frame also has eight shot counts and a shift per channel, drawn from a generator of their
-own so that the echoes stay those of release 1.2. One frame in three has every shift 0. The
+own so that the echo stimulus stays that of the release 1.2 vectors. One frame in three has every shift 0. The
 counts are those of a frame whose every slot fired, those of random refused slots, random
 values below 2^16 (also a ``count[s]`` above ``count[0]``), or counts of 0 to 3. Three corner
 frames are added to every run without ``--full``. Each gives channel c the shift ``c mod 8``
