@@ -213,9 +213,9 @@ RTL review
        point break the tie differently, the five-bin window moves by one bin, and the range error
        was 0.53 bin at the 99.9th percentile.
      - major
-     - The outer centroid weights are capped at the peak weight and shared between the two
-       sides by the drops (interface specification, Interpolation), so both tied bins see the
-       same window.
+     - The outer centroid weights were limited to 16 times the drop on the far side of the peak,
+       so both tied bins saw the same window. VR-8 replaced the limits by weights shared between
+       the two sides by the drops.
      - ``range`` (tie and near-tie echoes), ``range_accuracy_model``, ``top_range_accuracy``,
        ``top_range_pileup``
 

@@ -805,8 +805,8 @@ reset, meet two conditions:
   less the dither amplitude) after the previous frame's last slot, as it always does between
   frames of one profile.
 
-Otherwise a readout can wait for the previous one, and the wait passes on to the frames behind
-it, so the bound does not hold. A one-slot profile B after a short-period profile A in
+Otherwise a readout can wait for the previous one long enough that the bound does not hold, and
+the wait passes on to the frames behind it. A one-slot profile B after a short-period profile A in
 INTERLEAVE is an example, and it can delay the next frame of A as well, although that frame
 meets the second condition itself.
 
@@ -1022,7 +1022,9 @@ The block evaluates these weights on reduced operands and divides once:
 - with ``d = r' + f'``, ``U[-2] = f' w'[-2]``, ``U[2] = r' w'[2]`` and ``U[j] = d w'[j]`` for j
   from -1 to 1, ``delta = round(64 * sum(j * U[j]) / sum(U[j]))``.
 
-The divisor is positive because d and ``w'[0]`` are.
+The divisor is positive because d and ``w'[0]`` are. The rise is positive, and each reduction
+keeps the leading one of the larger drop and of ``w[0]``, which is positive because ``y[i] << 8 >
+T >= B`` when k and sigma are not negative.
 
 Distance, intensity and confidence
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
