@@ -379,7 +379,10 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   shortest interval of its own profile after the previous frame's last slot. Outside it, for
   example a one-slot profile after a short-period profile in INTERLEAVE, or a shot window of
   thousands of cycles, a readout can wait for the previous one, that wait passes on to the frames
-  behind it, and the bound is exceeded. No committed test measures those settings.
+  behind it, and the bound is exceeded. No committed test measures those settings. The scope is
+  conservative: at the shortest accepted frames with SPATIAL a frame can close before the previous
+  frame's trailer, so after one frame outside the scope the stated bound covers no later frame of
+  that run, although the wait drains.
 - ECC: the last shot to last point at the long-range setting with SPATIAL at COLS 8 is 19,901
   cycles against the limit of 20,000, 99 cycles of margin, one cycle more than version 1.4 from
   the readout's decode stage.
