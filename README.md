@@ -201,7 +201,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | every unit on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and 0 nets without a wire, setup at WC and hold at BC: `lrp_bgest` +954.7 ps and +17.6 ps (block netlist of 56f8ec6); from the block netlist of 6703b21 `lrp_mf` +1,131.0 and +18.9, `lrp_peak` +685.2 and +20.5, `lrp_regs` +516.8 and +19.6, `lrp_ingress` +403.2 and +17.6, `lrp_adapt` +293.0 and +20.2, `lrp_zoom` +114.5 and +18.8; `lrp_range` with the shared outer centroid weights for every echo +598.9 and +18.0 (block netlist of 4a85452) | `make pnr` |
 | clock after layout, units with register-file macros | the same | on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and every net routed: `lrp_shot` (+688.7 ps setup at WC, +19.7 ps hold at BC) and `lrp_out` (+742.7 ps, +16.5 ps, with the macro pitch of `lrp_hist`) from the block netlist; `lrp_hist` at 8 channels from its own netlist (+352.8 ps, +14.2 ps; 32 macros, because at 8 channels the check bytes stay in flops; its reduced netlist misses the synthesis margin, see Known issues); `lrp_spatial` with a ring of 7 slots and 28 macros from its own netlist (+393.1 ps, +18.3 ps, in a third attempt that lets the one call of detailed route take up to 64 passes) | `make pnr` |
 | netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of the fixed version 1.5 RTL proved equal on 2026-12-23: `lrp_shot`, `lrp_out`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs`, `lrp_mf`, `lrp_peak` and `lrp_range` (with the shared outer centroid weights for every echo) from the block netlist, `lrp_hist` at 8 channels and `lrp_spatial` at 7 slots from their own netlists, each without hints, and `lrp_bgest` and `lrp_hist` also with the synthesis stages as hints; the synthesized 8-channel `lrp_hist` proved with hints, and the synthesized `lrp_range` of the block netlist of 4a85452 without; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
-| gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic and top_dma_slverr pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), and top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) on that of commit 6703b21, whose RTL differs only in `lrp_range`, each from the unknown state, with no unknown output after reset, and every recorded output of each equal cycle for cycle to its RTL run; the ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
+| gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset; every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, and that comparison was not made for the other two; the ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
 | area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
 Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
@@ -222,8 +222,9 @@ each on a shared machine, and the equivalence proofs 7 to 863 s. The detailed ro
 at 20 it left 14 faults. The layout repair scripts `syn/route_again.tcl` (further calls of
 detailed route) and `syn/fault_places.py` are no longer part of the flow. They last ran at commit
 222251b. The gate-level cases took 49 to 56 minutes each on the netlist of 6703b21, run side by
-side on a machine with a load of 8 to 16 on 8 cores. On the netlist of 4a85452 the two cases took
-14 minutes each, run side by side with the simulator limited to two threads each.
+side on a machine with a load of 8 to 16 on 8 cores. On the netlist of 4a85452 top_coarse_basic and
+top_dma_slverr took 14 minutes each, run side by side with the simulator limited to two threads
+each, and top_packed_zeros and top_ecc_inject 18 and 20 minutes, run side by side with a CI run.
 
 ### Synthesis by unit
 
