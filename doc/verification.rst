@@ -2727,4 +2727,11 @@ as the one listed failure. ``make test`` was the longest step in wall time. Each
 1,675 s in the coverage build of an earlier run on a loaded machine, within 125 s of the old
 30-minute limit. Another run failed in coverage on a second test besides the then-listed
 ``out_random_seed1``, and the part of its log that we have does not name it. That case is the
-likely one, but this was not shown. Both CI targets are missed by this version.
+likely one, but this was not shown. Both CI targets were missed by that tree.
+
+With the shared centroid weights for every echo and ``top_range_fine_few_shots``, a clean clone of
+5083dbe with an empty HOME took 1,553 s (26 minutes) on 8 cores, which two gate-level cases
+shared for the run's first 12 minutes, and 11,411 s of CPU: ``make test`` 4,646 s, coverage
+4,689 s, proofs 940 s, mutants 699 s, the four-state run 389 s, the mutant proofs 30 s and lint
+16 s. It passed, with mutant 99 as the one listed failure. The 8-core target is met by this run,
+and the 2-core target, which needs at least 95 minutes for this CPU, is missed.
