@@ -2167,6 +2167,74 @@ module tb_lrp_regs;
     commit_expect(0, 0, "profile B ADAPT 3 outside INTERLEAVE");
   endtask
 
+  // ZOOM_WINDOW over MODE and both profiles' ZOOM and MANUAL bits
+  task automatic test_zoom_window();
+    int unsigned buffer;
+    $display("test zoom_window");
+    write_valid_config(0, 0);
+
+    // One valid manual window, one past the limit of either profile at ZOOM_SHIFT 2
+    write_reg(ACalAddr, (2 << 8) | 17);
+    write_reg(ACalData, (1 << 31) | (10000 - (512 << 2) + 1));
+    buffer = 0;
+    for (int unsigned mode = 0; mode < 3; mode++) begin
+      for (int unsigned zoom = 0; zoom < 4; zoom++) begin
+        for (int unsigned manual = 0; manual < 4; manual++) begin
+          int unsigned zoom_a, zoom_b, manual_a, manual_b, reason, profile;
+          bit runs_a, runs_b;
+          string what;
+          snapshot_t kept_next;
+          zoom_a = zoom & 1;
+          zoom_b = zoom >> 1;
+          manual_a = manual & 1;
+          manual_b = manual >> 1;
+          what = $sformatf("MODE %0d, ZOOM A %0d B %0d, MANUAL A %0d B %0d", mode, zoom_a,
+                           zoom_b, manual_a, manual_b);
+
+          // Profile A runs zoom in ZOOM, and in INTERLEAVE by its ZOOM bit. Profile B is checked
+          // only in INTERLEAVE, where it runs zoom by its ZOOM bit. A refusal of A comes first.
+          runs_a = mode == 1 || (mode == 2 && zoom_a == 1);
+          runs_b = mode == 2 && zoom_b == 1;
+          reason = 0;
+          profile = 0;
+          if (runs_a && manual_a == 1) begin
+            reason = 9;
+          end else if (runs_b && manual_b == 1) begin
+            reason = 9;
+            profile = 1;
+          end
+
+          write_reg(AMode, mode);
+          write_reg(AProfileA + 'h00, 4 | (2 << 4) | (zoom_a << 8) | (manual_a << 9) | (3 << 12));
+          write_reg(AProfileB + 'h00, 4 | (2 << 4) | (zoom_b << 8) | (manual_b << 9) | (3 << 12));
+          kept_next = next_snapshot_o;
+          commit_expect(reason, profile, what);
+          if (reason != 0) begin
+            check(next_snapshot_o === kept_next, {what, ": refused commit changed the next frame"});
+            continue;
+          end
+
+          // Profile A first, then profile B after one frame in INTERLEAVE
+          check(!next_snapshot_o.profile_b
+                  && next_snapshot_o.binning == (runs_a ? BinningZoom : BinningCoarse)
+                  && next_snapshot_o.windows === (runs_a ? auto_windows_i : window_table_t'('0)),
+                {what, ": binning and windows of profile A"});
+          if (mode == 2) begin
+            request_boundary(buffer);
+            request_done(buffer, 0);
+            buffer ^= 1;
+            @(negedge clk_i);
+            check(next_snapshot_o.profile_b
+                    && next_snapshot_o.binning == (runs_b ? BinningZoom : BinningCoarse)
+                    && next_snapshot_o.windows === (runs_b ? auto_windows_i : window_table_t'('0)),
+                  {what, ": binning and windows of profile B"});
+            @(posedge clk_i);
+          end
+        end
+      end
+    end
+  endtask
+
   // FINE_PILEUP and FINE_DEAD_TIME: read-back, refusal limits, code order and snapshot copies
   task automatic test_fine_pileup();
     localparam int unsigned Coarse = 1 | (40 << 8);  // coarse pile-up on, dead time 40
@@ -3921,8 +3989,8 @@ module tb_lrp_regs;
     for (int i = 0; i <= 15; i++) seen_reason[i] = 0;
     for (int i = 0; i < 3; i++) seen_shift_source[i] = 0;
     model_reset();
-    if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation", "irq",
-                            "reset_access", "calibration", "dma", "id_skip",
+    if (!(test_name inside {"all", "reset_values", "pslverr", "commit_wait", "validation",
+                            "zoom_window", "irq", "reset_access", "calibration", "dma", "id_skip",
                             "commit_at_boundary", "interleave", "lf_tear", "saturation", "fine_pileup",
                             "spatial", "adapt", "format", "last_dump", "dump_cut", "ecc_status",
                             "ecc_counters", "ecc_capture", "ecc_inject", "ecc_frames", "random"}))
@@ -3940,6 +4008,7 @@ module tb_lrp_regs;
     if (test_name == "all" || test_name == "pslverr") test_pslverr();
     if (test_name == "all" || test_name == "commit_wait") test_commit_wait();
     if (test_name == "all" || test_name == "validation") test_validation();
+    if (test_name == "all" || test_name == "zoom_window") test_zoom_window();
     if (test_name == "all" || test_name == "irq") test_irq();
     if (test_name == "all" || test_name == "reset_access") test_reset_access();
     if (test_name == "all" || test_name == "calibration") test_calibration();
