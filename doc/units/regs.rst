@@ -498,6 +498,11 @@ in this order by default:
        10, 16 selected slots accepted and 15 refused at every SHIFT_MAX, the marks at their limits
        and at full width, fields ignored by OFF and MANUAL, codes 12 to 15 against each other and
        between the profiles
+   * - ``zoom_window``
+     - ZOOM_WINDOW over MODE 0 to 3, both profiles' ZOOM bits and both MANUAL bits, with one
+       valid manual window one tick past either profile's limit: code 9 only for a profile that
+       runs zoom binning with MANUAL set, profile A before profile B, FIELD_RANGE under MODE 3,
+       and after each accepted commit the binning and windows of the next frame of each profile
    * - ``irq``
      - W1C, an event in the cycle of the clearing write, ``irq_o``
    * - ``reset_access``

@@ -2177,7 +2177,7 @@ module tb_lrp_regs;
     write_reg(ACalAddr, (2 << 8) | 17);
     write_reg(ACalData, (1 << 31) | (10000 - (512 << 2) + 1));
     buffer = 0;
-    for (int unsigned mode = 0; mode < 3; mode++) begin
+    for (int unsigned mode = 0; mode < 4; mode++) begin
       for (int unsigned zoom = 0; zoom < 4; zoom++) begin
         for (int unsigned manual = 0; manual < 4; manual++) begin
           int unsigned zoom_a, zoom_b, manual_a, manual_b, reason, profile;
@@ -2192,13 +2192,16 @@ module tb_lrp_regs;
                            zoom_b, manual_a, manual_b);
 
           // Profile A runs zoom in ZOOM, and in INTERLEAVE by its ZOOM bit. Profile B is checked
-          // only in INTERLEAVE, where it runs zoom by its ZOOM bit. A refusal of A comes first.
+          // only in INTERLEAVE, where it runs zoom by its ZOOM bit. A refusal of A comes first,
+          // and MODE 3 refuses A with FIELD_RANGE.
           runs_a = mode == 1 || (mode == 2 && zoom_a == 1);
           runs_b = mode == 2 && zoom_b == 1;
           reason = 0;
           profile = 0;
           if (runs_a && manual_a == 1) begin
             reason = 9;
+          end else if (mode == 3) begin
+            reason = 10;
           end else if (runs_b && manual_b == 1) begin
             reason = 9;
             profile = 1;
