@@ -495,6 +495,10 @@ Modes and profiles
      - A, B, A, B, ... starting with A at the first frame under a new ID
      - the profile's own ZOOM bit
 
+A commit with MODE 3 is refused with FIELD_RANGE, so no frame runs under it. Validation checks
+such a commit as it checks COARSE: only profile A is checked, it does not run zoom binning, and
+a lower failing code of profile A is reported in place of FIELD_RANGE.
+
 In a zoom frame, the window table comes from the zoom tracks when the profile's source is AUTO,
 and from the committed manual windows when it is MANUAL. A coarse frame has no valid windows.
 
@@ -562,8 +566,8 @@ dither enabled, else ``period_cyc``.
      - the profile's kernel has length 0 or above 16, or ``centre >= length``
    * - 9
      - ZOOM_WINDOW
-     - the profile runs zoom binning with MANUAL windows and a valid manual window has
-       ``start + (512 << zoom_shift) > range_end``
+     - the profile runs zoom binning (see Modes and profiles), its MANUAL bit is set, and a
+       valid manual window has ``start + (512 << zoom_shift) > range_end``
    * - 10
      - FIELD_RANGE
      - MODE is 3, NMS radius outside 1 to 4, ambient length 0,
