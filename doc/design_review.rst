@@ -559,8 +559,9 @@ Review of version 1.5
 ---------------------
 
 Version 1.5 as built, with its constraints and its sign-off and test scripts, was read against
-the requirements and the specification, and each fault below was shown with a legal input. Each
-was fixed in the RTL, the specification, the constraints or the scripts.
+the requirements and the specification. Each fault below was shown with a legal input, or, for a
+gap in the tests (VR-11), with a deliberate test bug on a copy of the RTL. Each was fixed in the
+RTL, the specification, the constraints, the scripts or the tests.
 
 .. list-table::
    :header-rows: 1
@@ -655,3 +656,17 @@ was fixed in the RTL, the specification, the constraints or the scripts.
        of the block does. The block is unchanged.
      - ``shot_seed1`` to ``shot_seed3`` (the cap input's timing); the top-level checker does not
        judge slots near a cap write (README, Known issues)
+   * - VR-11
+     - A commit under COARSE with profile A's ZOOM and MANUAL bits set, or under INTERLEAVE with
+       a profile's ZOOM bit clear and MANUAL set, each with a valid manual window past that
+       profile's limit. The profile does not run zoom binning, so code 9 must not be reported.
+       Every test of code 9 used a profile that runs zoom, so a test bug on a copy of the RTL
+       that took profile A as running zoom binning in every INTERLEAVE commit and whenever its
+       ZOOM bit was set passed the unit tests, the top-level cases and the mutant runner.
+     - medium
+     - No RTL change. The register unit's ``zoom_window`` test crosses MODE 0 to 3 with both
+       profiles' ZOOM and MANUAL bits, a top-level case makes such commits at the ports, the
+       model's self-test checks its rule on the same cross, and the test bug is mutant row 108.
+       The specification states that MODE 3 is validated as COARSE.
+     - ``regs_seed1`` to ``regs_seed4`` (``zoom_window``), ``top_commit_zoom_scope``,
+       ``model_selftest``, row 108 of ``make mutants``

@@ -619,6 +619,32 @@ of the range of the move to PROCESSING, a ``DMA_LOAD`` write while a load moves,
 waits for a running pass, or a COUNTER_CLEAR that meets an event. The checker judges them where
 reads happen to fall.
 
+Scope of the zoom window refusal
+--------------------------------
+
+Code 9 (ZOOM_WINDOW) applies only to a profile that runs zoom binning, and MODE decides which
+one does: profile A in ZOOM, neither profile in COARSE or MODE 3, and each profile by its own
+ZOOM bit in INTERLEAVE (interface specification, Modes and profiles). Its tests therefore set
+MANUAL and a late manual window in profiles that do not run zoom as well as in those that do.
+
+- The register unit's ``zoom_window`` test crosses MODE 0 to 3 with the ZOOM and MANUAL bits of
+  both profiles, 64 commits in every seed. The expected code and profile are written in the test
+  from the specification's rule. After each accepted commit it checks the binning and the
+  windows of the next frame of each profile. Both profiles have the same limit there, so the
+  test cannot tell one profile's limit from the other's.
+- ``top_commit_zoom_scope`` makes six such commits through APB while frames run, and the
+  checker compares each ``COMMIT_STATUS`` read and every frame's records with the model. Profile
+  B has a longer range than profile A in one accepted INTERLEAVE commit, so the window is late
+  for A only, and A runs coarse while B runs zoom on the manual windows.
+- The model's self-test ``test_validation_scope`` crosses MODE 0 to 3, both ZOOM and MANUAL bits
+  and a window late for neither, either or both profiles, each with its own zoom shift, against
+  codes written from the specification.
+- Mutant row 108 takes profile A as running zoom binning in every INTERLEAVE commit and whenever
+  its ZOOM bit is set. The register unit's tests kill it (see Mutants).
+
+No test crosses the channel masks with the window table. The rule counts every valid window,
+whatever the masks.
+
 Limits of the limiter, the ambient span and the point stream
 ------------------------------------------------------------
 
@@ -2353,15 +2379,16 @@ Mutants
 -------
 
 The mutant table (``dv/mutants/mutants.csv``) holds deliberate test bugs. Each row is one RTL
-line changed by one operator from a fixed list, on a line drawn with shuf, and names the unit
-whose tests must catch it. 46 of the 91 rows are in control logic. ``make mutants`` applies each
+line changed by one operator from a fixed list and names the unit whose tests must catch it.
+Every row but 108 lies on a line drawn with shuf. 48 of the 94 rows are in control logic. ``make mutants`` applies each
 row to a copy of the tree and runs every test of its unit. Only a failing check of the
 testbench, an assertion or the cycle watchdog kills a mutant, and a build error or a wall-clock
 time-out does not. A survivor is proved equivalent by ``make mutants-equiv`` or gets a test
 that kills it, and at most two rows may be waived.
 
 The first draw took three rows per unit over the whole RTL. Each later feature adds rows over
-the lines that its commits added or changed, and the rows are committed before any run. No line
+the lines that its commits added or changed, and the rows are committed before any run. Row
+108 is the one row that no draw made. No line
 of an assertion section, of a simulation-only or formal-only block, or that feeds only a
 checker is drawn. A row leaves the table only when it does not build or its line is gone, and a
 draw of the same class in the same unit replaces it. The draws, the calls that made them and the
@@ -2431,9 +2458,15 @@ Running).
      - 0
      - 0
      - 0
+   * - zoom binning rule of the zoom window refusal, not drawn
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
    * - all
-     - 93
-     - 85
+     - 94
+     - 86
      - 5
      - 2
      - 1
@@ -2453,6 +2486,11 @@ write-address arbiter to the point stream. It changes only which stream goes fir
 offer their first burst in the same cycle after reset. The interface specification leaves that
 order free at the ports, and the output unit's note now states that the histogram stream goes
 first. The unit test ``out_reset_order`` checks that rule and kills the row.
+
+Row 108 is not drawn. It changes ``&&`` to ``||`` in the rule by which profile A runs zoom
+binning in ``lrp_regs_validate``, so that validation takes profile A as running zoom binning in
+every INTERLEAVE commit and whenever its ZOOM bit is set. The row keeps a fault of that rule in
+every CI run, and the register unit's ``zoom_window`` test kills it.
 
 Continuous integration
 ----------------------
