@@ -630,8 +630,9 @@ MANUAL and a late manual window in profiles that do not run zoom as well as in t
 - The register unit's ``zoom_window`` test crosses MODE 0 to 3 with the ZOOM and MANUAL bits of
   both profiles, 64 commits in every seed. The expected code and profile are written in the test
   from the specification's rule. After each accepted commit it checks the binning and the
-  windows of the next frame of each profile. Both profiles have the same limit there, so the
-  test cannot tell one profile's limit from the other's.
+  windows of the next frame of each profile. Then a window that ends exactly at ``range_end``
+  and an invalid window past it must both be accepted. Both profiles have the same limit in the
+  cross, so the test cannot tell one profile's limit from the other's.
 - ``top_commit_zoom_scope`` makes six such commits through APB while frames run, and the
   checker compares each ``COMMIT_STATUS`` read and every frame's records with the model. Profile
   B has a longer range than profile A in one accepted INTERLEAVE commit, so the window is late

@@ -502,7 +502,9 @@ in this order by default:
      - ZOOM_WINDOW over MODE 0 to 3, both profiles' ZOOM bits and both MANUAL bits, with one
        valid manual window one tick past either profile's limit: code 9 only for a profile that
        runs zoom binning with MANUAL set, profile A before profile B, FIELD_RANGE under MODE 3,
-       and after each accepted commit the binning and windows of the next frame of each profile
+       and after each accepted commit the binning and windows of the next frame of each profile;
+       then a window that ends exactly at ``range_end`` and an invalid window past it, both
+       accepted
    * - ``irq``
      - W1C, an event in the cycle of the clearing write, ``irq_o``
    * - ``reset_access``

@@ -2236,6 +2236,19 @@ module tb_lrp_regs;
         end
       end
     end
+
+    // The limit itself passes, and an invalid window is never late
+    write_reg(AMode, 1);
+    write_reg(AProfileA + 'h00, 4 | (2 << 4) | (1 << 8) | (1 << 9) | (3 << 12));
+    write_reg(ACalAddr, (2 << 8) | 17);
+    write_reg(ACalData, (1 << 31) | (10000 - (512 << 2)));
+    write_reg(ACalData, 16383);
+    commit_expect(0, 0, "manual window ending at range_end, invalid window past it");
+    write_reg(ACalAddr, (2 << 8) | 18);
+    write_reg(ACalData, (1 << 31) | 16383);
+    commit_expect(9, 0, "the same window made valid");
+    write_reg(ACalAddr, (2 << 8) | 18);
+    write_reg(ACalData, 0);
   endtask
 
   // FINE_PILEUP and FINE_DEAD_TIME: read-back, refusal limits, code order and snapshot copies
