@@ -643,8 +643,14 @@ MANUAL and a late manual window in profiles that do not run zoom as well as in t
 - Mutant row 108 takes profile A as running zoom binning in every INTERLEAVE commit and whenever
   its ZOOM bit is set. The register unit's tests kill it (see Mutants).
 
-No test crosses the channel masks with the window table. The rule counts every valid window,
-whatever the masks.
+We applied twelve one-line faults of this rule in ``lrp_regs_validate`` to copies of the RTL
+and ran the register unit's seeds and ``top_commit_zoom_scope`` on each. Eleven are caught by
+the register unit's tests, and nine of those also by the top-level case. The window at the limit
+and the invalid window are reached only by the unit test. The twelfth drops the INTERLEAVE term
+from profile B's rule. No output can show it, because profile B is checked only in INTERLEAVE,
+where the term holds. Two induction proofs of that were tried, and both ran out of time, so it
+rests on this reasoning. No test crosses the channel masks with the window table. The rule counts
+every valid window, whatever the masks.
 
 Limits of the limiter, the ambient span and the point stream
 ------------------------------------------------------------
