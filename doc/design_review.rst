@@ -662,7 +662,8 @@ RTL, the specification, the constraints, the scripts or the tests.
        profile's limit. The profile does not run zoom binning, so code 9 must not be reported.
        Every test of code 9 used a profile that runs zoom, so a test bug on a copy of the RTL
        that took profile A as running zoom binning in every INTERLEAVE commit and whenever its
-       ZOOM bit was set passed the unit tests, the top-level cases and the mutant runner.
+       ZOOM bit was set passed the register unit's tests and the seven top-level cases that
+       commit zoom or INTERLEAVE settings.
      - medium
      - No RTL change. The register unit's ``zoom_window`` test crosses MODE 0 to 3 with both
        profiles' ZOOM and MANUAL bits, a top-level case makes such commits at the ports, the

@@ -628,7 +628,7 @@ ZOOM bit in INTERLEAVE (interface specification, Modes and profiles). Its tests 
 MANUAL and a late manual window in profiles that do not run zoom as well as in those that do.
 
 - The register unit's ``zoom_window`` test crosses MODE 0 to 3 with the ZOOM and MANUAL bits of
-  both profiles, 64 commits in every seed. The expected code and profile are written in the test
+  both profiles in 64 commits in every seed. The expected code and profile are written in the test
   from the specification's rule. After each accepted commit it checks the binning and the
   windows of the next frame of each profile. Then a window that ends exactly at ``range_end``
   and an invalid window past it must both be accepted. Both profiles have the same limit in the
@@ -2387,20 +2387,19 @@ Mutants
 
 The mutant table (``dv/mutants/mutants.csv``) holds deliberate test bugs. Each row is one RTL
 line changed by one operator from a fixed list and names the unit whose tests must catch it.
-Every row but 108 lies on a line drawn with shuf. 48 of the 94 rows are in control logic. ``make mutants`` applies each
-row to a copy of the tree and runs every test of its unit. Only a failing check of the
-testbench, an assertion or the cycle watchdog kills a mutant, and a build error or a wall-clock
-time-out does not. A survivor is proved equivalent by ``make mutants-equiv`` or gets a test
-that kills it, and at most two rows may be waived.
+Every row but 108 lies on a line drawn with shuf. 48 of the 94 rows are in control logic.
+``make mutants`` applies each row to a copy of the tree and runs every test of its unit. Only a
+failing check of the testbench, an assertion or the cycle watchdog kills a mutant, and a build
+error or a wall-clock time-out does not. A survivor is proved equivalent by ``make
+mutants-equiv`` or gets a test that kills it, and at most two rows may be waived.
 
 The first draw took three rows per unit over the whole RTL. Each later feature adds rows over
-the lines that its commits added or changed, and the rows are committed before any run. Row
-108 is the one row that no draw made. No line
-of an assertion section, of a simulation-only or formal-only block, or that feeds only a
-checker is drawn. A row leaves the table only when it does not build or its line is gone, and a
-draw of the same class in the same unit replaces it. The draws, the calls that made them and the
-locating of rows are given in the README of the mutant table (Mutants, sections Drawing and
-Running).
+the lines that its commits added or changed, and the rows are committed before any run. Row 108
+is the one row that no draw made. No line of an assertion section, of a simulation-only or
+formal-only block, or that feeds only a checker is drawn. A row leaves the table only when it
+does not build or its line is gone, and a draw of the same class in the same unit replaces it.
+The draws, the calls that made them and the locating of rows are given in the README of the
+mutant table (Mutants, sections Drawing and Running).
 
 .. list-table:: Mutant results
    :header-rows: 1
