@@ -2390,8 +2390,8 @@ line changed by one operator from a fixed list and names the unit whose tests mu
 Every row but 108 lies on a line drawn with shuf. 48 of the 94 rows are in control logic.
 ``make mutants`` applies each row to a copy of the tree and runs every test of its unit. Only a
 failing check of the testbench, an assertion or the cycle watchdog kills a mutant, and a build
-error or a wall-clock time-out does not. A survivor is proved equivalent by ``make
-mutants-equiv`` or gets a test that kills it, and at most two rows may be waived.
+error or a wall-clock time-out does not. A survivor is proved equivalent by
+``make mutants-equiv`` or gets a test that kills it, and at most two rows may be waived.
 
 The first draw took three rows per unit over the whole RTL. Each later feature adds rows over
 the lines that its commits added or changed, and the rows are committed before any run. Row 108
