@@ -2779,3 +2779,11 @@ shared for the run's first 12 minutes, and 11,411 s of CPU: ``make test`` 4,646 
 4,689 s, proofs 940 s, mutants 699 s, the four-state run 389 s, the mutant proofs 30 s and lint
 16 s. It passed, with mutant 99 as the one listed failure. The 8-core target is met by this run,
 and the 2-core target, which needs at least 95 minutes for this CPU, is missed.
+
+With the tests of the zoom window refusal's scope, a clean clone of df8cc7f with an empty HOME
+took 1,758 s (29 minutes) on 8 cores, idle but for the run, and 13,948 s of CPU: ``make test``
+6,000 s, coverage 5,465 s, proofs 1,093 s, mutants 844 s, the four-state run 486 s, the mutant
+proofs 39 s and lint and elab 21 s. It passed, with mutant 99 as the one listed failure, and
+coverage was 1,818 of 1,822 lines, 2,139 of 2,142 branches and 134 of 134 cover points. The
+8-core target is met, and the 2-core target, which needs at least 116 minutes for this CPU time,
+is missed.

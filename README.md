@@ -132,6 +132,7 @@ before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96):
 | `.ci/run`, clean clone of a8860c2 (version 1.5 with the review's fixes), empty HOME, on 2026-12-23 | 8, shared with layout runs | 2,952 s | 15,993 s: coverage 7,001 s, `make test` 6,009 s, proofs 1,370 s, mutants 978 s, four-state 566 s, mutant proofs 43 s, lint and elab 25 s | 571 passed, 2 failed, both listed known issues (mutant 99 and `out_random_seed1` in the coverage build), exit 0 |
 | `.ci/run`, clean clone of 7abf163 (version 1.5 with the review's fixes, the coverage list of version 1.5), empty HOME, on 2026-12-23 | 8, idle but for the run | 2,647 s | 14,537 s: `make test` 6,313 s, coverage 4,915 s, proofs 1,607 s, mutants 1,043 s, four-state 593 s, mutant proofs 40 s, lint and elab 26 s | 564 passed, 1 failed, the listed known issue mutant 99, exit 0 |
 | `.ci/run`, clean clone of 5083dbe (version 1.5 with the shared centroid weights for every echo), empty HOME, on 2026-12-23 | 8, shared with two gate-level cases for its first 12 minutes | 1,553 s | 11,411 s: `make test` 4,646 s, coverage 4,689 s, proofs 940 s, mutants 699 s, four-state 389 s, mutant proofs 30 s, lint 16 s | 568 passed, 1 failed (mutant 99, listed) |
+| `.ci/run`, clean clone of df8cc7f (version 1.5 with the tests of the zoom window refusal's scope), empty HOME, on 2026-12-24 | 8, idle but for the run | 1,758 s | 13,948 s: `make test` 6,000 s, coverage 5,465 s, proofs 1,093 s, mutants 844 s, four-state 486 s, mutant proofs 39 s, lint and elab 21 s | 571 passed, 1 failed (mutant 99, listed), exit 0 |
 
 The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. Version 1.4
 met both (73 minutes on 2 cores for f1d4854, in the verification note, and 20 minutes on 8 cores
@@ -197,7 +198,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22), and the histogram row code at full size (every data, address and one or two stored-bit flips or address-bit differences, depth 1 of a harness without state) all pass; the histogram proof runs on the version 1.5 unit at 2 channels, 16 bins and 4 banks of 2 rows with an adversary that flips one stored bit of a quiet row per cycle, with the RAM read data and the row decoders cut and the decoders replaced by the contract that the row code proof shows; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer, of the DMA pass binding, of the row code and of the histogram | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench (6 of 6 with the flagged-channel bug of version 1.5), 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench, 4 of 4 by the row code proof and its testbench, 5 of 5 by the histogram proof and its testbench; the last two and the flagged-channel bug were run on 2026-12-21 on version 1.5, script by script, and the whole `make formal-bugs` was not run again | `make formal-bugs` |
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers), and 68 of 68 again on 2026-12-24 with the zoom window test in the testbench | `make regs-bugs` |
-| line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.5 and every test that it does not name, in the clean-clone CI run of 7abf163 on 2026-12-23; with the shared centroid weights, whose change removed lines, 1,818 of 1,822 lines, 2,139 of 2,142 branches and 134 of 134 cover points in the clean-clone CI run of 5083dbe; the full run of all 265 tests of commit 6703b21 in Verilator (`make coverage-select`) gave the same figures, and its list keeps 165 tests, 15 of the 115 top-level cases, in 2,832 of 16,876 s of test CPU | `make coverage`, `make coverage-select` |
+| line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.5 and every test that it does not name, in the clean-clone CI run of 7abf163 on 2026-12-23; with the shared centroid weights, whose change removed lines, 1,818 of 1,822 lines, 2,139 of 2,142 branches and 134 of 134 cover points in the clean-clone CI runs of 5083dbe and df8cc7f; the full run of all 265 tests of commit 6703b21 in Verilator (`make coverage-select`) gave the same figures, and its list keeps 165 tests, 15 of the 115 top-level cases, in 2,832 of 16,876 s of test CPU | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 94 rows: 86 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; rows 106 and 107, drawn over the shared centroid weights for every channel, are killed, and the ten ranging rows were run again on that RTL; row 108, not drawn, takes profile A as running zoom binning in every INTERLEAVE commit and whenever its ZOOM bit is set, and the register unit's `zoom_window` test kills it; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in a product of the background unit's correction; by the estimate inside the register file, into its snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
 | clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | every unit on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and 0 nets without a wire, setup at WC and hold at BC: `lrp_bgest` +954.7 ps and +17.6 ps (block netlist of 56f8ec6); from the block netlist of 6703b21 `lrp_mf` +1,131.0 and +18.9, `lrp_peak` +685.2 and +20.5, `lrp_regs` +516.8 and +19.6, `lrp_ingress` +403.2 and +17.6, `lrp_adapt` +293.0 and +20.2, `lrp_zoom` +114.5 and +18.8; `lrp_range` with the shared outer centroid weights for every echo +598.9 and +18.0 (block netlist of 4a85452) | `make pnr` |
@@ -319,12 +320,14 @@ review or a probe, with its reason. A failing test, or a mutant that survives wi
 is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `verilator` or
 `mutants`), and is excused only in those builds.
 
-- CI time: the clean-clone run of 5083dbe took 1,553 s (26 minutes) on 8 cores, which two
-  gate-level cases shared for its first 12 minutes, and 11,411 s of CPU. That meets the 8-core
-  target of about 30 minutes, but even perfectly shared the CPU needs 95 minutes on 2 cores,
-  against the target of 90 minutes. No 2-core run of version 1.5 was made. The 2-core target is
-  missed. The longest steps are `make test` (4,646 s of CPU) and coverage (4,689 s), which also
-  runs `top_range_fine_few_shots` because the generated coverage list predates it.
+- CI time: the clean-clone run of df8cc7f took 1,758 s (29 minutes) on 8 cores and 13,948 s of
+  CPU. That meets the 8-core target of about 30 minutes, but even perfectly shared the CPU needs
+  116 minutes on 2 cores, against the target of 90 minutes. The run of 5083dbe took 11,411 s of
+  CPU, and the CPU time of the same steps varies by some thousands of seconds between runs on
+  this machine. No 2-core run of version 1.5 was made. The 2-core target is missed. The longest
+  steps are `make test` (6,000 s of CPU) and coverage (5,465 s), which also runs
+  `top_range_fine_few_shots` and `top_commit_zoom_scope` because the generated coverage list
+  predates them.
 - Ambient: the out-of-window span U counts every tick of the gate, but timestamps have 14 bits,
   so no event's delay after its shot's start marker reaches 2^14 ticks less the marker's time.
   With a gate past that point the ambient level is lower than the true rate. The level is exact for the specified formula,
