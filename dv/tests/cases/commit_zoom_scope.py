@@ -11,6 +11,13 @@ COARSE, ZOOM, INTERLEAVE = 0, 1, 2
 WINDOWS = [((1, 5500), (1, 7200)) for _ in range(64)]
 
 
+def run_frames(case, cfg_id, count):
+    """Wait for the ID, let count more frames close and read the last one."""
+    case.wait_id(cfg_id)
+    case.wait_frames(case.trailers + count)
+    case.read_last_frame()
+
+
 def build(case):
     case.targets = ["drops", "ids"]
     plain = base_profile()
@@ -39,34 +46,26 @@ def build(case):
     case.program_profile(late_coarse)
     case.commit(reason=rm.ZOOM_WINDOW, cfg_id=2)
 
-    case.wait_id(2)
-    case.wait_frames(2)
-    case.read_last_frame()
+    run_frames(case, 2, 2)
 
     # INTERLEAVE, A coarse with its late window, B zoom on the same windows under a longer range
     case.write(rm.MODE, INTERLEAVE)
     case.program_profile(late_coarse)
     case.program_profile(long_range, "B")
     case.commit(reason=0, cfg_id=3)
-    case.wait_id(3)
-    case.wait_frames(6)
-    case.read_last_frame()
+    run_frames(case, 3, 4)
 
     # B late with ZOOM set fails as B, then passes with ZOOM clear
     case.program_profile(late, "B")
     case.commit(reason=rm.ZOOM_WINDOW, cfg_id=3, profile_bit=1)
     case.program_profile(late_coarse, "B")
     case.commit(reason=0, cfg_id=4)
-    case.wait_id(4)
-    case.wait_frames(8)
-    case.read_last_frame()
+    run_frames(case, 4, 2)
 
     # ZOOM leaves B unchecked
     case.write(rm.MODE, ZOOM)
     case.program_profile(short_shift)
     case.program_profile(late, "B")
     case.commit(reason=0, cfg_id=5)
-    case.wait_id(5)
-    case.wait_frames(10)
-    case.read_last_frame()
+    run_frames(case, 5, 2)
     case.finish()
