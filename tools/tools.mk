@@ -31,3 +31,7 @@ SIM_XINIT_ARGS = $(call SIM_RANDOM_INIT,{seed},lrp_top)
 # that starts unreset needs no option for it
 SIM_XSTART_ARGS =
 export SIM_CMD SIM_XINIT_ARGS SIM_XSTART_ARGS
+
+# Final layout checks that use the router's own commands, sourced by syn/corner_report.tcl
+PNR_CHECKS_TCL = $(abspath tools/pnr_checks.tcl)
+export PNR_CHECKS_TCL
