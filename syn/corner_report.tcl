@@ -7,3 +7,10 @@ foreach corner {WC BC} {
   puts $report "hold total negative slack $corner [total_negative_slack -min -corner $corner]"
 }
 close $report
+
+# WIRING AND PORT CHECKS
+# The checks use the router's own commands, so they stand in the tools folder. Without them the
+# check report is missing and the layout fails its gates.
+if {[info exists ::env(PNR_CHECKS_TCL)]} {
+  source $::env(PNR_CHECKS_TCL)
+}

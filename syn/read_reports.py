@@ -250,6 +250,13 @@ def metric(metrics, key):
     return value
 
 
+def number(text, line):
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"not a number in the line: {line}")
+
+
 def parse_corners(text):
     figures = {}
     for line in text.splitlines():
@@ -259,8 +266,31 @@ def parse_corners(text):
                              line.strip())
         if not match:
             raise ReportError(f"corner report line not understood: {line}")
-        figures[match.group(1, 2, 3)] = float(match.group(4))
+        key = match.group(1, 2, 3)
+        if key in figures:
+            raise ReportError(f"corner report gives {' '.join(key)} twice")
+        figures[key] = number(match.group(4), line)
+    for check in ("setup", "hold"):
+        for kind in ("worst slack", "total negative slack"):
+            for corner in ("WC", "BC"):
+                if (check, kind, corner) not in figures:
+                    raise ReportError(f"the corner report lacks {check} {kind} at {corner}")
     return figures
+
+
+def parse_checks(text):
+    counts = {}
+    for line in text.splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"(wiring faults|timing setup faults) (\d+)", line.strip())
+        if not match or match.group(1) in counts:
+            raise ReportError(f"check report line not understood: {line}")
+        counts[match.group(1)] = int(match.group(2))
+    for name in ("wiring faults", "timing setup faults"):
+        if name not in counts:
+            raise ReportError(f"the check report lacks {name}")
+    return counts
 
 
 def corner_figure(figures, check, kind, corner):
@@ -314,6 +344,7 @@ def pnr(folder, top):
     except json.JSONDecodeError as error:
         raise ReportError(f"a metrics file does not parse: {error}")
     corners = parse_corners(read(reports / "6_corners.rpt"))
+    checks = parse_checks(read(reports / "6_checks.rpt"))
     drc_text = read(reports / "5_route_drc.rpt")
     faults = parse_drc(drc_text)
     drc_count = len(faults)
@@ -330,6 +361,8 @@ def pnr(folder, top):
         ("cells", metric(final, "finish__design__instance__count__stdcell")),
         ("macros", metric(final, "finish__design__instance__count__macros")),
         ("clock skew, setup (ps)", metric(final, "finish__clock__skew__setup")),
+        ("wiring faults", checks["wiring faults"]),
+        ("ports or endpoints without a delay", checks["timing setup faults"]),
         ("DRC after route", metric(route, "detailedroute__route__drc_errors")),
     ]
     if drc_count != figures[-1][1]:
@@ -353,6 +386,11 @@ def pnr(folder, top):
                 failures.append(f"no {check} path timed at {corner}")
     if drc_count:
         failures.append(f"{drc_count} router DRC faults left after route")
+    if checks["wiring faults"]:
+        failures.append(f"{checks['wiring faults']} wiring faults (opens, dead ends, rings or joints)")
+    if checks["timing setup faults"]:
+        failures.append(f"{checks['timing setup faults']} kinds of port or endpoint without a delay "
+                        "(6_check_setup.rpt)")
     return failures
 
 

@@ -14,7 +14,7 @@ def read_nets(text):
         name = body.split()[0]
         head = body.split("+")[0]
         pins = len(re.findall(r"\(\s*\S+\s+\S+\s*\)", head))
-        nets.append((name, pins, "ROUTED" in body))
+        nets.append((name, pins, re.search(r"\+\s*ROUTED\b", body) is not None))
     if len(nets) != declared:
         sys.exit(f"FAIL routed_nets.py: NETS declares {declared} nets, {len(nets)} read")
     return nets
