@@ -10,7 +10,7 @@ PYTHON ?= python3
 
 .PHONY: all lint lint-verilator lint-slang test test-unit test-top test-four-state \
 	test-four-state-full elab formal \
-	formal-bugs regs-bugs mutants mutants-equiv coverage coverage-select synth pnr equiv gls clean ci
+	formal-bugs regs-bugs mutants mutants-equiv coverage coverage-select synth pnr pnr-one equiv gls clean ci
 
 all: lint elab test
 
@@ -64,15 +64,58 @@ synth:
 	$(PYTHON) syn/read_reports.py synth $(BUILD)/synth $(SYNTH_TOP)
 
 # LAYOUT
-# PNR_TOP is the block or one unit of the synthesized netlist PNR_NETLIST.
-PNR_TOP ?= $(SYNTH_TOP)
-PNR_NETLIST ?= $(BUILD)/synth/$(SYNTH_TOP).v
-PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+# The block is far past 40,000 cells, so it is laid out unit by unit, each unit alone from one
+# configuration and SDC and from the block's netlist of make synth. Two units are laid out at
+# reduced sizes from netlists of their own, which this target synthesizes first: the histogram
+# unit at 8 channels and the spatial filter with a ring of 7 slots. Each unit leaves its log and
+# status in $(BUILD)/pnr, and the target fails if any unit misses a layout gate.
+UNITS := lrp_shot lrp_zoom lrp_range lrp_peak lrp_ingress lrp_regs lrp_bgest lrp_spatial lrp_hist lrp_out \
+	lrp_mf lrp_adapt
+PNR_UNITS ?= $(UNITS)
+PNR_JOBS ?= 3
 PNR_CORES ?= 3
+PNR_BLOCK_NETLIST ?= $(BUILD)/synth/$(TOP).v
+PNR_PARAMETERS_lrp_hist := ChannelCount=8
+PNR_PARAMETERS_lrp_spatial := ColsLimit=2
+PNR_REDUCED = $(BUILD)/pnr/reduced
 
 pnr:
-	mkdir -p $(PNR_DIR)
-	$(MAKE) -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	@test -f $(PNR_BLOCK_NETLIST) || { echo "FAIL pnr: no block netlist $(PNR_BLOCK_NETLIST)"; exit 1; }
+	@newer=$$(find rtl syn/lrp_top.sdc -newer $(PNR_BLOCK_NETLIST) -type f | head -3); \
+		test -z "$$newer" || { echo "FAIL pnr: the block netlist is older than $$newer"; exit 1; }
+	@mkdir -p $(BUILD)/pnr && rm -f $(addprefix $(BUILD)/pnr/,$(addsuffix .status,$(PNR_UNITS)))
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+	@status=0; for unit in $(PNR_UNITS); do \
+		if [ ! -f $(BUILD)/pnr/$$unit.status ]; then \
+			echo "FAIL $$unit: the layout left no status"; status=1; continue; fi; \
+		read code seconds < $(BUILD)/pnr/$$unit.status; \
+		echo "$$unit: exit $$code after $$seconds s"; \
+		grep -a -e '^| setup WNS at WC' -e '^| hold WNS at BC' -e '^| DRC after route' \
+			-e '^| wiring faults' -e '^| ports or endpoints' -e '^nets .*without a wire' \
+			-e '^PASS ' -e '^FAIL ' $(BUILD)/pnr/$$unit.log | sed 's/^/  /'; \
+		[ "$$code" = 0 ] || status=1; \
+	done; exit $$status
+
+pnr-unit-%:
+	@mkdir -p $(BUILD)/pnr
+	@start=$$(date +%s); $(MAKE) --no-print-directory pnr-one PNR_TOP=$* > $(BUILD)/pnr/$*.log 2>&1; \
+		code=$$?; echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*.status; \
+		echo "$* laid out with exit $$code after $$(( $$(date +%s) - start )) s"
+
+# One unit, or the whole block with PNR_TOP=lrp_top. A reduced netlist is reported against the
+# synthesis gates but not held to them: the margin is signed off on the full block by make synth.
+PNR_TOP ?= $(TOP)
+PNR_NETLIST ?= $(if $(PNR_PARAMETERS_$(PNR_TOP)),$(PNR_REDUCED)/$(PNR_TOP).v,$(PNR_BLOCK_NETLIST))
+PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_TOP))
+
+pnr-one:
+ifneq ($(PNR_PARAMETERS_$(PNR_TOP)),)
+	SYNTH_PARAMETERS="$(PNR_PARAMETERS_$(PNR_TOP))" SYNTH_THREADS=$(PNR_CORES) $(SYNTH) \
+		$(SYNTH_SCRIPT) $(PNR_TOP) "$(SYNTH_LISTS)" syn/lrp_top.sdc $(PNR_REDUCED) LRP_ASAP7_MACROS
+	$(PYTHON) syn/read_reports.py synth $(PNR_REDUCED) $(PNR_TOP) 2>&1 | sed 's/^/reduced netlist: /'
+endif
+	rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	$(MAKE) -j1 -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 		PNR_SYN_DIR=$(abspath syn) PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(abspath $(PNR_NETLIST)) \
 		WORK_HOME=$(PNR_DIR) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
 	status=0; \
@@ -83,8 +126,6 @@ pnr:
 # EQUIVALENCE
 # Each unit of the block's netlist is proved against its own RTL. The whole block, even with the
 # stages of synthesis as hints, found no answer within 50 minutes, so it is not in the default list.
-UNITS := lrp_shot lrp_zoom lrp_range lrp_peak lrp_ingress lrp_regs lrp_bgest lrp_spatial lrp_hist lrp_out \
-	lrp_mf lrp_adapt
 EQUIV_TOPS ?= $(UNITS)
 EQUIV_NETLIST ?= $(BUILD)/synth/lrp_top.v
 EQUIV_STAGES ?= -
