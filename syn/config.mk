@@ -29,6 +29,9 @@ export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
 # The output unit and the spatial filter take the same placement. The output unit's layout closed
 # with it where the default pitch had left faults at the pin edges, and the spatial filter's
 # first call of detailed route had left them at the MY edges after an even strap.
+# lrp_shot keeps the pitch of 27 um. Its first MY pin edge followed an even strap, where the router
+# left a short on M5, so its block of slots is moved by one strap.
+MACRO_MY_STRAP_PARITY_lrp_shot = 1
 MACRO_SLOT_PITCH_lrp_hist = 32.4
 MACRO_MY_STRAP_PARITY_lrp_hist = 1
 MACRO_SLOT_PITCH_lrp_out = 32.4
