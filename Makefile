@@ -71,7 +71,9 @@ synth:
 # status in $(BUILD)/pnr, and the target fails if any unit misses a layout gate.
 UNITS := lrp_shot lrp_zoom lrp_range lrp_peak lrp_ingress lrp_regs lrp_bgest lrp_spatial lrp_hist lrp_out \
 	lrp_mf lrp_adapt
-PNR_UNITS ?= $(UNITS)
+# The three longest layouts start first
+PNR_FIRST := lrp_spatial lrp_hist lrp_regs
+PNR_UNITS ?= $(PNR_FIRST) $(filter-out $(PNR_FIRST),$(UNITS))
 PNR_JOBS ?= 3
 PNR_CORES ?= 3
 PNR_BLOCK_NETLIST ?= $(BUILD)/synth/$(TOP).v
@@ -102,7 +104,7 @@ pnr-unit-%:
 		code=$$?; echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*.status; \
 		echo "$* laid out with exit $$code after $$(( $$(date +%s) - start )) s"
 
-# One unit, or the whole block with PNR_TOP=lrp_top. A reduced netlist is reported against the
+# One unit, or any module of the netlist, named by PNR_TOP. A reduced netlist is reported against the
 # synthesis gates but not held to them: the margin is signed off on the full block by make synth.
 PNR_TOP ?= $(TOP)
 PNR_NETLIST ?= $(if $(PNR_PARAMETERS_$(PNR_TOP)),$(PNR_REDUCED)/$(PNR_TOP).v,$(PNR_BLOCK_NETLIST))
