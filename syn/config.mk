@@ -76,11 +76,14 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
 # Resets reach every register through one net that is buffered only at placement, so recovery
-# and removal checks are left out until then and only data pins are timed.
+# and removal checks are left out until then and only data pins are timed. The written SDC keeps
+# the setting, so the clock tree step turns the checks on again, and its hold repair and every
+# later step time the reset pins.
 export PRE_FLOORPLAN_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 export PRE_IO_PLACEMENT_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
 export PRE_GLOBAL_PLACE_TCL = $(PNR_SYN_DIR)/data_pins_only.tcl
+export PRE_CTS_TCL = $(PNR_SYN_DIR)/reset_pins_timed.tcl
 
 export HOLD_SLACK_MARGIN ?= 20
 

@@ -1,5 +1,8 @@
 # SLACK BY CORNER
+# Sign-off times the reset pins whatever the SDC of the last step says.
+set ::sta_recovery_removal_checks_enabled 1
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+puts $report "recovery and removal checks $::sta_recovery_removal_checks_enabled"
 foreach corner {WC BC} {
   puts $report "setup worst slack $corner [worst_slack -max -corner $corner]"
   puts $report "setup total negative slack $corner [total_negative_slack -max -corner $corner]"

@@ -259,8 +259,13 @@ def number(text, line):
 
 def parse_corners(text):
     figures = {}
+    reset_pins = []
     for line in text.splitlines():
         if not line.strip():
+            continue
+        reset_match = re.fullmatch(r"recovery and removal checks (\d)", line.strip())
+        if reset_match:
+            reset_pins.append(reset_match.group(1))
             continue
         match = re.fullmatch(r"(setup|hold) (worst slack|total negative slack) (WC|BC) (-?[\d.e+-]+)",
                              line.strip())
@@ -275,6 +280,8 @@ def parse_corners(text):
             for corner in ("WC", "BC"):
                 if (check, kind, corner) not in figures:
                     raise ReportError(f"the corner report lacks {check} {kind} at {corner}")
+    if reset_pins != ["1"]:
+        raise ReportError("the corner report does not say once that recovery and removal were timed")
     return figures
 
 

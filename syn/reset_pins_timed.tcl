@@ -1,0 +1,1 @@
+set ::sta_recovery_removal_checks_enabled 1
