@@ -83,8 +83,8 @@ PNR_REDUCED = $(BUILD)/pnr/reduced
 
 pnr:
 	@test -f $(PNR_BLOCK_NETLIST) || { echo "FAIL pnr: no block netlist $(PNR_BLOCK_NETLIST)"; exit 1; }
-	@newer=$$(find rtl syn/lrp_top.sdc -newer $(PNR_BLOCK_NETLIST) -type f | head -3); \
-		test -z "$$newer" || { echo "FAIL pnr: the block netlist is older than $$newer"; exit 1; }
+	@newer=$$(find rtl syn/lrp_top.sdc $(SYNTH_SCRIPT) -type f -newer $(PNR_BLOCK_NETLIST) -print -quit) \
+		&& test -z "$$newer" || { echo "FAIL pnr: the block netlist is older than the RTL, the SDC or the synthesis script ($$newer)"; exit 1; }
 	@mkdir -p $(BUILD)/pnr && rm -f $(addprefix $(BUILD)/pnr/,$(addsuffix .status,$(PNR_UNITS)))
 	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
 	@status=0; for unit in $(PNR_UNITS); do \
