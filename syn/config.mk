@@ -29,8 +29,9 @@ export MACRO_PIN_BUFFERS ?= $(MACRO_PIN_BUFFERS_$(PNR_TOP))
 # The output unit and the spatial filter take the same placement. The output unit's layout closed
 # with it where the default pitch had left faults at the pin edges, and the spatial filter's
 # first call of detailed route had left them at the MY edges after an even strap.
-# lrp_shot keeps the pitch of 27 um. Its first MY pin edge followed an even strap, where the router
-# left a short on M5, so its block of slots is moved by one strap.
+# lrp_shot takes it too. At 27 um its router left a short on M5 at whichever MY pin edge followed
+# an even strap, and its two pairs at 32.4 um need the core of 40% utilization.
+MACRO_SLOT_PITCH_lrp_shot = 32.4
 MACRO_MY_STRAP_PARITY_lrp_shot = 1
 MACRO_SLOT_PITCH_lrp_hist = 32.4
 MACRO_MY_STRAP_PARITY_lrp_hist = 1
@@ -66,7 +67,7 @@ UTILIZATION_lrp_out = 35
 UTILIZATION_lrp_peak = 18
 UTILIZATION_lrp_range = 16
 UTILIZATION_lrp_regs = 28
-UTILIZATION_lrp_shot = 45
+UTILIZATION_lrp_shot = 40
 UTILIZATION_lrp_spatial = 24
 UTILIZATION_lrp_zoom = 25
 export CORE_UTILIZATION ?= $(or $(UTILIZATION_$(PNR_TOP)),45)
