@@ -671,3 +671,45 @@ RTL, the specification, the constraints, the scripts or the tests.
        The specification states that MODE 3 is validated as COARSE.
      - ``regs_seed1`` to ``regs_seed4`` (``zoom_window``), ``top_commit_zoom_scope``,
        ``model_selftest``, row 108 of ``make mutants``
+   * - VR-12
+     - Plain ``make pnr`` after ``make synth`` laid out the whole block of 568,753 cells, far past
+       the 40,000 up to which a block is laid out whole. Global route stopped on congestion, so
+       the target failed, and no unit was laid out by it.
+     - major
+     - ``make pnr`` lays out every unit alone, three at a time, and synthesizes the two reduced
+       units first. It fails if any unit misses a gate or leaves no status, or if the block
+       netlist is older than the RTL.
+     - ``make pnr`` (Layout, Results)
+   * - VR-13
+     - The layout gates passed a net that kept its ROUTED keyword but was open, a net with
+       ROUTED in its name and no wire, a port without a minimum or maximum delay, a corner report
+       missing its TNS lines or with a line twice, and, at the earlier single-unit target, a flow
+       folder left from an earlier passing run.
+     - medium
+     - The router's own checks count open wiring and ports or endpoints without a delay at the
+       end of each layout, and the readers fail on any count above zero, on a missing, repeated or
+       unreadable line, and take a wire only from the ROUTED keyword. Each unit's flow folder is
+       emptied before its layout.
+     - deliberate test bugs on copies of a finished layout's reports, run by hand and not kept
+       in the repository (Layout, Constraints and sign-off)
+   * - VR-14
+     - The new block netlist of ``lrp_shot``, laid out with the committed pairs 27 um apart, left
+       one short on M5 at the pin edge of its first MY macro, which followed an even strap, so
+       extraction stopped and the layout had no timing after route. More passes of detailed route
+       gave the same fault, and with the block moved by one strap the short moved to the second
+       MY edge.
+     - major
+     - The register files of ``lrp_shot`` stand 32.4 um apart with every MY pin edge after an odd
+       strap, as in the other register-file units, at 40% utilization so that both pairs fit one
+       row.
+     - ``make pnr`` of ``lrp_shot``
+   * - VR-15
+     - Recovery and removal at the reset pins were never timed at sign-off. The floorplan and
+       placement steps turn them off until the reset net is buffered, and the SDC that each step
+       writes kept them off through the final report. With them on, ``lrp_shot`` had -97.4 ps of
+       removal slack at WC and -19.6 ps at BC, from ``rst_ni`` through its input buffer.
+     - major
+     - The clock tree step turns the checks on again, so its hold repair and every later step
+       time the reset pins, and the corner report turns them on itself and states it in a line
+       that the reader requires.
+     - ``make pnr`` of every unit (Layout, Results)

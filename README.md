@@ -101,7 +101,7 @@ make regs-bugs        # deliberate test bugs against the register file's unit te
 make coverage         # line, branch and cover-point coverage with Verilator, listed tests
 make coverage-select  # every test in Verilator, then the list of tests that reach the same points
 make synth            # synthesis of the whole block or of one unit (SYNTH_TOP)
-make pnr              # layout of the units on the stock OpenROAD flow for ASAP7
+make pnr              # layout of every unit on the stock OpenROAD flow for ASAP7, after make synth
 make equiv            # equivalence of synthesized or routed netlists to the RTL
 make gls              # four top-level cases on the synthesized netlist, from unknown state
 make -j8 ci           # every CI step side by side on 8 job slots, logs in build/ci
@@ -118,8 +118,8 @@ the tests of `dv/coverage_tests.txt` that `make coverage-select` (outside CI) ma
 every test that the list does not name. The four-state run in CI takes the 14 cases of
 `dv/four_state_tests.txt`, and `make test-four-state-full` runs every top-level case that way
 before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96): 93 passed,
-0 failed, in 798 s on 8 cores and 6,258 s of CPU. `make synth` (about 2.5 minutes), `make pnr`,
-`make equiv` and `make gls` run outside CI.
+0 failed, in 798 s on 8 cores and 6,258 s of CPU. `make synth` (about 1.5 minutes), `make pnr`
+(about 16 minutes on 8 cores), `make equiv` and `make gls` run outside CI.
 
 | run | cores | wall time | CPU time | result |
 |---|---|---|---|---|
@@ -200,31 +200,31 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers), and 68 of 68 again on 2026-12-24 with the zoom window test in the testbench | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.5 and every test that it does not name, in the clean-clone CI run of 7abf163 on 2026-12-23; with the shared centroid weights, whose change removed lines, 1,818 of 1,822 lines, 2,139 of 2,142 branches and 134 of 134 cover points in the clean-clone CI runs of 5083dbe and df8cc7f; the full run of all 265 tests of commit 6703b21 in Verilator (`make coverage-select`) gave the same figures, and its list keeps 165 tests, 15 of the 115 top-level cases, in 2,832 of 16,876 s of test CPU | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 94 rows: 86 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; rows 106 and 107, drawn over the shared centroid weights for every channel, are killed, and the ten ranging rows were run again on that RTL; row 108, not drawn, takes profile A as running zoom binning in every INTERLEAVE commit and whenever its ZOOM bit is set, and the register unit's `zoom_window` test kills it; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in a product of the background unit's correction; by the estimate inside the register file, into its snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
-| clock after layout, units without macros | setup and hold met at WC and BC, zero DRC, every net routed | every unit on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and 0 nets without a wire, setup at WC and hold at BC: `lrp_bgest` +954.7 ps and +17.6 ps (block netlist of 56f8ec6); from the block netlist of 6703b21 `lrp_mf` +1,131.0 and +18.9, `lrp_peak` +685.2 and +20.5, `lrp_regs` +516.8 and +19.6, `lrp_ingress` +403.2 and +17.6, `lrp_adapt` +293.0 and +20.2, `lrp_zoom` +114.5 and +18.8; `lrp_range` with the shared outer centroid weights for every echo +598.9 and +18.0 (block netlist of 4a85452) | `make pnr` |
-| clock after layout, units with register-file macros | the same | on the fixed version 1.5 RTL under the corrected output constraints, on 2026-12-23, each with 0 DRC and every net routed: `lrp_shot` (+688.7 ps setup at WC, +19.7 ps hold at BC) and `lrp_out` (+742.7 ps, +16.5 ps, with the macro pitch of `lrp_hist`) from the block netlist; `lrp_hist` at 8 channels from its own netlist (+352.8 ps, +14.2 ps; 32 macros, because at 8 channels the check bytes stay in flops; its reduced netlist misses the synthesis margin, see Known issues); `lrp_spatial` with a ring of 7 slots and 28 macros from its own netlist (+393.1 ps, +18.3 ps, in a third attempt that lets the one call of detailed route take up to 64 passes) | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of the fixed version 1.5 RTL proved equal on 2026-12-23: `lrp_shot`, `lrp_out`, `lrp_bgest`, `lrp_adapt`, `lrp_zoom`, `lrp_ingress`, `lrp_regs`, `lrp_mf`, `lrp_peak` and `lrp_range` (with the shared outer centroid weights for every echo) from the block netlist, `lrp_hist` at 8 channels and `lrp_spatial` at 7 slots from their own netlists, each without hints, and `lrp_bgest` and `lrp_hist` also with the synthesis stages as hints; the synthesized 8-channel `lrp_hist` proved with hints, and the synthesized `lrp_range` of the block netlist of 4a85452 without; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, and the same figures on a clean clone of 56aa51c on 2027-01-03, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in a product of the background unit's correction; by the estimate inside the register file, into its snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
+| clock after layout, every unit | setup and hold met at WC and BC, zero DRC, every net routed | plain `make synth` and `make pnr` on a clean clone of 56aa51c on 2027-01-03: every unit with 0 DRC, no open wiring, no net without a wire and no port without both delays, recovery and removal at the reset pins timed; setup at WC and hold at BC: `lrp_mf` +1,242.8 ps and +19.3 ps, `lrp_bgest` +1,019.3 and +16.6, `lrp_shot` +717.8 and +20.3, `lrp_out` +691.1 and +17.8, `lrp_peak` +674.9 and +19.7, `lrp_range` +598.6 and +18.0, `lrp_regs` +459.9 and +13.7, `lrp_ingress` +417.9 and +18.8, `lrp_adapt` +296.4 and +27.2, `lrp_zoom` +56.4 and +20.2 from the block netlist; `lrp_spatial` with a ring of 7 slots (28 macros) +398.5 and +17.6 and `lrp_hist` at 8 channels (32 macros) +342.2 and +15.1 from their own netlists, which `make pnr` synthesizes | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of that `make pnr` run proved equal without hints on 2027-01-03, `lrp_hist` with `ChannelCount=8` and `lrp_spatial` with `ColsLimit=2`, in 2 to 871 s each; the synthesized 8-channel `lrp_hist` proved with hints and the synthesized `lrp_range` of the block netlist of 4a85452 without, both on 2026-12-23; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
 | gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset; every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, and that comparison was not made for the other two; the ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
 | area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
-Layout runs unit by unit from one configuration and one SDC (`syn/config.mk`,
-`syn/lrp_top.sdc`), because the whole block is far past 40,000 cells. The register-file macros
-are placed by a script on the track grid (`syn/macro_place.tcl`, described in the layout note).
-`lrp_hist` was laid out only at 8 channels (32 macros), and the whole block was not laid out.
-`lrp_spatial` was laid out with a ring of 7 slots (28 macros) rather than 19 (76 macros). The
-outputs have a minimum delay of -100 ps, so each output holds its value for the 100 ps after the
-edge that every input assumes. `make pnr` fails on negative setup or hold slack at either corner,
-on a router DRC fault and on a net without a wire, and `make synth` on an endpoint under 150 ps.
-Every unit was laid out under these rules on 2026-12-23, `lrp_shot`, `lrp_out` and `lrp_bgest`
-from the block's netlist of commit 56f8ec6, `lrp_range` from that of 4a85452, the other units
-without macros from that of 6703b21, and `lrp_hist` and `lrp_spatial` from their own reduced
-netlists of 6703b21. The RTL of 6703b21 differs from that of 56f8ec6 only in where a package
-constant is declared, and from that of 4a85452 only in `lrp_range`. The layouts took 73 to 1,144 s
-each on a shared machine, and the equivalence proofs 7 to 863 s. The detailed route of
-`lrp_spatial` may take up to 64 passes in its one call, against 20 for the other units, because
-at 20 it left 14 faults. The layout repair scripts `syn/route_again.tcl` (further calls of
-detailed route) and `syn/fault_places.py` are no longer part of the flow. They last ran at commit
-222251b. The gate-level cases took 49 to 56 minutes each on the netlist of 6703b21, run side by
+The block has 568,753 cells, far past 40,000, so it is laid out unit by unit from one
+configuration and one SDC (`syn/config.mk`, `syn/lrp_top.sdc`). Plain `make pnr`, after
+`make synth`, lays out all twelve units, three at a time. Ten come from the block's netlist.
+`lrp_hist` is laid out at 8 channels (32 macros instead of 288) and `lrp_spatial` with a ring of
+7 slots (28 macros instead of 76), from netlists of their own that the target synthesizes first.
+The whole block is not laid out, and the 27 cells of `lrp_top` itself are in no layout. The
+register-file macros are placed by a script on the track grid (`syn/macro_place.tcl`, described
+in the layout note). The outputs have a minimum delay of -100 ps, so each output holds its value
+for the 100 ps after the edge that every input assumes. `make pnr` fails a unit on negative
+setup, hold, recovery or removal slack at either corner, on a router DRC fault, on a net without
+a wire, on open wiring and on a port or endpoint without a delay, and `make synth` fails on an
+endpoint under 150 ps. On 2027-01-03 plain `make synth` and then plain `make pnr` passed on a
+clean clone of 56aa51c, in 92 s and 927 s on 8 cores. The unit layouts took 77 to 622 s each,
+the two reduced ones with their synthesis, and every routed netlist was proved equal to its RTL
+by `make equiv` without hints. The detailed route of `lrp_spatial` may take up to 64 passes in
+its one call, against 20 for the other units. The repair scripts `syn/route_again.tcl` and
+`syn/fault_places.py` are not part of the flow.
+
+The gate-level cases took 49 to 56 minutes each on the netlist of 6703b21, run side by
 side on a machine with a load of 8 to 16 on 8 cores. On the netlist of 4a85452 top_coarse_basic and
 top_dma_slverr took 14 minutes each, run side by side with the simulator limited to two threads
 each, and top_packed_zeros and top_ecc_inject 18 and 20 minutes, run side by side with a CI run.
@@ -345,24 +345,31 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   its earlier dither of 100 cycles and the earlier window. The case now runs a dither of 96
   cycles, which keeps its point at the window of 333,500 cycles, and those figures were not taken
   again.
-- Layout: each unit was laid out alone against the port budgets of the SDC (900 ps of delay
-  and 100 ps of hold at each port), and the whole block was not laid out, so the paths between
-  units are signed off only through those budgets. `lrp_zoom` meets setup at WC with +114.5 ps,
-  which passes the layout gate but is under the 150 ps that synthesis keeps.
+- Layout: each unit is laid out alone against the port budgets of the SDC (900 ps of delay
+  and 100 ps of hold at each port), and the whole block is not laid out, so the paths between
+  units are signed off only through those budgets, and the 27 cells of `lrp_top` itself (the
+  reset synchronizer's two flops, 21 buffers and four gates) are in no layout. `lrp_zoom` meets
+  setup at WC with +56.4 ps, which passes the layout gate but is under the 150 ps that synthesis
+  keeps. Its worst path runs from an input port to an output port through logic alone.
 - Layout: `lrp_hist` is laid out at 8 channels, where each bank's check bytes (1,024 bits) stay
   in flops, so the layout has the 32 data macros alone and does not show how the 32 check macros
-  of the full size route. Its 8-channel netlist fails the synthesis gate by the layout estimate:
-  the path from `ecc_inject_i` to `ecc_inject_fired_o` runs through logic alone from an input to
-  an output, so both port delays of 900 ps fall on it, and it keeps +3 ps, against 150 ps. In the
-  block it runs from the injection register of `lrp_regs` back to that unit, and the whole-block
-  `make synth` meets the margin. The layout meets it with +352.8 ps. One synthesis run was made.
-- Layout: `lrp_spatial` closed in its third attempt, with up to 64 passes of detailed route.
-  The main passes gave the same counts as at 20 passes, and the router's closing stage left 9
-  faults rather than the 14 of the first attempt before the further passes cleared them, for a
-  cause not found. Each setting ran once.
-- Layout: `lrp_out` from the fan-out-limited netlist left 36 router faults at one macro's read
-  pins at the default macro pitch, and closed with the pitch and strap parity of `lrp_hist`. Each
-  setting ran once, so part of the difference may be the new start.
+  of the full size route. Its 8-channel netlist misses the synthesis margin by the layout
+  estimate: the path from `ecc_inject_i` to `ecc_inject_fired_o` runs through logic alone from an
+  input to an output, so both port delays of 900 ps fall on it, and it keeps +3 ps, against
+  150 ps. `make pnr` prints that report and does not fail on it, because the margin is signed off
+  on the full block, where the path runs from the injection register of `lrp_regs` back to that
+  unit and `make synth` meets it. The layout meets setup with +342.2 ps.
+- Layout: in `lrp_regs` and `lrp_shot` hold repair stops at the flow's limit on inserted buffers
+  after clock tree synthesis and closes only after global route, so a netlist that needs more
+  hold buffers there could fail hold.
+- Layout: the register-file units route cleanly only with their committed placements, and each
+  setting was run once. `lrp_shot` left a short at an MY pin edge after an even strap with pairs
+  27 um apart, `lrp_out` left 36 faults at one macro's read pins at that pitch, and
+  `lrp_spatial` needs up to 64 passes of detailed route. A new netlist of these units can need
+  another placement.
+- Layout: the gates judge worst slack, not total negative slack, and `syn/routed_nets.py` takes
+  a net as wired by its ROUTED keyword; an open that keeps the keyword is counted by the router's
+  wiring check instead.
 - Synthesis: a change anywhere in the RTL redraws the whole netlist, and the worst slack of
   unchanged paths moved by up to about 360 ps between runs (`lrp_shot` from +485 to +124 ps by
   ideal clocks), so `make synth` can fail its margin after an unrelated change.
