@@ -83,8 +83,9 @@ PNR_REDUCED = $(BUILD)/pnr/reduced
 
 pnr:
 	@test -f $(PNR_BLOCK_NETLIST) || { echo "FAIL pnr: no block netlist $(PNR_BLOCK_NETLIST)"; exit 1; }
-	@newer=$$(find rtl syn/lrp_top.sdc $(SYNTH_SCRIPT) -type f -newer $(PNR_BLOCK_NETLIST) -print -quit) \
-		&& test -z "$$newer" || { echo "FAIL pnr: the block netlist is older than the RTL, the SDC or the synthesis script ($$newer)"; exit 1; }
+	@newer=$$(find rtl syn/lrp_top.sdc $(SYNTH_SCRIPT) -type f -newer $(PNR_BLOCK_NETLIST) \
+		-print -quit) && test -z "$$newer" || { echo "FAIL pnr: the block netlist is older than" \
+		"the RTL, the SDC or the synthesis script ($$newer)"; exit 1; }
 	@mkdir -p $(BUILD)/pnr && rm -f $(addprefix $(BUILD)/pnr/,$(addsuffix .status,$(PNR_UNITS)))
 	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
 	@status=0; for unit in $(PNR_UNITS); do \
@@ -104,8 +105,8 @@ pnr-unit-%:
 		code=$$?; echo "$$code $$(( $$(date +%s) - start ))" > $(BUILD)/pnr/$*.status; \
 		echo "$* laid out with exit $$code after $$(( $$(date +%s) - start )) s"
 
-# One unit, or any module of the netlist, named by PNR_TOP. A reduced netlist is reported against the
-# synthesis gates but not held to them: the margin is signed off on the full block by make synth.
+# One unit, or any module of the netlist, named by PNR_TOP. A reduced netlist is reported against
+# the synthesis gates but not held to them, since make synth signs off the margin on the full block.
 PNR_TOP ?= $(TOP)
 PNR_NETLIST ?= $(if $(PNR_PARAMETERS_$(PNR_TOP)),$(PNR_REDUCED)/$(PNR_TOP).v,$(PNR_BLOCK_NETLIST))
 PNR_DIR = $(abspath $(BUILD)/pnr/$(PNR_TOP))
