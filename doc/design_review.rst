@@ -710,6 +710,6 @@ RTL, the specification, the constraints, the scripts or the tests.
        removal slack at WC and -19.6 ps at BC, from ``rst_ni`` through its input buffer.
      - major
      - The clock tree step turns the checks on again, so its hold repair and every later step
-       time the reset pins, and the corner report turns them on itself and states it in a line
-       that the reader requires.
+       time the reset pins. The corner report states whether they are timed at sign-off, and the
+       reader fails the layout unless they are.
      - ``make pnr`` of every unit (Layout, Results)

@@ -47,8 +47,9 @@ The targets are gates that fail:
 The reset reaches every register through one net that is buffered only at placement, so the
 floorplan and placement steps time data pins alone (``syn/data_pins_only.tcl``). The SDC that
 each step writes keeps that setting, so the clock tree step turns recovery and removal on again
-(``syn/reset_pins_timed.tcl``), its hold repair and every later step time the reset pins, and the
-corner report turns them on itself and says so in its first line. ``syn/routed_nets.py`` takes a
+(``syn/reset_pins_timed.tcl``), its hold repair and every later step time the reset pins. The
+corner report gives in its first line whether they are timed, and the layout fails unless they
+are. ``syn/routed_nets.py`` takes a
 net as wired by its ROUTED keyword, and an open that keeps the keyword is found by the router's
 wiring check.
 

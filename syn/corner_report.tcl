@@ -1,6 +1,5 @@
 # SLACK BY CORNER
-# Sign-off times the reset pins whatever the SDC of the last step says.
-set ::sta_recovery_removal_checks_enabled 1
+# The first line gives whether the reset pins are timed, as the SDC of the last step leaves it.
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 puts $report "recovery and removal checks $::sta_recovery_removal_checks_enabled"
 foreach corner {WC BC} {
