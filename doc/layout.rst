@@ -72,6 +72,9 @@ wiring, no port without both delays and no untimed endpoint. Each routed netlist
 to its RTL without hints by ``make equiv``, run from the same clone. The layout time is the wall
 time of the unit's layout within ``make pnr``, three units sharing the machine, and for the two
 reduced units it includes their synthesis. The proofs ran two at a time, partly beside a CI run.
+After that run the corner report was changed to give the setting of the reset pin checks that
+is in force instead of setting it. ``lrp_shot`` and ``lrp_adapt`` were laid out again with it
+and gave the same slacks, and the other units were not laid out again.
 
 .. list-table::
    :header-rows: 1
