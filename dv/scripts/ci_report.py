@@ -7,6 +7,11 @@ import sys
 
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\b")
 CLOCK = re.compile(r"(\d+)m([\d.]+)s")
+STEP = re.compile(r"[\w-]+")
+
+
+class StatusError(Exception):
+    pass
 
 
 def cpu_seconds(lines):
@@ -20,10 +25,75 @@ def cpu_seconds(lines):
     return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in clocks)
 
 
+def read_bytes(path):
+    with open(path, "rb") as handle:
+        return handle.read()
+
+
+def damage(data):
+    """What is wrong with a file that make writes whole and ends with a newline, or None."""
+    if not data:
+        return "is empty"
+    if b"\0" in data:
+        return "holds NUL bytes"
+    try:
+        data.decode()
+    except UnicodeDecodeError:
+        return "is not text"
+    if not data.endswith(b"\n"):
+        return "is cut short"
+    return None
+
+
+def read_status(path):
+    """Exit, start, end and CPU seconds of a step from its status file."""
+    try:
+        data = read_bytes(path)
+    except OSError as error:
+        raise StatusError(f"cannot be read: {error.strerror}")
+    fault = damage(data)
+    if fault:
+        raise StatusError(fault)
+    lines = data.decode().splitlines()
+    try:
+        status, start, end = (int(word) for word in lines[0].split())
+    except ValueError:
+        raise StatusError(f"has no exit, start and end on its first line: {lines[0][:40]!r}")
+    # The shell's times lines follow, and a file without them was cut while it was written
+    if len(lines) < 3:
+        raise StatusError("is cut short")
+    return status, start, end, cpu_seconds(lines)
+
+
+def read_steps(folder):
+    """Steps in the order of make ci, and what is wrong with the list if it is damaged.
+
+    A damaged list could leave steps out, so every step that left a log or a status file in the
+    folder is added to what can still be read of it."""
+    path = os.path.join(folder, "steps")
+    try:
+        data = read_bytes(path)
+    except OSError as error:
+        data, fault = b"", f"cannot be read: {error.strerror}"
+    else:
+        fault = damage(data)
+    words = data.decode(errors="replace").replace("\0", " ").split()
+    steps = [word for word in words if STEP.fullmatch(word)]
+    if fault is None and len(steps) != len(words):
+        fault = "holds a word that is no step name"
+    if fault is None:
+        return steps, None
+    if os.path.isdir(folder):
+        for name in sorted(os.listdir(folder)):
+            step, extension = os.path.splitext(name)
+            if extension in (".log", ".status") and step not in steps:
+                steps.append(step)
+    return steps, f"steps list {path} {fault}"
+
+
 def main():
     folder = sys.argv[1]
-    with open(os.path.join(folder, "steps")) as handle:
-        steps = handle.read().split()
+    steps, list_fault = read_steps(folder)
     rows = []
     passed = failed = 0
     broken = []
@@ -38,11 +108,12 @@ def main():
         print(text.rstrip("\n"))
         print()
         status = start = end = cpu = None
+        fault = "no status, did not end"
         if os.path.exists(status_path):
-            with open(status_path) as handle:
-                lines = handle.read().splitlines()
-            status, start, end = (int(word) for word in lines[0].split())
-            cpu = cpu_seconds(lines)
+            try:
+                status, start, end, cpu = read_status(status_path)
+            except StatusError as error:
+                fault = f"status file {status_path} {error}"
         counts = [COUNT.match(line) for line in text.splitlines()]
         counts = [match for match in counts if match]
         step_passed, step_failed = (int(counts[-1].group(1)), int(counts[-1].group(2))) if counts \
@@ -51,7 +122,7 @@ def main():
         if status != 0 and not step_failed:
             step_failed = 1
         if status != 0:
-            broken.append(step if status is not None else f"{step} (no status, did not end)")
+            broken.append(step if status is not None else f"{step} ({fault})")
         passed += step_passed
         failed += step_failed
         rows.append((step, status, start, end, cpu, step_passed, step_failed))
@@ -73,8 +144,11 @@ def main():
               f"{sum(row[4] or 0 for row in ended):.0f} s, on {len(os.sched_getaffinity(0))} cores")
     for step in broken:
         print(f"FAILED step {step}")
+    if list_fault:
+        print(f"FAILED {list_fault}")
+        failed += 1
     print(f"{passed} passed, {failed} failed")
-    return 1 if broken else 0
+    return 1 if broken or list_fault else 0
 
 
 if __name__ == "__main__":

@@ -355,7 +355,10 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
     needs = {name: bench_tops(command) for name, command in tests}
     top_level = os.environ.get("SIM_CMD")
     top_bench = parse_sim_args(top_sim_tokens())["top"] if top_level else None
-    times = run_tests.read_times()
+    try:
+        times = run_tests.read_times()
+    except run_tests.ListError as error:
+        raise CoverageError(f"times file: {error}")
     commands = dict(tests)
     stand_in(obj_root)
     for name, _ in tests:
@@ -429,12 +432,27 @@ def build_and_run(tests, obj_root, runs, jobs, timeout):
     return problems
 
 
+def results_of(path):
+    try:
+        lines = run_tests.read_lines(path)
+    except run_tests.ListError as error:
+        raise CoverageError(str(error))
+    results = {}
+    for number, line in enumerate(lines, 1):
+        fields = line.split()
+        if not fields:
+            continue
+        if len(fields) != 2 or not line.endswith("\n"):
+            raise CoverageError(f"{path}:{number} is not a test name and a verdict")
+        results[fields[0]] = fields[1]
+    return results
+
+
 def read_results(runs, tests):
     results = {}
     path = os.path.join(runs, "results.txt")
     if os.path.exists(path):
-        with open(path) as handle:
-            results = dict(line.split() for line in handle if line.strip())
+        results = results_of(path)
     return [name for name, _ in tests if results.get(name) != "ok"]
 
 
@@ -543,7 +561,10 @@ def run_all(args):
     build = os.path.abspath(args.build)
     obj_root = os.path.join(build, "obj")
     runs = os.path.join(build, "runs")
-    tests = run_tests.read_manifest(args.manifest)
+    try:
+        tests = run_tests.read_manifest(args.manifest)
+    except run_tests.ListError as error:
+        raise CoverageError(f"manifest: {error}")
     if args.list:
         simulated = [name for name, command in tests if bench_tops(command)]
         tests = apply_selection(args.list, tests, simulated)

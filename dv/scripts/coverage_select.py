@@ -28,10 +28,12 @@ def full_run(manifest, build, known_path):
     results_path = os.path.join(runs, "results.txt")
     if not os.path.exists(results_path):
         raise SelectError(f"no results.txt in {runs}, so there is no full coverage run to select from")
-    with open(results_path) as handle:
-        results = dict(line.split() for line in handle if line.strip())
-    simulated = [name for name, command in run_tests.read_manifest(manifest)
-                 if any(coverage.sim_calls(command))]
+    results = coverage.results_of(results_path)
+    try:
+        tests = run_tests.read_manifest(manifest)
+    except run_tests.ListError as error:
+        raise SelectError(f"manifest: {error}")
+    simulated = [name for name, command in tests if any(coverage.sim_calls(command))]
     absent = [name for name in simulated if name not in results]
     if absent:
         raise SelectError(f"the coverage run in {build} did not run every test, missing: "

@@ -65,8 +65,9 @@ def prove(folder, job, script, task, timeout, sources=()):
     status = "no status"
     status_file = f"{workdir}_{task}/status"
     if os.path.exists(status_file):
-        with open(status_file) as handle:
-            status = handle.read().split()[0]
+        with open(status_file, errors="replace") as handle:
+            words = handle.read().split()
+        status = words[0] if words else "empty status"
     log = result.stdout
     failed = ASSERT_FAILED.search(log)
     if not failed:

@@ -34,7 +34,7 @@ def run_job(job, build):
     statuses = {}
     for status_file in glob.glob(workdir + "_*/status"):
         task = os.path.basename(os.path.dirname(status_file))
-        with open(status_file) as handle:
+        with open(status_file, errors="replace") as handle:
             words = handle.read().split()
         statuses[task] = words[0] if words else "UNKNOWN"
     summary = [line for line in (stdout or "").splitlines()

@@ -13,14 +13,43 @@ from slots import Slots
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 
+class ListError(Exception):
+    pass
+
+
+def read_lines(path):
+    """Lines of a list, failing on the NUL bytes or broken text that a full disk can leave."""
+    try:
+        with open(path, "rb") as handle:
+            data = handle.read()
+    except OSError as error:
+        raise ListError(f"{path} cannot be read: {error.strerror}")
+    if b"\0" in data:
+        number = data.count(b"\n", 0, data.index(b"\0")) + 1
+        raise ListError(f"{path}:{number} holds NUL bytes")
+    try:
+        text = data.decode()
+    except UnicodeDecodeError as error:
+        number = data.count(b"\n", 0, error.start) + 1
+        raise ListError(f"{path}:{number} is not UTF-8 text")
+    return text.splitlines(keepends=True)
+
+
 def read_manifest(path):
     tests = []
-    with open(path) as handle:
-        for line in handle:
-            line = line.split("#", 1)[0].strip()
-            if line:
-                name, command = line.split(None, 1)
-                tests.append((name, command))
+    lines = read_lines(path)
+    for number, line in enumerate(lines, 1):
+        # A last line without its newline was cut, and its command may be cut with it
+        if not line.endswith("\n"):
+            raise ListError(f"{path}:{number} is cut short")
+        line = line.split("#", 1)[0].strip()
+        if line:
+            fields = line.split(None, 1)
+            if len(fields) < 2:
+                raise ListError(f"{path}:{number} names {fields[0]} without a command")
+            tests.append(tuple(fields))
+    if not tests:
+        raise ListError(f"{path} names no test")
     return tests
 
 
@@ -30,7 +59,7 @@ def read_manifest(path):
 SCOPES = ("simulator", "verilator", "mutants")
 
 
-class KnownListError(Exception):
+class KnownListError(ListError):
     pass
 
 
@@ -45,32 +74,35 @@ def read_known(path, scope):
     if not os.path.exists(path):
         return known
     seen = set()
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            fields = line.split(None, 2)
-            if len(fields) < 3:
-                raise KnownListError(f"{path}:{number} needs a name, its builds and a reason")
-            name, builds, reason = fields
-            builds = builds.split(",")
-            unknown = [word for word in builds if word not in SCOPES]
-            if unknown:
-                raise KnownListError(f"{path}:{number} names a build that no runner knows: "
-                                     f"{' '.join(unknown)} (known: {' '.join(SCOPES)})")
-            # A mutant row has a verdict only in the mutant runner, and a test none there
-            if name.startswith("mutant_") and builds != ["mutants"]:
-                raise KnownListError(f"{path}:{number} gives a mutant row a build other than mutants")
-            if not name.startswith("mutant_") and "mutants" in builds:
-                raise KnownListError(f"{path}:{number} gives a test the build mutants, which "
-                                     "judges mutant rows only")
-            for build in builds:
-                if (name, build) in seen:
-                    raise KnownListError(f"{path}:{number} lists {name} for {build} again")
-                seen.add((name, build))
-                if build == scope:
-                    known[name] = reason.strip()
+    try:
+        lines = read_lines(path)
+    except ListError as error:
+        raise KnownListError(str(error))
+    for number, line in enumerate(lines, 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            raise KnownListError(f"{path}:{number} needs a name, its builds and a reason")
+        name, builds, reason = fields
+        builds = builds.split(",")
+        unknown = [word for word in builds if word not in SCOPES]
+        if unknown:
+            raise KnownListError(f"{path}:{number} names a build that no runner knows: "
+                                 f"{' '.join(unknown)} (known: {' '.join(SCOPES)})")
+        # A mutant row has a verdict only in the mutant runner, and a test none there
+        if name.startswith("mutant_") and builds != ["mutants"]:
+            raise KnownListError(f"{path}:{number} gives a mutant row a build other than mutants")
+        if not name.startswith("mutant_") and "mutants" in builds:
+            raise KnownListError(f"{path}:{number} gives a test the build mutants, which "
+                                 "judges mutant rows only")
+        for build in builds:
+            if (name, build) in seen:
+                raise KnownListError(f"{path}:{number} lists {name} for {build} again")
+            seen.add((name, build))
+            if build == scope:
+                known[name] = reason.strip()
     return known
 
 
@@ -85,12 +117,15 @@ DEFAULT_SECONDS = (120, 60, 10, 5)
 
 def read_times(path=TIMES):
     times = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                fields = line.split("#", 1)[0].split()
-                if len(fields) >= 2:
-                    times[fields[0]] = float(fields[1])
+    if not os.path.exists(path):
+        return times
+    for number, line in enumerate(read_lines(path), 1):
+        fields = line.split("#", 1)[0].split()
+        if len(fields) >= 2:
+            try:
+                times[fields[0]] = float(fields[1])
+            except ValueError:
+                raise ListError(f"{path}:{number} gives {fields[1][:20]!r} as seconds")
     return times
 
 
@@ -148,6 +183,12 @@ def run_one(name, command, build, timeout):
     return name, passed, code, seconds, log_path, text, cpu
 
 
+def not_started(message):
+    print(f"FAILED  {message}")
+    print("0 passed, 1 failed")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("manifest")
@@ -160,27 +201,30 @@ def main():
                         help="fail when a name of --only is not in the manifest")
     args = parser.parse_args()
 
-    tests = read_manifest(args.manifest)
+    try:
+        tests = read_manifest(args.manifest)
+    except ListError as error:
+        return not_started(f"manifest: {error}")
     if args.require:
         missing = sorted(set(args.only or []) - {name for name, _ in tests})
         if missing or not args.only:
-            print(f"FAILED  not in the manifest: {' '.join(missing) or 'no test named'}")
-            print("0 passed, 1 failed")
-            return 1
+            return not_started(f"not in the manifest: {' '.join(missing) or 'no test named'}")
     if args.only:
         tests = [t for t in tests if t[0] in args.only]
     try:
         known = read_known(args.known, "simulator")
     except KnownListError as error:
-        print(f"FAILED  known-failure list: {error}")
-        print("0 passed, 1 failed")
-        return 1
+        return not_started(f"known-failure list: {error}")
+    try:
+        times = read_times()
+    except ListError as error:
+        return not_started(f"times file: {error}")
     passed = failed = known_failed = 0
     slots = Slots(args.jobs)
     seconds_taken, cpu_taken = {}, {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(slots.run, 1, run_one, n, c, args.build, args.timeout)
-                   for n, c in longest_first(tests)]
+                   for n, c in longest_first(tests, times)]
         for future in concurrent.futures.as_completed(futures):
             name, ok, code, seconds, log_path, text, cpu = future.result()
             seconds_taken[name] = seconds
