@@ -11,7 +11,7 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 sys.path.insert(0, os.path.join(ROOT, "dv", "scripts"))
-from run_tests import KnownListError, read_known, read_times  # noqa: E402
+from run_tests import KnownListError, ListError, read_known, read_times  # noqa: E402
 from slots import Slots  # noqa: E402
 
 
@@ -117,8 +117,11 @@ def run_mutant(row, work, known_path):
         if "exit timeout" in output:
             verdict = "timed out"
             break
+        # Only the runner's own verdict on the test kills, so that a runner that could not read
+        # its lists or write its files counts as a run that did not happen
         if result.returncode != 0:
-            verdict, killer = "killed", test
+            ran = any(line.startswith(f"FAILED  {test} (") for line in output.splitlines())
+            verdict, killer = ("killed", test) if ran else ("could not run", None)
             break
     shutil.rmtree(copy, ignore_errors=True)
     return row, verdict, output, killer
@@ -160,7 +163,11 @@ def main():
     killed = 0
     caught_by = {}
     # Mutants of units with the longest tests first, since a survivor runs every one of them
-    times = read_times()
+    try:
+        times = read_times()
+    except ListError as error:
+        print(f"FAILED: times file: {error}")
+        return 1
     rows.sort(key=lambda r: -sum(times.get(name, 10)
                                  for name in manifest_tests(r["test"], args.known)))
     slots = Slots(args.jobs)
