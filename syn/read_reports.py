@@ -1,11 +1,13 @@
 """Summarize the synthesis reports per unit, or the layout reports after route, and judge them.
 
 Synthesis fails on any endpoint under the slack margin, by ideal clocks or by the layout estimate.
-Layout fails on negative setup or hold slack at either corner and on any router DRC fault. A
-missing report, a missing section or a line that does not parse fails as well.
+Layout fails on negative setup or hold slack, worst or total, at either corner, on any router DRC
+fault, on open wiring and on a port or endpoint without a delay. A missing report, a missing
+section or a line that does not parse fails as well.
 """
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -245,7 +247,7 @@ def metric(metrics, key):
     if key not in metrics:
         raise ReportError(f"missing metric {key}")
     value = metrics[key]
-    if not isinstance(value, (int, float)):
+    if isinstance(value, bool) or not isinstance(value, (int, float)):
         raise ReportError(f"metric {key} is not a number: {value}")
     return value
 
@@ -386,11 +388,15 @@ def pnr(folder, top):
     failures = []
     for check in ("setup", "hold"):
         for corner in ("WC", "BC"):
+            # The sign decides, so that a slack written as -0.0 fails too
             slack = corner_figure(corners, check, "worst slack", corner)
-            if slack < 0:
+            total = corner_figure(corners, check, "total negative slack", corner)
+            if math.copysign(1.0, slack) < 0:
                 failures.append(f"negative {check} slack at {corner}: {slack:.1f} ps")
             elif slack >= NO_PATH_SLACK:
                 failures.append(f"no {check} path timed at {corner}")
+            if math.copysign(1.0, total) < 0:
+                failures.append(f"negative total {check} slack at {corner}: {total:.1f} ps")
     if drc_count:
         failures.append(f"{drc_count} router DRC faults left after route")
     if checks["wiring faults"]:

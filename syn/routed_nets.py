@@ -8,8 +8,10 @@ def read_nets(text):
     if not section:
         sys.exit("FAIL routed_nets.py: the DEF has no NETS section")
     declared = int(section.group(1))
+    # A comment line could hold a ROUTED keyword of a wire that is gone
+    listed = re.sub(r"^\s*#.*$", "", section.group(2), flags=re.M)
     nets = []
-    for entry in re.split(r"^\s*- ", section.group(2), flags=re.M)[1:]:
+    for entry in re.split(r"^\s*- ", listed, flags=re.M)[1:]:
         body = entry.split(";")[0]
         name = body.split()[0]
         head = body.split("+")[0]
