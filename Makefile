@@ -91,12 +91,17 @@ pnr:
 	@status=0; for unit in $(PNR_UNITS); do \
 		if [ ! -f $(BUILD)/pnr/$$unit.status ]; then \
 			echo "FAIL $$unit: the layout left no status"; status=1; continue; fi; \
-		read code seconds < $(BUILD)/pnr/$$unit.status; \
+		read code seconds extra < $(BUILD)/pnr/$$unit.status; \
 		echo "$$unit: exit $$code after $$seconds s"; \
 		grep -a -e '^| setup WNS at WC' -e '^| hold WNS at BC' -e '^| DRC after route' \
 			-e '^| wiring faults' -e '^| ports or endpoints' -e '^nets .*without a wire' \
 			-e '^PASS ' -e '^FAIL ' $(BUILD)/pnr/$$unit.log | sed 's/^/  /'; \
 		[ "$$code" = 0 ] || status=1; \
+		[ -z "$$extra" ] && [ "$$seconds" -ge 0 ] 2>/dev/null \
+			|| { echo "FAIL $$unit: status not understood"; status=1; }; \
+		grep -aq "^PASS $$unit: every pnr gate is met" $(BUILD)/pnr/$$unit.log \
+			&& ! grep -aq '^FAIL ' $(BUILD)/pnr/$$unit.log \
+			|| { echo "FAIL $$unit: no pass line of the layout gates, or a FAIL line"; status=1; }; \
 	done; exit $$status
 
 pnr-unit-%:
