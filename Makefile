@@ -169,7 +169,8 @@ gls:
 		TOP_FOUR_STATE=1 SIM_CMD="$(SIM_GLS) -f $(GLS_DIR)/files.f --top tb_lrp_top --timescale 1ns/1ps \
 			$(SIM_NETLIST_OPTS) --seed {seed}" bash dv/top/run_case.sh $(GLS_DIR)/$$case 1 || status=1; \
 		grep -a 'outputs_known: .*unknown' $(GLS_DIR)/$$case/obs/sim.log; \
-		grep -aq '^outputs_known: 0 cycles' $(GLS_DIR)/$$case/obs/sim.log || status=1; \
+		grep -aq '^outputs_known: 0 cycles .*, of [1-9][0-9]* checked' $(GLS_DIR)/$$case/obs/sim.log \
+			|| status=1; \
 	done; exit $$status
 
 # FORMAL

@@ -35,6 +35,7 @@ module outputs_known
   int unsigned released_cycles;
   longint unsigned cycle;
   longint unsigned unknown_cycles;
+  longint unsigned checked_cycles;
   string names[NumOutputs] = '{
       "pready_o", "prdata_o", "pslverr_o", "irq_o", "laser_trig_o", "spad_gate_o", "frame_sync_o",
       "m_axis_tvalid_o", "m_axis_tdata_o", "m_axis_tlast_o", "m_axi_awvalid_o", "m_axi_awaddr_o",
@@ -57,6 +58,7 @@ module outputs_known
     released_cycles = 0;
     cycle = 0;
     unknown_cycles = 0;
+    checked_cycles = 0;
   end
 
   // Findings are printed rather than raised as errors, so that the testbench and the checker still
@@ -70,7 +72,10 @@ module outputs_known
       released_cycles <= 0;
     end else if (released_cycles < SettleCycles) begin
       released_cycles <= released_cycles + 1;
-    end else if (unknown != '0) begin
+    end else begin
+      checked_cycles <= checked_cycles + 1;
+    end
+    if (rst_ni === 1'b1 && released_cycles >= SettleCycles && unknown != '0) begin
       unknown_cycles <= unknown_cycles + 1;
       for (int index = 0; index < NumOutputs; index++) begin
         if (unknown[NumOutputs-1-index] && !reported_q[index]) begin
@@ -82,7 +87,8 @@ module outputs_known
   end
 
   final begin
-    $display("outputs_known: %0d cycles with an unknown output after the reset", unknown_cycles);
+    $display("outputs_known: %0d cycles with an unknown output after the reset, of %0d checked",
+             unknown_cycles, checked_cycles);
   end
 
 endmodule
