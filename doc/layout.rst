@@ -16,9 +16,10 @@ PNR_TOP=<unit>`` one unit, with ``PNR_NETLIST`` for a netlist other than the blo
 of ``lrp_top`` itself, the two flops of the reset synchronizer, 21 buffers between units and four
 small gates, are in no layout.
 
-Every routed netlist is proved equal to its RTL by ``make equiv`` with ``EQUIV_TOPS`` and
-``EQUIV_NETLIST`` set to the unit and its ``6_final.v``. A reduced unit also needs its parameter in
-``EQUIV_PARAMETERS`` (``ChannelCount=8`` or ``ColsLimit=2``).
+``make pnr`` does not run the equivalence proofs. A routed netlist is proved equal to its RTL by
+``make equiv`` with ``EQUIV_TOPS`` and ``EQUIV_NETLIST`` set to the unit and its ``6_final.v``. A
+reduced unit also needs its parameter in ``EQUIV_PARAMETERS`` (``ChannelCount=8`` or
+``ColsLimit=2``).
 
 Constraints and sign-off
 ------------------------
@@ -35,23 +36,26 @@ The targets are gates that fail:
 - ``make synth`` fails on any endpoint under the 150 ps margin at the slow corner, by ideal
   clocks or by the layout estimate. Synthesis buffers every net of more than 16 readers itself,
   so that the timing by ideal clocks sees buffer trees like those that layout builds.
-- ``make pnr`` fails a unit on negative setup or hold slack at WC or at BC, recovery and
-  removal at the reset pins included, on any router DRC fault left after detailed route, on any
-  net of two or more pins without a wire (``syn/routed_nets.py`` on ``6_final.def``), on open
-  wiring, dead ends, rings or joints, and on any input or output port without a minimum and a
-  maximum delay, untimed endpoint or unclocked register. The last two are counted by the router's own checks at the end of the flow
-  (``6_checks.rpt``, Tools).
+- ``make pnr`` fails a unit on negative setup or hold slack at WC or at BC, worst or total and
+  written as -0.0 too, recovery and removal at the reset pins included, on a corner with no setup or hold path timed, on any
+  router DRC fault left after detailed route, on any net of two or more pins without a wire
+  (``syn/routed_nets.py`` on ``6_final.def``), on open wiring, dead ends, rings or joints, and on
+  any input or output port without a minimum and a maximum delay, untimed endpoint or unclocked
+  register. The wiring, port, endpoint and clock faults are counted by the router's own checks
+  at the end of the flow (``6_checks.rpt``, see Tools).
 - A report, section or line that the readers cannot find or parse fails the target too, and so
-  does a block netlist older than a file of ``rtl/``, the SDC or the synthesis script.
+  does a missing block netlist or one older than a file of ``rtl/``, the SDC or the synthesis
+  script. A unit passes only when its status holds exit 0 and a time, and its log holds the
+  readers' pass line and no FAIL line. The freshness check sees changed and new files but not a
+  deleted one, and a netlist given by ``PNR_NETLIST`` is not checked.
 
 The reset reaches every register through one net that is buffered only at placement, so the
 floorplan and placement steps time data pins alone (``syn/data_pins_only.tcl``). The SDC that
 each step writes keeps that setting, so the clock tree step turns recovery and removal on again
-(``syn/reset_pins_timed.tcl``), its hold repair and every later step time the reset pins. The
-corner report gives in its first line whether they are timed, and the layout fails unless they
-are. ``syn/routed_nets.py`` takes a
-net as wired by its ROUTED keyword, and an open that keeps the keyword is found by the router's
-wiring check.
+(``syn/reset_pins_timed.tcl``), and its hold repair and every later step time the reset pins.
+The first line of the corner report gives whether they are timed as the last step leaves them,
+and the layout fails unless they are. ``syn/routed_nets.py`` takes a net as wired by its ROUTED
+keyword, and an open that keeps the keyword is found by the router's wiring check.
 
 The fast library gives XOR2x1, XOR2x2 and XNOR2x2 an unconditional non-unate arc from each
 input besides the two conditional unate arcs that the slow library has. The timer links the cells
@@ -66,15 +70,17 @@ Results
 -------
 
 Plain ``make synth`` and then plain ``make pnr`` ran on 2027-01-03 on a clean clone of commit
-56aa51c, on 8 cores otherwise idle. ``make synth`` took 92 s and ``make pnr`` 927 s. Every unit meets setup and hold at WC and at BC, the one call of detailed route left no
-fault, no net with two or more pins is left without a wire, and the router's checks found no open
-wiring, no port without both delays and no untimed endpoint. Each routed netlist was proved equal
+56aa51c, on 8 cores otherwise idle. ``make synth`` took 92 s and ``make pnr`` 927 s. Every unit
+meets setup and hold at WC and at BC, the one call of detailed route left no fault, no net with
+two or more pins is left without a wire, and the router's checks found no open wiring, no port
+without both delays and no untimed endpoint. Each routed netlist was proved equal
 to its RTL without hints by ``make equiv``, run from the same clone. The layout time is the wall
 time of the unit's layout within ``make pnr``, three units sharing the machine, and for the two
 reduced units it includes their synthesis. The proofs ran two at a time, partly beside a CI run.
-After that run the corner report was changed to give the setting of the reset pin checks that
-is in force instead of setting it. ``lrp_shot`` and ``lrp_adapt`` were laid out again with it
-and gave the same slacks, and the other units were not laid out again.
+
+In that run the corner report turned the reset pin checks on itself. The report now gives the
+setting that the last step leaves in force, and only ``lrp_shot`` and ``lrp_adapt`` were laid
+out again with it. Both gave the same slacks, and the other ten units were not laid out again.
 
 .. list-table::
    :header-rows: 1
@@ -220,7 +226,9 @@ The 8-channel netlist of ``lrp_hist`` misses the synthesis margin, which ``make 
 without failing. By the layout estimate the path from ``ecc_inject_i`` to ``ecc_inject_fired_o``
 keeps 3 ps, under the 150 ps margin, because it runs through logic alone from an input to an
 output. In the block it runs from the injection register of ``lrp_regs`` back to that unit's
-registers, and the block's netlist meets the margin. After layout the worst setup slack of the unit is +342.2 ps at WC.
+registers, and the block's netlist meets the margin. After layout the worst setup slack of the
+unit is +342.2 ps at WC. The table gives the reduced netlists' synthesis reports as ``make pnr``
+printed them in the run of Results.
 
 .. list-table::
    :header-rows: 1
@@ -327,13 +335,13 @@ difference between two runs may be the new start rather than the setting.
   strap, counted from the first. The M5 tracks stand half a track differently against an even
   strap and an odd one. With pairs 32.4 um apart and every MY edge after an odd strap
   ``lrp_hist`` closed in the first call of detailed route, and so did ``lrp_out``, which at 27 um
-  had kept 36 faults at one macro's read pins. In ``lrp_shot`` at 27 um the router left one short on M5
-  at the first MY edge, which followed an even strap, and more passes of detailed route did not
-  clear it. With the block moved by one strap the first edge followed an odd strap and the
-  second an even one, and the short moved to the second edge. At 32.4 um its two pairs need two
-  rows at 45% utilization, which the core cannot hold. At 35% hold repair ran out of buffers and
-  left negative hold at WC and at BC, and at 40% and 42%, and at 45% with a core wider than
-  high, the layout met every gate. The committed setting is 40%.
+  had kept 36 faults at one macro's read pins. In ``lrp_shot`` at 27 um the router left one
+  short on M5 at the first MY edge, which followed an even strap, and more passes of detailed
+  route did not clear it. With the block moved by one strap the first edge followed an odd strap and the
+  second an even one, and the short moved to the second edge. At 32.4 um and 45% utilization its
+  two pairs need two rows, which the core cannot hold. At 35% hold repair ran out of buffers and
+  left negative hold at WC and at BC. At 40% and 42%, and at 45% with a core wider than high,
+  the layout met every gate. The committed setting is 40%.
 - Nets that reach many macro pins were the most common place of faults. In ``lrp_hist`` of
   version 1.3 each write data bit reached four pins of a macro, and a buffer for each write data
   pin removed 21 of the 27 faults on those nets and every short. ``lrp_spatial`` keeps that

@@ -2388,9 +2388,13 @@ Mutants
 The mutant table (``dv/mutants/mutants.csv``) holds deliberate test bugs. Each row is one RTL
 line changed by one operator from a fixed list and names the unit whose tests must catch it.
 Every row but 108 lies on a line drawn with shuf. 48 of the 94 rows are in control logic.
-``make mutants`` applies each row to a copy of the tree and runs every test of its unit. Only a
-failing check of the testbench, an assertion or the cycle watchdog kills a mutant, and a build
-error or a wall-clock time-out does not. A survivor is proved equivalent by
+``make mutants`` applies each row to a copy of the tree and runs every test of its unit. The
+copy's RTL must first pass the elaboration check, and a row that does not is reported as not
+building. A row is killed only by the test runner's failure line for one of its tests, so a
+runner that cannot read its lists or write its files counts as no run, and a wall-clock time-out
+is no kill. The runner fails a test on its nonzero exit or a missing PASS line, so a simulator
+build error of a copy that passed the elaboration check would still count as a kill (README,
+Known issues). A survivor is proved equivalent by
 ``make mutants-equiv`` or gets a test that kills it, and at most two rows may be waived.
 
 The first draw took three rows per unit over the whole RTL. Each later feature adds rows over
@@ -2501,8 +2505,10 @@ every CI run, and the register unit's ``zoom_window`` test kills it.
 Continuous integration
 ----------------------
 
-``.ci/run`` installs the Python packages that the tests import and then runs ``make -j N ci``
-with N the number of cores. The ``ci`` target starts every step that gates a landing at once,
+``.ci/run`` stops at once when less than 8 GB of disk is free, because a full run leaves about
+6 GB of builds and a full disk shows up only as scattered build and read errors. It then
+installs the Python packages that the tests import and runs ``make -j N ci`` with N the number
+of cores. The ``ci`` target starts every step that gates a landing at once,
 and the steps share the N job slots of make's job server.
 
 .. list-table:: Steps of ``make ci``
@@ -2540,12 +2546,13 @@ steps together never run more than N jobs. A job that starts two processes takes
 only the Verilator build of the top-level testbench does, because the longest coverage runs wait
 for it. A job that holds one slot and waits for a second loses the race for each slot that comes
 free to the jobs that need one. On two cores that build held one of the two slots idle until
-``make test`` had ended, so it takes two slots only where there are four or more. In the first whole run the proofs, whose jobs then took two
-slots, did not start until the mutants had ended, 14 minutes in. The runners hide the job
+``make test`` had ended, so it takes two slots only where there are four or more. The proof jobs
+take one slot each, because with two they did not start until the mutants had ended, 14 minutes
+into the run. The runners hide the job
 server from the jobs they start, because SymbiYosys would otherwise take further slots for its
 own tasks. The simulator runs every test on one thread (``SIM_RUN_OPTS`` in the tools' make
 include), so that a job's slot stands for the one core it keeps busy. Outside ``make -j`` a
-runner counts ``JOBS`` slots of its own, so ``make test`` and the other targets behave as before.
+runner counts ``JOBS`` slots of its own, so ``make test`` and the other targets also run alone.
 
 Each runner starts its longest jobs first. The order comes from ``dv/scripts/test_times.txt``,
 the seconds per test of one ``make test`` run, which ``run_tests.py`` writes as ``times.txt``
@@ -2742,11 +2749,11 @@ The second round of changes, again with every check in place:
 The run of 3ebed9d on 2 cores (``taskset -c 0,1``, empty HOME, other work kept off those two
 cores) took 3,613 s without coverage, whose first build refused the simulator's thread options
 (since mended). The run of f1d4854 on 2 cores, the same way, took 4,391 s (73 minutes) and
-8,639 s of CPU, within the target of 90 minutes. Beside it, on the other six cores (``taskset -c 2-7``), a second clean
-clone of the same commit took 1,802 s (30 minutes) and 10,269 s of CPU, so the same work took
-more CPU with six jobs at a time than with two. Both failed one step, coverage, on the exclusion of the
-``AGE_HIGHER`` increment, which ``dma_bind_formal_sim`` reaches (see Exclusions). Every test
-passed in both, and the coverage report of both runs passes without that exclusion, which the
+8,639 s of CPU, within the target of 90 minutes. Beside it, on the other six cores
+(``taskset -c 2-7``), a second clean clone of the same commit took 1,802 s (30 minutes) and
+10,269 s of CPU, so the same work took more CPU with six jobs at a time than with two. Both
+failed one step, coverage, on the exclusion of the ``AGE_HIGHER`` increment, which
+``dma_bind_formal_sim`` reaches (see Exclusions). Every test passed in both, and the coverage report of both runs passes without that exclusion, which the
 next commit removed. No run on 8 idle cores was made of this tree by hand, because the machine
 held the 2-core run. The CI run of the landing that followed (c151225, the same steps) passed in
 1,222 s (20 minutes) on that machine's 8 cores, which is within the target of about 30 minutes.

@@ -107,17 +107,20 @@ make gls              # four top-level cases on the synthesized netlist, from un
 make -j8 ci           # every CI step side by side on 8 job slots, logs in build/ci
 ```
 
-CI runs `.ci/run`, which installs the Python packages and runs `make ci` with one job slot per
-core. `make ci` starts `make coverage`, `make test`, `make test-four-state`, `make mutants`,
+CI runs `.ci/run`, which stops at once when less than 8 GB of disk is free, because a full run
+leaves about 6 GB of builds and a full disk shows up only as scattered build and read errors. It
+then installs the Python packages and runs `make ci` with one job slot per core. `make ci`
+starts `make coverage`, `make test`, `make test-four-state`, `make mutants`,
 `make formal`, `make mutants-equiv`, `make lint` and `make elab` at once, and every runner
 takes a slot for each of its jobs, longest first. `dv/scripts/ci_report.py` then prints each
-step's log, a table of step times with the CPU time of each step, and the summed line
-`N passed, N failed`. How CI runs, what runs more than once and what leaves CI is described in
-the [verification note](doc/verification.rst), section Continuous integration. Coverage runs
+step's log, a table of step times with the CPU time of each step, a `FAILED step` line for each
+failed step and the summed line `N passed, N failed`, and the run fails if any step failed. How
+CI runs, what runs more than once and what leaves CI is described in the
+[verification note](doc/verification.rst), section Continuous integration. Coverage runs
 the tests of `dv/coverage_tests.txt` that `make coverage-select` (outside CI) marked `run`, and
 every test that the list does not name. The four-state run in CI takes the 14 cases of
 `dv/four_state_tests.txt`, and `make test-four-state-full` runs every top-level case that way
-before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96): 93 passed,
+before a release. Its last run, on 2026-12-21 on version 1.4 (commit 4731c96), gave 93 passed,
 0 failed, in 798 s on 8 cores and 6,258 s of CPU. `make synth` (about 1.5 minutes), `make pnr`
 (about 16 minutes on 8 cores), `make equiv` and `make gls` run outside CI.
 
@@ -125,7 +128,7 @@ before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96):
 |---|---|---|---|---|
 | `.ci/run`, clean clone of efae812 (version 1.3), empty HOME | 8, idle | 2,657 s | not recorded | 441 passed, 0 failed |
 | `.ci/run`, clean clone of 9de2876 (efae812 with the CPU record), empty HOME | 2 (`taskset -c 0,1`) | stopped after 31 minutes with 30 of 211 tests of `make test` done and no coverage build | | |
-| `.ci/run`, clean clone of 4731c96 (version 1.4), empty HOME, on 2026-12-21 | 8, idle | 2,565 s | 19,753 s: `make test` 8,449 s, coverage 6,692 s, proofs 2,099 s, mutants 1,503 s, four-state 880 s, mutant proofs 97 s, lint 30 s | 454 passed, 1 failed (`out_load_race` in Verilator, since listed as a known failure) |
+| `.ci/run`, clean clone of 4731c96 (version 1.4), empty HOME, on 2026-12-21 | 8, idle | 2,565 s | 19,753 s: `make test` 8,449 s, coverage 6,692 s, proofs 2,099 s, mutants 1,503 s, four-state 880 s, mutant proofs 97 s, lint 30 s | 454 passed, 1 failed (`out_load_race` in Verilator, since fixed) |
 | the same tree on 2 cores, by its CPU time | 2 | at least 9,877 s (165 minutes) | 19,753 s | not run |
 | `.ci/run` of c151225 (version 1.4 with the CI cuts) by the landing's CI, on 2026-12-21 | 8 | 1,222 s | not recorded | passed |
 | `.ci/run`, clean clone of d0f9e31 (version 1.5), empty HOME, on 2026-12-22 | 6 | 1,975 s | 11,758 s: `make test` 4,620 s, coverage 4,855 s, proofs 1,053 s, mutants 781 s, four-state 376 s, mutant proofs 50 s, lint and elab 22 s | 549 passed, 2 failed, both listed known issues (mutant 99 and `out_random_seed1` in the coverage build), exit 0 |
@@ -137,9 +140,9 @@ before a release. It was last run on 2026-12-21 on version 1.4 (commit 4731c96):
 
 The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. Version 1.4
 met both (73 minutes on 2 cores for f1d4854, in the verification note, and 20 minutes on 8 cores
-for c151225). Version 1.5 with the shared centroid weights took 26 minutes on 8 cores and
-11,411 s of CPU, which cannot fit in 90 minutes on 2 cores, so the 2-core target is missed, see
-Known issues.
+for c151225). The last run of version 1.5 on 8 idle cores (df8cc7f) took 29 minutes, but its
+13,948 s of CPU cannot fit in 90 minutes on 2 cores, so the 2-core target is missed (Known
+issues).
 
 ## Measured results
 
@@ -201,11 +204,11 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers), and 68 of 68 again on 2026-12-24 with the zoom window test in the testbench | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.5 and every test that it does not name, in the clean-clone CI run of 7abf163 on 2026-12-23; with the shared centroid weights, whose change removed lines, 1,818 of 1,822 lines, 2,139 of 2,142 branches and 134 of 134 cover points in the clean-clone CI runs of 5083dbe and df8cc7f; the full run of all 265 tests of commit 6703b21 in Verilator (`make coverage-select`) gave the same figures, and its list keeps 165 tests, 15 of the 115 top-level cases, in 2,832 of 16,876 s of test CPU | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 94 rows: 86 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; rows 106 and 107, drawn over the shared centroid weights for every channel, are killed, and the ten ranging rows were run again on that RTL; row 108, not drawn, takes profile A as running zoom binning in every INTERLEAVE commit and whenever its ZOOM bit is set, and the register unit's `zoom_window` test kills it; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
-| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, and the same figures on a clean clone of 56aa51c on 2027-01-03, every endpoint above 150 ps by both, which the target now requires (worst by ideal clocks in a product of the background unit's correction; by the estimate inside the register file, into its snapshots). Synthesis builds buffer trees on nets of more than 16 readers; without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
-| clock after layout, every unit | setup and hold met at WC and BC, zero DRC, every net routed | plain `make synth` and `make pnr` on a clean clone of 56aa51c on 2027-01-03: every unit with 0 DRC, no open wiring, no net without a wire and no port without both delays, recovery and removal at the reset pins timed; setup at WC and hold at BC: `lrp_mf` +1,242.8 ps and +19.3 ps, `lrp_bgest` +1,019.3 and +16.6, `lrp_shot` +717.8 and +20.3, `lrp_out` +691.1 and +17.8, `lrp_peak` +674.9 and +19.7, `lrp_range` +598.6 and +18.0, `lrp_regs` +459.9 and +13.7, `lrp_ingress` +417.9 and +18.8, `lrp_adapt` +296.4 and +27.2, `lrp_zoom` +56.4 and +20.2 from the block netlist; `lrp_spatial` with a ring of 7 slots (28 macros) +398.5 and +17.6 and `lrp_hist` at 8 channels (32 macros) +342.2 and +15.1 from their own netlists, which `make pnr` synthesizes | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of that `make pnr` run proved equal without hints on 2027-01-03, `lrp_hist` with `ChannelCount=8` and `lrp_spatial` with `ColsLimit=2`, in 2 to 871 s each; the synthesized 8-channel `lrp_hist` proved with hints and the synthesized `lrp_range` of the block netlist of 4a85452 without, both on 2026-12-23; synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
-| gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset; every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, and that comparison was not made for the other two; the ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
-| area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area; ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
+| clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, and the same figures on a clean clone of 56aa51c on 2027-01-03, every endpoint above 150 ps by both, as the target requires. The worst path by ideal clocks lies in a product of the background unit's correction, and by the estimate inside the register file, into its snapshots. Synthesis builds buffer trees on nets of more than 16 readers. Without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
+| clock after layout, every unit | setup and hold met at WC and BC, zero DRC, every net routed | plain `make synth` and `make pnr` on a clean clone of 56aa51c on 2027-01-03: every unit with 0 DRC, no open wiring, no net without a wire and no port without both delays, recovery and removal at the reset pins timed; setup at WC and hold at BC: `lrp_mf` +1,242.8 ps and +19.3 ps, `lrp_bgest` +1,019.3 and +16.6, `lrp_shot` +717.8 and +20.3, `lrp_out` +691.1 and +17.8, `lrp_peak` +674.9 and +19.7, `lrp_range` +598.6 and +18.0, `lrp_regs` +459.9 and +13.7, `lrp_ingress` +417.9 and +18.8, `lrp_adapt` +296.4 and +27.2, `lrp_zoom` +56.4 and +20.2 from the block netlist; `lrp_spatial` with a ring of 7 slots (28 macros) +398.5 and +17.6 and `lrp_hist` at 8 channels (32 macros) +342.2 and +15.1 from their own netlists, which `make pnr` synthesizes. The corner report's line on whether the reset pins are timed, which the layout now requires, came after that run, and only `lrp_shot` and `lrp_adapt` were laid out again with it, with the same slacks | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of that `make pnr` run proved equal without hints on 2027-01-03, `lrp_hist` with `ChannelCount=8` and `lrp_spatial` with `ColsLimit=2`, in 2 to 871 s each. The synthesized 8-channel `lrp_hist` proved with hints and the synthesized `lrp_range` of the block netlist of 4a85452 without, both on 2026-12-23. Synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
+| gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset. Every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, by a comparison that `make gls` does not make and that was not made for the other two. The ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
+| area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area. ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
 The block has 568,753 cells, far past 40,000, so it is laid out unit by unit from one
 configuration and one SDC (`syn/config.mk`, `syn/lrp_top.sdc`). Plain `make pnr`, after
@@ -216,18 +219,19 @@ The whole block is not laid out, and the 27 cells of `lrp_top` itself are in no 
 register-file macros are placed by a script on the track grid (`syn/macro_place.tcl`, described
 in the layout note). The outputs have a minimum delay of -100 ps, so each output holds its value
 for the 100 ps after the edge that every input assumes. `make pnr` fails a unit on negative
-setup, hold, recovery or removal slack at either corner, on a router DRC fault, on a net without
-a wire, on open wiring and on a port or endpoint without a delay, and `make synth` fails on an
-endpoint under 150 ps. On 2027-01-03 plain `make synth` and then plain `make pnr` passed on a
+setup, hold, recovery or removal slack at either corner, on a corner report that does not show
+the reset pins timed, on a router DRC fault, on a net without a wire, on open wiring and on a
+port or endpoint without a delay. `make synth` fails on an endpoint under 150 ps. On 2027-01-03
+plain `make synth` and then plain `make pnr` passed on a
 clean clone of 56aa51c, in 92 s and 927 s on 8 cores. The unit layouts took 77 to 622 s each,
 the two reduced ones with their synthesis, and every routed netlist was proved equal to its RTL
 by `make equiv` without hints. The detailed route of `lrp_spatial` may take up to 64 passes in
 its one call, against 20 for the other units. The repair scripts `syn/route_again.tcl` and
 `syn/fault_places.py` are not part of the flow.
 
-The gate-level cases took 49 to 56 minutes each on the netlist of 6703b21, run side by
-side on a machine with a load of 8 to 16 on 8 cores. On the netlist of 4a85452 top_coarse_basic and
-top_dma_slverr took 14 minutes each, run side by side with the simulator limited to two threads
+The gate-level cases of `make gls` took 49 to 56 minutes each on the netlist of 6703b21, run side
+by side on a machine with a load of 8 to 16 on 8 cores. On the netlist of 4a85452
+top_coarse_basic and top_dma_slverr took 14 minutes each, run side by side with the simulator limited to two threads
 each, and top_packed_zeros and top_ecc_inject 18 and 20 minutes, run side by side with a CI run.
 
 ### Synthesis by unit
@@ -327,8 +331,10 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   CPU, and the CPU time of the same steps varies by some thousands of seconds between runs on
   this machine. The run of 56aa51c, which changed no RTL or test and shared the machine with
   equivalence proofs, took 2,221 s and 17,210 s of CPU, so it missed the 8-core target too. No
-  2-core run of version 1.5 was made. The 2-core target is missed. The longest
-  steps are `make test` (6,000 s of CPU) and coverage (5,465 s), which also runs
+  2-core run of version 1.5 was made, and the 2-core target is missed. CPU time is not free of the
+  load either, because the same work of f1d4854 took 10,269 s of CPU on six cores against 8,639 s
+  on two (verification note, Continuous integration). The longest steps are `make test`
+  (6,000 s of CPU) and coverage (5,465 s), which also runs
   `top_range_fine_few_shots` and `top_commit_zoom_scope` because the generated coverage list
   predates them.
 - Ambient: the out-of-window span U counts every tick of the gate, but timestamps have 14 bits,
@@ -370,9 +376,13 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   27 um apart, `lrp_out` left 36 faults at one macro's read pins at that pitch, and
   `lrp_spatial` needs up to 64 passes of detailed route. A new netlist of these units can need
   another placement.
-- Layout: the gates judge worst slack, not total negative slack, and `syn/routed_nets.py` takes
-  a net as wired by its ROUTED keyword; an open that keeps the keyword is counted by the router's
-  wiring check instead.
+- Layout: the reader requires the corner report to show the reset pins timed as the last step
+  leaves them. That line came after the layout of 56aa51c, and only `lrp_shot` and `lrp_adapt`
+  were laid out again with it, so for the other ten units the figures above show recovery and
+  removal timed by a report that turned the checks on itself.
+- Layout: `syn/routed_nets.py` takes a net as wired by its ROUTED keyword, so an open that keeps
+  the keyword is counted only by the router's wiring check. The layout reports do not name their
+  unit, so a report copied into another unit's folder would be read as that unit's.
 - Synthesis: a change anywhere in the RTL redraws the whole netlist, and the worst slack of
   unchanged paths moved by up to about 360 ps between runs (`lrp_shot` from +485 to +124 ps by
   ideal clocks), so `make synth` can fail its margin after an unrelated change.
@@ -441,14 +451,6 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   testbench's checks that apply only to scheduled events (a shot ending after its close, events
   running into the next trigger) and the withholding itself are not exercised, and
   `top_adapt_storm` also presents the events of unselected slots, which the block gates.
-- CI time: the 2-core run of f1d4854 took 73 minutes and 8,639 s of CPU, within the target of
-  90 minutes, with 17 minutes to spare, and each new feature adds to it. The cuts (the simulator on
-  one thread, the coverage list made again after packed dumps, the four-state list, the coverage
-  build levels, the faster checker) are listed in the verification note, section Continuous
-  integration. The landing's own CI run of c151225 passed in 1,222 s (20 minutes) on 8 cores,
-  within the target of about 30 minutes. A run on six cores beside the 2-core run took 30
-  minutes. The same work took 10,269 s of CPU there against 8,639 s
-  on two cores, so CPU time is not free of the load.
 - Address generation efficiency: `dma_bind_formal_sim` reaches the `AGE_HIGHER` increment of
   `lrp_out_agu`, which the coverage exclusions had called unreachable. Its harness drives the
   histogram stream's table, sequencer and address generator alone, with passes of 2.6 iterations
@@ -505,11 +507,12 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   centroid weights of `lrp_range` first missed the margin by ideal clocks (+132 ps) and were split
   into 16 x 8 halves. The final run keeps every endpoint above 150 ps by both measures.
 - Equivalence: the whole-block run found no answer within its budget, so the units are proved
-  one by one. The top level's own logic (reset synchronizer and wiring) is not proved. The
+  one by one, and the top level's own logic (reset synchronizer and wiring) is not proved.
+  `lrp_hist` and `lrp_spatial` are proved on version 1.5 RTL only at their reduced sizes
+  (`ChannelCount=8`, `ColsLimit=2`), and their full-size netlists last on version 1.3 RTL. The
   synthesized `lrp_bgest` of version 1.3 was undecided within the 3,000 s budget in two runs,
   before and after its pre-window read step moved, and was proved only with the synthesis stages
-  as hints, as was the routed `lrp_hist` at 8 channels. The routed netlist of `lrp_mf` was proved
-  on release 1.1 RTL, and those of `lrp_peak` and `lrp_spatial` on version 1.2 RTL.
+  as hints.
 - Formal: the proof across `lrp_regs`, `lrp_shot` and `lrp_ingress` runs with a 4-cycle frame
   length limit and an 8-cycle safety window and models the histogram by its buffer states. It
   checks an update's channel mask and slot selection but not its bin against the profile, and
@@ -541,6 +544,10 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
 - Spatial filter: the commit storm with SPATIAL settings runs 1,002 commits over 16 frames, so
   only about 16 of its 854 accepted settings run a frame. The latency at the long-range setting
   with COLS 8 leaves 100 cycles of the 20,000-cycle limit.
+- Mutants: a row is killed by the test runner's failure line for a test, and the runner fails a
+  test on a nonzero exit or a missing PASS line. The copy's RTL must pass the elaboration check
+  first, but a simulator build error after that check, a full disk among them, would still count
+  as a kill. No recorded kill is known to be of that kind, and the kills were not read one by one.
 - Mutants 49, 50 and 61 of `lrp_spatial` and 65 of `lrp_adapt` are killed only by assertions.
   Rows 50 and 61 lie in the order and frame-separation checks of the spatial unit, drawn before
   the draw learned to skip the assertion sections. Row 65 changes a judgement flag that no port
