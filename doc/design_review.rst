@@ -713,3 +713,31 @@ RTL, the specification, the constraints, the scripts or the tests.
        time the reset pins. The corner report states whether they are timed at sign-off, and the
        reader fails the layout unless they are.
      - ``make pnr`` of every unit (Layout, Results)
+   * - VR-16
+     - A CI run on a disk that filled up failed with scattered testbench build errors, result
+       files of NUL bytes and two tracebacks of the report scripts, and named no cause. The
+       report also took an empty or cut list of steps as a passing run of no steps.
+     - major
+     - ``.ci/run`` stops at once when less than 8 GB is free. The CI report, the test runner and
+       the coverage scripts name an empty, cut, NUL-filled or unreadable status file, manifest,
+       list or result file and fail the step.
+     - ``.ci/run`` with 2.3 GB free (a stand-in ``df``), and planted files on copies
+   * - VR-17
+     - The mutant runner counted any nonzero exit of the test runner as a kill, so a runner that
+       could not read its lists or write its files killed every row it ran.
+     - major
+     - A row is killed only by the runner's failure line for the test, and anything else is
+       reported as a run that did not happen. A simulator build error after the elaboration check
+       still counts as a kill (README, Known issues).
+     - ``make mutants`` on row 9 (killed) and on a copy whose runner stops with a full-disk error
+       (could not run)
+   * - VR-18
+     - Layout gates that a wrong report could pass: a slack written as -0.0, negative total slack
+       beside a positive worst slack, a DRC metric of true or false, a ROUTED keyword in a DEF
+       comment, a unit status with extra words, and a log whose readers failed behind a status
+       of 0. The gate-level check of outputs passed a run that judged no cycle after the reset.
+     - minor
+     - Each of these now fails with a named reason, and the gate-level target needs at least one
+       judged cycle per case.
+     - The readers and the ``make pnr`` summary on planted copies of finished reports, and the
+       output check on ``coarse_basic`` in RTL
