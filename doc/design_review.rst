@@ -712,7 +712,7 @@ RTL, the specification, the constraints, the scripts or the tests.
      - The clock tree step turns the checks on again, so its hold repair and every later step
        time the reset pins. The corner report states whether they are timed at sign-off, and the
        reader fails the layout unless they are.
-     - ``make pnr`` of every unit (Layout, Results)
+     - ``make pnr`` of every unit on a clean clone with the final corner report (Layout, Results)
    * - VR-16
      - A CI run on a disk that filled up failed with scattered testbench build errors, result
        files of NUL bytes and two tracebacks of the report scripts, and named no cause. The

@@ -79,8 +79,14 @@ time of the unit's layout within ``make pnr``, three units sharing the machine, 
 reduced units it includes their synthesis. The proofs ran two at a time, partly beside a CI run.
 
 In that run the corner report turned the reset pin checks on itself. The report now gives the
-setting that the last step leaves in force, and only ``lrp_shot`` and ``lrp_adapt`` were laid
-out again with it. Both gave the same slacks, and the other ten units were not laid out again.
+setting that the last step leaves in force. On 2027-01-04 both targets ran again on a clean
+clone of 074a520, whose flow differs from that of 56aa51c only in the corner report, on six
+cores shared with the equivalence proofs and other runs. ``make synth`` took 186 s and
+``make pnr`` 2,217 s. Every unit passed, every routed netlist came out byte for byte equal to
+the one of 56aa51c, so the table holds for both runs, and every corner report gave the reset
+pin checks on as the last step leaves them. The readers of the later commits that also judge
+total slack pass on these reports too. Each routed netlist of that run was proved equal to its
+RTL without hints, in 3 to 1,927 s (``lrp_bgest`` the longest).
 
 .. list-table::
    :header-rows: 1

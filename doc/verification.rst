@@ -471,8 +471,8 @@ What leaves CI
   the port monitor requires every output known. The other cases add traffic after the first
   frames but no other way out of reset, so their four-state runs now come only with a release.
   The list names each case with its reason, and a name that the manifest lacks fails the step.
-  The last ``make test-four-state-full``, on version 1.4, passed all 93 top-level cases in 798 s
-  on 8 cores with 6,258 s of CPU.
+  The last ``make test-four-state-full``, on commit 074a520, passed all 120 top-level cases in
+  2,372 s with three jobs on a shared machine and 7,945 s of CPU.
 - Nothing else leaves CI. Every test of the manifest still runs in ``make test``, no case was
   shortened, and the coverage list, the mutants and the proofs are as before.
 

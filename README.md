@@ -120,8 +120,8 @@ CI runs, what runs more than once and what leaves CI is described in the
 the tests of `dv/coverage_tests.txt` that `make coverage-select` (outside CI) marked `run`, and
 every test that the list does not name. The four-state run in CI takes the 14 cases of
 `dv/four_state_tests.txt`, and `make test-four-state-full` runs every top-level case that way
-before a release. Its last run, on 2026-12-21 on version 1.4 (commit 4731c96), gave 93 passed,
-0 failed, in 798 s on 8 cores and 6,258 s of CPU. `make synth` (about 1.5 minutes), `make pnr`
+before a release. Its last run, on 2027-01-04 on commit 074a520, gave 120 passed, 0 failed, in
+2,372 s with three jobs on a shared machine and 7,945 s of CPU. `make synth` (about 1.5 minutes), `make pnr`
 (about 16 minutes on 8 cores), `make equiv` and `make gls` run outside CI.
 
 | run | cores | wall time | CPU time | result |
@@ -201,12 +201,12 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | address generation efficiency | 1.0 | 1.0 (`AGE_HIGHER` stays zero, including two inner dimensions wrapping on every iteration) | `make test` (out_age, out_random_seed1 to out_random_seed4) |
 | proofs | pass at stated depths | histogram conservation on `lrp_hist` (unbounded), one configuration per frame on `lrp_regs` (unbounded) and across `lrp_regs`, `lrp_shot` and `lrp_ingress` (unbounded, at a 4-cycle frame limit and an 8-cycle safety window), eye safety (unbounded at a window of 6), DMA bursts (bounded, depth 14), the DMA pass binding of table, format and base at reduced sizes (bounded, depth 20), order, slot tags and slot reuse of `lrp_spatial` at 16 channels with rings of 7 and 11 slots (unbounded), the AUTO tables of `lrp_adapt` at 2 and at 64 channels (unbounded), the dump packer at reduced sizes with a decoder in the harness (bounded, depths 21 and 22), and the histogram row code at full size (every data, address and one or two stored-bit flips or address-bit differences, depth 1 of a harness without state) all pass; the histogram proof runs on the version 1.5 unit at 2 channels, 16 bins and 4 banks of 2 rows with an adversary that flips one stored bit of a quiet row per cycle, with the RAM read data and the row decoders cut and the decoders replaced by the contract that the row code proof shows; the proof across units also shows that each frame's gates, slot selection and shot counts follow its own snapshot's shifts | `make formal` |
 | deliberate test bugs against the proofs across units, of the spatial ring, of the AUTO tables, of the dump packer, of the DMA pass binding, of the row code and of the histogram | each caught | 7 of 7 caught by the proof across units and by its testbench, 4 of 4 by the spatial proof and its testbench, 5 of 5 by the AUTO table proof and its testbench (6 of 6 with the flagged-channel bug of version 1.5), 9 of 9 by the packer proof and its testbench, 7 of 7 by the DMA binding proof and its testbench, 4 of 4 by the row code proof and its testbench, 5 of 5 by the histogram proof and its testbench; the last two and the flagged-channel bug were run on 2026-12-21 on version 1.5, script by script, and the whole `make formal-bugs` was not run again | `make formal-bugs` |
-| deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers), and 68 of 68 again on 2026-12-24 with the zoom window test in the testbench | `make regs-bugs` |
+| deliberate test bugs against the register file's unit testbench | each caught | 68 of 68 on version 1.5 (17 of them in the ECC registers), and 68 of 68 again on 2026-12-24 with the zoom window test in the testbench and on 2027-01-04 (commit 074a520) | `make regs-bugs` |
 | line and branch coverage of the RTL | 90% | version 1.5 with the review's fixes: 99.8% of lines (1,819 of 1,823), 99.9% of branches (2,149 of 2,152), 134 of 134 cover points hit, from the coverage list of version 1.5 and every test that it does not name, in the clean-clone CI run of 7abf163 on 2026-12-23; with the shared centroid weights, whose change removed lines, 1,818 of 1,822 lines, 2,139 of 2,142 branches and 134 of 134 cover points in the clean-clone CI runs of 5083dbe and df8cc7f; the full run of all 265 tests of commit 6703b21 in Verilator (`make coverage-select`) gave the same figures, and its list keeps 165 tests, 15 of the 115 top-level cases, in 2,832 of 16,876 s of test CPU | `make coverage`, `make coverage-select` |
 | mutants | 30, killed or proved equivalent, at most two waived; later draws add rows over new lines | 94 rows: 86 killed, 5 proved equivalent (20, 41, 68, 73 and 88), 2 waived (43 and 45, both in the pre-window rate unit), 1 open (99, see Known issues); row 24 left the table when the fine-window share's fraction removed its line, and row 105, drawn in its place, is killed; rows 106 and 107, drawn over the shared centroid weights for every channel, are killed, and the ten ranging rows were run again on that RTL; row 108, not drawn, takes profile A as running zoom binning in every INTERLEAVE commit and whenever its ZOOM bit is set, and the register unit's `zoom_window` test kills it; the rows of the changed sequencer, output and background units were run again on the fixed RTL by `make mutants MUTANT_ARGS="--ids ..."` on 2026-12-23, and every row by the CI run | `make mutants`, `make mutants-equiv` |
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, and the same figures on a clean clone of 56aa51c on 2027-01-03, every endpoint above 150 ps by both, as the target requires. The worst path by ideal clocks lies in a product of the background unit's correction, and by the estimate inside the register file, into its snapshots. Synthesis builds buffer trees on nets of more than 16 readers. Without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
-| clock after layout, every unit | setup and hold met at WC and BC, zero DRC, every net routed | plain `make synth` and `make pnr` on a clean clone of 56aa51c on 2027-01-03: every unit with 0 DRC, no open wiring, no net without a wire and no port without both delays, recovery and removal at the reset pins timed; setup at WC and hold at BC: `lrp_mf` +1,242.8 ps and +19.3 ps, `lrp_bgest` +1,019.3 and +16.6, `lrp_shot` +717.8 and +20.3, `lrp_out` +691.1 and +17.8, `lrp_peak` +674.9 and +19.7, `lrp_range` +598.6 and +18.0, `lrp_regs` +459.9 and +13.7, `lrp_ingress` +417.9 and +18.8, `lrp_adapt` +296.4 and +27.2, `lrp_zoom` +56.4 and +20.2 from the block netlist; `lrp_spatial` with a ring of 7 slots (28 macros) +398.5 and +17.6 and `lrp_hist` at 8 channels (32 macros) +342.2 and +15.1 from their own netlists, which `make pnr` synthesizes. The corner report's line on whether the reset pins are timed, which the layout now requires, came after that run, and only `lrp_shot` and `lrp_adapt` were laid out again with it, with the same slacks | `make pnr` |
-| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of that `make pnr` run proved equal without hints on 2027-01-03, `lrp_hist` with `ChannelCount=8` and `lrp_spatial` with `ColsLimit=2`, in 2 to 871 s each. The synthesized 8-channel `lrp_hist` proved with hints and the synthesized `lrp_range` of the block netlist of 4a85452 without, both on 2026-12-23. Synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
+| clock after layout, every unit | setup and hold met at WC and BC, zero DRC, every net routed | plain `make synth` and `make pnr` on a clean clone of 56aa51c on 2027-01-03: every unit with 0 DRC, no open wiring, no net without a wire and no port without both delays, recovery and removal at the reset pins timed; setup at WC and hold at BC: `lrp_mf` +1,242.8 ps and +19.3 ps, `lrp_bgest` +1,019.3 and +16.6, `lrp_shot` +717.8 and +20.3, `lrp_out` +691.1 and +17.8, `lrp_peak` +674.9 and +19.7, `lrp_range` +598.6 and +18.0, `lrp_regs` +459.9 and +13.7, `lrp_ingress` +417.9 and +18.8, `lrp_adapt` +296.4 and +27.2, `lrp_zoom` +56.4 and +20.2 from the block netlist; `lrp_spatial` with a ring of 7 slots (28 macros) +398.5 and +17.6 and `lrp_hist` at 8 channels (32 macros) +342.2 and +15.1 from their own netlists, which `make pnr` synthesizes. Plain `make synth` and `make pnr` on a clean clone of 074a520 on 2027-01-04, with the corner report that gives the reset pin setting left by the last step, passed with byte-identical routed netlists and so the same figures | `make pnr` |
+| netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of that `make pnr` run proved equal without hints on 2027-01-03, `lrp_hist` with `ChannelCount=8` and `lrp_spatial` with `ColsLimit=2`, in 2 to 871 s each, and those of the run of 074a520 on 2027-01-04 in 3 to 1,927 s each. The synthesized 8-channel `lrp_hist` proved with hints and the synthesized `lrp_range` of the block netlist of 4a85452 without, both on 2026-12-23. Synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
 | gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset. Every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, by a comparison that `make gls` does not make and that was not made for the other two. The ECC cases that plant flips through the testbench backdoor cannot run on the netlist | `make gls` |
 | area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area. ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
@@ -225,7 +225,9 @@ port or endpoint without a delay. `make synth` fails on an endpoint under 150 ps
 plain `make synth` and then plain `make pnr` passed on a
 clean clone of 56aa51c, in 92 s and 927 s on 8 cores. The unit layouts took 77 to 622 s each,
 the two reduced ones with their synthesis, and every routed netlist was proved equal to its RTL
-by `make equiv` without hints. The detailed route of `lrp_spatial` may take up to 64 passes in
+by `make equiv` without hints. On 2027-01-04 a clean clone of 074a520, with the corner report
+that gives the reset pin setting left by the last step, passed both targets again and gave
+byte-identical routed netlists, each again proved equal without hints. The detailed route of `lrp_spatial` may take up to 64 passes in
 its one call, against 20 for the other units. The repair scripts `syn/route_again.tcl` and
 `syn/fault_places.py` are not part of the flow.
 
@@ -376,10 +378,6 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   27 um apart, `lrp_out` left 36 faults at one macro's read pins at that pitch, and
   `lrp_spatial` needs up to 64 passes of detailed route. A new netlist of these units can need
   another placement.
-- Layout: the reader requires the corner report to show the reset pins timed as the last step
-  leaves them. That line came after the layout of 56aa51c, and only `lrp_shot` and `lrp_adapt`
-  were laid out again with it, so for the other ten units the figures above show recovery and
-  removal timed by a report that turned the checks on itself.
 - Layout: `syn/routed_nets.py` takes a net as wired by its ROUTED keyword, so an open that keeps
   the keyword is counted only by the router's wiring check. The layout reports do not name their
   unit, so a report copied into another unit's folder would be read as that unit's.
