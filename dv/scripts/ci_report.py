@@ -5,6 +5,8 @@ import os
 import re
 import sys
 
+from run_tests import ListError, read_lines
+
 COUNT = re.compile(r"^(\d+) passed, (\d+) failed\b")
 CLOCK = re.compile(r"(\d+)m([\d.]+)s")
 STEP = re.compile(r"[\w-]+")
@@ -25,43 +27,22 @@ def cpu_seconds(lines):
     return sum(int(minutes) * 60 + float(seconds) for minutes, seconds in clocks)
 
 
-def read_bytes(path):
-    with open(path, "rb") as handle:
-        return handle.read()
-
-
-def damage(data):
-    """What is wrong with a file that make writes whole and ends with a newline, or None."""
-    if not data:
-        return "is empty"
-    if b"\0" in data:
-        return "holds NUL bytes"
-    try:
-        data.decode()
-    except UnicodeDecodeError:
-        return "is not text"
-    if not data.endswith(b"\n"):
-        return "is cut short"
-    return None
-
-
 def read_status(path):
     """Exit, start, end and CPU seconds of a step from its status file."""
     try:
-        data = read_bytes(path)
-    except OSError as error:
-        raise StatusError(f"cannot be read: {error.strerror}")
-    fault = damage(data)
-    if fault:
-        raise StatusError(fault)
-    lines = data.decode().splitlines()
+        lines = read_lines(path)
+    except ListError as error:
+        raise StatusError(str(error))
+    if not lines:
+        raise StatusError(f"{path} is empty")
+    # The shell's times lines follow, and a file without them was cut while it was written
+    if len(lines) < 3 or not lines[-1].endswith("\n"):
+        raise StatusError(f"{path} is cut short")
     try:
         status, start, end = (int(word) for word in lines[0].split())
     except ValueError:
-        raise StatusError(f"has no exit, start and end on its first line: {lines[0][:40]!r}")
-    # The shell's times lines follow, and a file without them was cut while it was written
-    if len(lines) < 3:
-        raise StatusError("is cut short")
+        raise StatusError(f"{path} has no exit, start and end on its first line: "
+                          f"{lines[0].strip()[:40]!r}")
     return status, start, end, cpu_seconds(lines)
 
 
@@ -69,26 +50,21 @@ def read_steps(folder):
     """Steps in the order of make ci, and what is wrong with the list if it is damaged.
 
     A damaged list could leave steps out, so every step that left a log or a status file in the
-    folder is added to what can still be read of it."""
+    folder is taken instead."""
     path = os.path.join(folder, "steps")
     try:
-        data = read_bytes(path)
-    except OSError as error:
-        data, fault = b"", f"cannot be read: {error.strerror}"
-    else:
-        fault = damage(data)
-    words = data.decode(errors="replace").replace("\0", " ").split()
-    steps = [word for word in words if STEP.fullmatch(word)]
-    if fault is None and len(steps) != len(words):
-        fault = "holds a word that is no step name"
-    if fault is None:
+        lines = read_lines(path)
+        if not lines or not lines[-1].endswith("\n"):
+            raise ListError(f"{path} is empty or cut short")
+        steps = " ".join(lines).split()
+        if not all(STEP.fullmatch(step) for step in steps):
+            raise ListError(f"{path} holds a word that is no step name")
         return steps, None
-    if os.path.isdir(folder):
-        for name in sorted(os.listdir(folder)):
-            step, extension = os.path.splitext(name)
-            if extension in (".log", ".status") and step not in steps:
-                steps.append(step)
-    return steps, f"steps list {path} {fault}"
+    except ListError as error:
+        names = os.listdir(folder) if os.path.isdir(folder) else []
+        steps = sorted({os.path.splitext(name)[0] for name in names
+                        if os.path.splitext(name)[1] in (".log", ".status")})
+        return steps, f"steps list: {error}"
 
 
 def main():
@@ -113,7 +89,7 @@ def main():
             try:
                 status, start, end, cpu = read_status(status_path)
             except StatusError as error:
-                fault = f"status file {status_path} {error}"
+                fault = f"status file {error}"
         counts = [COUNT.match(line) for line in text.splitlines()]
         counts = [match for match in counts if match]
         step_passed, step_failed = (int(counts[-1].group(1)), int(counts[-1].group(2))) if counts \
