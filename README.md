@@ -138,6 +138,7 @@ before a release. Its last run, on 2027-01-04 on commit 074a520, gave 120 passed
 | `.ci/run`, clean clone of df8cc7f (version 1.5 with the tests of the zoom window refusal's scope), empty HOME, on 2026-12-24 | 8, idle but for the run | 1,758 s | 13,948 s: `make test` 6,000 s, coverage 5,465 s, proofs 1,093 s, mutants 844 s, four-state 486 s, mutant proofs 39 s, lint and elab 21 s | 571 passed, 1 failed (mutant 99, listed), exit 0 |
 | `.ci/run`, clean clone of 56aa51c (the layout of every unit in `make pnr`), empty HOME, on 2027-01-03 | 8, shared with two equivalence proofs at a time | 2,221 s | 17,210 s: `make test` 7,628 s, coverage 5,865 s, proofs 1,764 s, mutants 1,227 s, four-state 638 s, mutant proofs 61 s, lint and elab 27 s | 571 passed, 1 failed (mutant 99, listed), exit 0 |
 | `.ci/run`, clean clone of 074a520, empty HOME, on 2027-01-04 | 2 (`taskset -c 0,1`), beside layout, proofs and four-state and gate-level runs on the other six | stopped after 99 minutes with 43 of the 278 tests of `make test` and 18 coverage runs ended, none failed, and no other step started | | |
+| `.ci/run`, clean clone of ae297fe (the CI disk check and the named file faults), empty HOME, on 2027-01-04 | 8, shared with two gate-level runs | 3,164 s | 19,868 s: `make test` 8,747 s, coverage 6,734 s, proofs 2,044 s, mutants 1,448 s, four-state 788 s, mutant proofs 69 s, lint and elab 37 s | 571 passed, 1 failed (mutant 99, listed), coverage 1,818 of 1,822 lines and 2,139 of 2,142 branches, exit 0 |
 
 The targets are about 30 minutes on 8 idle cores and under 90 minutes on 2 cores. Version 1.4
 met both (73 minutes on 2 cores for f1d4854, in the verification note, and 20 minutes on 8 cores
@@ -333,7 +334,8 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   116 minutes on 2 cores, against the target of 90 minutes. The run of 5083dbe took 11,411 s of
   CPU, and the CPU time of the same steps varies by some thousands of seconds between runs on
   this machine. The run of 56aa51c, which changed no RTL or test and shared the machine with
-  equivalence proofs, took 2,221 s and 17,210 s of CPU, so it missed the 8-core target too. The
+  equivalence proofs, took 2,221 s and 17,210 s of CPU, so it missed the 8-core target too, and the run of ae297fe
+  beside two gate-level runs took 3,164 s and 19,868 s. The
   2-core run of version 1.5 (074a520) was stopped after 99 minutes with 43 of 278 tests of
   `make test` ended and no step but coverage started, so the 2-core target is missed. CPU time is not free of the
   load either, because the same work of f1d4854 took 10,269 s of CPU on six cores against 8,639 s
