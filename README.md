@@ -333,16 +333,15 @@ is listed in `dv/known_failures.txt` with the builds it fails in (`simulator`, `
   CPU. That meets the 8-core target of about 30 minutes, but even perfectly shared the CPU needs
   116 minutes on 2 cores, against the target of 90 minutes. The run of 5083dbe took 11,411 s of
   CPU, and the CPU time of the same steps varies by some thousands of seconds between runs on
-  this machine. The run of 56aa51c, which changed no RTL or test and shared the machine with
-  equivalence proofs, took 2,221 s and 17,210 s of CPU, so it missed the 8-core target too, and the run of ae297fe
-  beside two gate-level runs took 3,164 s and 19,868 s. The
-  2-core run of version 1.5 (074a520) was stopped after 99 minutes with 43 of 278 tests of
-  `make test` ended and no step but coverage started, so the 2-core target is missed. CPU time is not free of the
-  load either, because the same work of f1d4854 took 10,269 s of CPU on six cores against 8,639 s
-  on two (verification note, Continuous integration). The longest steps are `make test`
-  (6,000 s of CPU) and coverage (5,465 s), which also runs
-  `top_range_fine_few_shots` and `top_commit_zoom_scope` because the generated coverage list
-  predates them.
+  this machine. The run of 56aa51c, which shared the machine with equivalence proofs, took
+  2,221 s and 17,210 s of CPU, and the run of ae297fe beside two gate-level runs took 3,164 s
+  and 19,868 s, so both missed the 8-core target. The 2-core run of 074a520 was stopped after
+  99 minutes with 43 of 278 tests of `make test` ended and no step but coverage started, so the
+  2-core target is missed. CPU time is not free of the load either, because the same work of
+  f1d4854 took 10,269 s of CPU on six cores against 8,639 s on two (verification note,
+  Continuous integration). The longest steps are `make test` (6,000 s of CPU) and coverage
+  (5,465 s), which also runs `top_range_fine_few_shots` and `top_commit_zoom_scope` because the
+  generated coverage list predates them.
 - Ambient: the out-of-window span U counts every tick of the gate, but timestamps have 14 bits,
   so no event's delay after its shot's start marker reaches 2^14 ticks less the marker's time.
   With a gate past that point the ambient level is lower than the true rate. The level is exact for the specified formula,
