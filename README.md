@@ -209,7 +209,7 @@ estimator on the same histogram, each mode over at least 2,000 matched peaks.
 | clock at the ASAP7 slow corner, synthesis | 333.33 MHz with 5% margin (150 ps) on every path | +221 ps by ideal clocks and fan-out wires and +407 ps by the layout estimate on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) on 2026-12-23, and the same figures on a clean clone of 56aa51c on 2027-01-03, every endpoint above 150 ps by both, as the target requires. The worst path by ideal clocks lies in a product of the background unit's correction, and by the estimate inside the register file, into its snapshots. Synthesis builds buffer trees on nets of more than 16 readers. Without that limit the RTL of commit 51ab8cf left 33 endpoints under 150 ps by ideal clocks | `make synth` |
 | clock after layout, every unit | setup and hold met at WC and BC, zero DRC, every net routed | plain `make synth` and `make pnr` on a clean clone of 56aa51c on 2027-01-03: every unit with 0 DRC, no open wiring, no net without a wire and no port without both delays, recovery and removal at the reset pins timed; setup at WC and hold at BC: `lrp_mf` +1,242.8 ps and +19.3 ps, `lrp_bgest` +1,019.3 and +16.6, `lrp_shot` +717.8 and +20.3, `lrp_out` +691.1 and +17.8, `lrp_peak` +674.9 and +19.7, `lrp_range` +598.6 and +18.0, `lrp_regs` +459.9 and +13.7, `lrp_ingress` +417.9 and +18.8, `lrp_adapt` +296.4 and +27.2, `lrp_zoom` +56.4 and +20.2 from the block netlist; `lrp_spatial` with a ring of 7 slots (28 macros) +398.5 and +17.6 and `lrp_hist` at 8 channels (32 macros) +342.2 and +15.1 from their own netlists, which `make pnr` synthesizes. Plain `make synth` and `make pnr` on a clean clone of 074a520 on 2027-01-04, with the corner report that gives the reset pin setting left by the last step, passed with byte-identical routed netlists and so the same figures | `make pnr` |
 | netlist equivalence | synthesized and routed netlists equal to the RTL | the routed netlist of every unit of that `make pnr` run proved equal without hints on 2027-01-03, `lrp_hist` with `ChannelCount=8` and `lrp_spatial` with `ColsLimit=2`, in 2 to 871 s each, and those of the run of 074a520 on 2027-01-04 in 3 to 1,927 s each. The synthesized 8-channel `lrp_hist` proved with hints and the synthesized `lrp_range` of the block netlist of 4a85452 without, both on 2026-12-23. Synthesized netlists of all twelve units proved equal on version 1.3 RTL, and of `lrp_out_compress` and `lrp_regs` on version 1.4 | `make equiv` |
-| gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset. Every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, by a comparison that `make gls` does not make and that was not made for the other two. The ECC cases that plant flips through the testbench backdoor cannot run on the netlist. On 2027-01-04 top_coarse_basic and top_dma_slverr passed again on the block netlist of 074a520, from the unknown state and with no unknown output after reset, and top_coarse_basic passed once more with the output check of later commits, which counts the cycles it judged: none of 437,791 had an unknown output | `make gls` |
+| gate-level simulation | every case passes, no output unknown after reset | on 2026-12-23 top_coarse_basic, top_dma_slverr, top_packed_zeros (packed dump frames of zeros) and top_ecc_inject (ECC flips planted through the ECC_INJECT register, corrected and uncorrectable, with the capture) pass the testbench and the checker on the synthesized netlist of the fixed version 1.5 RTL with the shared outer centroid weights for every echo and the fan-out limit (commit 4a85452), each from the unknown state, with no unknown output after reset. Every recorded output of top_coarse_basic and top_dma_slverr is equal cycle for cycle to its RTL run from the unknown state, by a comparison that `make gls` does not make and that was not made for the other two. The ECC cases that plant flips through the testbench backdoor cannot run on the netlist. On 2027-01-04 all four cases passed again on the block netlist of 074a520, from the unknown state and with no unknown output after reset, in 31 to 36 minutes each on a shared machine, and top_coarse_basic passed once more with the output check of later commits, which counts the cycles it judged: none of 437,791 had an unknown output | `make gls` |
 | area, whole block | | 568,753 cells (105,078 registers) and 374 register-file macros, 186,138 um2, on the fixed version 1.5 RTL with the shared outer centroid weights for every echo (commit 4a85452) and the fan-out limit, which adds about 5% of cells and 1% of area. ECC added 34,346 cells, 5,883 registers, 32 check macros and 14,077 um2 against version 1.4, almost all in `lrp_hist` | `make synth` |
 
 The block has 568,753 cells, far past 40,000, so it is laid out unit by unit from one
