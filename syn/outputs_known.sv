@@ -74,13 +74,14 @@ module outputs_known
       released_cycles <= released_cycles + 1;
     end else begin
       checked_cycles <= checked_cycles + 1;
-    end
-    if (rst_ni === 1'b1 && released_cycles >= SettleCycles && unknown != '0) begin
-      unknown_cycles <= unknown_cycles + 1;
-      for (int index = 0; index < NumOutputs; index++) begin
-        if (unknown[NumOutputs-1-index] && !reported_q[index]) begin
-          reported_q[index] <= 1'b1;
-          $display("outputs_known: %s is unknown at cycle %0d after the reset", names[index], cycle);
+      if (unknown != '0) begin
+        unknown_cycles <= unknown_cycles + 1;
+        for (int index = 0; index < NumOutputs; index++) begin
+          if (unknown[NumOutputs-1-index] && !reported_q[index]) begin
+            reported_q[index] <= 1'b1;
+            $display("outputs_known: %s is unknown at cycle %0d after the reset", names[index],
+                     cycle);
+          end
         end
       end
     end
